@@ -1,0 +1,18 @@
+# SIMULATOR
+# Runs one test from the repository root: FILELIST TOP SEED [PLUSARGS...]
+SIM_RUN := tools/sim_run.sh
+
+# SYNTHESIS FRONT END
+# Refuses latches, loops, undriven and multiply driven nets: LOG TOP FILELIST [DEFINES...]
+ELAB := tools/elab.sh
+
+# SYNTHESIS
+# Takes its settings from SYNTH_* in the environment and writes a run record into the given folder.
+SYNTH = gatesyn --run-record $(1)/run.json tools/synth.tcl
+
+# ROUTER
+# The stock OpenROAD flow runs with this in place of its OpenROAD binary.
+ROUTER := $(shell command -v laypnr)
+
+# EQUIVALENCE
+EQUIV := eqcheck
