@@ -1,0 +1,102 @@
+include tools/tools.mk
+
+TOP := lcr_lsu
+RTL_LIST := rtl/lcr_lsu.f
+ASAP7_LIST := rtl/lcr_lsu_asap7.f
+TEST_LIST := dv/tests.list
+KNOWN_ISSUES := dv/known_failing.list
+LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+SDC := syn/$(TOP).sdc
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# Clock gate wrappers, which hold an intended latch
+export CLOCK_GATES ?=
+
+# ASAP7
+PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+SLOW_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Every macro model in rtl/asap7 is named after the fakeram macro that it stands for.
+MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
+MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+
+.PHONY: ci lint test elab synth pnr model format-check clean check-flow-home
+
+ci: lint test elab
+
+# LINT
+lint:
+	verilator --lint-only -Wall +incdir+rtl --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
+	verilator --lint-only -Wall +incdir+rtl +define+LCR_ASAP7 --top-module $(TOP) $(LINT_WAIVERS) -f $(ASAP7_LIST)
+	slang -Wextra -Werror -I rtl --top $(TOP) -f $(RTL_LIST)
+	slang -Wextra -Werror -I rtl -DLCR_ASAP7 --top $(TOP) -f $(ASAP7_LIST)
+
+# TESTS
+test:
+	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test
+
+# SYNTHESIS FRONT END
+elab:
+	$(ELAB) $(BUILD)/elab/elab.log $(TOP) $(RTL_LIST) LCR_SYNTHESIS
+
+# SYNTHESIS
+check-flow-home:
+	@test -d "$(PLATFORM_DIR)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder" >&2; exit 1; }
+
+synth: export SYNTH_TOP = $(TOP)
+synth: export SYNTH_FILELIST = $(ASAP7_LIST)
+synth: export SYNTH_DEFINES = LCR_SYNTHESIS LCR_ASAP7
+synth: export SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
+synth: export SYNTH_MACROS = $(MACROS)
+synth: export SYNTH_SDC = $(SDC)
+synth: export SYNTH_RESET = rst_ni
+synth: export SYNTH_DONT_USE = $(DONT_USE)
+synth: export SYNTH_THREADS = $(JOBS)
+synth: export SYNTH_OUT = $(BUILD)/synth
+synth: check-flow-home
+	rm -rf $(BUILD)/synth
+	mkdir -p $(BUILD)/synth
+	$(call SYNTH,$(BUILD)/synth) >$(BUILD)/synth/report.txt 2>$(BUILD)/synth/synth.log || \
+	  { cat $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/summary.txt
+	@awk '/worst setup slack/ { exit ($$4 < 0) }' $(BUILD)/synth/summary.txt || \
+	  { echo "synth: negative setup slack, see $(BUILD)/synth/report.txt" >&2; exit 1; }
+
+# LAYOUT
+# The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
+PNR_RESULTS = $(abspath $(BUILD)/pnr)/results/asap7/$(TOP)/base
+
+pnr: synth
+	@test -x "$(ROUTER)" || { echo "pnr: the router is not installed" >&2; exit 1; }
+	rm -rf $(BUILD)/pnr
+	mkdir -p $(PNR_RESULTS)
+	cp $(BUILD)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD)/pnr) OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(TOP).v) \
+	  MACROS="$(MACROS)" NUM_CORES=$(JOBS) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >flow.log 2>&1 || \
+	  { tail -n 30 flow.log; exit 1; }
+	scripts/pnr_check.sh $(BUILD)/pnr $(TOP) $(ROUTER)
+
+# PROTOCOL MODELS
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing, so there is no protocol model to run" >&2
+	@exit 1
+endif
+
+# FORMAT
+format-check:
+	@files=$$(find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | sort); \
+	test -n "$$files" || { echo "format-check: no SystemVerilog files found" >&2; exit 1; }; \
+	status=0; for file in $$files; do verible-verilog-format --verify $$file || status=1; done; exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,29 @@
+export PLATFORM = asap7
+export DESIGN_NAME = lcr_lsu
+export DESIGN_NICKNAME = lcr_lsu
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# DESIGN
+# The synthesized netlist comes in as SYNTH_NETLIST_FILES and the macro names as MACROS.
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(SYN_DIR)/lcr_lsu.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The fakeram macros have one Liberty view, so it serves both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
