@@ -127,7 +127,7 @@ package lcr_pkg;
 
   // Exception codes of mcause
   typedef enum logic [4:0] {
-    CAUSE_NONE          = 5'd0,  // no fault; code 0 is never raised by the LSU
+    CAUSE_NONE          = 5'd0,   // no fault; code 0 is never raised by the LSU
     CAUSE_LD_MISALIGNED = 5'd4,
     CAUSE_LD_ACCESS     = 5'd5,
     CAUSE_ST_MISALIGNED = 5'd6,
@@ -152,7 +152,7 @@ package lcr_pkg;
   typedef enum logic [1:0] {
     ACC_LOAD  = 2'd0,
     ACC_STORE = 2'd1,
-    ACC_AMO   = 2'd2  // needs read and write permission, reports as store
+    ACC_AMO   = 2'd2   // needs read and write permission, reports as store
   } lcr_acc_e;
 
   typedef enum logic [1:0] {
@@ -174,51 +174,51 @@ package lcr_pkg;
 
   // Register groups are allocated contiguously by rename, so a group is named by its first register.
   typedef struct packed {
-    lcr_vmode_e          mode;
-    logic [1:0]          eew;     // memory element width 8 << eew; index width for indexed ops
-    logic [1:0]          sew;     // data element width of indexed ops
-    logic [2:0]          lmul;    // vtype.vlmul encoding
-    logic [2:0]          nf;      // fields minus one
-    logic                vm;      // unmasked
-    logic                ff;      // fault-only-first
-    logic [VL_W-1:0]     vl;
-    logic [VL_W-1:0]     vstart;
-    logic [VREG_W-1:0]   vd;      // new destination group, or store data group
-    logic [VREG_W-1:0]   vd_old;  // previous mapping of the destination, source of undisturbed bytes
-    logic [VREG_W-1:0]   vs2;     // index group
-    logic [VREG_W-1:0]   vmask;   // physical register holding v0
+    lcr_vmode_e        mode;
+    logic [1:0]        eew;     // memory element width 8 << eew; index width for indexed ops
+    logic [1:0]        sew;     // data element width of indexed ops
+    logic [2:0]        lmul;    // vtype.vlmul encoding
+    logic [2:0]        nf;      // fields minus one
+    logic              vm;      // unmasked
+    logic              ff;      // fault-only-first
+    logic [VL_W-1:0]   vl;
+    logic [VL_W-1:0]   vstart;
+    logic [VREG_W-1:0] vd;      // new destination group, or store data group
+    logic [VREG_W-1:0] vd_old;  // previous mapping of the destination, source of undisturbed bytes
+    logic [VREG_W-1:0] vs2;     // index group
+    logic [VREG_W-1:0] vmask;   // physical register holding v0
   } lcr_vdesc_t;
 
   // DISPATCH
   typedef struct packed {
-    logic        valid;
-    lcr_op_e     op;
-    rob_idx_t    rob_idx;
-    lcr_size_e   size;
-    logic        zero_ext;    // LBU, LHU, LWU
-    lcr_amo_e    amo;
-    logic        aq;
-    logic        rl;
-    logic [3:0]  fence_pred;
-    logic [3:0]  fence_succ;
-    logic        fence_tso;
-    logic        fence_i;
-    lcr_vdesc_t  vec;
+    logic       valid;
+    lcr_op_e    op;
+    rob_idx_t   rob_idx;
+    lcr_size_e  size;
+    logic       zero_ext;    // LBU, LHU, LWU
+    lcr_amo_e   amo;
+    logic       aq;
+    logic       rl;
+    logic [3:0] fence_pred;
+    logic [3:0] fence_succ;
+    logic       fence_tso;
+    logic       fence_i;
+    lcr_vdesc_t vec;
   } lcr_disp_t;
 
   // ISSUE
   typedef struct packed {
-    lq_idx_t    lq_idx;
-    xword_t     base;
+    lq_idx_t     lq_idx;
+    xword_t      base;
     logic [11:0] imm;
-    logic       base_poison;
+    logic        base_poison;
   } lcr_ld_issue_t;
 
   typedef struct packed {
-    sq_idx_t    sq_idx;
-    xword_t     base;
+    sq_idx_t     sq_idx;
+    xword_t      base;
     logic [11:0] imm;
-    logic       base_poison;
+    logic        base_poison;
   } lcr_sta_issue_t;
 
   typedef struct packed {
@@ -243,7 +243,7 @@ package lcr_pkg;
     lq_idx_t  lq_idx;
     xword_t   data;
     logic     poison;
-    logic     fault;  // a fault is recorded and will be reported at the ROB head
+    logic     fault;    // a fault is recorded and will be reported at the ROB head
   } lcr_ld_wb_t;
 
   typedef struct packed {
@@ -276,15 +276,15 @@ package lcr_pkg;
 
   // CSR STATE
   typedef struct packed {
-    lcr_priv_e                            priv;
-    logic                                 mprv;
-    lcr_priv_e                            mpp;
-    logic                                 sum;
-    logic                                 mxr;
-    lcr_satp_mode_e                       satp_mode;
-    logic [ASID_W-1:0]                    asid;
-    logic [PMP_NUM-1:0][7:0]              pmpcfg;
-    logic [PMP_NUM-1:0][PMP_ADDR_W-1:0]   pmpaddr;
+    lcr_priv_e                          priv;
+    logic                               mprv;
+    lcr_priv_e                          mpp;
+    logic                               sum;
+    logic                               mxr;
+    lcr_satp_mode_e                     satp_mode;
+    logic [ASID_W-1:0]                  asid;
+    logic [PMP_NUM-1:0][7:0]            pmpcfg;
+    logic [PMP_NUM-1:0][PMP_ADDR_W-1:0] pmpaddr;
   } lcr_csr_t;
 
   // Effective privilege of a data access
@@ -314,8 +314,8 @@ package lcr_pkg;
 
   // WALKER
   typedef struct packed {
-    walk_id_t          id;
-    logic [VPN_W-1:0]  vpn;
+    walk_id_t         id;
+    logic [VPN_W-1:0] vpn;
   } lcr_walk_req_t;
 
   typedef enum logic [1:0] {
@@ -345,9 +345,7 @@ package lcr_pkg;
   localparam int unsigned PTE_PPN_LO = 10;
 
   // VRF
-  typedef struct packed {
-    logic [VREG_W-1:0] vreg;
-  } lcr_vrf_rd_req_t;
+  typedef struct packed {logic [VREG_W-1:0] vreg;} lcr_vrf_rd_req_t;
 
   typedef struct packed {
     logic [VREG_W-1:0] vreg;
@@ -365,11 +363,11 @@ package lcr_pkg;
 
   // Line address for ACQ_S and ACQ_M, byte address for GET and PUT
   typedef struct packed {
-    lcr_acq_op_e          op;
-    logic [SOURCE_W-1:0]  source;
-    pa_t                  addr;
-    lcr_size_e            size;
-    xword_t               data;  // PUT data, byte i at data[8*i+:8] counted from addr
+    lcr_acq_op_e         op;
+    logic [SOURCE_W-1:0] source;
+    pa_t                 addr;
+    lcr_size_e           size;
+    xword_t              data;    // PUT data, byte i at data[8*i+:8] counted from addr
   } lcr_acq_t;
 
   typedef enum logic [2:0] {
@@ -381,19 +379,17 @@ package lcr_pkg;
   } lcr_gnt_op_e;
 
   typedef struct packed {
-    lcr_gnt_op_e          op;
-    logic [SOURCE_W-1:0]  source;
-    logic [SINK_W-1:0]    sink;
-    logic                 beat;     // 0: line bytes 0..31, 1: bytes 32..63
-    logic [BEAT_W-1:0]    data;
-    logic [BEAT_ECC_W-1:0] ecc;     // check byte of word i at ecc[8*i+:8]
-    logic                 corrupt;
-    logic                 denied;   // access error, uncached only
+    lcr_gnt_op_e           op;
+    logic [SOURCE_W-1:0]   source;
+    logic [SINK_W-1:0]     sink;
+    logic                  beat;     // 0: line bytes 0..31, 1: bytes 32..63
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_ECC_W-1:0] ecc;      // check byte of word i at ecc[8*i+:8]
+    logic                  corrupt;
+    logic                  denied;   // access error, uncached only
   } lcr_gnt_t;
 
-  typedef struct packed {
-    logic [SINK_W-1:0] sink;
-  } lcr_gack_t;
+  typedef struct packed {logic [SINK_W-1:0] sink;} lcr_gack_t;
 
   typedef enum logic [0:0] {
     PRB_TO_S = 1'b0,
@@ -401,23 +397,23 @@ package lcr_pkg;
   } lcr_prb_op_e;
 
   typedef struct packed {
-    lcr_prb_op_e                op;
-    logic [LINE_ADDR_W-1:0]     line;
+    lcr_prb_op_e            op;
+    logic [LINE_ADDR_W-1:0] line;
   } lcr_prb_t;
 
   typedef enum logic [0:0] {
     PACK      = 1'b0,
-    PACK_DATA = 1'b1  // line was M, two beats follow in this message
+    PACK_DATA = 1'b1   // line was M, two beats follow in this message
   } lcr_pack_op_e;
 
   typedef struct packed {
-    lcr_pack_op_e            op;
-    lcr_mesi_e               had;   // state before the probe, MESI_I when not present
-    logic [LINE_ADDR_W-1:0]  line;
-    logic                    beat;
-    logic [BEAT_W-1:0]       data;
-    logic [BEAT_ECC_W-1:0]   ecc;
-    logic                    corrupt;
+    lcr_pack_op_e           op;
+    lcr_mesi_e              had;      // state before the probe, MESI_I when not present
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   beat;
+    logic [BEAT_W-1:0]      data;
+    logic [BEAT_ECC_W-1:0]  ecc;
+    logic                   corrupt;
   } lcr_pack_t;
 
   typedef enum logic [0:0] {
@@ -426,40 +422,56 @@ package lcr_pkg;
   } lcr_rel_op_e;
 
   typedef struct packed {
-    lcr_rel_op_e             op;
-    lcr_mesi_e               had;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic                    beat;
-    logic [BEAT_W-1:0]       data;
-    logic [BEAT_ECC_W-1:0]   ecc;
-    logic                    corrupt;
+    lcr_rel_op_e            op;
+    lcr_mesi_e              had;
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   beat;
+    logic [BEAT_W-1:0]      data;
+    logic [BEAT_ECC_W-1:0]  ecc;
+    logic                   corrupt;
   } lcr_rel_t;
 
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line;
-  } lcr_rack_t;
+  typedef struct packed {logic [LINE_ADDR_W-1:0] line;} lcr_rack_t;
 
   // PHYSICAL MEMORY ATTRIBUTES
   typedef struct packed {
     pa_t  base;
-    pa_t  mask;       // region is base | (any bits of mask), mask is 2^n - 1
-    logic io;         // non-cacheable, executes at the ROB head, no misaligned access
-    logic atomic;     // AMO and LR/SC allowed
+    pa_t  mask;      // region is base | (any bits of mask), mask is 2^n - 1
+    logic io;        // non-cacheable, executes at the ROB head, no misaligned access
+    logic atomic;    // AMO and LR/SC allowed
     logic readable;
     logic writable;
   } lcr_pma_region_t;
 
   localparam int unsigned PMA_NUM = 3;
   localparam lcr_pma_region_t [PMA_NUM-1:0] PMA_REGIONS_DEFAULT = '{
-    // main memory, 2 GiB at 0x8000_0000
-    '{base: 56'h00_0000_8000_0000, mask: 56'h00_0000_7fff_ffff,
-      io: 1'b0, atomic: 1'b1, readable: 1'b1, writable: 1'b1},
-    // main memory, 64 GiB at 0x10_0000_0000
-    '{base: 56'h00_0010_0000_0000, mask: 56'h00_000f_ffff_ffff,
-      io: 1'b0, atomic: 1'b1, readable: 1'b1, writable: 1'b1},
-    // device space, 256 MiB at 0x1000_0000
-    '{base: 56'h00_0000_1000_0000, mask: 56'h00_0000_0fff_ffff,
-      io: 1'b1, atomic: 1'b0, readable: 1'b1, writable: 1'b1}
+      // main memory, 2 GiB at 0x8000_0000
+      '{
+          base: 56'h00_0000_8000_0000,
+          mask: 56'h00_0000_7fff_ffff,
+          io: 1'b0,
+          atomic: 1'b1,
+          readable: 1'b1,
+          writable: 1'b1
+      },
+      // main memory, 64 GiB at 0x10_0000_0000
+      '{
+          base: 56'h00_0010_0000_0000,
+          mask: 56'h00_000f_ffff_ffff,
+          io: 1'b0,
+          atomic: 1'b1,
+          readable: 1'b1,
+          writable: 1'b1
+      },
+      // device space, 256 MiB at 0x1000_0000
+      '{
+          base: 56'h00_0000_1000_0000,
+          mask: 56'h00_0000_0fff_ffff,
+          io: 1'b1,
+          atomic: 1'b0,
+          readable: 1'b1,
+          writable: 1'b1
+      }
   };
 
   typedef struct packed {
@@ -481,7 +493,7 @@ package lcr_pkg;
   typedef struct packed {
     logic     hit;
     logic     miss;
-    logic     retry;      // lost a same-cycle walk allocation, replay at once
+    logic     retry;         // lost a same-cycle walk allocation, replay at once
     logic     walk_full;
     walk_id_t walk_id;
     pa_t      paddr;
@@ -511,15 +523,15 @@ package lcr_pkg;
 
   // Wake events seen by the replay controller
   typedef struct packed {
-    lcr_walk_done_t                 walk_done;
-    logic                           mshr_freed;
-    logic                           fill_valid;
-    mshr_idx_t                      fill_mshr;
-    logic [1:0]                     sq_data_valid;  // store-data port, atomics
-    sq_idx_t [1:0]                  sq_data_idx;
-    logic                           sq_leave_valid;  // SQ entry moved to the CSB
-    sq_idx_t                        sq_leave_idx;
-    logic                           fence_done;
+    lcr_walk_done_t walk_done;
+    logic           mshr_freed;
+    logic           fill_valid;
+    mshr_idx_t      fill_mshr;
+    logic [1:0]     sq_data_valid;   // store-data port, atomics
+    sq_idx_t [1:0]  sq_data_idx;
+    logic           sq_leave_valid;  // SQ entry moved to the CSB
+    sq_idx_t        sq_leave_idx;
+    logic           fence_done;
   } lcr_wake_t;
 
   // L3 outcome of one pass of a load
@@ -570,7 +582,7 @@ package lcr_pkg;
   } lcr_dc_tag_req_t;
 
   typedef struct packed {
-    logic      valid;   // L2: op still live and needs data
+    logic      valid;  // L2: op still live and needs data
     pa_t       paddr;
     lcr_size_e size;
   } lcr_dc_ld_req_t;
@@ -579,29 +591,30 @@ package lcr_pkg;
     logic             hit;
     logic [WAY_W-1:0] way;
     lcr_mesi_e        state;
-    logic             tag_ce;   // correctable tag error, replay
-    logic             tag_ue;   // uncorrectable tag error
-    logic             granted;  // sub-bank granted, data follows in L3
+    logic             tag_ce;     // correctable tag error, replay
+    logic             tag_ue;     // uncorrectable tag error
+    logic             granted;    // sub-bank granted, data follows in L3
     logic             mshr_wait;  // miss, wait for fill of mshr_id
     mshr_idx_t        mshr_id;
     logic             mshr_full;  // miss, no MSHR or set fully reserved
+    logic             tag_busy;   // control pipe writes the tag row, replay
   } lcr_dc_ld_rsp_t;
 
   // L3: load-relative bytes read from the array with their error status
   typedef struct packed {
-    xword_t                 data;
-    logic                   ce;
-    logic                   ue;
-    logic [WORD_ECC_W-1:0]  syndrome;
+    xword_t                data;
+    logic                  ce;
+    logic                  ue;
+    logic [WORD_ECC_W-1:0] syndrome;
   } lcr_dc_ld_data_t;
 
   // INTERNAL: CSB DRAIN
   typedef struct packed {
-    csb_idx_t                      csb_idx;
-    logic [LINE_ADDR_W-1:0]        line;
-    logic [LINE_BYTES-1:0]         mask;
-    logic [LINE_BYTES*8-1:0]       data;
-    logic                          poison;  // some byte came from poisoned store data
+    csb_idx_t                csb_idx;
+    logic [LINE_ADDR_W-1:0]  line;
+    logic [LINE_BYTES-1:0]   mask;
+    logic [LINE_BYTES*8-1:0] data;
+    logic                    poison;   // some byte came from poisoned store data
   } lcr_drain_req_t;
 
   typedef enum logic [1:0] {

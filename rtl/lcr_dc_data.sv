@@ -1,0 +1,309 @@
+// Data banks of the cache with sub-bank arbitration and load read align.
+module lcr_dc_data
+  import lcr_pkg::*;
+#(
+    localparam int unsigned WORD_W = $clog2(WORDS_PER_LINE)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LOADS, L2
+    input  logic      [LD_PIPES-1:0]            ld_valid_i,   // live and tags readable
+    input  pa_t       [LD_PIPES-1:0]            ld_paddr_i,
+    input  lcr_size_e [LD_PIPES-1:0]            ld_size_i,
+    input  logic      [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
+    output logic      [LD_PIPES-1:0]            ld_granted_o,
+
+    // LOADS, L3
+    output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
+
+    // DRAIN
+    input  logic                 drain_urgent_i,
+    input  logic                 drain_rd_valid_i,
+    input  logic [    SET_W-1:0] drain_rd_set_i,
+    input  logic [    WAY_W-1:0] drain_rd_way_i,
+    input  logic [   WORD_W-1:0] drain_rd_word_i,
+    output logic                 drain_rd_gnt_o,
+    output logic [WORD_CW_W-1:0] drain_rd_data_o,   // cycle after the grant
+    input  logic                 drain_wr_valid_i,
+    input  logic [    SET_W-1:0] drain_wr_set_i,
+    input  logic [    WAY_W-1:0] drain_wr_way_i,
+    input  logic [   WORD_W-1:0] drain_wr_word_i,
+    input  logic [WORD_CW_W-1:0] drain_wr_data_i,
+    output logic                 drain_wr_gnt_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned RAMS = BANKS * SUBBANKS;
+  localparam int unsigned RAM_W = $clog2(RAMS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SUB_W = $clog2(SUBBANKS);
+  localparam int unsigned BYTE_OFF_W = 3;
+  localparam int unsigned SET_HIGH_W = SET_W - SUB_W;
+
+  typedef logic [DATA_ROW_W-1:0] row_t;
+
+  function automatic row_t make_row(logic [SET_HIGH_W-1:0] set_high, logic [WAY_W-1:0] way,
+                                    logic half);
+    return {set_high, way, half};
+  endfunction
+
+  logic [RAMS-1:0] ram_req;
+  logic [RAMS-1:0] ram_we;
+  row_t [RAMS-1:0] ram_addr;
+  logic [RAMS-1:0][WORD_CW_W-1:0] ram_rdata;
+
+  logic [LD_PIPES-1:0][BANK_W-1:0] first_bank;
+  logic [LD_PIPES-1:0][BANK_W-1:0] second_bank;
+  logic [LD_PIPES-1:0] second_half;
+  logic [LD_PIPES-1:0] two_words;
+  logic [LD_PIPES-1:0][SUB_W-1:0] sub;
+  logic [LD_PIPES-1:0][RAMS-1:0] use_ram;
+  logic [LD_PIPES-1:0][RAMS-1:0] use_half;
+  logic [LD_PIPES-1:0][RAMS-1:0] lose;
+  logic [LD_PIPES-1:0][RAMS-1:0] ld_read;
+  logic same_line;
+  logic [RAMS-1:0] share;
+  logic [RAMS-1:0] conflict;
+  logic loser;
+
+  logic [RAMS-1:0] drain_rd_req;
+  logic [RAMS-1:0] drain_wr_req;
+  logic [RAMS-1:0] drain_rd_gnt;
+  logic [RAMS-1:0] drain_wr_gnt;
+  logic [RAMS-1:0] load_hold;
+  logic [RAMS-1:0] drain_take;
+
+  logic load_first_q;
+  logic [RAM_W-1:0] drain_rd_ram_q;
+
+  logic [LD_PIPES-1:0] l3_valid_q;
+  logic [LD_PIPES-1:0][BANK_W-1:0] l3_bank_q;
+  logic [LD_PIPES-1:0][SUB_W-1:0] l3_sub_q;
+  logic [LD_PIPES-1:0][BYTE_OFF_W-1:0] l3_offset_q;
+  logic [LD_PIPES-1:0] l3_two_q;
+
+  // LOAD ACCESSES
+  // A load within one line but across a word boundary reads the next bank as well. Bank 3 wraps
+  // to bank 0 in the upper half of the line.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_access
+    logic [BYTE_OFF_W-1:0] offset;
+
+    assign offset = ld_paddr_i[pipe][BYTE_OFF_W-1:0];
+    assign first_bank[pipe] = ld_paddr_i[pipe][BYTE_OFF_W+:BANK_W];
+    assign second_bank[pipe] = first_bank[pipe] + BANK_W'(1);
+    assign second_half[pipe] = ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] || first_bank[pipe] == '1;
+    assign sub[pipe] = ld_paddr_i[pipe][LINE_OFF_W+:SUB_W];
+
+    always_comb begin
+      case (ld_size_i[pipe])
+        SIZE_B:  two_words[pipe] = 1'b0;
+        SIZE_H:  two_words[pipe] = offset == 3'd7;
+        SIZE_W:  two_words[pipe] = offset > 3'd4;
+        default: two_words[pipe] = offset != 3'd0;
+      endcase
+    end
+
+    for (genvar ram = 0; ram < RAMS; ram++) begin : g_use
+      localparam logic [BANK_W-1:0] BANK = BANK_W'(ram / SUBBANKS);
+      localparam logic [SUB_W-1:0] SUB = SUB_W'(ram % SUBBANKS);
+      logic first;
+      logic second;
+
+      assign first = first_bank[pipe] == BANK;
+      assign second = two_words[pipe] && second_bank[pipe] == BANK;
+      assign use_ram[pipe][ram] = ld_valid_i[pipe] && sub[pipe] == SUB && (first || second);
+      assign use_half[pipe][ram] = first ? ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] : second_half[pipe];
+    end
+  end
+
+  // ARBITRATION
+  // Every grant is decided from the request flops alone. Requests are made on a live load whether
+  // or not it hits, so the late hit way enters only the row address.
+  assign same_line = ld_paddr_i[0][PA_W-1:LINE_OFF_W] == ld_paddr_i[1][PA_W-1:LINE_OFF_W];
+  assign share = {RAMS{same_line}} & ~(use_half[0] ^ use_half[1]);
+  assign conflict = use_ram[0] & use_ram[1] & ~share;
+  assign loser = !load_first_q;
+
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_arb
+    localparam logic [RAM_W-1:0] RAM = RAM_W'(ram);
+
+    assign drain_rd_req[ram] = drain_rd_valid_i &&
+        {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]} == RAM;
+    assign drain_wr_req[ram] = drain_wr_valid_i &&
+        {drain_wr_word_i[BANK_W-1:0], drain_wr_set_i[SUB_W-1:0]} == RAM;
+    assign load_hold[ram] = use_ram[0][ram] || use_ram[1][ram];
+
+    // An urgent drain has a probe waiting on its pinned line and goes ahead of loads.
+    assign drain_take[ram] = drain_urgent_i && (drain_rd_req[ram] || drain_wr_req[ram]);
+    assign drain_wr_gnt[ram] = drain_wr_req[ram] && (drain_urgent_i || !load_hold[ram]);
+    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] &&
+        (drain_urgent_i || !load_hold[ram]);
+
+    for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      assign lose[pipe][ram] = use_ram[pipe][ram] &&
+          (drain_take[ram] || (conflict[ram] && loser == 1'(pipe)));
+      assign ld_read[pipe][ram] = use_ram[pipe][ram] && !lose[pipe][ram];
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_grant
+    assign ld_granted_o[pipe] = ld_valid_i[pipe] && lose[pipe] == '0;
+  end
+
+  assign drain_rd_gnt_o = |drain_rd_gnt;
+  assign drain_wr_gnt_o = |drain_wr_gnt;
+
+  // The pipe that lost a conflict goes first next time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_first_q <= 1'b0;
+    end else if (conflict != '0) begin
+      load_first_q <= !load_first_q;
+    end
+  end
+
+  // DATA RAMS
+  // Source selects come from the grants. The hit way of a load passes only the last mux level.
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram
+    logic [WAY_W-1:0] load_way;
+    row_t load_row;
+
+    // A shared read ORs both ways, since a pipe whose tag copy has a flipped bit has no match
+    // and its way is zero.
+    assign load_way = ({WAY_W{ld_read[0][ram]}} & ld_way_i[0]) | ({WAY_W{ld_read[1][ram]}} & ld_way_i[1]);
+    assign load_row = ld_read[0][ram] ? make_row(
+        ld_paddr_i[0][LINE_OFF_W+SUB_W+:SET_HIGH_W], load_way, use_half[0][ram]
+    ) : make_row(
+        ld_paddr_i[1][LINE_OFF_W+SUB_W+:SET_HIGH_W], load_way, use_half[1][ram]
+    );
+
+    assign ram_req[ram] = drain_wr_gnt[ram] || drain_rd_gnt[ram] || |{ld_read[0][ram], ld_read[1][ram]};
+    assign ram_we[ram] = drain_wr_gnt[ram];
+
+    always_comb begin
+      if (drain_wr_gnt[ram]) begin
+        ram_addr[ram] =
+            make_row(drain_wr_set_i[SET_W-1:SUB_W], drain_wr_way_i, drain_wr_word_i[WORD_W-1]);
+      end else if (drain_rd_gnt[ram]) begin
+        ram_addr[ram] =
+            make_row(drain_rd_set_i[SET_W-1:SUB_W], drain_rd_way_i, drain_rd_word_i[WORD_W-1]);
+      end else begin
+        ram_addr[ram] = load_row;
+      end
+    end
+
+    lcr_sram_1p #(
+        .DEPTH(DATA_ROWS),
+        .WIDTH(WORD_CW_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[ram]),
+        .we_i   (ram_we[ram]),
+        .addr_i (ram_addr[ram]),
+        .wdata_i(drain_wr_data_i),
+        .rdata_o(ram_rdata[ram])
+    );
+  end
+
+  // DRAIN READ RETURN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_rd_ram_q <= '0;
+    end else if (drain_rd_gnt_o) begin
+      drain_rd_ram_q <= {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]};
+    end
+  end
+
+  assign drain_rd_data_o = ram_rdata[drain_rd_ram_q];
+
+  // L3 ALIGN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_valid_q  <= '0;
+      l3_bank_q   <= '0;
+      l3_sub_q    <= '0;
+      l3_offset_q <= '0;
+      l3_two_q    <= '0;
+    end else begin
+      l3_valid_q <= ld_granted_o;
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        l3_bank_q[pipe]   <= first_bank[pipe];
+        l3_sub_q[pipe]    <= sub[pipe];
+        l3_offset_q[pipe] <= ld_paddr_i[pipe][BYTE_OFF_W-1:0];
+        l3_two_q[pipe]    <= two_words[pipe];
+      end
+    end
+  end
+
+  // The load gets the raw bytes. A correctable error replays it, so the corrected word never needs
+  // to reach the aligner.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3
+    logic [1:0][WORD_CW_W-1:0] word;
+    logic [1:0][WORD_ECC_W-1:0] syndrome;
+    logic [1:0] single_error;
+    logic [1:0] double_error;
+    logic [1:0] used;
+
+    assign word[0] = ram_rdata[{l3_bank_q[pipe], l3_sub_q[pipe]}];
+    assign word[1] = ram_rdata[{l3_bank_q[pipe]+BANK_W'(1), l3_sub_q[pipe]}];
+    assign used = {l3_valid_q[pipe] && l3_two_q[pipe], l3_valid_q[pipe]};
+
+    for (genvar half = 0; half < 2; half++) begin : g_word
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Correction is not on the load path, see above.
+      logic [XLEN-1:0] corrected_data;
+      logic [WORD_ECC_W-1:0] corrected_check;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      lcr_ecc_dec #(
+          .DATA_W(XLEN)
+      ) u_dec (
+          .data_i        (word[half][XLEN-1:0]),
+          .check_i       (word[half][WORD_CW_W-1:XLEN]),
+          .syndrome_o    (syndrome[half]),
+          .data_o        (corrected_data),
+          .check_o       (corrected_check),
+          .single_error_o(single_error[half]),
+          .double_error_o(double_error[half])
+      );
+    end
+
+    always_comb begin
+      ld_data_o[pipe].data = XLEN'({word[1][XLEN-9:0], word[0][XLEN-1:0]} >> {l3_offset_q[pipe], 3'b000});
+      ld_data_o[pipe].ue = |(used & double_error);
+      ld_data_o[pipe].ce = |(used & single_error) && !ld_data_o[pipe].ue;
+      ld_data_o[pipe].syndrome = '0;
+      if (used[0] && syndrome[0] != '0) begin
+        ld_data_o[pipe].syndrome = syndrome[0];
+      end else if (used[1]) begin
+        ld_data_o[pipe].syndrome = syndrome[1];
+      end
+    end
+
+    // Correction and scrub of data words are not built yet, so a correctable error on a load is
+    // flagged here. Uncorrectable words pass on as ue and poison the load.
+    `LCR_ASSERT(a_no_data_ce, !ld_data_o[pipe].ce)
+    `LCR_ASSERT(a_within_line,
+                ld_valid_i[pipe] && two_words[pipe] |-> !(ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] && first_bank[pipe] == '1))
+    `LCR_COVER(c_two_words, ld_granted_o[pipe] && two_words[pipe])
+    `LCR_COVER(c_wrap, ld_granted_o[pipe] && two_words[pipe] && first_bank[pipe] == '1)
+    `LCR_COVER(c_lost, ld_valid_i[pipe] && !ld_granted_o[pipe])
+    `LCR_COVER(c_ue, ld_data_o[pipe].ue)
+  end
+
+  // ASSERTIONS
+  `LCR_ASSERT_ONEHOT0(a_drain_rd_onehot, drain_rd_req)
+  `LCR_ASSERT_ONEHOT0(a_drain_wr_onehot, drain_wr_req)
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram_checks
+    `LCR_ASSERT(a_one_source, $onehot0(
+                {drain_wr_gnt[ram], drain_rd_gnt[ram], ld_read[0][ram] || ld_read[1][ram]}))
+    `LCR_ASSERT(a_shared_row, ld_read[0][ram] && ld_read[1][ram] |-> share[ram])
+  end
+  `LCR_COVER(c_shared_read, ld_granted_o == '1 && (ld_read[0] & ld_read[1]) != '0)
+  `LCR_COVER(c_load_conflict, conflict != '0)
+  `LCR_COVER(c_drain_both_slots, drain_rd_gnt_o && drain_wr_gnt_o)
+  `LCR_COVER(c_drain_urgent, drain_urgent_i && (drain_take & load_hold) != '0)
+
+endmodule

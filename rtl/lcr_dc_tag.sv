@@ -1,0 +1,284 @@
+// Tag copies, line state and pseudo-LRU of the data cache.
+module lcr_dc_tag
+  import lcr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LOAD PIPES
+    input  lcr_dc_tag_req_t [LD_PIPES-1:0]            ld_tag_req_i,  // L0
+    input  lcr_dc_ld_req_t  [LD_PIPES-1:0]            ld_req_i,      // L2
+    output logic            [LD_PIPES-1:0]            ld_busy_o,
+    output logic            [LD_PIPES-1:0]            ld_hit_o,
+    output logic            [LD_PIPES-1:0][WAY_W-1:0] ld_way_o,
+    output lcr_mesi_e       [LD_PIPES-1:0]            ld_state_o,
+    output logic            [LD_PIPES-1:0]            ld_tag_ce_o,
+    output logic            [LD_PIPES-1:0]            ld_tag_ue_o,
+
+    // CONTROL PIPE
+    input  logic                      ctrl_rd_valid_i,
+    input  logic      [    SET_W-1:0] ctrl_rd_set_i,
+    output logic      [TAG_ROW_W-1:0] ctrl_row_o,
+    input  logic      [    SET_W-1:0] ctrl_state_set_i,
+    output lcr_mesi_e [     WAYS-1:0] ctrl_state_o,
+    input  logic                      tag_wr_valid_i,
+    input  logic      [    SET_W-1:0] tag_wr_set_i,
+    input  logic      [TAG_ROW_W-1:0] tag_wr_row_i,
+    input  logic                      state_wr_valid_i,
+    input  logic      [    SET_W-1:0] state_wr_set_i,
+    input  logic      [    WAY_W-1:0] state_wr_way_i,
+    input  lcr_mesi_e                 state_wr_state_i,
+
+    // VICTIM CHOICE
+    input  logic [SET_W-1:0] victim_set_i,
+    input  logic [ WAYS-1:0] victim_block_i,
+    output logic             victim_valid_o,
+    output logic [WAY_W-1:0] victim_way_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned COPIES = LD_PIPES + 1;
+  localparam int unsigned CTRL_COPY = LD_PIPES;
+  localparam int unsigned LRU_W = WAYS - 1;
+
+  typedef logic [LRU_W-1:0] lru_t;
+
+  // Point every node on the way's path away from it.
+  function automatic lru_t lru_touch(lru_t lru, logic [WAY_W-1:0] way);
+    lru_t next;
+    next = lru;
+    next[0] = !way[2];
+    next[1+way[2]] = !way[1];
+    next[3+way[2:1]] = !way[0];
+    return next;
+  endfunction
+
+  logic [COPIES-1:0] ram_req;
+  logic [COPIES-1:0][SET_W-1:0] ram_addr;
+  logic [COPIES-1:0][TAG_ROW_W-1:0] ram_rdata;
+
+  lcr_mesi_e [WAYS-1:0] state_q[SETS];
+  lru_t lru_q[SETS];
+
+  logic [LD_PIPES-1:0] l1_read_q;
+  logic [LD_PIPES-1:0] l1_blocked_q;
+  logic [LD_PIPES-1:0][SET_W-1:0] l1_set_q;
+  logic [LD_PIPES-1:0][TAG_ROW_W-1:0] l2_row_q;
+  logic [LD_PIPES-1:0][SET_W-1:0] l2_set_q;
+  logic [LD_PIPES-1:0] l2_busy_q;
+  logic [LD_PIPES-1:0] l2_read_q;
+
+  logic [LD_PIPES-1:0] l3_hit_q;
+  logic [LD_PIPES-1:0][SET_W-1:0] l3_set_q;
+  logic [LD_PIPES-1:0][WAY_W-1:0] l3_way_q;
+
+  // TAG RAMS
+  // A tag write goes to all three copies at once, so no load reads tags in that cycle.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_load_port
+    assign ram_req[pipe]  = tag_wr_valid_i || ld_tag_req_i[pipe].valid;
+    assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i : ld_tag_req_i[pipe].set;
+  end
+
+  assign ram_req[CTRL_COPY]  = tag_wr_valid_i || ctrl_rd_valid_i;
+  assign ram_addr[CTRL_COPY] = tag_wr_valid_i ? tag_wr_set_i : ctrl_rd_set_i;
+  assign ctrl_row_o          = ram_rdata[CTRL_COPY];
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    lcr_sram_1p #(
+        .DEPTH(SETS),
+        .WIDTH(TAG_ROW_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[copy]),
+        .we_i   (tag_wr_valid_i),
+        .addr_i (ram_addr[copy]),
+        .wdata_i(tag_wr_row_i),
+        .rdata_o(ram_rdata[copy])
+    );
+  end
+
+  // LOAD PIPELINE
+  // A load in L1 during a tag write to its set holds the old row but will see the new state in L2,
+  // so it is reported busy as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_read_q    <= '0;
+      l1_blocked_q <= '0;
+      l1_set_q     <= '0;
+      l2_set_q     <= '0;
+      l2_busy_q    <= '0;
+      l2_read_q    <= '0;
+    end else begin
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        l1_read_q[pipe] <= ld_tag_req_i[pipe].valid && !tag_wr_valid_i;
+        l1_blocked_q[pipe] <= ld_tag_req_i[pipe].valid && tag_wr_valid_i;
+        l1_set_q[pipe] <= ld_tag_req_i[pipe].set;
+        l2_set_q[pipe] <= l1_set_q[pipe];
+        l2_read_q[pipe] <= l1_read_q[pipe];
+        l2_busy_q[pipe]    <= l1_blocked_q[pipe] ||
+            (l1_read_q[pipe] && tag_wr_valid_i && tag_wr_set_i == l1_set_q[pipe]);
+      end
+    end
+  end
+
+  // Row flops left unreset, l2_read_q guards them
+  always_ff @(posedge clk_i) begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (l1_read_q[pipe]) begin
+        l2_row_q[pipe] <= ram_rdata[pipe];
+      end
+    end
+  end
+
+  // L2 COMPARE
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_compare
+    logic [WAYS-1:0] way_valid;
+    logic [WAYS-1:0] match;
+    logic [WAYS-1:0] single_error;
+    logic [WAYS-1:0] double_error;
+    logic [WAY_W-1:0] way;
+    logic live;
+
+    for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_way
+      logic [TAG_CW_W-1:0] codeword;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Loads compare raw tags and use only the decoder's error flags.
+      logic [TAG_ECC_W-1:0] syndrome;
+      logic [TAG_W-1:0] corrected_tag;
+      logic [TAG_ECC_W-1:0] corrected_check;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign codeword = l2_row_q[pipe][way_index*TAG_CW_W+:TAG_CW_W];
+      assign way_valid[way_index] = state_q[l2_set_q[pipe]][way_index] != MESI_I;
+      assign match[way_index] = way_valid[way_index] &&
+          codeword[TAG_W-1:0] == ld_req_i[pipe].paddr[PA_W-1:PA_W-TAG_W];
+
+      lcr_ecc_dec #(
+          .DATA_W(TAG_W)
+      ) u_dec (
+          .data_i        (codeword[TAG_W-1:0]),
+          .check_i       (codeword[TAG_CW_W-1:TAG_W]),
+          .syndrome_o    (syndrome),
+          .data_o        (corrected_tag),
+          .check_o       (corrected_check),
+          .single_error_o(single_error[way_index]),
+          .double_error_o(double_error[way_index])
+      );
+    end
+
+    always_comb begin
+      way = '0;
+      for (int way_index = 0; way_index < WAYS; way_index++) begin
+        if (match[way_index]) begin
+          way |= WAY_W'(way_index);
+        end
+      end
+    end
+
+    assign live = ld_req_i[pipe].valid && !l2_busy_q[pipe];
+    assign ld_busy_o[pipe] = ld_req_i[pipe].valid && l2_busy_q[pipe];
+    assign ld_way_o[pipe] = way;
+    assign ld_tag_ce_o[pipe] = live && |(way_valid & single_error);
+    assign ld_tag_ue_o[pipe] = live && |(way_valid & double_error);
+    assign ld_hit_o[pipe] = live && |match && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe];
+    assign ld_state_o[pipe] = ld_hit_o[pipe] ? state_q[l2_set_q[pipe]][way] : MESI_I;
+
+    `LCR_ASSERT_ONEHOT0(a_match_onehot,
+                        live && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe] ? match : '0)
+  end
+
+  // STATE AND LRU
+  assign ctrl_state_o = state_q[ctrl_state_set_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_hit_q <= '0;
+      l3_set_q <= '0;
+      l3_way_q <= '0;
+    end else begin
+      l3_hit_q <= ld_hit_o;
+      l3_set_q <= l2_set_q;
+      l3_way_q <= ld_way_o;
+    end
+  end
+
+  // LRU is updated in L3 from registered hits to keep it off the compare path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < SETS; set++) begin
+        state_q[set] <= {WAYS{MESI_I}};
+        lru_q[set]   <= '0;
+      end
+    end else begin
+      if (state_wr_valid_i) begin
+        state_q[state_wr_set_i][state_wr_way_i] <= state_wr_state_i;
+      end
+      for (int set = 0; set < SETS; set++) begin
+        lru_t lru;
+        lru = lru_q[set];
+        for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+          if (l3_hit_q[pipe] && l3_set_q[pipe] == SET_W'(set)) begin
+            lru = lru_touch(lru, l3_way_q[pipe]);
+          end
+        end
+        lru_q[set] <= lru;
+      end
+    end
+  end
+
+  // VICTIM CHOICE
+  // An allowed invalid way is taken first, otherwise the tree is walked and steered away from
+  // a half or quarter that holds no allowed way.
+  always_comb begin
+    logic [WAYS-1:0] allowed;
+    logic [WAYS-1:0] allowed_invalid;
+    lru_t lru;
+    logic half;
+    logic quarter;
+    logic leaf;
+
+    allowed = ~victim_block_i;
+    lru = lru_q[victim_set_i];
+    for (int way_index = 0; way_index < WAYS; way_index++) begin
+      allowed_invalid[way_index] = allowed[way_index] && state_q[victim_set_i][way_index] == MESI_I;
+    end
+
+    half = lru[0];
+    if (allowed[{half, 2'b00}+:4] == '0) begin
+      half = !half;
+    end
+    quarter = lru[1+half];
+    if (allowed[{half, quarter, 1'b0}+:2] == '0) begin
+      quarter = !quarter;
+    end
+    leaf = lru[3+{half, quarter}];
+    if (!allowed[{half, quarter, leaf}]) begin
+      leaf = !leaf;
+    end
+
+    victim_way_o = {half, quarter, leaf};
+    for (int way_index = WAYS - 1; way_index >= 0; way_index--) begin
+      if (allowed_invalid[way_index]) begin
+        victim_way_o = WAY_W'(way_index);
+      end
+    end
+    victim_valid_o = |allowed;
+  end
+
+  // ASSERTIONS
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_checks
+    `LCR_ASSERT(a_l2_after_l0, ld_req_i[pipe].valid |-> l2_read_q[pipe] || l2_busy_q[pipe])
+    `LCR_ASSERT(a_l2_set,
+                ld_req_i[pipe].valid |-> ld_req_i[pipe].paddr[LINE_OFF_W+:SET_W] == l2_set_q[pipe])
+    `LCR_ASSERT_KNOWN(a_hit_known, ld_hit_o[pipe])
+    `LCR_COVER(c_busy, ld_busy_o[pipe])
+    `LCR_COVER(c_hit, ld_hit_o[pipe])
+    `LCR_COVER(c_tag_error, ld_tag_ce_o[pipe] || ld_tag_ue_o[pipe])
+  end
+  `LCR_ASSERT(a_ctrl_read_no_write, !(ctrl_rd_valid_i && tag_wr_valid_i))
+  `LCR_ASSERT(a_victim_allowed, victim_valid_o |-> !victim_block_i[victim_way_o])
+  `LCR_COVER(c_same_set_hits, l3_hit_q == '1 && l3_set_q[0] == l3_set_q[1])
+
+endmodule
