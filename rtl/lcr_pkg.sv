@@ -628,4 +628,23 @@ package lcr_pkg;
     lcr_drain_status_e status;
   } lcr_drain_rsp_t;
 
+  // INTERNAL: ERROR EVENTS
+  typedef enum logic [3:0] {
+    ERR_SRC_LOAD        = 4'd0,
+    ERR_SRC_DRAIN       = 4'd1,
+    ERR_SRC_PROBE_EVICT = 4'd2,
+    ERR_SRC_TAG         = 4'd3
+  } lcr_err_src_e;
+
+  // Event ports in priority order: load pipe 0, load pipe 1, drain, control pipe
+  localparam int unsigned ERR_PORTS = 4;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  uncorrectable;
+    lcr_err_src_e          source;
+    logic [WORD_ECC_W-1:0] syndrome;
+    pa_t                   paddr;
+  } lcr_err_event_t;
+
 endpackage

@@ -1,0 +1,470 @@
+Interface specification
+=======================
+
+This note specifies what is seen at the ports of ``lcr_lsu`` and its APB registers. It is written so that the
+reference model and the testbench can be built from it alone. Types and widths are those of ``rtl/lcr_pkg.sv``.
+
+Clock and resets
+----------------
+
+The block has one clock, ``clk_i``, with a 2.5 ns period. Every input is sampled and every output changes on its
+rising edge. There are two reset domains on that clock. Both resets are active low and asynchronous, and their
+deassertion is synchronized to ``clk_i`` outside the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Reset
+     - Resets
+     - While asserted
+   * - ``rst_ni``
+     - queues, pipes, DTLB, CSB, cache state (all lines become Invalid), MSHRs, link state
+     - every ready output of the LSU ports is low and every valid output is low. The APB port and the error log
+       keep working.
+   * - ``presetn_i``
+     - APB port, error log registers, error interrupt
+     - ``pready_o`` and ``err_irq_o`` are low and no event is logged. The LSU runs on.
+
+No port accepts a transfer while the logic behind it is in reset. Ready outputs are registered, so the first cycle
+in which a port can accept a transfer is the cycle after the first rising edge at which ``rst_ni`` is high. A
+transfer offered in the first cycle after reset is held by the sender until ready, as on any valid/ready port.
+
+An LSU reset drops every operation in flight and every dirty line. After ``rst_ni`` rises, the LSU raises
+``link_reset_req_o`` and keeps every L2 link channel idle (no valid, no ready) until it samples
+``link_reset_ack_i`` high. It then drops the request. The L2 must, before it acknowledges, discard every message in
+flight from or to this port, every partial beat and every ownership record it holds for this port. Loads that miss
+in this window replay, so a miss in the first cycle after the acknowledge is served normally.
+
+The error log keeps its contents through an LSU reset. Its inputs come from flops in the ``rst_ni`` domain, which
+are cleared asynchronously, so the log samples ``rst_ni`` through a two-flop synchronizer of its own domain and
+stages each event for two cycles before it touches a count or a record. An event whose staging window sees the
+synchronized ``rst_ni`` low is dropped. Events in the last two cycles before an LSU reset can therefore be lost, but
+a count or record is never partly updated.
+
+Operation classes and queue entries
+-----------------------------------
+
+Every memory operation is dispatched once in program order and receives exactly one queue entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - ``op``
+     - Entry
+     - Notes
+   * - ``OP_LOAD``, ``OP_VLOAD``
+     - LQ
+     - issued on a load pipe port (vector loads through ``vop_issue``)
+   * - ``OP_STORE``
+     - SQ
+     - address on ``sta_issue``, data on ``std_issue``
+   * - ``OP_LR``, ``OP_SC``, ``OP_AMO``
+     - SQ
+     - address on ``sta_issue``, source operand (SC, AMO) on ``std_issue``; result on ``op_done``
+   * - ``OP_FENCE``
+     - SQ
+     - FENCE (``fence_pred``, ``fence_succ``), FENCE.TSO (``fence_tso``) and FENCE.I (``fence_i``); not issued
+   * - ``OP_VSTORE``
+     - SQ
+     - scalar operands through ``vop_issue``, data from the VRF read port
+
+SFENCE.VMA is not dispatched. The ROB sends it on the SFENCE port when the instruction is at its head.
+
+Dispatch
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``disp_i[3:0]``
+     - in
+     - up to four operations, slot 0 oldest. Each slot has its own ``valid``.
+   * - ``disp_ready_o``
+     - out
+     - registered. High when at least four LQ and four SQ entries are free and the LSU is out of reset.
+   * - ``disp_lq_idx_o[3:0]``
+     - out
+     - registered. The k-th LQ operation of the group, counted in slot order, takes ``disp_lq_idx_o[k]``.
+   * - ``disp_sq_idx_o[3:0]``
+     - out
+     - registered. The same for SQ operations.
+   * - ``lq_free_o``, ``sq_free_o``
+     - out
+     - registered free entry counts.
+
+A group is accepted in a cycle where ``disp_ready_o`` is high and some slot is valid. Valid slots need not be
+contiguous. A dispatch in a cycle where ``flush_valid_i`` is high is ignored, and the ROB dispatches it again later
+if it still wants it. Entry indices wrap at 72 (LQ) and 48 (SQ). Each load records the SQ tail at its slot, which
+bounds its older stores.
+
+Issue
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``ld_issue_valid_i[p]``, ``ld_issue_ready_o[p]``, ``ld_issue_i[p]``
+     - in/out
+     - load pipe p. LQ index, base register value, 12-bit immediate, poison of the base.
+   * - ``sta_issue_*``
+     - in/out
+     - store-address pipe. SQ index, base, immediate, poison of the base.
+   * - ``std_issue_*``
+     - in/out
+     - store data. SQ index, 64-bit data (the low bytes are used), poison. Ready is high whenever the LSU is out
+       of reset.
+   * - ``vop_issue_*``
+     - in/out
+     - scalar operands of a vector operation (base, stride, poison) by LQ or SQ index.
+
+An operation is issued once on its port. Either load port can take any load. ``ld_issue_ready_o[p]`` is low in a
+cycle where a replay takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
+and store data may arrive in either order and in any cycles after dispatch. The address is ``base + sext(imm)``. An
+issue in a flush cycle for an operation that the flush kills is dropped. Issuing an operation that is not dispatched
+or already killed is a protocol error and is checked by an assertion.
+
+A load whose base is poisoned does not access memory. It writes back with ``poison`` set and no fault. A store whose
+base is poisoned completes with its address unknown to forwarding, and its data poison travels with the store.
+
+Load writeback
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``ld_wakeup_valid_o[p]``, ``ld_wakeup_rob_idx_o[p]``
+     - out
+     - L1 of pipe p. The load may write back two cycles later.
+   * - ``ld_cancel_valid_o[p]``, ``ld_cancel_rob_idx_o[p]``
+     - out
+     - L3. The load woken two cycles earlier will not write back in this pass.
+   * - ``ld_wb_valid_o[p]``, ``ld_wb_o[p]``
+     - out
+     - L3. ROB index, LQ index, 64-bit extended value, ``poison``, ``fault``.
+
+Every wakeup is followed two cycles later by exactly one writeback or cancel of the same ROB index on the same pipe,
+unless a flush kills the load in between, in which case neither appears. Each load that is not killed writes back
+exactly once. A load issued in cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue
+in cycle t+4 (load-to-use of four cycles).
+
+``poison`` is set when the value must not be used: the load faulted, found an uncorrectable error, forwarded
+poisoned store data or had a poisoned base. ``fault`` is set when a fault is recorded for the load. It is delivered
+only at the ROB head through the head fault report. A value with ``poison`` clear is the architecturally correct
+result of the load.
+
+Loads return little-endian data. LB, LH and LW sign-extend, and LBU, LHU and LWU (``zero_ext``) zero-extend.
+
+Store and operation completion
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``st_done_valid_o[1:0]``, ``st_done_o[1:0]``
+     - out
+     - a store's address has been translated and checked and its data is present. ROB index and ``fault``.
+   * - ``op_done_valid_o``, ``op_done_o``
+     - out
+     - LR, SC and AMO results, fence done, vector operation done with ``vl_trim`` and the trimmed ``vl``.
+
+Each store is reported exactly once unless it is killed. The ROB commits a store only after that report and a load
+only after its writeback, and commits a fence, atomic or vector operation only after its ``op_done``.
+
+Commit and head
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rob_head_i``
+     - in
+     - ROB index of the oldest uncommitted instruction, every cycle.
+   * - ``commit_lq_cnt_i``
+     - in
+     - 0 to 4 LQ operations commit this cycle, oldest first.
+   * - ``commit_sq_cnt_i``
+     - in
+     - 0 to 2 SQ operations commit this cycle, oldest first.
+   * - ``head_fault_valid_o``, ``head_fault_o``
+     - out
+     - registered. The operation at ``rob_head_i`` has a recorded fault: ROB index, cause, tval, vstart.
+   * - ``nonspec_req_o``, ``nonspec_rob_idx_o``, ``nonspec_gnt_i``
+     - out/in
+     - the head operation asks to make its first irreversible access.
+
+Ages are taken relative to ``rob_head_i``. ROB index a is older than b when ``a - head < b - head`` in 8-bit
+arithmetic.
+
+A fault is reported only for the operation at the ROB head. The ROB then traps by flushing from the head's index.
+Causes are the RISC-V exception codes: load and store address-misaligned (4, 6), access fault (5, 7), page fault
+(13, 15) and hardware error (19) for an uncorrectable data error. tval is the faulting virtual address, which for a
+vector operation is the address of the faulting element, with ``vstart`` its element index.
+
+An AMO, an SC, an LR and an uncached access change memory or a device when they execute, so they must never be
+flushed afterwards. Before its first such access the operation raises ``nonspec_req_o`` with its ROB index while it
+is the ROB head. The ROB answers with ``nonspec_gnt_i`` in any later cycle. Once it has granted, the ROB must not
+flush that operation, for an interrupt or any other reason, until the LSU reports it done or faulted. The LSU keeps
+the request up until the grant, and drops it if a flush kills the operation first.
+
+Flush
+-----
+
+``flush_valid_i`` with ``flush_rob_idx_i`` kills, in that cycle, every operation at or younger than that index that
+is not yet committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
+flush cycle to a killed entry (a fault write, a writeback, a replay wake or an MSHR fill) changes nothing for it. An
+MSHR always completes its fill, even when every waiting load was killed. Committed SQ entries are never killed,
+because their ROB indices may already be reused. Commit and flush may come in one cycle: the commit applies first,
+and the flush index must be younger than every operation committed in that cycle.
+
+Ordering replay
+---------------
+
+``ordrep_valid_o`` with ``ordrep_rob_idx_o`` asks the ROB to flush from a load and refetch it, because it broke
+store-load or load-load order. The ROB answers by a flush from that index in a later cycle.
+
+CSR state and SFENCE.VMA
+------------------------
+
+``csr_i`` carries the privilege mode, MPRV and MPP, SUM, MXR, the satp mode and ASID, and the 16 ``pmpcfg`` and
+``pmpaddr`` values. It may change only when no memory operation is in flight, as the core serializes CSR writes.
+Data accesses use ``data_priv``: MPP when MPRV is set in M-mode, the current privilege otherwise.
+
+``sfence_valid_i`` pulses for one cycle with ``sfence_i`` when SFENCE.VMA is at the ROB head. ``rs1_zero`` and
+``rs2_zero`` select a fence by address, by ASID, by both or of everything. An ASID fence keeps global entries. The
+LSU waits until no older store remains in the SQ or the CSB, invalidates the matching DTLB entries, marks every walk
+in flight stale, and pulses ``sfence_done_o``. A second SFENCE.VMA is not sent before the first is done.
+
+An address fence removes every DTLB entry whose page holds the address. An entry made from an Sv48 512 GiB leaf is
+matched on VA[47:39] alone, so every 1 GiB piece of that leaf goes.
+
+Translation and checks
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Result
+   * - effective privilege M, or satp mode Bare
+     - no translation, PA = VA[55:0]
+   * - the same with VA[63:56] not zero
+     - access fault
+   * - Sv39 with VA[63:38] not all equal, or Sv48 with VA[63:47] not all equal
+     - page fault
+   * - walker reports page fault, or leaf invalid
+     - page fault
+   * - walker reports access fault
+     - access fault
+   * - R clear (loads; MXR lets X stand for R), W clear (stores, AMOs)
+     - page fault
+   * - U clear in U-mode, U set in S-mode without SUM
+     - page fault
+   * - A clear, or D clear on a store or AMO
+     - page fault (the walker does not update PTEs)
+   * - superpage leaf with nonzero low PPN bits
+     - page fault
+   * - PMP denies any byte of the access
+     - access fault
+   * - no PMA region, or region not readable (loads) or writable (stores)
+     - access fault
+   * - AMO, LR or SC to a region without atomics, or misaligned
+     - access fault, address-misaligned
+   * - misaligned access to an I/O region
+     - access fault
+
+Page faults take priority over access faults, which take priority over misalignment of an I/O access. Load faults
+use codes 5 and 13, stores and AMOs codes 7 and 15. The PMA table is the parameter ``PMA_REGIONS``.
+
+Walker
+------
+
+A DTLB miss sends ``walk_req_o`` with an ID (0 to 3) and VA[47:12] on a valid/ready handshake. At most four walks
+are outstanding, with distinct IDs. The walker answers once per request with ``walk_rsp_valid_i``, in any order, with
+the leaf PTE, its level (0 for 4 KiB to 3 for 512 GiB), a page fault flag or an access fault flag. The response is
+always accepted. The walker reads page tables through the L2, so it sees every store that has left the CSB.
+
+Vector register file
+--------------------
+
+``vrf_rd_*`` is a valid/ready request for one 256-bit register, answered in request order by ``vrf_rd_rsp_valid_i``.
+``vrf_wr_*`` writes one register with a 32-bit byte enable and has no flow control. A vector load writes its new
+destination group, and every byte it does not load (masked-off, tail and those before vstart or after a fault) is
+written from the old destination group ``vd_old``. When a vector load traps, the ROB keeps the new mapping, so the
+restarted load finds the elements already loaded.
+
+L2 coherent link
+----------------
+
+The link has three channels, each a valid/ready handshake per direction. Beats carry 256 bits with one check byte
+per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Message
+     - Dir
+     - Meaning
+   * - ``ACQ_S``, ``ACQ_M``
+     - L1 to L2
+     - acquire a line for reading or for writing. ``source`` is the MSHR.
+   * - ``ACQ_GET``, ``ACQ_PUT``
+     - L1 to L2
+     - uncached read or write of up to 8 bytes at a byte address. ``source`` is 16.
+   * - ``GNT_S``, ``GNT_E``, ``GNT_M``
+     - L2 to L1
+     - grant with the line data, two beats, with a ``sink`` tag.
+   * - ``GNT_DATA``, ``GNT_PUTACK``
+     - L2 to L1
+     - uncached response, one beat. ``denied`` reports an access error.
+   * - grant-ack
+     - L1 to L2
+     - returns the ``sink`` of a grant after its last beat is written.
+   * - ``PRB_TO_S``, ``PRB_TO_I``
+     - L2 to L1
+     - downgrade or remove a line.
+   * - ``PACK``, ``PACK_DATA``
+     - L1 to L2
+     - probe answer. ``had`` is the state before the probe. ``PACK_DATA`` carries the line when it was M.
+   * - ``REL``, ``REL_DATA``
+     - L1 to L2
+     - release of an evicted line. ``REL_DATA`` carries an M line.
+   * - release-ack
+     - L2 to L1
+     - the L2 has taken the release.
+   * - link reset
+     - both
+     - ``link_reset_req_o`` and ``link_reset_ack_i`` as under Clock and resets.
+
+The ordering and race rules of the protocol are settled by the model check in ``doc/coherence.rst``. Check bits
+arrive with the fill data and are stored as received. A beat with ``corrupt`` set is stored with a check pattern
+that always decodes as uncorrectable. Probe and release data are corrected on the way out, or sent with ``corrupt``.
+
+APB error log
+-------------
+
+The APB4 port is a completer with zero wait states. Every register is 32 bits. Accesses with ``pprot_i[0]`` clear
+(unprivileged), to an unmapped address or writes to a read-only register complete with ``pslverr_o`` and change
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C435201
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - bit 0 interrupt enable, reset 1
+   * - 0x008
+     - ``STATUS``
+     - RW1C
+     - bit 0 corrected record valid, bit 1 uncorrected record valid, bit 2 interrupt pending. Writing 1 clears the
+       bit, and clearing a record bit frees that record for the next event.
+   * - 0x00C
+     - ``CE_COUNT``
+     - RW
+     - corrected events, saturating at 0xFFFFFFFF. Any write clears it.
+   * - 0x010
+     - ``UE_COUNT``
+     - RW
+     - uncorrected events, saturating. Any write clears it.
+   * - 0x014
+     - ``CE_INFO``
+     - RO
+     - bits 7:0 syndrome, bits 11:8 source of the first corrected event
+   * - 0x018, 0x01C
+     - ``CE_ADDR_LO``, ``CE_ADDR_HI``
+     - RO
+     - physical address of the first corrected event, bits 31:0 and 55:32
+   * - 0x020
+     - ``UE_INFO``
+     - RO
+     - syndrome and source of the first uncorrected event
+   * - 0x024, 0x028
+     - ``UE_ADDR_LO``, ``UE_ADDR_HI``
+     - RO
+     - physical address of the first uncorrected event
+
+Sources are 0 load data, 1 drain read, 2 probe or eviction read, 3 tag. ``err_irq_o`` is high while
+``STATUS.bit2`` and ``CTRL.bit0`` are set. An uncorrected event sets ``STATUS.bit2``. Several events in one cycle are
+counted in full. The first-event record takes the event from the lowest-numbered source, and pipe 0 before pipe 1
+within a source. The register header ``sw/lcr_errlog_regs.h`` gives these offsets and fields.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - two loads in one cycle on one sub-bank, same row
+     - they share the read and both proceed
+   * - two loads on one sub-bank, different rows
+     - one proceeds and the other replays. Which one is free.
+   * - load and drain on one sub-bank
+     - the load wins, except a pinned drain write while a probe waits for its line
+   * - fill, probe, eviction or scrub and a load on one sub-bank
+     - the control pipe wins and the load replays
+   * - control pipe tag write and a load tag read
+     - the load replays
+   * - load and older stores to overlapping bytes in the SQ
+     - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
+       otherwise the load replays until its data arrives or it leaves the SQ
+   * - load and bytes in the SQ and the CSB
+     - SQ bytes over CSB bytes over cache bytes
+   * - store address and store data of one entry in one cycle
+     - both are written and the store is reported once
+   * - committed store and the CSB entry of its line
+     - the store coalesces unless a barrier is younger than the entry or its drain has started, in which case a new
+       entry opens
+   * - dispatch and flush in one cycle
+     - the dispatch is ignored
+   * - flush and a writeback, fault write, wake or fill for a killed op in one cycle
+     - the killed op is left with no state. A fill still completes for the cache.
+   * - commit and flush in one cycle
+     - commit first. Committed stores survive.
+   * - SFENCE.VMA and a walk response in one cycle
+     - the response is stale. It wakes its waiters and installs nothing.
+   * - probe and a drain holding its line pinned
+     - the probe waits until the last pinned write
+   * - probe and a line with a release outstanding
+     - the probe waits for the release-ack
+   * - probe after a grant of the same line
+     - the probe waits until the op that missed has used the line once, or for a bounded time
+   * - secondary miss to a line with an MSHR
+     - the load joins that MSHR and replays after its fill
+   * - AMO, SC or uncached store after a W,W fence barrier in the CSB
+     - it waits until no older barrier remains in the SQ or the CSB
