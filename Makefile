@@ -24,9 +24,9 @@ DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
 MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
-.PHONY: ci lint test elab synth pnr model format-check clean check-flow-home
+.PHONY: ci lint test elab mutants mutants-all synth pnr model format-check clean check-flow-home
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint:
@@ -38,6 +38,16 @@ lint:
 # TESTS
 test:
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test
+
+# MUTANTS
+# Deliberate one-line faults, each run on its own copy of the sources
+MUTANTS := dv/mutants
+
+mutants:
+	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants $(MUTANTS)/units.enabled
+
+mutants-all:
+	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants all
 
 # SYNTHESIS FRONT END
 elab:
