@@ -32,6 +32,8 @@ TESTS = (
     ("rtl/lcr_sram_1p.sv", "sram_1p"),
     ("rtl/lcr_dtlb*.sv", "dtlb_unit"),
     ("rtl/lcr_pm[pa].sv", "pmp_unit"),
+    ("rtl/lcr_sq*.sv", "sq_csb_unit"),
+    ("rtl/lcr_csb*.sv", "sq_csb_unit"),
     ("rtl/*.sv", "top_random"),
 )
 ASAP7_TESTS = {"sram_1p": "sram_1p_asap7"}
