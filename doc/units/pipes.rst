@@ -1,0 +1,371 @@
+Load and store-address pipes
+----------------------------
+
+The two load pipes are identical instances of ``lcr_ldpipe``, and the store-address pipe is ``lcr_stpipe``. Every
+stage ends in a register and no stage ever stalls, so a load that enters L0 in cycle t writes back or cancels at the
+end of cycle t+3, and a dependent can issue in t+4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``lcr_issue``
+     - L0 source select of one load pipe and its issue ready
+   * - ``lcr_agu``
+     - base plus sign-extended offset, byte mask, misalignment and line crossing
+   * - ``lcr_ldpipe``
+     - L0 to L3 of one load pipe, with ``lcr_issue``, ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
+   * - ``lcr_stpipe``
+     - S0 to S3 of the store-address pipe, with ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
+
+Load pipe
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - L0
+     - source select, LQ read by ``lq_idx``, address add (new issue) or LQ VA (replay), tag read request on VA[11:6]
+   * - L1
+     - DTLB lookup, LQ address write, early wakeup, fence check
+   * - L2
+     - PMP and PMA check, cache request, SQ and CSB forwarding search, verdict of the checks that need no
+       response
+   * - L3
+     - byte merge, extension, outcome, writeback or cancel, LQ result, fault write
+
+The replay pick of the pipe, registered by ``lcr_replay`` one cycle earlier, always takes L0. New issue is accepted
+only in a cycle without a pick, so ``ld_issue_ready_o`` is low whenever ``replay_pick_i.valid`` is high, and also
+in reset and the first cycle after it. The issue port does not require valid to be held while ready is low,
+because the scheduler may offer another load in the next cycle.
+
+The issue port carries only ``lq_idx``, base, offset and base poison. Both sources therefore read the LQ entry in
+L0 for its ROB index, size, zero extension and SQ tail. A replay also takes the VA recorded by its first pass, and
+when that pass translated without a fault it takes the PA as well and leaves the DTLB port idle. Otherwise the
+DTLB is looked up in L1 with ``ACC_LOAD``.
+
+Every live load that accesses memory writes its LQ entry at the end of L1 (``lq_addr_wr``): VA, PA and whether the
+PA is valid (DTLB hit without fault, or a reused PA). The VA is needed by later replays of the entry.
+
+In L2 the PA from the L1/L2 register goes through ``lcr_pmp`` (``ACC_LOAD``) and ``lcr_pma``. The cache request is
+valid only for a translated load that passed both checks and is not in an I/O region, so no miss can ever be
+requested for a denied or uncached address. The forwarding request goes to the SQ and the CSB for each translated
+load. The responses of both are registered at the L2/L3 edge with the checks so far.
+
+In L3 the result bytes are merged as follows: the cache bytes, then the CSB bytes over them, then the SQ bytes over
+those. A load that the SQ and CSB cover completely completes without the cache, even when the cache missed or the
+tag port was busy. The merged bytes are sign or zero extended by size and ``zero_ext``.
+
+Outcome
+~~~~~~~
+
+The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 16 apply only when
+some byte of the load comes from the cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 47 48
+
+   * - Row
+     - Condition
+     - Outcome
+   * - 1
+     - base poisoned
+     - done, poisoned, no fault. No tag read, lookup or request is made.
+   * - 2
+     - access crosses a line
+     - fault ``CAUSE_LD_MISALIGNED``
+   * - 3
+     - younger than ``fence_block_rob_i`` while ``fence_block_valid_i`` (checked in L1)
+     - replay ``RP_FENCE``
+   * - 4
+     - DTLB ``retry``
+     - replay ``RP_BANK``, ready at once
+   * - 5
+     - DTLB ``walk_full``
+     - replay ``RP_WALK_FULL``
+   * - 6
+     - DTLB ``miss``
+     - replay ``RP_TLB``, wake tag = walk id
+   * - 7
+     - DTLB page fault
+     - fault ``CAUSE_LD_PAGE``
+   * - 8
+     - DTLB access fault, PMP fault, no PMA region, region not readable, or a misaligned access to an I/O region
+     - fault ``CAUSE_LD_ACCESS``
+   * - 9
+     - I/O region
+     - replay ``RP_HEAD``
+   * - 10
+     - SQ ``replay``
+     - replay ``RP_STORE``, wake tag = ``wait_idx``
+   * - 11
+     - ``tag_busy``
+     - replay ``RP_TAG``
+   * - 12
+     - ``tag_ce`` or ``tag_ue``
+     - fault ``CAUSE_HW_ERROR``
+   * - 13
+     - miss with ``mshr_wait``
+     - replay ``RP_MSHR``, wake tag = ``mshr_id``
+   * - 14
+     - any other miss
+     - replay ``RP_MSHR_FULL``
+   * - 15
+     - hit without ``granted``
+     - replay ``RP_BANK``
+   * - 16
+     - data ``ue`` or ``ce``
+     - fault ``CAUSE_HW_ERROR``
+   * - 17
+     - otherwise
+     - done
+
+Each outcome drives the outputs of L3 as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Outcome
+     - Outputs
+   * - done
+     - ``ld_wb`` with the data, poison set when a used SQ or CSB byte came from poisoned data (or by row 1).
+       ``ld_result`` ``LD_DONE``.
+   * - fault
+     - ``ld_wb`` with data zero, poison and fault set. ``ld_result`` ``LD_FAULT`` with the cause. Fault write of
+       ``lq_idx``, cause and tval = VA.
+   * - replay
+     - ``ld_cancel`` with the ROB index. ``ld_result`` ``LD_REPLAY`` with reason and wake tag. No writeback.
+
+``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
+only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
+load and die in the same flush. In L3 each load that is still live gives exactly one of ``ld_wb`` and
+``ld_cancel``, and ``ld_result.valid`` is high in the same cycle.
+
+Flush
+~~~~~
+
+An op is killed when ``flush_valid_i`` is high and ``rob_at_or_younger(rob_idx, flush_rob_idx_i, rob_head_i)``. It
+leaves the pipe in the stage where it is killed. A load killed in L1 makes no LQ address write, and a load killed
+in any stage up to L3 gives no writeback, cancel, LQ result or fault write. The tag read, the DTLB lookup and the
+cache and forwarding requests of a load killed in that cycle are still sent, to keep the flush compare off those
+paths. Their answers are dropped, and a DTLB miss of a killed load may still start a walk.
+
+Store-address pipe
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - S0
+     - issue, SQ read of ROB index, op and size by ``sq_idx``, address add
+   * - S1
+     - DTLB port 2: ``ACC_LOAD`` for LR, ``ACC_AMO`` for SC and AMO, ``ACC_STORE`` for stores
+   * - S2
+     - PMP and PMA check, SQ address write, fault write
+   * - S3
+     - stage register (``s3_valid_o``, SQ and ROB index)
+
+A store that misses the DTLB (``miss``, ``retry`` or ``walk_full``) is not written in S2. It goes back into S1 in
+the next cycle and looks up again. ``sta_issue_ready_o`` is low in each cycle in which S2 holds such a store, so
+the slot it takes in S1 is free. Stores behind a miss wait for the walk, while loads run on.
+
+The SQ address write carries VA, PA, size, the cause (``CAUSE_NONE`` when the address is good), the I/O flag and a
+poison flag. LR faults with the load causes and the other ops with the store causes. The first row that matches
+gives the cause:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - Row
+     - Condition
+     - Cause
+   * - 1
+     - base poisoned
+     - none, poison flag set, no lookup and no fault write
+   * - 2
+     - access crosses a line, or an LR, SC or AMO is misaligned at all
+     - address misaligned
+   * - 3
+     - DTLB page fault
+     - page fault
+   * - 4
+     - DTLB access fault, PMP fault, no PMA region, missing read or write permission for the access kind, atomic
+       to a region without ``atomic`` or to an I/O region, misaligned access to an I/O region
+     - access fault
+
+The I/O flag is set for a store to an I/O region without a fault. A fault write (``sq_idx``, cause, tval = VA) is
+made whenever the cause is not ``CAUSE_NONE``. A poisoned base can only come from an older load that traps, so
+the store never commits, and the poison flag tells the SQ to treat the address as unknown for good.
+
+Timing
+~~~~~~
+
+We synthesized both pipes alone at 2.5 ns with 750 ps of input and output delay on every port. The paths that
+came close are these:
+
+- L0, the issue port through the address add into the L0/L1 register. The offset is added to the low 12 bits
+  only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. This
+  path met by the layout estimate of synthesis with 17 ps to spare, and the pre-layout timing report showed it
+  59 ps short. It is the first path to watch at the top level. The store pipe's S0 add showed 9 ps short in the
+  same report.
+- L2, PMP on the registered PA to the cache request valid, and from there the cache's RAM arbitration. With CSR
+  inputs counted as late, PMP to the request output met with 88 ps. If the whole path fails, PMP can leave the
+  request valid and gate only the MSHR allocation, from the registered PMP result.
+- S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
+  estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
+- L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).
+- L3, the data RAM read, SECDED check and align in the cache, then the merge and extension here. ``ld_wb_o``
+  leaves the block combinationally at the end of L3.
+
+Reset
+~~~~~
+
+The valid bit of every stage is reset, and the payload registers are not, because their valid bit guards them.
+Both issue readies are low in reset and in the first cycle after it.
+
+Load pipe ports
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 8 50
+
+   * - Port
+     - Dir
+     - Stage
+     - Meaning
+   * - ``replay_pick_i``
+     - in
+     - L0
+     - replay pick for this pipe, takes L0 when valid
+   * - ``ld_issue_valid_i``, ``ld_issue_ready_o``, ``ld_issue_i``
+     - in/out
+     - L0
+     - new issue of this pipe
+   * - ``lq_rd_idx_o``
+     - out
+     - L0
+     - LQ entry read, combinational from the pick or the issue port
+   * - ``lq_rd_rob_idx_i``, ``lq_rd_size_i``, ``lq_rd_zero_ext_i``, ``lq_rd_sq_tail_i``, ``lq_rd_va_i``,
+       ``lq_rd_pa_i``, ``lq_rd_pa_valid_i``
+     - in
+     - L0
+     - fields of that entry, combinational
+   * - ``lq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_pa_valid_o``
+     - out
+     - L1
+     - LQ address write, taken at the end of L1
+   * - ``tlb_req_o``, ``tlb_rsp_i``
+     - out/in
+     - L1
+     - DTLB lookup, answer combinational in the same cycle
+   * - ``csr_i``
+     - in
+     - L2
+     - CSR state for PMP
+   * - ``dc_tag_req_o``
+     - out
+     - L0
+     - tag read request
+   * - ``dc_ld_req_o``, ``dc_ld_rsp_i``
+     - out/in
+     - L2
+     - cache request and response, combinational
+   * - ``dc_ld_data_i``
+     - in
+     - L3
+     - cache data of the load granted in L2
+   * - ``fwd_req_o``, ``sq_fwd_rsp_i``, ``csb_fwd_rsp_i``
+     - out/in
+     - L2
+     - forwarding search, one request to the SQ and the CSB
+   * - ``fence_block_valid_i``, ``fence_block_rob_i``
+     - in
+     - L1
+     - oldest fence that holds younger loads
+   * - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``
+     - in
+     - all
+     - flush and age reference
+   * - ``ld_result_o``
+     - out
+     - L3
+     - outcome to the LQ and ``lcr_replay``
+   * - ``fault_wr_valid_o``, ``_lq_idx_o``, ``_cause_o``, ``_tval_o``
+     - out
+     - L3
+     - fault record to ``lcr_fault``
+   * - ``ld_wakeup_valid_o``, ``ld_wakeup_rob_idx_o``
+     - out
+     - L1
+     - early wakeup, registered state only
+   * - ``ld_cancel_valid_o``, ``ld_cancel_rob_idx_o``, ``ld_wb_valid_o``, ``ld_wb_o``
+     - out
+     - L3
+     - cancel or writeback
+
+Store-address pipe ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 8 50
+
+   * - Port
+     - Dir
+     - Stage
+     - Meaning
+   * - ``sta_issue_valid_i``, ``sta_issue_ready_o``, ``sta_issue_i``
+     - in/out
+     - S0
+     - store-address issue. Ready comes from registered state only.
+   * - ``sq_rd_idx_o``, ``sq_rd_rob_idx_i``, ``sq_rd_op_i``, ``sq_rd_size_i``
+     - out/in
+     - S0
+     - SQ static fields, combinational
+   * - ``tlb_req_o``, ``tlb_rsp_i``
+     - out/in
+     - S1
+     - DTLB port 2
+   * - ``csr_i``
+     - in
+     - S2
+     - CSR state for PMP
+   * - ``sq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_size_o``, ``_cause_o``, ``_io_o``,
+       ``_poison_o``
+     - out
+     - S2
+     - SQ address write, taken at the end of S2
+   * - ``fault_wr_valid_o``, ``_sq_idx_o``, ``_cause_o``, ``_tval_o``
+     - out
+     - S2
+     - fault record to ``lcr_fault``
+   * - ``s3_valid_o``, ``s3_sq_idx_o``, ``s3_rob_idx_o``
+     - out
+     - S3
+     - store in S3, not killed in this cycle
+   * - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``
+     - in
+     - all
+     - flush and age reference
+
+Not built yet
+~~~~~~~~~~~~~
+
+- Split of line- and page-crossing accesses. They fault with address misaligned today.
+- The correction buffer and the ``RP_ECC`` replay. A correctable data or tag error on bytes a load uses is taken
+  as a hardware error (cause 19), and the ``a_no_correctable_error`` assertion flags it.
+- Uncached loads. An I/O load replays with ``RP_HEAD`` and, at the head, replays again without end.
+- The store-load ordering search in S2 and the violation select in S3.
+- Vector element groups, which do not enter the load pipes yet.

@@ -1,0 +1,101 @@
+// Address add and access range checks of one issue slot.
+module lcr_agu
+  import lcr_pkg::*;
+(
+    input  xword_t           base_i,
+    input  logic      [11:0] imm_i,
+    input  logic             use_va_i,      // take va_i instead of the sum
+    input  va_t              va_i,
+    input  lcr_size_e        size_i,
+    output va_t              va_o,
+    output logic      [ 7:0] byte_mask_o,   // access bytes, load-relative
+    output logic             misaligned_o,
+    output logic             line_cross_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned IMM_W = 12;
+  localparam int unsigned HIGH_W = XLEN - IMM_W;
+  localparam int unsigned WORD_OFF_W = 3;
+
+  typedef logic [HIGH_W-1:0] high_t;
+
+  // Bits that flip when one is added: bit 0 and every bit above a run of ones from bit 0, by a log-depth prefix AND
+  function automatic high_t increment_flips(high_t value);
+    high_t ones;
+    ones = value;
+    for (int unsigned shift = 1; shift < HIGH_W; shift <<= 1) begin
+      ones &= (ones << shift) | ((high_t'(1) << shift) - high_t'(1));
+    end
+    return {ones[HIGH_W-2:0], 1'b1};
+  endfunction
+
+  logic  [       IMM_W:0] low_sum;
+  high_t                  base_high;
+  high_t                  high_up_flip;
+  high_t                  high_down_flip;
+  logic  [           1:0] high_select;  // imm sign, low carry
+  logic  [    HIGH_W-1:0] high_sum;
+  logic  [      XLEN-1:0] sum;
+  logic  [WORD_OFF_W-1:0] size_mask;
+  logic  [  LINE_OFF_W:0] last_byte;
+
+  // ADD
+  // The upper bits are base, base + 1 or base - 1, picked by the low carry and the sign of imm. Both neighbours
+  // are built as prefix XORs rather than adders, so synthesis cannot share them into one carry chain behind the
+  // low add, where the base arrives late from the bypass network.
+  assign low_sum = {1'b0, base_i[IMM_W-1:0]} + {1'b0, imm_i};
+  assign base_high = base_i[XLEN-1:IMM_W];
+  assign high_up_flip = increment_flips(base_high);
+  assign high_down_flip = increment_flips(~base_high);
+
+  assign high_select = {imm_i[IMM_W-1], low_sum[IMM_W]};
+
+  always_comb begin
+    case (high_select)
+      2'b01:   high_sum = base_high ^ high_up_flip;
+      2'b10:   high_sum = base_high ^ high_down_flip;
+      default: high_sum = base_high;
+    endcase
+  end
+
+  assign sum  = {high_sum, low_sum[IMM_W-1:0]};
+  assign va_o = use_va_i ? va_i : sum;
+
+  // RANGE
+  always_comb begin
+    unique case (size_i)
+      SIZE_B: begin
+        size_mask   = 3'd0;
+        byte_mask_o = 8'h01;
+      end
+      SIZE_H: begin
+        size_mask   = 3'd1;
+        byte_mask_o = 8'h03;
+      end
+      SIZE_W: begin
+        size_mask   = 3'd3;
+        byte_mask_o = 8'h0f;
+      end
+      SIZE_D: begin
+        size_mask   = 3'd7;
+        byte_mask_o = 8'hff;
+      end
+    endcase
+  end
+
+  assign misaligned_o = |(va_o[WORD_OFF_W-1:0] & size_mask);
+  assign last_byte = {1'b0, va_o[LINE_OFF_W-1:0]} + {{(LINE_OFF_W + 1 - WORD_OFF_W) {1'b0}}, size_mask};
+  assign line_cross_o = last_byte[LINE_OFF_W];
+
+  // ASSERTIONS
+`ifndef LCR_SYNTHESIS
+  always_comb begin
+    if (!$isunknown({va_o, size_i})) begin
+      `LCR_ASSERT_I(a_cross_misaligned, !line_cross_o || misaligned_o)
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,610 @@
+// One load pipe, from source select in L0 to writeback in L3.
+module lcr_ldpipe
+  import lcr_pkg::*;
+#(
+    parameter lcr_pma_region_t [PMA_NUM-1:0] PMA_REGIONS = PMA_REGIONS_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ISSUE
+    input  lcr_replay_pick_t replay_pick_i,
+    input  logic             ld_issue_valid_i,
+    output logic             ld_issue_ready_o,
+    input  lcr_ld_issue_t    ld_issue_i,
+
+    // LQ READ, L0
+    output lq_idx_t   lq_rd_idx_o,
+    input  rob_idx_t  lq_rd_rob_idx_i,
+    input  lcr_size_e lq_rd_size_i,
+    input  logic      lq_rd_zero_ext_i,
+    input  sq_idx_t   lq_rd_sq_tail_i,
+    input  va_t       lq_rd_va_i,
+    input  pa_t       lq_rd_pa_i,
+    input  logic      lq_rd_pa_valid_i,
+
+    // LQ ADDRESS WRITE, L1
+    output logic    lq_addr_wr_valid_o,
+    output lq_idx_t lq_addr_wr_idx_o,
+    output va_t     lq_addr_wr_va_o,
+    output pa_t     lq_addr_wr_pa_o,
+    output logic    lq_addr_wr_pa_valid_o, // translated without fault
+
+    // DTLB, L1
+    output lcr_tlb_req_t tlb_req_o,
+    input  lcr_tlb_rsp_t tlb_rsp_i,
+
+    // CHECKS, L2
+    input lcr_csr_t csr_i,
+
+    // CACHE
+    output lcr_dc_tag_req_t dc_tag_req_o,  // L0
+    output lcr_dc_ld_req_t  dc_ld_req_o,   // L2
+    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,   // L2
+    input  lcr_dc_ld_data_t dc_ld_data_i,  // L3
+
+    // FORWARDING, L2
+    output lcr_fwd_req_t fwd_req_o,
+    input  lcr_fwd_rsp_t sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t csb_fwd_rsp_i,
+
+    // FENCE AND FLUSH
+    input logic     fence_block_valid_i,
+    input rob_idx_t fence_block_rob_i,
+    input logic     flush_valid_i,
+    input rob_idx_t flush_rob_idx_i,
+    input rob_idx_t rob_head_i,
+
+    // RESULT, L3
+    output lcr_ld_result_t ld_result_o,
+    output logic           fault_wr_valid_o,
+    output lq_idx_t        fault_wr_lq_idx_o,
+    output lcr_cause_e     fault_wr_cause_o,
+    output xword_t         fault_wr_tval_o,
+
+    // WRITEBACK
+    output logic       ld_wakeup_valid_o,    // L1
+    output rob_idx_t   ld_wakeup_rob_idx_o,
+    output logic       ld_cancel_valid_o,    // L3
+    output rob_idx_t   ld_cancel_rob_idx_o,
+    output logic       ld_wb_valid_o,        // L3
+    output lcr_ld_wb_t ld_wb_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned LOAD_BYTES = XLEN / 8;
+  localparam int unsigned WAKE_TAG_W = 6;
+
+  typedef logic [LOAD_BYTES-1:0] byte_mask_t;
+  typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
+
+  // Result of one pass, or of the checks made before the cache answers
+  typedef struct packed {
+    logic            decided;
+    lcr_ld_outcome_e outcome;
+    lcr_replay_e     reason;
+    wake_tag_t       wake_tag;
+    lcr_cause_e      cause;
+    logic            poison;
+  } verdict_t;
+
+  typedef struct packed {
+    lq_idx_t    lq_idx;
+    rob_idx_t   rob_idx;
+    lcr_size_e  size;
+    logic       zero_ext;
+    sq_idx_t    sq_tail;
+    va_t        va;
+    pa_t        pa;
+    logic       pa_valid;
+    byte_mask_t byte_mask;
+    logic       misaligned;
+    logic       line_cross;
+    logic       poison;
+  } l1_op_t;
+
+  typedef struct packed {
+    lq_idx_t    lq_idx;
+    rob_idx_t   rob_idx;
+    lcr_size_e  size;
+    logic       zero_ext;
+    sq_idx_t    sq_tail;
+    va_t        va;
+    pa_t        pa;
+    byte_mask_t byte_mask;
+    logic       misaligned;
+    logic       line_cross;
+    logic       poison;
+    logic       fence;
+    logic       tlb_hit;
+    logic       tlb_miss;
+    logic       tlb_retry;
+    logic       tlb_walk_full;
+    walk_id_t   walk_id;
+    logic       page_fault;
+    logic       access_fault;
+  } l2_op_t;
+
+  typedef struct packed {
+    byte_mask_t mask;
+    xword_t     data;
+    logic       poison;
+  } fwd_bytes_t;
+
+  typedef struct packed {
+    lq_idx_t    lq_idx;
+    rob_idx_t   rob_idx;
+    lcr_size_e  size;
+    logic       zero_ext;
+    va_t        va;
+    byte_mask_t byte_mask;
+    verdict_t   early;
+    fwd_bytes_t sq;
+    logic       sq_replay;
+    sq_idx_t    sq_wait_idx;
+    fwd_bytes_t csb;
+    logic       tag_busy;
+    logic       tag_error;
+    logic       hit;
+    logic       granted;
+    logic       mshr_wait;
+    mshr_idx_t  mshr_id;
+  } l3_op_t;
+
+  function automatic logic killed(rob_idx_t rob_idx, logic flush_valid, rob_idx_t flush_rob_idx,
+                                  rob_idx_t head);
+    return flush_valid && rob_at_or_younger(rob_idx, flush_rob_idx, head);
+  endfunction
+
+  function automatic verdict_t verdict(lcr_ld_outcome_e outcome, lcr_replay_e reason,
+                                       wake_tag_t wake_tag, lcr_cause_e cause);
+    verdict_t result;
+    result.decided = 1'b1;
+    result.outcome = outcome;
+    result.reason = reason;
+    result.wake_tag = wake_tag;
+    result.cause = cause;
+    result.poison = outcome == LD_FAULT;
+    return result;
+  endfunction
+
+  // L0 SOURCE
+  logic              l0_valid;
+  logic              l0_replay;
+  lq_idx_t           l0_lq_idx;
+  xword_t            l0_base;
+  logic       [11:0] l0_imm;
+  logic              l0_base_poison;
+  va_t               l0_va;
+  byte_mask_t        l0_byte_mask;
+  logic              l0_misaligned;
+  logic              l0_line_cross;
+  logic              l0_kill;
+
+  lcr_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .replay_pick_i   (replay_pick_i),
+      .ld_issue_valid_i(ld_issue_valid_i),
+      .ld_issue_ready_o(ld_issue_ready_o),
+      .ld_issue_i      (ld_issue_i),
+      .l0_valid_o      (l0_valid),
+      .l0_replay_o     (l0_replay),
+      .l0_lq_idx_o     (l0_lq_idx),
+      .l0_base_o       (l0_base),
+      .l0_imm_o        (l0_imm),
+      .l0_base_poison_o(l0_base_poison)
+  );
+
+  assign lq_rd_idx_o = l0_lq_idx;
+
+  // Replays take the VA recorded by their first pass.
+  lcr_agu u_agu (
+      .base_i      (l0_base),
+      .imm_i       (l0_imm),
+      .use_va_i    (l0_replay),
+      .va_i        (lq_rd_va_i),
+      .size_i      (lq_rd_size_i),
+      .va_o        (l0_va),
+      .byte_mask_o (l0_byte_mask),
+      .misaligned_o(l0_misaligned),
+      .line_cross_o(l0_line_cross)
+  );
+
+  assign l0_kill = killed(lq_rd_rob_idx_i, flush_valid_i, flush_rob_idx_i, rob_head_i);
+
+  // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
+  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison && !l0_line_cross;
+  assign dc_tag_req_o.set = l0_va[LINE_OFF_W+:SET_W];
+
+  // L0/L1 REGISTER
+  logic   l1_valid_q;
+  l1_op_t l1_q;
+  l1_op_t l1_d;
+
+  always_comb begin
+    l1_d.lq_idx     = l0_lq_idx;
+    l1_d.rob_idx    = lq_rd_rob_idx_i;
+    l1_d.size       = lq_rd_size_i;
+    l1_d.zero_ext   = lq_rd_zero_ext_i;
+    l1_d.sq_tail    = lq_rd_sq_tail_i;
+    l1_d.va         = l0_va;
+    l1_d.pa         = lq_rd_pa_i;
+    l1_d.pa_valid   = l0_replay && lq_rd_pa_valid_i;
+    l1_d.byte_mask  = l0_byte_mask;
+    l1_d.misaligned = l0_misaligned;
+    l1_d.line_cross = l0_line_cross;
+    l1_d.poison     = l0_base_poison;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q <= 1'b0;
+    end else begin
+      l1_valid_q <= l0_valid && !l0_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l0_valid) begin
+      l1_q <= l1_d;
+    end
+  end
+
+  // L1 TRANSLATION
+  logic l1_kill;
+  logic l1_access;
+  logic l1_translated;
+  pa_t  l1_pa;
+  logic l1_fence;
+
+  assign l1_kill = killed(l1_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
+  assign l1_access = l1_valid_q && !l1_q.poison && !l1_q.line_cross;
+
+  // A replay whose first pass translated reuses that PA and leaves the DTLB port idle.
+  assign tlb_req_o.valid = l1_access && !l1_q.pa_valid;
+  assign tlb_req_o.vaddr = l1_q.va;
+  assign tlb_req_o.acc = ACC_LOAD;
+
+  assign l1_translated = l1_q.pa_valid ||
+      (tlb_rsp_i.hit && !tlb_rsp_i.page_fault && !tlb_rsp_i.access_fault);
+  assign l1_pa = l1_q.pa_valid ? l1_q.pa : tlb_rsp_i.paddr;
+
+  // LQ address write
+  assign lq_addr_wr_valid_o = l1_access && !l1_kill;
+  assign lq_addr_wr_idx_o = l1_q.lq_idx;
+  assign lq_addr_wr_va_o = l1_q.va;
+  assign lq_addr_wr_pa_o = l1_pa;
+  assign lq_addr_wr_pa_valid_o = l1_translated;
+
+  // Early wakeup
+  // Every consumer of the wakeup is younger than the load, so a flush that kills the load kills them too.
+  assign ld_wakeup_valid_o = l1_valid_q;
+  assign ld_wakeup_rob_idx_o = l1_q.rob_idx;
+
+  // Fence block
+  assign l1_fence = fence_block_valid_i && l1_q.rob_idx != fence_block_rob_i && rob_at_or_younger(
+      l1_q.rob_idx, fence_block_rob_i, rob_head_i
+  );
+
+  // L1/L2 REGISTER
+  logic   l2_valid_q;
+  l2_op_t l2_q;
+  l2_op_t l2_d;
+
+  always_comb begin
+    l2_d.lq_idx        = l1_q.lq_idx;
+    l2_d.rob_idx       = l1_q.rob_idx;
+    l2_d.size          = l1_q.size;
+    l2_d.zero_ext      = l1_q.zero_ext;
+    l2_d.sq_tail       = l1_q.sq_tail;
+    l2_d.va            = l1_q.va;
+    l2_d.pa            = l1_pa;
+    l2_d.byte_mask     = l1_q.byte_mask;
+    l2_d.misaligned    = l1_q.misaligned;
+    l2_d.line_cross    = l1_q.line_cross;
+    l2_d.poison        = l1_q.poison;
+    l2_d.fence         = l1_fence;
+    l2_d.tlb_hit       = l1_q.pa_valid || tlb_rsp_i.hit;
+    l2_d.tlb_miss      = !l1_q.pa_valid && tlb_rsp_i.miss;
+    l2_d.tlb_retry     = !l1_q.pa_valid && tlb_rsp_i.retry;
+    l2_d.tlb_walk_full = !l1_q.pa_valid && tlb_rsp_i.walk_full;
+    l2_d.walk_id       = tlb_rsp_i.walk_id;
+    l2_d.page_fault    = !l1_q.pa_valid && tlb_rsp_i.page_fault;
+    l2_d.access_fault  = !l1_q.pa_valid && tlb_rsp_i.access_fault;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_valid_q <= 1'b0;
+    end else begin
+      l2_valid_q <= l1_valid_q && !l1_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l1_valid_q) begin
+      l2_q <= l2_d;
+    end
+  end
+
+  // L2 CHECKS
+  logic          l2_kill;
+  logic          l2_access;
+  logic          pmp_fault;
+  lcr_pma_attr_t pma_attr;
+  logic          pma_denied;
+  verdict_t      l2_early;
+
+  assign l2_kill = killed(l2_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
+  assign l2_access = l2_valid_q && !l2_q.poison && !l2_q.line_cross && !l2_q.fence &&
+      l2_q.tlb_hit && !l2_q.page_fault && !l2_q.access_fault;
+
+  lcr_pmp u_pmp (
+      .paddr_i(l2_q.pa),
+      .size_i (l2_q.size),
+      .acc_i  (ACC_LOAD),
+      .csr_i  (csr_i),
+      .fault_o(pmp_fault)
+  );
+
+  lcr_pma #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_pma (
+      .paddr_i(l2_q.pa),
+      .attr_o (pma_attr)
+  );
+
+  // I/O regions take no misaligned access.
+  assign pma_denied = !pma_attr.hit || !pma_attr.readable || (pma_attr.io && l2_q.misaligned);
+
+  // CACHE AND FORWARDING REQUESTS
+  // PMP gates the cache request, so no miss can ever be sent for a denied address. This
+  // is the longest path of L2: PMP compare, request valid, then the sub-bank arbitration.
+  assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io && !pmp_fault;
+  assign dc_ld_req_o.paddr = l2_q.pa;
+  assign dc_ld_req_o.size = l2_q.size;
+
+  assign fwd_req_o.valid = l2_access;
+  assign fwd_req_o.lq_idx = l2_q.lq_idx;
+  assign fwd_req_o.paddr = l2_q.pa;
+  assign fwd_req_o.size = l2_q.size;
+  assign fwd_req_o.sq_tail = l2_q.sq_tail;
+
+  // Verdict before the cache
+  always_comb begin
+    l2_early = '0;
+    if (l2_q.poison) begin
+      l2_early = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
+      l2_early.poison = 1'b1;
+    end else if (l2_q.line_cross) begin
+      l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_MISALIGNED);
+    end else if (l2_q.fence) begin
+      l2_early = verdict(LD_REPLAY, RP_FENCE, '0, CAUSE_NONE);
+    end else if (l2_q.tlb_retry) begin
+      l2_early = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
+    end else if (l2_q.tlb_walk_full) begin
+      l2_early = verdict(LD_REPLAY, RP_WALK_FULL, '0, CAUSE_NONE);
+    end else if (l2_q.tlb_miss) begin
+      l2_early = verdict(LD_REPLAY, RP_TLB, wake_tag_t'(l2_q.walk_id), CAUSE_NONE);
+    end else if (l2_q.page_fault) begin
+      l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_PAGE);
+    end else if (l2_q.access_fault || pmp_fault || pma_denied) begin
+      l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
+    end else if (pma_attr.io) begin
+      l2_early = verdict(LD_REPLAY, RP_HEAD, '0, CAUSE_NONE);
+    end
+  end
+
+  // L2/L3 REGISTER
+  logic   l3_valid_q;
+  l3_op_t l3_q;
+  l3_op_t l3_d;
+
+  always_comb begin
+    l3_d.lq_idx      = l2_q.lq_idx;
+    l3_d.rob_idx     = l2_q.rob_idx;
+    l3_d.size        = l2_q.size;
+    l3_d.zero_ext    = l2_q.zero_ext;
+    l3_d.va          = l2_q.va;
+    l3_d.byte_mask   = l2_q.byte_mask;
+    l3_d.early       = l2_early;
+    l3_d.sq.mask     = sq_fwd_rsp_i.mask;
+    l3_d.sq.data     = sq_fwd_rsp_i.data;
+    l3_d.sq.poison   = sq_fwd_rsp_i.poison;
+    l3_d.sq_replay   = sq_fwd_rsp_i.replay;
+    l3_d.sq_wait_idx = sq_fwd_rsp_i.wait_idx;
+    l3_d.csb.mask    = csb_fwd_rsp_i.mask;
+    l3_d.csb.data    = csb_fwd_rsp_i.data;
+    l3_d.csb.poison  = csb_fwd_rsp_i.poison;
+    l3_d.tag_busy    = dc_ld_rsp_i.tag_busy;
+    l3_d.tag_error   = dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
+    l3_d.hit         = dc_ld_rsp_i.hit;
+    l3_d.granted     = dc_ld_rsp_i.granted;
+    l3_d.mshr_wait   = dc_ld_rsp_i.mshr_wait;
+    l3_d.mshr_id     = dc_ld_rsp_i.mshr_id;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_valid_q <= 1'b0;
+    end else begin
+      l3_valid_q <= l2_valid_q && !l2_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l2_valid_q) begin
+      l3_q <= l3_d;
+    end
+  end
+
+  // L3 MERGE
+  logic       l3_kill;
+  logic       l3_live;
+  byte_mask_t sq_bytes;
+  byte_mask_t csb_bytes;
+  byte_mask_t cache_bytes;
+  logic       need_cache;
+  xword_t     merged;
+  xword_t     extended;
+  logic       fwd_poison;
+  verdict_t   l3_verdict;
+
+  assign l3_kill = killed(l3_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
+  assign l3_live = l3_valid_q && !l3_kill;
+
+  assign sq_bytes = l3_q.sq.mask & l3_q.byte_mask;
+  assign csb_bytes = l3_q.csb.mask & ~l3_q.sq.mask & l3_q.byte_mask;
+  assign cache_bytes = l3_q.byte_mask & ~(l3_q.sq.mask | l3_q.csb.mask);
+  assign need_cache = |cache_bytes;
+  assign fwd_poison = (|sq_bytes && l3_q.sq.poison) || (|csb_bytes && l3_q.csb.poison);
+
+  // Cache bytes, CSB bytes over them, SQ bytes over those
+  always_comb begin
+    for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
+      if (l3_q.sq.mask[index]) begin
+        merged[8*index+:8] = l3_q.sq.data[8*index+:8];
+      end else if (l3_q.csb.mask[index]) begin
+        merged[8*index+:8] = l3_q.csb.data[8*index+:8];
+      end else begin
+        merged[8*index+:8] = dc_ld_data_i.data[8*index+:8];
+      end
+    end
+  end
+
+  // Sign or zero extension
+  always_comb begin
+    unique case (l3_q.size)
+      SIZE_B: extended = {{(XLEN - 8) {!l3_q.zero_ext && merged[7]}}, merged[7:0]};
+      SIZE_H: extended = {{(XLEN - 16) {!l3_q.zero_ext && merged[15]}}, merged[15:0]};
+      SIZE_W: extended = {{(XLEN - 32) {!l3_q.zero_ext && merged[31]}}, merged[31:0]};
+      SIZE_D: extended = merged;
+    endcase
+  end
+
+  // L3 OUTCOME
+  // Correctable errors are taken as hardware errors until the correction buffer exists, so a
+  // stuck bit cannot hold a load in replay.
+  always_comb begin
+    l3_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
+    l3_verdict.poison = fwd_poison;
+    if (l3_q.early.decided) begin
+      l3_verdict = l3_q.early;
+    end else if (l3_q.sq_replay) begin
+      l3_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_q.sq_wait_idx), CAUSE_NONE);
+    end else if (need_cache) begin
+      if (l3_q.tag_busy) begin
+        l3_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+      end else if (l3_q.tag_error) begin
+        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+      end else if (!l3_q.hit && l3_q.mshr_wait) begin
+        l3_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(l3_q.mshr_id), CAUSE_NONE);
+      end else if (!l3_q.hit) begin
+        l3_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
+      end else if (!l3_q.granted) begin
+        l3_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
+      end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
+        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+      end
+    end
+  end
+
+  // RESULTS
+  always_comb begin
+    ld_result_o          = '0;
+    ld_result_o.valid    = l3_live;
+    ld_result_o.lq_idx   = l3_q.lq_idx;
+    ld_result_o.outcome  = l3_verdict.outcome;
+    ld_result_o.reason   = l3_verdict.reason;
+    ld_result_o.wake_tag = l3_verdict.wake_tag;
+    ld_result_o.cause    = l3_verdict.cause;
+    ld_result_o.poison   = l3_verdict.poison;
+  end
+
+  assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
+  assign fault_wr_lq_idx_o = l3_q.lq_idx;
+  assign fault_wr_cause_o = l3_verdict.cause;
+  assign fault_wr_tval_o = l3_q.va;
+
+  assign ld_cancel_valid_o = l3_live && l3_verdict.outcome == LD_REPLAY;
+  assign ld_cancel_rob_idx_o = l3_q.rob_idx;
+
+  // Ops settled before L3 read no data, so their value is forced to zero.
+  assign ld_wb_valid_o = l3_live && l3_verdict.outcome != LD_REPLAY;
+  assign ld_wb_o.rob_idx = l3_q.rob_idx;
+  assign ld_wb_o.lq_idx = l3_q.lq_idx;
+  assign ld_wb_o.data = l3_q.early.decided ? '0 : extended;
+  assign ld_wb_o.poison = l3_verdict.poison;
+  assign ld_wb_o.fault = l3_verdict.outcome == LD_FAULT;
+
+  // ASSERTIONS
+`ifndef LCR_SYNTHESIS
+  logic unused_bits;
+  assign unused_bits = ^{dc_ld_rsp_i.way, dc_ld_data_i.syndrome, csb_fwd_rsp_i.wait_idx,
+                           pma_attr.atomic, pma_attr.writable, l3_verdict.decided};
+`endif
+
+  `LCR_ASSERT_KNOWN(a_l0_valid_known, l0_valid)
+  `LCR_ASSERT_KNOWN(a_lq_read_known, l0_valid ? {lq_rd_rob_idx_i, lq_rd_size_i, lq_rd_va_i} : '0)
+  `LCR_ASSERT_KNOWN(a_tlb_rsp_known, tlb_req_o.valid ? {tlb_rsp_i.hit, tlb_rsp_i.miss} : '0)
+  `LCR_ASSERT_KNOWN(a_dc_rsp_known, dc_ld_req_o.valid ? {dc_ld_rsp_i.hit, dc_ld_rsp_i.granted} : '0)
+  `LCR_ASSERT_KNOWN(a_sq_rsp_known, fwd_req_o.valid ? {sq_fwd_rsp_i.mask, sq_fwd_rsp_i.replay} : '0)
+  `LCR_ASSERT_KNOWN(a_csb_rsp_known, fwd_req_o.valid ? csb_fwd_rsp_i.mask : '0)
+  `LCR_ASSERT_KNOWN(a_wb_known, ld_wb_valid_o ? ld_wb_o : '0)
+  `LCR_ASSERT_KNOWN(a_outputs_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
+                                      lq_addr_wr_valid_o, fault_wr_valid_o, ld_result_o.valid})
+
+  // Issue at t, writeback or cancel at the end of t+3
+  `LCR_ASSERT(
+      a_load_to_use,
+      l0_valid && !l0_kill ##1 !l1_kill ##1 !l2_kill ##1 !l3_kill |-> (ld_wb_valid_o || ld_cancel_valid_o) && ld_result_o.lq_idx == $past
+      (l0_lq_idx, 3))
+  `LCR_ASSERT(a_result_age, ld_result_o.valid |-> $past(l0_valid, 3) && ld_wb_o.rob_idx == $past
+                            (lq_rd_rob_idx_i, 3))
+  `LCR_ASSERT(a_woken_first, ld_result_o.valid |-> $past(ld_wakeup_valid_o, 2) && $past
+                             (ld_wakeup_rob_idx_o, 2) == ld_cancel_rob_idx_o)
+
+  `LCR_ASSERT(a_result_matches, ld_result_o.valid == (ld_wb_valid_o || ld_cancel_valid_o))
+  `LCR_ASSERT(a_wb_or_cancel, !(ld_wb_valid_o && ld_cancel_valid_o))
+  `LCR_ASSERT(a_fault_is_wb, fault_wr_valid_o |-> ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison)
+  `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
+  `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> ld_result_o.reason != RP_NONE)
+  `LCR_ASSERT(a_cache_after_checks, dc_ld_req_o.valid |-> fwd_req_o.valid)
+
+  // Partner contracts
+  `LCR_ASSERT(
+      a_tlb_answer,
+      tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
+  `LCR_ASSERT(a_dc_grant_hit, dc_ld_req_o.valid && dc_ld_rsp_i.granted |-> dc_ld_rsp_i.hit)
+  `LCR_ASSERT(a_dc_hit_state, dc_ld_req_o.valid && dc_ld_rsp_i.hit |-> dc_ld_rsp_i.state != MESI_I)
+  `LCR_ASSERT(a_dc_miss_kind,
+              dc_ld_req_o.valid |-> !(dc_ld_rsp_i.mshr_wait && dc_ld_rsp_i.mshr_full))
+  `LCR_ASSERT(
+      a_sq_fwd_whole,
+      fwd_req_o.valid && !sq_fwd_rsp_i.replay && |sq_fwd_rsp_i.mask |-> (sq_fwd_rsp_i.mask & l2_q.byte_mask) == l2_q.byte_mask)
+  `LCR_ASSERT(a_csb_no_replay, fwd_req_o.valid |-> !csb_fwd_rsp_i.replay)
+
+  // A correctable error on bytes the load uses is flagged until the correction path exists.
+  `LCR_ASSERT(
+      a_no_correctable_error,
+      l3_live && !l3_q.early.decided && !l3_q.sq_replay && need_cache && !l3_q.tag_busy && l3_q.hit && l3_q.granted |-> !dc_ld_data_i.ce)
+
+  `LCR_COVER(c_replay_pass, l0_valid && l0_replay)
+  `LCR_COVER(c_poisoned_base,
+             ld_wb_valid_o && l3_q.early.decided && ld_wb_o.poison && !ld_wb_o.fault)
+  `LCR_COVER(c_line_cross, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_MISALIGNED)
+  `LCR_COVER(c_page_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_PAGE)
+  `LCR_COVER(c_access_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_ACCESS)
+  `LCR_COVER(c_full_forward, ld_wb_valid_o && !need_cache && |sq_bytes)
+  `LCR_COVER(c_three_sources, ld_wb_valid_o && need_cache && |sq_bytes && |csb_bytes)
+  `LCR_COVER(c_replay_tlb, ld_cancel_valid_o && ld_result_o.reason == RP_TLB)
+  `LCR_COVER(c_replay_store, ld_cancel_valid_o && ld_result_o.reason == RP_STORE)
+  `LCR_COVER(c_replay_bank, ld_cancel_valid_o && ld_result_o.reason == RP_BANK)
+  `LCR_COVER(c_replay_fence, ld_cancel_valid_o && ld_result_o.reason == RP_FENCE)
+  `LCR_COVER(c_replay_head, ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_COVER(c_flush_l2, l2_valid_q && l2_kill)
+  `LCR_COVER(c_flush_l3, l3_valid_q && l3_kill)
+
+endmodule
