@@ -288,9 +288,12 @@ package lcr_pkg;
   } lcr_csr_t;
 
   // Effective privilege of a data access
+  // Only the privilege fields of the CSR state are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic lcr_priv_e data_priv(lcr_csr_t csr);
     return (csr.mprv && csr.priv == PRIV_M) ? csr.mpp : csr.priv;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // pmpcfg fields
   localparam int unsigned PMPCFG_R = 0;

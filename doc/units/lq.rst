@@ -1,0 +1,359 @@
+Load queue, replay and fault tracking
+-------------------------------------
+
+The load queue ``lcr_lq`` holds one entry for every load and vector load from dispatch to commit. It contains the
+replay controller ``lcr_replay``, which wakes waiting entries and picks the replays of both load pipes. The fault
+tracker ``lcr_fault`` sits beside it and keeps the cause and tval of every LQ and SQ entry until the faulting
+operation reaches the ROB head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``lcr_lq``
+     - 72 entries in a ring, allocation, read ports for L0, address and result writes, commit, flush and tail
+       rollback, probe marks
+   * - ``lcr_replay``
+     - wake conditions, the event window, the oldest-ready search of each pipe and the pick registers
+   * - ``lcr_fault``
+     - cause and tval of 72 LQ and 48 SQ entries, the registered head report
+
+Entries
+~~~~~~~
+
+The queue is a ring of 72 entries with a head (oldest) and a tail (next free). Entries are allocated at the tail in
+program order and freed from the head at commit, so the position counted from the head is the age. Every entry
+holds the following state. Control bits are reset and are cleared whenever an entry is freed or allocated. The
+payload is left unreset and is read only under the valid bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - allocated and neither committed nor killed
+   * - rob_idx, op, size, zero_ext
+     - 8, 4, 2, 1
+     - written at allocation from the dispatch slot
+   * - sq_tail
+     - 6
+     - SQ index that the first SQ operation at or after the load's slot receives, which bounds its older stores
+   * - va, pa, pa_valid
+     - 64, 56, 1
+     - written at the end of L1, pa_valid set when the access was translated
+   * - issued
+     - 1
+     - the load has been issued once from the issue port
+   * - inflight
+     - 1
+     - the load is in a pipe (issued or picked) and has not yet given its L3 result
+   * - waiting, ready
+     - 1, 1
+     - a replay reason is recorded and its wake condition has not been seen, or has been seen
+   * - reason, tag
+     - 4, 6
+     - replay reason (``lcr_replay_e``) and wake tag of the last replay
+   * - pipe
+     - 1
+     - the pipe that ran the load last, and the pipe its replays use
+   * - done, poisoned, faulted
+     - 1, 1, 1
+     - L3 completed the load, with poison, with a fault
+   * - src
+     - 3
+     - sources of the data at completion: bit 0 cache, bit 1 SQ, bit 2 CSB
+   * - mark
+     - 1
+     - load-load mark, set by a probe or eviction of the entry's line
+
+Allocation
+~~~~~~~~~~
+
+In a cycle with ``disp_fire_i`` and no flush, every valid dispatch slot that holds ``OP_LOAD`` or ``OP_VLOAD``
+takes an entry. The k-th such slot, counted from slot 0, takes ``lq_alloc_idx_o[k]``, and
+``lq_alloc_valid_o[k]`` is asserted in that cycle so that the fault tracker clears the record. The entry records
+``sq_tail_at_slot_i`` of its own slot. ``lq_alloc_idx_o`` holds tail, tail+1, tail+2 and tail+3 modulo 72 and
+``lq_free_o`` the number of free entries, both registered. The top must not fire more allocations than
+``lq_free_o``. A dispatch offered in a flush cycle is ignored.
+
+Pipe interface
+~~~~~~~~~~~~~~
+
+A load first enters a pipe from the issue port. The pipe reports the accepted issue on ``issue_valid_i[p]`` in L0,
+which sets issued and inflight, binds the entry to pipe p and clears its mark. The two read ports return an entry's
+static fields, VA and PA combinationally from ``rd_idx_i`` for L0. At the end of L1 the pipe writes the VA and, if
+translated, the PA (``pa_wr_*``). From the next cycle the PA is visible to ordering searches.
+
+L3 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
+
+- ``LD_DONE`` sets done, records poison and the data sources from ``ld_result_src_i``.
+- ``LD_FAULT`` sets done, faulted and poisoned. The cause and the tval (``ld_tval_i``) go to the fault tracker.
+- ``LD_REPLAY`` records the reason and wake tag and makes the entry waiting, or ready at once as described below.
+
+Replay
+~~~~~~
+
+Each reason has one wake condition. Walk, MSHR and SQ indices are taken from the low bits of the wake tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reason
+     - Ready when
+   * - ``RP_ECC``
+     - at once, and it takes the next slot of its pipe ahead of every other replay
+   * - ``RP_BANK``, ``RP_TAG``
+     - at once
+   * - ``RP_TLB``
+     - ``walk_done`` with the same walk ID
+   * - ``RP_WALK_FULL``
+     - any ``walk_done``
+   * - ``RP_MSHR_FULL``
+     - ``mshr_freed``
+   * - ``RP_MSHR``
+     - ``fill_valid`` with the same MSHR ID
+   * - ``RP_STORE``
+     - a store-data write (either ``sq_data`` slot) or ``sq_leave`` of the same SQ index
+   * - ``RP_FENCE``
+     - ``fence_done``
+   * - ``RP_HEAD``
+     - the entry's ROB index equals ``rob_head_i``
+
+A waiting entry becomes ready at the edge after a cycle in which its event occurs, or, for ``RP_HEAD``, in which
+``rob_head_i`` matches. The events are pulses, and a pass may have looked up its resource up to three cycles
+before it reports in L3. We therefore keep the events of the last three cycles. A replay result whose event occurred
+in its own cycle or in any of the three before it is ready at once. This can replay a load once more than needed,
+but a wake is never lost. ``RP_HEAD`` is not checked against this window because its condition is a level.
+
+Selection
+~~~~~~~~~
+
+Each cycle, every pipe picks the oldest ready entry bound to it, and the pick is registered as
+``replay_pick_o[p]`` for the L0 slot of the next cycle, where it has priority over the issue port. The picked entry
+becomes inflight at once, so it is not picked again. A correctable-error result skips the search. The result in
+cycle t of pipe p with ``RP_ECC`` is itself registered as that pipe's pick, so the load is in L0 at t+1 and in L3
+at t+4, which is 4 cycles later than the writeback it replaced. Any other ready-at-once result gives a pick in L0 at
+t+2 at the earliest. A waiting entry whose event occurs in cycle t is in L0 at t+2 at the earliest.
+
+The search over 72 entries must fit in one cycle. We split it at the head. One priority encoder finds the lowest
+requesting position at or above the head, a second finds the lowest requesting position overall, and the first
+wins when it finds anything. Each encoder works on nine groups of eight entries, first inside each group and then
+across the groups. The flush is kept out of the search. The pick is dropped at the end when its entry is killed in
+the same cycle, which loses nothing because every younger entry is then killed as well. A correctable-error result
+for an entry killed in its cycle still takes the slot, which then stays empty.
+
+Probe marks
+~~~~~~~~~~~
+
+``probe_mark_valid_i`` with a line address marks every live entry whose PA is valid and lies in that line. A PA
+written in the same cycle is compared too, so a load in L1 is marked as well as loads in L2, L3 and completed
+loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The marks
+are output on ``entry_mark_o`` for the load-load ordering check. Probes and evictions are not wired to this input
+yet, and the check that reads the marks is not built.
+
+Commit and flush
+~~~~~~~~~~~~~~~~
+
+``commit_lq_cnt_i`` (0 to 4) frees that many entries from the head. A committed scalar load must be done and not
+poisoned.
+
+A flush kills every live entry whose ROB index is at or younger than ``flush_rob_idx_i``, in the flush cycle. The
+kill vector is output on ``kill_o`` for the fault tracker. The tail rolls back to the oldest killed entry, and the
+free count is recomputed from the entries that survive, less any committed in the same cycle. Commit and flush can
+meet in one cycle, because the committed entries are older than the flush.
+
+Requests that meet on one entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Updates of one cycle apply in the following order, and a later one overrides an earlier one on the same entry:
+
+#. allocation
+#. new issue
+#. address write
+#. L3 result
+#. wake-up
+#. replay pick
+#. probe mark
+#. commit
+#. flush kill
+
+As a result, an address write, result, wake, pick or mark in the flush cycle changes nothing for a killed entry,
+and a pick of a killed entry is not registered. A pick registered in the cycle before a flush still appears on
+``replay_pick_o``, and the pipe kills it in L0 like any other stage. Only the correctable-error pick can meet a
+result on the same entry, and the pick wins, so the entry stays inflight.
+
+Fault tracker
+~~~~~~~~~~~~~
+
+Each LQ and SQ entry has a record of a 5-bit cause and a 64-bit tval. A record holds a fault when its cause is not
+``CAUSE_NONE``. It is written by a load ``LD_FAULT`` result (two ports, tval from ``ld_tval_i``) and by the store
+pipe in S2 (``st_fault_*``, one port). It is cleared when its entry is allocated (``lq_alloc_*`` and
+``sq_alloc_*``) and when the flush kills it (``lq_kill_i`` and ``sq_kill_i``). The clears come after the writes, so
+a fault write in the flush cycle to a killed entry leaves nothing.
+
+The head report is registered. In cycle t the tracker looks at three candidates:
+
+- the LQ head entry, when it is valid and faulted and its ROB index equals ``rob_head_i``,
+- the oldest uncommitted SQ entry named by ``sq_head_uncommitted_*``, when its address is done, its record holds a
+  fault and its ROB index equals ``rob_head_i``,
+- the vector fault port, when its ROB index equals ``rob_head_i``.
+
+At most one of them can match. In cycle t+1 ``head_fault_valid_o`` is asserted with ``head_fault_o`` holding
+``rob_head_i``, the cause and the tval, and vstart 0 for scalar entries. The report repeats every cycle while the
+condition holds. A flush in cycle t whose index equals ``rob_head_i`` drops the report of cycle t+1. The vector port
+takes the state of the sequencer's faulted context, which the sequencer drops itself on a flush. It is not driven
+until the sequencer exists.
+
+Reset
+~~~~~
+
+Reset empties the queue (head 0, ``lq_alloc_idx_o`` 0 to 3, ``lq_free_o`` 72), clears every control bit and pick
+register and the event window, and sets every fault cause to ``CAUSE_NONE``. No report is valid in the first cycle
+after reset.
+
+Timing
+~~~~~~
+
+The flush, commit and dispatch inputs arrive late in the cycle, so the logic behind them is kept short:
+
+- Ages are measured from the ROB index of the head entry, which is held in its own register. Each entry then needs
+  one 8-bit compare against ``flush_rob_idx_i`` minus that index, instead of its own subtract from ``rob_head_i``.
+  The youngest entry is killed whenever any entry is, so its compare alone selects the rollback.
+- For every possible start of the killed run, the new tail, its next three positions and the free count after this
+  cycle's commits are computed from registered state and ``commit_lq_cnt_i``. The one-hot start selects them. The
+  dispatch step selects among tail+0 to tail+7, which are also precomputed.
+- The head is decoded once, and the entries at head+1 to head+4 are the decode rotated, for commit and for the next
+  head's ROB index.
+- The payload of a dispatched load is written into any free entry its slot names, whether or not the group is
+  accepted, so acceptance and the flush reach only the valid bits.
+- The replay search reads only registered state. The flush is applied to the pick register alone, and the L3 result
+  reaches it through the correctable-error mux.
+
+Arrays read by index (72 LQ and 48 SQ entries) are padded with zero entries to 128 and 64, so an index past the end
+reads zero in simulation and in the netlist alike.
+
+Ports of lcr_lq
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``disp_i[4]``, ``disp_fire_i``
+     - in
+     - dispatch group and its acceptance
+   * - ``sq_tail_at_slot_i[4]``
+     - in
+     - SQ tail recorded by a load in that slot
+   * - ``lq_alloc_idx_o[4]``
+     - out
+     - registered, tail to tail+3
+   * - ``lq_alloc_valid_o[4]``
+     - out
+     - k-th entry allocated in this cycle
+   * - ``lq_free_o``
+     - out
+     - registered free count, 0 to 72
+   * - ``issue_valid_i[2]``, ``issue_lq_idx_i[2]``
+     - in
+     - first issue accepted in L0
+   * - ``rd_idx_i[2]``
+     - in
+     - read port index (L0)
+   * - ``rd_rob_idx_o``, ``rd_op_o``, ``rd_size_o``, ``rd_zero_ext_o``, ``rd_sq_tail_o``, ``rd_va_o``, ``rd_pa_o``,
+       ``rd_pa_valid_o`` [2]
+     - out
+     - entry fields, combinational from ``rd_idx_i``
+   * - ``pa_wr_valid_i``, ``pa_wr_lq_idx_i``, ``pa_wr_va_i``, ``pa_wr_pa_i``, ``pa_wr_ok_i`` [2]
+     - in
+     - address write at the end of L1, ok when translated
+   * - ``ld_result_i[2]``, ``ld_result_src_i[2]``
+     - in
+     - L3 result and the data sources of a completed load
+   * - ``wake_i``
+     - in
+     - wake events (``lcr_wake_t``)
+   * - ``replay_pick_o[2]``
+     - out
+     - registered replay pick per pipe
+   * - ``probe_mark_valid_i``, ``probe_mark_line_i``
+     - in
+     - line of a probe or eviction to mark
+   * - ``rob_head_i``, ``commit_lq_cnt_i``
+     - in
+     - ROB head index, loads committed in this cycle (0 to 4)
+   * - ``flush_valid_i``, ``flush_rob_idx_i``
+     - in
+     - flush of every operation at or younger than the index
+   * - ``kill_o[72]``
+     - out
+     - entries killed in this cycle
+   * - ``head_valid_o``, ``head_idx_o``, ``head_rob_idx_o``, ``head_done_o``, ``head_faulted_o``
+     - out
+     - head entry, from registered state
+   * - ``entry_issued_o``, ``entry_done_o``, ``entry_poisoned_o``, ``entry_src_o``, ``entry_mark_o`` [72]
+     - out
+     - entry status for the ordering checks
+
+Ports of lcr_fault
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``lq_alloc_valid_i[4]``, ``lq_alloc_idx_i[4]``
+     - in
+     - LQ entries allocated in this cycle
+   * - ``sq_alloc_valid_i[4]``, ``sq_alloc_idx_i[4]``
+     - in
+     - SQ entries allocated in this cycle
+   * - ``lq_kill_i[72]``, ``sq_kill_i[48]``
+     - in
+     - entries killed in this cycle, committed SQ entries never set
+   * - ``flush_valid_i``, ``flush_rob_idx_i``
+     - in
+     - flush, to drop a report of the head itself
+   * - ``ld_result_i[2]``, ``ld_tval_i[2]``
+     - in
+     - L3 results, written on ``LD_FAULT``
+   * - ``st_fault_valid_i``, ``st_fault_sq_idx_i``, ``st_fault_cause_i``, ``st_fault_tval_i``
+     - in
+     - store fault in S2
+   * - ``rob_head_i``
+     - in
+     - ROB head index
+   * - ``lq_head_valid_i``, ``lq_head_idx_i``, ``lq_head_rob_idx_i``, ``lq_head_done_i``, ``lq_head_faulted_i``
+     - in
+     - LQ head entry
+   * - ``sq_head_uncommitted_valid_i``, ``_idx_i``, ``_rob_idx_i``, ``_addr_done_i``
+     - in
+     - oldest uncommitted SQ entry
+   * - ``vec_fault_valid_i``, ``vec_fault_rob_idx_i``, ``vec_fault_cause_i``, ``vec_fault_tval_i``,
+       ``vec_fault_vstart_i``
+     - in
+     - fault of a vector operation
+   * - ``head_fault_valid_o``, ``head_fault_o``
+     - out
+     - registered head report
+
+Not built yet
+~~~~~~~~~~~~~
+
+- The store-load and load-load ordering searches, which will read the PAs, sizes, data sources and marks kept here.
+- The split of line-crossing accesses into two halves of one entry.
+- Completion of vector load entries, which the sequencer will report. Until then a vector load entry is never done.
+- The wiring of probes and evictions to the mark input.

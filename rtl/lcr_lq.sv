@@ -1,0 +1,717 @@
+// Load queue with replay state, commit and flush.
+module lcr_lq
+  import lcr_pkg::*;
+#(
+    localparam int unsigned WAKE_TAG_W = 6,  // width of lcr_ld_result_t.wake_tag
+    localparam int unsigned PIPE_W = $clog2(LD_PIPES),
+    localparam int unsigned SRC_W = 3,  // data source bits {CSB, SQ, cache}
+    localparam int unsigned COMMIT_CNT_W = $clog2(COMMIT_LQ_W + 1)
+) (
+    input logic clk_i,
+    // The assertions read the reset in disable iff, which lint takes for a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // DISPATCH
+    input  lcr_disp_t [DISPATCH_W-1:0] disp_i,
+    input  logic                       disp_fire_i,
+    input  sq_idx_t   [DISPATCH_W-1:0] sq_tail_at_slot_i,
+    output lq_idx_t   [DISPATCH_W-1:0] lq_alloc_idx_o,
+    output logic      [DISPATCH_W-1:0] lq_alloc_valid_o,   // k-th entry allocated this cycle
+    output logic      [  LQ_CNT_W-1:0] lq_free_o,
+
+    // NEW ISSUE (L0)
+    input logic    [LD_PIPES-1:0] issue_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] issue_lq_idx_i,
+
+    // READ PORTS (L0)
+    input  lq_idx_t   [LD_PIPES-1:0] rd_idx_i,
+    output rob_idx_t  [LD_PIPES-1:0] rd_rob_idx_o,
+    output lcr_op_e   [LD_PIPES-1:0] rd_op_o,
+    output lcr_size_e [LD_PIPES-1:0] rd_size_o,
+    output logic      [LD_PIPES-1:0] rd_zero_ext_o,
+    output sq_idx_t   [LD_PIPES-1:0] rd_sq_tail_o,
+    output va_t       [LD_PIPES-1:0] rd_va_o,
+    output pa_t       [LD_PIPES-1:0] rd_pa_o,
+    output logic      [LD_PIPES-1:0] rd_pa_valid_o,
+
+    // ADDRESS WRITE (end of L1)
+    input logic    [LD_PIPES-1:0] pa_wr_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] pa_wr_lq_idx_i,
+    input va_t     [LD_PIPES-1:0] pa_wr_va_i,
+    input pa_t     [LD_PIPES-1:0] pa_wr_pa_i,
+    input logic    [LD_PIPES-1:0] pa_wr_ok_i,      // translated
+
+    // RESULTS (L3)
+    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
+    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+
+    // REPLAY
+    input  lcr_wake_t                       wake_i,
+    output lcr_replay_pick_t [LD_PIPES-1:0] replay_pick_o,
+
+    // PROBE MARK
+    input logic                   probe_mark_valid_i,
+    input logic [LINE_ADDR_W-1:0] probe_mark_line_i,
+
+    // COMMIT AND FLUSH
+    input  rob_idx_t                    rob_head_i,
+    input  logic     [COMMIT_CNT_W-1:0] commit_lq_cnt_i,
+    input  logic                        flush_valid_i,
+    input  rob_idx_t                    flush_rob_idx_i,
+    output logic     [    LQ_DEPTH-1:0] kill_o,
+
+    // HEAD ENTRY
+    output logic     head_valid_o,
+    output lq_idx_t  head_idx_o,
+    output rob_idx_t head_rob_idx_o,
+    output logic     head_done_o,
+    output logic     head_faulted_o,
+
+    // ENTRY STATUS
+    output logic [LQ_DEPTH-1:0]            entry_issued_o,
+    output logic [LQ_DEPTH-1:0]            entry_done_o,
+    output logic [LQ_DEPTH-1:0]            entry_poisoned_o,
+    output logic [LQ_DEPTH-1:0][SRC_W-1:0] entry_src_o,
+    output logic [LQ_DEPTH-1:0]            entry_mark_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned STEP_W = $clog2(DISPATCH_W + 1);
+  localparam int unsigned RING_SUM_W = LQ_IDX_W + 1;
+  localparam int unsigned LQ_SLOTS = 1 << LQ_IDX_W;
+  localparam int unsigned COMMIT_SLOTS = 1 << COMMIT_CNT_W;
+
+  // Ring position plus a step of up to seven
+  function automatic lq_idx_t ring_add(lq_idx_t base, logic [STEP_W-1:0] step);
+    logic [RING_SUM_W-1:0] sum;
+    sum = {1'b0, base} + RING_SUM_W'(step);
+    if (sum >= RING_SUM_W'(LQ_DEPTH)) begin
+      sum = sum - RING_SUM_W'(LQ_DEPTH);
+    end
+    return sum[LQ_IDX_W-1:0];
+  endfunction
+
+  // Entries from first up to, not including, last
+  function automatic logic [LQ_CNT_W-1:0] ring_distance(lq_idx_t first, lq_idx_t last);
+    if (last >= first) begin
+      return LQ_CNT_W'(last - first);
+    end
+    return LQ_CNT_W'(LQ_DEPTH) - LQ_CNT_W'(first - last);
+  endfunction
+
+  // CONTROL STATE
+  logic [LQ_DEPTH-1:0] valid_q;
+  logic [LQ_DEPTH-1:0] valid_d;
+  logic [LQ_DEPTH-1:0] issued_q;
+  logic [LQ_DEPTH-1:0] issued_d;
+  logic [LQ_DEPTH-1:0] inflight_q;  // picked or issued, no L3 result yet
+  logic [LQ_DEPTH-1:0] inflight_d;
+  logic [LQ_DEPTH-1:0] waiting_q;  // replay reason recorded, wake not yet seen
+  logic [LQ_DEPTH-1:0] waiting_d;
+  logic [LQ_DEPTH-1:0] ready_q;
+  logic [LQ_DEPTH-1:0] ready_d;
+  logic [LQ_DEPTH-1:0] done_q;
+  logic [LQ_DEPTH-1:0] done_d;
+  logic [LQ_DEPTH-1:0] pa_valid_q;
+  logic [LQ_DEPTH-1:0] pa_valid_d;
+  logic [LQ_DEPTH-1:0] poisoned_q;
+  logic [LQ_DEPTH-1:0] poisoned_d;
+  logic [LQ_DEPTH-1:0] faulted_q;
+  logic [LQ_DEPTH-1:0] faulted_d;
+  logic [LQ_DEPTH-1:0] mark_q;  // load-load mark from probes and evictions
+  logic [LQ_DEPTH-1:0] mark_d;
+  logic [LQ_DEPTH-1:0][PIPE_W-1:0] pipe_q;  // last pipe used
+  logic [LQ_DEPTH-1:0][PIPE_W-1:0] pipe_d;
+  lcr_replay_e [LQ_DEPTH-1:0] reason_q;
+  lcr_replay_e [LQ_DEPTH-1:0] reason_d;
+  logic [LQ_DEPTH-1:0][WAKE_TAG_W-1:0] tag_q;
+  logic [LQ_DEPTH-1:0][WAKE_TAG_W-1:0] tag_d;
+  logic [LQ_DEPTH-1:0][SRC_W-1:0] src_q;
+  logic [LQ_DEPTH-1:0][SRC_W-1:0] src_d;
+
+  // ENTRY PAYLOAD
+  rob_idx_t [LQ_DEPTH-1:0] rob_idx_q;
+  rob_idx_t [LQ_DEPTH-1:0] rob_idx_d;
+  lcr_op_e [LQ_DEPTH-1:0] op_q;
+  lcr_op_e [LQ_DEPTH-1:0] op_d;
+  lcr_size_e [LQ_DEPTH-1:0] size_q;
+  lcr_size_e [LQ_DEPTH-1:0] size_d;
+  logic [LQ_DEPTH-1:0] zero_ext_q;
+  logic [LQ_DEPTH-1:0] zero_ext_d;
+  sq_idx_t [LQ_DEPTH-1:0] sq_tail_q;
+  sq_idx_t [LQ_DEPTH-1:0] sq_tail_d;
+  va_t [LQ_DEPTH-1:0] va_q;
+  va_t [LQ_DEPTH-1:0] va_d;
+  pa_t [LQ_DEPTH-1:0] pa_q;
+  pa_t [LQ_DEPTH-1:0] pa_d;
+
+  // POINTERS
+  lq_idx_t head_q;
+  lq_idx_t head_d;
+  lq_idx_t tail;
+  lq_idx_t [DISPATCH_W-1:0] alloc_idx_q;  // tail, tail+1, tail+2, tail+3
+  lq_idx_t [DISPATCH_W-1:0] alloc_idx_d;
+  logic [LQ_CNT_W-1:0] free_q;
+  logic [LQ_CNT_W-1:0] free_d;
+
+  assign tail = alloc_idx_q[0];
+
+  // READ VIEWS
+  // Arrays read by index are padded with zero entries to a power of two, so an index past the last
+  // entry reads zero in simulation and in the netlist alike.
+  rob_idx_t [LQ_SLOTS-1:0] rob_idx_view;
+  logic [LQ_SLOTS-1:0][$bits(lcr_op_e)-1:0] op_view;
+  logic [LQ_SLOTS-1:0][$bits(lcr_size_e)-1:0] size_view;
+  logic [LQ_SLOTS-1:0] zero_ext_view;
+  sq_idx_t [LQ_SLOTS-1:0] sq_tail_view;
+  va_t [LQ_SLOTS-1:0] va_view;
+  pa_t [LQ_SLOTS-1:0] pa_view;
+  logic [LQ_SLOTS-1:0] pa_valid_view;
+  logic [LQ_SLOTS-1:0] valid_view;
+  logic [LQ_SLOTS-1:0] done_view;
+  logic [LQ_SLOTS-1:0] faulted_view;
+
+  assign rob_idx_view  = $bits(rob_idx_view)'(rob_idx_q);
+  assign op_view       = $bits(op_view)'(op_q);
+  assign size_view     = $bits(size_view)'(size_q);
+  assign zero_ext_view = $bits(zero_ext_view)'(zero_ext_q);
+  assign sq_tail_view  = $bits(sq_tail_view)'(sq_tail_q);
+  assign va_view       = $bits(va_view)'(va_q);
+  assign pa_view       = $bits(pa_view)'(pa_q);
+  assign pa_valid_view = $bits(pa_valid_view)'(pa_valid_q);
+  assign valid_view    = $bits(valid_view)'(valid_q);
+  assign done_view     = $bits(done_view)'(done_q);
+  assign faulted_view  = $bits(faulted_view)'(faulted_q);
+
+  // DISPATCH
+  // The entries at tail+k are decoded from registered pointers, and each load slot picks the
+  // decoded entry of its rank. Acceptance and flush gate only the valid bits. Payload is written
+  // into any free entry a load slot names, which is harmless because free payload is never read.
+  logic disp_accept;
+  logic [DISPATCH_W-1:0] slot_load;
+  logic [DISPATCH_W-1:0] slot_alloc;
+  logic [DISPATCH_W-1:0][STEP_W-1:0] slot_rank;
+  logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] rank_entry;
+  logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] slot_entry;
+  logic [STEP_W-1:0] load_count;
+  logic [STEP_W-1:0] alloc_count;
+
+  assign disp_accept = disp_fire_i && !flush_valid_i;
+  assign alloc_count = disp_accept ? load_count : '0;
+
+  always_comb begin
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        rank_entry[k][i] = alloc_idx_q[k] == lq_idx_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    load_count = '0;
+    for (int s = 0; s < DISPATCH_W; s++) begin
+      slot_load[s]  = disp_i[s].valid && disp_i[s].op inside {OP_LOAD, OP_VLOAD};
+      slot_alloc[s] = disp_accept && slot_load[s];
+      slot_rank[s]  = load_count;
+      load_count    = load_count + STEP_W'(slot_load[s]);
+    end
+  end
+
+  always_comb begin
+    slot_entry = '0;
+    for (int s = 0; s < DISPATCH_W; s++) begin
+      for (int k = 0; k <= s; k++) begin
+        if (slot_load[s] && slot_rank[s] == STEP_W'(k)) begin
+          slot_entry[s] = rank_entry[k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      lq_alloc_valid_o[k] = STEP_W'(k) < alloc_count;
+    end
+  end
+
+  // COMMIT
+  // The head is decoded once, and the entries at head+c are the decode rotated by c.
+  logic [LQ_DEPTH-1:0] head_entry;
+  logic [COMMIT_LQ_W:0][LQ_DEPTH-1:0] head_plus_entry;
+  logic [COMMIT_LQ_W-1:0] commit_slot;
+  lq_idx_t [COMMIT_LQ_W-1:0] commit_pos;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      head_entry[i] = head_q == lq_idx_t'(i);
+    end
+    for (int c = 0; c <= COMMIT_LQ_W; c++) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        head_plus_entry[c][i] = head_entry[(i+LQ_DEPTH-c)%LQ_DEPTH];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < COMMIT_LQ_W; k++) begin
+      commit_slot[k] = COMMIT_CNT_W'(k) < commit_lq_cnt_i;
+      commit_pos[k]  = ring_add(head_q, STEP_W'(k));
+    end
+  end
+
+  // FLUSH
+  // Every live entry is at or younger than the head entry, so ages are taken from the head entry's
+  // ROB index, which is registered. Only one shared subtract and one compare per entry then wait
+  // for the flush index. A flush at or older than the head entry kills every entry.
+  logic [LQ_DEPTH-1:0] kill;
+  logic [LQ_DEPTH-1:0] kill_start;
+  logic any_kill;
+  rob_idx_t head_rob_q;  // ROB index of the head entry
+  rob_idx_t head_rob_d;
+  rob_idx_t [LQ_DEPTH-1:0] entry_age;
+  rob_idx_t flush_age;
+  logic flush_kills_all;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      entry_age[i] = rob_idx_q[i] - head_rob_q;
+    end
+  end
+
+  assign flush_age = flush_rob_idx_i - head_rob_q;
+  assign flush_kills_all = rob_at_or_younger(head_rob_q, flush_rob_idx_i, rob_head_i);
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      kill[i] = flush_valid_i && valid_q[i] && (flush_kills_all || entry_age[i] >= flush_age);
+    end
+  end
+
+  // Killed entries form one run that ends at the tail. The run starts at a killed entry that is the
+  // head or follows a live entry, and that start becomes the new tail.
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      kill_start[i] = kill[i] && (lq_idx_t'(i) == head_q || !kill[(i+LQ_DEPTH-1)%LQ_DEPTH]);
+    end
+  end
+
+  // The youngest entry is killed whenever any entry is, so its own test gives the flush select
+  // without waiting for an OR over the queue.
+  lq_idx_t  youngest;
+  rob_idx_t youngest_age;
+
+  assign youngest = (tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1;
+  assign youngest_age = rob_idx_view[youngest] - head_rob_q;
+  assign any_kill = flush_valid_i && valid_view[youngest] &&
+      (flush_kills_all || youngest_age >= flush_age);
+  assign kill_o = kill;
+
+  // POINTER UPDATE
+  // The rollback selects among values precomputed for every start of the killed run, commits
+  // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush.
+  logic [LQ_DEPTH-1:0][LQ_CNT_W-1:0] free_after_rollback;  // if the killed run starts here
+  lq_idx_t [2*DISPATCH_W-1:0] tail_plus;
+  lq_idx_t [DISPATCH_W-1:0] rollback_idx;
+  logic [LQ_CNT_W-1:0] rollback_free;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      free_after_rollback[i] = LQ_CNT_W'(LQ_DEPTH) - ring_distance(head_q, lq_idx_t'(i)) +
+          LQ_CNT_W'(commit_lq_cnt_i);
+    end
+    for (int j = 0; j < 2 * DISPATCH_W; j++) begin
+      tail_plus[j] = ring_add(tail, STEP_W'(j));
+    end
+  end
+
+  always_comb begin
+    rollback_idx  = '0;
+    rollback_free = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (kill_start[i]) begin
+        rollback_free = rollback_free | free_after_rollback[i];
+        for (int k = 0; k < DISPATCH_W; k++) begin
+          rollback_idx[k] = rollback_idx[k] | lq_idx_t'((i + k) % LQ_DEPTH);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    head_d = ring_add(head_q, commit_lq_cnt_i);
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      alloc_idx_d[k] = any_kill ? rollback_idx[k] : tail_plus[alloc_count+STEP_W'(k)];
+    end
+    if (any_kill) begin
+      free_d = rollback_free;
+    end else begin
+      free_d = free_q - LQ_CNT_W'(alloc_count) + LQ_CNT_W'(commit_lq_cnt_i);
+    end
+  end
+
+  // HEAD ROB INDEX
+  // The next head is one of the five entries from the head on, or, when the queue runs empty, the
+  // first entry allocated in this cycle. Each candidate comes from registered state, and the commit
+  // count only selects among them.
+  rob_idx_t [COMMIT_SLOTS-1:0] next_head_rob;
+  logic [COMMIT_SLOTS-1:0] next_head_live;
+  rob_idx_t first_alloc_rob;
+
+  always_comb begin
+    next_head_rob  = '0;
+    next_head_live = '0;
+    for (int c = 0; c <= COMMIT_LQ_W; c++) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (head_plus_entry[c][i]) begin
+          next_head_rob[c]  = next_head_rob[c] | rob_idx_q[i];
+          next_head_live[c] = next_head_live[c] | valid_q[i];
+        end
+      end
+    end
+    first_alloc_rob = '0;
+    for (int s = DISPATCH_W - 1; s >= 0; s--) begin
+      if (slot_alloc[s]) begin
+        first_alloc_rob = disp_i[s].rob_idx;
+      end
+    end
+    if (next_head_live[commit_lq_cnt_i]) begin
+      head_rob_d = next_head_rob[commit_lq_cnt_i];
+    end else if (alloc_count != '0) begin
+      head_rob_d = first_alloc_rob;
+    end else begin
+      head_rob_d = head_rob_q;
+    end
+  end
+
+  // REPLAY CONTROLLER
+  logic [LQ_DEPTH-1:0] wake;
+  logic [LD_PIPES-1:0] result_ready;
+  logic [LD_PIPES-1:0] take_valid;
+  lq_idx_t [LD_PIPES-1:0] take_idx;
+
+  lcr_replay u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_i        (head_q),
+      .waiting_i     (waiting_q),
+      .ready_i       (ready_q),
+      .reason_i      (reason_q),
+      .tag_i         (tag_q),
+      .rob_idx_i     (rob_idx_q),
+      .pipe_i        (pipe_q),
+      .kill_i        (kill),
+      .wake_i        (wake_i),
+      .rob_head_i    (rob_head_i),
+      .result_i      (ld_result_i),
+      .wake_o        (wake),
+      .result_ready_o(result_ready),
+      .take_valid_o  (take_valid),
+      .take_idx_o    (take_idx),
+      .replay_pick_o (replay_pick_o)
+  );
+
+  // COMMIT AND FLUSH CLEAR
+  logic [LQ_DEPTH-1:0] commit_clear;
+  logic [LQ_DEPTH-1:0] entry_stays;
+  logic [LQ_DEPTH-1:0] alloc_mask;
+
+  always_comb begin
+    commit_clear = '0;
+    for (int k = 0; k < COMMIT_LQ_W; k++) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (commit_slot[k] && head_plus_entry[k][i]) begin
+          commit_clear[i] = 1'b1;
+        end
+      end
+    end
+    entry_stays = valid_q & ~commit_clear & ~kill;
+    alloc_mask  = '0;
+    for (int s = 0; s < DISPATCH_W; s++) begin
+      alloc_mask = alloc_mask | (slot_alloc[s] ? slot_entry[s] : '0);
+    end
+  end
+
+  // ENTRY UPDATE
+  // Later steps override earlier ones on the same entry. Commit and kill are applied last, so a
+  // write in the flush cycle to a killed entry is lost, and a freed entry keeps no status bits.
+  always_comb begin
+    valid_d    = entry_stays | alloc_mask;
+    issued_d   = issued_q;
+    inflight_d = inflight_q;
+    waiting_d  = waiting_q;
+    ready_d    = ready_q;
+    done_d     = done_q;
+    pa_valid_d = pa_valid_q;
+    poisoned_d = poisoned_q;
+    faulted_d  = faulted_q;
+    mark_d     = mark_q;
+    pipe_d     = pipe_q;
+    reason_d   = reason_q;
+    tag_d      = tag_q;
+    src_d      = src_q;
+    rob_idx_d  = rob_idx_q;
+    op_d       = op_q;
+    size_d     = size_q;
+    zero_ext_d = zero_ext_q;
+    sq_tail_d  = sq_tail_q;
+    va_d       = va_q;
+    pa_d       = pa_q;
+
+    // allocation
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      for (int s = 0; s < DISPATCH_W; s++) begin
+        if (slot_entry[s][i] && !valid_q[i]) begin
+          rob_idx_d[i]  = disp_i[s].rob_idx;
+          op_d[i]       = disp_i[s].op;
+          size_d[i]     = disp_i[s].size;
+          zero_ext_d[i] = disp_i[s].zero_ext;
+          sq_tail_d[i]  = sq_tail_at_slot_i[s];
+        end
+      end
+    end
+
+    // new issue
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (issue_valid_i[p]) begin
+        issued_d[issue_lq_idx_i[p]]   = 1'b1;
+        inflight_d[issue_lq_idx_i[p]] = 1'b1;
+        mark_d[issue_lq_idx_i[p]]     = 1'b0;
+        pipe_d[issue_lq_idx_i[p]]     = PIPE_W'(p);
+      end
+    end
+
+    // address write
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (pa_wr_valid_i[p]) begin
+        va_d[pa_wr_lq_idx_i[p]]       = pa_wr_va_i[p];
+        pa_d[pa_wr_lq_idx_i[p]]       = pa_wr_pa_i[p];
+        pa_valid_d[pa_wr_lq_idx_i[p]] = pa_wr_ok_i[p];
+      end
+    end
+
+    // L3 results
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ld_result_i[p].valid) begin
+        inflight_d[ld_result_i[p].lq_idx] = 1'b0;
+        case (ld_result_i[p].outcome)
+          LD_DONE: begin
+            done_d[ld_result_i[p].lq_idx]     = 1'b1;
+            poisoned_d[ld_result_i[p].lq_idx] = ld_result_i[p].poison;
+            src_d[ld_result_i[p].lq_idx]      = ld_result_src_i[p];
+          end
+          LD_FAULT: begin
+            done_d[ld_result_i[p].lq_idx]     = 1'b1;
+            faulted_d[ld_result_i[p].lq_idx]  = 1'b1;
+            poisoned_d[ld_result_i[p].lq_idx] = 1'b1;
+          end
+          LD_REPLAY: begin
+            waiting_d[ld_result_i[p].lq_idx] = !result_ready[p];
+            ready_d[ld_result_i[p].lq_idx]   = result_ready[p];
+            reason_d[ld_result_i[p].lq_idx]  = ld_result_i[p].reason;
+            tag_d[ld_result_i[p].lq_idx]     = ld_result_i[p].wake_tag;
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // wake-up
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (wake[i]) begin
+        waiting_d[i] = 1'b0;
+        ready_d[i]   = 1'b1;
+      end
+    end
+
+    // replay picks, which execute again
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (take_valid[p]) begin
+        inflight_d[take_idx[p]] = 1'b1;
+        ready_d[take_idx[p]]    = 1'b0;
+        waiting_d[take_idx[p]]  = 1'b0;
+        mark_d[take_idx[p]]     = 1'b0;
+      end
+    end
+
+    // Probe marks beat the clear of a load that starts again in the same cycle. An address written
+    // this cycle is compared as well, because the array does not hold it yet.
+    if (probe_mark_valid_i) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (valid_q[i] && pa_valid_q[i] && pa_q[i][PA_W-1:LINE_OFF_W] == probe_mark_line_i) begin
+          mark_d[i] = 1'b1;
+        end
+      end
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (pa_wr_valid_i[p] && pa_wr_ok_i[p] &&
+            pa_wr_pa_i[p][PA_W-1:LINE_OFF_W] == probe_mark_line_i) begin
+          mark_d[pa_wr_lq_idx_i[p]] = 1'b1;
+        end
+      end
+    end
+
+    // Entries that commit, are killed or are free start clean. The test leaves out this cycle's
+    // allocation, which only takes free entries, to keep dispatch off this path.
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (!entry_stays[i]) begin
+        issued_d[i]   = 1'b0;
+        inflight_d[i] = 1'b0;
+        waiting_d[i]  = 1'b0;
+        ready_d[i]    = 1'b0;
+        done_d[i]     = 1'b0;
+        pa_valid_d[i] = 1'b0;
+        poisoned_d[i] = 1'b0;
+        faulted_d[i]  = 1'b0;
+        mark_d[i]     = 1'b0;
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      issued_q   <= '0;
+      inflight_q <= '0;
+      waiting_q  <= '0;
+      ready_q    <= '0;
+      done_q     <= '0;
+      pa_valid_q <= '0;
+      poisoned_q <= '0;
+      faulted_q  <= '0;
+      mark_q     <= '0;
+      pipe_q     <= '0;
+      reason_q   <= {LQ_DEPTH{RP_NONE}};
+      tag_q      <= '0;
+      src_q      <= '0;
+      head_q     <= '0;
+      free_q     <= LQ_CNT_W'(LQ_DEPTH);
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        alloc_idx_q[k] <= lq_idx_t'(k);
+      end
+    end else begin
+      valid_q     <= valid_d;
+      issued_q    <= issued_d;
+      inflight_q  <= inflight_d;
+      waiting_q   <= waiting_d;
+      ready_q     <= ready_d;
+      done_q      <= done_d;
+      pa_valid_q  <= pa_valid_d;
+      poisoned_q  <= poisoned_d;
+      faulted_q   <= faulted_d;
+      mark_q      <= mark_d;
+      pipe_q      <= pipe_d;
+      reason_q    <= reason_d;
+      tag_q       <= tag_d;
+      src_q       <= src_d;
+      head_q      <= head_d;
+      head_rob_q  <= head_rob_d;
+      free_q      <= free_d;
+      alloc_idx_q <= alloc_idx_d;
+    end
+  end
+
+  // Payload is read only under a valid bit.
+  always_ff @(posedge clk_i) begin
+    rob_idx_q  <= rob_idx_d;
+    op_q       <= op_d;
+    size_q     <= size_d;
+    zero_ext_q <= zero_ext_d;
+    sq_tail_q  <= sq_tail_d;
+    va_q       <= va_d;
+    pa_q       <= pa_d;
+  end
+
+  // OUTPUTS
+  assign lq_alloc_idx_o = alloc_idx_q;
+  assign lq_free_o      = free_q;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      rd_rob_idx_o[p]  = rob_idx_view[rd_idx_i[p]];
+      rd_op_o[p]       = lcr_op_e'(op_view[rd_idx_i[p]]);
+      rd_size_o[p]     = lcr_size_e'(size_view[rd_idx_i[p]]);
+      rd_zero_ext_o[p] = zero_ext_view[rd_idx_i[p]];
+      rd_sq_tail_o[p]  = sq_tail_view[rd_idx_i[p]];
+      rd_va_o[p]       = va_view[rd_idx_i[p]];
+      rd_pa_o[p]       = pa_view[rd_idx_i[p]];
+      rd_pa_valid_o[p] = pa_valid_view[rd_idx_i[p]];
+    end
+  end
+
+  assign head_valid_o     = valid_view[head_q];
+  assign head_idx_o       = head_q;
+  assign head_rob_idx_o   = head_rob_q;
+  assign head_done_o      = done_view[head_q];
+  assign head_faulted_o   = faulted_view[head_q];
+
+  assign entry_issued_o   = issued_q;
+  assign entry_done_o     = done_q;
+  assign entry_poisoned_o = poisoned_q;
+  assign entry_src_o      = src_q;
+  assign entry_mark_o     = mark_q;
+
+  // ASSERTIONS
+  `LCR_ASSERT(any_kill_matches, any_kill == |kill)
+  `LCR_ASSERT(head_rob_matches, !valid_q[head_q] || head_rob_q == rob_idx_view[head_q])
+  `LCR_ASSERT(free_in_range, free_q <= LQ_CNT_W'(LQ_DEPTH))
+  `LCR_ASSERT(occupancy_matches, $countones(valid_q) == LQ_DEPTH - int'(free_q))
+  `LCR_ASSERT(tail_in_range, tail < LQ_IDX_W'(LQ_DEPTH))
+  `LCR_ASSERT(head_in_range, head_q < LQ_IDX_W'(LQ_DEPTH))
+  `LCR_ASSERT(head_valid_unless_empty, valid_q[head_q] == (free_q != LQ_CNT_W'(LQ_DEPTH)))
+  `LCR_ASSERT(alloc_fits, LQ_CNT_W'(alloc_count) <= free_q)
+  `LCR_ASSERT(commit_fits, LQ_CNT_W'(commit_lq_cnt_i) <= LQ_CNT_W'(LQ_DEPTH) - free_q)
+  `LCR_ASSERT(commit_le_width, commit_lq_cnt_i <= COMMIT_CNT_W'(COMMIT_LQ_W))
+  `LCR_ASSERT(ready_is_idle, (ready_q & (inflight_q | waiting_q | done_q | ~valid_q)) == '0)
+  `LCR_ASSERT(inflight_is_live, (inflight_q & (done_q | ~valid_q)) == '0)
+  `LCR_ASSERT(waiting_is_live, (waiting_q & (inflight_q | done_q | ~valid_q)) == '0)
+  `LCR_ASSERT_KNOWN(free_known, free_q)
+  `LCR_ASSERT_KNOWN(alloc_idx_known, alloc_idx_q)
+
+  for (genvar s = 0; s < DISPATCH_W; s++) begin : g_assert_slot
+    `LCR_ASSERT(alloc_into_free, !slot_alloc[s] || (slot_entry[s] & valid_q) == '0)
+  end
+
+  for (genvar k = 0; k < COMMIT_LQ_W; k++) begin : g_assert_commit
+    `LCR_ASSERT(commit_live, !commit_slot[k] || valid_q[commit_pos[k]])
+    `LCR_ASSERT(commit_not_killed, !commit_slot[k] || !kill[commit_pos[k]])
+    `LCR_ASSERT(commit_scalar_done,
+                !commit_slot[k] || op_q[commit_pos[k]] != OP_LOAD ||
+                (done_q[commit_pos[k]] && !poisoned_q[commit_pos[k]]))
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_pipe
+    `LCR_ASSERT(issue_first_pass,
+                !issue_valid_i[p] || kill[issue_lq_idx_i[p]] ||
+                (valid_q[issue_lq_idx_i[p]] && !issued_q[issue_lq_idx_i[p]]))
+    `LCR_ASSERT(pa_write_in_flight,
+                !pa_wr_valid_i[p] || kill[pa_wr_lq_idx_i[p]] || inflight_q[pa_wr_lq_idx_i[p]])
+    `LCR_ASSERT(
+        result_in_flight,
+        !ld_result_i[p].valid || kill[ld_result_i[p].lq_idx] || inflight_q[ld_result_i[p].lq_idx])
+    `LCR_ASSERT(replay_has_reason,
+                !(ld_result_i[p].valid && ld_result_i[p].outcome == LD_REPLAY) ||
+                ld_result_i[p].reason != RP_NONE)
+    `LCR_ASSERT(take_is_ready,
+                !take_valid[p] || ready_q[take_idx[p]] ||
+                (ld_result_i[p].valid && ld_result_i[p].lq_idx == take_idx[p]))
+    `LCR_COVER(result_to_killed_entry, ld_result_i[p].valid && kill[ld_result_i[p].lq_idx])
+  end
+
+  `LCR_ASSERT(
+      results_differ,
+      !(ld_result_i[0].valid && ld_result_i[1].valid) || ld_result_i[0].lq_idx != ld_result_i[1].lq_idx)
+  `LCR_ASSERT(issues_differ,
+              !(issue_valid_i[0] && issue_valid_i[1]) || issue_lq_idx_i[0] != issue_lq_idx_i[1])
+
+  `LCR_COVER(mark_in_flight, probe_mark_valid_i && |(inflight_q & ~mark_q & mark_d))
+  `LCR_COVER(queue_full, free_q == '0)
+  `LCR_COVER(tail_wraps, alloc_count != '0 && alloc_idx_d[0] < tail && !any_kill)
+  `LCR_COVER(commit_four, commit_lq_cnt_i == COMMIT_CNT_W'(COMMIT_LQ_W))
+  `LCR_COVER(flush_with_commit, any_kill && commit_lq_cnt_i != '0)
+  `LCR_COVER(flush_empties_queue, any_kill && alloc_idx_d[0] == head_q)
+  `LCR_COVER(dispatch_in_flush, disp_fire_i && flush_valid_i)
+
+endmodule
