@@ -49,50 +49,47 @@ module lcr_dtlb_walk
   typedef logic [PORT_W-1:0] port_idx_t;
 
   // SLOTS
-  logic           [     WALKS-1:0]                busy_q;
-  logic           [     WALKS-1:0]                busy_d;
-  logic           [     WALKS-1:0]                stale_q;
-  logic           [     WALKS-1:0]                stale_d;
-  logic           [     WALKS-1:0][    VPN_W-1:0] slot_vpn_q;
-  logic           [     WALKS-1:0][   ASID_W-1:0] slot_asid_q;
-  logic           [     WALKS-1:0]                slot_sv48_q;
+  logic           [     WALKS-1:0]             busy_q;
+  logic           [     WALKS-1:0]             busy_d;
+  logic           [     WALKS-1:0]             stale_q;
+  logic           [     WALKS-1:0]             stale_d;
+  logic           [     WALKS-1:0][ VPN_W-1:0] slot_vpn_q;
+  logic           [     WALKS-1:0][ASID_W-1:0] slot_asid_q;
+  logic           [     WALKS-1:0]             slot_sv48_q;
 
   // REQUEST QUEUE
-  walk_id_t       [     WALKS-1:0]                queue_q;
-  walk_id_t                                       queue_head_q;
-  walk_id_t                                       queue_tail_q;
-  logic           [   COUNT_W-1:0]                queue_count_q;
-  logic                                           queue_push;
-  logic                                           queue_pop;
+  walk_id_t       [     WALKS-1:0]             queue_q;
+  walk_id_t                                    queue_head_q;
+  walk_id_t                                    queue_tail_q;
+  logic           [   COUNT_W-1:0]             queue_count_q;
+  logic                                        queue_push;
+  logic                                        queue_pop;
 
   // RESPONSE AND DONE
-  logic                                           rsp_valid_q;
-  lcr_walk_rsp_t                                  rsp_q;
-  lcr_walk_done_t [DONE_DELAY-1:0]                done_q;
+  logic                                        rsp_valid_q;
+  lcr_walk_rsp_t                               rsp_q;
+  lcr_walk_done_t [DONE_DELAY-1:0]             done_q;
 
   // ALLOCATION
-  logic           [ TLB_PORTS-1:0][    WALKS-1:0] slot_match;
-  logic           [ TLB_PORTS-1:0]                merge;
-  walk_id_t       [ TLB_PORTS-1:0]                merge_id;
-  logic           [ TLB_PORTS-1:0]                fresh;
-  logic           [ TLB_PORTS-1:0][TLB_PORTS-1:0] same_vpn;
-  logic                                           any_free;
-  walk_id_t                                       free_id;
-  logic                                           winner_found;
-  port_idx_t                                      winner;
-  logic                                           allocate;
-  port_idx_t                                      rotate_q;
-  port_idx_t                                      rotate_d;
+  logic           [ TLB_PORTS-1:0][ WALKS-1:0] slot_match;
+  logic           [ TLB_PORTS-1:0]             merge;
+  walk_id_t       [ TLB_PORTS-1:0]             merge_id;
+  logic           [ TLB_PORTS-1:0]             fresh;
+  logic                                        any_free;
+  walk_id_t                                    free_id;
+  logic                                        winner_found;
+  port_idx_t                                   winner;
+  logic           [ 2**PORT_W-1:0]             fresh_pad;
+  logic           [ 2**PORT_W-1:0][ VPN_W-1:0] vpn_pad;
+  logic                                        allocate;
+  port_idx_t                                   rotate_q;
+  port_idx_t                                   rotate_d;
 
   // MERGE
   for (genvar port = 0; port < TLB_PORTS; port++) begin : g_merge
     for (genvar slot = 0; slot < WALKS; slot++) begin : g_slot
       assign slot_match[port][slot] = busy_q[slot] && !stale_q[slot] &&
           slot_vpn_q[slot] == vpn_i[port] && slot_asid_q[slot] == asid_i;
-    end
-
-    for (genvar other = 0; other < TLB_PORTS; other++) begin : g_other
-      assign same_vpn[port][other] = vpn_i[port] == vpn_i[other];
     end
 
     always_comb begin
@@ -121,6 +118,16 @@ module lcr_dtlb_walk
   assign any_free = !(&busy_q);
 
   // ROUND-ROBIN PORT PICK
+  // Copies padded to a power of two keep every index by port inside its array.
+  always_comb begin
+    fresh_pad = '0;
+    vpn_pad   = '0;
+    for (int unsigned port = 0; port < TLB_PORTS; port++) begin
+      fresh_pad[port] = fresh[port];
+      vpn_pad[port]   = vpn_i[port];
+    end
+  end
+
   always_comb begin
     winner_found = 1'b0;
     winner = rotate_q;
@@ -130,7 +137,7 @@ module lcr_dtlb_walk
       if (candidate >= TLB_PORTS) begin
         candidate -= TLB_PORTS;
       end
-      if (!winner_found && fresh[candidate]) begin
+      if (!winner_found && fresh_pad[port_idx_t'(candidate)]) begin
         winner_found = 1'b1;
         winner = port_idx_t'(candidate);
       end
@@ -150,7 +157,7 @@ module lcr_dtlb_walk
   for (genvar port = 0; port < TLB_PORTS; port++) begin : g_answer
     assign walk_id_o[port] = merge[port] ? merge_id[port] : free_id;
     assign full_o[port] = fresh[port] && !any_free;
-    assign retry_o[port] = fresh[port] && any_free && !same_vpn[port][winner];
+    assign retry_o[port] = fresh[port] && any_free && vpn_i[port] != vpn_pad[winner];
   end
 
   // SLOT UPDATE
@@ -187,7 +194,7 @@ module lcr_dtlb_walk
 
   always_ff @(posedge clk_i) begin
     if (allocate) begin
-      slot_vpn_q[free_id]  <= vpn_i[winner];
+      slot_vpn_q[free_id]  <= vpn_pad[winner];
       slot_asid_q[free_id] <= asid_i;
       slot_sv48_q[free_id] <= sv48_i;
     end

@@ -56,11 +56,12 @@ module lcr_ldpipe
     input rob_idx_t rob_head_i,
 
     // RESULT, L3
-    output lcr_ld_result_t ld_result_o,
-    output logic           fault_wr_valid_o,
-    output lq_idx_t        fault_wr_lq_idx_o,
-    output lcr_cause_e     fault_wr_cause_o,
-    output xword_t         fault_wr_tval_o,
+    output lcr_ld_result_t       ld_result_o,
+    output logic           [2:0] ld_result_src_o,    // data sources {CSB, SQ, cache}
+    output logic                 fault_wr_valid_o,
+    output lq_idx_t              fault_wr_lq_idx_o,
+    output lcr_cause_e           fault_wr_cause_o,
+    output xword_t               fault_wr_tval_o,
 
     // WRITEBACK
     output logic       ld_wakeup_valid_o,    // L1
@@ -522,6 +523,8 @@ module lcr_ldpipe
     ld_result_o.cause    = l3_verdict.cause;
     ld_result_o.poison   = l3_verdict.poison;
   end
+
+  assign ld_result_src_o = {|csb_bytes, |sq_bytes, need_cache};
 
   assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
   assign fault_wr_lq_idx_o = l3_q.lq_idx;

@@ -3,4 +3,24 @@ rtl/lcr_ecc_pkg.sv
 rtl/lcr_ecc_enc.sv
 rtl/lcr_ecc_dec.sv
 rtl/lcr_sram_1p.sv
+rtl/lcr_agu.sv
+rtl/lcr_issue.sv
+rtl/lcr_pmp.sv
+rtl/lcr_pma.sv
+rtl/lcr_ldpipe.sv
+rtl/lcr_stpipe.sv
+rtl/lcr_dtlb_walk.sv
+rtl/lcr_dtlb.sv
+rtl/lcr_replay.sv
+rtl/lcr_lq.sv
+rtl/lcr_fault.sv
+rtl/lcr_sq_fwd.sv
+rtl/lcr_sq.sv
+rtl/lcr_csb_search.sv
+rtl/lcr_csb.sv
+rtl/lcr_dc_tag.sv
+rtl/lcr_dc_data.sv
+rtl/lcr_dc_ctrl.sv
+rtl/lcr_dc_drain.sv
+rtl/lcr_dc.sv
 rtl/lcr_lsu.sv

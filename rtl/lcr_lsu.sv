@@ -123,4 +123,491 @@ module lcr_lsu
 
   `include "lcr_assert.svh"
 
+  // RESET AND DISPATCH
+  logic active_q;
+  logic disp_any;
+  logic disp_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    disp_any = 1'b0;
+    for (int unsigned slot = 0; slot < DISPATCH_W; slot++) begin
+      disp_any |= disp_i[slot].valid;
+    end
+  end
+
+  assign disp_ready_o = active_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
+      && sq_free_o >= SQ_CNT_W'(DISPATCH_W);
+  assign disp_fire = disp_ready_o && disp_any && !flush_valid_i;
+
+  // Shared nets
+  lcr_wake_t wake;
+  lcr_replay_pick_t [LD_PIPES-1:0] replay_pick;
+  sq_idx_t [DISPATCH_W-1:0] sq_tail_at_slot;
+  logic [DISPATCH_W-1:0] lq_alloc_valid;
+  logic [DISPATCH_W-1:0] sq_alloc_valid;
+  logic [LQ_DEPTH-1:0] lq_kill;
+  logic [SQ_DEPTH-1:0] sq_kill;
+  logic fence_block_valid;
+  rob_idx_t fence_block_rob;
+  logic stores_drained;
+  lcr_walk_done_t walk_done;
+  lcr_tlb_req_t [TLB_PORTS-1:0] tlb_req;
+  lcr_tlb_rsp_t [TLB_PORTS-1:0] tlb_rsp;
+
+  // Load pipe nets
+  lq_idx_t [LD_PIPES-1:0] lq_rd_idx;
+  rob_idx_t [LD_PIPES-1:0] lq_rd_rob_idx;
+  lcr_size_e [LD_PIPES-1:0] lq_rd_size;
+  logic [LD_PIPES-1:0] lq_rd_zero_ext;
+  sq_idx_t [LD_PIPES-1:0] lq_rd_sq_tail;
+  va_t [LD_PIPES-1:0] lq_rd_va;
+  pa_t [LD_PIPES-1:0] lq_rd_pa;
+  logic [LD_PIPES-1:0] lq_rd_pa_valid;
+  logic [LD_PIPES-1:0] lq_addr_wr_valid;
+  lq_idx_t [LD_PIPES-1:0] lq_addr_wr_idx;
+  va_t [LD_PIPES-1:0] lq_addr_wr_va;
+  pa_t [LD_PIPES-1:0] lq_addr_wr_pa;
+  logic [LD_PIPES-1:0] lq_addr_wr_pa_valid;
+  lcr_dc_tag_req_t [LD_PIPES-1:0] dc_tag_req;
+  lcr_dc_ld_req_t [LD_PIPES-1:0] dc_ld_req;
+  lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp;
+  logic [LD_PIPES-1:0] dc_tag_busy;
+  lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp_busy;
+  lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
+  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
+  lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
+  lcr_fwd_rsp_t [LD_PIPES-1:0] csb_fwd_rsp;
+  lcr_ld_result_t [LD_PIPES-1:0] ld_result;
+  logic [LD_PIPES-1:0][2:0] ld_result_src;
+  logic [LD_PIPES-1:0] ld_fault_valid;
+  lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
+  lcr_cause_e [LD_PIPES-1:0] ld_fault_cause;
+  xword_t [LD_PIPES-1:0] ld_fault_tval;
+  logic [LD_PIPES-1:0] lq_issue_valid;
+
+  // Store pipe nets
+  sq_idx_t sq_info_idx;
+  lcr_op_e sq_info_op;
+  lcr_size_e sq_info_size;
+  rob_idx_t sq_info_rob_idx;
+  logic sq_addr_wr_valid;
+  sq_idx_t sq_addr_wr_idx;
+  pa_t sq_addr_wr_pa;
+  lcr_size_e sq_addr_wr_size;
+  lcr_cause_e sq_addr_wr_cause;
+  logic sq_addr_wr_io;
+  logic sq_addr_wr_poison;
+  logic st_fault_valid;
+  sq_idx_t st_fault_sq_idx;
+  lcr_cause_e st_fault_cause;
+  xword_t st_fault_tval;
+
+  // Store side nets
+  logic sq_head_uncommitted_valid;
+  sq_idx_t sq_head_uncommitted_idx;
+  rob_idx_t sq_head_uncommitted_rob_idx;
+  logic sq_head_uncommitted_addr_done;
+  logic csb_wr_valid;
+  logic csb_wr_ready;
+  logic csb_wr_barrier;
+  logic [LINE_ADDR_W-1:0] csb_wr_line;
+  logic [LINE_BYTES-1:0] csb_wr_mask;
+  xword_t csb_wr_word;
+  logic csb_wr_poison;
+  logic csb_empty;
+  logic drain_valid;
+  logic drain_ready;
+  lcr_drain_req_t drain_req;
+  lcr_drain_rsp_t drain_rsp;
+  logic drain_busy;
+  logic lq_head_valid;
+  lq_idx_t lq_head_idx;
+  rob_idx_t lq_head_rob_idx;
+  logic lq_head_done;
+  logic lq_head_faulted;
+
+  // LOAD QUEUE
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lq_issue
+    assign lq_issue_valid[pipe] = ld_issue_valid_i[pipe] && ld_issue_ready_o[pipe];
+  end
+
+  lcr_lq u_lq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .disp_i            (disp_i),
+      .disp_fire_i       (disp_fire),
+      .sq_tail_at_slot_i (sq_tail_at_slot),
+      .lq_alloc_idx_o    (disp_lq_idx_o),
+      .lq_alloc_valid_o  (lq_alloc_valid),
+      .lq_free_o         (lq_free_o),
+      .issue_valid_i     (lq_issue_valid),
+      .issue_lq_idx_i    ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
+      .rd_idx_i          (lq_rd_idx),
+      .rd_rob_idx_o      (lq_rd_rob_idx),
+      .rd_op_o           (),
+      .rd_size_o         (lq_rd_size),
+      .rd_zero_ext_o     (lq_rd_zero_ext),
+      .rd_sq_tail_o      (lq_rd_sq_tail),
+      .rd_va_o           (lq_rd_va),
+      .rd_pa_o           (lq_rd_pa),
+      .rd_pa_valid_o     (lq_rd_pa_valid),
+      .pa_wr_valid_i     (lq_addr_wr_valid),
+      .pa_wr_lq_idx_i    (lq_addr_wr_idx),
+      .pa_wr_va_i        (lq_addr_wr_va),
+      .pa_wr_pa_i        (lq_addr_wr_pa),
+      .pa_wr_ok_i        (lq_addr_wr_pa_valid),
+      .ld_result_i       (ld_result),
+      .ld_result_src_i   (ld_result_src),
+      .wake_i            (wake),
+      .replay_pick_o     (replay_pick),
+      .probe_mark_valid_i(1'b0),
+      .probe_mark_line_i ('0),
+      .rob_head_i        (rob_head_i),
+      .commit_lq_cnt_i   (commit_lq_cnt_i),
+      .flush_valid_i     (flush_valid_i),
+      .flush_rob_idx_i   (flush_rob_idx_i),
+      .kill_o            (lq_kill),
+      .head_valid_o      (lq_head_valid),
+      .head_idx_o        (lq_head_idx),
+      .head_rob_idx_o    (lq_head_rob_idx),
+      .head_done_o       (lq_head_done),
+      .head_faulted_o    (lq_head_faulted),
+      .entry_issued_o    (),
+      .entry_done_o      (),
+      .entry_poisoned_o  (),
+      .entry_src_o       (),
+      .entry_mark_o      ()
+  );
+
+  // LOAD PIPES
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ldpipe
+    always_comb begin
+      dc_ld_rsp_busy[pipe] = dc_ld_rsp[pipe];
+      dc_ld_rsp_busy[pipe].tag_busy = dc_tag_busy[pipe];
+    end
+
+    lcr_ldpipe #(
+        .PMA_REGIONS(PMA_REGIONS)
+    ) u_ldpipe (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .replay_pick_i        (replay_pick[pipe]),
+        .ld_issue_valid_i     (ld_issue_valid_i[pipe]),
+        .ld_issue_ready_o     (ld_issue_ready_o[pipe]),
+        .ld_issue_i           (ld_issue_i[pipe]),
+        .lq_rd_idx_o          (lq_rd_idx[pipe]),
+        .lq_rd_rob_idx_i      (lq_rd_rob_idx[pipe]),
+        .lq_rd_size_i         (lq_rd_size[pipe]),
+        .lq_rd_zero_ext_i     (lq_rd_zero_ext[pipe]),
+        .lq_rd_sq_tail_i      (lq_rd_sq_tail[pipe]),
+        .lq_rd_va_i           (lq_rd_va[pipe]),
+        .lq_rd_pa_i           (lq_rd_pa[pipe]),
+        .lq_rd_pa_valid_i     (lq_rd_pa_valid[pipe]),
+        .lq_addr_wr_valid_o   (lq_addr_wr_valid[pipe]),
+        .lq_addr_wr_idx_o     (lq_addr_wr_idx[pipe]),
+        .lq_addr_wr_va_o      (lq_addr_wr_va[pipe]),
+        .lq_addr_wr_pa_o      (lq_addr_wr_pa[pipe]),
+        .lq_addr_wr_pa_valid_o(lq_addr_wr_pa_valid[pipe]),
+        .tlb_req_o            (tlb_req[pipe]),
+        .tlb_rsp_i            (tlb_rsp[pipe]),
+        .csr_i                (csr_i),
+        .dc_tag_req_o         (dc_tag_req[pipe]),
+        .dc_ld_req_o          (dc_ld_req[pipe]),
+        .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
+        .dc_ld_data_i         (dc_ld_data[pipe]),
+        .fwd_req_o            (fwd_req[pipe]),
+        .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
+        .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
+        .fence_block_valid_i  (fence_block_valid),
+        .fence_block_rob_i    (fence_block_rob),
+        .flush_valid_i        (flush_valid_i),
+        .flush_rob_idx_i      (flush_rob_idx_i),
+        .rob_head_i           (rob_head_i),
+        .ld_result_o          (ld_result[pipe]),
+        .ld_result_src_o      (ld_result_src[pipe]),
+        .fault_wr_valid_o     (ld_fault_valid[pipe]),
+        .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
+        .fault_wr_cause_o     (ld_fault_cause[pipe]),
+        .fault_wr_tval_o      (ld_fault_tval[pipe]),
+        .ld_wakeup_valid_o    (ld_wakeup_valid_o[pipe]),
+        .ld_wakeup_rob_idx_o  (ld_wakeup_rob_idx_o[pipe]),
+        .ld_cancel_valid_o    (ld_cancel_valid_o[pipe]),
+        .ld_cancel_rob_idx_o  (ld_cancel_rob_idx_o[pipe]),
+        .ld_wb_valid_o        (ld_wb_valid_o[pipe]),
+        .ld_wb_o              (ld_wb_o[pipe])
+    );
+  end
+
+  // STORE-ADDRESS PIPE
+  lcr_stpipe #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_stpipe (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .sta_issue_valid_i  (sta_issue_valid_i),
+      .sta_issue_ready_o  (sta_issue_ready_o),
+      .sta_issue_i        (sta_issue_i),
+      .sq_rd_idx_o        (sq_info_idx),
+      .sq_rd_rob_idx_i    (sq_info_rob_idx),
+      .sq_rd_op_i         (sq_info_op),
+      .sq_rd_size_i       (sq_info_size),
+      .tlb_req_o          (tlb_req[LD_PIPES]),
+      .tlb_rsp_i          (tlb_rsp[LD_PIPES]),
+      .csr_i              (csr_i),
+      .sq_addr_wr_valid_o (sq_addr_wr_valid),
+      .sq_addr_wr_idx_o   (sq_addr_wr_idx),
+      .sq_addr_wr_va_o    (),
+      .sq_addr_wr_pa_o    (sq_addr_wr_pa),
+      .sq_addr_wr_size_o  (sq_addr_wr_size),
+      .sq_addr_wr_cause_o (sq_addr_wr_cause),
+      .sq_addr_wr_io_o    (sq_addr_wr_io),
+      .sq_addr_wr_poison_o(sq_addr_wr_poison),
+      .fault_wr_valid_o   (st_fault_valid),
+      .fault_wr_sq_idx_o  (st_fault_sq_idx),
+      .fault_wr_cause_o   (st_fault_cause),
+      .fault_wr_tval_o    (st_fault_tval),
+      .s3_valid_o         (),
+      .s3_sq_idx_o        (),
+      .s3_rob_idx_o       (),
+      .flush_valid_i      (flush_valid_i),
+      .flush_rob_idx_i    (flush_rob_idx_i),
+      .rob_head_i         (rob_head_i)
+  );
+
+  // DTLB
+  lcr_dtlb u_dtlb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_i           (csr_i),
+      .req_i           (tlb_req),
+      .rsp_o           (tlb_rsp),
+      .walk_req_valid_o(walk_req_valid_o),
+      .walk_req_ready_i(walk_req_ready_i),
+      .walk_req_o      (walk_req_o),
+      .walk_rsp_valid_i(walk_rsp_valid_i),
+      .walk_rsp_i      (walk_rsp_i),
+      .walk_done_o     (walk_done),
+      .sfence_valid_i  (sfence_valid_i),
+      .sfence_i        (sfence_i),
+      .stores_drained_i(stores_drained),
+      .sfence_done_o   (sfence_done_o)
+  );
+
+  // STORE QUEUE
+  // A poisoned base leaves the store's address unknown, and a faulted store never forwards.
+  lcr_sq u_sq (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .flush_valid_i                  (flush_valid_i),
+      .flush_rob_idx_i                (flush_rob_idx_i),
+      .rob_head_i                     (rob_head_i),
+      .sq_kill_o                      (sq_kill),
+      .disp_i                         (disp_i),
+      .disp_fire_i                    (disp_fire),
+      .sq_alloc_valid_o               (sq_alloc_valid),
+      .sq_alloc_idx_o                 (disp_sq_idx_o),
+      .sq_tail_at_slot_o              (sq_tail_at_slot),
+      .sq_free_o                      (sq_free_o),
+      .info_idx_i                     (sq_info_idx),
+      .info_op_o                      (sq_info_op),
+      .info_size_o                    (sq_info_size),
+      .info_rob_idx_o                 (sq_info_rob_idx),
+      .info_amo_o                     (),
+      .info_aq_o                      (),
+      .info_rl_o                      (),
+      .addr_wr_valid_i                (sq_addr_wr_valid),
+      .addr_wr_idx_i                  (sq_addr_wr_idx),
+      .addr_wr_pa_i                   (sq_addr_wr_pa),
+      .addr_wr_size_i                 (sq_addr_wr_size),
+      .addr_wr_fault_i                (sq_addr_wr_cause != CAUSE_NONE || sq_addr_wr_poison),
+      .addr_wr_io_i                   (sq_addr_wr_io),
+      .std_issue_valid_i              (std_issue_valid_i),
+      .std_issue_ready_o              (std_issue_ready_o),
+      .std_issue_i                    (std_issue_i),
+      .st_done_valid_o                (st_done_valid_o),
+      .st_done_o                      (st_done_o),
+      .commit_sq_cnt_i                (commit_sq_cnt_i),
+      .sq_head_uncommitted_valid_o    (sq_head_uncommitted_valid),
+      .sq_head_uncommitted_idx_o      (sq_head_uncommitted_idx),
+      .sq_head_uncommitted_rob_idx_o  (sq_head_uncommitted_rob_idx),
+      .sq_head_uncommitted_addr_done_o(sq_head_uncommitted_addr_done),
+      .fwd_req_i                      (fwd_req),
+      .fwd_rsp_o                      (sq_fwd_rsp),
+      .op_done_valid_o                (op_done_valid_o),
+      .op_done_o                      (op_done_o),
+      .fence_block_valid_o            (fence_block_valid),
+      .fence_block_rob_o              (fence_block_rob),
+      .stores_drained_o               (stores_drained),
+      .wake_sq_data_valid_o           (wake.sq_data_valid[0]),
+      .wake_sq_data_idx_o             (wake.sq_data_idx[0]),
+      .wake_sq_leave_valid_o          (wake.sq_leave_valid),
+      .wake_sq_leave_idx_o            (wake.sq_leave_idx),
+      .wake_fence_done_o              (wake.fence_done),
+      .csb_empty_i                    (csb_empty && !drain_busy),
+      .csb_wr_valid_o                 (csb_wr_valid),
+      .csb_wr_ready_i                 (csb_wr_ready),
+      .csb_wr_barrier_o               (csb_wr_barrier),
+      .csb_wr_line_o                  (csb_wr_line),
+      .csb_wr_mask_o                  (csb_wr_mask),
+      .csb_wr_word_o                  (csb_wr_word),
+      .csb_wr_poison_o                (csb_wr_poison),
+      .io_st_valid_o                  (),
+      .io_st_ready_i                  (1'b0),
+      .io_st_pa_o                     (),
+      .io_st_size_o                   (),
+      .io_st_data_o                   (),
+      .io_st_poison_o                 ()
+  );
+
+  // COMMITTED STORE BUFFER
+  lcr_csb u_csb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_valid_i   (csb_wr_valid),
+      .wr_ready_o   (csb_wr_ready),
+      .wr_barrier_i (csb_wr_barrier),
+      .wr_line_i    (csb_wr_line),
+      .wr_mask_i    (csb_wr_mask),
+      .wr_word_i    (csb_wr_word),
+      .wr_poison_i  (csb_wr_poison),
+      .fwd_req_i    (fwd_req),
+      .fwd_rsp_o    (csb_fwd_rsp),
+      .drain_valid_o(drain_valid),
+      .drain_ready_i(drain_ready),
+      .drain_o      (drain_req),
+      .drain_rsp_i  (drain_rsp),
+      .retry_i      (1'b0),
+      .csb_empty_o  (csb_empty)
+  );
+
+  // L1 DATA CACHE
+  lcr_dc u_dc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ld_tag_req_i     (dc_tag_req),
+      .ld_req_i         (dc_ld_req),
+      .ld_rsp_o         (dc_ld_rsp),
+      .ld_tag_busy_o    (dc_tag_busy),
+      .ld_data_o        (dc_ld_data),
+      .drain_req_valid_i(drain_valid),
+      .drain_req_ready_o(drain_ready),
+      .drain_req_i      (drain_req),
+      .drain_rsp_o      (drain_rsp),
+      .drain_busy_o     (drain_busy),
+      .probe_wait_i     (1'b0),
+      .pin_valid_o      (),
+      .pin_line_o       (),
+      .victim_set_i     ('0),
+      .victim_reserved_i('0),
+      .victim_valid_o   (),
+      .victim_way_o     ()
+  );
+
+  // FAULT TRACKER
+  lcr_ld_result_t [LD_PIPES-1:0] fault_result;
+
+  // The tracker takes the fault records from the load results, which carry the cause.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_fault_result
+    always_comb begin
+      fault_result[pipe] = ld_result[pipe];
+      fault_result[pipe].valid = ld_fault_valid[pipe];
+      fault_result[pipe].lq_idx = ld_fault_lq_idx[pipe];
+      fault_result[pipe].cause = ld_fault_cause[pipe];
+    end
+  end
+
+  lcr_fault u_fault (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .lq_alloc_valid_i               (lq_alloc_valid),
+      .lq_alloc_idx_i                 (disp_lq_idx_o),
+      .sq_alloc_valid_i               (sq_alloc_valid),
+      .sq_alloc_idx_i                 (disp_sq_idx_o),
+      .lq_kill_i                      (lq_kill),
+      .sq_kill_i                      (sq_kill),
+      .flush_valid_i                  (flush_valid_i),
+      .flush_rob_idx_i                (flush_rob_idx_i),
+      .ld_result_i                    (fault_result),
+      .ld_tval_i                      (ld_fault_tval),
+      .st_fault_valid_i               (st_fault_valid),
+      .st_fault_sq_idx_i              (st_fault_sq_idx),
+      .st_fault_cause_i               (st_fault_cause),
+      .st_fault_tval_i                (st_fault_tval),
+      .rob_head_i                     (rob_head_i),
+      .lq_head_valid_i                (lq_head_valid),
+      .lq_head_idx_i                  (lq_head_idx),
+      .lq_head_rob_idx_i              (lq_head_rob_idx),
+      .lq_head_done_i                 (lq_head_done),
+      .lq_head_faulted_i              (lq_head_faulted),
+      .sq_head_uncommitted_valid_i    (sq_head_uncommitted_valid),
+      .sq_head_uncommitted_idx_i      (sq_head_uncommitted_idx),
+      .sq_head_uncommitted_rob_idx_i  (sq_head_uncommitted_rob_idx),
+      .sq_head_uncommitted_addr_done_i(sq_head_uncommitted_addr_done),
+      .vec_fault_valid_i              (1'b0),
+      .vec_fault_rob_idx_i            ('0),
+      .vec_fault_cause_i              (CAUSE_NONE),
+      .vec_fault_tval_i               ('0),
+      .vec_fault_vstart_i             ('0),
+      .head_fault_valid_o             (head_fault_valid_o),
+      .head_fault_o                   (head_fault_o)
+  );
+
+  // WAKE EVENTS
+  assign wake.walk_done = walk_done;
+  assign wake.mshr_freed = 1'b0;
+  assign wake.fill_valid = 1'b0;
+  assign wake.fill_mshr = '0;
+  assign wake.sq_data_valid[1] = 1'b0;
+  assign wake.sq_data_idx[1] = '0;
+
+  // PORTS NOT YET SERVED
+  assign vop_issue_ready_o = 1'b0;
+  assign nonspec_req_o = 1'b0;
+  assign nonspec_rob_idx_o = '0;
+  assign ordrep_valid_o = 1'b0;
+  assign ordrep_rob_idx_o = '0;
+  assign vrf_rd_valid_o = 1'b0;
+  assign vrf_rd_o = '0;
+  assign vrf_wr_valid_o = 1'b0;
+  assign vrf_wr_o = '0;
+  assign acq_valid_o = 1'b0;
+  assign acq_o = '0;
+  assign gnt_ready_o = 1'b0;
+  assign gack_valid_o = 1'b0;
+  assign gack_o = '0;
+  assign prb_ready_o = 1'b0;
+  assign pack_valid_o = 1'b0;
+  assign pack_o = '0;
+  assign rel_valid_o = 1'b0;
+  assign rel_o = '0;
+  assign rack_ready_o = 1'b0;
+  assign link_reset_req_o = 1'b0;
+  assign pready_o = 1'b0;
+  assign prdata_o = '0;
+  assign pslverr_o = 1'b0;
+  assign err_irq_o = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, nonspec_gnt_i, vrf_rd_ready_i,
+                           vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i, acq_ready_i, gnt_valid_i, gnt_i,
+                           gack_ready_i, prb_valid_i, prb_i, pack_ready_i, rel_ready_i,
+                           rack_valid_i, rack_i, link_reset_ack_i, presetn_i, psel_i, penable_i,
+                           pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i};
+
+  // ASSERTIONS
+  `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)
+  `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
+                                    std_issue_ready_o})
+  `LCR_ASSERT_KNOWN(a_valid_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
+                                    st_done_valid_o, op_done_valid_o, head_fault_valid_o,
+                                    walk_req_valid_o, sfence_done_o})
+
 endmodule

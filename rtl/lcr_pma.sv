@@ -44,10 +44,12 @@ module lcr_pma
   end
 
   // ASSERTIONS
+`ifndef LCR_SYNTHESIS
   always_comb begin
     if (!$isunknown(paddr_i)) begin
       `LCR_ASSERT_I(a_attr_known, !$isunknown(attr_o))
     end
   end
+`endif
 
 endmodule

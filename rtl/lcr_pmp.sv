@@ -168,11 +168,13 @@ module lcr_pmp
       (!covered || ((!machine || config_bits[PMPCFG_L]) && !permitted)) : !machine;
 
   // ASSERTIONS
+`ifndef LCR_SYNTHESIS
   always_comb begin
     if (!$isunknown({paddr_i, size_i, acc_i, csr_i})) begin
       `LCR_ASSERT_I(a_fault_known, !$isunknown(fault_o))
       `LCR_ASSERT_I(a_all_implies_any, (match_all & ~match_any) == '0)
     end
   end
+`endif
 
 endmodule

@@ -1,0 +1,80 @@
+Microarchitecture
+=================
+
+Lancers-LSU takes memory operations from rename in program order, runs them out of order on two load pipes and one
+store-address pipe, and holds every fault until the operation is the ROB head. Rename, the ROB, the vector register
+file, the page-table walker and the L2 are neighbours outside the block. The ports are specified in
+``interface.rst``. This note describes how the block meets them, unit by unit.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Job
+   * - ``lcr_pkg``
+     - widths, enums and structs shared by every unit, PMA table
+   * - ``lcr_issue``, ``lcr_agu``
+     - L0 source select (replay before new issue), address add, misalignment detection
+   * - ``lcr_ldpipe``, ``lcr_stpipe``
+     - the load pipes L0 to L3 and the store-address pipe S0 to S3
+   * - ``lcr_dtlb``, ``lcr_pmp``, ``lcr_pma``
+     - 48-entry DTLB with four walks and SFENCE.VMA, PMP and PMA checks
+   * - ``lcr_lq``, ``lcr_replay``, ``lcr_fault``
+     - load queue, replay wake and selection, cause and tval per entry and the head report
+   * - ``lcr_sq``, ``lcr_csb``
+     - store queue with forwarding and commit, committed store buffer with coalescing, drain order and fences
+   * - ``lcr_dc_*``
+     - tag copies, data banks, MESI state, control pipe, drain lane
+   * - ``lcr_sram_1p``, ``lcr_ecc_enc``, ``lcr_ecc_dec``
+     - RAM wrapper with ASAP7 macro mapping, SECDED (72,64) and (51,44)
+
+Load pipe
+---------
+
+Both load pipes are identical and four stages long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - L0
+     - source select (a replay pick registered in the previous cycle beats new issue), 64-bit address add, tag RAM
+       read request on VA[11:6]
+   * - L1
+     - DTLB lookup beside the tag RAM read, early wakeup, PA written into the LQ entry
+   * - L2
+     - PMP and PMA check, way compare, SQ and CSB forwarding search, sub-bank grant
+   * - L3
+     - data RAM read, SECDED check, byte align, merge of forwarded bytes, extension, writeback or cancel
+
+A replay skips the add and takes its address from the LQ. The store-address pipe runs S0 (add), S1 (DTLB), S2
+(PMP, PMA and SQ address write) and S3.
+
+Budgets
+-------
+
+We sized the block from the following figures. Each measured figure in the README names the make target that
+produced it.
+
+- Loads. Two pipes, and two random loads meet on one of sixteen sub-banks with probability 1/16, which leaves about
+  1.94 loads a cycle before other traffic. The target is 1.8.
+- Stores. The store-address pipe, the store-data port, the SQ-to-CSB move and the drain each take one store a cycle.
+  With random sizes three quarters of the stores are partial words, which need a read and a write, so the drain
+  needs 0.9 x 1.75 = 1.58 RAM accesses a cycle. Loads leave a given sub-bank free about 89% of the time, so the
+  drain's read and write slots give about 1.78. The target is 0.9 stores a cycle.
+- Refill. 16 MSHRs x 64 B / 40 cycles = 25.6 B a cycle. That leaves under one cycle of MSHR life beyond the miss
+  latency, so the acquire leaves in the allocation cycle and the MSHR is freed with the last beat.
+- Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
+  28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
+  is why the sequencer keeps two operation contexts. The target is 24.
+- Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
+  buffer in L3: about 4 extra cycles against the limit of 6.
+- Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a
+  48-entry youngest-older select, L3 a RAM read with SECDED and alignment. Any path over 2.5 ns at the slow corner
+  is split in RTL.
