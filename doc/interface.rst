@@ -416,6 +416,14 @@ nothing.
      - RO
      - physical address of the first uncorrected event
 
+A write and an event on the same edge are ordered write first. A count write leaves the count equal to the events
+of that edge. Clearing a record bit while a new event of that kind arrives stores the new event and leaves the bit
+set, and clearing ``STATUS.bit2`` while an uncorrected event arrives leaves it set. A write to ``CTRL`` or
+``STATUS`` acts only when ``pstrb_i[0]`` is set, and any write to a count clears it. Reads return the registers as
+they stand in the access phase. ``prdata_o`` is zero on an error response, on a write and outside access phases,
+and unused bits read as zero. A record keeps its old contents after its valid bit is cleared, until the next event
+replaces it, and reads zero after ``presetn_i``. An event is logged three edges after it is sampled.
+
 Sources are 0 load data, 1 drain read, 2 probe or eviction read, 3 tag. ``err_irq_o`` is high while
 ``STATUS.bit2`` and ``CTRL.bit0`` are set. An uncorrected event sets ``STATUS.bit2``. Several events in one cycle are
 counted in full. The first-event record takes the event from the lowest-numbered source, and pipe 0 before pipe 1

@@ -58,6 +58,7 @@ module lcr_ldpipe
     // RESULT, L3
     output lcr_ld_result_t       ld_result_o,
     output logic           [2:0] ld_result_src_o,    // data sources {CSB, SQ, cache}
+    output lcr_err_event_t       err_event_o,        // L3 array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
     output lcr_cause_e           fault_wr_cause_o,
@@ -139,6 +140,7 @@ module lcr_ldpipe
     lcr_size_e  size;
     logic       zero_ext;
     va_t        va;
+    pa_t        pa;
     byte_mask_t byte_mask;
     verdict_t   early;
     fwd_bytes_t sq;
@@ -409,6 +411,7 @@ module lcr_ldpipe
     l3_d.size        = l2_q.size;
     l3_d.zero_ext    = l2_q.zero_ext;
     l3_d.va          = l2_q.va;
+    l3_d.pa          = l2_q.pa;
     l3_d.byte_mask   = l2_q.byte_mask;
     l3_d.early       = l2_early;
     l3_d.sq.mask     = sq_fwd_rsp_i.mask;
@@ -526,6 +529,17 @@ module lcr_ldpipe
 
   assign ld_result_src_o = {|csb_bytes, |sq_bytes, need_cache};
 
+  // ERROR EVENT
+  always_comb begin
+    err_event_o = '0;
+    err_event_o.valid         = l3_live && !l3_q.early.decided && !l3_q.sq_replay && need_cache &&
+        !l3_q.tag_busy && l3_q.hit && l3_q.granted && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+    err_event_o.uncorrectable = dc_ld_data_i.ue;
+    err_event_o.source = ERR_SRC_LOAD;
+    err_event_o.syndrome = dc_ld_data_i.syndrome;
+    err_event_o.paddr = l3_q.pa;
+  end
+
   assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
   assign fault_wr_lq_idx_o = l3_q.lq_idx;
   assign fault_wr_cause_o = l3_verdict.cause;
@@ -545,7 +559,7 @@ module lcr_ldpipe
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{dc_ld_rsp_i.way, dc_ld_data_i.syndrome, csb_fwd_rsp_i.wait_idx,
+  assign unused_bits = ^{dc_ld_rsp_i.way, csb_fwd_rsp_i.wait_idx,
                            pma_attr.atomic, pma_attr.writable, l3_verdict.decided};
 `endif
 

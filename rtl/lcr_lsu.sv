@@ -192,6 +192,7 @@ module lcr_lsu
   lcr_cause_e [LD_PIPES-1:0] ld_fault_cause;
   xword_t [LD_PIPES-1:0] ld_fault_tval;
   logic [LD_PIPES-1:0] lq_issue_valid;
+  lcr_err_event_t [ERR_PORTS-1:0] err_event;
 
   // Store pipe nets
   sq_idx_t sq_info_idx;
@@ -333,6 +334,7 @@ module lcr_lsu
         .rob_head_i           (rob_head_i),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
+        .err_event_o          (err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
         .fault_wr_cause_o     (ld_fault_cause[pipe]),
@@ -560,6 +562,29 @@ module lcr_lsu
       .head_fault_o                   (head_fault_o)
   );
 
+  // ERROR LOG
+  // The drain and the control pipe report no array errors until scrubs and the miss path exist.
+  assign err_event[2] = '0;
+  assign err_event[3] = '0;
+
+  lcr_errlog u_errlog (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .presetn_i(presetn_i),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .paddr_i  (paddr_i),
+      .pwdata_i (pwdata_i),
+      .pstrb_i  (pstrb_i),
+      .pprot_i  (pprot_i),
+      .pready_o (pready_o),
+      .prdata_o (prdata_o),
+      .pslverr_o(pslverr_o),
+      .err_irq_o(err_irq_o),
+      .event_i  (err_event)
+  );
+
   // WAKE EVENTS
   assign wake.walk_done = walk_done;
   assign wake.mshr_freed = 1'b0;
@@ -590,17 +615,12 @@ module lcr_lsu
   assign rel_o = '0;
   assign rack_ready_o = 1'b0;
   assign link_reset_req_o = 1'b0;
-  assign pready_o = 1'b0;
-  assign prdata_o = '0;
-  assign pslverr_o = 1'b0;
-  assign err_irq_o = 1'b0;
 
   logic unused_inputs;
   assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, nonspec_gnt_i, vrf_rd_ready_i,
                            vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i, acq_ready_i, gnt_valid_i, gnt_i,
                            gack_ready_i, prb_valid_i, prb_i, pack_ready_i, rel_ready_i,
-                           rack_valid_i, rack_i, link_reset_ack_i, presetn_i, psel_i, penable_i,
-                           pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i};
+                           rack_valid_i, rack_i, link_reset_ack_i};
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)

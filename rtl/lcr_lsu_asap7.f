@@ -31,4 +31,6 @@ rtl/lcr_dc_data.sv
 rtl/lcr_dc_ctrl.sv
 rtl/lcr_dc_drain.sv
 rtl/lcr_dc.sv
+rtl/lcr_sync.sv
+rtl/lcr_errlog.sv
 rtl/lcr_lsu.sv

@@ -16,6 +16,7 @@ set_output_delay -clock clk_i -min 0 [all_outputs]
 set_load 2.0 [all_outputs]
 
 # RESET
-# The asynchronous reset is left untimed, because it stays unbuffered until placement and its release is
+# The asynchronous resets are left untimed, because they stay unbuffered until placement and their release is
 # synchronized outside the LSU.
 set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_ports presetn_i]
