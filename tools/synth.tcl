@@ -56,6 +56,9 @@ write_netlist $out/$top.v
 report_results
 report_cell_usage
 report_checks -path_count 20
+set channel [open $out/endpoints.txt w]
+puts $channel [report_checks -path_count 20000 -format end -slack_max 0]
+close $channel
 set channel [open $out/summary.txt w]
 set area 0.0
 foreach cell [get_cells *] { set area [expr {$area + [get_property $cell area]}] }
