@@ -1,0 +1,237 @@
+Verification
+============
+
+The top-level testbench drives ``lcr_lsu`` at its ports from bus-functional models of its neighbors and checks
+every committed result against a transaction-level reference model. Both were written from the interface
+specification and ``lcr_pkg`` alone. Where the two disagree with the RTL, the specification decides.
+
+Testbench
+---------
+
+``tb_lsu`` (``dv/tb``) is one module-based testbench. A test is selected with ``+test=NAME`` and runs on a fixed
+seed. Each test builds a program of memory operations for this hart, lets the models run it through the LSU, and
+ends with a drain and a memory compare. It prints ``TEST PASSED`` with its check count only if no check failed and
+at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$error``. Only the first 40 are printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Model
+     - What it does and checks
+   * - ``lsu_rob``
+     - ROB and rename. Dispatches up to four ops a cycle in program order, with random empty slots and random
+       non-memory instructions between them that take ROB indices. Issues operands out of order after a random
+       operand delay, holds each offer until ready, and idles ports at random. Commits up to four loads and two SQ
+       operations a cycle in order, traps on the head fault report by flushing from the head and continuing with
+       the next instruction, injects wrong-path operations and flushes them, flushes real operations at random
+       and dispatches them again, answers ordering replays with a flush, grants non-speculative requests and sends
+       SFENCE.VMA at the head. It predicts every LQ and SQ index and checks the wakeup, cancel and writeback
+       protocol, the store and operation completions and the head fault report.
+   * - ``lsu_walker``
+     - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
+       delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
+       PTE lives in memory is read through the L2 model, which first probes the line to S if this L1 holds it in E
+       or M.
+   * - ``lsu_l2``
+     - L2 with an inclusive directory of this port. Grants ``ACQ_S`` with ``GNT_E`` when no other hart holds the
+       line, grants after a configurable latency (40 cycles from the acquire to the last beat by default, with an
+       optional spread that reorders fills across lines), takes grant-acks and releases, sends release-acks,
+       serves uncached gets and puts, and probes this L1 for other harts. After a probe to I the other hart may
+       write the line. Fill beats can carry injected single-bit errors, double-bit errors or the corrupt flag. It
+       runs the link-reset handshake and drops every message and record of the port before acknowledging.
+   * - ``lsu_vrf``
+     - Vector register file. Answers reads in order and applies writes. No vector operation is dispatched yet, so
+       it only checks that both ports stay idle.
+   * - ``lsu_apb``
+     - APB4 requester. Checks that ``pready_o`` and ``err_irq_o`` are low in ``presetn_i`` reset and that no
+       interrupt rises without an injected uncorrectable error. Register reads run only in ``top_reset_apb``.
+   * - ``lsu_hs_check``
+     - One per channel that the LSU drives (acquire, grant-ack, probe answer, release, walk request, register
+       read). Valid must be held with a stable payload until ready, and must be low in reset. A link reset
+       excuses a dropped link message.
+
+Besides the models, the testbench checks in every cycle that all ready and valid outputs are low in reset, that the
+control outputs are known out of reset and that the store-data ready is high from the second cycle after reset. The
+L2 model checks that every link channel stays idle from the end of ``rst_ni`` until the acknowledge and that the
+request is raised within 16 cycles.
+
+Reference model
+---------------
+
+``lcr_ref_pkg`` (``dv/model``) executes the program in program order. The ROB model calls it for each operation as
+it commits or traps, so the model sees exactly the stores that committed before. It holds:
+
+- memory as a sparse byte map, where a byte never written holds a fixed hash of its address, which the L2 model
+  uses as well,
+- the page map (leaf PTE and level by VA page) that the walker model answers from, with leaves whose PTE is read
+  from memory,
+- translation and the fault rules of the specification (canonical VA, V, R, W, MXR, U with SUM, A, D,
+  misaligned superpage, walker faults), then PMP with the lowest matching entry covering every byte and PMA from
+  ``PMA_REGIONS_DEFAULT``.
+
+For each load it returns the extended value and for each fault the cause and tval. Page faults rank above access
+faults, which rank above misaligned device accesses. A line-crossing access raises address-misaligned with tval set
+to the access address, ahead of translation. This is the unit's behavior today and a known limitation, since the
+architecture splits such accesses.
+
+Checks at commit
+~~~~~~~~~~~~~~~~
+
+- A committed load returns the model's value in every byte, extended as its size and ``zero_ext`` ask, with poison
+  clear. A committed store or load must not be one that the model faults.
+- A trap must be one that the model raises, with the same cause and tval. On a line that had an injected
+  uncorrectable error, a hardware error with tval set to the access address is also accepted.
+- A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
+
+Invariants
+~~~~~~~~~~
+
+The three invariants of the requirements are checked as far as a single-hart stream allows.
+
+- Load values. Bytes that only this hart writes must match the model exactly, which is the youngest older
+  same-hart store or memory. Other harts write only the odd 8-byte words of shared lines, which this hart never
+  stores to. For those bytes the model keeps a write order per address, including the initial value, and a load
+  must return a value from it that is no older than the one an earlier load of that byte committed.
+- Poison and faults. No load commits with poison or with its fault flag set. A faulting operation must trap at the
+  head and the head fault report must name the head.
+- Stores. Final memory equals the model's, which holds each committed store once in program order. An extra,
+  missing or reordered write to an address changes a final byte.
+
+Final memory
+~~~~~~~~~~~~
+
+A test ends with a ``FENCE rw,rw``. Once it commits, no store is left in the SQ or the CSB. The L2 model then
+probes every line that the directory says this L1 holds to I, which brings every dirty line back, and every byte
+that the model or the L2 model has touched is compared. Lines that came back marked corrupt are left out.
+
+Ordering checks
+~~~~~~~~~~~~~~~
+
+- Until store-load violation detection is built, the ROB model holds a load until every older store that
+  overlaps it has issued its address. This switch is on by default and ``+no_load_hold`` turns it off.
+- When a fence with predecessor W, FENCE.TSO, FENCE.I or SFENCE.VMA completes, every line written by an older
+  committed store must be held by this L1 in E or M with no acquire open, or have left the L1 since that store
+  committed. A store that still waits in the SQ or the CSB shows up as a missing ``ACQ_M``.
+- Fences and SFENCE.VMA must complete with their operation at the ROB head.
+
+Decisions where the specification is silent
+-------------------------------------------
+
+- The head fault report and the wakeup, non-speculative and fence completions are registered, so a report naming
+  the head of the previous cycle is accepted.
+- A writeback or cancel without a wakeup on the same pipe two cycles earlier is an error, since the scheduler
+  relies on the wakeup. A wakeup whose load was flushed before its writeback needs neither.
+- Events in the cycle after a flush for an operation it killed are ignored. Later ones are errors.
+- Poisoned operands come only from operations younger than a faulting load, as in a real core, so they are flushed
+  by its trap and dispatched again without poison.
+- Uncached responses (``GNT_DATA``, ``GNT_PUTACK``) take no grant-ack. The two beats of a grant, probe answer or
+  release are not interleaved with another message on the same channel.
+- The L2 model follows the link rules of the coherence note. It keeps grant-ack and probe answer ready, accepts a
+  release that overtakes the probe answer of its line and then takes that answer for its data only, and flags an
+  acquire for a line whose release-ack it has not sent. It sends no probe for a line with an acquire open from
+  this L1, so a probe meeting an upgrade from S is not generated, and it applies another hart's write to a line
+  only while no acquire for it is open.
+- The walker is in the LSU's reset domain and drops walks in flight when ``rst_ni`` is asserted.
+- Check bytes on the link use the Hsiao (72,64) code of the data RAMs. Data bits 0 to 55 take the weight-3
+  columns in lexicographic order of their bit positions and bits 56 to 63 the weight-5 columns 1f, 2f, 4f, 8f,
+  f1, f2, f4 and f8. The testbench has its own encoder.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_smoke``
+     - M-mode without translation. Stores, loads fully covered by them, loads from memory and uncached accesses to
+       the device region. Values, final memory.
+   * - ``top_forward``
+     - Sv39. Loads fully covered by an older store, partly overlapping ones, a store whose data arrives 60 cycles
+       after its address, and loads over bytes of a committed store in the CSB with a younger store in the SQ.
+   * - ``top_fence``
+     - Every fence kind (rw,rw, w,w, r,r, FENCE.TSO, FENCE.I, w,r and r,w), first alone and then behind two
+       stores that commit in one cycle just before the fence reaches the head. Drain check at completion. Then
+       twelve store-buffering rounds against another hart: this hart runs ``sd x; fence rw,rw; ld y`` while the
+       other hart writes y and then reads x through probes, started at a random delay. Both reading the old values
+       is an error.
+   * - ``top_flush_committed``
+     - 22 stores to different lines behind a 300-cycle grant latency, so the CSB is full and committed stores wait
+       in the SQ, then a faulting load whose trap flushes the younger ops. Six rounds with long gaps, so the ROB
+       index wraps. Random flushes of real ops run at the same time. Final memory.
+   * - ``top_sfence``
+     - A store whose data is late holds SFENCE.VMA while six younger loads to pages missing from the DTLB start
+       walks with latencies up to 160 cycles. Then a store of a new PTE, an address fence and loads that must use
+       the new page. Then in Sv48 a 512 GiB leaf is used through two 1 GiB pieces, its PTE store clears A, an
+       address fence names one piece, and loads of both pieces must take page faults.
+   * - ``top_faults``
+     - Every fault of the translation table: unmapped, read-only store, user page, A clear, D clear, walker access
+       and page fault, no PMA region, PMP denial, misaligned superpage, non-canonical VA, misaligned device load,
+       line- and page-crossing accesses. Loads with poisoned bases behind a faulting load. A younger faulting load
+       that issues long before an older one, so its fault must wait for the head. Wrong-path ops at 15% per group,
+       copied from the faulting ones, which must leave no trace. M-mode accesses with no PMA region and with a
+       locked PMP entry. No operation here needs the cache.
+   * - ``top_reset``
+     - Random traffic with probes, then ``rst_ni`` alone, asserted between edges while a grant, a probe or a release
+       is in flight. The model takes the L2 memory as the new truth, since dirty lines are lost. After the first
+       and third resets a load is offered in the first cycle after reset, and after the second a miss is offered
+       in the first cycle after the link-reset acknowledge. Then ``presetn_i`` alone twice in mid-traffic, with
+       the LSU checks running on.
+   * - ``top_reset_apb``
+     - Register reads of ``ID`` and ``CTRL`` before and in the first cycle after ``presetn_i``, and after
+       ``rst_ni``. It fails until the error log is built.
+   * - ``top_random_*``
+     - Sv39, 3,000 random loads (55%), stores and fences of sizes 1, 2, 4 and 8, also misaligned within a line, on
+       72 lines in 4 KiB and 2 MiB pages with six lines shared with other harts. Wrong paths at 8% per group, random
+       flushes, issue gaps of 20%, probes at 3% per cycle, fills reordered by up to 16 cycles and injected
+       correctable fill errors at 3% per beat.
+   * - ``top_random_init_*``
+     - The random test started from random state. Under Verilator the build uses ``--x-initial unique`` and every
+       run gets ``+verilator+rand+reset+2``, so every test starts from random flops. ``+random_init`` also drives
+       random values on every input in reset, valids included, which the LSU must ignore.
+   * - ``top_throughput``
+     - 256 lines are loaded once, then loads from half of them and stores of random sizes to the other half run
+       with no issue gaps and full dispatch. Over 20,000 cycles it reports loads and stores committed per cycle
+       against 1.8 and 0.9 and cancels per load on ``PERF`` lines. A missed target is reported as missed and is a
+       known issue, not a failure.
+
+Until the miss path is integrated, only ``top_faults`` runs without grants. Every other test needs fills to finish
+its loads or to drain its stores and stops at the cycle watchdog or the 20,000-cycle commit watchdog.
+
+Cover points
+------------
+
+These are SVA cover properties in ``lsu_cover`` on the LSU ports.
+
+- Dispatch: four slots, slots with gaps, a group held by ``disp_ready_o``, a group in a flush cycle.
+- Issue and writeback: load issue refused, two writebacks in one cycle, a cancel, wakeups on both pipes, a poisoned
+  writeback without fault, a faulting writeback, two store completions in one cycle, a writeback in a flush cycle.
+- Commit: four loads, two stores, commit and flush in one cycle, a fence completing right after two stores commit.
+- Faults: each of the seven causes at the head, an ordering replay, a non-speculative grant.
+- Translation: SFENCE.VMA with four walks open, a walk response in the SFENCE.VMA cycle, SFENCE.VMA done, a walker
+  page fault, a 512 GiB leaf.
+- Link: ``ACQ_S``, ``ACQ_M``, uncached get and put, ``GNT_E``, a grant held by ready, a corrupt grant beat, a probe,
+  ``PACK_DATA``, ``REL`` and ``REL_DATA``, a release-ack, the link-reset handshake and an acquire within 20 cycles
+  of it.
+- Resets: a writeback while ``presetn_i`` is low.
+
+Not yet covered
+---------------
+
+- Vector operations, atomics (LR, SC, AMO) and the error log registers have no tests, since the units are not
+  built. The VRF and APB models only check that their ports stay idle.
+- Spike commit logs are not used. The reference model is the only source of expected values.
+- The two-hart litmus covers store buffering for FENCE rw,rw. Message passing, FENCE w,w barriers against another
+  hart and AMO.rl are not built.
+- Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
+  the ports.
+- The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
+  the CSB. The litmus rounds and final memory cover that case only in part.
+- Line-crossing accesses are expected to trap, so the split path is not tested.
+- A probe that meets an outstanding ``ACQ_M`` from S, the post-grant probe hold and the LR reservation hold-off of
+  the coherence note are not generated.
+- Correctable-error latency, the DR-03, DR-04 and DR-05 scenarios and the streaming-miss refill rate have no test
+  yet.

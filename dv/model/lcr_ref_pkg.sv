@@ -1,0 +1,378 @@
+// Transaction-level reference model of the load-store unit.
+package lcr_ref_pkg;
+  import lcr_pkg::*;
+
+  // PROGRAM OPERATIONS
+  typedef enum int {
+    K_NOP,
+    K_LOAD,
+    K_STORE,
+    K_FENCE,
+    K_SFENCE
+  } ref_kind_e;
+
+  class ref_op;
+    int seq = -1;  // program position, -1 for a wrong-path op
+    ref_kind_e kind = K_NOP;
+    lcr_size_e size = SIZE_D;
+    bit zero_ext;
+    longint unsigned base;
+    bit [11:0] imm;
+    longint unsigned data;
+    bit base_poison;
+    bit data_poison;
+    bit [3:0] pred;
+    bit [3:0] succ;
+    bit tso;
+    bit fence_i;
+    lcr_sfence_t sfence;
+    int gap;  // instructions without memory access ahead of this one
+    int issue_delay = -1;  // cycles from dispatch to operands ready, -1 random
+
+    function longint unsigned va();
+      return base + {{52{imm[11]}}, imm};
+    endfunction
+
+    function int bytes();
+      return 1 << size;
+    endfunction
+
+    function ref_op copy();
+      ref_op other = new();
+      other.seq = seq;
+      other.kind = kind;
+      other.size = size;
+      other.zero_ext = zero_ext;
+      other.base = base;
+      other.imm = imm;
+      other.data = data;
+      other.base_poison = base_poison;
+      other.data_poison = data_poison;
+      other.pred = pred;
+      other.succ = succ;
+      other.tso = tso;
+      other.fence_i = fence_i;
+      other.sfence = sfence;
+      other.gap = gap;
+      other.issue_delay = issue_delay;
+      return other;
+    endfunction
+
+    function string text();
+      case (kind)
+        K_LOAD: return $sformatf("#%0d load%0d%s va=%h", seq, bytes(), zero_ext ? "u" : "", va());
+        K_STORE: return $sformatf("#%0d store%0d va=%h data=%h", seq, bytes(), va(), data);
+        K_FENCE:
+        return $sformatf("#%0d fence pred=%b succ=%b tso=%b i=%b", seq, pred, succ, tso, fence_i);
+        K_SFENCE:
+        return $sformatf(
+            "#%0d sfence.vma rs1_zero=%b rs2_zero=%b va=%h asid=%h",
+            seq,
+            sfence.rs1_zero,
+            sfence.rs2_zero,
+            sfence.vaddr,
+            sfence.asid
+        );
+        default: return $sformatf("#%0d nop", seq);
+      endcase
+    endfunction
+  endclass
+
+  // Value of a byte that was never written, shared by the L2 model and the reference model.
+  function automatic byte unsigned initial_byte(longint unsigned pa);
+    longint unsigned mixed = pa * 64'h9e37_79b9_7f4a_7c15;
+    return mixed[63:56] ^ pa[7:0];
+  endfunction
+
+  // SPARSE BYTE MEMORY
+  class ref_mem;
+    byte unsigned bytes[longint unsigned];
+
+    function byte unsigned read(longint unsigned pa);
+      return bytes.exists(pa) ? bytes[pa] : initial_byte(pa);
+    endfunction
+
+    function void write(longint unsigned pa, byte unsigned value);
+      bytes[pa] = value;
+    endfunction
+
+    function void copy_from(ref_mem other);
+      bytes = other.bytes;
+    endfunction
+  endclass
+
+  // PAGE MAP
+  // A leaf is found by its level and the VPN bits above that level. A leaf with a PTE address
+  // takes its PTE from memory, so a program store can change it.
+  typedef struct {
+    longint unsigned pte;
+    longint unsigned pte_pa;
+    bit walk_page_fault;
+    bit walk_access_fault;
+  } ref_leaf_t;
+
+  class ref_pages;
+    ref_leaf_t leaves[longint unsigned];
+
+    function longint unsigned key(int level, longint unsigned vpn);
+      return (longint'(level) << 40) | (vpn >> (9 * level));
+    endfunction
+
+    function void map(longint unsigned va, int level, longint unsigned pa, bit [7:0] flags,
+                      longint unsigned pte_pa = 0);
+      ref_leaf_t leaf;
+      leaf.pte = ((pa >> 12) << PTE_PPN_LO) | flags;
+      leaf.pte_pa = pte_pa;
+      leaves[key(level, va[47:12])] = leaf;
+    endfunction
+
+    function void inject(longint unsigned va, int level, bit page_fault, bit access_fault);
+      longint unsigned k = key(level, va[47:12]);
+      leaves[k].walk_page_fault   = page_fault;
+      leaves[k].walk_access_fault = access_fault;
+    endfunction
+
+    function void unmap(longint unsigned va, int level);
+      leaves.delete(key(level, va[47:12]));
+    endfunction
+
+    // Walk as the walker model answers it: found, level and the leaf
+    function bit lookup(longint unsigned vpn, lcr_satp_mode_e mode, output int level,
+                        output ref_leaf_t leaf);
+      int top = (mode == SATP_SV48) ? 3 : 2;
+      for (int l = top; l >= 0; l--) begin
+        if (leaves.exists(key(l, vpn))) begin
+          level = l;
+          leaf  = leaves[key(l, vpn)];
+          return 1;
+        end
+      end
+      level = 0;
+      return 0;
+    endfunction
+  endclass
+
+  // EXPECTED OUTCOME
+  typedef struct {
+    bit fault;
+    lcr_cause_e cause;
+    longint unsigned tval;
+    longint unsigned pa;
+    bit io;
+    longint unsigned value;  // loads, extended
+    bit [7:0] shared_mask;  // load bytes that other harts write, checked by write order
+  } ref_result_t;
+
+  class ref_model;
+    ref_mem mem;
+    ref_pages pages;
+    lcr_csr_t csr;
+    lcr_pma_region_t pma[PMA_NUM];
+    bit line_cross_traps = 1;  // line-crossing accesses raise address-misaligned today
+
+    // Bytes written by other harts keep a write log, and loads of them are checked by order
+    bit shared[longint unsigned];
+    byte unsigned log_values[longint unsigned][$];
+    int last_seen[longint unsigned];
+
+    function new(ref_mem mem, ref_pages pages);
+      this.mem   = mem;
+      this.pages = pages;
+      for (int i = 0; i < PMA_NUM; i++) pma[i] = PMA_REGIONS_DEFAULT[i];
+    endfunction
+
+    // PMA AND PMP
+    function bit pma_lookup(longint unsigned pa, output lcr_pma_region_t region);
+      for (int i = 0; i < PMA_NUM; i++) begin
+        if ((pa[55:0] & ~pma[i].mask) == pma[i].base) begin
+          region = pma[i];
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit pmp_byte_match(int i, longint unsigned pa);
+      logic [7:0] cfg = csr.pmpcfg[i];
+      longint unsigned word = pa >> 2;
+      longint unsigned addr = csr.pmpaddr[i];
+      longint unsigned low = (i == 0) ? 0 : csr.pmpaddr[i-1];
+      longint unsigned ones;
+      case (lcr_pmp_mode_e'(cfg[PMPCFG_A_LO+:2]))
+        PMP_TOR: return word >= low && word < addr;
+        PMP_NA4: return word == addr;
+        PMP_NAPOT: begin
+          ones = 0;
+          while (ones < PMP_ADDR_W && addr[ones]) ones++;
+          return (word >> (ones + 1)) == (addr >> (ones + 1));
+        end
+        default: return 0;
+      endcase
+    endfunction
+
+    // Lowest matching entry decides, and it must match every byte of the access.
+    function bit pmp_allows(longint unsigned pa, int bytes, lcr_acc_e acc, lcr_priv_e priv);
+      for (int i = 0; i < PMP_NUM; i++) begin
+        int matched = 0;
+        for (int b = 0; b < bytes; b++) if (pmp_byte_match(i, pa + b)) matched++;
+        if (matched == 0) continue;
+        if (matched != bytes) return 0;
+        if (priv == PRIV_M && !csr.pmpcfg[i][PMPCFG_L]) return 1;
+        if (acc == ACC_LOAD) return csr.pmpcfg[i][PMPCFG_R];
+        if (acc == ACC_STORE) return csr.pmpcfg[i][PMPCFG_W];
+        return csr.pmpcfg[i][PMPCFG_R] && csr.pmpcfg[i][PMPCFG_W];
+      end
+      return priv == PRIV_M;
+    endfunction
+
+    // TRANSLATION
+    function lcr_cause_e translate(longint unsigned va, lcr_acc_e acc, output longint unsigned pa);
+      lcr_priv_e priv = data_priv(csr);
+      lcr_cause_e page_fault = (acc == ACC_LOAD) ? CAUSE_LD_PAGE : CAUSE_ST_PAGE;
+      lcr_cause_e access_fault = (acc == ACC_LOAD) ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
+      int level;
+      ref_leaf_t leaf;
+      longint unsigned pte;
+      longint unsigned ppn;
+      longint unsigned offset_mask;
+      pa = va[55:0];
+      if (priv == PRIV_M || csr.satp_mode == SATP_BARE) return CAUSE_NONE;
+      if (csr.satp_mode == SATP_SV39 && va[63:38] != '0 && va[63:38] != '1) return page_fault;
+      if (csr.satp_mode == SATP_SV48 && va[63:47] != '0 && va[63:47] != '1) return page_fault;
+      if (!pages.lookup(va[47:12], csr.satp_mode, level, leaf)) return page_fault;
+      if (leaf.walk_page_fault) return page_fault;
+      if (leaf.walk_access_fault) return access_fault;
+      pte = leaf.pte;
+      if (leaf.pte_pa != 0) for (int b = 0; b < 8; b++) pte[8*b+:8] = mem.read(leaf.pte_pa + b);
+      if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || !(pte[PTE_R] || pte[PTE_X]))
+        return page_fault;
+      if (acc == ACC_LOAD && !(pte[PTE_R] || (csr.mxr && pte[PTE_X]))) return page_fault;
+      if (acc != ACC_LOAD && !pte[PTE_W]) return page_fault;
+      if (acc == ACC_AMO && !pte[PTE_R]) return page_fault;
+      if (priv == PRIV_U && !pte[PTE_U]) return page_fault;
+      if (priv == PRIV_S && pte[PTE_U] && !csr.sum) return page_fault;
+      if (!pte[PTE_A] || (acc != ACC_LOAD && !pte[PTE_D])) return page_fault;
+      ppn = pte[53:10];
+      offset_mask = (64'd1 << (12 + 9 * level)) - 1;
+      if (((ppn << 12) & offset_mask) != 0) return page_fault;
+      pa = ((ppn << 12) & ~offset_mask) | (va & offset_mask);
+      pa = pa[55:0];
+      return CAUSE_NONE;
+    endfunction
+
+    // Outcome of a load or store executed now, without side effects
+    function ref_result_t evaluate(ref_op op);
+      ref_result_t result;
+      lcr_acc_e acc = (op.kind == K_LOAD) ? ACC_LOAD : ACC_STORE;
+      lcr_cause_e access_fault = (acc == ACC_LOAD) ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
+      longint unsigned va = op.va();
+      int bytes = op.bytes();
+      lcr_pma_region_t region;
+      lcr_pma_region_t region_last;
+      lcr_cause_e cause;
+      result.fault = 0;
+      result.cause = CAUSE_NONE;
+      result.pa = 0;
+      result.io = 0;
+      result.value = 0;
+      result.shared_mask = 0;
+      result.tval = va;
+      if (op.kind != K_LOAD && op.kind != K_STORE) return result;
+
+      if (line_cross_traps && (va[5:0] + bytes > 64)) begin
+        result.fault = 1;
+        result.cause = (acc == ACC_LOAD) ? CAUSE_LD_MISALIGNED : CAUSE_ST_MISALIGNED;
+        return result;
+      end
+
+      cause = translate(va, acc, result.pa);
+      if (cause == CAUSE_NONE && ((va + bytes - 1) >> 12) != (va >> 12)) begin
+        longint unsigned pa_last;
+        cause = translate(va + bytes - 1, acc, pa_last);
+        if (cause != CAUSE_NONE) result.tval = va + bytes - 1;
+      end
+      if (cause != CAUSE_NONE) begin
+        result.fault = 1;
+        result.cause = cause;
+        return result;
+      end
+
+      if (!pmp_allows(
+              result.pa, bytes, acc, data_priv(csr)
+          ) || !pma_lookup(
+              result.pa, region
+          ) || !pma_lookup(
+              result.pa + bytes - 1, region_last
+          ) || region != region_last || (acc == ACC_LOAD && !region.readable) ||
+              (acc == ACC_STORE && !region.writable)) begin
+        result.fault = 1;
+        result.cause = access_fault;
+        return result;
+      end
+      result.io = region.io;
+      if (region.io && (va & (bytes - 1)) != 0) begin
+        result.fault = 1;
+        result.cause = access_fault;
+        return result;
+      end
+
+      if (op.kind == K_LOAD) begin
+        longint unsigned raw = 0;
+        for (int b = 0; b < bytes; b++) begin
+          raw[8*b+:8] = mem.read(result.pa + b);
+          if (shared.exists(result.pa + b)) result.shared_mask[b] = 1;
+        end
+        result.value = extend(raw, op.size, op.zero_ext);
+      end
+      return result;
+    endfunction
+
+    function longint unsigned extend(longint unsigned raw, lcr_size_e size, bit zero_ext);
+      case (size)
+        SIZE_B:  return zero_ext ? {56'd0, raw[7:0]} : {{56{raw[7]}}, raw[7:0]};
+        SIZE_H:  return zero_ext ? {48'd0, raw[15:0]} : {{48{raw[15]}}, raw[15:0]};
+        SIZE_W:  return zero_ext ? {32'd0, raw[31:0]} : {{32{raw[31]}}, raw[31:0]};
+        default: return raw;
+      endcase
+    endfunction
+
+    // Commit a store in program order
+    function void apply(ref_op op, ref_result_t result);
+      if (op.kind != K_STORE || result.fault) return;
+      for (int b = 0; b < op.bytes(); b++) mem.write(result.pa + b, op.data[8*b+:8]);
+    endfunction
+
+    // OTHER HARTS
+    function void share(longint unsigned pa);
+      if (shared.exists(pa)) return;
+      shared[pa] = 1;
+      log_values[pa].push_back(mem.read(pa));
+      last_seen[pa] = 0;
+    endfunction
+
+    function void other_write(longint unsigned pa, byte unsigned value);
+      share(pa);
+      log_values[pa].push_back(value);
+      mem.write(pa, value);
+    endfunction
+
+    // A shared byte must hold a logged value no older than the last one a load observed.
+    function bit check_shared(longint unsigned pa, byte unsigned value, output string why);
+      for (int i = last_seen[pa]; i < log_values[pa].size(); i++) begin
+        if (log_values[pa][i] == value) begin
+          last_seen[pa] = i;
+          return 1;
+        end
+      end
+      why = $sformatf(
+          "byte %h read %h, not in its write order at or after position %0d of %0d",
+          pa,
+          value,
+          last_seen[pa],
+          log_values[pa].size()
+      );
+      return 0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,12 @@
+-f rtl/lcr_lsu.f
++incdir+dv/tb
+dv/model/lcr_ref_pkg.sv
+dv/tb/lsu_tb_pkg.sv
+dv/tb/lsu_hs_check.sv
+dv/tb/lsu_rob.sv
+dv/tb/lsu_walker.sv
+dv/tb/lsu_l2.sv
+dv/tb/lsu_vrf.sv
+dv/tb/lsu_apb.sv
+dv/tb/lsu_cover.sv
+dv/tb/tb_lsu.sv
