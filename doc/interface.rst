@@ -248,7 +248,8 @@ CSR state and SFENCE.VMA
 ------------------------
 
 ``csr_i`` carries the privilege mode, MPRV and MPP, SUM, MXR, the satp mode and ASID, and the 16 ``pmpcfg`` and
-``pmpaddr`` values. It may change only when no memory operation is in flight, as the core serializes CSR writes.
+``pmpaddr`` values. It may change only when no memory operation is in flight, as the core serializes CSR writes. The LSU registers
+it, so a change applies to operations issued two or more cycles after it.
 Data accesses use ``data_priv``: MPP when MPRV is set in M-mode, the current privilege otherwise.
 
 ``sfence_valid_i`` pulses for one cycle with ``sfence_i`` when SFENCE.VMA is at the ROB head. ``rs1_zero`` and

@@ -143,6 +143,18 @@ module lcr_lsu
     end
   end
 
+  // CSR state changes only while no memory operation is in flight, so a registered copy serves every unit
+  // and keeps the PMP and translation checks off the input ports.
+  lcr_csr_t csr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_q <= '0;
+    end else begin
+      csr_q <= csr_i;
+    end
+  end
+
   assign disp_ready_o = active_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
       && sq_free_o >= SQ_CNT_W'(DISPATCH_W);
   assign disp_fire = disp_ready_o && disp_any && !flush_valid_i;
@@ -319,7 +331,7 @@ module lcr_lsu
         .lq_addr_wr_pa_valid_o(lq_addr_wr_pa_valid[pipe]),
         .tlb_req_o            (tlb_req[pipe]),
         .tlb_rsp_i            (tlb_rsp[pipe]),
-        .csr_i                (csr_i),
+        .csr_i                (csr_q),
         .dc_tag_req_o         (dc_tag_req[pipe]),
         .dc_ld_req_o          (dc_ld_req[pipe]),
         .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
@@ -363,7 +375,7 @@ module lcr_lsu
       .sq_rd_size_i       (sq_info_size),
       .tlb_req_o          (tlb_req[LD_PIPES]),
       .tlb_rsp_i          (tlb_rsp[LD_PIPES]),
-      .csr_i              (csr_i),
+      .csr_i              (csr_q),
       .sq_addr_wr_valid_o (sq_addr_wr_valid),
       .sq_addr_wr_idx_o   (sq_addr_wr_idx),
       .sq_addr_wr_va_o    (),
@@ -388,7 +400,7 @@ module lcr_lsu
   lcr_dtlb u_dtlb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .csr_i           (csr_i),
+      .csr_i           (csr_q),
       .req_i           (tlb_req),
       .rsp_o           (tlb_rsp),
       .walk_req_valid_o(walk_req_valid_o),
