@@ -299,7 +299,7 @@ module lcr_dtlb_walk
   `LCR_ASSERT_HANDSHAKE(a_walk_req, walk_req_valid_o, walk_req_ready_i, walk_req_o)
   `LCR_ASSERT_KNOWN(a_walk_req_valid_known, walk_req_valid_o)
   `LCR_ASSERT_KNOWN(a_walk_req_known, !walk_req_valid_o || !$isunknown(walk_req_o))
-  `LCR_ASSERT_KNOWN(a_walk_done_known, walk_done_o)
+  `LCR_ASSERT_KNOWN(a_walk_done_known, walk_done_o.valid ? walk_done_o : '0)
   `LCR_ASSERT_KNOWN(a_walk_rsp_valid_known, walk_rsp_valid_i)
 
   for (genvar port = 0; port < TLB_PORTS; port++) begin : g_port_checks
