@@ -1,4 +1,4 @@
-// L1 data cache with the load hit path, the control pipe and the store drain lane.
+// L1 data cache with the load pipes' hit path, the miss path and the coherent link to the L2.
 module lcr_dc
   import lcr_pkg::*;
 #(
@@ -23,21 +23,50 @@ module lcr_dc
     input  lcr_drain_req_t drain_req_i,
     output lcr_drain_rsp_t drain_rsp_o,
     output logic           drain_busy_o,
+    output logic           retry_o,            // parked NEED_M entries try again
 
-    // PROBES AND MISSES
-    input logic probe_wait_i,  // a probe waits on a pinned line
-    output logic [DRAIN_SLOTS-1:0] pin_valid_o,
-    output logic [DRAIN_SLOTS-1:0][LINE_ADDR_W-1:0] pin_line_o,
-    input logic [SET_W-1:0] victim_set_i,
-    input logic [WAYS-1:0] victim_reserved_i,
-    output logic victim_valid_o,
-    output logic [WAY_W-1:0] victim_way_o
+    // WAKE AND LOAD-LOAD MARK
+    output logic                        fill_valid_o,
+    output mshr_idx_t                   fill_mshr_o,
+    output logic                        mshr_freed_o,
+    output logic                        line_mark_valid_o,
+    output logic      [LINE_ADDR_W-1:0] line_mark_o,
+
+    // L2 LINK
+    output logic      acq_valid_o,
+    input  logic      acq_ready_i,
+    output lcr_acq_t  acq_o,
+    input  logic      gnt_valid_i,
+    output logic      gnt_ready_o,
+    input  lcr_gnt_t  gnt_i,
+    output logic      gack_valid_o,
+    input  logic      gack_ready_i,
+    output lcr_gack_t gack_o,
+    input  logic      prb_valid_i,
+    output logic      prb_ready_o,
+    input  lcr_prb_t  prb_i,
+    output logic      pack_valid_o,
+    input  logic      pack_ready_i,
+    output lcr_pack_t pack_o,
+    output logic      rel_valid_o,
+    input  logic      rel_ready_i,
+    output lcr_rel_t  rel_o,
+    input  logic      rack_valid_i,
+    output logic      rack_ready_o,
+    input  lcr_rack_t rack_i,
+    output logic      link_reset_req_o,
+    input  logic      link_reset_ack_i
 );
 
   `include "lcr_assert.svh"
 
   localparam int unsigned SLOT_W = $clog2(DRAIN_SLOTS);
   localparam int unsigned WORD_W = $clog2(WORDS_PER_LINE);
+  localparam int unsigned VICTIM_PORTS = LD_PIPES + 1;
+  localparam int unsigned CTRL_PORT = LD_PIPES;
+  localparam int unsigned STATE_PORTS = 3;  // control pipe, two evictions
+  localparam int unsigned LOOKUPS = LD_PIPES + 2;  // load pipes, drain miss, probe
+  localparam int unsigned PROBE_LOOKUP = LD_PIPES + 1;
 
   // Tag side
   logic [LD_PIPES-1:0] tag_hit;
@@ -45,11 +74,28 @@ module lcr_dc
   lcr_mesi_e [LD_PIPES-1:0] tag_state;
   logic [LD_PIPES-1:0] tag_ce;
   logic [LD_PIPES-1:0] tag_ue;
+  logic [LD_PIPES-1:0] tag_busy;
   logic [LD_PIPES-1:0] data_valid;
   logic [LD_PIPES-1:0] granted;
   pa_t [LD_PIPES-1:0] ld_paddr;
   lcr_size_e [LD_PIPES-1:0] ld_size;
-  logic [WAYS-1:0] victim_block;
+  logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag;
+  logic [LD_PIPES-1:0] l3_hit;
+  logic [LD_PIPES-1:0][SET_W-1:0] l3_set;
+  logic [LD_PIPES-1:0][WAY_W-1:0] l3_way;
+
+  // Victims
+  logic [VICTIM_PORTS-1:0][SET_W-1:0] victim_set;
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] victim_block;
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] reserved;
+  logic [VICTIM_PORTS-1:0] victim_valid;
+  /* verilator lint_off UNOPTFLAT */
+  // The victim of port 0 enters the masks of ports 1 and 2. That is no loop, but the simulator
+  // sees one vector.
+  logic [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way;
+  /* verilator lint_on UNOPTFLAT */
+  lcr_mesi_e [VICTIM_PORTS-1:0] victim_state;
+  logic [VICTIM_PORTS-1:0][TAG_W-1:0] victim_tag;
 
   // Control pipe
   logic ctrl_rd_valid;
@@ -60,20 +106,36 @@ module lcr_dc
   logic tag_wr_valid;
   logic [SET_W-1:0] tag_wr_set;
   logic [TAG_ROW_W-1:0] tag_wr_row;
-  logic state_wr_valid;
-  logic [SET_W-1:0] state_wr_set;
-  logic [WAY_W-1:0] state_wr_way;
-  lcr_mesi_e state_wr_state;
+  logic [STATE_PORTS-1:0] state_wr_valid;
+  logic [STATE_PORTS-1:0][SET_W-1:0] state_wr_set;
+  logic [STATE_PORTS-1:0][WAY_W-1:0] state_wr_way;
+  lcr_mesi_e [STATE_PORTS-1:0] state_wr_state;
+  logic lru_touch_valid;
+  logic [SET_W-1:0] lru_touch_set;
+  logic [WAY_W-1:0] lru_touch_way;
+  logic miss_valid;
+  logic [LINE_ADDR_W-1:0] miss_line;
+  logic miss_shared;
+  logic [WAY_W-1:0] miss_way;
+  logic [WAYS-1:0][TAG_W-1:0] c2_tag;
+  logic c2_valid;
+  logic [SET_W-1:0] c2_set;
+  logic [WAYS-1:0] c2_match;
+  logic [1:0] check_busy;
+  logic [1:0][LINE_ADDR_W-1:0] check_busy_line;
 
   // Drain
   logic check_valid;
   logic check_ready;
+  logic check_blocked;
   logic [SLOT_W-1:0] check_slot;
   logic [LINE_ADDR_W-1:0] check_line;
   logic result_valid;
   logic [SLOT_W-1:0] result_slot;
   logic result_hit;
   logic [WAY_W-1:0] result_way;
+  logic [DRAIN_SLOTS-1:0] pin_valid;
+  logic [DRAIN_SLOTS-1:0][LINE_ADDR_W-1:0] pin_line;
   logic [DRAIN_SLOTS-1:0][WAY_W-1:0] pin_way;
   logic drain_rd_valid;
   logic [SET_W-1:0] drain_rd_set;
@@ -87,52 +149,165 @@ module lcr_dc
   logic [WORD_W-1:0] drain_wr_word;
   logic [WORD_CW_W-1:0] drain_wr_data;
   logic drain_wr_gnt;
+  logic drain_recheck;
+
+  // Miss path
+  logic link_up;
+  logic [LD_PIPES-1:0] ld_miss;
+  logic [LD_PIPES-1:0] ld_wait;
+  mshr_idx_t [LD_PIPES-1:0] ld_mshr;
+  logic [LD_PIPES-1:0] ld_full;
+  logic [LD_PIPES-1:0] ld_slot_busy;
+  logic [1:0] evict_slot_ok;
+  logic [1:0] evict_buf_ok;
+  logic [1:0] evict_valid;
+  logic [1:0][LINE_ADDR_W-1:0] evict_line;
+  lcr_mesi_e [1:0] evict_had;
+  logic [1:0][WAY_W-1:0] evict_way;
+  mshr_idx_t [1:0] evict_mshr;
+  logic victim_read_done;
+  mshr_idx_t victim_read_mshr;
+  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line;
+  logic [LOOKUPS-1:0] release_hit;
+  logic fill_wr_valid;
+  logic [SET_W-1:0] fill_wr_set;
+  logic [WAY_W-1:0] fill_wr_way;
+  logic fill_wr_beat;
+  logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data;
+  logic fill_valid;
+  logic fill_ready;
+  logic [LINE_ADDR_W-1:0] fill_line;
+  logic [WAY_W-1:0] fill_way;
+  lcr_mesi_e fill_state;
+  logic fill_done;
+  logic [SET_W-1:0] fill_done_set;
+  logic [WAY_W-1:0] fill_done_way;
+  logic probe_held;
+  logic probe_held_drain;
+  logic hold_end;
+  logic mshr_free;
+  logic line_rd_valid;
+  logic [SET_W-1:0] line_rd_set;
+  logic [WAY_W-1:0] line_rd_way;
+  logic line_rd_half;
+  logic line_rd_gnt;
+  logic [BANKS-1:0][WORD_CW_W-1:0] line_rd_data;
+  logic busy_valid;
+  logic [SET_W-1:0] busy_set;
+  logic [WAY_W-1:0] busy_way;
+  logic slot_free;
+  logic wbb_mark_valid;
+  logic [LINE_ADDR_W-1:0] wbb_mark_line;
+
+  // Probes
+  logic probe_wait;
+  logic [LINE_ADDR_W-1:0] probe_line;
+  logic probe_pinned;
+  logic probe_check_busy;
+  logic drain_urgent;
+  logic probe_ctrl_valid;
+  logic probe_ctrl_ready;
+  lcr_prb_op_e probe_ctrl_op;
+  logic probe_cancel;
+  logic probe_ctrl_done;
+  lcr_mesi_e probe_had;
+  logic [SET_W-1:0] probe_set;
+  logic [WAY_W-1:0] probe_way;
+  logic probe_read_valid;
+  logic [SET_W-1:0] probe_read_set;
+  logic [WAY_W-1:0] probe_read_way;
+  logic probe_read_done;
+  logic [BEATS_PER_LINE-1:0][BEAT_W-1:0] probe_data;
+  logic [BEATS_PER_LINE-1:0][BEAT_ECC_W-1:0] probe_ecc;
+  logic [BEATS_PER_LINE-1:0] probe_corrupt;
+  logic probe_mark_valid;
+  logic [LINE_ADDR_W-1:0] probe_mark_line;
+  logic probe_done;
+
+  // Events
+  logic link_up_q;
+  logic resource_event;
+  logic event_q;
+  logic retry_q;
 
   // TAGS
-  lcr_dc_tag u_tag (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ld_tag_req_i    (ld_tag_req_i),
-      .ld_req_i        (ld_req_i),
-      .ld_busy_o       (ld_tag_busy_o),
-      .ld_hit_o        (tag_hit),
-      .ld_way_o        (tag_way),
-      .ld_state_o      (tag_state),
-      .ld_tag_ce_o     (tag_ce),
-      .ld_tag_ue_o     (tag_ue),
-      .ctrl_rd_valid_i (ctrl_rd_valid),
-      .ctrl_rd_set_i   (ctrl_rd_set),
-      .ctrl_row_o      (ctrl_row),
-      .ctrl_state_set_i(ctrl_state_set),
-      .ctrl_state_o    (ctrl_state),
-      .tag_wr_valid_i  (tag_wr_valid),
-      .tag_wr_set_i    (tag_wr_set),
-      .tag_wr_row_i    (tag_wr_row),
-      .state_wr_valid_i(state_wr_valid),
-      .state_wr_set_i  (state_wr_set),
-      .state_wr_way_i  (state_wr_way),
-      .state_wr_state_i(state_wr_state),
-      .victim_set_i    (victim_set_i),
-      .victim_block_i  (victim_block),
-      .victim_valid_o  (victim_valid_o),
-      .victim_way_o    (victim_way_o)
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_victim_set
+    assign victim_set[pipe] = ld_req_i[pipe].paddr[LINE_OFF_W+:SET_W];
+    assign victim_tag[pipe] = ld_victim_tag[pipe];
+  end
+  assign victim_set[CTRL_PORT] = c2_set;
+  assign victim_tag[CTRL_PORT] = c2_tag[victim_way[CTRL_PORT]];
+
+  lcr_dc_tag #(
+      .VICTIM_PORTS(VICTIM_PORTS),
+      .STATE_PORTS (STATE_PORTS)
+  ) u_tag (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ld_tag_req_i     (ld_tag_req_i),
+      .ld_req_i         (ld_req_i),
+      .ld_busy_o        (tag_busy),
+      .ld_hit_o         (tag_hit),
+      .ld_way_o         (tag_way),
+      .ld_state_o       (tag_state),
+      .ld_tag_ce_o      (tag_ce),
+      .ld_tag_ue_o      (tag_ue),
+      .ld_victim_tag_o  (ld_victim_tag),
+      .l3_hit_o         (l3_hit),
+      .l3_set_o         (l3_set),
+      .l3_way_o         (l3_way),
+      .ctrl_rd_valid_i  (ctrl_rd_valid),
+      .ctrl_rd_set_i    (ctrl_rd_set),
+      .ctrl_row_o       (ctrl_row),
+      .ctrl_state_set_i (ctrl_state_set),
+      .ctrl_state_o     (ctrl_state),
+      .tag_wr_valid_i   (tag_wr_valid),
+      .tag_wr_set_i     (tag_wr_set),
+      .tag_wr_row_i     (tag_wr_row),
+      .state_wr_valid_i (state_wr_valid),
+      .state_wr_set_i   (state_wr_set),
+      .state_wr_way_i   (state_wr_way),
+      .state_wr_state_i (state_wr_state),
+      .lru_touch_valid_i(lru_touch_valid),
+      .lru_touch_set_i  (lru_touch_set),
+      .lru_touch_way_i  (lru_touch_way),
+      .victim_set_i     (victim_set),
+      .victim_block_i   (victim_block),
+      .victim_valid_o   (victim_valid),
+      .victim_way_o     (victim_way),
+      .victim_state_o   (victim_state)
   );
 
-  // A pinned way of the victim set is never chosen.
+  // VICTIM MASKS
+  // Beside the reserved and held ways, a victim is never a pinned way, the way the control pipe
+  // works on in C2 or the way a probe reads. The second allocation slot also avoids the victim
+  // of pipe 0 in the same set.
   always_comb begin
-    victim_block = victim_reserved_i;
-    for (int slot = 0; slot < DRAIN_SLOTS; slot++) begin
-      if (pin_valid_o[slot] && pin_line_o[slot][SET_W-1:0] == victim_set_i) begin
-        victim_block[pin_way[slot]] = 1'b1;
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      victim_block[port] = reserved[port];
+      for (int slot = 0; slot < DRAIN_SLOTS; slot++) begin
+        if (pin_valid[slot] && pin_line[slot][SET_W-1:0] == victim_set[port]) begin
+          victim_block[port][pin_way[slot]] = 1'b1;
+        end
+      end
+      if (c2_valid && c2_set == victim_set[port]) begin
+        victim_block[port] = victim_block[port] | c2_match;
+      end
+      if (busy_valid && busy_set == victim_set[port]) begin
+        victim_block[port][busy_way] = 1'b1;
+      end
+      if (port != 0 && victim_set[port] == victim_set[0]) begin
+        victim_block[port][victim_way[0]] = 1'b1;
       end
     end
   end
 
   // DATA
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
-    assign data_valid[pipe] = ld_req_i[pipe].valid && !ld_tag_busy_o[pipe];
+    assign data_valid[pipe] = ld_req_i[pipe].valid && !tag_busy[pipe];
     assign ld_paddr[pipe] = ld_req_i[pipe].paddr;
     assign ld_size[pipe] = ld_req_i[pipe].size;
+    assign ld_miss[pipe] = data_valid[pipe] && !tag_hit[pipe] && !tag_ce[pipe] && !tag_ue[pipe];
   end
 
   lcr_dc_data u_data (
@@ -144,7 +319,18 @@ module lcr_dc
       .ld_way_i        (tag_way),
       .ld_granted_o    (granted),
       .ld_data_o       (ld_data_o),
-      .drain_urgent_i  (probe_wait_i),
+      .fill_valid_i    (fill_wr_valid),
+      .fill_set_i      (fill_wr_set),
+      .fill_way_i      (fill_wr_way),
+      .fill_beat_i     (fill_wr_beat),
+      .fill_data_i     (fill_wr_data),
+      .line_rd_valid_i (line_rd_valid),
+      .line_rd_set_i   (line_rd_set),
+      .line_rd_way_i   (line_rd_way),
+      .line_rd_half_i  (line_rd_half),
+      .line_rd_gnt_o   (line_rd_gnt),
+      .line_rd_data_o  (line_rd_data),
+      .drain_urgent_i  (drain_urgent),
       .drain_rd_valid_i(drain_rd_valid),
       .drain_rd_set_i  (drain_rd_set),
       .drain_rd_way_i  (drain_rd_way),
@@ -160,8 +346,11 @@ module lcr_dc
   );
 
   // LOAD RESPONSE
-  // Without the miss path a miss reports mshr_full, and no fill will ever wake it.
+  // A miss that loses the second allocation slot to the drain replays as tag busy, which is
+  // ready again at once.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
+    assign ld_tag_busy_o[pipe] = tag_busy[pipe] || ld_slot_busy[pipe];
+
     always_comb begin
       ld_rsp_o[pipe] = '0;
       ld_rsp_o[pipe].hit = tag_hit[pipe];
@@ -170,85 +359,350 @@ module lcr_dc
       ld_rsp_o[pipe].tag_ce = tag_ce[pipe];
       ld_rsp_o[pipe].tag_ue = tag_ue[pipe];
       ld_rsp_o[pipe].granted = tag_hit[pipe] && granted[pipe];
-      ld_rsp_o[pipe].mshr_full = data_valid[pipe] && !tag_hit[pipe] && !tag_ce[pipe] && !tag_ue[pipe];
+      ld_rsp_o[pipe].mshr_wait = ld_wait[pipe];
+      ld_rsp_o[pipe].mshr_id = ld_mshr[pipe];
+      ld_rsp_o[pipe].mshr_full = ld_full[pipe];
+      ld_rsp_o[pipe].tag_busy = ld_tag_busy_o[pipe];
     end
   end
 
   // CONTROL PIPE
+  // A drain check does not start on a line that a probe waits for, unless the drain is the op
+  // that missed on that line and the probe waits for it.
+  assign check_blocked = probe_wait && probe_line == check_line && !probe_held_drain;
+
   lcr_dc_ctrl #(
       .SLOT_W(SLOT_W)
   ) u_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .check_valid_i   (check_valid),
-      .check_ready_o   (check_ready),
-      .check_slot_i    (check_slot),
-      .check_line_i    (check_line),
-      .result_valid_o  (result_valid),
-      .result_slot_o   (result_slot),
-      .result_hit_o    (result_hit),
-      .result_way_o    (result_way),
-      .tag_rd_valid_o  (ctrl_rd_valid),
-      .tag_rd_set_o    (ctrl_rd_set),
-      .tag_row_i       (ctrl_row),
-      .state_set_o     (ctrl_state_set),
-      .state_i         (ctrl_state),
-      .state_wr_valid_o(state_wr_valid),
-      .state_wr_set_o  (state_wr_set),
-      .state_wr_way_o  (state_wr_way),
-      .state_wr_state_o(state_wr_state),
-      .tag_wr_valid_o  (tag_wr_valid),
-      .tag_wr_set_o    (tag_wr_set),
-      .tag_wr_row_o    (tag_wr_row)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fill_valid_i     (fill_valid),
+      .fill_ready_o     (fill_ready),
+      .fill_line_i      (fill_line),
+      .fill_way_i       (fill_way),
+      .fill_state_i     (fill_state),
+      .fill_done_o      (fill_done),
+      .fill_done_set_o  (fill_done_set),
+      .fill_done_way_o  (fill_done_way),
+      .probe_valid_i    (probe_ctrl_valid),
+      .probe_ready_o    (probe_ctrl_ready),
+      .probe_line_i     (probe_line),
+      .probe_op_i       (probe_ctrl_op),
+      .probe_cancel_i   (probe_cancel),
+      .probe_done_o     (probe_ctrl_done),
+      .probe_had_o      (probe_had),
+      .probe_set_o      (probe_set),
+      .probe_way_o      (probe_way),
+      .check_valid_i    (check_valid && !check_blocked),
+      .check_ready_o    (check_ready),
+      .check_slot_i     (check_slot),
+      .check_line_i     (check_line),
+      .result_valid_o   (result_valid),
+      .result_slot_o    (result_slot),
+      .result_hit_o     (result_hit),
+      .result_way_o     (result_way),
+      .miss_valid_o     (miss_valid),
+      .miss_line_o      (miss_line),
+      .miss_shared_o    (miss_shared),
+      .miss_way_o       (miss_way),
+      .c2_tag_o         (c2_tag),
+      .c2_valid_o       (c2_valid),
+      .c2_set_o         (c2_set),
+      .c2_match_o       (c2_match),
+      .check_busy_o     (check_busy),
+      .check_busy_line_o(check_busy_line),
+      .tag_rd_valid_o   (ctrl_rd_valid),
+      .tag_rd_set_o     (ctrl_rd_set),
+      .tag_row_i        (ctrl_row),
+      .state_set_o      (ctrl_state_set),
+      .state_i          (ctrl_state),
+      .state_wr_valid_o (state_wr_valid[0]),
+      .state_wr_set_o   (state_wr_set[0]),
+      .state_wr_way_o   (state_wr_way[0]),
+      .state_wr_state_o (state_wr_state[0]),
+      .tag_wr_valid_o   (tag_wr_valid),
+      .tag_wr_set_o     (tag_wr_set),
+      .tag_wr_row_o     (tag_wr_row)
   );
+
+  assign lru_touch_valid = fill_done;
+  assign lru_touch_set   = fill_done_set;
+  assign lru_touch_way   = fill_done_way;
+
+  // Evictions invalidate their victims at allocation.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_evict_state
+    assign state_wr_valid[slot+1] = evict_valid[slot];
+    assign state_wr_set[slot+1]   = evict_line[slot][SET_W-1:0];
+    assign state_wr_way[slot+1]   = evict_way[slot];
+    assign state_wr_state[slot+1] = MESI_I;
+  end
 
   // DRAIN LANE
   lcr_dc_drain #(
       .SLOTS(DRAIN_SLOTS)
   ) u_drain (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_valid_i   (drain_req_valid_i),
-      .req_ready_o   (drain_req_ready_o),
-      .req_i         (drain_req_i),
-      .rsp_o         (drain_rsp_o),
-      .busy_o        (drain_busy_o),
-      .pin_valid_o   (pin_valid_o),
-      .pin_line_o    (pin_line_o),
-      .pin_way_o     (pin_way),
-      .check_valid_o (check_valid),
-      .check_ready_i (check_ready),
-      .check_slot_o  (check_slot),
-      .check_line_o  (check_line),
-      .result_valid_i(result_valid),
-      .result_slot_i (result_slot),
-      .result_hit_i  (result_hit),
-      .result_way_i  (result_way),
-      .rd_valid_o    (drain_rd_valid),
-      .rd_set_o      (drain_rd_set),
-      .rd_way_o      (drain_rd_way),
-      .rd_word_o     (drain_rd_word),
-      .rd_gnt_i      (drain_rd_gnt),
-      .rd_data_i     (drain_rd_data),
-      .wr_valid_o    (drain_wr_valid),
-      .wr_set_o      (drain_wr_set),
-      .wr_way_o      (drain_wr_way),
-      .wr_word_o     (drain_wr_word),
-      .wr_data_o     (drain_wr_data),
-      .wr_gnt_i      (drain_wr_gnt)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (drain_req_valid_i),
+      .req_ready_o     (drain_req_ready_o),
+      .req_i           (drain_req_i),
+      .rsp_o           (drain_rsp_o),
+      .busy_o          (drain_busy_o),
+      .resource_event_i(resource_event),
+      .recheck_o       (drain_recheck),
+      .pin_valid_o     (pin_valid),
+      .pin_line_o      (pin_line),
+      .pin_way_o       (pin_way),
+      .check_valid_o   (check_valid),
+      .check_ready_i   (check_ready && !check_blocked),
+      .check_slot_o    (check_slot),
+      .check_line_o    (check_line),
+      .result_valid_i  (result_valid),
+      .result_slot_i   (result_slot),
+      .result_hit_i    (result_hit),
+      .result_way_i    (result_way),
+      .rd_valid_o      (drain_rd_valid),
+      .rd_set_o        (drain_rd_set),
+      .rd_way_o        (drain_rd_way),
+      .rd_word_o       (drain_rd_word),
+      .rd_gnt_i        (drain_rd_gnt),
+      .rd_data_i       (drain_rd_data),
+      .wr_valid_o      (drain_wr_valid),
+      .wr_set_o        (drain_wr_set),
+      .wr_way_o        (drain_wr_way),
+      .wr_word_o       (drain_wr_word),
+      .wr_data_o       (drain_wr_data),
+      .wr_gnt_i        (drain_wr_gnt)
   );
+
+  // MSHRS
+  lcr_dc_mshr u_mshr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .link_up_i         (link_up),
+      .ld_miss_i         (ld_miss),
+      .ld_line_i         ({ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]}),
+      .ld_wait_o         (ld_wait),
+      .ld_mshr_o         (ld_mshr),
+      .ld_full_o         (ld_full),
+      .ld_busy_o         (ld_slot_busy),
+      .miss_valid_i      (miss_valid),
+      .miss_line_i       (miss_line),
+      .miss_shared_i     (miss_shared),
+      .miss_way_i        (miss_way),
+      .query_set_i       (victim_set),
+      .reserved_o        (reserved),
+      .victim_valid_i    (victim_valid),
+      .victim_way_i      (victim_way),
+      .victim_state_i    (victim_state),
+      .victim_tag_i      (victim_tag),
+      .release_hit_i     (release_hit[VICTIM_PORTS-1:0]),
+      .evict_slot_ok_i   (evict_slot_ok),
+      .evict_buf_ok_i    (evict_buf_ok),
+      .evict_valid_o     (evict_valid),
+      .evict_line_o      (evict_line),
+      .evict_had_o       (evict_had),
+      .evict_way_o       (evict_way),
+      .evict_mshr_o      (evict_mshr),
+      .victim_read_done_i(victim_read_done),
+      .victim_read_mshr_i(victim_read_mshr),
+      .acq_valid_o       (acq_valid_o),
+      .acq_ready_i       (acq_ready_i),
+      .acq_o             (acq_o),
+      .gnt_valid_i       (gnt_valid_i),
+      .gnt_ready_o       (gnt_ready_o),
+      .gnt_i             (gnt_i),
+      .gack_valid_o      (gack_valid_o),
+      .gack_ready_i      (gack_ready_i),
+      .gack_o            (gack_o),
+      .fill_wr_valid_o   (fill_wr_valid),
+      .fill_wr_set_o     (fill_wr_set),
+      .fill_wr_way_o     (fill_wr_way),
+      .fill_wr_beat_o    (fill_wr_beat),
+      .fill_wr_data_o    (fill_wr_data),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_line_o       (fill_line),
+      .fill_way_o        (fill_way),
+      .fill_state_o      (fill_state),
+      .fill_done_i       (fill_done),
+      .load_hit_i        (l3_hit),
+      .load_hit_set_i    (l3_set),
+      .load_hit_way_i    (l3_way),
+      .drain_hit_i       (result_valid && result_hit),
+      .drain_hit_set_i   (c2_set),
+      .drain_hit_way_i   (result_way),
+      .probe_wait_i      (probe_wait),
+      .probe_line_i      (probe_line),
+      .probe_held_o      (probe_held),
+      .probe_held_drain_o(probe_held_drain),
+      .hold_end_o        (hold_end),
+      .mshr_free_o       (mshr_free),
+      .fill_event_o      (fill_valid_o),
+      .fill_event_mshr_o (fill_mshr_o)
+  );
+
+  // WRITE-BACK BUFFER
+  assign lookup_line = {
+    probe_line, miss_line, ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]
+  };
+
+  lcr_dc_wbb #(
+      .LOOKUPS(LOOKUPS)
+  ) u_wbb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .link_up_i         (link_up),
+      .evict_slot_ok_o   (evict_slot_ok),
+      .evict_buf_ok_o    (evict_buf_ok),
+      .evict_valid_i     (evict_valid),
+      .evict_line_i      (evict_line),
+      .evict_had_i       (evict_had),
+      .evict_way_i       (evict_way),
+      .evict_mshr_i      (evict_mshr),
+      .victim_read_done_o(victim_read_done),
+      .victim_read_mshr_o(victim_read_mshr),
+      .lookup_line_i     (lookup_line),
+      .lookup_hit_o      (release_hit),
+      .probe_read_valid_i(probe_read_valid),
+      .probe_read_set_i  (probe_read_set),
+      .probe_read_way_i  (probe_read_way),
+      .probe_read_done_o (probe_read_done),
+      .probe_data_o      (probe_data),
+      .probe_ecc_o       (probe_ecc),
+      .probe_corrupt_o   (probe_corrupt),
+      .busy_valid_o      (busy_valid),
+      .busy_set_o        (busy_set),
+      .busy_way_o        (busy_way),
+      .line_rd_valid_o   (line_rd_valid),
+      .line_rd_set_o     (line_rd_set),
+      .line_rd_way_o     (line_rd_way),
+      .line_rd_half_o    (line_rd_half),
+      .line_rd_gnt_i     (line_rd_gnt),
+      .line_rd_data_i    (line_rd_data),
+      .rel_valid_o       (rel_valid_o),
+      .rel_ready_i       (rel_ready_i),
+      .rel_o             (rel_o),
+      .rack_valid_i      (rack_valid_i),
+      .rack_ready_o      (rack_ready_o),
+      .rack_i            (rack_i),
+      .mark_valid_o      (wbb_mark_valid),
+      .mark_line_o       (wbb_mark_line),
+      .mark_ready_i      (!probe_mark_valid),
+      .slot_free_o       (slot_free)
+  );
+
+  // PROBES AND LINK RESET
+  always_comb begin
+    probe_pinned = 1'b0;
+    for (int slot = 0; slot < DRAIN_SLOTS; slot++) begin
+      if (pin_valid[slot] && pin_line[slot] == probe_line) begin
+        probe_pinned = 1'b1;
+      end
+    end
+    probe_check_busy = 1'b0;
+    for (int stage = 0; stage < 2; stage++) begin
+      if (check_busy[stage] && check_busy_line[stage] == probe_line) begin
+        probe_check_busy = 1'b1;
+      end
+    end
+  end
+
+  lcr_dc_link u_link (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_reset_req_o(link_reset_req_o),
+      .link_reset_ack_i(link_reset_ack_i),
+      .link_up_o       (link_up),
+      .prb_valid_i     (prb_valid_i),
+      .prb_ready_o     (prb_ready_o),
+      .prb_i           (prb_i),
+      .release_hit_i   (release_hit[PROBE_LOOKUP]),
+      .pinned_i        (probe_pinned),
+      .held_i          (probe_held),
+      .check_busy_i    (probe_check_busy),
+      .probe_wait_o    (probe_wait),
+      .probe_line_o    (probe_line),
+      .drain_urgent_o  (drain_urgent),
+      .ctrl_valid_o    (probe_ctrl_valid),
+      .ctrl_ready_i    (probe_ctrl_ready),
+      .ctrl_op_o       (probe_ctrl_op),
+      .ctrl_cancel_o   (probe_cancel),
+      .ctrl_done_i     (probe_ctrl_done),
+      .ctrl_had_i      (probe_had),
+      .ctrl_set_i      (probe_set),
+      .ctrl_way_i      (probe_way),
+      .read_valid_o    (probe_read_valid),
+      .read_set_o      (probe_read_set),
+      .read_way_o      (probe_read_way),
+      .read_done_i     (probe_read_done),
+      .read_data_i     (probe_data),
+      .read_ecc_i      (probe_ecc),
+      .read_corrupt_i  (probe_corrupt),
+      .pack_valid_o    (pack_valid_o),
+      .pack_ready_i    (pack_ready_i),
+      .pack_o          (pack_o),
+      .mark_valid_o    (probe_mark_valid),
+      .mark_line_o     (probe_mark_line),
+      .probe_done_o    (probe_done)
+  );
+
+  // LOAD-LOAD MARKS
+  // Probe marks go first. Eviction marks wait in the write-back buffer, whose releases leave
+  // only after their mark.
+  assign line_mark_valid_o = probe_mark_valid || wbb_mark_valid;
+  assign line_mark_o = probe_mark_valid ? probe_mark_line : wbb_mark_line;
+
+  // EVENTS
+  // Anything that can let a refused miss succeed wakes every load waiting for a free MSHR and
+  // retries the parked drain entries, one cycle later.
+  assign resource_event = mshr_free || fill_done || slot_free || probe_done || hold_end ||
+      (drain_rsp_o.valid && drain_rsp_o.status == DRAIN_DONE) || (link_up && !link_up_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      event_q   <= 1'b0;
+      retry_q   <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+      event_q   <= resource_event;
+      retry_q   <= resource_event || drain_recheck;
+    end
+  end
+
+  assign mshr_freed_o = event_q;
+  assign retry_o = retry_q;
 
   // ASSERTIONS
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_checks
-    `LCR_ASSERT_KNOWN(a_rsp_known, {ld_rsp_o[pipe].hit, ld_rsp_o[pipe].granted, ld_tag_busy_o[pipe]
+    `LCR_ASSERT_KNOWN(a_rsp_known, {
+                      ld_rsp_o[pipe].hit,
+                      ld_rsp_o[pipe].granted,
+                      ld_tag_busy_o[pipe],
+                      ld_rsp_o[pipe].mshr_wait,
+                      ld_rsp_o[pipe].mshr_full
                       })
     `LCR_ASSERT(a_busy_no_hit,
                 ld_tag_busy_o[pipe] |-> !ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_ASSERT(a_hit_state, ld_rsp_o[pipe].hit |-> ld_rsp_o[pipe].state != MESI_I)
+    `LCR_ASSERT(a_miss_outcome,
+                ld_miss[pipe] |-> $onehot(
+                    {ld_rsp_o[pipe].mshr_wait, ld_rsp_o[pipe].mshr_full, ld_slot_busy[pipe]}
+                ))
+    `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && ld_miss[pipe] |-> ld_rsp_o[pipe].mshr_full)
     `LCR_COVER(c_hit_granted, ld_rsp_o[pipe].granted)
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
+    `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])
   end
-  `LCR_COVER(c_drain_pins_victim_set, victim_block != victim_reserved_i)
+  `LCR_ASSERT(
+      a_no_state_write_on_evicted_way,
+      state_wr_valid[0] |-> !(evict_valid[0] && state_wr_set[0] == state_wr_set[1] && state_wr_way[0] == state_wr_way[1]))
+  `LCR_ASSERT(a_mark_before_pack, pack_valid_o |-> !probe_mark_valid)
+  `LCR_COVER(c_drain_pins_victim_set, victim_block[0] != reserved[0] && pin_valid != '0)
   `LCR_COVER(c_load_beside_drain, (ld_rsp_o[0].granted || ld_rsp_o[1].granted) && drain_wr_gnt)
+  `LCR_COVER(c_drain_blocked_by_probe, check_valid && check_blocked)
+  `LCR_COVER(c_drain_recheck, drain_recheck)
+  `LCR_COVER(c_marks_meet, probe_mark_valid && wbb_mark_valid)
 
 endmodule

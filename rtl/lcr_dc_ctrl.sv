@@ -7,6 +7,27 @@ module lcr_dc_ctrl
     input logic clk_i,
     input logic rst_ni,
 
+    // FILL TAG WRITE
+    input  logic                        fill_valid_i,
+    output logic                        fill_ready_o,
+    input  logic      [LINE_ADDR_W-1:0] fill_line_i,
+    input  logic      [      WAY_W-1:0] fill_way_i,
+    input  lcr_mesi_e                   fill_state_i,
+    output logic                        fill_done_o,      // C2, tag and state written
+    output logic      [      SET_W-1:0] fill_done_set_o,
+    output logic      [      WAY_W-1:0] fill_done_way_o,
+
+    // PROBE
+    input logic probe_valid_i,
+    output logic probe_ready_o,
+    input logic [LINE_ADDR_W-1:0] probe_line_i,
+    input lcr_prb_op_e probe_op_i,
+    input logic probe_cancel_i,  // C2, the line has gone to the write-back buffer
+    output logic probe_done_o,  // C2
+    output lcr_mesi_e probe_had_o,
+    output logic [SET_W-1:0] probe_set_o,
+    output logic [WAY_W-1:0] probe_way_o,
+
     // DRAIN TAG CHECK
     input  logic                   check_valid_i,
     output logic                   check_ready_o,
@@ -16,6 +37,20 @@ module lcr_dc_ctrl
     output logic [     SLOT_W-1:0] result_slot_o,
     output logic                   result_hit_o,
     output logic [      WAY_W-1:0] result_way_o,
+
+    // MISS OF A DRAIN CHECK, C2
+    output logic                              miss_valid_o,
+    output logic [LINE_ADDR_W-1:0]            miss_line_o,
+    output logic                              miss_shared_o,  // line present in S, upgrade in place
+    output logic [      WAY_W-1:0]            miss_way_o,
+    output logic [       WAYS-1:0][TAG_W-1:0] c2_tag_o,       // corrected tags of the C2 row
+    output logic                              c2_valid_o,
+    output logic [      SET_W-1:0]            c2_set_o,
+    output logic [       WAYS-1:0]            c2_match_o,
+
+    // DRAIN CHECKS IN FLIGHT, probes to these lines wait
+    output logic [1:0]                  check_busy_o,
+    output logic [1:0][LINE_ADDR_W-1:0] check_busy_line_o,
 
     // TAGS AND STATE
     output logic                      tag_rd_valid_o,
@@ -34,40 +69,71 @@ module lcr_dc_ctrl
 
   `include "lcr_assert.svh"
 
-  // Ops of the pipe. Fills, probes, scrubs and atomics take C0 ahead of the drain in that order.
-  typedef enum logic [0:0] {CTRL_DRAIN_CHECK = 1'b0} ctrl_op_e;
+  typedef enum logic [1:0] {
+    CTRL_DRAIN_CHECK = 2'd0,
+    CTRL_FILL        = 2'd1,
+    CTRL_PROBE       = 2'd2
+  } ctrl_op_e;
 
   typedef struct packed {
     logic valid;
     ctrl_op_e op;
     logic [SLOT_W-1:0] slot;
     logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_W-1:0] way;  // fill way
+    lcr_mesi_e state;  // fill state
+    lcr_prb_op_e probe_op;
   } ctrl_stage_t;
 
   ctrl_stage_t c0;
   ctrl_stage_t c1_q;
   ctrl_stage_t c2_q;
   logic [TAG_ROW_W-1:0] c2_row_q;
+  logic [WAYS-1:0] c2_match_q;
+  logic [WAYS-1:0][TAG_W-1:0] c2_tag_q;
+
+  logic [TAG_ROW_W-1:0] c1_row;
+  logic [WAYS-1:0] c1_match;
+  logic [WAYS-1:0][TAG_W-1:0] c1_tag;
+  logic [SET_W-1:0] c1_set;
+  logic [TAG_W-1:0] c1_line_tag;
 
   logic [SET_W-1:0] c2_set;
-  logic [TAG_W-1:0] c2_tag;
-  logic [WAYS-1:0] match;
+  logic [WAYS-1:0] present;
   logic [WAY_W-1:0] way;
   lcr_mesi_e way_state;
   logic hit;
+  logic c2_fill;
+  logic c2_probe;
+  logic c2_check;
+  logic probe_answer;
+  lcr_mesi_e probe_next;
+  logic [TAG_W-1:0] fill_tag;
+  logic [TAG_ECC_W-1:0] fill_check;
 
   // C0 SELECT
-  // No op writes tags yet. Fills and scrubs will drive this port, and a tag write holds C0
-  // because the control copy has one port.
-  assign tag_wr_valid_o = 1'b0;
-  assign tag_wr_set_o   = '0;
-  assign tag_wr_row_o   = '0;
+  // The control copy has one port, so C0 reads nothing while C2 writes the tag row of a fill.
+  logic c0_open;
 
-  assign check_ready_o  = !tag_wr_valid_o;
+  assign c0_open = !(c2_q.valid && c2_q.op == CTRL_FILL);
+  assign fill_ready_o = c0_open;
+  assign probe_ready_o = c0_open && !fill_valid_i;
+  assign check_ready_o = c0_open && !fill_valid_i && !probe_valid_i;
 
   always_comb begin
     c0 = '0;
-    if (check_valid_i && check_ready_o) begin
+    if (fill_valid_i && fill_ready_o) begin
+      c0.valid = 1'b1;
+      c0.op    = CTRL_FILL;
+      c0.line  = fill_line_i;
+      c0.way   = fill_way_i;
+      c0.state = fill_state_i;
+    end else if (probe_valid_i && probe_ready_o) begin
+      c0.valid    = 1'b1;
+      c0.op       = CTRL_PROBE;
+      c0.line     = probe_line_i;
+      c0.probe_op = probe_op_i;
+    end else if (check_valid_i && check_ready_o) begin
       c0.valid = 1'b1;
       c0.op    = CTRL_DRAIN_CHECK;
       c0.slot  = check_slot_i;
@@ -78,7 +144,6 @@ module lcr_dc_ctrl
   assign tag_rd_valid_o = c0.valid;
   assign tag_rd_set_o   = c0.line[SET_W-1:0];
 
-  // C1 ROW CAPTURE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_q <= '0;
@@ -89,22 +154,16 @@ module lcr_dc_ctrl
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (c1_q.valid) begin
-      c2_row_q <= tag_row_i;
-    end
-  end
-
-  // C2 COMPARE
-  // The control pipe compares corrected tags, which the load pipes cannot afford. A way with an
-  // uncorrectable tag never matches.
-  assign c2_set = c2_q.line[SET_W-1:0];
-  assign c2_tag = c2_q.line[LINE_ADDR_W-1:SET_W];
-  assign state_set_o = c2_set;
+  // C1 COMPARE
+  // The row written by a fill in C2 of this cycle is taken over the stale RAM output, so two fills
+  // of one set never lose each other's way. The corrected tags are compared here and registered.
+  // A way with an uncorrectable tag never matches.
+  assign c1_set = c1_q.line[SET_W-1:0];
+  assign c1_line_tag = c1_q.line[LINE_ADDR_W-1:SET_W];
+  assign c1_row = (tag_wr_valid_o && tag_wr_set_o == c1_set) ? tag_wr_row_o : tag_row_i;
 
   for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_way
     logic [TAG_CW_W-1:0] codeword;
-    logic [TAG_W-1:0] corrected_tag;
     logic double_error;
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -114,7 +173,7 @@ module lcr_dc_ctrl
     logic single_error;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign codeword = c2_row_q[way_index*TAG_CW_W+:TAG_CW_W];
+    assign codeword = c1_row[way_index*TAG_CW_W+:TAG_CW_W];
 
     lcr_ecc_dec #(
         .DATA_W(TAG_W)
@@ -122,48 +181,139 @@ module lcr_dc_ctrl
         .data_i        (codeword[TAG_W-1:0]),
         .check_i       (codeword[TAG_CW_W-1:TAG_W]),
         .syndrome_o    (syndrome),
-        .data_o        (corrected_tag),
+        .data_o        (c1_tag[way_index]),
         .check_o       (corrected_check),
         .single_error_o(single_error),
         .double_error_o(double_error)
     );
 
-    assign match[way_index] = state_i[way_index] != MESI_I && !double_error && corrected_tag == c2_tag;
+    assign c1_match[way_index] = !double_error && c1_tag[way_index] == c1_line_tag;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_match_q <= '0;
+    end else begin
+      c2_match_q <= c1_q.valid ? c1_match : '0;
+    end
+  end
+
+  // Row and tags left unreset, c2_q.valid guards them
+  always_ff @(posedge clk_i) begin
+    if (c1_q.valid) begin
+      c2_row_q <= c1_row;
+      c2_tag_q <= c1_tag;
+    end
+  end
+
+  // C2 STATE
+  // Invalid ways are never compared against their stale tags.
+  assign c2_set = c2_q.line[SET_W-1:0];
+  assign state_set_o = c2_set;
+
+  for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_present
+    assign present[way_index] = c2_match_q[way_index] && state_i[way_index] != MESI_I;
   end
 
   always_comb begin
     way = '0;
     for (int way_index = 0; way_index < WAYS; way_index++) begin
-      if (match[way_index]) begin
+      if (present[way_index]) begin
         way |= WAY_W'(way_index);
       end
     end
   end
 
-  assign way_state = state_i[way];
-  assign hit = |match && (way_state == MESI_E || way_state == MESI_M);
+  assign way_state = present != '0 ? state_i[way] : MESI_I;
+  assign hit = way_state == MESI_E || way_state == MESI_M;
+  assign c2_fill = c2_q.valid && c2_q.op == CTRL_FILL;
+  assign c2_probe = c2_q.valid && c2_q.op == CTRL_PROBE;
+  assign c2_check = c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK;
+
+  // PROBE
+  assign probe_answer = c2_probe && !probe_cancel_i;
+  assign probe_next = c2_q.probe_op == PRB_TO_I ? MESI_I : MESI_S;
+  assign probe_done_o = probe_answer;
+  assign probe_had_o = way_state;
+  assign probe_set_o = c2_set;
+  assign probe_way_o = way;
+
+  // FILL ROW
+  assign fill_tag = c2_q.line[LINE_ADDR_W-1:SET_W];
+
+  lcr_ecc_enc #(
+      .DATA_W(TAG_W)
+  ) u_enc (
+      .data_i (fill_tag),
+      .check_o(fill_check)
+  );
+
+  always_comb begin
+    tag_wr_row_o = c2_row_q;
+    tag_wr_row_o[c2_q.way*TAG_CW_W+:TAG_CW_W] = {fill_check, fill_tag};
+  end
+
+  assign tag_wr_valid_o = c2_fill;
+  assign tag_wr_set_o = c2_set;
+
+  assign fill_done_o = c2_fill;
+  assign fill_done_set_o = c2_set;
+  assign fill_done_way_o = c2_q.way;
 
   // STATE UPDATE
   // E turns into M silently on the drain's tag check, before any data is written.
-  assign state_wr_valid_o = c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK && hit && way_state == MESI_E;
-  assign state_wr_set_o = c2_set;
-  assign state_wr_way_o = way;
-  assign state_wr_state_o = MESI_M;
+  always_comb begin
+    state_wr_valid_o = 1'b0;
+    state_wr_way_o   = way;
+    state_wr_state_o = MESI_M;
+    if (c2_fill) begin
+      state_wr_valid_o = 1'b1;
+      state_wr_way_o   = c2_q.way;
+      state_wr_state_o = c2_q.state;
+    end else if (probe_answer && present != '0 && way_state != probe_next) begin
+      state_wr_valid_o = 1'b1;
+      state_wr_state_o = probe_next;
+    end else if (c2_check && hit && way_state == MESI_E) begin
+      state_wr_valid_o = 1'b1;
+    end
+  end
 
-  // RESULT
-  assign result_valid_o = c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK;
+  assign state_wr_set_o = c2_set;
+
+  // DRAIN RESULT
+  assign result_valid_o = c2_check;
   assign result_slot_o = c2_q.slot;
   assign result_hit_o = hit;
   assign result_way_o = way;
 
+  assign miss_valid_o = c2_check && !hit;
+  assign miss_line_o = c2_q.line;
+  assign miss_shared_o = way_state == MESI_S;
+  assign miss_way_o = way;
+  assign c2_tag_o = c2_tag_q;
+  assign c2_valid_o = c2_q.valid;
+  assign c2_set_o = c2_set;
+  assign c2_match_o = c2_match_q;
+
+  assign check_busy_o = {
+    c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK, c1_q.valid && c1_q.op == CTRL_DRAIN_CHECK
+  };
+  assign check_busy_line_o = {c2_q.line, c1_q.line};
+
   // ASSERTIONS
   `LCR_ASSERT_KNOWN(a_c0_known, c0.valid)
-  `LCR_ASSERT(a_match_onehot, c2_q.valid |-> $onehot0(match))
+  `LCR_ASSERT(a_present_onehot, c2_q.valid |-> $onehot0(present))
   `LCR_ASSERT(a_result_known, result_valid_o |-> !$isunknown({result_hit_o, result_way_o}))
-  `LCR_COVER(c_check_e, state_wr_valid_o)
-  `LCR_COVER(c_check_m, result_valid_o && hit && way_state == MESI_M)
-  `LCR_COVER(c_check_s, result_valid_o && |match && way_state == MESI_S)
-  `LCR_COVER(c_check_miss, result_valid_o && !(|match))
+  `LCR_ASSERT(a_read_not_on_write, !(tag_rd_valid_o && tag_wr_valid_o))
+  `LCR_ASSERT(a_fill_way_free, c2_fill |-> present == '0 || present == (WAYS'(1) << c2_q.way))
+  `LCR_COVER(c_check_e, c2_check && hit && way_state == MESI_E)
+  `LCR_COVER(c_check_m, c2_check && hit && way_state == MESI_M)
+  `LCR_COVER(c_check_s, c2_check && way_state == MESI_S)
+  `LCR_COVER(c_check_miss, c2_check && present == '0)
   `LCR_COVER(c_back_to_back, c1_q.valid && c2_q.valid)
+  `LCR_COVER(c_fill_bypass, c1_q.valid && tag_wr_valid_o && tag_wr_set_o == c1_set)
+  `LCR_COVER(c_probe_m, probe_answer && way_state == MESI_M)
+  `LCR_COVER(c_probe_absent, probe_answer && way_state == MESI_I)
+  `LCR_COVER(c_probe_cancel, c2_probe && probe_cancel_i)
 
 endmodule

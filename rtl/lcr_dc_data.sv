@@ -17,6 +17,21 @@ module lcr_dc_data
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
 
+    // FILL WRITE, one word per bank
+    input logic                            fill_valid_i,
+    input logic [SET_W-1:0]                fill_set_i,
+    input logic [WAY_W-1:0]                fill_way_i,
+    input logic                            fill_beat_i,
+    input logic [BANKS-1:0][WORD_CW_W-1:0] fill_data_i,
+
+    // LINE READ FOR PROBES AND EVICTIONS, one word per bank
+    input  logic                            line_rd_valid_i,
+    input  logic [SET_W-1:0]                line_rd_set_i,
+    input  logic [WAY_W-1:0]                line_rd_way_i,
+    input  logic                            line_rd_half_i,
+    output logic                            line_rd_gnt_o,
+    output logic [BANKS-1:0][WORD_CW_W-1:0] line_rd_data_o,   // cycle after the grant
+
     // DRAIN
     input  logic                 drain_urgent_i,
     input  logic                 drain_rd_valid_i,
@@ -74,6 +89,10 @@ module lcr_dc_data
   logic [RAMS-1:0] drain_wr_gnt;
   logic [RAMS-1:0] load_hold;
   logic [RAMS-1:0] drain_take;
+  logic [RAMS-1:0] fill_take;
+  logic [RAMS-1:0] line_rd_take;
+  logic [RAMS-1:0] ctrl_take;
+  logic [SUB_W-1:0] line_rd_sub_q;
 
   logic load_first_q;
   logic [RAM_W-1:0] drain_rd_ram_q;
@@ -126,8 +145,18 @@ module lcr_dc_data
   assign conflict = use_ram[0] & use_ram[1] & ~share;
   assign loser = !load_first_q;
 
+  // A fill beat takes the four RAMs of its sub-bank, and a line read waits for a cycle in which
+  // no fill uses that sub-bank.
+  assign line_rd_gnt_o = line_rd_valid_i &&
+      !(fill_valid_i && fill_set_i[SUB_W-1:0] == line_rd_set_i[SUB_W-1:0]);
+
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_arb
     localparam logic [RAM_W-1:0] RAM = RAM_W'(ram);
+    localparam logic [SUB_W-1:0] SUB = SUB_W'(ram % SUBBANKS);
+
+    assign fill_take[ram] = fill_valid_i && fill_set_i[SUB_W-1:0] == SUB;
+    assign line_rd_take[ram] = line_rd_gnt_o && line_rd_set_i[SUB_W-1:0] == SUB;
+    assign ctrl_take[ram] = fill_take[ram] || line_rd_take[ram];
 
     assign drain_rd_req[ram] = drain_rd_valid_i &&
         {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]} == RAM;
@@ -137,13 +166,14 @@ module lcr_dc_data
 
     // An urgent drain has a probe waiting on its pinned line and goes ahead of loads.
     assign drain_take[ram] = drain_urgent_i && (drain_rd_req[ram] || drain_wr_req[ram]);
-    assign drain_wr_gnt[ram] = drain_wr_req[ram] && (drain_urgent_i || !load_hold[ram]);
-    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] &&
+    assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram] &&
+        (drain_urgent_i || !load_hold[ram]);
+    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] && !ctrl_take[ram] &&
         (drain_urgent_i || !load_hold[ram]);
 
     for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
       assign lose[pipe][ram] = use_ram[pipe][ram] &&
-          (drain_take[ram] || (conflict[ram] && loser == 1'(pipe)));
+          (ctrl_take[ram] || drain_take[ram] || (conflict[ram] && loser == 1'(pipe)));
       assign ld_read[pipe][ram] = use_ram[pipe][ram] && !lose[pipe][ram];
     end
   end
@@ -179,11 +209,16 @@ module lcr_dc_data
         ld_paddr_i[1][LINE_OFF_W+SUB_W+:SET_HIGH_W], load_way, use_half[1][ram]
     );
 
-    assign ram_req[ram] = drain_wr_gnt[ram] || drain_rd_gnt[ram] || |{ld_read[0][ram], ld_read[1][ram]};
-    assign ram_we[ram] = drain_wr_gnt[ram];
+    assign ram_req[ram] = ctrl_take[ram] || drain_wr_gnt[ram] || drain_rd_gnt[ram] ||
+        |{ld_read[0][ram], ld_read[1][ram]};
+    assign ram_we[ram] = fill_take[ram] || drain_wr_gnt[ram];
 
     always_comb begin
-      if (drain_wr_gnt[ram]) begin
+      if (fill_take[ram]) begin
+        ram_addr[ram] = make_row(fill_set_i[SET_W-1:SUB_W], fill_way_i, fill_beat_i);
+      end else if (line_rd_take[ram]) begin
+        ram_addr[ram] = make_row(line_rd_set_i[SET_W-1:SUB_W], line_rd_way_i, line_rd_half_i);
+      end else if (drain_wr_gnt[ram]) begin
         ram_addr[ram] =
             make_row(drain_wr_set_i[SET_W-1:SUB_W], drain_wr_way_i, drain_wr_word_i[WORD_W-1]);
       end else if (drain_rd_gnt[ram]) begin
@@ -202,7 +237,7 @@ module lcr_dc_data
         .req_i  (ram_req[ram]),
         .we_i   (ram_we[ram]),
         .addr_i (ram_addr[ram]),
-        .wdata_i(drain_wr_data_i),
+        .wdata_i(fill_take[ram] ? fill_data_i[ram/SUBBANKS] : drain_wr_data_i),
         .rdata_o(ram_rdata[ram])
     );
   end
@@ -217,6 +252,19 @@ module lcr_dc_data
   end
 
   assign drain_rd_data_o = ram_rdata[drain_rd_ram_q];
+
+  // LINE READ RETURN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_rd_sub_q <= '0;
+    end else if (line_rd_gnt_o) begin
+      line_rd_sub_q <= line_rd_set_i[SUB_W-1:0];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_line_rd
+    assign line_rd_data_o[bank] = ram_rdata[{BANK_W'(bank), line_rd_sub_q}];
+  end
 
   // L3 ALIGN
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,9 +330,7 @@ module lcr_dc_data
       end
     end
 
-    // Correction and scrub of data words are not built yet, so a correctable error on a load is
-    // flagged here. Uncorrectable words pass on as ue and poison the load.
-    `LCR_ASSERT(a_no_data_ce, !ld_data_o[pipe].ce)
+    `LCR_COVER(c_ce, ld_data_o[pipe].ce)
     `LCR_ASSERT(a_within_line,
                 ld_valid_i[pipe] && two_words[pipe] |-> !(ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] && first_bank[pipe] == '1))
     `LCR_COVER(c_two_words, ld_granted_o[pipe] && two_words[pipe])
@@ -298,12 +344,22 @@ module lcr_dc_data
   `LCR_ASSERT_ONEHOT0(a_drain_wr_onehot, drain_wr_req)
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram_checks
     `LCR_ASSERT(a_one_source, $onehot0(
-                {drain_wr_gnt[ram], drain_rd_gnt[ram], ld_read[0][ram] || ld_read[1][ram]}))
+                {
+                  fill_take[ram],
+                  line_rd_take[ram],
+                  drain_wr_gnt[ram],
+                  drain_rd_gnt[ram],
+                  ld_read[0][ram] || ld_read[1][ram]
+                }
+                ))
     `LCR_ASSERT(a_shared_row, ld_read[0][ram] && ld_read[1][ram] |-> share[ram])
   end
   `LCR_COVER(c_shared_read, ld_granted_o == '1 && (ld_read[0] & ld_read[1]) != '0)
   `LCR_COVER(c_load_conflict, conflict != '0)
   `LCR_COVER(c_drain_both_slots, drain_rd_gnt_o && drain_wr_gnt_o)
   `LCR_COVER(c_drain_urgent, drain_urgent_i && (drain_take & load_hold) != '0)
+  `LCR_COVER(c_fill_beats_load, (fill_take & load_hold) != '0)
+  `LCR_COVER(c_line_read_beats_load, (line_rd_take & load_hold) != '0)
+  `LCR_COVER(c_line_read_waits, line_rd_valid_i && !line_rd_gnt_o)
 
 endmodule

@@ -15,6 +15,8 @@ module lcr_dc_drain
     input  lcr_drain_req_t req_i,
     output lcr_drain_rsp_t rsp_o,
     output logic           busy_o,
+    input  logic           resource_event_i,  // the miss path freed something
+    output logic           recheck_o,         // NEED_M given after such an event
 
     // PINNED LINES
     output logic [SLOTS-1:0]                  pin_valid_o,
@@ -79,10 +81,11 @@ module lcr_dc_drain
   logic [SLOTS-1:0] passed_q;  // every word issued or response given
   logic [SLOTS-1:0] finished_q;  // response given
   logic [SLOTS-1:0] forced_q;  // an older entry of the line was refused
+  logic [SLOTS-1:0] event_q;  // miss path event since accept
   logic [SLOTS-1:0] dep_q[SLOTS];  // older slots of the same line
   word_set_t todo_q[SLOTS];
   logic [WAY_W-1:0] way_q[SLOTS];
-  lcr_drain_req_t entry_q[SLOTS];
+  lcr_drain_req_t [SLOTS-1:0] entry_q;
   logic [SLOT_W-1:0] tail_q;
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W-1:0] check_q;
@@ -288,6 +291,7 @@ module lcr_dc_drain
       passed_q   <= '0;
       finished_q <= '0;
       forced_q   <= '0;
+      event_q    <= '0;
       tail_q     <= '0;
       head_q     <= '0;
       check_q    <= '0;
@@ -298,6 +302,10 @@ module lcr_dc_drain
         way_q[slot]  <= '0;
       end
     end else begin
+      if (resource_event_i) begin
+        event_q <= event_q | valid_q;
+      end
+
       if (check_fire) begin
         sent_q[check_q] <= 1'b1;
         check_q <= check_q + SLOT_W'(1);
@@ -349,6 +357,7 @@ module lcr_dc_drain
         passed_q[tail_q]   <= 1'b0;
         finished_q[tail_q] <= 1'b0;
         forced_q[tail_q]   <= (dep_new & need_m_now) != '0;
+        event_q[tail_q]    <= 1'b0;
         dep_q[tail_q]      <= dep_new;
         todo_q[tail_q]     <= todo_new;
         tail_q             <= tail_q + SLOT_W'(1);
@@ -415,6 +424,10 @@ module lcr_dc_drain
 
   assign busy_o = valid_q != '0;
 
+  // The store buffer parks a NEED_M entry until the next retry. An event between the tag check
+  // and the response would be lost, so the response asks for one more retry.
+  assign recheck_o = need_m_now != '0 && (event_q[w0_slot] || resource_event_i);
+
   // ASSERTIONS
   `LCR_ASSERT_HANDSHAKE(a_req, req_valid_i, req_ready_o, req_i)
   `LCR_ASSERT_KNOWN(a_rsp_valid_known, rsp_o.valid)
@@ -440,5 +453,6 @@ module lcr_dc_drain
   `LCR_COVER(c_respond_waits, w0_active && !w0_stream && done_now)
   `LCR_COVER(c_full, valid_q == '1)
   `LCR_COVER(c_empty_mask, accept && req_i.mask == '0)
+  `LCR_COVER(c_recheck, recheck_o)
 
 endmodule

@@ -1,39 +1,50 @@
 // Tag copies, line state and pseudo-LRU of the data cache.
 module lcr_dc_tag
   import lcr_pkg::*;
-(
+#(
+    parameter int unsigned VICTIM_PORTS = 3,
+    parameter int unsigned STATE_PORTS  = 3
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // LOAD PIPES
-    input  lcr_dc_tag_req_t [LD_PIPES-1:0]            ld_tag_req_i,  // L0
-    input  lcr_dc_ld_req_t  [LD_PIPES-1:0]            ld_req_i,      // L2
-    output logic            [LD_PIPES-1:0]            ld_busy_o,
-    output logic            [LD_PIPES-1:0]            ld_hit_o,
-    output logic            [LD_PIPES-1:0][WAY_W-1:0] ld_way_o,
-    output lcr_mesi_e       [LD_PIPES-1:0]            ld_state_o,
-    output logic            [LD_PIPES-1:0]            ld_tag_ce_o,
-    output logic            [LD_PIPES-1:0]            ld_tag_ue_o,
+    input lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,  // L0
+    input lcr_dc_ld_req_t [LD_PIPES-1:0] ld_req_i,  // L2
+    output logic [LD_PIPES-1:0] ld_busy_o,
+    output logic [LD_PIPES-1:0] ld_hit_o,
+    output logic [LD_PIPES-1:0][WAY_W-1:0] ld_way_o,
+    output lcr_mesi_e [LD_PIPES-1:0] ld_state_o,
+    output logic [LD_PIPES-1:0] ld_tag_ce_o,
+    output logic [LD_PIPES-1:0] ld_tag_ue_o,
+    output logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag_o,  // tag of the victim port's way
+    output logic [LD_PIPES-1:0] l3_hit_o,
+    output logic [LD_PIPES-1:0][SET_W-1:0] l3_set_o,
+    output logic [LD_PIPES-1:0][WAY_W-1:0] l3_way_o,
 
     // CONTROL PIPE
-    input  logic                      ctrl_rd_valid_i,
-    input  logic      [    SET_W-1:0] ctrl_rd_set_i,
-    output logic      [TAG_ROW_W-1:0] ctrl_row_o,
-    input  logic      [    SET_W-1:0] ctrl_state_set_i,
-    output lcr_mesi_e [     WAYS-1:0] ctrl_state_o,
-    input  logic                      tag_wr_valid_i,
-    input  logic      [    SET_W-1:0] tag_wr_set_i,
-    input  logic      [TAG_ROW_W-1:0] tag_wr_row_i,
-    input  logic                      state_wr_valid_i,
-    input  logic      [    SET_W-1:0] state_wr_set_i,
-    input  logic      [    WAY_W-1:0] state_wr_way_i,
-    input  lcr_mesi_e                 state_wr_state_i,
+    input  logic                                   ctrl_rd_valid_i,
+    input  logic      [      SET_W-1:0]            ctrl_rd_set_i,
+    output logic      [  TAG_ROW_W-1:0]            ctrl_row_o,
+    input  logic      [      SET_W-1:0]            ctrl_state_set_i,
+    output lcr_mesi_e [       WAYS-1:0]            ctrl_state_o,
+    input  logic                                   tag_wr_valid_i,
+    input  logic      [      SET_W-1:0]            tag_wr_set_i,
+    input  logic      [  TAG_ROW_W-1:0]            tag_wr_row_i,
+    input  logic      [STATE_PORTS-1:0]            state_wr_valid_i,
+    input  logic      [STATE_PORTS-1:0][SET_W-1:0] state_wr_set_i,
+    input  logic      [STATE_PORTS-1:0][WAY_W-1:0] state_wr_way_i,
+    input  lcr_mesi_e [STATE_PORTS-1:0]            state_wr_state_i,
+    input  logic                                   lru_touch_valid_i,
+    input  logic      [      SET_W-1:0]            lru_touch_set_i,
+    input  logic      [      WAY_W-1:0]            lru_touch_way_i,
 
     // VICTIM CHOICE
-    input  logic [SET_W-1:0] victim_set_i,
-    input  logic [ WAYS-1:0] victim_block_i,
-    output logic             victim_valid_o,
-    output logic [WAY_W-1:0] victim_way_o
+    input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] victim_set_i,
+    input  logic      [VICTIM_PORTS-1:0][ WAYS-1:0] victim_block_i,
+    output logic      [VICTIM_PORTS-1:0]            victim_valid_o,
+    output logic      [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_o,
+    output lcr_mesi_e [VICTIM_PORTS-1:0]            victim_state_o
 );
 
   `include "lcr_assert.svh"
@@ -184,6 +195,7 @@ module lcr_dc_tag
     assign ld_tag_ue_o[pipe] = live && |(way_valid & double_error);
     assign ld_hit_o[pipe] = live && |match && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe];
     assign ld_state_o[pipe] = ld_hit_o[pipe] ? state_q[l2_set_q[pipe]][way] : MESI_I;
+    assign ld_victim_tag_o[pipe] = l2_row_q[pipe][victim_way_o[pipe]*TAG_CW_W+:TAG_W];
 
     `LCR_ASSERT_ONEHOT0(a_match_onehot,
                         live && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe] ? match : '0)
@@ -204,6 +216,10 @@ module lcr_dc_tag
     end
   end
 
+  assign l3_hit_o = l3_hit_q;
+  assign l3_set_o = l3_set_q;
+  assign l3_way_o = l3_way_q;
+
   // LRU is updated in L3 from registered hits to keep it off the compare path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,8 +228,10 @@ module lcr_dc_tag
         lru_q[set]   <= '0;
       end
     end else begin
-      if (state_wr_valid_i) begin
-        state_q[state_wr_set_i][state_wr_way_i] <= state_wr_state_i;
+      for (int port = 0; port < STATE_PORTS; port++) begin
+        if (state_wr_valid_i[port]) begin
+          state_q[state_wr_set_i[port]][state_wr_way_i[port]] <= state_wr_state_i[port];
+        end
       end
       for (int set = 0; set < SETS; set++) begin
         lru_t lru;
@@ -223,6 +241,9 @@ module lcr_dc_tag
             lru = lru_touch(lru, l3_way_q[pipe]);
           end
         end
+        if (lru_touch_valid_i && lru_touch_set_i == SET_W'(set)) begin
+          lru = lru_touch(lru, lru_touch_way_i);
+        end
         lru_q[set] <= lru;
       end
     end
@@ -231,40 +252,47 @@ module lcr_dc_tag
   // VICTIM CHOICE
   // An allowed invalid way is taken first, otherwise the tree is walked and steered away from
   // a half or quarter that holds no allowed way.
-  always_comb begin
-    logic [WAYS-1:0] allowed;
-    logic [WAYS-1:0] allowed_invalid;
-    lru_t lru;
-    logic half;
-    logic quarter;
-    logic leaf;
+  for (genvar port = 0; port < VICTIM_PORTS; port++) begin : g_victim
+    always_comb begin
+      logic [WAYS-1:0] allowed;
+      logic [WAYS-1:0] allowed_invalid;
+      lru_t lru;
+      logic half;
+      logic quarter;
+      logic leaf;
 
-    allowed = ~victim_block_i;
-    lru = lru_q[victim_set_i];
-    for (int way_index = 0; way_index < WAYS; way_index++) begin
-      allowed_invalid[way_index] = allowed[way_index] && state_q[victim_set_i][way_index] == MESI_I;
-    end
-
-    half = lru[0];
-    if (allowed[{half, 2'b00}+:4] == '0) begin
-      half = !half;
-    end
-    quarter = lru[1+half];
-    if (allowed[{half, quarter, 1'b0}+:2] == '0) begin
-      quarter = !quarter;
-    end
-    leaf = lru[3+{half, quarter}];
-    if (!allowed[{half, quarter, leaf}]) begin
-      leaf = !leaf;
-    end
-
-    victim_way_o = {half, quarter, leaf};
-    for (int way_index = WAYS - 1; way_index >= 0; way_index--) begin
-      if (allowed_invalid[way_index]) begin
-        victim_way_o = WAY_W'(way_index);
+      allowed = ~victim_block_i[port];
+      lru = lru_q[victim_set_i[port]];
+      for (int way_index = 0; way_index < WAYS; way_index++) begin
+        allowed_invalid[way_index] = allowed[way_index] &&
+            state_q[victim_set_i[port]][way_index] == MESI_I;
       end
+
+      half = lru[0];
+      if (allowed[{half, 2'b00}+:4] == '0) begin
+        half = !half;
+      end
+      quarter = lru[1+half];
+      if (allowed[{half, quarter, 1'b0}+:2] == '0) begin
+        quarter = !quarter;
+      end
+      leaf = lru[3+{half, quarter}];
+      if (!allowed[{half, quarter, leaf}]) begin
+        leaf = !leaf;
+      end
+
+      victim_way_o[port] = {half, quarter, leaf};
+      for (int way_index = WAYS - 1; way_index >= 0; way_index--) begin
+        if (allowed_invalid[way_index]) begin
+          victim_way_o[port] = WAY_W'(way_index);
+        end
+      end
+      victim_valid_o[port] = |allowed;
+      victim_state_o[port] = state_q[victim_set_i[port]][victim_way_o[port]];
     end
-    victim_valid_o = |allowed;
+
+    `LCR_ASSERT(a_victim_allowed,
+                victim_valid_o[port] |-> !victim_block_i[port][victim_way_o[port]])
   end
 
   // ASSERTIONS
@@ -278,7 +306,13 @@ module lcr_dc_tag
     `LCR_COVER(c_tag_error, ld_tag_ce_o[pipe] || ld_tag_ue_o[pipe])
   end
   `LCR_ASSERT(a_ctrl_read_no_write, !(ctrl_rd_valid_i && tag_wr_valid_i))
-  `LCR_ASSERT(a_victim_allowed, victim_valid_o |-> !victim_block_i[victim_way_o])
+  for (genvar a = 0; a < STATE_PORTS; a++) begin : g_state_checks
+    for (genvar b = a + 1; b < STATE_PORTS; b++) begin : g_pair
+      `LCR_ASSERT(a_state_writes_differ,
+                  state_wr_valid_i[a] && state_wr_valid_i[b] |->
+                  {state_wr_set_i[a], state_wr_way_i[a]} != {state_wr_set_i[b], state_wr_way_i[b]})
+    end
+  end
   `LCR_COVER(c_same_set_hits, l3_hit_q == '1 && l3_set_q[0] == l3_set_q[1])
 
 endmodule

@@ -2,7 +2,8 @@ L1 data cache
 -------------
 
 The cache holds 32 KiB in 8 ways of 64 sets with 64-byte lines. It is indexed with VA[11:6], which equals PA[11:6],
-and tagged with PA[55:12]. Five modules make up the hit path built so far:
+and tagged with PA[55:12]. It is write-back and write-allocate, with 16 MSHRs, and it talks to the L2 over the
+coherent link of the interface specification. Eight modules make it up:
 
 .. list-table::
    :header-rows: 1
@@ -11,15 +12,21 @@ and tagged with PA[55:12]. Five modules make up the hit path built so far:
    * - Module
      - Contents
    * - ``lcr_dc``
-     - top of the cache, load responses, victim mask
+     - top of the cache, load responses, victim masks, probe hold inputs, marks and wake events
    * - ``lcr_dc_tag``
-     - three tag copies, the L2 way compare of both load pipes, MESI state and pseudo-LRU flops, victim choice
+     - three tag copies, the L2 way compare of both load pipes, MESI state and pseudo-LRU flops, three victim ports
    * - ``lcr_dc_data``
-     - sixteen data RAMs, per-RAM arbitration, L3 read align and SECDED check of loads
+     - sixteen data RAMs, per-RAM arbitration, fill writes, line reads, L3 read align and SECDED check of loads
    * - ``lcr_dc_ctrl``
-     - control pipe (today the drain's tag check)
+     - control pipe: fill tag writes, probes and the drain's tag checks
    * - ``lcr_dc_drain``
      - drain lane from the committed store buffer to the data RAMs
+   * - ``lcr_dc_mshr``
+     - MSHRs, allocation, acquire queue, grant beats, fill queue, grant-ack and the post-grant hold
+   * - ``lcr_dc_wbb``
+     - write-back buffer, line reads of evictions and probes, release channel and eviction marks
+   * - ``lcr_dc_link``
+     - link reset, the probe register with its hold rules and the probe-ack channel
 
 Arrays
 ~~~~~~
@@ -29,7 +36,7 @@ Each way stores PA[55:12] (44 bits) with 7 check bits of the (51,44) code, and a
 load pipe and one for the control pipe. A tag write goes to all three in one cycle.
 
 MESI state (two bits a way) and a 7-bit tree pseudo-LRU a set are flops. The LRU of a set is touched by every load
-hit, one cycle after the hit so that it stays off the compare path. Tree node 0 is the root, nodes 1 and 2 split the
+hit, one cycle after the hit so that it stays off the compare path, and by every fill tag write. Tree node 0 is the root, nodes 1 and 2 split the
 halves and nodes 3 to 6 the pairs of ways. A node bit names the child that holds the next victim, and a touch points
 every node on the way's path away from it.
 
@@ -62,7 +69,7 @@ load from using the hit. Invalid ways are not checked because their RAM contents
 A load that finds the tag port taken in L0 reports ``ld_tag_busy_o`` in L2 and replays with RP_TAG. So does a load
 that is in L1 while the set it read is written, because it would compare an old row against the new state.
 
-Without the miss path a miss reports ``mshr_full``, and nothing wakes such a load yet.
+A load that misses is handed to the MSHRs in the same cycle, as described under Miss path.
 
 A load within a line that crosses a word boundary reads two adjacent banks in one pass. Bank 3 is followed by bank 0
 with PA[5] set in the row. L3 returns eight bytes starting at the load's address, taken from the two words
@@ -99,35 +106,59 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
      - Source
      - Rule
    * - 1
-     - drain, while ``probe_wait_i``
-     - both drain slots go ahead of loads, because a partial word cannot be written before it is read
+     - fill beat
+     - writes one word in each bank of the line's sub-bank, row half given by the beat
    * - 2
+     - line read of a probe or eviction
+     - reads one word in each bank of the sub-bank, and waits for a cycle in which no fill uses that sub-bank
+   * - 3
+     - drain, while a probe waits on a pinned line
+     - both drain slots go ahead of loads, because a partial word cannot be written before it is read
+   * - 4
      - loads
      - two loads of the same word share the read. Otherwise one pipe wins and the winner alternates after each
        conflict. A misaligned load is granted only if it wins both its RAMs.
-   * - 3
+   * - 5
      - drain write slot
      - takes a RAM that no live load requests
-   * - 4
+   * - 6
      - drain read slot
      - as the write slot, and never on the RAM the write slot uses in the same cycle
 
-Fills, probe and eviction reads and scrubs will rank above loads when the miss path is added. They are not built.
+A load that loses its RAM replays with RP_BANK. Scrubs are not built.
 
 Control pipe
 ~~~~~~~~~~~~
 
 The control pipe has three stages and takes one op a cycle:
 
-- C0 selects the op and reads the control copy of the tags. A tag write in the same cycle holds C0 because the copy
-  has a single port.
-- C1 registers the RAM output.
-- C2 decodes all eight ways, compares the corrected tags with the op's line and reads the state flops. A way with
-  an uncorrectable tag never matches.
+- C0 selects the op and reads the control copy of the tags. The priority is fill tag write, probe, then the drain's
+  tag check. C0 is idle while C2 writes a tag row, because the copy has a single port.
+- C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
+  the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
+  other's way. A way with an uncorrectable tag never matches.
+- C2 reads the state flops, and the line is present in the matching way unless that way is I.
 
-The only op today is the drain's tag check. A hit in E or M is a drain hit, and E is written as M at the end of C2.
-The result (slot, hit, way) goes back to the drain in C2. The op priority for C0 will be fill, probe, scrub, AMO and
-SC, then the drain. No op writes tags yet, so the tag write port is driven low.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Op
+     - Work in C2
+   * - fill
+     - writes the row with the new way's tag and check bits to all three copies, writes the granted state, touches
+       the LRU, and signals the fill queue. No load reads tags in that cycle.
+   * - probe
+     - answers from the present state. PRB_TO_I writes I and PRB_TO_S writes S over E or M. The state before the
+       probe goes to the probe register. A probe whose line entered the write-back buffer while it was in C1 is
+       cancelled and waits again.
+   * - drain check
+     - a hit in E or M is a drain hit and E is written as M. Otherwise the line goes to the MSHRs as a drain miss,
+       with its way when it is present in S.
+
+A drain check does not enter C0 while a probe waits for the same line, unless the line is in post-grant hold for a
+drain that missed on it. AMO, LR, SC and scrubs are not built, so the waking-op rank of the coherence rules
+reduces to the drain.
 
 Drain lane
 ~~~~~~~~~~
@@ -170,43 +201,217 @@ Responses
 The last write owns the response port. A response from W0 waits for a cycle without one. Responses are therefore
 in slot order except that a NEED_M can overtake the writes of an older entry of another line.
 
-The same-line rule keeps stores to one line in order. Once the miss path can bring a line to M between two tag
+The same-line rule keeps stores to one line in order. Because the miss path can bring a line to M between two tag
 checks, a younger entry could otherwise write before an older one that was refused.
+
+The store buffer parks a NEED_M entry until ``retry_o``. The cache pulses ``retry_o`` one cycle after any event
+that can let a refused miss succeed (see Events). An event between an entry's tag check and its NEED_M would be
+lost, so the drain remembers events per slot and asks for one more retry with such a response.
 
 Entries meeting on one word or line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Two entries of one line can follow each other through the drain. A partial word is not read while a write to the
   same word is in W1 or in the write queue, so it always merges over the older entry's bytes.
-- A line is pinned from its tag check result until its entry is answered. ``pin_valid_o`` and ``pin_line_o`` tell
-  the probe path which lines must wait, and a pinned way is removed from the victim choice.
+- A line is pinned from its tag check result until its entry is answered. Probes to a pinned line wait, and a
+  pinned way is removed from the victim choice.
 - A load and a drain write never meet on one RAM in one cycle. A load that reads a word before the write returns
   the old bytes, and the store buffer covers them because it frees the entry only after DONE.
 
 Victim choice
 ~~~~~~~~~~~~~
 
-``victim_way_o`` names a way of ``victim_set_i`` outside ``victim_reserved_i`` and the pinned ways. An allowed way in
-state I is taken first (the lowest one). Otherwise the LRU tree is walked, and at each node the walk turns to the
-other child when the preferred subtree holds no allowed way. ``victim_valid_o`` is low when every way is blocked.
+There are three victim ports, one for the set of each load pipe in L2 and one for the set of the control pipe's C2.
+Each names a way outside its block mask. An allowed way in state I is taken first (the lowest one). Otherwise the
+LRU tree is walked, and at each node the walk turns to the other child when the preferred subtree holds no allowed
+way. A port is invalid when every way is blocked. A way is blocked when it is:
+
+- reserved by an MSHR or by a fill whose tag is not yet written;
+- in post-grant hold;
+- pinned by the drain;
+- matched by the op in C2 (so an eviction never meets a probe or drain check on one way);
+- being read for a probe;
+- the victim of port 0 in the same set (ports 1 and 2 only).
+
+Miss path
+~~~~~~~~~
+
+The miss path has 16 MSHRs of one line each. An MSHR records the line, whether it acquires M, the way it fills,
+whether its victim's data is still being read, whether its first beat is in, and whether a load or the drain waits
+for it. We keep one MSHR per line, and a line in the fill queue counts as in flight until its tag is written.
+
+Allocation
+^^^^^^^^^^
+
+Misses are decided in the cycle they are found, from three sources: the load pipes in L2, and the drain's tag check
+in C2. A load that hits in no way, is not tag busy and has no tag error is a miss. Each miss has one outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - line in an MSHR, or in the fill queue before its tag write
+     - load joins, ``mshr_wait`` with that MSHR's id. A drain joins an M acquire and is refused by an S one.
+   * - line allocated in this cycle by another source
+     - joins that allocation
+   * - line waiting for its release-ack
+     - refused
+   * - link in reset, or a probe waits on a line in post-grant hold
+     - refused, joins included
+   * - no free MSHR, no allowed victim, or no write-back slot or buffer for the victim
+     - refused
+   * - otherwise
+     - allocated, ``mshr_wait`` with the new id
+
+A refused load reports ``mshr_full``. A refused drain gets NEED_M and waits for ``retry_o``.
+
+Two MSHRs can be allocated a cycle. Slot 0 belongs to pipe 0 and takes the lowest free MSHR. Slot 1 takes the
+highest free MSHR and belongs to the drain when the drain allocates, otherwise to pipe 1. A pipe 1 miss that needs
+slot 1 in a cycle in which the drain takes it reports tag busy and replays at once (RP_TAG). The drain needs two free
+MSHRs to allocate, so pipe 0 never loses one to it.
+
+A load acquires S and a drain acquires M. A drain miss on a line present in S upgrades in place: the MSHR takes
+the line's own way, nothing is evicted, and loads keep hitting the S copy until the probe or the grant changes it.
+The upgrade is refused while that way is reserved or held.
+
+The victim is evicted at allocation. Its state is written I in that cycle, the way stays reserved by the MSHR, and
+a write-back slot takes the line: REL for an E or S victim, REL_DATA for an M victim, which also takes a data buffer
+and queues a line read. The victim's tag comes from the pipe's registered row (a load with any tag error does not
+allocate, so the raw tag is right) or from the corrected C2 row.
+
+Acquire, grant and fill
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The allocation pushes the MSHR id into a 16-entry acquire queue, and ``acq_o`` shows the head from the next cycle.
+``source`` is the MSHR id, ``addr`` the line address with zero offset, ``size`` is ``SIZE_D`` and ``data`` is zero.
+
+Grant beats are accepted into one register (G1) and written from it in the next cycle, straight into the four banks
+of the line's sub-bank. Check bits are stored as received. A beat with ``corrupt`` set is stored with
+``ECC72_POISON_CHECK`` added to its check bits, so every word of it decodes as uncorrectable. A first beat whose
+MSHR still reads its dirty victim waits in G1 and holds ``gnt_ready_o`` low until that read has taken its second
+half. The last beat never waits, because the first one did.
+
+The MSHR is freed when its last beat is accepted. The beat pushes a four-entry fill queue with the line, way, granted
+state, ``sink`` and MSHR id. Each fill queue entry takes the control pipe once, in order, to write its tag row and
+state. One cycle after that C2, ``fill_valid_o`` and ``fill_mshr_o`` wake the loads that wait for the MSHR, and
+the grant-ack with the entry's ``sink`` is offered from the cycle after C2. The entry leaves with its grant-ack.
+``gnt_ready_o`` is low when the fill queue has no room.
+
+MSHR lifetime
+^^^^^^^^^^^^^
+
+An MSHR lives from its allocation in cycle A to the acceptance of its last beat. The acquire is offered in A+1 and,
+with nothing queued ahead of it and the channel ready, accepted in A+1. With the L2 at 40 cycles from acquire
+accepted to last beat, the MSHR is free again after 41 cycles, which gives 16 x 64 / 41 = 25 bytes a cycle. The fill
+queue, the tag write and the wake take no MSHR time. A dirty victim does not add to it either, because the line read
+takes two cycles soon after allocation and only a first beat arriving before that waits.
+
+Post-grant hold
+^^^^^^^^^^^^^^^
+
+When a fill whose MSHR had a waiting load or drain writes its tag, the line enters a 16-entry hold tracker, and
+probes to it wait. The load part ends with the first load hit on that set and way, and the drain part ends with a
+drain tag check hit on it. The hold ends when both parts have ended, or after 32 cycles counted only while a probe
+for the line waits. The coherence note requires at least 19 cycles for 16 MSHRs. A held way is never a victim.
+
+While a probe waits on a held line, no miss is taken at all (no allocation and no join), and no drain check of that
+line starts unless the drain is the op the hold waits for.
+
+Note that the load part ends with any load hit on the line, not with the replay of each waiting load. A waiting
+load that is flushed therefore cannot hold the line. When all 16 tracker entries are in use, a new hold replaces
+the oldest one, which then ends early.
+
+Write-back buffer
+^^^^^^^^^^^^^^^^^
+
+The write-back buffer has 16 release slots and four line buffers. A slot holds the line and the victim's state from
+allocation to release-ack. A line buffer holds M data from the line read until the last REL_DATA beat is accepted.
+Sixteen slots let every MSHR evict while the release-acks of earlier evictions are still on their way.
+
+Releases leave in allocation order. A release leaves once the load queue has the eviction's mark and, for REL_DATA,
+once both halves of the line are in the buffer. Line reads correct each word on the way into the buffer, and a
+half with an uncorrectable word is sent with ``corrupt`` set. ``rack_ready_o`` is high whenever the link is up. A
+release-ack frees the slot whose release was accepted for that line.
+
+A probe to a line in a release slot waits for the release-ack and then answers PACK with ``had`` I. A miss to such
+a line is refused.
+
+Line reads
+^^^^^^^^^^
+
+One engine reads a line in two cycles (half 0, then half 1). A pending probe read goes first, then the dirty
+victims in allocation order. The words come back the cycle after each grant. The way being read for a probe is
+kept out of victim choice until its data is in.
+
+Probes
+^^^^^^
+
+One probe is handled at a time. ``prb_ready_o`` is high when the link is up and the probe register is empty. The
+probe waits in the register while any of these holds for its line:
+
+- a release is outstanding (until release-ack);
+- the drain has the line pinned, or a drain check of it is in C1 or C2;
+- the line is in post-grant hold.
+
+While it waits on a pinned line, the drain's RAM accesses rank above loads from the next cycle. A held probe stays
+at the head of the probe channel.
+
+A probe that finds the line in M answers PACK_DATA with two beats, beat 0 first, once the line read is in. Every
+other probe answers one PACK beat. ``had`` is the state found in C2 (I when the line is absent, also while an ACQ_S
+or ACQ_M for it is outstanding). A probe to a line with an upgrade outstanding answers S, and the MSHR keeps its
+way.
+
+Marks and events
+^^^^^^^^^^^^^^^^
+
+``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check. A probe
+that removes or downgrades a present line marks it in its C2, ahead of its probe-ack. An eviction is marked from its
+release slot in a later cycle, before its release leaves. Probe marks take the port first.
+
+Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: an MSHR freed, a fill tag written, a
+release slot freed, a probe answered, a post-grant hold ended, a drain entry done, and the end of the link reset.
+The events are more than strictly needed, and a load or drain that retries too early is refused again.
+
+Link reset
+^^^^^^^^^^
+
+``link_reset_req_o`` rises in the first cycle after ``rst_ni`` and stays high until ``link_reset_ack_i`` is sampled
+high. Until the cycle after that, every L2 channel is idle (no valid, no ready) and every miss reports
+``mshr_full``. The end of the link reset is an event, so those loads replay.
+
+Timing notes
+^^^^^^^^^^^^
+
+We expect these paths to be the tightest:
+
+- load tag compare in L2, then the allocation and ``mshr_wait``, ``mshr_id`` and ``mshr_full`` into the pipe's L3
+  register. The victim ports and the MSHR lookups run from flops beside the compare. The victim of port 0 enters the
+  masks of ports 1 and 2, so two victim walks are in series.
+- the allocation decision into the MSHR entries, the eviction state writes and the write-back slots.
+- the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
 
 Reset
 ~~~~~
 
-Reset sets every state to I and clears the LRU, the drain slots, the write queue and the control pipe. RAM contents
-are not reset, and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first
-cycle after it.
+Reset sets every state to I and clears the LRU, the drain slots, the write queue, the control pipe, the MSHRs, the
+acquire and fill queues, the hold tracker, the write-back buffer and the probe register. RAM contents are not reset,
+and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
+The link stays idle until the link reset ends.
 
 Ports
 ~~~~~
 
+Every output is driven from flops or combinationally from flops and the inputs named in its row, within the cycle.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 8 66
+   :widths: 30 8 62
 
    * - Port
      - Dir
-     - Meaning
+     - Meaning and timing
    * - ``ld_tag_req_i[2]``
      - in
      - L0 tag read (valid, set)
@@ -215,41 +420,66 @@ Ports
      - L2 request (valid, PA, size). The set must equal the one requested in L0.
    * - ``ld_rsp_o[2]``
      - out
-     - L2 response, combinational. ``granted`` implies ``hit``. ``mshr_wait`` and ``mshr_id`` are zero.
+     - L2 response, combinational from ``ld_req_i``. ``granted`` implies ``hit``. A miss reports exactly one of
+       ``mshr_wait`` (with ``mshr_id``), ``mshr_full`` and ``tag_busy``.
    * - ``ld_tag_busy_o[2]``
      - out
-     - L2, tags were not readable for this load, replay with RP_TAG
+     - L2, replay with RP_TAG (tags not readable, or allocation slot taken). Equals ``ld_rsp_o.tag_busy``.
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
    * - ``drain_req_valid_i``, ``drain_req_ready_o``, ``drain_req_i``
      - in/out
-     - drain request handshake
+     - drain request handshake, ready from flops
    * - ``drain_rsp_o``
      - out
-     - one response a cycle, the store buffer frees or parks the entry at the next edge
+     - one response a cycle, from flops and the RAM grants
    * - ``drain_busy_o``
      - out
      - some drain slot is in use
-   * - ``probe_wait_i``
-     - in
-     - a probe waits on a pinned line. Tied low until the probe path exists.
-   * - ``pin_valid_o[8]``, ``pin_line_o[8]``
+   * - ``retry_o``
      - out
-     - pinned lines, one per drain slot
-   * - ``victim_set_i``, ``victim_reserved_i``
-     - in
-     - victim query of the miss path
-   * - ``victim_valid_o``, ``victim_way_o``
+     - registered pulse, parked NEED_M entries retry
+   * - ``fill_valid_o``, ``fill_mshr_o``
      - out
-     - victim answer, combinational
+     - registered, the fill of that MSHR has written its tag (RP_MSHR wake)
+   * - ``mshr_freed_o``
+     - out
+     - registered, a refused miss may now succeed (RP_MSHR_FULL wake)
+   * - ``line_mark_valid_o``, ``line_mark_o``
+     - out
+     - one line a cycle for the load-load mark, from flops and the C2 state
+   * - ``acq_valid_o``, ``acq_ready_i``, ``acq_o``
+     - out/in
+     - acquire, from flops
+   * - ``gnt_valid_i``, ``gnt_ready_o``, ``gnt_i``
+     - in/out
+     - grant beats, ready from flops
+   * - ``gack_valid_o``, ``gack_ready_i``, ``gack_o``
+     - out/in
+     - grant-ack, from flops
+   * - ``prb_valid_i``, ``prb_ready_o``, ``prb_i``
+     - in/out
+     - probe, ready from flops
+   * - ``pack_valid_o``, ``pack_ready_i``, ``pack_o``
+     - out/in
+     - probe-ack, from flops
+   * - ``rel_valid_o``, ``rel_ready_i``, ``rel_o``
+     - out/in
+     - release, from flops
+   * - ``rack_valid_i``, ``rack_ready_o``, ``rack_i``
+     - in/out
+     - release-ack, ready from flops
+   * - ``link_reset_req_o``, ``link_reset_ack_i``
+     - out/in
+     - link reset, request from flops
 
 Not built yet
 ~~~~~~~~~~~~~
 
-- Miss path: MSHRs, fills, the fill queue, the write-back buffer, probes, evictions and the L2 link. Loads that
-  miss report ``mshr_full`` and are never woken, and a NEED_M entry is never retried by the cache.
-- Tag writes, so the control pipe drives its tag write port low. Tests install lines through that port.
-- Data and tag scrubs, and the correction buffer for loads. A correctable data error on a load fires the
-  ``a_no_data_ce`` assertion. A correctable tag error is reported on ``tag_ce`` but nothing scrubs the row.
-- AMO, LR and SC in the control pipe.
+- Uncached GET and PUT. The acquire channel never sends ``ACQ_GET`` or ``ACQ_PUT``, and a ``GNT_DATA`` or
+  ``GNT_PUTACK`` grant fires an assertion.
+- AMO, LR and SC in the control pipe, with the AMO hold and the LR hold-off of the coherence rules.
+- Data and tag scrubs, and the correction buffer for loads. A correctable tag error is reported on ``tag_ce`` but
+  nothing scrubs the row. Line reads correct words for probes and releases but do not write them back.
+- Error events of probe and eviction reads (ERR_SRC_PROBE_EVICT) for the error log.

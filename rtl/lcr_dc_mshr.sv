@@ -1,0 +1,725 @@
+// Miss status registers of the data cache, with the acquire, grant and grant-ack channels.
+module lcr_dc_mshr
+  import lcr_pkg::*;
+#(
+    parameter  int unsigned FILL_DEPTH   = 4,
+    parameter  int unsigned HOLDS        = 16,
+    parameter  int unsigned HOLD_CYCLES  = 32,
+    localparam int unsigned VICTIM_PORTS = LD_PIPES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+
+    // LOAD MISSES, L2
+    input logic [LD_PIPES-1:0] ld_miss_i,  // live, no hit, tags readable
+    input logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] ld_line_i,
+    output logic [LD_PIPES-1:0] ld_wait_o,
+    output mshr_idx_t [LD_PIPES-1:0] ld_mshr_o,
+    output logic [LD_PIPES-1:0] ld_full_o,
+    output logic [LD_PIPES-1:0] ld_busy_o,  // allocation slot taken, replay at once
+
+    // DRAIN MISS, C2
+    input logic                   miss_valid_i,
+    input logic [LINE_ADDR_W-1:0] miss_line_i,
+    input logic                   miss_shared_i,
+    input logic [      WAY_W-1:0] miss_way_i,
+
+    // VICTIMS, one port per load pipe and one for the control pipe
+    input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,
+    output logic      [VICTIM_PORTS-1:0][ WAYS-1:0] reserved_o,
+    input  logic      [VICTIM_PORTS-1:0]            victim_valid_i,
+    input  logic      [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_i,
+    input  lcr_mesi_e [VICTIM_PORTS-1:0]            victim_state_i,
+    input  logic      [VICTIM_PORTS-1:0][TAG_W-1:0] victim_tag_i,
+    input  logic      [VICTIM_PORTS-1:0]            release_hit_i,   // line waits for release-ack
+
+    // EVICTIONS, two allocation slots
+    input  logic      [1:0]                  evict_slot_ok_i,
+    input  logic      [1:0]                  evict_buf_ok_i,
+    output logic      [1:0]                  evict_valid_o,
+    output logic      [1:0][LINE_ADDR_W-1:0] evict_line_o,
+    output lcr_mesi_e [1:0]                  evict_had_o,
+    output logic      [1:0][      WAY_W-1:0] evict_way_o,
+    output mshr_idx_t [1:0]                  evict_mshr_o,
+    input  logic                             victim_read_done_i,
+    input  mshr_idx_t                        victim_read_mshr_i,
+
+    // ACQUIRE, GRANT AND GRANT-ACK
+    output logic      acq_valid_o,
+    input  logic      acq_ready_i,
+    output lcr_acq_t  acq_o,
+    input  logic      gnt_valid_i,
+    output logic      gnt_ready_o,
+    input  lcr_gnt_t  gnt_i,
+    output logic      gack_valid_o,
+    input  logic      gack_ready_i,
+    output lcr_gack_t gack_o,
+
+    // FILL DATA WRITE
+    output logic                            fill_wr_valid_o,
+    output logic [SET_W-1:0]                fill_wr_set_o,
+    output logic [WAY_W-1:0]                fill_wr_way_o,
+    output logic                            fill_wr_beat_o,
+    output logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data_o,
+
+    // FILL TAG WRITE
+    output logic                        fill_valid_o,
+    input  logic                        fill_ready_i,
+    output logic      [LINE_ADDR_W-1:0] fill_line_o,
+    output logic      [      WAY_W-1:0] fill_way_o,
+    output lcr_mesi_e                   fill_state_o,
+    input  logic                        fill_done_i,
+
+    // POST-GRANT HOLD
+    input  logic [   LD_PIPES-1:0]            load_hit_i,
+    input  logic [   LD_PIPES-1:0][SET_W-1:0] load_hit_set_i,
+    input  logic [   LD_PIPES-1:0][WAY_W-1:0] load_hit_way_i,
+    input  logic                              drain_hit_i,
+    input  logic [      SET_W-1:0]            drain_hit_set_i,
+    input  logic [      WAY_W-1:0]            drain_hit_way_i,
+    input  logic                              probe_wait_i,
+    input  logic [LINE_ADDR_W-1:0]            probe_line_i,
+    output logic                              probe_held_o,
+    output logic                              probe_held_drain_o,
+    output logic                              hold_end_o,
+
+    // EVENTS
+    output logic      mshr_free_o,
+    output logic      fill_event_o,      // registered, waiting loads replay
+    output mshr_idx_t fill_event_mshr_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned FILL_W = $clog2(FILL_DEPTH);
+  localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 1);
+  localparam int unsigned ACQ_CNT_W = $clog2(MSHR_NUM + 1);
+  localparam int unsigned HOLD_W = $clog2(HOLDS);
+  localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
+  localparam int unsigned CTRL_PORT = LD_PIPES;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   own;           // ACQ_M
+    logic [WAY_W-1:0]       way;
+    logic                   read_pending;  // M victim not yet read out of the way
+    logic                   beat;          // first grant beat written
+    logic                   load_waiter;
+    logic                   drain_waiter;
+  } mshr_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_W-1:0]       way;
+    lcr_mesi_e              state;
+    logic [SINK_W-1:0]      sink;
+    mshr_idx_t              mshr;
+    logic                   load_waiter;
+    logic                   drain_waiter;
+  } fill_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_W-1:0]       way;
+    logic                   load_wait;
+    logic                   drain_wait;
+    logic [TIMER_W-1:0]     timer;
+  } hold_t;
+
+  function automatic logic victim_ok(logic valid, lcr_mesi_e state, logic slot_ok, logic buf_ok);
+    return valid && (state == MESI_I || (slot_ok && (state != MESI_M || buf_ok)));
+  endfunction
+
+  // STATE
+  logic [MSHR_NUM-1:0] valid_q;
+  mshr_t entry_q[MSHR_NUM];
+
+  logic [FILL_DEPTH-1:0] fill_valid_q;
+  logic [FILL_DEPTH-1:0] fill_issued_q;
+  logic [FILL_DEPTH-1:0] fill_written_q;
+  fill_t fill_q[FILL_DEPTH];
+  logic [FILL_W-1:0] fill_tail_q;
+  logic [FILL_W-1:0] fill_issue_q;
+  logic [FILL_W-1:0] fill_done_q;
+  logic [FILL_W-1:0] fill_head_q;
+  logic [FILL_CNT_W-1:0] fill_count_q;
+
+  mshr_idx_t acq_fifo_q[MSHR_NUM];
+  mshr_idx_t acq_head_q;
+  mshr_idx_t acq_tail_q;
+  logic [ACQ_CNT_W-1:0] acq_count_q;
+
+  typedef struct packed {
+    mshr_idx_t             mshr;
+    logic                  beat;
+    logic [BEAT_W-1:0]     data;
+    logic [BEAT_ECC_W-1:0] ecc;
+    logic                  corrupt;
+    logic [SET_W-1:0]      set;
+    logic [WAY_W-1:0]      way;
+  } beat_t;
+
+  logic g1_valid_q;
+  beat_t g1_q;
+
+  logic [HOLDS-1:0] hold_valid_q;
+  hold_t hold_q[HOLDS];
+  logic [HOLD_W-1:0] hold_ptr_q;
+
+  logic fill_event_q;
+  mshr_idx_t fill_event_mshr_q;
+
+  // FREE ENTRIES
+  // Slot 0 takes the lowest free entry and slot 1 the highest.
+  logic [MSHR_NUM-1:0] free;
+  mshr_idx_t low_id;
+  mshr_idx_t high_id;
+  logic any_free;
+  logic two_free;
+
+  assign free = ~valid_q;
+
+  always_comb begin
+    low_id  = '0;
+    high_id = '0;
+    for (int index = MSHR_NUM - 1; index >= 0; index--) begin
+      if (free[index]) begin
+        low_id = mshr_idx_t'(index);
+      end
+    end
+    for (int index = 0; index < MSHR_NUM; index++) begin
+      if (free[index]) begin
+        high_id = mshr_idx_t'(index);
+      end
+    end
+  end
+
+  assign any_free = free != '0;
+  assign two_free = (free & ~(MSHR_NUM'(1) << low_id)) != '0;
+
+  // LOOKUP
+  // Requests are the two load pipes and the drain miss, in victim port order.
+  logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] req_line;
+  logic [VICTIM_PORTS-1:0] mshr_hit;
+  logic [VICTIM_PORTS-1:0] mshr_hit_own;
+  mshr_idx_t [VICTIM_PORTS-1:0] mshr_hit_id;
+  logic [VICTIM_PORTS-1:0] fill_hit;
+  logic [VICTIM_PORTS-1:0][FILL_W-1:0] fill_hit_index;
+
+  assign req_line = {miss_line_i, ld_line_i};
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      mshr_hit[port] = 1'b0;
+      mshr_hit_own[port] = 1'b0;
+      mshr_hit_id[port] = '0;
+      fill_hit[port] = 1'b0;
+      fill_hit_index[port] = '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        if (valid_q[index] && entry_q[index].line == req_line[port]) begin
+          mshr_hit[port] = 1'b1;
+          mshr_hit_own[port] = entry_q[index].own;
+          mshr_hit_id[port] = mshr_idx_t'(index);
+        end
+      end
+      for (int index = 0; index < FILL_DEPTH; index++) begin
+        if (fill_valid_q[index] && !fill_written_q[index] && fill_q[index].line == req_line[port]) begin
+          fill_hit[port] = 1'b1;
+          fill_hit_index[port] = FILL_W'(index);
+        end
+      end
+    end
+  end
+
+  // RESERVED WAYS
+  // Ways of MSHRs, of fills not yet written and of lines in post-grant hold are never victims.
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      reserved_o[port] = '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[port]) begin
+          reserved_o[port][entry_q[index].way] = 1'b1;
+        end
+      end
+      for (int index = 0; index < FILL_DEPTH; index++) begin
+        if (fill_valid_q[index] && !fill_written_q[index] &&
+            fill_q[index].line[SET_W-1:0] == query_set_i[port]) begin
+          reserved_o[port][fill_q[index].way] = 1'b1;
+        end
+      end
+      for (int index = 0; index < HOLDS; index++) begin
+        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[port]) begin
+          reserved_o[port][hold_q[index].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ALLOCATION
+  // No miss is taken while the link is in reset, or while a probe waits on a line in post-grant
+  // hold, because a new hold could then keep that probe waiting.
+  logic open;
+  logic ctrl_upgrade;
+  logic ctrl_ok;
+  logic ctrl_alloc;
+  logic ctrl_join;
+  logic [LD_PIPES-1:0] join_ctrl;
+  logic [LD_PIPES-1:0] join_mshr;
+  logic [LD_PIPES-1:0] join_fill;
+  logic [LD_PIPES-1:0] need;
+  logic [LD_PIPES-1:0] alloc;
+  logic pipe1_join_pipe0;
+  logic pipe1_room;
+  logic [1:0] slot_alloc;
+  mshr_idx_t [1:0] slot_id;
+  mshr_t [1:0] slot_entry;
+  logic [1:0] slot_port_ctrl;
+
+  assign open = link_up_i && !(probe_wait_i && probe_held_o);
+
+  assign ctrl_upgrade = miss_shared_i;
+  assign ctrl_ok = ctrl_upgrade ? !reserved_o[CTRL_PORT][miss_way_i] : victim_ok(
+      victim_valid_i[CTRL_PORT], victim_state_i[CTRL_PORT], evict_slot_ok_i[1], evict_buf_ok_i[1]
+  );
+  assign ctrl_alloc = miss_valid_i && open && !mshr_hit[CTRL_PORT] && !fill_hit[CTRL_PORT] &&
+      !release_hit_i[CTRL_PORT] && two_free && ctrl_ok;
+  assign ctrl_join = miss_valid_i && open && mshr_hit[CTRL_PORT] && mshr_hit_own[CTRL_PORT];
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_join
+    assign join_mshr[pipe] = ld_miss_i[pipe] && open && mshr_hit[pipe];
+    assign join_fill[pipe] = ld_miss_i[pipe] && open && !mshr_hit[pipe] && fill_hit[pipe];
+    assign join_ctrl[pipe] = ctrl_alloc && ld_line_i[pipe] == miss_line_i;
+    assign need[pipe] = ld_miss_i[pipe] && !mshr_hit[pipe] && !fill_hit[pipe] && !join_ctrl[pipe] &&
+        !release_hit_i[pipe] && open;
+  end
+
+  assign pipe1_join_pipe0 = alloc[0] && ld_line_i[1] == ld_line_i[0];
+  assign pipe1_room = two_free || (any_free && !alloc[0]);
+
+  assign alloc[0] = need[0] && any_free && victim_ok(
+      victim_valid_i[0], victim_state_i[0], evict_slot_ok_i[0], evict_buf_ok_i[0]
+  );
+  assign alloc[1] = need[1] && !pipe1_join_pipe0 && !ctrl_alloc && pipe1_room &&
+      !(ld_miss_i[0] && ld_line_i[1] == ld_line_i[0]) &&
+      victim_ok(
+      victim_valid_i[1], victim_state_i[1], evict_slot_ok_i[1], evict_buf_ok_i[1]
+  );
+
+  assign slot_alloc = {ctrl_alloc || alloc[1], alloc[0]};
+  assign slot_id = {high_id, low_id};
+  assign slot_port_ctrl = {ctrl_alloc, 1'b0};
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      int unsigned port;
+      logic evict;
+      port = slot_port_ctrl[slot] ? CTRL_PORT : slot;
+      evict = !(slot_port_ctrl[slot] && ctrl_upgrade) && victim_state_i[port] != MESI_I;
+
+      slot_entry[slot].line = req_line[port];
+      slot_entry[slot].own = slot_port_ctrl[slot];
+      slot_entry[slot].way = (slot_port_ctrl[slot] && ctrl_upgrade) ? miss_way_i : victim_way_i[port];
+      slot_entry[slot].read_pending = evict && victim_state_i[port] == MESI_M;
+      slot_entry[slot].beat = 1'b0;
+      slot_entry[slot].load_waiter = !slot_port_ctrl[slot];
+      slot_entry[slot].drain_waiter = slot_port_ctrl[slot];
+
+      evict_valid_o[slot] = slot_alloc[slot] && evict;
+      evict_line_o[slot] = {victim_tag_i[port], query_set_i[port]};
+      evict_had_o[slot] = victim_state_i[port];
+      evict_way_o[slot] = victim_way_i[port];
+      evict_mshr_o[slot] = slot_id[slot];
+    end
+  end
+
+  // LOAD RESPONSES
+  // A pipe 1 miss that finds the second slot taken by the drain replays at once.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
+    always_comb begin
+      ld_wait_o[pipe] = 1'b1;
+      ld_mshr_o[pipe] = '0;
+      if (join_mshr[pipe]) begin
+        ld_mshr_o[pipe] = mshr_hit_id[pipe];
+      end else if (join_fill[pipe]) begin
+        ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].mshr;
+      end else if (join_ctrl[pipe]) begin
+        ld_mshr_o[pipe] = high_id;
+      end else if (pipe == 1 && pipe1_join_pipe0) begin
+        ld_mshr_o[pipe] = low_id;
+      end else if (alloc[pipe]) begin
+        ld_mshr_o[pipe] = slot_id[pipe];
+      end else begin
+        ld_wait_o[pipe] = 1'b0;
+      end
+      ld_wait_o[pipe] = ld_miss_i[pipe] && ld_wait_o[pipe];
+      ld_busy_o[pipe] = pipe == 1 && need[pipe] && !pipe1_join_pipe0 && ctrl_alloc;
+      ld_full_o[pipe] = ld_miss_i[pipe] && !ld_wait_o[pipe] && !ld_busy_o[pipe];
+    end
+  end
+
+  // GRANT BEATS
+  // A beat waits in G1 while the victim of its MSHR is still being read, so a very fast grant
+  // cannot overwrite dirty data. At the stated L2 latency it never waits. The last beat never
+  // waits, because the first one did, so the MSHR is freed when the last beat is accepted and G1
+  // keeps its own copy of the set and way.
+  logic g1_stall;
+  logic g1_write;
+  logic gnt_fire;
+  logic gnt_last;
+  logic g1_read_pending_q;
+  mshr_idx_t g1_id;
+  mshr_idx_t gnt_id;
+
+  assign gnt_id = gnt_i.source[MSHR_IDX_W-1:0];
+  assign g1_id = g1_q.mshr;
+  assign g1_stall = g1_valid_q && g1_read_pending_q;
+  assign g1_write = g1_valid_q && !g1_stall;
+  assign gnt_ready_o = link_up_i && !g1_stall && 32'(fill_count_q) + 1 <= FILL_DEPTH;
+  assign gnt_fire = gnt_valid_i && gnt_ready_o;
+  assign gnt_last = gnt_fire && gnt_i.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g1_valid_q <= 1'b0;
+      g1_read_pending_q <= 1'b0;
+    end else if (!g1_stall) begin
+      g1_valid_q <= gnt_fire;
+      g1_read_pending_q <= gnt_fire && entry_q[gnt_id].read_pending &&
+          !(victim_read_done_i && victim_read_mshr_i == gnt_id);
+    end else if (victim_read_done_i && victim_read_mshr_i == g1_id) begin
+      g1_read_pending_q <= 1'b0;
+    end
+  end
+
+  // Beat payload left unreset, g1_valid_q guards it
+  always_ff @(posedge clk_i) begin
+    if (gnt_fire) begin
+      g1_q.mshr <= gnt_id;
+      g1_q.beat <= gnt_i.beat;
+      g1_q.data <= gnt_i.data;
+      g1_q.ecc <= gnt_i.ecc;
+      g1_q.corrupt <= gnt_i.corrupt;
+      g1_q.set <= entry_q[gnt_id].line[SET_W-1:0];
+      g1_q.way <= entry_q[gnt_id].way;
+    end
+  end
+
+  // A corrupt beat is stored with check bits that always decode as uncorrectable.
+  assign fill_wr_valid_o = g1_write;
+  assign fill_wr_set_o   = g1_q.set;
+  assign fill_wr_way_o   = g1_q.way;
+  assign fill_wr_beat_o  = g1_q.beat;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_fill_word
+    assign fill_wr_data_o[bank] = {
+      g1_q.ecc[bank*WORD_ECC_W+:WORD_ECC_W] ^ (g1_q.corrupt ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0),
+      g1_q.data[bank*XLEN+:XLEN]
+    };
+  end
+
+  assign mshr_free_o = gnt_last;
+
+  // MSHR UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        entry_q[index] <= '0;
+      end
+    end else begin
+      if (victim_read_done_i) begin
+        entry_q[victim_read_mshr_i].read_pending <= 1'b0;
+      end
+
+      if (gnt_fire) begin
+        entry_q[gnt_id].beat <= 1'b1;
+        if (gnt_i.beat) begin
+          valid_q[gnt_id] <= 1'b0;
+        end
+      end
+
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        if (join_mshr[pipe]) begin
+          entry_q[mshr_hit_id[pipe]].load_waiter <= 1'b1;
+        end
+      end
+      if (ctrl_join) begin
+        entry_q[mshr_hit_id[CTRL_PORT]].drain_waiter <= 1'b1;
+      end
+
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_alloc[slot]) begin
+          valid_q[slot_id[slot]] <= 1'b1;
+          entry_q[slot_id[slot]] <= slot_entry[slot];
+          if (slot_port_ctrl[slot] && (join_ctrl != '0)) begin
+            entry_q[slot_id[slot]].load_waiter <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ACQUIRE QUEUE
+  // Allocation pushes the MSHR id and never waits for the channel.
+  logic acq_fire;
+  logic [1:0] acq_push;
+
+  assign acq_valid_o = link_up_i && acq_count_q != '0;
+  assign acq_fire = acq_valid_o && acq_ready_i;
+  assign acq_push = slot_alloc;
+
+  always_comb begin
+    acq_o = '0;
+    acq_o.op = entry_q[acq_fifo_q[acq_head_q]].own ? ACQ_M : ACQ_S;
+    acq_o.source = SOURCE_W'(acq_fifo_q[acq_head_q]);
+    acq_o.addr = {entry_q[acq_fifo_q[acq_head_q]].line, LINE_OFF_W'(0)};
+    acq_o.size = SIZE_D;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_head_q  <= '0;
+      acq_tail_q  <= '0;
+      acq_count_q <= '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        acq_fifo_q[index] <= '0;
+      end
+    end else begin
+      if (acq_push[0]) begin
+        acq_fifo_q[acq_tail_q] <= slot_id[0];
+      end
+      if (acq_push[1]) begin
+        acq_fifo_q[acq_tail_q+mshr_idx_t'(acq_push[0])] <= slot_id[1];
+      end
+      acq_tail_q <= acq_tail_q + mshr_idx_t'(acq_push[0]) + mshr_idx_t'(acq_push[1]);
+      acq_head_q <= acq_head_q + mshr_idx_t'(acq_fire);
+      acq_count_q <= acq_count_q + ACQ_CNT_W'(acq_push[0]) + ACQ_CNT_W'(acq_push[1]) -
+          ACQ_CNT_W'(acq_fire);
+    end
+  end
+
+  // FILL QUEUE
+  // An entry is pushed when the last beat is accepted, writes its tag row through the control pipe, wakes
+  // its loads and then sends the grant-ack. A line in the queue is still reserved and still
+  // joined by secondary misses until its tag is written.
+  fill_t fill_new;
+  logic  gack_fire;
+
+  always_comb begin
+    fill_new.line = entry_q[gnt_id].line;
+    fill_new.way  = entry_q[gnt_id].way;
+    case (gnt_i.op)
+      GNT_E:   fill_new.state = MESI_E;
+      GNT_M:   fill_new.state = MESI_M;
+      default: fill_new.state = MESI_S;
+    endcase
+    fill_new.sink = gnt_i.sink;
+    fill_new.mshr = gnt_id;
+    fill_new.load_waiter = entry_q[gnt_id].load_waiter;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (join_mshr[pipe] && mshr_hit_id[pipe] == gnt_id) begin
+        fill_new.load_waiter = 1'b1;
+      end
+    end
+    fill_new.drain_waiter = entry_q[gnt_id].drain_waiter;
+  end
+
+  assign fill_valid_o = fill_valid_q[fill_issue_q] && !fill_issued_q[fill_issue_q];
+  assign fill_line_o = fill_q[fill_issue_q].line;
+  assign fill_way_o = fill_q[fill_issue_q].way;
+  assign fill_state_o = fill_q[fill_issue_q].state;
+
+  assign gack_valid_o = link_up_i && fill_valid_q[fill_head_q] && fill_written_q[fill_head_q];
+  assign gack_o.sink = fill_q[fill_head_q].sink;
+  assign gack_fire = gack_valid_o && gack_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q   <= '0;
+      fill_issued_q  <= '0;
+      fill_written_q <= '0;
+      fill_tail_q    <= '0;
+      fill_issue_q   <= '0;
+      fill_done_q    <= '0;
+      fill_head_q    <= '0;
+      fill_count_q   <= '0;
+    end else begin
+      if (gnt_last) begin
+        fill_valid_q[fill_tail_q]   <= 1'b1;
+        fill_issued_q[fill_tail_q]  <= 1'b0;
+        fill_written_q[fill_tail_q] <= 1'b0;
+        fill_tail_q                 <= fill_tail_q + FILL_W'(1);
+      end
+      if (fill_valid_o && fill_ready_i) begin
+        fill_issued_q[fill_issue_q] <= 1'b1;
+        fill_issue_q <= fill_issue_q + FILL_W'(1);
+      end
+      if (fill_done_i) begin
+        fill_written_q[fill_done_q] <= 1'b1;
+        fill_done_q <= fill_done_q + FILL_W'(1);
+      end
+      if (gack_fire) begin
+        fill_valid_q[fill_head_q] <= 1'b0;
+        fill_head_q <= fill_head_q + FILL_W'(1);
+      end
+      fill_count_q <= fill_count_q + FILL_CNT_W'(gnt_last) - FILL_CNT_W'(gack_fire);
+    end
+  end
+
+  // Fill payloads left unreset, fill_valid_q guards them
+  always_ff @(posedge clk_i) begin
+    if (gnt_last) begin
+      fill_q[fill_tail_q] <= fill_new;
+    end
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (join_fill[pipe]) begin
+        fill_q[fill_hit_index[pipe]].load_waiter <= 1'b1;
+      end
+    end
+  end
+
+  // WAKE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_event_q <= 1'b0;
+      fill_event_mshr_q <= '0;
+    end else begin
+      fill_event_q <= fill_done_i;
+      fill_event_mshr_q <= fill_q[fill_done_q].mshr;
+    end
+  end
+
+  assign fill_event_o = fill_event_q;
+  assign fill_event_mshr_o = fill_event_mshr_q;
+
+  // POST-GRANT HOLD
+  // A filled line that some op waits for holds probes until a load hits it and, for a drain
+  // miss, until the drain's tag check hits it. The timer counts only cycles in which a probe
+  // waits for the line. With every entry taken, a new hold replaces the oldest one.
+  logic hold_new;
+  logic [HOLDS-1:0] hold_load_wait;
+  logic [HOLDS-1:0] hold_drain_wait;
+  logic [HOLDS-1:0] hold_probed;
+  logic [HOLDS-1:0] hold_expired;
+  logic [HOLDS-1:0] hold_finish;
+
+  assign hold_new = fill_done_i &&
+      (fill_q[fill_done_q].load_waiter || fill_q[fill_done_q].drain_waiter);
+
+  always_comb begin
+    for (int index = 0; index < HOLDS; index++) begin
+      hold_load_wait[index] = hold_q[index].load_wait;
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        if (load_hit_i[pipe] && load_hit_set_i[pipe] == hold_q[index].line[SET_W-1:0] &&
+            load_hit_way_i[pipe] == hold_q[index].way) begin
+          hold_load_wait[index] = 1'b0;
+        end
+      end
+      hold_drain_wait[index] = hold_q[index].drain_wait &&
+          !(drain_hit_i && drain_hit_set_i == hold_q[index].line[SET_W-1:0] &&
+            drain_hit_way_i == hold_q[index].way);
+      hold_probed[index] = probe_wait_i && probe_line_i == hold_q[index].line;
+      hold_expired[index] = hold_probed[index] && hold_q[index].timer == TIMER_W'(HOLD_CYCLES - 1);
+      hold_finish[index] = hold_valid_q[index] &&
+          (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      hold_ptr_q   <= '0;
+      for (int index = 0; index < HOLDS; index++) begin
+        hold_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < HOLDS; index++) begin
+        hold_q[index].load_wait  <= hold_load_wait[index];
+        hold_q[index].drain_wait <= hold_drain_wait[index];
+        if (hold_probed[index]) begin
+          hold_q[index].timer <= hold_q[index].timer + TIMER_W'(1);
+        end
+        if (hold_finish[index]) begin
+          hold_valid_q[index] <= 1'b0;
+        end
+      end
+      if (hold_new) begin
+        hold_valid_q[hold_ptr_q] <= 1'b1;
+        hold_q[hold_ptr_q].line <= fill_q[fill_done_q].line;
+        hold_q[hold_ptr_q].way <= fill_q[fill_done_q].way;
+        hold_q[hold_ptr_q].load_wait <= fill_q[fill_done_q].load_waiter;
+        hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
+        hold_q[hold_ptr_q].timer <= '0;
+        hold_ptr_q <= hold_ptr_q + HOLD_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    probe_held_o = 1'b0;
+    probe_held_drain_o = 1'b0;
+    for (int index = 0; index < HOLDS; index++) begin
+      if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
+        probe_held_o = 1'b1;
+        probe_held_drain_o = hold_q[index].drain_wait;
+      end
+    end
+  end
+
+  assign hold_end_o = hold_finish != '0;
+
+  // ASSERTIONS
+  `LCR_ASSERT_HANDSHAKE(a_acq, acq_valid_o, acq_ready_i, acq_o)
+  `LCR_ASSERT_HANDSHAKE(a_gack, gack_valid_o, gack_ready_i, gack_o)
+  `LCR_ASSERT_HANDSHAKE(a_gnt_in, gnt_valid_i, gnt_ready_o, gnt_i)
+  `LCR_ASSERT_KNOWN(a_valid_known, {acq_valid_o, gnt_ready_o, gack_valid_o, fill_wr_valid_o})
+  `LCR_ASSERT(a_idle_in_link_reset, !link_up_i |-> !acq_valid_o && !gnt_ready_o && !gack_valid_o)
+  `LCR_ASSERT(
+      a_grant_for_live_mshr,
+      gnt_fire |-> gnt_i.source < SOURCE_W'(MSHR_NUM) && valid_q[gnt_i.source[MSHR_IDX_W-1:0]])
+  `LCR_ASSERT(a_grant_kind, gnt_fire |-> gnt_i.op inside {GNT_S, GNT_E, GNT_M})
+  `LCR_ASSERT(a_grant_own,
+              gnt_fire && entry_q[gnt_i.source[MSHR_IDX_W-1:0]].own |-> gnt_i.op == GNT_M)
+  `LCR_ASSERT(a_grant_not_denied, gnt_fire |-> !gnt_i.denied)
+  `LCR_ASSERT(a_beat_order, gnt_fire |-> entry_q[gnt_id].beat == gnt_i.beat)
+  `LCR_ASSERT(a_last_beat_never_waits, g1_valid_q && g1_q.beat |-> !g1_read_pending_q)
+  `LCR_ASSERT(a_alloc_free, slot_alloc[0] |-> !valid_q[slot_id[0]])
+  `LCR_ASSERT(a_alloc_free_1, slot_alloc[1] |-> !valid_q[slot_id[1]])
+  `LCR_ASSERT(a_alloc_distinct, slot_alloc == 2'b11 |-> slot_id[0] != slot_id[1])
+  `LCR_ASSERT(a_alloc_lines_differ,
+              slot_alloc == 2'b11 |-> slot_entry[0].line != slot_entry[1].line)
+  `LCR_ASSERT(a_acq_no_overflow, 32'(acq_count_q) + 32'(acq_push[0]) + 32'(acq_push[1]) <= MSHR_NUM)
+  `LCR_ASSERT(a_fill_no_overflow, gnt_last |-> !fill_valid_q[fill_tail_q])
+  `LCR_ASSERT(
+      a_fill_done_in_order,
+      fill_done_i |-> fill_valid_q[fill_done_q] && fill_issued_q[fill_done_q] && !fill_written_q[fill_done_q])
+  `LCR_ASSERT(a_fill_count, 32'(fill_count_q) == $countones(fill_valid_q))
+  `LCR_ASSERT(a_no_wait_and_full, (ld_wait_o & ld_full_o) == '0)
+  for (genvar a = 0; a < MSHR_NUM; a++) begin : g_unique
+    for (genvar b = a + 1; b < MSHR_NUM; b++) begin : g_pair
+      `LCR_ASSERT(a_one_mshr_per_line,
+                  valid_q[a] && valid_q[b] |-> entry_q[a].line != entry_q[b].line)
+    end
+    for (genvar f = 0; f < FILL_DEPTH; f++) begin : g_fill
+      `LCR_ASSERT(
+          a_mshr_not_in_fill,
+          valid_q[a] && fill_valid_q[f] && !fill_written_q[f] |-> entry_q[a].line != fill_q[f].line)
+    end
+  end
+  `LCR_COVER(c_secondary_miss, ld_miss_i[0] && mshr_hit[0])
+  `LCR_COVER(c_join_fill_queue, ld_miss_i[0] && !mshr_hit[0] && fill_hit[0])
+  `LCR_COVER(c_two_allocations, slot_alloc == 2'b11)
+  `LCR_COVER(c_pipe1_joins_pipe0, ld_miss_i[1] && pipe1_join_pipe0)
+  `LCR_COVER(c_drain_alloc, ctrl_alloc && !ctrl_upgrade)
+  `LCR_COVER(c_drain_upgrade, ctrl_alloc && ctrl_upgrade)
+  `LCR_COVER(c_pipe1_busy, ld_busy_o[1])
+  `LCR_COVER(c_full, ld_full_o[0] && !any_free)
+  `LCR_COVER(c_set_reserved, ld_full_o[0] && any_free && !victim_valid_i[0])
+  `LCR_COVER(c_dirty_victim, evict_valid_o[0] && evict_had_o[0] == MESI_M)
+  `LCR_COVER(c_grant_waits_for_victim, g1_stall)
+  `LCR_COVER(c_miss_under_hold, ld_miss_i[0] && link_up_i && probe_wait_i && probe_held_o)
+  `LCR_COVER(c_hold_expires, hold_expired != '0)
+  `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
+
+endmodule
