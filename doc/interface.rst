@@ -100,7 +100,7 @@ Dispatch
 
 A group is accepted in a cycle where ``disp_ready_o`` is high and some slot is valid. Valid slots need not be
 contiguous. A dispatch in a cycle where ``flush_valid_i`` is high is ignored, and the ROB dispatches it again later
-if it still wants it. Entry indices wrap at 72 (LQ) and 48 (SQ). Each load records the SQ tail at its slot, which
+if it still wants it. ``disp_ready_o`` is low in the cycle after a flush. Entry indices wrap at 72 (LQ) and 48 (SQ). Each load records the SQ tail at its slot, which
 bounds its older stores.
 
 Issue
@@ -231,12 +231,18 @@ the request up until the grant, and drops it if a flush kills the operation firs
 Flush
 -----
 
-``flush_valid_i`` with ``flush_rob_idx_i`` kills, in that cycle, every operation at or younger than that index that
-is not yet committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
+The LSU registers ``rob_head_i``, the commit counts and the flush before it acts on them, so it applies each of
+them one cycle after the ROB drives it. Outputs for an operation that a flush in cycle t kills (a wakeup,
+writeback, cancel, store or operation done, head fault or non-speculative request) can still appear in cycle t and
+never from cycle t+1 on. The ROB ignores those of cycle t.
+
+``flush_valid_i`` with ``flush_rob_idx_i`` kills every operation at or younger than that index that is not yet
+committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
 flush cycle to a killed entry (a fault write, a writeback, a replay wake or an MSHR fill) changes nothing for it. An
 MSHR always completes its fill, even when every waiting load was killed. Committed SQ entries are never killed,
 because their ROB indices may already be reused. Commit and flush may come in one cycle: the commit applies first,
-and the flush index must be younger than every operation committed in that cycle.
+and the flush index must be younger than every operation committed in that cycle. Entries freed by a commit are
+counted free one cycle later.
 
 Ordering replay
 ---------------

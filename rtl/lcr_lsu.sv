@@ -155,7 +155,33 @@ module lcr_lsu
     end
   end
 
-  assign disp_ready_o = active_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
+  // ROB SIDE
+  // Head, commit and flush are registered before any unit sees them, so the age compares and the queue
+  // pointer updates start from flops. The LSU acts on them one cycle after the ROB, and refuses dispatch in
+  // that cycle so that no new entry meets the flush it has not yet applied.
+  rob_idx_t rob_head_q;
+  logic [$clog2(COMMIT_LQ_W+1)-1:0] commit_lq_cnt_q;
+  logic [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_q;
+  logic flush_valid_q;
+  rob_idx_t flush_rob_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_head_q      <= '0;
+      commit_lq_cnt_q <= '0;
+      commit_sq_cnt_q <= '0;
+      flush_valid_q   <= 1'b0;
+      flush_rob_idx_q <= '0;
+    end else begin
+      rob_head_q      <= rob_head_i;
+      commit_lq_cnt_q <= commit_lq_cnt_i;
+      commit_sq_cnt_q <= commit_sq_cnt_i;
+      flush_valid_q   <= flush_valid_i;
+      flush_rob_idx_q <= flush_rob_idx_i;
+    end
+  end
+
+  assign disp_ready_o = active_q && !flush_valid_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
       && sq_free_o >= SQ_CNT_W'(DISPATCH_W);
   assign disp_fire = disp_ready_o && disp_any && !flush_valid_i;
 
@@ -246,6 +272,9 @@ module lcr_lsu
   rob_idx_t lq_head_rob_idx;
   logic lq_head_done;
   logic lq_head_faulted;
+  logic dc_retry;
+  logic line_mark_valid;
+  logic [LINE_ADDR_W-1:0] line_mark;
 
   // LOAD QUEUE
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lq_issue
@@ -281,12 +310,12 @@ module lcr_lsu
       .ld_result_src_i   (ld_result_src),
       .wake_i            (wake),
       .replay_pick_o     (replay_pick),
-      .probe_mark_valid_i(1'b0),
-      .probe_mark_line_i ('0),
-      .rob_head_i        (rob_head_i),
-      .commit_lq_cnt_i   (commit_lq_cnt_i),
-      .flush_valid_i     (flush_valid_i),
-      .flush_rob_idx_i   (flush_rob_idx_i),
+      .probe_mark_valid_i(line_mark_valid),
+      .probe_mark_line_i (line_mark),
+      .rob_head_i        (rob_head_q),
+      .commit_lq_cnt_i   (commit_lq_cnt_q),
+      .flush_valid_i     (flush_valid_q),
+      .flush_rob_idx_i   (flush_rob_idx_q),
       .kill_o            (lq_kill),
       .head_valid_o      (lq_head_valid),
       .head_idx_o        (lq_head_idx),
@@ -341,9 +370,9 @@ module lcr_lsu
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
         .fence_block_valid_i  (fence_block_valid),
         .fence_block_rob_i    (fence_block_rob),
-        .flush_valid_i        (flush_valid_i),
-        .flush_rob_idx_i      (flush_rob_idx_i),
-        .rob_head_i           (rob_head_i),
+        .flush_valid_i        (flush_valid_q),
+        .flush_rob_idx_i      (flush_rob_idx_q),
+        .rob_head_i           (rob_head_q),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
         .err_event_o          (err_event[pipe]),
@@ -391,9 +420,9 @@ module lcr_lsu
       .s3_valid_o         (),
       .s3_sq_idx_o        (),
       .s3_rob_idx_o       (),
-      .flush_valid_i      (flush_valid_i),
-      .flush_rob_idx_i    (flush_rob_idx_i),
-      .rob_head_i         (rob_head_i)
+      .flush_valid_i      (flush_valid_q),
+      .flush_rob_idx_i    (flush_rob_idx_q),
+      .rob_head_i         (rob_head_q)
   );
 
   // DTLB
@@ -420,9 +449,9 @@ module lcr_lsu
   lcr_sq u_sq (
       .clk_i                          (clk_i),
       .rst_ni                         (rst_ni),
-      .flush_valid_i                  (flush_valid_i),
-      .flush_rob_idx_i                (flush_rob_idx_i),
-      .rob_head_i                     (rob_head_i),
+      .flush_valid_i                  (flush_valid_q),
+      .flush_rob_idx_i                (flush_rob_idx_q),
+      .rob_head_i                     (rob_head_q),
       .sq_kill_o                      (sq_kill),
       .disp_i                         (disp_i),
       .disp_fire_i                    (disp_fire),
@@ -448,7 +477,7 @@ module lcr_lsu
       .std_issue_i                    (std_issue_i),
       .st_done_valid_o                (st_done_valid_o),
       .st_done_o                      (st_done_o),
-      .commit_sq_cnt_i                (commit_sq_cnt_i),
+      .commit_sq_cnt_i                (commit_sq_cnt_q),
       .sq_head_uncommitted_valid_o    (sq_head_uncommitted_valid),
       .sq_head_uncommitted_idx_o      (sq_head_uncommitted_idx),
       .sq_head_uncommitted_rob_idx_o  (sq_head_uncommitted_rob_idx),
@@ -498,11 +527,12 @@ module lcr_lsu
       .drain_ready_i(drain_ready),
       .drain_o      (drain_req),
       .drain_rsp_i  (drain_rsp),
-      .retry_i      (1'b0),
+      .retry_i      (dc_retry),
       .csb_empty_o  (csb_empty)
   );
 
   // L1 DATA CACHE
+
   lcr_dc u_dc (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -516,13 +546,35 @@ module lcr_lsu
       .drain_req_i      (drain_req),
       .drain_rsp_o      (drain_rsp),
       .drain_busy_o     (drain_busy),
-      .probe_wait_i     (1'b0),
-      .pin_valid_o      (),
-      .pin_line_o       (),
-      .victim_set_i     ('0),
-      .victim_reserved_i('0),
-      .victim_valid_o   (),
-      .victim_way_o     ()
+      .retry_o          (dc_retry),
+      .fill_valid_o     (wake.fill_valid),
+      .fill_mshr_o      (wake.fill_mshr),
+      .mshr_freed_o     (wake.mshr_freed),
+      .line_mark_valid_o(line_mark_valid),
+      .line_mark_o      (line_mark),
+      .acq_valid_o      (acq_valid_o),
+      .acq_ready_i      (acq_ready_i),
+      .acq_o            (acq_o),
+      .gnt_valid_i      (gnt_valid_i),
+      .gnt_ready_o      (gnt_ready_o),
+      .gnt_i            (gnt_i),
+      .gack_valid_o     (gack_valid_o),
+      .gack_ready_i     (gack_ready_i),
+      .gack_o           (gack_o),
+      .prb_valid_i      (prb_valid_i),
+      .prb_ready_o      (prb_ready_o),
+      .prb_i            (prb_i),
+      .pack_valid_o     (pack_valid_o),
+      .pack_ready_i     (pack_ready_i),
+      .pack_o           (pack_o),
+      .rel_valid_o      (rel_valid_o),
+      .rel_ready_i      (rel_ready_i),
+      .rel_o            (rel_o),
+      .rack_valid_i     (rack_valid_i),
+      .rack_ready_o     (rack_ready_o),
+      .rack_i           (rack_i),
+      .link_reset_req_o (link_reset_req_o),
+      .link_reset_ack_i (link_reset_ack_i)
   );
 
   // FAULT TRACKER
@@ -547,15 +599,15 @@ module lcr_lsu
       .sq_alloc_idx_i                 (disp_sq_idx_o),
       .lq_kill_i                      (lq_kill),
       .sq_kill_i                      (sq_kill),
-      .flush_valid_i                  (flush_valid_i),
-      .flush_rob_idx_i                (flush_rob_idx_i),
+      .flush_valid_i                  (flush_valid_q),
+      .flush_rob_idx_i                (flush_rob_idx_q),
       .ld_result_i                    (fault_result),
       .ld_tval_i                      (ld_fault_tval),
       .st_fault_valid_i               (st_fault_valid),
       .st_fault_sq_idx_i              (st_fault_sq_idx),
       .st_fault_cause_i               (st_fault_cause),
       .st_fault_tval_i                (st_fault_tval),
-      .rob_head_i                     (rob_head_i),
+      .rob_head_i                     (rob_head_q),
       .lq_head_valid_i                (lq_head_valid),
       .lq_head_idx_i                  (lq_head_idx),
       .lq_head_rob_idx_i              (lq_head_rob_idx),
@@ -599,9 +651,6 @@ module lcr_lsu
 
   // WAKE EVENTS
   assign wake.walk_done = walk_done;
-  assign wake.mshr_freed = 1'b0;
-  assign wake.fill_valid = 1'b0;
-  assign wake.fill_mshr = '0;
   assign wake.sq_data_valid[1] = 1'b0;
   assign wake.sq_data_idx[1] = '0;
 
@@ -615,24 +664,10 @@ module lcr_lsu
   assign vrf_rd_o = '0;
   assign vrf_wr_valid_o = 1'b0;
   assign vrf_wr_o = '0;
-  assign acq_valid_o = 1'b0;
-  assign acq_o = '0;
-  assign gnt_ready_o = 1'b0;
-  assign gack_valid_o = 1'b0;
-  assign gack_o = '0;
-  assign prb_ready_o = 1'b0;
-  assign pack_valid_o = 1'b0;
-  assign pack_o = '0;
-  assign rel_valid_o = 1'b0;
-  assign rel_o = '0;
-  assign rack_ready_o = 1'b0;
-  assign link_reset_req_o = 1'b0;
 
   logic unused_inputs;
   assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, nonspec_gnt_i, vrf_rd_ready_i,
-                           vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i, acq_ready_i, gnt_valid_i, gnt_i,
-                           gack_ready_i, prb_valid_i, prb_i, pack_ready_i, rel_ready_i,
-                           rack_valid_i, rack_i, link_reset_ack_i};
+                           vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i};
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)

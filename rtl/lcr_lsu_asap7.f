@@ -30,6 +30,9 @@ rtl/lcr_dc_tag.sv
 rtl/lcr_dc_data.sv
 rtl/lcr_dc_ctrl.sv
 rtl/lcr_dc_drain.sv
+rtl/lcr_dc_mshr.sv
+rtl/lcr_dc_wbb.sv
+rtl/lcr_dc_link.sv
 rtl/lcr_dc.sv
 rtl/lcr_sync.sv
 rtl/lcr_errlog.sv
