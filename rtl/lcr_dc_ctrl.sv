@@ -293,7 +293,8 @@ module lcr_dc_ctrl
   assign c2_tag_o = c2_tag_q;
   assign c2_valid_o = c2_q.valid;
   assign c2_set_o = c2_set;
-  assign c2_match_o = c2_match_q;
+  // Only ways holding a line count, because an invalid way may hold any tag.
+  assign c2_match_o = present;
 
   assign check_busy_o = {
     c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK, c1_q.valid && c1_q.op == CTRL_DRAIN_CHECK

@@ -564,7 +564,8 @@ module lcr_ldpipe
 `endif
 
   `LCR_ASSERT_KNOWN(a_l0_valid_known, l0_valid)
-  `LCR_ASSERT_KNOWN(a_lq_read_known, l0_valid ? {lq_rd_rob_idx_i, lq_rd_size_i, lq_rd_va_i} : '0)
+  `LCR_ASSERT_KNOWN(a_lq_read_known, l0_valid ? {lq_rd_rob_idx_i, lq_rd_size_i} : '0)
+  `LCR_ASSERT_KNOWN(a_lq_va_known, l0_valid && l0_replay ? lq_rd_va_i : '0)
   `LCR_ASSERT_KNOWN(a_tlb_rsp_known, tlb_req_o.valid ? {tlb_rsp_i.hit, tlb_rsp_i.miss} : '0)
   `LCR_ASSERT_KNOWN(a_dc_rsp_known, dc_ld_req_o.valid ? {dc_ld_rsp_i.hit, dc_ld_rsp_i.granted} : '0)
   `LCR_ASSERT_KNOWN(a_sq_rsp_known, fwd_req_o.valid ? {sq_fwd_rsp_i.mask, sq_fwd_rsp_i.replay} : '0)
