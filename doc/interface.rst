@@ -233,8 +233,8 @@ Flush
 
 The LSU registers ``rob_head_i``, the commit counts and the flush before it acts on them, so it applies each of
 them one cycle after the ROB drives it. Outputs for an operation that a flush in cycle t kills (a wakeup,
-writeback, cancel, store or operation done, head fault or non-speculative request) can still appear in cycle t and
-never from cycle t+1 on. The ROB ignores those of cycle t.
+writeback, cancel, store or operation done, head fault or non-speculative request) can still appear in cycles t
+and t+1 and never from cycle t+2 on. The ROB ignores those.
 
 ``flush_valid_i`` with ``flush_rob_idx_i`` kills every operation at or younger than that index that is not yet
 committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
@@ -249,6 +249,28 @@ Ordering replay
 
 ``ordrep_valid_o`` with ``ordrep_rob_idx_o`` asks the ROB to flush from a load and refetch it, because it broke
 store-load or load-load order. The ROB answers by a flush from that index in a later cycle.
+
+Fences
+------
+
+A fence is done (``op_done`` with ``DONE_FENCE``) only while it is the ROB head, and then as follows. "Older stores
+drained" means that no older store is left in the SQ or the CSB and the drain lane is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fence
+     - Done when
+   * - predecessor W and successor R (not TSO), FENCE.I
+     - older stores drained
+   * - predecessor W and successor W, FENCE.TSO
+     - at once. A barrier enters the CSB behind every older store, and no younger store drains past it.
+   * - any other
+     - at once
+
+A fence with successor R, and FENCE.TSO, holds every younger load until it is done, so such a load writes back
+only after the fence's ``op_done``.
 
 CSR state and SFENCE.VMA
 ------------------------

@@ -163,7 +163,8 @@ module lsu_rob
     return rob_idx_t'(a - head) < rob_idx_t'(b - head);
   endfunction
 
-  // An event may name a live entry, or one killed by the flush of the previous edge.
+  // An event may name a live entry, or one killed by a flush of the last two edges, because the LSU applies a
+  // flush one cycle after it is driven.
   // Returns 1 for live, 0 for just killed, and flags every other case.
   function automatic int entry_state(rob_idx_t idx, string what);
     rob_entry entry = rob[idx];
@@ -172,7 +173,7 @@ module lsu_rob
       return -1;
     end
     if (entry.killed) begin
-      if (entry.kill_edge + 1 >= cycle) return 0;
+      if (entry.kill_edge + 2 >= cycle) return 0;
       fail($sformatf("%s for ROB index %0d, killed at cycle %0d", what, idx, entry.kill_edge));
       return -1;
     end
@@ -444,7 +445,8 @@ module lsu_rob
     if (!expected.io) pending_lines[expected.pa>>6] = cycle;
   endfunction
 
-  // Older committed stores must have left the SQ and the CSB when a fence or SFENCE.VMA completes.
+  // Older committed stores must have left the SQ and the CSB when a W-to-R fence, FENCE.I or SFENCE.VMA
+  // completes.
   // A line counts as drained once this L1 owns it in E or M with no acquire open, or once
   // it left the L1 after the last store to it committed.
   function automatic void check_drained(string what);
@@ -617,7 +619,9 @@ module lsu_rob
           check(!entry.op_done, $sformatf("second fence done for %s", entry.op.text()));
           check(idx == head || idx == prev_head, $sformatf(
                 "fence done for ROB %0d away from the head %0d", idx, head));
-          if (entry.op.pred[FENCE_W_BIT] || entry.op.fence_i || entry.op.tso)
+          // Only a W-to-R fence and FENCE.I wait for the drain. W,W and FENCE.TSO leave a barrier in the CSB.
+          if ((entry.op.pred[FENCE_W_BIT] && entry.op.succ[FENCE_R_BIT] && !entry.op.tso) ||
+              entry.op.fence_i)
             check_drained(entry.op.text());
           entry.op_done  = 1;
           entry.op_fault = op_done_i.fault;
