@@ -203,7 +203,8 @@ module lcr_dc_link
 
   // ASSERTIONS
   `LCR_ASSERT_HANDSHAKE(a_pack, pack_valid_o, pack_ready_i, pack_o)
-  `LCR_ASSERT_HANDSHAKE(a_prb_in, prb_valid_i, prb_ready_o, prb_i)
+  // A probe in flight across an LSU reset is dropped by the L2 without ready.
+  `LCR_ASSERT_HANDSHAKE(a_prb_in, prb_valid_i && up_q, prb_ready_o, prb_i)
   `LCR_ASSERT_KNOWN(a_known, {link_reset_req_o, prb_ready_o, pack_valid_o, ctrl_valid_o})
   `LCR_ASSERT(a_idle_in_link_reset, !up_q |-> !prb_ready_o && !pack_valid_o && !ctrl_valid_o)
   `LCR_ASSERT(a_done_when_expected, ctrl_done_i |-> answer)

@@ -672,7 +672,9 @@ module lcr_dc_mshr
   // ASSERTIONS
   `LCR_ASSERT_HANDSHAKE(a_acq, acq_valid_o, acq_ready_i, acq_o)
   `LCR_ASSERT_HANDSHAKE(a_gack, gack_valid_o, gack_ready_i, gack_o)
-  `LCR_ASSERT_HANDSHAKE(a_gnt_in, gnt_valid_i, gnt_ready_o, gnt_i)
+  // The L2 drops a grant in flight across an LSU reset without ready, so the hold rule
+  // applies only while the link is up.
+  `LCR_ASSERT_HANDSHAKE(a_gnt_in, gnt_valid_i && link_up_i, gnt_ready_o, gnt_i)
   `LCR_ASSERT_KNOWN(a_valid_known, {acq_valid_o, gnt_ready_o, gack_valid_o, fill_wr_valid_o})
   `LCR_ASSERT(a_idle_in_link_reset, !link_up_i |-> !acq_valid_o && !gnt_ready_o && !gack_valid_o)
   `LCR_ASSERT(

@@ -363,6 +363,12 @@ other probe answers one PACK beat. ``had`` is the state found in C2 (I when the 
 or ACQ_M for it is outstanding). A probe to a line with an upgrade outstanding answers S, and the MSHR keeps its
 way.
 
+The probe's state write in C2 is what answers it, and the probe-ack message follows later. A miss that sees the
+new state can therefore send its acquire for the same line before that probe-ack leaves (an ACQ_M from S after
+PRB_TO_S, for example), and an acquire sent after a release-ack can precede the PACK of a probe that waited for that
+release. The two go on different channels, so this matches the message model, where the L2 takes no acquire for a
+line until the transaction that sent the probe has ended.
+
 Marks and events
 ^^^^^^^^^^^^^^^^
 
@@ -380,6 +386,10 @@ Link reset
 ``link_reset_req_o`` rises in the first cycle after ``rst_ni`` and stays high until ``link_reset_ack_i`` is sampled
 high. Until the cycle after that, every L2 channel is idle (no valid, no ready) and every miss reports
 ``mshr_full``. The end of the link reset is an event, so those loads replay.
+
+A grant or probe that the L2 had offered when ``rst_ni`` fell can stay valid into the link reset and is then
+withdrawn without ready, since the L2 drops it at the latest at the acknowledge. The hold checks on the grant and
+probe inputs therefore apply only while the link is up.
 
 Timing notes
 ^^^^^^^^^^^^

@@ -165,6 +165,10 @@ first cycle in which the fence is pending and the stores are drained, the matchi
 cleared and every walk in flight is marked stale. ``sfence_done_o`` is a one-cycle pulse in the
 next cycle. A second fence must not arrive before the first is done.
 
+The fence acts only on entries and walks. A lookup made before the invalidation cycle keeps its
+result, so an access that follows the SFENCE.VMA in program order but translated before the
+invalidation is not corrected by the TLB.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
