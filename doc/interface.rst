@@ -280,7 +280,9 @@ CSR state and SFENCE.VMA
 it, so a change applies to operations issued two or more cycles after it.
 Data accesses use ``data_priv``: MPP when MPRV is set in M-mode, the current privilege otherwise.
 
-``sfence_valid_i`` pulses for one cycle with ``sfence_i`` when SFENCE.VMA is at the ROB head. ``rs1_zero`` and
+``sfence_valid_i`` pulses for one cycle with ``sfence_i`` when SFENCE.VMA is at the ROB head. Loads and stores
+younger than the fence may already have translated with the old entries, so the ROB flushes everything younger
+than SFENCE.VMA when it commits it, as it does for FENCE.I. ``rs1_zero`` and
 ``rs2_zero`` select a fence by address, by ASID, by both or of everything. An ASID fence keeps global entries. The
 LSU waits until no older store remains in the SQ or the CSB, invalidates the matching DTLB entries, marks every walk
 in flight stale, and pulses ``sfence_done_o``. A second SFENCE.VMA is not sent before the first is done.
