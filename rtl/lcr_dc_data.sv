@@ -95,6 +95,8 @@ module lcr_dc_data
   logic [SUB_W-1:0] line_rd_sub_q;
 
   logic load_first_q;
+  logic drain_wr_late_q;  // drain write refused in the last cycle
+  logic drain_rd_late_q;
   logic [RAM_W-1:0] drain_rd_ram_q;
 
   logic [LD_PIPES-1:0] l3_valid_q;
@@ -164,12 +166,16 @@ module lcr_dc_data
         {drain_wr_word_i[BANK_W-1:0], drain_wr_set_i[SUB_W-1:0]} == RAM;
     assign load_hold[ram] = use_ram[0][ram] || use_ram[1][ram];
 
-    // An urgent drain has a probe waiting on its pinned line and goes ahead of loads.
-    assign drain_take[ram] = drain_urgent_i && (drain_rd_req[ram] || drain_wr_req[ram]);
+    // An urgent drain has a probe waiting on its pinned line and goes ahead of loads. A drain slot
+    // refused in the last cycle also goes ahead, because each refusal stalls the drain lane while a
+    // lost load costs only one replay.
+    assign drain_take[ram] = (drain_urgent_i && (drain_rd_req[ram] || drain_wr_req[ram])) ||
+        (drain_wr_late_q && drain_wr_req[ram]) ||
+        (drain_rd_late_q && drain_rd_req[ram] && !drain_wr_req[ram]);
     assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram] &&
-        (drain_urgent_i || !load_hold[ram]);
+        (drain_urgent_i || drain_wr_late_q || !load_hold[ram]);
     assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] && !ctrl_take[ram] &&
-        (drain_urgent_i || !load_hold[ram]);
+        (drain_urgent_i || drain_rd_late_q || !load_hold[ram]);
 
     for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
       assign lose[pipe][ram] = use_ram[pipe][ram] &&
@@ -191,6 +197,16 @@ module lcr_dc_data
       load_first_q <= 1'b0;
     end else if (conflict != '0) begin
       load_first_q <= !load_first_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wr_late_q <= 1'b0;
+      drain_rd_late_q <= 1'b0;
+    end else begin
+      drain_wr_late_q <= drain_wr_valid_i && !drain_wr_gnt_o;
+      drain_rd_late_q <= drain_rd_valid_i && !drain_rd_gnt_o;
     end
   end
 
@@ -358,6 +374,10 @@ module lcr_dc_data
   `LCR_COVER(c_load_conflict, conflict != '0)
   `LCR_COVER(c_drain_both_slots, drain_rd_gnt_o && drain_wr_gnt_o)
   `LCR_COVER(c_drain_urgent, drain_urgent_i && (drain_take & load_hold) != '0)
+  `LCR_COVER(c_drain_late_wr,
+             drain_wr_late_q && !drain_urgent_i && (drain_wr_gnt & load_hold) != '0)
+  `LCR_COVER(c_drain_late_rd,
+             drain_rd_late_q && !drain_urgent_i && (drain_rd_gnt & load_hold) != '0)
   `LCR_COVER(c_fill_beats_load, (fill_take & load_hold) != '0)
   `LCR_COVER(c_line_read_beats_load, (line_rd_take & load_hold) != '0)
   `LCR_COVER(c_line_read_waits, line_rd_valid_i && !line_rd_gnt_o)

@@ -51,9 +51,11 @@ module lcr_dc_drain
   `include "lcr_assert.svh"
 
   localparam int unsigned WORD_BYTES = XLEN / 8;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 6;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SUB_W = $clog2(SUBBANKS);
 
   typedef logic [WORDS_PER_LINE-1:0] word_set_t;
 
@@ -95,6 +97,7 @@ module lcr_dc_drain
   logic [SLOTS-1:0] dep_new;
   word_set_t todo_new;
   logic check_fire;
+  logic [SLOTS-1:0] finish_now;  // response given this cycle
   logic retire;
 
   // W0 STAGE
@@ -128,12 +131,19 @@ module lcr_dc_drain
   logic w1_bad;
 
   // WRITE QUEUE
-  word_tag_t queue_tag_q[QUEUE_DEPTH];
+  word_tag_t queue_tag_q[QUEUE_DEPTH];  // entry 0 oldest
+  word_tag_t queue_tag_d[QUEUE_DEPTH];
   logic [WORD_CW_W-1:0] queue_data_q[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] queue_valid_q;
-  logic [QUEUE_W-1:0] queue_head_q;
-  logic [QUEUE_W-1:0] queue_tail_q;
+  logic [WORD_CW_W-1:0] queue_data_d[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queue_valid_q, queue_valid_d;  // packed from entry 0
   logic [COUNT_W-1:0] queue_count_q;
+  logic [COUNT_W-1:0] queue_kept;
+  logic [QUEUE_DEPTH-1:0] queue_line_first;  // no older queued word of the same line
+  logic [QUEUE_DEPTH-1:0] queue_preferred;
+  logic w0_reads;
+  logic [QUEUE_W-1:0] wr_sel;
+  word_tag_t wr_tag;
+  logic wr_fire;
   logic done_now;
 
   // ACCEPT
@@ -151,7 +161,8 @@ module lcr_dc_drain
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      dep_new[slot] = valid_q[slot] && !finished_q[slot] && entry_q[slot].line == req_i.line;
+      dep_new[slot] = valid_q[slot] && !finished_q[slot] && !finish_now[slot] &&
+          entry_q[slot].line == req_i.line;
     end
     for (int word = 0; word < WORDS_PER_LINE; word++) begin
       todo_new[word] = |req_i.mask[word*WORD_BYTES+:WORD_BYTES];
@@ -255,22 +266,51 @@ module lcr_dc_drain
   );
 
   // Poisoned store data and an uncorrectable old word both leave the word uncorrectable.
-  assign w1_bad = w1_poison_q || (w1_partial_q && old_double_error);
+  assign w1_bad   = w1_poison_q || (w1_partial_q && old_double_error);
 
-  // WRITE QUEUE
-  assign wr_valid_o = queue_valid_q[queue_head_q];
-  assign wr_set_o = queue_tag_q[queue_head_q].addr.set;
-  assign wr_way_o = queue_tag_q[queue_head_q].addr.way;
-  assign wr_word_o = queue_tag_q[queue_head_q].addr.word;
-  assign wr_data_o = queue_data_q[queue_head_q];
-  assign done_now = wr_valid_o && wr_gnt_i && queue_tag_q[queue_head_q].last;
+  // WRITE SELECT
+  // The oldest queued word that is not on the RAM W0 wants to read is written, so the read slot
+  // and the write slot rarely meet on one RAM. Words of one line keep their order, which keeps the
+  // last word of a slot last and the responses of one line in order. With no such word the oldest
+  // one is written and the read waits.
+  assign w0_reads = w0_stream && w0_partial;
+
+  always_comb begin
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      queue_line_first[index] = 1'b1;
+      for (int older = 0; older < index; older++) begin
+        if (queue_valid_q[older] && queue_tag_q[older].addr.set == queue_tag_q[index].addr.set &&
+            queue_tag_q[older].addr.way == queue_tag_q[index].addr.way) begin
+          queue_line_first[index] = 1'b0;
+        end
+      end
+      queue_preferred[index] = queue_valid_q[index] && queue_line_first[index] &&
+          !(w0_reads && queue_tag_q[index].addr.word[BANK_W-1:0] == w0_word[BANK_W-1:0] &&
+            queue_tag_q[index].addr.set[SUB_W-1:0] == w0_tag.addr.set[SUB_W-1:0]);
+    end
+    wr_sel = '0;
+    for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
+      if (queue_preferred[index]) begin
+        wr_sel = QUEUE_W'(index);
+      end
+    end
+  end
+
+  assign wr_tag = queue_tag_q[wr_sel];
+  assign wr_valid_o = queue_valid_q[0];
+  assign wr_set_o = wr_tag.addr.set;
+  assign wr_way_o = wr_tag.addr.way;
+  assign wr_word_o = wr_tag.addr.word;
+  assign wr_data_o = queue_data_q[wr_sel];
+  assign wr_fire = wr_valid_o && wr_gnt_i;
+  assign done_now = wr_fire && wr_tag.last;
 
   // RESPONSE
   always_comb begin
     rsp_o = '0;
     if (done_now) begin
       rsp_o.valid   = 1'b1;
-      rsp_o.csb_idx = queue_tag_q[queue_head_q].csb_idx;
+      rsp_o.csb_idx = wr_tag.csb_idx;
       rsp_o.status  = DRAIN_DONE;
     end else if (w0_respond) begin
       rsp_o.valid   = 1'b1;
@@ -279,7 +319,18 @@ module lcr_dc_drain
     end
   end
 
-  assign retire = valid_q[head_q] && finished_q[head_q];
+  // The head slot retires in the cycle of its response, so the slot is free one cycle sooner.
+  always_comb begin
+    finish_now = '0;
+    if (done_now) begin
+      finish_now[wr_tag.slot] = 1'b1;
+    end
+    if (w0_respond) begin
+      finish_now[w0_slot] = 1'b1;
+    end
+  end
+
+  assign retire = valid_q[head_q] && (finished_q[head_q] || finish_now[head_q]);
 
   // SLOT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,7 +389,7 @@ module lcr_dc_drain
       end
 
       if (done_now) begin
-        finished_q[queue_tag_q[queue_head_q].slot] <= 1'b1;
+        finished_q[wr_tag.slot] <= 1'b1;
       end
 
       if (retire) begin
@@ -372,26 +423,45 @@ module lcr_dc_drain
     end
   end
 
-  // W1 AND QUEUE UPDATE
+  // QUEUE UPDATE
+  // The written word leaves, the younger ones close the gap and W1 enters behind them.
+  assign queue_kept = queue_count_q - COUNT_W'(wr_fire);
+
+  always_comb begin
+    for (int index = 0; index < QUEUE_DEPTH - 1; index++) begin
+      if (wr_fire && index >= int'(wr_sel)) begin
+        queue_valid_d[index] = queue_valid_q[index+1];
+        queue_tag_d[index]   = queue_tag_q[index+1];
+        queue_data_d[index]  = queue_data_q[index+1];
+      end else begin
+        queue_valid_d[index] = queue_valid_q[index];
+        queue_tag_d[index]   = queue_tag_q[index];
+        queue_data_d[index]  = queue_data_q[index];
+      end
+    end
+    queue_valid_d[QUEUE_DEPTH-1] = queue_valid_q[QUEUE_DEPTH-1] && !wr_fire;
+    queue_tag_d[QUEUE_DEPTH-1]   = queue_tag_q[QUEUE_DEPTH-1];
+    queue_data_d[QUEUE_DEPTH-1]  = queue_data_q[QUEUE_DEPTH-1];
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      if (w1_valid_q && queue_kept == COUNT_W'(index)) begin
+        queue_valid_d[index] = 1'b1;
+        queue_tag_d[index] = w1_tag_q;
+        queue_data_d[index] = {
+          merged_check ^ (w1_bad ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), merged
+        };
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w1_valid_q    <= 1'b0;
       queue_valid_q <= '0;
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
       queue_count_q <= '0;
     end else begin
-      w1_valid_q <= w0_advance;
-
-      if (w1_valid_q) begin
-        queue_valid_q[queue_tail_q] <= 1'b1;
-        queue_tail_q <= queue_tail_q + QUEUE_W'(1);
-      end
-      if (wr_valid_o && wr_gnt_i) begin
-        queue_valid_q[queue_head_q] <= 1'b0;
-        queue_head_q <= queue_head_q + QUEUE_W'(1);
-      end
-      queue_count_q <= queue_count_q + COUNT_W'(w1_valid_q) - COUNT_W'(wr_valid_o && wr_gnt_i);
+      w1_valid_q    <= w0_advance;
+      queue_valid_q <= queue_valid_d;
+      queue_count_q <= queue_kept + COUNT_W'(w1_valid_q);
     end
   end
 
@@ -404,12 +474,8 @@ module lcr_dc_drain
       w1_partial_q <= w0_partial;
       w1_poison_q  <= entry_q[w0_slot].poison;
     end
-    if (w1_valid_q) begin
-      queue_tag_q[queue_tail_q] <= w1_tag_q;
-      queue_data_q[queue_tail_q] <= {
-        merged_check ^ (w1_bad ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), merged
-      };
-    end
+    queue_tag_q  <= queue_tag_d;
+    queue_data_q <= queue_data_d;
   end
 
   // PINS AND BUSY
@@ -435,14 +501,15 @@ module lcr_dc_drain
   `LCR_ASSERT(
       a_result_expected,
       result_valid_i |-> valid_q[result_slot_i] && sent_q[result_slot_i] && !checked_q[result_slot_i])
-  `LCR_ASSERT(a_queue_no_overflow, w1_valid_q |-> !queue_valid_q[queue_tail_q])
+  `LCR_ASSERT(a_queue_no_overflow, w1_valid_q |-> 32'(queue_count_q) < QUEUE_DEPTH)
   `LCR_ASSERT(a_queue_count, 32'(queue_count_q) == $countones(queue_valid_q))
+  `LCR_ASSERT(a_queue_packed, (queue_valid_q & (queue_valid_q + QUEUE_DEPTH'(1))) == '0)
+  `LCR_ASSERT(a_write_line_order, wr_valid_o |-> queue_valid_q[wr_sel] && queue_line_first[wr_sel])
   `LCR_ASSERT(a_rd_only_partial, rd_valid_o |-> w0_partial)
-  `LCR_ASSERT(
-      a_done_after_all_words,
-      done_now |-> passed_q[queue_tag_q[queue_head_q].slot] && todo_q[queue_tag_q[queue_head_q].slot] == '0)
-  `LCR_ASSERT(a_finish_once, done_now |-> !finished_q[queue_tag_q[queue_head_q].slot])
-  `LCR_ASSERT(a_write_pinned, wr_valid_o |-> valid_q[queue_tag_q[queue_head_q].slot])
+  `LCR_ASSERT(a_done_after_all_words,
+              done_now |-> passed_q[wr_tag.slot] && todo_q[wr_tag.slot] == '0)
+  `LCR_ASSERT(a_finish_once, done_now |-> !finished_q[wr_tag.slot])
+  `LCR_ASSERT(a_write_pinned, wr_valid_o |-> valid_q[wr_tag.slot])
   `LCR_COVER(c_partial_merge, w1_valid_q && w1_partial_q)
   `LCR_COVER(c_full_word, w1_valid_q && !w1_partial_q)
   `LCR_COVER(c_poison, w1_valid_q && w1_bad)
@@ -450,6 +517,8 @@ module lcr_dc_drain
   `LCR_COVER(c_forced, w0_respond && hit_q[w0_slot] && forced_q[w0_slot])
   `LCR_COVER(c_hazard, w0_stream && w0_partial && w0_hazard)
   `LCR_COVER(c_read_and_write, rd_valid_o && rd_gnt_i && wr_valid_o && wr_gnt_i)
+  `LCR_COVER(c_write_passes, wr_fire && wr_sel != '0)
+  `LCR_COVER(c_write_meets_read, wr_valid_o && w0_reads && queue_preferred == '0)
   `LCR_COVER(c_respond_waits, w0_active && !w0_stream && done_now)
   `LCR_COVER(c_full, valid_q == '1)
   `LCR_COVER(c_empty_mask, accept && req_i.mask == '0)
