@@ -69,6 +69,11 @@ Link rules:
   only delivers its data, if any, and leaves the entry at I.
 - The L1 sends no acquire for a line in its write-back buffer until the RACK.
   A miss to such a line replays.
+- The L1 may send an acquire for a line as soon as it has answered a probe
+  for it, so the acquire can reach the L2 ahead of that probe-ack. The L2
+  serves one transaction per line at a time and takes the acquire only once
+  the probe-ack is in, as the message model does by taking an acquire only
+  for a line that is not busy.
 - The L1 sends GACK when the fill queue writes the tag, not at the last beat.
   Until then the line is not visible to the control pipe, and rule 1 must
   cover that window.

@@ -39,7 +39,10 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        optional spread that reorders fills across lines), takes grant-acks and releases, sends release-acks,
        serves uncached gets and puts, and probes this L1 for other harts. After a probe to I the other hart may
        write the line. Fill beats can carry injected single-bit errors, double-bit errors or the corrupt flag. It
-       runs the link-reset handshake and drops every message and record of the port before acknowledging.
+       runs the link-reset handshake and drops every message and record of the port before acknowledging. Tests
+       can delay release-acks, hold back releases, delay its handling of probe answers so that a release
+       overtakes them, and queue a probe to I at the last beat of every grant (probe-on-grant mode). It counts
+       acquires per line.
    * - ``lsu_vrf``
      - Vector register file. Answers reads in order and applies writes. No vector operation is dispatched yet, so
        it only checks that both ports stay idle.
@@ -132,6 +135,10 @@ Decisions where the specification is silent
   acquire for a line whose release-ack it has not sent. It sends no probe for a line with an acquire open from
   this L1, so a probe meeting an upgrade from S is not generated, and it applies another hart's write to a line
   only while no acquire for it is open.
+- An acquire for a line whose probe answer from this L1 is still due is taken and held, and the L2 model serves
+  it once the answer is in, after any other-hart write that the probe allows.
+- A probe answer must follow the release-ack when the probe was sent while the release of its line waited for
+  that ack, or when a release overtook the probe and the answer reports I (rule 2).
 - The walker is in the LSU's reset domain and drops walks in flight when ``rst_ni`` is asserted.
 - Check bytes on the link use the Hsiao (72,64) code of the data RAMs. Data bits 0 to 55 take the weight-3
   columns in lexicographic order of their bit positions and bits 56 to 63 the weight-5 columns 1f, 2f, 4f, 8f,
@@ -187,7 +194,8 @@ Tests
      - Sv39, 3,000 random loads (55%), stores and fences of sizes 1, 2, 4 and 8, also misaligned within a line, on
        72 lines in 4 KiB and 2 MiB pages with six lines shared with other harts. Wrong paths at 8% per group, random
        flushes, issue gaps of 20%, probes at 3% per cycle, fills reordered by up to 16 cycles and injected
-       correctable fill errors at 3% per beat.
+       correctable fill errors at 3% per beat. ``+fill_errors=N`` sets the error rate to N% of fill beats for any
+       test, so ``+fill_errors=0`` runs the same traffic without errors.
    * - ``top_random_init_*``
      - The random test started from random state. Under Verilator the build uses ``--x-initial unique`` and every
        run gets ``+verilator+rand+reset+2``, so every test starts from random flops. ``+random_init`` also drives
@@ -197,9 +205,39 @@ Tests
        with no issue gaps and full dispatch. Over 20,000 cycles it reports loads and stores committed per cycle
        against 1.8 and 0.9 and cancels per load on ``PERF`` lines. A missed target is reported as missed and is a
        known issue, not a failure.
-
-Until the miss path is integrated, only ``top_faults`` runs without grants. Every other test needs fills to finish
-its loads or to drain its stores and stops at the cycle watchdog or the 20,000-cycle commit watchdog.
+   * - ``top_coh_cases``
+     - The counterexamples of the coherence note that the port can show, one directed sequence each, with a final
+       memory compare. M1: a probe to S of an M line whose answer the L2 model delays while the line is evicted.
+       M2: probes queued during an acquire, between grant beats and before the grant-ack. M3: a probe sent while a
+       release waits 40 to 60 cycles for its ack. M4: a dirty release held on its channel until the probe is out.
+       M5: probe-on-grant over lines used by one op each. P1 and P2: a drain and a load sharing an MSHR with other
+       misses and, in P2, new misses while the probe waits. P4: a probe of a pinned drain. M6: an LSU reset with
+       an acquire waiting on the channel or its grant due, then a miss to that line. Each case fails if its event
+       never happened. A store line acquired twice means the post-grant hold ended before the drain used it.
+   * - ``top_drain_probe``
+     - DR-03. A store to a line in a full set, while loads to three lines of the same sub-bank and bank keep its
+       drain write waiting. In 48 rounds a probe to I of the line arrives 0 to 16 cycles after the store commits,
+       eight misses in the set walk the victim choice, or both. Load values, final memory.
+   * - ``top_probe_on_grant``
+     - DR-05. Probe-on-grant mode over 200 lines used by one op each, where a second ``ACQ_M`` of a store line is
+       an error, then four stores and four loads per line and random traffic, where only progress is checked.
+   * - ``top_link_reset``
+     - DR-08. Random traffic with probes, then ``rst_ni`` with a grant between its beats, a release between its
+       beats, a probe out with a release-ack due, and a grant, a probe and a release out together. After each
+       reset 24 loads to new lines issue one a cycle across the link-reset window with short walks, so misses meet
+       the first cycle after the acknowledge. Load values, final memory. ``top_reset`` also offers a miss right
+       after the acknowledge.
+   * - ``top_refill``
+     - DR-13. 1,024 loads to new lines with the L2 at 40 cycles and no backpressure, then every way made dirty
+       and 512 more, so each miss evicts a dirty line. Reports ``PERF refill_bytes_per_cycle`` from the first
+       acquire to the last grant beat against the budget of 25.6, never as a failure.
+   * - ``top_litmus``
+     - DR-01. Store buffering as in ``top_fence`` (16 rounds). Message passing with this hart writing
+       ``sd x; sd z; fence w,w; sd flag`` or the same with FENCE.TSO, where the other hart polls flag and then x
+       through probes to S and must never see the new flag with the old x. The x line starts outside the L1 and
+       the flag line inside it. Message passing with the other hart writing x and then flag while this hart runs
+       ``ld flag; fence r,r; ld x``, where a new flag with an old x is an error. RVWMO forbids both outcomes
+       through the fence rule of preserved program order.
 
 Cover points
 ------------
@@ -224,14 +262,14 @@ Not yet covered
 - Vector operations, atomics (LR, SC, AMO) and the error log registers have no tests, since the units are not
   built. The VRF and APB models only check that their ports stay idle.
 - Spike commit logs are not used. The reference model is the only source of expected values.
-- The two-hart litmus covers store buffering for FENCE rw,rw. Message passing, FENCE w,w barriers against another
-  hart and AMO.rl are not built.
+- The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl is not built.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
 - The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
   the CSB. The litmus rounds and final memory cover that case only in part.
 - Line-crossing accesses are expected to trap, so the split path is not tested.
-- A probe that meets an outstanding ``ACQ_M`` from S, the post-grant probe hold and the LR reservation hold-off of
-  the coherence note are not generated.
-- Correctable-error latency, the DR-03, DR-04 and DR-05 scenarios and the streaming-miss refill rate have no test
-  yet.
+- A probe that meets an outstanding ``ACQ_M`` from S and the LR reservation hold-off of the coherence note are not
+  generated. Cases P3 and P5 and the LR half of M4 need atomics.
+- A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
+  this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
+- Correctable-error latency and the DR-04 scenario have no test yet.

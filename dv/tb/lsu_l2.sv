@@ -62,6 +62,22 @@ module lsu_l2
   bit probe_offered;
   lcr_prb_t probe_payload;
   bit release_seen_during_probe[longint unsigned];
+  bit probe_in_release[longint unsigned];  // probe sent while the line's release-ack was due
+  bit request_held[longint unsigned];  // queued probe counted as waiting for a grant-ack
+
+  // The L1 may miss again on a line it has just answered a probe for, so its acquire can
+  // arrive before the probe answer. Such an acquire waits here until the answer is in.
+  lcr_acq_t acquire_deferred[longint unsigned];
+  int acquires_of[longint unsigned];  // ACQ_S and ACQ_M per line
+  lcr_acq_op_e first_acquire[longint unsigned];
+
+  typedef struct {
+    longint unsigned due;
+    lcr_pack_t first;
+    bit with_data;
+    lcr_pack_t second;
+  } pack_arrival_t;
+  pack_arrival_t pack_arrivals[$];
 
   // Partial messages from the L1
   bit pack_second;
@@ -85,6 +101,16 @@ module lsu_l2
   int unsigned releases;
   int unsigned injected;
   int unsigned link_resets;
+  int unsigned acquires_deferred;
+  int unsigned probes_after_gack;  // probes that waited for a grant-ack
+  int unsigned probes_in_release;
+  int unsigned releases_in_probe;
+  int unsigned answers_overtaken;  // release taken ahead of an answer sent before it
+  int unsigned probes_held_by_release;  // release taken ahead of an answer held for its ack
+  int unsigned probes_on_grant;
+  int unsigned messages_dropped;
+  longint unsigned link_up_edge;
+  longint unsigned first_acquire_edge;  // first acquire after the last link reset
 
   function automatic longint unsigned line_of(logic [LINE_ADDR_W-1:0] line);
     return longint'(line);
@@ -109,7 +135,7 @@ module lsu_l2
       payload.ecc[8*w+:8] = ecc_encode(word);
     end
     if (ue_lines.exists(response.line) && ue_lines[response.line]) payload.corrupt = 1;
-    if (fill_error_pct > 0 && chance(fill_error_pct)) begin
+    if (fill_errors() > 0 && chance(fill_errors())) begin
       int word = urange(0, 3);
       int kind = fill_double_errors ? urange(0, 5) : 0;
       int first = urange(0, 71);
@@ -178,8 +204,15 @@ module lsu_l2
   function automatic void start_probe();
     for (int i = 0; i < probe_waiting.size(); i++) begin
       probe_req_t request = probe_waiting[i];
-      if (!probe_ready_for(request)) continue;
+      if (!probe_ready_for(request)) begin
+        if (acquire_open.exists(request.line) && !request_held[request.line]) begin
+          request_held[request.line] = 1;
+          probes_after_gack++;
+        end
+        continue;
+      end
       probe_waiting.delete(i);
+      request_held.delete(request.line);
       if (dir_state(request.line) == MESI_I && !release_open.exists(request.line)) begin
         if (request.op == PRB_TO_I) other_hart_writes(request.line, request.writes);
         probes_done++;
@@ -188,6 +221,8 @@ module lsu_l2
       probe_sent[request.line] = request;
       probe_open[request.line] = 1;
       release_seen_during_probe[request.line] = 0;
+      probe_in_release[request.line] = release_open.exists(request.line);
+      if (release_open.exists(request.line)) probes_in_release++;
       probe_offered = 1;
       probe_payload.op = request.op;
       probe_payload.line = LINE_ADDR_W'(request.line);
@@ -201,6 +236,8 @@ module lsu_l2
     probe_req_t request = probe_sent[line];
     lcr_mesi_e state = dir_state(line);
     bit raced = release_seen_during_probe[line];
+    if (raced && first.had == MESI_I) probes_held_by_release++;
+    else if (raced) answers_overtaken++;
     // A release that overtook this answer already set the entry to I, so the answer only
     // delivers its data.
     if (raced) state = MESI_M;
@@ -236,6 +273,11 @@ module lsu_l2
     if (request.op == PRB_TO_I) other_hart_writes(line, request.writes);
     else other_sharer[line] = 1;
     probes_done++;
+    if (acquire_deferred.exists(line)) begin
+      lcr_acq_t deferred = acquire_deferred[line];
+      acquire_deferred.delete(line);
+      take_acquire(deferred);
+    end
   endfunction
 
   function automatic void finish_release(lcr_rel_t first, bit with_data, lcr_rel_t second);
@@ -259,15 +301,23 @@ module lsu_l2
     end
     dir.delete(line);
     line_left_edge[line] = cycle;
-    if (probe_sent.exists(line)) release_seen_during_probe[line] = 1;
+    if (probe_sent.exists(line)) begin
+      release_seen_during_probe[line] = 1;
+      releases_in_probe++;
+    end
     release_open[line] = 1;
-    rack_due[line] = cycle + urange(1, 12);
+    rack_due[line] = cycle + urange(rack_delay_min, rack_delay_max);
     releases++;
   endfunction
 
   // LINK RESET
   // Drops every message in flight and every record of this port.
   function automatic void drop_everything();
+    messages_dropped += responses.size() + response_active + probe_sent.size() + rack_due.size() +
+        rack_offered + acquire_deferred.size() + pack_second + rel_second;
+    acquire_deferred.delete();
+    pack_arrivals.delete();
+    request_held.delete();
     responses.delete();
     response_active = 0;
     beat_offered = 0;
@@ -288,53 +338,51 @@ module lsu_l2
   endfunction
 
   // ACQUIRE
-  function automatic void take_acquire();
-    longint unsigned line = acq_i.addr >> 6;
+  function automatic void take_acquire(lcr_acq_t acquire);
+    longint unsigned line = acquire.addr >> 6;
     response_t response;
     int latency = grant_latency + ((grant_jitter > 0) ? urange(
         0, 2 * grant_jitter
     ) - grant_jitter : 0);
     response.line   = line;
-    response.source = acq_i.source;
+    response.source = acquire.source;
     response.data   = 0;
-    case (acq_i.op)
+    case (acquire.op)
       ACQ_S, ACQ_M: begin
-        check(acq_i.source < MSHR_NUM, $sformatf("acquire with source %0d", acq_i.source));
-        check(!source_busy.exists(acq_i.source), $sformatf(
-              "acquire from busy source %0d", acq_i.source));
+        check(acquire.source < MSHR_NUM, $sformatf("acquire with source %0d", acquire.source));
+        check(!source_busy.exists(acquire.source), $sformatf(
+              "acquire from busy source %0d", acquire.source));
         check(!acquire_open.exists(line), $sformatf("second acquire for line %h", line << 6));
         check(!release_open.exists(line), $sformatf(
               "acquire for line %h before its release-ack", line << 6));
-        if (acq_i.op == ACQ_S)
+        if (acquire.op == ACQ_S)
           check(dir_state(line) == MESI_I, $sformatf(
                 "ACQ_S for line %h held in state %0d", line << 6, dir_state(line)));
         else
           check(dir_state(line) inside {MESI_I, MESI_S}, $sformatf(
                 "ACQ_M for line %h held in state %0d", line << 6, dir_state(line)));
-        check(!probe_sent.exists(line) || dir_state(line) == MESI_S, $sformatf(
-              "acquire for line %h while its probe is unanswered", line << 6));
-        if (acq_i.op == ACQ_M) begin
+        if (acquire.op == ACQ_M) begin
           response.op = GNT_M;
           other_sharer.delete(line);
         end else response.op = other_sharer.exists(line) ? GNT_S : GNT_E;
-        source_busy[acq_i.source] = 1;
+        source_busy[acquire.source] = 1;
         acquire_open[line] = 1;
         response.due = cycle + ((latency > 2) ? latency - 2 : 0);
       end
       ACQ_GET: begin
-        check(acq_i.source == SOURCE_UNCACHED, "uncached get with a cached source");
+        check(acquire.source == SOURCE_UNCACHED, "uncached get with a cached source");
         response.op   = GNT_DATA;
-        response.line = acq_i.addr;
-        for (int b = 0; b < (1 << acq_i.size); b++)
-        response.data[8*b+:8] = l2_mem.read(acq_i.addr + b);
+        response.line = acquire.addr;
+        for (int b = 0; b < (1 << acquire.size); b++)
+        response.data[8*b+:8] = l2_mem.read(acquire.addr + b);
         response.due = cycle + urange(4, 20);
       end
       default: begin
-        check(acq_i.source == SOURCE_UNCACHED, "uncached put with a cached source");
+        check(acquire.source == SOURCE_UNCACHED, "uncached put with a cached source");
         response.op   = GNT_PUTACK;
-        response.line = acq_i.addr;
-        for (int b = 0; b < (1 << acq_i.size); b++)
-        l2_mem.write(acq_i.addr + b, acq_i.data[8*b+:8]);
+        response.line = acquire.addr;
+        for (int b = 0; b < (1 << acquire.size); b++)
+        l2_mem.write(acquire.addr + b, acquire.data[8*b+:8]);
         response.due = cycle + urange(4, 20);
       end
     endcase
@@ -362,6 +410,8 @@ module lsu_l2
       if (link_reset_ack_o && link_reset_req_i) begin
         link_up = 1;
         link_resets++;
+        link_up_edge = cycle;
+        first_acquire_edge = 0;
       end
     end
 
@@ -369,7 +419,7 @@ module lsu_l2
     if (link_reset_req_i) begin
       if (ack_delay < 0) begin
         drop_everything();
-        ack_delay = urange(1, 20);
+        ack_delay = (link_ack_delay >= 0) ? link_ack_delay : urange(1, 20);
       end else if (ack_delay > 0) ack_delay--;
       acq_ready_o <= 0;
       gack_ready_o <= 0;
@@ -385,7 +435,20 @@ module lsu_l2
     link_reset_ack_o <= 0;
 
     // Acquire channel
-    if (acq_valid_i && acq_ready_o && link_up) take_acquire();
+    if (acq_valid_i && acq_ready_o && link_up) begin
+      longint unsigned line = acq_i.addr >> 6;
+      if (first_acquire_edge == 0) first_acquire_edge = cycle;
+      if (acq_i.op inside {ACQ_S, ACQ_M}) begin
+        acquires_of[line] = acquires_of.exists(line) ? acquires_of[line] + 1 : 1;
+        if (!first_acquire.exists(line)) first_acquire[line] = acq_i.op;
+        if (probe_sent.exists(line)) begin
+          check(!acquire_deferred.exists(line), $sformatf(
+                "second acquire for line %h while its probe is unanswered", line << 6));
+          acquire_deferred[line] = acq_i;
+          acquires_deferred++;
+        end else take_acquire(acq_i);
+      end else take_acquire(acq_i);
+    end
     if (gack_valid_i && gack_ready_o && link_up) begin
       if (!awaiting_ack.exists(gack_i.sink))
         fail($sformatf("grant-ack with unknown sink %0d", gack_i.sink));
@@ -412,6 +475,11 @@ module lsu_l2
             current.op == GNT_M ? MESI_M : current.op == GNT_E ? MESI_E : MESI_S
         };
         next_sink = (next_sink + 1) % (1 << SINK_W);
+        // Another hart asks for the line at once, and rule 1 holds the probe until the grant-ack.
+        if (probe_on_grant_pct > 0 && chance(probe_on_grant_pct)) begin
+          probe_waiting.push_back('{current.line, PRB_TO_I, 0});
+          probes_on_grant++;
+        end
       end
     end
     if (!response_active) begin
@@ -445,22 +513,37 @@ module lsu_l2
     if (!probe_offered) start_probe();
 
     // Probe answers
+    while (pack_arrivals.size() > 0 && pack_arrivals[0].due <= cycle) begin
+      pack_arrival_t arrival = pack_arrivals.pop_front();
+      finish_probe(arrival.first, arrival.with_data, arrival.second);
+    end
     if (pack_valid_i && pack_ready_o) begin
       longint unsigned line = line_of(pack_i.line);
       if (!pack_second) begin
         if (!probe_sent.exists(line))
           fail($sformatf("probe answer for line %h without a probe", line << 6));
-        else if (pack_i.op == PACK_DATA) begin
-          check(pack_i.beat == 0, "probe data starts with beat 1");
-          pack_first  = pack_i;
-          pack_second = 1;
-        end else finish_probe(pack_i, 0, pack_i);
+        else begin
+          // Rule 2: a probe that met a release is answered only after the release-ack. An
+          // answer of I to a probe that a release overtook means the L1 took it in that window.
+          if (probe_in_release[line] || (release_seen_during_probe[line] && pack_i.had == MESI_I))
+            check(!release_open.exists(line), $sformatf(
+                  "probe of line %h answered before the release-ack of its release", line << 6));
+          if (pack_i.op == PACK_DATA) begin
+            check(pack_i.beat == 0, "probe data starts with beat 1");
+            pack_first  = pack_i;
+            pack_second = 1;
+          end else pack_arrivals.push_back('{cycle + pack_delay, pack_i, 0, pack_i});
+        end
       end else begin
         check(pack_i.op == PACK_DATA && pack_i.beat == 1 && pack_i.line == pack_first.line,
               "second probe data beat does not follow the first");
         pack_second = 0;
-        finish_probe(pack_first, 1, pack_i);
+        pack_arrivals.push_back('{cycle + pack_delay, pack_first, 1, pack_i});
       end
+    end
+    while (pack_arrivals.size() > 0 && pack_arrivals[0].due <= cycle) begin
+      pack_arrival_t arrival = pack_arrivals.pop_front();
+      finish_probe(arrival.first, arrival.with_data, arrival.second);
     end
 
     // Releases
@@ -493,11 +576,11 @@ module lsu_l2
       end
     end
 
-    acq_ready_o <= link_up && chance(85);
+    acq_ready_o <= link_up && chance(acq_ready_pct);
     // The L2 keeps grant-ack and probe answer ready, since the L1 may not wait on them.
     gack_ready_o <= link_up;
     pack_ready_o <= link_up;
-    rel_ready_o <= link_up && chance(85);
+    rel_ready_o <= link_up && chance(rel_ready_pct);
     gnt_valid_o <= beat_offered;
     gnt_o <= beat_offered ? beat_payload : '0;
     prb_valid_o <= probe_offered;

@@ -365,8 +365,9 @@ module lsu_rob
     foreach (group_entries[i]) begin
       rob_entry entry = group_entries[i];
       entry.inst = ++inst_counter;
-      entry.ready_edge = cycle +
-          ((entry.op.issue_delay >= 0) ? entry.op.issue_delay : urange(1, issue_delay_max));
+      // An operation may issue two cycles after its dispatch at the earliest.
+      entry.ready_edge = cycle + ((entry.op.issue_delay >= 2) ? entry.op.issue_delay :
+                                  (entry.op.issue_delay >= 0) ? 2 : urange(2, issue_delay_max));
       if (entry.op.kind == K_LOAD || entry.op.kind == K_STORE || entry.op.kind == K_FENCE) begin
         while (!group_disp[slot].valid) slot++;
         check(group_disp[slot].rob_idx == idx, "dispatch slot bookkeeping");

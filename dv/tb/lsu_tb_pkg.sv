@@ -41,11 +41,19 @@ package lsu_tb_pkg;
   int probe_pct = 0;  // chance per cycle of a probe for another hart
   int other_write_pct = 50;  // chance that a probe to I ends in an other-hart write
   int fill_error_pct = 0;  // chance per fill beat of an injected error
+  int fill_error_forced = -1;  // +fill_errors=N, replaces the test's own rate
   bit fill_double_errors = 0;  // also inject double-bit errors and corrupt beats
   int walk_latency_max = 40;
   bit random_init = 0;  // random inputs in reset
   bit stop_dispatch = 0;
   bit check_drain = 1;  // fences check the directory for drained store lines
+  int acq_ready_pct = 85;  // chance per cycle that the L2 takes an acquire
+  int rel_ready_pct = 85;  // chance per cycle that the L2 takes a release beat
+  int rack_delay_min = 1;  // release taken to release-ack offered
+  int rack_delay_max = 12;
+  int pack_delay = 0;  // probe answer taken to directory update, so a release can overtake it
+  int link_ack_delay = -1;  // link-reset request to acknowledge, -1 for 1 to 20 cycles
+  int probe_on_grant_pct = 0;  // chance of a probe to I queued at the last beat of a grant
 
   // SHARED OBJECTS
   ref_mem l2_mem;  // the L2 model's memory
@@ -77,6 +85,10 @@ package lsu_tb_pkg;
   } probe_req_t;
   probe_req_t probe_queue[$];
   int probes_done;
+
+  function automatic int fill_errors();
+    return (fill_error_forced >= 0) ? fill_error_forced : fill_error_pct;
+  endfunction
 
   function automatic lcr_mesi_e dir_state(longint unsigned line);
     return dir.exists(line) ? dir[line] : MESI_I;

@@ -1124,6 +1124,8 @@ module tb_lsu;
     drain_and_compare();
   endtask
 
+  `include "tb_lsu_miss.svh"
+
   // MAIN
   initial begin
     int seed;
@@ -1142,6 +1144,7 @@ module tb_lsu;
     if ($test$plusargs("no_load_hold")) hold_loads_for_stores = 0;
     if ($test$plusargs("no_drain_check")) check_drain = 0;
     if ($value$plusargs("grant_latency=%d", seed)) grant_latency = seed;
+    if ($value$plusargs("fill_errors=%d", seed)) fill_error_forced = seed;
     $display("test %s, loads wait for older overlapping store addresses: %s", name,
              hold_loads_for_stores ? "on" : "off");
     repeat (5) @(posedge clk);
@@ -1159,6 +1162,12 @@ module tb_lsu;
       "reset_apb": test_reset_apb();
       "random": test_random(3000);
       "throughput": test_throughput();
+      "coh_cases": test_coh_cases();
+      "drain_probe": test_drain_probe();
+      "probe_on_grant": test_probe_on_grant();
+      "link_reset": test_link_reset();
+      "refill": test_refill();
+      "litmus": test_litmus();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();
