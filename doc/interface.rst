@@ -101,7 +101,8 @@ Dispatch
 A group is accepted in a cycle where ``disp_ready_o`` is high and some slot is valid. Valid slots need not be
 contiguous. A dispatch in a cycle where ``flush_valid_i`` is high is ignored, and the ROB dispatches it again later
 if it still wants it. ``disp_ready_o`` is low in the cycle after a flush. Entry indices wrap at 72 (LQ) and 48 (SQ). Each load records the SQ tail at its slot, which
-bounds its older stores.
+bounds its older stores. An accepted group enters the queues one cycle after its dispatch, and the indices and
+free counts shown in that cycle already count it.
 
 Issue
 -----
@@ -127,7 +128,7 @@ Issue
      - in/out
      - scalar operands of a vector operation (base, stride, poison) by LQ or SQ index.
 
-An operation is issued once on its port. Either load port can take any load. ``ld_issue_ready_o[p]`` is low in a
+An operation is issued once on its port, two or more cycles after the cycle in which it was dispatched. Either load port can take any load. ``ld_issue_ready_o[p]`` is low in a
 cycle where a replay takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
 and store data may arrive in either order and in any cycles after dispatch. The address is ``base + sext(imm)``. An
 issue in a flush cycle for an operation that the flush kills is dropped. Issuing an operation that is not dispatched
@@ -394,6 +395,26 @@ The ordering and race rules of the protocol are settled by the model check in ``
 arrive with the fill data and are stored as received. A beat with ``corrupt`` set is stored with a check pattern
 that always decodes as uncorrectable. Probe and release data are corrected on the way out, or sent with ``corrupt``.
 
+Uncached accesses
+-----------------
+
+Loads and stores to a PMA region with ``io`` set never use the cache. The LSU performs them one at a time, each as
+one message on the acquire channel with ``source`` 16 and the byte address and size of the access. ``ACQ_PUT``
+carries the store bytes from ``data[7:0]`` up. At most one uncached message is outstanding, and its response is a
+single beat: ``GNT_DATA`` with the bytes from ``data[7:0]`` up, or ``GNT_PUTACK``. A response with ``source`` 16 never
+changes the cache and takes no grant-ack.
+
+An I/O load is performed only when it is the ROB head and no older store is left in the SQ or the CSB. The LSU then
+raises ``nonspec_req_o`` and sends ``ACQ_GET`` only after ``nonspec_gnt_i``. A flush that kills the load before the
+grant drops the request, and no message is sent. The load writes back on a load pipe like any other, with its wakeup
+two cycles earlier. A ``denied`` response makes it an access fault (cause 5, tval = VA) that writes back with
+``poison`` and ``fault`` set.
+
+An I/O store is sent after it has committed, once it is at the SQ head and every older store has left the CSB. It
+needs no non-speculative request. The store leaves the SQ when ``GNT_PUTACK`` arrives, so until then it counts as an
+older store for fences, SFENCE.VMA and later I/O loads. ``denied`` on a put is ignored, and the poison of a store is
+not sent.
+
 APB error log
 -------------
 
@@ -507,3 +528,7 @@ Where requests meet
      - the load joins that MSHR and replays after its fill
    * - AMO, SC or uncached store after a W,W fence barrier in the CSB
      - it waits until no older barrier remains in the SQ or the CSB
+   * - an uncached message and an MSHR acquire in one cycle
+     - the uncached message goes first, unless the MSHR acquire was offered in the previous cycle and not accepted
+   * - a flush and an I/O load waiting for ``nonspec_gnt_i``
+     - the request drops and no message is sent

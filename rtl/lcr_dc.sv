@@ -55,7 +55,16 @@ module lcr_dc
     output logic      rack_ready_o,
     input  lcr_rack_t rack_i,
     output logic      link_reset_req_o,
-    input  logic      link_reset_ack_i
+    input  logic      link_reset_ack_i,
+
+    // UNCACHED ACCESS
+    input  logic        io_acq_valid_i,
+    output logic        io_acq_ready_o,
+    input  lcr_acq_t    io_acq_i,
+    output logic        io_gnt_valid_o,  // source 16 response taken
+    output lcr_gnt_op_e io_gnt_op_o,
+    output xword_t      io_gnt_data_o,
+    output logic        io_gnt_denied_o
 );
 
   `include "lcr_assert.svh"
@@ -153,6 +162,10 @@ module lcr_dc
 
   // Miss path
   logic link_up;
+  logic mshr_acq_valid;
+  logic mshr_acq_ready;
+  lcr_acq_t mshr_acq;
+  logic mshr_gnt_valid;
   logic [LD_PIPES-1:0] ld_miss;
   logic [LD_PIPES-1:0] ld_wait;
   mshr_idx_t [LD_PIPES-1:0] ld_mshr;
@@ -506,10 +519,10 @@ module lcr_dc
       .evict_mshr_o      (evict_mshr),
       .victim_read_done_i(victim_read_done),
       .victim_read_mshr_i(victim_read_mshr),
-      .acq_valid_o       (acq_valid_o),
-      .acq_ready_i       (acq_ready_i),
-      .acq_o             (acq_o),
-      .gnt_valid_i       (gnt_valid_i),
+      .acq_valid_o       (mshr_acq_valid),
+      .acq_ready_i       (mshr_acq_ready),
+      .acq_o             (mshr_acq),
+      .gnt_valid_i       (mshr_gnt_valid),
       .gnt_ready_o       (gnt_ready_o),
       .gnt_i             (gnt_i),
       .gack_valid_o      (gack_valid_o),
@@ -541,6 +554,32 @@ module lcr_dc
       .fill_event_o      (fill_valid_o),
       .fill_event_mshr_o (fill_mshr_o)
   );
+
+  // UNCACHED ACQUIRE AND RESPONSE
+  // The uncached access holds the ROB head, so it goes first, except over an MSHR acquire that
+  // already waits on the channel. Responses with source 16 never reach the MSHRs.
+  logic io_win;
+  logic acq_mshr_hold_q;
+
+  assign io_win = link_up && io_acq_valid_i && !acq_mshr_hold_q;
+  assign acq_valid_o = io_win || mshr_acq_valid;
+  assign acq_o = io_win ? io_acq_i : mshr_acq;
+  assign mshr_acq_ready = acq_ready_i && !io_win;
+  assign io_acq_ready_o = acq_ready_i && io_win;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_mshr_hold_q <= 1'b0;
+    end else begin
+      acq_mshr_hold_q <= mshr_acq_valid && !io_win && !acq_ready_i;
+    end
+  end
+
+  assign mshr_gnt_valid = gnt_valid_i && gnt_i.source != SOURCE_UNCACHED;
+  assign io_gnt_valid_o = gnt_valid_i && gnt_ready_o && gnt_i.source == SOURCE_UNCACHED;
+  assign io_gnt_op_o = gnt_i.op;
+  assign io_gnt_data_o = gnt_i.data[XLEN-1:0];
+  assign io_gnt_denied_o = gnt_i.denied;
 
   // WRITE-BACK BUFFER
   assign lookup_line = {
@@ -699,6 +738,11 @@ module lcr_dc
       a_no_state_write_on_evicted_way,
       state_wr_valid[0] |-> !(evict_valid[0] && state_wr_set[0] == state_wr_set[1] && state_wr_way[0] == state_wr_way[1]))
   `LCR_ASSERT(a_mark_before_pack, pack_valid_o |-> !probe_mark_valid)
+  `LCR_ASSERT(a_uncached_source, io_acq_valid_i |-> io_acq_i.source == SOURCE_UNCACHED)
+  `LCR_ASSERT(
+      a_uncached_response,
+      link_up && gnt_valid_i && gnt_i.source == SOURCE_UNCACHED |-> gnt_i.op inside {GNT_DATA, GNT_PUTACK})
+  `LCR_COVER(c_acquires_meet, io_acq_valid_i && mshr_acq_valid)
   `LCR_COVER(c_drain_pins_victim_set, victim_block[0] != reserved[0] && pin_valid != '0)
   `LCR_COVER(c_load_beside_drain, (ld_rsp_o[0].granted || ld_rsp_o[1].granted) && drain_wr_gnt)
   `LCR_COVER(c_drain_blocked_by_probe, check_valid && check_blocked)

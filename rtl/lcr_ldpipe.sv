@@ -55,6 +55,20 @@ module lcr_ldpipe
     input rob_idx_t flush_rob_idx_i,
     input rob_idx_t rob_head_i,
 
+    // UNCACHED LOADS
+    input  logic      io_take_ok_i,       // L2
+    input  logic      io_done_i,          // L2
+    input  lq_idx_t   io_lq_idx_i,
+    input  rob_idx_t  io_rob_idx_i,
+    input  xword_t    io_data_i,          // L3
+    input  logic      io_denied_i,        // L3
+    output logic      io_take_valid_o,    // L3
+    output lq_idx_t   io_take_lq_idx_o,
+    output rob_idx_t  io_take_rob_idx_o,
+    output pa_t       io_take_pa_o,
+    output lcr_size_e io_take_size_o,
+    output logic      io_release_o,       // L3
+
     // RESULT, L3
     output lcr_ld_result_t       ld_result_o,
     output logic           [2:0] ld_result_src_o,    // data sources {CSB, SQ, cache}
@@ -153,6 +167,8 @@ module lcr_ldpipe
     logic       granted;
     logic       mshr_wait;
     mshr_idx_t  mshr_id;
+    logic       io_start;     // hand the load to the uncached unit
+    logic       uncached;     // completing pass, data from the uncached unit
   } l3_op_t;
 
   function automatic logic killed(rob_idx_t rob_idx, logic flush_valid, rob_idx_t flush_rob_idx,
@@ -338,6 +354,9 @@ module lcr_ldpipe
   logic          pmp_fault;
   lcr_pma_attr_t pma_attr;
   logic          pma_denied;
+  logic          io_access;
+  logic          io_response;
+  logic          io_start;
   verdict_t      l2_early;
 
   assign l2_kill = killed(l2_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
@@ -361,6 +380,13 @@ module lcr_ldpipe
 
   // I/O regions take no misaligned access.
   assign pma_denied = !pma_attr.hit || !pma_attr.readable || (pma_attr.io && l2_q.misaligned);
+
+  // UNCACHED LOADS
+  // An I/O load is handed to the uncached unit in L3 when it is the ROB head and the unit is free. It
+  // replays with RP_HEAD until the unit holds its response, and the pass that finds it completes.
+  assign io_access = l2_access && pma_attr.io && !pma_denied && !pmp_fault;
+  assign io_response = io_done_i && io_lq_idx_i == l2_q.lq_idx && io_rob_idx_i == l2_q.rob_idx;
+  assign io_start = io_access && !io_response && io_take_ok_i && l2_q.rob_idx == rob_head_i;
 
   // CACHE AND FORWARDING REQUESTS
   // PMP gates the cache request, so no miss can ever be sent for a denied address. This
@@ -395,7 +421,7 @@ module lcr_ldpipe
       l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_PAGE);
     end else if (l2_q.access_fault || pmp_fault || pma_denied) begin
       l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
-    end else if (pma_attr.io) begin
+    end else if (pma_attr.io && !io_response) begin
       l2_early = verdict(LD_REPLAY, RP_HEAD, '0, CAUSE_NONE);
     end
   end
@@ -428,6 +454,8 @@ module lcr_ldpipe
     l3_d.granted     = dc_ld_rsp_i.granted;
     l3_d.mshr_wait   = dc_ld_rsp_i.mshr_wait;
     l3_d.mshr_id     = dc_ld_rsp_i.mshr_id;
+    l3_d.io_start    = io_start;
+    l3_d.uncached    = io_access && io_response;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,6 +475,7 @@ module lcr_ldpipe
   // L3 MERGE
   logic       l3_kill;
   logic       l3_live;
+  fwd_bytes_t sq_view;
   byte_mask_t sq_bytes;
   byte_mask_t csb_bytes;
   byte_mask_t cache_bytes;
@@ -459,17 +488,27 @@ module lcr_ldpipe
   assign l3_kill = killed(l3_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
   assign l3_live = l3_valid_q && !l3_kill;
 
-  assign sq_bytes = l3_q.sq.mask & l3_q.byte_mask;
-  assign csb_bytes = l3_q.csb.mask & ~l3_q.sq.mask & l3_q.byte_mask;
-  assign cache_bytes = l3_q.byte_mask & ~(l3_q.sq.mask | l3_q.csb.mask);
+  // The uncached response enters as SQ bytes that cover the load, which keeps it off the RAM path.
+  always_comb begin
+    sq_view = l3_q.sq;
+    if (l3_q.uncached) begin
+      sq_view.mask   = '1;
+      sq_view.data   = io_denied_i ? '0 : io_data_i;
+      sq_view.poison = 1'b0;
+    end
+  end
+
+  assign sq_bytes = sq_view.mask & l3_q.byte_mask;
+  assign csb_bytes = l3_q.csb.mask & ~sq_view.mask & l3_q.byte_mask;
+  assign cache_bytes = l3_q.byte_mask & ~(sq_view.mask | l3_q.csb.mask);
   assign need_cache = |cache_bytes;
-  assign fwd_poison = (|sq_bytes && l3_q.sq.poison) || (|csb_bytes && l3_q.csb.poison);
+  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && l3_q.csb.poison);
 
   // Cache bytes, CSB bytes over them, SQ bytes over those
   always_comb begin
     for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
-      if (l3_q.sq.mask[index]) begin
-        merged[8*index+:8] = l3_q.sq.data[8*index+:8];
+      if (sq_view.mask[index]) begin
+        merged[8*index+:8] = sq_view.data[8*index+:8];
       end else if (l3_q.csb.mask[index]) begin
         merged[8*index+:8] = l3_q.csb.data[8*index+:8];
       end else begin
@@ -496,6 +535,10 @@ module lcr_ldpipe
     l3_verdict.poison = fwd_poison;
     if (l3_q.early.decided) begin
       l3_verdict = l3_q.early;
+    end else if (l3_q.uncached) begin
+      if (io_denied_i) begin
+        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
+      end
     end else if (l3_q.sq_replay) begin
       l3_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_q.sq_wait_idx), CAUSE_NONE);
     end else if (need_cache) begin
@@ -527,7 +570,7 @@ module lcr_ldpipe
     ld_result_o.poison   = l3_verdict.poison;
   end
 
-  assign ld_result_src_o = {|csb_bytes, |sq_bytes, need_cache};
+  assign ld_result_src_o = {|csb_bytes, |sq_bytes && !l3_q.uncached, need_cache};
 
   // ERROR EVENT
   always_comb begin
@@ -539,6 +582,14 @@ module lcr_ldpipe
     err_event_o.syndrome = dc_ld_data_i.syndrome;
     err_event_o.paddr = l3_q.pa;
   end
+
+  // UNCACHED TAKE AND RELEASE
+  assign io_take_valid_o = l3_live && l3_q.io_start;
+  assign io_take_lq_idx_o = l3_q.lq_idx;
+  assign io_take_rob_idx_o = l3_q.rob_idx;
+  assign io_take_pa_o = l3_q.pa;
+  assign io_take_size_o = l3_q.size;
+  assign io_release_o = l3_live && l3_q.uncached;
 
   assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
   assign fault_wr_lq_idx_o = l3_q.lq_idx;
@@ -609,6 +660,11 @@ module lcr_ldpipe
       a_no_correctable_error,
       l3_live && !l3_q.early.decided && !l3_q.sq_replay && need_cache && !l3_q.tag_busy && l3_q.hit && l3_q.granted |-> !dc_ld_data_i.ce)
 
+  // Uncached loads
+  `LCR_ASSERT(a_take_replays,
+              io_take_valid_o |-> ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_ASSERT(a_release_writes_back, io_release_o |-> ld_wb_valid_o && !need_cache)
+
   `LCR_COVER(c_replay_pass, l0_valid && l0_replay)
   `LCR_COVER(c_poisoned_base,
              ld_wb_valid_o && l3_q.early.decided && ld_wb_o.poison && !ld_wb_o.fault)
@@ -622,6 +678,11 @@ module lcr_ldpipe
   `LCR_COVER(c_replay_bank, ld_cancel_valid_o && ld_result_o.reason == RP_BANK)
   `LCR_COVER(c_replay_fence, ld_cancel_valid_o && ld_result_o.reason == RP_FENCE)
   `LCR_COVER(c_replay_head, ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_COVER(c_uncached_take, io_take_valid_o)
+  `LCR_COVER(c_uncached_done, io_release_o && !ld_wb_o.fault)
+  `LCR_COVER(c_uncached_denied, io_release_o && ld_wb_o.fault)
+  `LCR_COVER(c_io_spin,
+             ld_cancel_valid_o && ld_result_o.reason == RP_HEAD && l3_q.rob_idx == rob_head_i)
   `LCR_COVER(c_flush_l2, l2_valid_q && l2_kill)
   `LCR_COVER(c_flush_l3, l3_valid_q && l3_kill)
 

@@ -185,6 +185,67 @@ module lcr_lsu
       && sq_free_o >= SQ_CNT_W'(DISPATCH_W);
   assign disp_fire = disp_ready_o && disp_any && !flush_valid_i;
 
+  // DISPATCH REGISTER
+  // An accepted group is registered and enters the queues one cycle later, so the slot decode and the
+  // entry writes start from flops. The indices and free counts shown to rename already count the
+  // registered group.
+  lcr_disp_t [DISPATCH_W-1:0] disp_q;
+  logic disp_fire_q;
+  logic [2:0] lq_pending_q;
+  logic [2:0] sq_pending_q;
+  logic [2:0] lq_pending_d;
+  logic [2:0] sq_pending_d;
+  lq_idx_t [DISPATCH_W-1:0] lq_alloc_idx;
+  sq_idx_t [DISPATCH_W-1:0] sq_alloc_idx;
+  logic [LQ_CNT_W-1:0] lq_free;
+  logic [SQ_CNT_W-1:0] sq_free;
+
+  always_comb begin
+    lq_pending_d = '0;
+    sq_pending_d = '0;
+    for (int unsigned slot = 0; slot < DISPATCH_W; slot++) begin
+      if (disp_i[slot].valid) begin
+        if (disp_i[slot].op inside {OP_LOAD, OP_VLOAD}) begin
+          lq_pending_d = lq_pending_d + 3'd1;
+        end else begin
+          sq_pending_d = sq_pending_d + 3'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_fire_q  <= 1'b0;
+      lq_pending_q <= '0;
+      sq_pending_q <= '0;
+    end else begin
+      disp_fire_q  <= disp_fire;
+      lq_pending_q <= disp_fire ? lq_pending_d : '0;
+      sq_pending_q <= disp_fire ? sq_pending_d : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    disp_q <= disp_i;
+  end
+
+  assign lq_free_o = lq_free - LQ_CNT_W'(lq_pending_q);
+  assign sq_free_o = sq_free - SQ_CNT_W'(sq_pending_q);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < DISPATCH_W; slot++) begin
+      logic [LQ_IDX_W:0] lq_next;
+      logic [SQ_IDX_W:0] sq_next;
+      lq_next = {1'b0, lq_alloc_idx[0]} + (LQ_IDX_W + 1)'(lq_pending_q) + (LQ_IDX_W + 1)'(slot);
+      sq_next = {1'b0, sq_alloc_idx[0]} + (SQ_IDX_W + 1)'(sq_pending_q) + (SQ_IDX_W + 1)'(slot);
+      disp_lq_idx_o[slot] = lq_next >= (LQ_IDX_W + 1)'(LQ_DEPTH) ?
+          lq_idx_t'(lq_next - (LQ_IDX_W + 1)'(LQ_DEPTH)) : lq_idx_t'(lq_next);
+      disp_sq_idx_o[slot] = sq_next >= (SQ_IDX_W + 1)'(SQ_DEPTH) ?
+          sq_idx_t'(sq_next - (SQ_IDX_W + 1)'(SQ_DEPTH)) : sq_idx_t'(sq_next);
+    end
+  end
+
   // Shared nets
   lcr_wake_t wake;
   lcr_replay_pick_t [LD_PIPES-1:0] replay_pick;
@@ -276,6 +337,33 @@ module lcr_lsu
   logic line_mark_valid;
   logic [LINE_ADDR_W-1:0] line_mark;
 
+  // Uncached nets
+  logic io_take_ok;
+  logic io_done;
+  lq_idx_t io_lq_idx;
+  rob_idx_t io_rob_idx;
+  xword_t io_data;
+  logic io_denied;
+  logic [LD_PIPES-1:0] io_take_valid;
+  lq_idx_t [LD_PIPES-1:0] io_take_lq_idx;
+  rob_idx_t [LD_PIPES-1:0] io_take_rob_idx;
+  pa_t [LD_PIPES-1:0] io_take_pa;
+  lcr_size_e [LD_PIPES-1:0] io_take_size;
+  logic [LD_PIPES-1:0] io_release;
+  logic io_st_valid;
+  logic io_st_ready;
+  pa_t io_st_pa;
+  lcr_size_e io_st_size;
+  xword_t io_st_data;
+  logic io_st_poison;
+  logic io_acq_valid;
+  logic io_acq_ready;
+  lcr_acq_t io_acq;
+  logic io_gnt_valid;
+  lcr_gnt_op_e io_gnt_op;
+  xword_t io_gnt_data;
+  logic io_gnt_denied;
+
   // LOAD QUEUE
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lq_issue
     assign lq_issue_valid[pipe] = ld_issue_valid_i[pipe] && ld_issue_ready_o[pipe];
@@ -284,12 +372,12 @@ module lcr_lsu
   lcr_lq u_lq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .disp_i            (disp_i),
-      .disp_fire_i       (disp_fire),
+      .disp_i            (disp_q),
+      .disp_fire_i       (disp_fire_q),
       .sq_tail_at_slot_i (sq_tail_at_slot),
-      .lq_alloc_idx_o    (disp_lq_idx_o),
+      .lq_alloc_idx_o    (lq_alloc_idx),
       .lq_alloc_valid_o  (lq_alloc_valid),
-      .lq_free_o         (lq_free_o),
+      .lq_free_o         (lq_free),
       .issue_valid_i     (lq_issue_valid),
       .issue_lq_idx_i    ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
       .rd_idx_i          (lq_rd_idx),
@@ -373,6 +461,18 @@ module lcr_lsu
         .flush_valid_i        (flush_valid_q),
         .flush_rob_idx_i      (flush_rob_idx_q),
         .rob_head_i           (rob_head_q),
+        .io_take_ok_i         (io_take_ok),
+        .io_done_i            (io_done),
+        .io_lq_idx_i          (io_lq_idx),
+        .io_rob_idx_i         (io_rob_idx),
+        .io_data_i            (io_data),
+        .io_denied_i          (io_denied),
+        .io_take_valid_o      (io_take_valid[pipe]),
+        .io_take_lq_idx_o     (io_take_lq_idx[pipe]),
+        .io_take_rob_idx_o    (io_take_rob_idx[pipe]),
+        .io_take_pa_o         (io_take_pa[pipe]),
+        .io_take_size_o       (io_take_size[pipe]),
+        .io_release_o         (io_release[pipe]),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
         .err_event_o          (err_event[pipe]),
@@ -453,12 +553,12 @@ module lcr_lsu
       .flush_rob_idx_i                (flush_rob_idx_q),
       .rob_head_i                     (rob_head_q),
       .sq_kill_o                      (sq_kill),
-      .disp_i                         (disp_i),
-      .disp_fire_i                    (disp_fire),
+      .disp_i                         (disp_q),
+      .disp_fire_i                    (disp_fire_q),
       .sq_alloc_valid_o               (sq_alloc_valid),
-      .sq_alloc_idx_o                 (disp_sq_idx_o),
+      .sq_alloc_idx_o                 (sq_alloc_idx),
       .sq_tail_at_slot_o              (sq_tail_at_slot),
-      .sq_free_o                      (sq_free_o),
+      .sq_free_o                      (sq_free),
       .info_idx_i                     (sq_info_idx),
       .info_op_o                      (sq_info_op),
       .info_size_o                    (sq_info_size),
@@ -502,12 +602,12 @@ module lcr_lsu
       .csb_wr_mask_o                  (csb_wr_mask),
       .csb_wr_word_o                  (csb_wr_word),
       .csb_wr_poison_o                (csb_wr_poison),
-      .io_st_valid_o                  (),
-      .io_st_ready_i                  (1'b0),
-      .io_st_pa_o                     (),
-      .io_st_size_o                   (),
-      .io_st_data_o                   (),
-      .io_st_poison_o                 ()
+      .io_st_valid_o                  (io_st_valid),
+      .io_st_ready_i                  (io_st_ready),
+      .io_st_pa_o                     (io_st_pa),
+      .io_st_size_o                   (io_st_size),
+      .io_st_data_o                   (io_st_data),
+      .io_st_poison_o                 (io_st_poison)
   );
 
   // COMMITTED STORE BUFFER
@@ -574,7 +674,53 @@ module lcr_lsu
       .rack_ready_o     (rack_ready_o),
       .rack_i           (rack_i),
       .link_reset_req_o (link_reset_req_o),
-      .link_reset_ack_i (link_reset_ack_i)
+      .link_reset_ack_i (link_reset_ack_i),
+      .io_acq_valid_i   (io_acq_valid),
+      .io_acq_ready_o   (io_acq_ready),
+      .io_acq_i         (io_acq),
+      .io_gnt_valid_o   (io_gnt_valid),
+      .io_gnt_op_o      (io_gnt_op),
+      .io_gnt_data_o    (io_gnt_data),
+      .io_gnt_denied_o  (io_gnt_denied)
+  );
+
+  // UNCACHED ACCESS
+  lcr_uncached u_uncached (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_valid_i    (flush_valid_q),
+      .flush_rob_idx_i  (flush_rob_idx_q),
+      .rob_head_i       (rob_head_q),
+      .take_ok_o        (io_take_ok),
+      .take_valid_i     (io_take_valid),
+      .take_lq_idx_i    (io_take_lq_idx),
+      .take_rob_idx_i   (io_take_rob_idx),
+      .take_pa_i        (io_take_pa),
+      .take_size_i      (io_take_size),
+      .load_done_o      (io_done),
+      .load_lq_idx_o    (io_lq_idx),
+      .load_rob_idx_o   (io_rob_idx),
+      .load_data_o      (io_data),
+      .load_denied_o    (io_denied),
+      .release_i        (io_release),
+      .stores_drained_i (stores_drained),
+      .nonspec_req_o    (nonspec_req_o),
+      .nonspec_rob_idx_o(nonspec_rob_idx_o),
+      .nonspec_gnt_i    (nonspec_gnt_i),
+      .io_st_valid_i    (io_st_valid),
+      .io_st_ready_o    (io_st_ready),
+      .io_st_pa_i       (io_st_pa),
+      .io_st_size_i     (io_st_size),
+      .io_st_data_i     (io_st_data),
+      .io_st_poison_i   (io_st_poison),
+      .csb_idle_i       (csb_empty && !drain_busy),
+      .acq_valid_o      (io_acq_valid),
+      .acq_ready_i      (io_acq_ready),
+      .acq_o            (io_acq),
+      .gnt_valid_i      (io_gnt_valid),
+      .gnt_op_i         (io_gnt_op),
+      .gnt_data_i       (io_gnt_data),
+      .gnt_denied_i     (io_gnt_denied)
   );
 
   // FAULT TRACKER
@@ -594,9 +740,9 @@ module lcr_lsu
       .clk_i                          (clk_i),
       .rst_ni                         (rst_ni),
       .lq_alloc_valid_i               (lq_alloc_valid),
-      .lq_alloc_idx_i                 (disp_lq_idx_o),
+      .lq_alloc_idx_i                 (lq_alloc_idx),
       .sq_alloc_valid_i               (sq_alloc_valid),
-      .sq_alloc_idx_i                 (disp_sq_idx_o),
+      .sq_alloc_idx_i                 (sq_alloc_idx),
       .lq_kill_i                      (lq_kill),
       .sq_kill_i                      (sq_kill),
       .flush_valid_i                  (flush_valid_q),
@@ -656,8 +802,6 @@ module lcr_lsu
 
   // PORTS NOT YET SERVED
   assign vop_issue_ready_o = 1'b0;
-  assign nonspec_req_o = 1'b0;
-  assign nonspec_rob_idx_o = '0;
   assign ordrep_valid_o = 1'b0;
   assign ordrep_rob_idx_o = '0;
   assign vrf_rd_valid_o = 1'b0;
@@ -666,7 +810,7 @@ module lcr_lsu
   assign vrf_wr_o = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, nonspec_gnt_i, vrf_rd_ready_i,
+  assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, vrf_rd_ready_i,
                            vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i};
 
   // ASSERTIONS

@@ -36,4 +36,5 @@ rtl/lcr_dc_link.sv
 rtl/lcr_dc.sv
 rtl/lcr_sync.sv
 rtl/lcr_errlog.sv
+rtl/lcr_uncached.sv
 rtl/lcr_lsu.sv

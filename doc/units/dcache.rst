@@ -120,12 +120,16 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
        conflict. A misaligned load is granted only if it wins both its RAMs.
    * - 5
      - drain write slot
-     - takes a RAM that no live load requests
+     - takes a RAM that no live load requests, or any RAM when it was refused in the previous cycle
    * - 6
      - drain read slot
      - as the write slot, and never on the RAM the write slot uses in the same cycle
 
 A load that loses its RAM replays with RP_BANK. Scrubs are not built.
+
+A drain slot that was refused in one cycle goes ahead of loads in the next. A refused read stalls W0 and a refused
+write can fill the write queue, while a load that loses costs one replay. In the random-hit throughput test this
+raises the load replays from about 0.03 to 0.04 per load.
 
 Control pipe
 ~~~~~~~~~~~~
@@ -164,8 +168,9 @@ Drain lane
 ~~~~~~~~~~
 
 The drain accepts a ``lcr_drain_req_t`` on a valid/ready handshake and latches it whole into one of eight slots.
-Slots are used in order as a ring. Eight slots cover the latency of about seven cycles from accept to the last
-write of a one-word entry at one entry a cycle.
+Slots are used in order as a ring, and the oldest slot is freed in the cycle of its response, so it can take a new
+entry from the next cycle. Eight slots cover the latency of about seven cycles from accept to the last write of a
+one-word entry at one entry a cycle.
 
 Each slot passes three steps in arrival order:
 
@@ -173,10 +178,16 @@ Each slot passes three steps in arrival order:
 #. W0 word select. The oldest checked slot issues one word a cycle, lowest word first. A full word (all eight mask
    bytes) goes straight on. A partial word first takes the read slot, and it waits until the read is granted.
 #. W1 merge. The old word is decoded and corrected, the new bytes are merged over it, and the word is encoded and
-   pushed into a four-entry write queue. The queue head writes when the write slot is granted.
+   pushed into a six-entry write queue. The write slot takes one word of the queue a cycle (see below).
 
 The read data is valid in W1 only, so W1 never stalls. W0 issues a word only when the queue has room for it
-counting the word in W1. A line of partial words streams at one word a cycle when loads leave the RAMs free, with
+counting the word in W1.
+
+The write slot offers the oldest queued word that is not on the RAM that W0 reads in the same cycle. When every
+queued word is on that RAM, it offers the oldest one and the read waits. A word never passes an older queued word
+of its own line (same set and way), so the words of one entry are written in order, and the entries of one line
+finish in order. Words of different lines may pass each other. Without this choice the read slot lost about one
+cycle in sixteen to the drain's own write. A line of partial words streams at one word a cycle when loads leave the RAMs free, with
 the read of one word and the write of an earlier word in the same cycle on different banks.
 
 A word is written with check bits that always decode as uncorrectable (the ``ECC72_POISON_CHECK`` pattern) when the
@@ -198,8 +209,9 @@ Responses
      - from W0, when the tag check found the line absent or in S, or when an older entry of the same line still in
        the drain got NEED_M
 
-The last write owns the response port. A response from W0 waits for a cycle without one. Responses are therefore
-in slot order except that a NEED_M can overtake the writes of an older entry of another line.
+The last write owns the response port. A response from W0 waits for a cycle without one. Responses of one line
+are in slot order. Entries of different lines can answer in any order, because a NEED_M can overtake the writes of
+an older entry and a word can pass a queued word of another line.
 
 The same-line rule keeps stores to one line in order. Because the miss path can bring a line to M between two tag
 checks, a younger entry could otherwise write before an older one that was refused.
