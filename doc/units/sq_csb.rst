@@ -1,0 +1,444 @@
+Store queue and committed store buffer
+======================================
+
+Every memory op that is not a load holds a store queue (SQ) entry from dispatch until it leaves at the SQ head
+after commit. Stores then move into the committed store buffer (CSB), which gathers them into 64-byte line entries
+and drains them to the cache. Fences are completed by the SQ when they reach the ROB head, and the W,W part of a
+fence travels through the SQ into the CSB as a barrier. Both load pipes search the SQ and the CSB in L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``lcr_sq``
+     - 48 entries, allocation, address and data writes, store completion, commit, flush, fences, move to the CSB
+   * - ``lcr_sq_fwd``
+     - forwarding search of one load pipe, two instances
+   * - ``lcr_csb``
+     - 16 line entries, coalescing, barriers, drain order and the drain handshake
+   * - ``lcr_csb_search``
+     - CSB search of one load pipe, two instances
+
+Store queue
+-----------
+
+The SQ is a ring of 48 entries with three pointers. The head is the oldest entry, the commit pointer is the oldest
+uncommitted entry, and the tail is the next free entry. Entries from the head up to the commit pointer are
+committed. Entries from the commit pointer up to the tail are live and in ROB order.
+
+.. list-table:: SQ entry
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Field
+     - Written
+     - Contents
+   * - ``valid``, ``committed``
+     - dispatch, commit
+     - reset flops
+   * - ``op``, ``size``, ``rob``, ``amo``, ``aq``, ``rl``
+     - dispatch
+     - static fields, readable by S0
+   * - fence class
+     - dispatch
+     - barrier (pred W and succ W, or TSO), drain wait (pred W and succ R without TSO, or FENCE.I), load block
+       (succ R, or TSO)
+   * - ``addr_valid``, ``line``, ``offset``, ``mask``, ``fault``, ``io``
+     - S2
+     - PA[55:6], PA[5:0], the 64-bit byte mask of the store within its line, fault flag, I/O region
+   * - ``data_valid``, ``data``, ``poison``
+     - store-data port
+     - store-relative bytes (byte 0 at ``data[7:0]``)
+   * - ``fence_done``
+     - ROB head
+     - the fence has been reported done
+
+The byte mask is computed once at the address write, so the search only ANDs and compares. Static fields and
+addresses have no reset because the valid bits guard them.
+
+Dispatch
+~~~~~~~~
+
+Every valid slot whose op is not ``OP_LOAD`` or ``OP_VLOAD`` takes an entry, in slot order. The k-th SQ op of the
+group gets ``sq_alloc_idx_o[k]``, which is a register holding tail + k modulo 48. ``sq_alloc_valid_o[k]`` is set
+for each rank that allocates this cycle. ``sq_tail_at_slot_o[k]`` is the index that the first SQ op at or after
+slot k would get. It is combinational from the registered indices and the slot kinds, and the LQ records it as the
+load's SQ tail. ``sq_free_o`` is registered.
+
+A dispatch in a flush cycle is ignored. The top must not dispatch more SQ ops than ``sq_free_o``, and with the
+ready rule of four free entries a load is never dispatched into a full SQ. We rely on that, because a recorded tail
+equal to the head then always means that no store is older than the load.
+
+Address, data and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The address comes from S2 and the data from the store-data port, in either order or in the same cycle. The data
+port is ready from the second cycle after reset on. A write in a flush cycle to an entry that the flush kills
+changes nothing.
+
+Plain stores report on ``st_done`` exactly once, one cycle after the write that completes them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Port
+     - Reports
+   * - 0
+     - the cycle after the address write (S3), when the data was already present or arrived in the same cycle
+   * - 1
+     - the cycle after a data write to an entry whose address was written in an earlier cycle
+   * - both
+     - ``rob_idx`` of the store and ``fault`` as recorded from S2
+   * - neither
+     - fences, LR, SC, AMO and vector stores
+
+A done in the cycle of a flush that kills the store is still sent. The ROB ignores it.
+
+Forwarding search
+~~~~~~~~~~~~~~~~~
+
+Each load pipe sends ``lcr_fwd_req_t`` in L2 and gets ``lcr_fwd_rsp_t`` in the same cycle. The stores older than
+the load are the entries from the head up to, but not including, the load's recorded SQ tail. A candidate entry
+is valid, has its address, has no fault and writes memory (store, SC or AMO), its line equals the load's line and
+its mask shares a byte with the load. A store whose address is unknown is passed, and the ordering check of the
+store finds the load later.
+
+The youngest candidate decides:
+
+* It is a plain store with data present that covers every load byte: ``mask`` holds every load byte, ``data``
+  holds the store bytes shifted by the load's offset into the store, and ``poison`` is the store's poison.
+* Anything else (partial cover, data missing, SC or AMO): ``replay`` = 1 and ``wait_idx`` names that entry. The
+  load waits for a data write to it or for it to leave the SQ, both of which raise a wake event.
+* No candidate: mask 0 and replay 0.
+
+Data written in the search cycle is not seen. The wake of that write is registered, so it reaches the replay
+controller in the same cycle as the load's L3 result.
+
+The L2 path is the longest one in the unit. Per entry, the line compare (50 bits) and the mask AND run in
+parallel from flops and the request register. The window test uses two thermometer masks (index at or above the
+head, index below the tail). The youngest candidate is found in two halves, because below the tail the entries are
+younger than those above it when the window wraps, and each half is a log-depth prefix OR of 48 bits. A one-hot
+AND-OR then picks data, poison, offset and index, and a byte shift of at most seven places aligns the data. The
+per-entry offset is only PA[2:0], because a covering store starts at most seven bytes below the load. Synthesis of
+the SQ alone puts this path at about 2.2 ns at the slow corner, most of it in the compare, the prefix OR and the
+48-input mux. That leaves little for the pipe's register paths, so the request must come straight from the L1/L2
+register and the response must go straight into the L2/L3 register.
+
+Commit, move and leave
+~~~~~~~~~~~~~~~~~~~~~~
+
+``commit_sq_cnt_i`` (0 to 2) marks that many entries committed from the commit pointer on. A committed entry never
+changes again except by leaving.
+
+One committed entry a cycle leaves at the head:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Head entry
+     - Leaves
+   * - store, cacheable
+     - into the CSB when ``csb_wr_ready_i`` (line, mask, data on byte lanes, poison)
+   * - store, I/O region
+     - on the uncached store port, offered only while the CSB is empty
+   * - barrier fence
+     - into the CSB as a barrier
+   * - other fence, LR, SC, AMO, vector store
+     - at once
+
+The move rotates the store bytes onto their lanes within an 8-byte word (``csb_wr_word_o``), so byte k of the word
+belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. Each leaving entry raises
+``wake_sq_leave`` one cycle later. The SQ entry is cleared at the same edge at which the CSB takes its bytes, so no
+search can miss them.
+
+Fences
+~~~~~~
+
+A fence completes when it is the oldest uncommitted entry, its ROB index equals ``rob_head_i`` and its ordering
+holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Fence
+     - Done at the ROB head
+     - Also
+   * - pred W, succ R (not TSO), FENCE.I
+     - when no committed entry is left in the SQ and the CSB is empty
+     - barrier if also pred W, succ W
+   * - pred W, succ W, or FENCE.TSO
+     - at once
+     - barrier through the move
+   * - any other
+     - at once
+     -
+
+Completion is registered, so ``op_done_valid_o`` (kind ``DONE_FENCE``) comes one cycle after the condition holds.
+Note that a committed fence ahead in the SQ also counts as a committed entry.
+
+While a fence with succ R (or TSO) is live and not done, ``fence_block_valid_o`` and ``fence_block_rob_o`` name
+the oldest such fence, and the pipes replay younger loads with ``RP_FENCE``. The outputs are registered from the
+entry state, so they appear two cycles after the fence's dispatch (a younger load cannot reach L1 sooner) and
+drop two cycles after completion. ``wake_fence_done_o`` is delayed to the same cycle as the drop, so a woken load
+never meets the old block again.
+
+``stores_drained_o`` is set when the SQ holds no committed entry, the CSB is empty and nothing commits this cycle.
+
+Flush
+~~~~~
+
+An entry is killed by a flush when it is live, not committed, not committed in this cycle, and its ROB index is at
+or younger than the flush index. Committed entries are never compared, because their ROB indices may already be
+reused after a wrap. The killed entries are the young end of the live run, so the new tail is the first killed
+entry (found as the one whose predecessor is not killed), or the commit pointer when all 48 entries are killed.
+The free count is rebuilt from the new tail and the head. ``sq_kill_o`` gives the killed entries to the fault
+tracker.
+
+Committed store buffer
+----------------------
+
+The CSB holds 16 entries of one 64-byte line each, with a byte mask and one poison bit. Entry state is in flops:
+
+.. list-table:: CSB entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - holds bytes not yet written to the cache
+   * - ``started``
+     - has been offered to the cache, so it is closed to coalescing
+   * - ``inflight``
+     - accepted by the cache, waiting for the response
+   * - ``parked``
+     - answered ``DRAIN_NEED_M``, waits for ``retry_i``
+   * - ``fenced``
+     - a barrier arrived after this entry
+   * - ``line_tail``
+     - youngest entry of its line
+   * - ``wait[16]``
+     - entries that must be freed before this one may drain
+   * - ``older[16]``
+     - age matrix row, set at allocation
+
+Writes
+~~~~~~
+
+A store coalesces into the entry of its line that is valid, ``line_tail``, not fenced and not started. Otherwise
+it takes the lowest free entry, which becomes the ``line_tail`` of the line and records in ``wait`` every valid
+entry of the same line and every fenced entry.
+
+The poison bit of an entry is set when any store merged into it had poisoned data, and it stays set. The drain
+request and the search both use it, so a clean byte that shares an entry with a poisoned store is reported
+poisoned too. Poisoned data reaches a committed store only behind an older op that traps, so we keep one bit
+rather than a mask.
+
+A barrier takes no entry. It sets ``fenced`` on every valid entry, so later stores neither coalesce into them nor
+drain before they are freed. A barrier into an empty CSB has no effect.
+
+``wr_ready_o`` is low for a store while all 16 entries are valid, even when the store could coalesce. Barriers are
+always accepted.
+
+Drain
+~~~~~
+
+An entry is eligible when it is valid, not offered, not in flight, not parked, and every entry in its ``wait`` set
+has been freed. The oldest eligible entry is loaded into the offer register whenever the register is empty or the
+cache accepts. The register holds ``drain_valid_o`` and the entry index, and ``drain_o`` is read from the entry,
+so the payload stays stable until ``drain_ready_i``. An entry is marked started when it is picked.
+
+The entry written last is kept back from the pick while the SQ writes a store in the same cycle. A run of stores to
+one line therefore coalesces, and the entry drains in the first cycle without a store write. A full CSB writes
+nothing, so this never holds the drain up.
+
+Several entries may be in flight. ``lcr_drain_rsp_t`` with ``DRAIN_DONE`` frees the entry at the next edge and
+clears its bit in every ``wait`` set. ``DRAIN_NEED_M`` parks the entry until ``retry_i``, and younger entries of
+other lines that do not wait for it drain meanwhile. A retry in the same cycle as the ``DRAIN_NEED_M`` wins.
+
+The resulting order is:
+
+* same line: age order, one entry at a time
+* different lines, no barrier between them: free, oldest eligible first
+* across a barrier: every entry older than the barrier is freed before a younger one is offered
+
+Search
+~~~~~~
+
+For each of the 16 bytes of the load's word and the next word in the line, the search picks the youngest entry of
+the line whose mask holds that byte, using the age matrix. The bytes are then aligned to the load
+(``lcr_fwd_rsp_t`` byte i is memory byte PA + i) and masked to the load size. ``poison`` is set when a returned
+byte came from an entry with its poison bit set. ``replay`` and ``wait_idx`` are always 0. The pipe merges SQ
+bytes over CSB bytes over cache bytes.
+
+An entry is freed only at the edge after ``DRAIN_DONE``, which the cache sends in the cycle of its last array
+write. A load that searched the CSB in an earlier cycle got the entry's bytes from the CSB, and a load that
+searches later reads the cache after the write. The pipes register search results at the end of L2, so the
+window cannot open.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* Flush with an address or data write to a killed entry: the write is dropped.
+* Flush with commit: entries committed in this cycle survive.
+* Flush with dispatch: the dispatch is ignored.
+* Address and data write to one entry in one cycle: done on port 0 the next cycle.
+* SQ move and CSB search in one cycle: the search sees the store in the SQ, and from the next cycle in the CSB.
+* Coalescing write and pick of the same entry in one cycle: the write lands first, and the offer from the next
+  cycle carries it.
+* DONE of one entry and allocation in the same cycle: the new entry does not wait for the entry being freed.
+
+Reset
+~~~~~
+
+Valid, committed, address, data and done bits, the pointers, the allocation registers and every CSB state flop
+reset to zero, with the free count at 48. ``std_issue_ready_o`` is low in reset and rises one cycle after reset
+ends. Nothing is offered to the cache and no done is reported until ops arrive.
+
+Not built
+~~~~~~~~~
+
+* LR, SC and AMO take an entry, can be searched as stores without forwardable data once S2 writes their address,
+  and leave at commit. They do nothing else here. Their aq and rl ordering belongs to the atomics unit.
+* Vector stores take an entry and leave at commit. Their data never reaches the CSB, and the rule that a vector
+  store starts only with no committed store in the SQ is not checked here.
+* A line-crossing store has one address write and no split.
+* The uncached store port has no consumer in the cache yet.
+
+Ports of lcr_sq
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``
+     - in
+     - flush and ROB head
+   * - ``sq_kill_o[48]``
+     - out
+     - entries killed this cycle (combinational)
+   * - ``disp_i[4]``, ``disp_fire_i``
+     - in
+     - dispatch group and its acceptance
+   * - ``sq_alloc_valid_o[4]``, ``sq_alloc_idx_o[4]``
+     - out
+     - k-th allocation this cycle, registered indices
+   * - ``sq_tail_at_slot_o[4]``
+     - out
+     - SQ tail seen by each slot (combinational)
+   * - ``sq_free_o``
+     - out
+     - free entries, registered
+   * - ``info_idx_i``
+     - in
+     - S0 read index
+   * - ``info_op_o``, ``info_size_o``, ``info_rob_idx_o``, ``info_amo_o``, ``info_aq_o``, ``info_rl_o``
+     - out
+     - static fields of that entry (combinational)
+   * - ``addr_wr_valid_i``, ``addr_wr_idx_i``, ``addr_wr_pa_i``, ``addr_wr_size_i``, ``addr_wr_fault_i``,
+       ``addr_wr_io_i``
+     - in
+     - S2 address write
+   * - ``std_issue_valid_i``, ``std_issue_i``
+     - in
+     - store data (``lcr_std_issue_t``)
+   * - ``std_issue_ready_o``
+     - out
+     - registered, high out of reset
+   * - ``st_done_valid_o[2]``, ``st_done_o[2]``
+     - out
+     - store completion, registered
+   * - ``commit_sq_cnt_i``
+     - in
+     - SQ ops committed this cycle, 0 to 2
+   * - ``sq_head_uncommitted_valid_o``, ``sq_head_uncommitted_idx_o``, ``sq_head_uncommitted_rob_idx_o``,
+       ``sq_head_uncommitted_addr_done_o``
+     - out
+     - oldest uncommitted entry for the fault tracker
+   * - ``fwd_req_i[2]``
+     - in
+     - L2 search requests
+   * - ``fwd_rsp_o[2]``
+     - out
+     - search results (combinational)
+   * - ``op_done_valid_o``, ``op_done_o``
+     - out
+     - fence done, registered
+   * - ``fence_block_valid_o``, ``fence_block_rob_o``
+     - out
+     - oldest fence holding younger loads, registered
+   * - ``stores_drained_o``
+     - out
+     - no committed entry, CSB empty, no commit this cycle
+   * - ``wake_sq_data_valid_o``, ``wake_sq_data_idx_o``
+     - out
+     - data written, registered
+   * - ``wake_sq_leave_valid_o``, ``wake_sq_leave_idx_o``
+     - out
+     - entry left the SQ, registered
+   * - ``wake_fence_done_o``
+     - out
+     - fence block dropped, registered
+   * - ``csb_empty_i``
+     - in
+     - from the CSB
+   * - ``csb_wr_valid_o``, ``csb_wr_barrier_o``, ``csb_wr_line_o``, ``csb_wr_mask_o``, ``csb_wr_word_o``,
+       ``csb_wr_poison_o``
+     - out
+     - move into the CSB
+   * - ``csb_wr_ready_i``
+     - in
+     - CSB accepts
+   * - ``io_st_valid_o``, ``io_st_pa_o``, ``io_st_size_o``, ``io_st_data_o``, ``io_st_poison_o``
+     - out
+     - uncached store, data store-relative
+   * - ``io_st_ready_i``
+     - in
+     - uncached store accepted
+
+Ports of lcr_csb
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``wr_valid_i``, ``wr_barrier_i``, ``wr_line_i``, ``wr_mask_i``, ``wr_word_i``, ``wr_poison_i``
+     - in
+     - write from the SQ move
+   * - ``wr_ready_o``
+     - out
+     - low for a store while the CSB is full
+   * - ``fwd_req_i[2]``
+     - in
+     - L2 search requests
+   * - ``fwd_rsp_o[2]``
+     - out
+     - load-relative bytes found (combinational)
+   * - ``drain_valid_o``, ``drain_o``
+     - out
+     - drain offer (``lcr_drain_req_t``), registered index
+   * - ``drain_ready_i``
+     - in
+     - cache accepts the offer
+   * - ``drain_rsp_i``
+     - in
+     - ``lcr_drain_rsp_t``
+   * - ``retry_i``
+     - in
+     - clears every parked entry
+   * - ``csb_empty_o``
+     - out
+     - no valid entry (combinational from flops)

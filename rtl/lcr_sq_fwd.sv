@@ -1,0 +1,139 @@
+// Store queue forwarding search for one load pipe.
+module lcr_sq_fwd
+  import lcr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ENTRY STATE
+    input logic [SQ_DEPTH-1:0] cand_i,  // address known, no fault, writes memory
+    input logic [SQ_DEPTH-1:0] fwd_ok_i,  // plain store with data present
+    input logic [SQ_DEPTH-1:0][LINE_ADDR_W-1:0] line_i,
+    input logic [SQ_DEPTH-1:0][LINE_BYTES-1:0] mask_i,  // bytes written, at line offsets
+    input logic [SQ_DEPTH-1:0][2:0] offset_i,  // PA[2:0] of the store
+    input xword_t [SQ_DEPTH-1:0] data_i,  // store-relative bytes
+    input logic [SQ_DEPTH-1:0] poison_i,
+    input sq_idx_t head_i,
+
+    // SEARCH
+    // The request names its LQ entry for the pipe's use only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lcr_fwd_req_t req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output lcr_fwd_rsp_t rsp_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned LOAD_BYTES = XLEN / 8;
+
+  // Youngest (highest index) set bit, as a one-hot vector
+  function automatic logic [SQ_DEPTH-1:0] highest(logic [SQ_DEPTH-1:0] bits);
+    logic [SQ_DEPTH-1:0] above;
+    above = bits;
+    for (int step = 1; step < SQ_DEPTH; step = step * 2) begin
+      above = above | (above >> step);
+    end
+    return bits & ~(above >> 1);
+  endfunction
+
+  // LOAD BYTES
+  logic [ LOAD_BYTES-1:0] size_mask;
+  logic [ LINE_BYTES-1:0] load_mask;
+  logic [LINE_ADDR_W-1:0] load_line;
+  logic [ LINE_OFF_W-1:0] load_offset;
+
+  always_comb begin
+    case (req_i.size)
+      SIZE_B:  size_mask = 8'h01;
+      SIZE_H:  size_mask = 8'h03;
+      SIZE_W:  size_mask = 8'h0f;
+      default: size_mask = 8'hff;
+    endcase
+  end
+
+  assign load_line   = req_i.paddr[PA_W-1:LINE_OFF_W];
+  assign load_offset = req_i.paddr[LINE_OFF_W-1:0];
+  assign load_mask   = LINE_BYTES'(size_mask) << load_offset;
+
+  // OVERLAP AND AGE WINDOW
+  // The window runs from the head up to the load's recorded tail, so head equal to tail is empty.
+  logic [SQ_DEPTH-1:0] overlap;
+  logic [SQ_DEPTH-1:0] covered;
+  logic [SQ_DEPTH-1:0] below_tail;
+  logic [SQ_DEPTH-1:0] from_head;
+  logic [SQ_DEPTH-1:0] in_window;
+  logic [SQ_DEPTH-1:0] older;
+  logic                wrapped;
+
+  assign wrapped = req_i.sq_tail < head_i;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      overlap[e]    = cand_i[e] && line_i[e] == load_line && |(mask_i[e] & load_mask);
+      covered[e]    = ~|(load_mask & ~mask_i[e]);
+      below_tail[e] = SQ_IDX_W'(e) < req_i.sq_tail;
+      from_head[e]  = SQ_IDX_W'(e) >= head_i;
+      in_window[e]  = wrapped ? (below_tail[e] || from_head[e]) : (below_tail[e] && from_head[e]);
+    end
+    older = overlap & in_window;
+  end
+
+  // YOUNGEST OLDER STORE
+  // Stores below the tail are younger than those above it when the window wraps.
+  logic [SQ_DEPTH-1:0] low_part;
+  logic [SQ_DEPTH-1:0] high_part;
+  logic [SQ_DEPTH-1:0] pick;
+
+  assign low_part  = older & below_tail;
+  assign high_part = older & ~below_tail;
+  assign pick      = |low_part ? highest(low_part) : highest(high_part);
+
+  // SELECTED STORE
+  logic    pick_fwd_ok;
+  logic    pick_poison;
+  xword_t  pick_data;
+  logic [2:0] pick_offset;
+  sq_idx_t pick_idx;
+
+  always_comb begin
+    pick_fwd_ok = 1'b0;
+    pick_poison = 1'b0;
+    pick_data   = '0;
+    pick_offset = '0;
+    pick_idx    = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      pick_fwd_ok = pick_fwd_ok | (pick[e] & fwd_ok_i[e] & covered[e]);
+      pick_poison = pick_poison | (pick[e] & poison_i[e]);
+      pick_data   = pick_data | ({XLEN{pick[e]}} & data_i[e]);
+      pick_offset = pick_offset | ({3{pick[e]}} & offset_i[e]);
+      pick_idx    = pick_idx | ({SQ_IDX_W{pick[e]}} & SQ_IDX_W'(e));
+    end
+  end
+
+  // RESPONSE
+  // Under full covered the load starts at most seven bytes into the store, so three bits of offset suffice.
+  logic [2:0] shift;
+
+  assign shift = load_offset[2:0] - pick_offset;
+
+  always_comb begin
+    rsp_o = '0;
+    if (req_i.valid && |older) begin
+      if (pick_fwd_ok) begin
+        rsp_o.mask   = size_mask;
+        rsp_o.data   = pick_data >> {shift, 3'b000};
+        rsp_o.poison = pick_poison;
+      end else begin
+        rsp_o.replay   = 1'b1;
+        rsp_o.wait_idx = pick_idx;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `LCR_ASSERT_ONEHOT0(SqFwdPickOneHot, pick)
+  `LCR_ASSERT(SqFwdPickWhenOlder, req_i.valid |-> |older == |pick)
+  `LCR_ASSERT(SqFwdReplayOrData, !(rsp_o.replay && |rsp_o.mask))
+
+endmodule
