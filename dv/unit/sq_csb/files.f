@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/lcr_pkg.sv
+rtl/lcr_sq_fwd.sv
+rtl/lcr_sq.sv
+rtl/lcr_csb_search.sv
+rtl/lcr_csb.sv
+dv/unit/sq_csb/tb_lcr_sq_csb.sv
