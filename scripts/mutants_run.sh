@@ -42,9 +42,14 @@ if [ "${1:-}" = --job ]; then
   fi
 
   IFS=$'\t' read -r _ _ file line _ _ old new test _ < <(awk -F '\t' -v id="$name" '$1 == id' "$TABLE")
+  # A line that edits above it have moved is found again by its text, if that text is unique.
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
-    echo "line gone" >"$dir/result"
-    exit 0
+    moved=$(OLD=$old awk '$0 == ENVIRON["OLD"] { print NR }' "$dir/$file")
+    if [ "$(printf '%s\n' "$moved" | grep -c .)" -ne 1 ]; then
+      echo "line gone" >"$dir/result"
+      exit 0
+    fi
+    line=$moved
   fi
   NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' "$dir/$file" >"$dir/mutant"
   mv "$dir/mutant" "$dir/$file"
