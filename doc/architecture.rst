@@ -28,7 +28,12 @@ Units
    * - ``lcr_sq``, ``lcr_csb``
      - store queue with forwarding and commit, committed store buffer with coalescing, drain order and fences
    * - ``lcr_dc_*``
-     - tag copies, data banks, MESI state, control pipe, drain lane
+     - tag copies, data banks, MESI state, control pipe, drain lane, MSHRs, write-back buffer, probes, link
+       reset
+   * - ``lcr_uncached``
+     - I/O loads at the ROB head and committed I/O stores as uncached get and put messages
+   * - ``lcr_errlog``, ``lcr_sync``
+     - error counts and first-error records over APB4, with the LSU reset synchronized into its domain
    * - ``lcr_sram_1p``, ``lcr_ecc_enc``, ``lcr_ecc_dec``
      - RAM wrapper with ASAP7 macro mapping, SECDED (72,64) and (51,44)
 
@@ -55,6 +60,26 @@ Both load pipes are identical and four stages long.
 
 A replay skips the add and takes its address from the LQ. The store-address pipe runs S0 (add), S1 (DTLB), S2
 (PMP, PMA and SQ address write) and S3.
+
+Unit notes
+----------
+
+Each unit has its own note, which gives its structure, tables, priorities, the outcome where requests meet on one
+of its resources, its reset and what is not built yet:
+
+- ``units/pipes.rst``: issue select, address generation, load pipes and store-address pipe
+- ``units/dtlb.rst``: DTLB, walks, SFENCE.VMA, PMP and PMA
+- ``units/lq.rst``: load queue, replay controller and fault tracker
+- ``units/sq_csb.rst``: store queue, forwarding, fences and the committed store buffer
+- ``units/dcache.rst``: the L1 data cache, hit path, control pipe, drain lane and miss path
+- ``units/uncached.rst``: uncached accesses
+- ``units/errlog.rst``: the error log
+
+The coherence protocol and the rules its model check settled are in ``coherence.rst``.
+
+The top registers the ROB head, the commit counts, the flush, the CSR state and each accepted dispatch group before
+any unit sees them. Every unit therefore acts on the ROB one cycle late, consistently, and the age compares, queue
+pointer updates and PMP checks start from flops.
 
 Budgets
 -------

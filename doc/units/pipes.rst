@@ -100,7 +100,8 @@ some byte of the load comes from the cache.
      - fault ``CAUSE_LD_ACCESS``
    * - 9
      - I/O region
-     - replay ``RP_HEAD``
+     - replay ``RP_HEAD``. At the head the load is handed to ``lcr_uncached``, and the pass that finds its
+       response completes with it.
    * - 10
      - SQ ``replay``
      - replay ``RP_STORE``, wake tag = ``wait_idx``
@@ -366,6 +367,5 @@ Not built yet
 - Split of line- and page-crossing accesses. They fault with address misaligned today.
 - The correction buffer and the ``RP_ECC`` replay. A correctable data or tag error on bytes a load uses is taken
   as a hardware error (cause 19), and the ``a_no_correctable_error`` assertion flags it.
-- Uncached loads. An I/O load replays with ``RP_HEAD`` and, at the head, replays again without end.
 - The store-load ordering search in S2 and the violation select in S3.
 - Vector element groups, which do not enter the load pipes yet.
