@@ -22,12 +22,15 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
    * - ``lsu_rob``
      - ROB and rename. Dispatches up to four ops a cycle in program order, with random empty slots and random
        non-memory instructions between them that take ROB indices. Issues operands out of order after a random
-       operand delay, holds each offer until ready, and idles ports at random. Commits up to four loads and two SQ
-       operations a cycle in order, traps on the head fault report by flushing from the head and continuing with
-       the next instruction, injects wrong-path operations and flushes them, flushes real operations at random
-       and dispatches them again, answers ordering replays with a flush, grants non-speculative requests and sends
-       SFENCE.VMA at the head. It predicts every LQ and SQ index and checks the wakeup, cancel and writeback
-       protocol, the store and operation completions and the head fault report.
+       operand delay of at least two cycles from dispatch, holds each offer until ready, and idles ports at
+       random. Commits up to four loads and two SQ operations a cycle in order, traps on the head fault report by
+       flushing from the head and continuing with the next instruction, injects wrong-path operations and
+       flushes them, flushes real operations at random and dispatches them again, answers ordering replays with
+       a flush, grants non-speculative requests and sends SFENCE.VMA at the head. When it commits SFENCE.VMA or
+       FENCE.I it flushes from the next ROB index in the same cycle and dispatches the younger ops again. No
+       group is taken in the cycle after a flush, and ``disp_ready_o`` must be low then. It predicts every LQ
+       and SQ index and checks the wakeup, cancel and writeback protocol, the store and operation completions
+       and the head fault report.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -125,7 +128,8 @@ Decisions where the specification is silent
   the head of the previous cycle is accepted.
 - A writeback or cancel without a wakeup on the same pipe two cycles earlier is an error, since the scheduler
   relies on the wakeup. A wakeup whose load was flushed before its writeback needs neither.
-- Events in the cycle after a flush for an operation it killed are ignored. Later ones are errors.
+- A report for a killed operation that comes too late to be ignored can land on a re-dispatched operation with
+  the same ROB index. Any report for an operation in its own dispatch cycle is therefore an error.
 - Poisoned operands come only from operations younger than a faulting load, as in a real core, so they are flushed
   by its trap and dispatched again without poison.
 - Uncached responses (``GNT_DATA``, ``GNT_PUTACK``) take no grant-ack. The two beats of a grant, probe answer or
@@ -173,7 +177,8 @@ Tests
      - A store whose data is late holds SFENCE.VMA while six younger loads to pages missing from the DTLB start
        walks with latencies up to 160 cycles. Then a store of a new PTE, an address fence and loads that must use
        the new page. Then in Sv48 a 512 GiB leaf is used through two 1 GiB pieces, its PTE store clears A, an
-       address fence names one piece, and loads of both pieces must take page faults.
+       address fence names one piece, and loads of both pieces must take page faults. The younger loads issue
+       before each fence is done, are flushed when it commits and must then use the new PTE.
    * - ``top_faults``
      - Every fault of the translation table: unmapped, read-only store, user page, A clear, D clear, walker access
        and page fault, no PMA region, PMP denial, misaligned superpage, non-canonical VA, misaligned device load,
@@ -190,13 +195,15 @@ Tests
    * - ``top_reset_apb``
      - Register reads of ``ID`` and ``CTRL`` before and in the first cycle after ``presetn_i``, and after
        ``rst_ni``. It fails until the error log is built.
-   * - ``top_random_*``
+   * - ``top_random``, ``top_random_2``, ``top_random_3``
      - Sv39, 3,000 random loads (55%), stores and fences of sizes 1, 2, 4 and 8, also misaligned within a line, on
        72 lines in 4 KiB and 2 MiB pages with six lines shared with other harts. Wrong paths at 8% per group, random
-       flushes, issue gaps of 20%, probes at 3% per cycle, fills reordered by up to 16 cycles and injected
-       correctable fill errors at 3% per beat. ``+fill_errors=N`` sets the error rate to N% of fill beats for any
-       test, so ``+fill_errors=0`` runs the same traffic without errors.
-   * - ``top_random_init_*``
+       flushes, issue gaps of 20%, probes at 3% per cycle and fills reordered by up to 16 cycles. Every FENCE.I
+       flushes the ops behind it at its commit. These run with ``+fill_errors=0``.
+   * - ``top_random_ecc_*``
+     - The same traffic with correctable fill errors injected at 3% per beat. ``+fill_errors=N`` sets the error
+       rate to N% of fill beats for any test.
+   * - ``top_random_init``
      - The random test started from random state. Under Verilator the build uses ``--x-initial unique`` and every
        run gets ``+verilator+rand+reset+2``, so every test starts from random flops. ``+random_init`` also drives
        random values on every input in reset, valids included, which the LSU must ignore.
@@ -249,8 +256,8 @@ These are SVA cover properties in ``lsu_cover`` on the LSU ports.
   writeback without fault, a faulting writeback, two store completions in one cycle, a writeback in a flush cycle.
 - Commit: four loads, two stores, commit and flush in one cycle, a fence completing right after two stores commit.
 - Faults: each of the seven causes at the head, an ordering replay, a non-speculative grant.
-- Translation: SFENCE.VMA with four walks open, a walk response in the SFENCE.VMA cycle, SFENCE.VMA done, a walker
-  page fault, a 512 GiB leaf.
+- Translation: SFENCE.VMA with four walks open, a walk response in the SFENCE.VMA cycle, SFENCE.VMA done and the
+  flush after it, a walker page fault, a 512 GiB leaf.
 - Link: ``ACQ_S``, ``ACQ_M``, uncached get and put, ``GNT_E``, a grant held by ready, a corrupt grant beat, a probe,
   ``PACK_DATA``, ``REL`` and ``REL_DATA``, a release-ack, the link-reset handshake and an acquire within 20 cycles
   of it.

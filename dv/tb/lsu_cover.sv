@@ -114,6 +114,8 @@ module lsu_cover
   cover property (sfence_valid_i && walk_rsp_valid_i);
   sfence_completed :
   cover property (sfence_done_i);
+  refetch_after_sfence :
+  cover property (sfence_done_i ##1 flush_valid_i);
   walk_page_fault :
   cover property (walk_rsp_valid_i && walk_rsp_i.page_fault);
   walk_leaf_512g :

@@ -66,6 +66,7 @@ module lsu_rob
     bit wrong_path;
     bit killed;
     longint unsigned kill_edge;
+    longint unsigned dispatch_edge;
     bit is_lq;
     bit is_sq;
     lq_idx_t lq_idx;
@@ -129,6 +130,8 @@ module lsu_rob
   rob_entry sta_offer;
   rob_entry std_offer;
 
+  bit [1:0] flush_history;  // flushes driven at the last two edges, newest in bit 0
+
   // SFENCE.VMA and non-speculative grant
   bit sfence_sent;
   int nonspec_wait;
@@ -175,6 +178,12 @@ module lsu_rob
     if (entry.killed) begin
       if (entry.kill_edge + 2 >= cycle) return 0;
       fail($sformatf("%s for ROB index %0d, killed at cycle %0d", what, idx, entry.kill_edge));
+      return -1;
+    end
+    // A re-dispatched op can take the index of a killed one two cycles after the flush, so a late event
+    // for the killed op lands here.
+    if (entry.dispatch_edge == cycle) begin
+      fail($sformatf("%s for ROB index %0d in the cycle of its dispatch", what, idx));
       return -1;
     end
     return 1;
@@ -365,9 +374,10 @@ module lsu_rob
     foreach (group_entries[i]) begin
       rob_entry entry = group_entries[i];
       entry.inst = ++inst_counter;
-      // An operation may issue two cycles after its dispatch at the earliest.
-      entry.ready_edge = cycle + ((entry.op.issue_delay >= 2) ? entry.op.issue_delay :
-                                  (entry.op.issue_delay >= 0) ? 2 : urange(2, issue_delay_max));
+      entry.dispatch_edge = cycle;
+      // An offer is driven in the cycle after its pick, so one edge after acceptance is issue in dispatch + 2.
+      entry.ready_edge = cycle + ((entry.op.issue_delay >= 1) ? entry.op.issue_delay :
+                                  (entry.op.issue_delay == 0) ? 1 : urange(1, issue_delay_max));
       if (entry.op.kind == K_LOAD || entry.op.kind == K_STORE || entry.op.kind == K_FENCE) begin
         while (!group_disp[slot].valid) slot++;
         check(group_disp[slot].rob_idx == idx, "dispatch slot bookkeeping");
@@ -466,8 +476,12 @@ module lsu_rob
 
   // SAMPLE
   function automatic void sample_dispatch_and_issue();
+    bit after_flush = flush_history[1];
+    if (after_flush) check(!disp_ready_i, "dispatch ready in the cycle after a flush");
+
+    // Killed ops may still report in this cycle, so no group may take their ROB indices yet.
     // A group of SFENCE.VMA and NOPs alone has no valid slot and needs no ready.
-    if (group_valid && !flush_valid_o) begin
+    if (group_valid && !flush_valid_o && !after_flush) begin
       bit any_slot = 0;
       for (int k = 0; k < DISPATCH_W; k++) any_slot |= disp_o[k].valid;
       if (disp_ready_i || !any_slot) accept_group();
@@ -649,6 +663,8 @@ module lsu_rob
     if (nonspec_req_i) begin
       check(nonspec_rob_idx_i == head || nonspec_rob_idx_i == prev_head, $sformatf(
             "non-speculative request for ROB %0d away from the head %0d", nonspec_rob_idx_i, head));
+      if (rob[nonspec_rob_idx_i] != null)
+        void'(entry_state(nonspec_rob_idx_i, "non-speculative request"));
     end
   endfunction
 
@@ -658,6 +674,7 @@ module lsu_rob
                                  output rob_idx_t flush_idx);
     rob_idx_t idx = head;
     bit trap = 0;
+    bit refetch = 0;
     lq_count = 0;
     sq_count = 0;
     flush = 0;
@@ -701,9 +718,12 @@ module lsu_rob
       flush_idx = head;
       return;
     end
-    if (head_fault_valid_i)
+    if (head_fault_valid_i) begin
       check(head_fault_i.rob_idx == head || head_fault_i.rob_idx == prev_head, $sformatf(
             "fault reported for ROB %0d, head is %0d", head_fault_i.rob_idx, head));
+      if (rob[head_fault_i.rob_idx] != null)
+        void'(entry_state(head_fault_i.rob_idx, "head fault report"));
+    end
 
     // Wrong path reaching the head, or its branch resolving
     if (live_count() > 0 && rob[head] != null && !rob[head].killed && rob[head].wrong_path) begin
@@ -753,10 +773,20 @@ module lsu_rob
         default: ;
       endcase
       if (entry.op.kind != K_NOP) last_commit_edge = cycle;
+      refetch = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i);
       rob[idx] = null;
       idx++;
+      if (refetch) break;
     end
     head = idx;
+
+    // Younger ops may have translated or fetched before SFENCE.VMA or FENCE.I took effect.
+    if (refetch) begin
+      kill_from(head);
+      flush = 1;
+      flush_idx = head;
+      return;
+    end
 
     // Ordering replay, then random flushes of real ops
     if (ordrep_pending && cycle >= ordrep_edge) begin
@@ -862,6 +892,7 @@ module lsu_rob
     commit_sq_cnt_o <= 2'(sq_count);
     flush_valid_o <= flush;
     flush_rob_idx_o <= flush_idx;
+    flush_history = {flush_history[0], flush};
     nonspec_gnt_o <= grant;
     sfence_valid_o <= sfence_pulse;
     sfence_o <= sfence_pulse ? rob[head].op.sfence : '0;
@@ -909,6 +940,7 @@ module lsu_rob
       sta_offer = null;
       std_offer = null;
       sfence_sent = 0;
+      flush_history = '0;
       nonspec_wait = -1;
       pending_lines.delete();
       disp_o <= random_init ? {$urandom, $urandom, $urandom, $urandom, $urandom} : '0;
