@@ -102,7 +102,9 @@ module lcr_dtlb
   entry_t                                           new_entry;
   logic        [DTLB_ENTRIES-1:0]                   overlap;
   logic                                             any_free;
+  logic                                             any_fault;
   entry_idx_t                                       first_free;
+  entry_idx_t                                       first_fault;
   entry_idx_t                                       victim;
 
   // SFENCE
@@ -199,8 +201,8 @@ module lcr_dtlb
     // Response
     always_comb begin
       rsp_o[port] = '0;
-      rsp_o[port].paddr = va[PA_W-1:0];
       if (req_i[port].valid) begin
+        rsp_o[port].paddr = va[PA_W-1:0];
         if (!translate) begin
           rsp_o[port].hit = 1'b1;
           rsp_o[port].access_fault = |va[VA_W-1:PA_W];
@@ -311,21 +313,32 @@ module lcr_dtlb
   end
 
   // VICTIM
+  for (genvar entry = 0; entry < DTLB_ENTRIES; entry++) begin : g_fault_entry
+    assign fault_entry[entry] = entries_q[entry].page_fault || entries_q[entry].access_fault;
+  end
+
+  // A failed-walk entry is replaced before any translation, because it only waits for one lookup
+  // and would otherwise push translations out of a full TLB.
   always_comb begin
-    first_free = '0;
+    first_free  = '0;
+    first_fault = '0;
     for (int entry = DTLB_ENTRIES - 1; entry >= 0; entry--) begin
       if (!valid_q[entry]) begin
         first_free = entry_idx_t'(entry);
       end
+      if (valid_q[entry] && fault_entry[entry]) begin
+        first_fault = entry_idx_t'(entry);
+      end
     end
   end
 
-  assign any_free = !(&valid_q);
-  assign victim   = any_free ? first_free : rotate_q;
+  assign any_free  = !(&valid_q);
+  assign any_fault = |(valid_q & fault_entry);
+  assign victim    = any_free ? first_free : (any_fault ? first_fault : rotate_q);
 
   always_comb begin
     rotate_d = rotate_q;
-    if (fill_valid && !any_free) begin
+    if (fill_valid && !any_free && !any_fault) begin
       rotate_d = (int'(rotate_q) == DTLB_ENTRIES - 1) ? '0 : rotate_q + entry_idx_t'(1);
     end
   end
@@ -376,10 +389,6 @@ module lcr_dtlb
 
   // ENTRY UPDATE
   // A failed-walk entry is dropped once any port has hit it, so a later access walks again.
-  for (genvar entry = 0; entry < DTLB_ENTRIES; entry++) begin : g_fault_entry
-    assign fault_entry[entry] = entries_q[entry].page_fault || entries_q[entry].access_fault;
-  end
-
   always_comb begin
     consume = '0;
     for (int port = 0; port < TLB_PORTS; port++) begin
@@ -418,7 +427,7 @@ module lcr_dtlb
   for (genvar port = 0; port < TLB_PORTS; port++) begin : g_checks
     `LCR_ASSERT_ONEHOT0(a_one_hit, port_hits[port])
     `LCR_ASSERT(a_hit_or_miss, req_i[port].valid |-> rsp_o[port].hit != rsp_o[port].miss)
-    `LCR_ASSERT(a_idle_quiet, !req_i[port].valid |-> !rsp_o[port].hit && !rsp_o[port].miss)
+    `LCR_ASSERT(a_idle_quiet, !req_i[port].valid |-> rsp_o[port] == '0)
     `LCR_ASSERT(a_one_fault, !(rsp_o[port].page_fault && rsp_o[port].access_fault))
     `LCR_ASSERT_KNOWN(a_rsp_known, !req_i[port].valid || !$isunknown(rsp_o[port]))
 
@@ -438,7 +447,8 @@ module lcr_dtlb
   `LCR_COVER(c_fill_overlap, fill_valid && |overlap)
   `LCR_COVER(c_fill_piece, fill_valid && new_entry.piece)
   `LCR_COVER(c_fill_misaligned, fill_valid && leaf_misaligned && !fill_page_fault)
-  `LCR_COVER(c_fill_rotate, fill_valid && !any_free)
+  `LCR_COVER(c_fill_over_fault, fill_valid && !any_free && any_fault)
+  `LCR_COVER(c_fill_rotate, fill_valid && !any_free && !any_fault)
   `LCR_COVER(c_fence_all, sfence_now && sfence_q.rs1_zero && sfence_q.rs2_zero)
   `LCR_COVER(c_fence_asid, sfence_now && sfence_q.rs1_zero && !sfence_q.rs2_zero)
   `LCR_COVER(c_fence_address, sfence_now && !sfence_q.rs1_zero && sfence_q.rs2_zero)

@@ -144,7 +144,7 @@ An access fault from the walker wins over all of these and gives a failed-walk e
 access fault. A failed-walk entry is a non-global 4 KiB entry for the walk's VPN and ASID. It is
 removed at the end of the first cycle in which any port hits it, so the access that waited on the
 walk sees the fault once, and a later access walks again. If another access to that page hits the
-entry first, the waiting access misses and walks again.
+entry first, or a later fill replaces it, the waiting access misses and walks again.
 
 An Sv48 512 GiB leaf is stored as the 1 GiB piece that holds the VA that walked, with
 PPN[26:18] taken from VA[38:30] and ``piece`` set. Other accesses to the same leaf walk and
@@ -152,9 +152,11 @@ install further pieces.
 
 Every valid entry that overlaps the new page, at the larger of the two page sizes and in an
 address space that can hit both (same ASID, or either one global), is removed in the fill cycle.
-A lookup therefore never hits two entries, even when the page tables changed without a fence. The
-new entry goes to the lowest invalid entry, or else to the entry named by a rotating pointer,
-which then advances.
+A lookup therefore never hits two entries, even when the page tables changed without a fence.
+
+The new entry goes to the lowest invalid entry. When every entry is valid, it replaces the lowest
+failed-walk entry, and only when there is none the entry named by a rotating pointer, which then
+advances. A failed-walk entry serves one lookup, and we do not let it push a translation out.
 
 SFENCE.VMA
 ----------
@@ -199,6 +201,9 @@ Meetings in one cycle
   valid.
 - Two ports that hit the same failed-walk entry in one cycle both get the fault.
 - A fill in the invalidation cycle of a fence is dropped as stale.
+- Lookups in the invalidation cycle see the entries and walks as they were before the fence. In
+  the next cycle, the one of ``sfence_done_o``, the removed entries miss, and a miss on the VPN
+  of a stale walk is resolved as if that walk did not exist.
 
 Reset
 -----
