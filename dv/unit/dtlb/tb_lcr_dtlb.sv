@@ -502,9 +502,10 @@ module tb_lcr_dtlb;
     drive_lookups();
     drive_walker();
     @(negedge clk);
+    // The fence takes effect in its done cycle, so the model applies it before it checks that cycle's lookups.
+    check_sfence();
     check_lookups();
     check_walks();
-    check_sfence();
     @(posedge clk);
     update();
     cycle++;
