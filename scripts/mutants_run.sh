@@ -42,10 +42,13 @@ if [ "${1:-}" = --job ]; then
   fi
 
   IFS=$'\t' read -r _ _ file line _ _ old new test _ < <(awk -F '\t' -v id="$name" '$1 == id' "$TABLE")
-  # A line that edits above it have moved is found again by its text, if that text is unique.
+  # A line that edits above it have moved is found again by its text, the nearest copy if there are several.
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
-    moved=$(OLD=$old awk '$0 == ENVIRON["OLD"] { print NR }' "$dir/$file")
-    if [ "$(printf '%s\n' "$moved" | grep -c .)" -ne 1 ]; then
+    moved=$(OLD=$old awk -v want="$line" '$0 == ENVIRON["OLD"] {
+        distance = NR > want ? NR - want : want - NR
+        if (best == "" || distance < best) { best = distance; found = NR }
+      } END { print found }' "$dir/$file")
+    if [ -z "$moved" ]; then
       echo "line gone" >"$dir/result"
       exit 0
     fi
