@@ -10,3 +10,4 @@ dv/tb/lsu_vrf.sv
 dv/tb/lsu_apb.sv
 dv/tb/lsu_cover.sv
 dv/tb/tb_lsu.sv
+dv/perf/lsu_perf_probe.sv
