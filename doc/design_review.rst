@@ -20,7 +20,8 @@ yet built.
        the fence sees an empty CSB while ``sd x`` waits in the SQ and both loads return 0.
      - data corruption
      - "older stores drained" covers committed SQ entries and the CSB. W,W barriers enter the CSB through the move.
-     - ``top_fence`` (single hart). Two-hart litmus not yet built (needs the L2 model's other hart).
+     - ``top_fence`` (fences with two stores committing in the fence's cycle), ``top_litmus`` (message passing
+       and store buffering against the L2 model's other hart), ``sq_csb_unit``
    * - DR-02
      - A vector store at the head writes the CSB before a committed ``sb`` to the same byte.
      - data corruption
@@ -31,33 +32,34 @@ yet built.
      - data corruption
      - The line is pinned from the tag check to the last write. Probes wait, the way is out of victim choice, and
        pinned writes beat loads while a probe waits.
-     - pin implemented in the drain lane. Probe and eviction tests not yet built (miss path).
+     - ``top_drain_probe``, Murphi control-pipe model (counterexample P4)
    * - DR-04
      - A probe to a line while a younger load of it is in L2 leaves that load unmarked.
      - data corruption
      - Probes and evictions mark every LQ entry with its PA in the line, in-flight loads included.
-     - not yet built (probes, ordering check)
+     - marks are set by every probe and eviction (``lq_unit``). The load-load check that reads them is not yet
+       built.
    * - DR-05
      - Two harts take a line from each other forever, because a probe outranks the drain right after the grant.
      - hang
      - After a grant, probes to the line are held for a bounded time until the op that missed has used it once.
-     - Murphi control-pipe model (``make model``). RTL not yet built (miss path).
+     - ``top_probe_on_grant`` under a cycle watchdog, Murphi models (counterexamples M5, P5)
    * - DR-06
      - The ROB flushes from 11 while the committed store at 10 waits in the SQ. Measured from the head it looks
        younger and is killed.
      - data corruption
      - Committed bit per SQ entry. Flushes, tail rollback and age compares skip committed entries.
-     - ``top_flush_committed`` (flush behind a full CSB, also after ROB index wrap)
+     - ``top_flush_committed`` (flush behind a full CSB, also after ROB index wrap), ``sq_csb_unit``
    * - DR-07
      - A PTE store waits in the CSB while SFENCE.VMA clears the DTLB, and the next walk reads the old PTE.
      - wrong trap
      - SFENCE.VMA completes only once older stores have drained. No merge into stale walks.
-     - ``top_sfence`` (four walks in flight)
+     - ``top_sfence`` (PTE store, fence, dependent loads, four walks in flight), ``dtlb_unit``
    * - DR-08
      - After an LSU reset, MSHR 3 is reused for another line and an old grant lands under the new tag.
      - data corruption, hang
      - Link reset handshake after ``rst_ni``. The L2 drops everything for this port.
-     - Murphi message model (``make model``). RTL not yet built (miss path).
+     - ``top_reset``, ``top_link_reset``, Murphi message model (counterexample M6)
    * - DR-09
      - A stuck bit gives the same correctable error on every replay, and the load never completes.
      - hang, limit missed
@@ -67,7 +69,8 @@ yet built.
      - The drain budgeted one RAM access a cycle sustains 0.57 stores a cycle with random sizes.
      - target missed
      - One read and one write slot a cycle with a pipelined merge lane.
-     - ``top_throughput`` (store sizes 1, 2, 4 and 8 bytes)
+     - ``top_throughput`` (store sizes 1, 2, 4 and 8 bytes). The 0.9 stores a cycle are missed and listed in the
+       README.
    * - DR-11
      - One vector op at a time leaves gaps that drop unit-stride loads below 24 B a cycle.
      - target missed
@@ -82,18 +85,20 @@ yet built.
      - 16 MSHRs at 43 cycles of life cannot cover 25 B a cycle.
      - target missed
      - Acquire at allocation, MSHR freed at the last beat, fill queue for the tag write.
-     - not yet built (miss path)
+     - ``top_refill`` (with and without dirty victims). The 25.6 B a cycle are missed and listed in the README.
    * - R2-1
      - ``sd x; fence rw,w; amoswap flag`` with x missing in L1. The AMO writes the flag while the barrier and the
        store wait in the CSB. An SC or an uncached store does the same.
      - data corruption
      - AMOs, SCs and uncached stores wait until no older barrier remains in the SQ or the CSB.
-     - not yet built (atomics, uncached path). Rule in the interface specification.
+     - uncached stores wait for an idle CSB (``top_smoke`` runs uncached stores, the barrier case itself is not yet
+       directed). AMOs and SCs are not yet built. Rule in the interface specification.
    * - R2-2
      - An interrupt flushes an AMO at the head after it wrote memory, so it runs twice.
      - data corruption
      - ``nonspec_req_o`` and ``nonspec_gnt_i``. Once granted, the ROB holds interrupts and flushes of that op.
-     - not yet built (atomics, uncached path). Port and rule in the interface specification.
+     - uncached loads use the handshake (``top_smoke``). AMOs, SCs and LR are not yet built. Port and rule in the
+       interface specification.
    * - R2-3
      - A vector load faults at element 5. With renamed destinations the trap restores the old mapping and elements
        0 to 4 are lost.
@@ -106,15 +111,16 @@ yet built.
        data.
      - data corruption
      - Rewrite the row from another copy that decodes cleanly and replay. Invalidate only if all copies fail.
-     - not yet built (tag correction path)
+     - not yet built. A load that finds any tag error today faults with cause 19 and no way is invalidated, so
+       no dirty line is dropped.
    * - R2-5
      - SFENCE.VMA by address removes only the 1 GiB piece of a 512 GiB leaf that holds the address.
      - wrong translation
      - Entries from a 512 GiB leaf are flagged and matched on VA[47:39]. Every walk in flight is marked stale.
-     - ``top_sfence`` (512 GiB leaf case)
+     - ``top_sfence`` (512 GiB leaf case), ``dtlb_unit``
    * - R2-6
      - ``rst_ni`` asserts while the error log samples an event, so a count is partly updated.
      - data corruption
      - The log synchronizes ``rst_ni`` in its own domain and stages events for two cycles, dropping those whose
        window sees the reset.
-     - not yet built (error log). Rule in the interface specification.
+     - ``errlog_unit`` (``rst_ni`` pulses while events flow, no count or record partly updated)
