@@ -11,11 +11,14 @@ module lcr_dc
     /* verilator lint_on SYNCASYNCNET */
 
     // LOAD PIPES
-    input  lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,   // L0
-    input  lcr_dc_ld_req_t  [LD_PIPES-1:0] ld_req_i,       // L2
-    output lcr_dc_ld_rsp_t  [LD_PIPES-1:0] ld_rsp_o,       // L2
-    output logic            [LD_PIPES-1:0] ld_tag_busy_o,  // L2, replay with RP_TAG
-    output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,      // L3
+    input  lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,    // L0
+    input  lcr_dc_ld_req_t  [LD_PIPES-1:0] ld_req_i,        // L2
+    output lcr_dc_ld_rsp_t  [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
+    output logic            [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
+    output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,       // L3
+    output logic            [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
+    output mshr_idx_t       [LD_PIPES-1:0] ld_mshr_id_o,
+    output logic            [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
 
     // STORE DRAIN
     input  logic           drain_req_valid_i,
@@ -98,13 +101,8 @@ module lcr_dc
   logic [VICTIM_PORTS-1:0][WAYS-1:0] victim_block;
   logic [VICTIM_PORTS-1:0][WAYS-1:0] reserved;
   logic [VICTIM_PORTS-1:0] victim_valid;
-  /* verilator lint_off UNOPTFLAT */
-  // The victim of port 0 enters the masks of ports 1 and 2. That is no loop, but the simulator
-  // sees one vector.
   logic [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way;
-  /* verilator lint_on UNOPTFLAT */
   lcr_mesi_e [VICTIM_PORTS-1:0] victim_state;
-  logic [VICTIM_PORTS-1:0][TAG_W-1:0] victim_tag;
 
   // Control pipe
   logic ctrl_rd_valid;
@@ -130,6 +128,7 @@ module lcr_dc
   logic c2_valid;
   logic [SET_W-1:0] c2_set;
   logic [WAYS-1:0] c2_match;
+  logic [WAYS-1:0] c2_tag_match;
   logic [1:0] check_busy;
   logic [1:0][LINE_ADDR_W-1:0] check_busy_line;
 
@@ -159,6 +158,9 @@ module lcr_dc
   logic [WORD_CW_W-1:0] drain_wr_data;
   logic drain_wr_gnt;
   logic drain_recheck;
+  logic [BANKS*SUBBANKS-1:0] load_hold;
+  logic [LD_PIPES-1:0] ld_l1_q;  // tag read made, op in L1
+  logic [LD_PIPES-1:0] ld_early_q;  // op in L2
 
   // Miss path
   logic link_up;
@@ -171,6 +173,23 @@ module lcr_dc
   mshr_idx_t [LD_PIPES-1:0] ld_mshr;
   logic [LD_PIPES-1:0] ld_full;
   logic [LD_PIPES-1:0] ld_slot_busy;
+
+  // Allocation stage, L3 for the load pipes and C3 for the control pipe
+  logic [VICTIM_PORTS-1:0] cand_valid_q;
+  logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] cand_line_q;
+  logic [VICTIM_PORTS-1:0] cand_victim_valid_q;
+  logic [VICTIM_PORTS-1:0][WAY_W-1:0] cand_victim_way_q;
+  lcr_mesi_e [VICTIM_PORTS-1:0] cand_victim_state_q;
+  logic [LD_PIPES-1:0][TAG_W-1:0] cand_victim_tag_q;
+  logic [WAYS-1:0][TAG_W-1:0] cand_row_q;  // corrected C2 tags
+  logic [VICTIM_PORTS-1:0][TAG_W-1:0] cand_victim_tag;
+  logic cand_shared_q;
+  logic [WAY_W-1:0] cand_way_q;
+  logic cand_way_free_q;
+  logic upgrade_way_free;
+  logic [1:0][WAYS-1:0] evict_block;
+  logic [VICTIM_PORTS-1:0][WAY_W-1:0] cand_taken_way;
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] alloc_block;
   logic [1:0] evict_slot_ok;
   logic [1:0] evict_buf_ok;
   logic [1:0] evict_valid;
@@ -199,6 +218,7 @@ module lcr_dc
   logic probe_held_drain;
   logic hold_end;
   logic mshr_free;
+  logic miss_retry;
   logic line_rd_valid;
   logic [SET_W-1:0] line_rd_set;
   logic [WAY_W-1:0] line_rd_way;
@@ -246,10 +266,8 @@ module lcr_dc
   // TAGS
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_victim_set
     assign victim_set[pipe] = ld_req_i[pipe].paddr[LINE_OFF_W+:SET_W];
-    assign victim_tag[pipe] = ld_victim_tag[pipe];
   end
   assign victim_set[CTRL_PORT] = c2_set;
-  assign victim_tag[CTRL_PORT] = c2_tag[victim_way[CTRL_PORT]];
 
   lcr_dc_tag #(
       .VICTIM_PORTS(VICTIM_PORTS),
@@ -293,8 +311,9 @@ module lcr_dc
 
   // VICTIM MASKS
   // Beside the reserved and held ways, a victim is never a pinned way, the way the control pipe
-  // works on in C2 or the way a probe reads. The second allocation slot also avoids the victim
-  // of pipe 0 in the same set.
+  // works on in C2, the way a probe reads or a way taken by the misses in the allocation stage.
+  // The three walks run side by side, and the allocation stage drops a second victim equal to
+  // that of pipe 0.
   always_comb begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
       victim_block[port] = reserved[port];
@@ -309,8 +328,89 @@ module lcr_dc
       if (busy_valid && busy_set == victim_set[port]) begin
         victim_block[port][busy_way] = 1'b1;
       end
-      if (port != 0 && victim_set[port] == victim_set[0]) begin
-        victim_block[port][victim_way[0]] = 1'b1;
+      for (int cand = 0; cand < VICTIM_PORTS; cand++) begin
+        if (cand_valid_q[cand] && cand_line_q[cand][SET_W-1:0] == victim_set[port]) begin
+          victim_block[port][cand_taken_way[cand]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ALLOCATION STAGE
+  // Misses are decided one cycle after the tag compare, from the registered line and victim. The
+  // victim masks held every way that the misses of this stage take, so only the op that is in C2
+  // now can meet the victim. It blocks every way whose tag it matched, whatever the state, which
+  // keeps the state read off this path. A victim in I needs no such block, and skipping it keeps
+  // the unwritten tags out of the decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= '0;
+    end else begin
+      cand_valid_q <= {miss_valid, ld_miss};
+    end
+  end
+
+  // Candidate payload left unreset, cand_valid_q guards it
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      cand_victim_valid_q[port] <= victim_valid[port];
+      cand_victim_way_q[port]   <= victim_way[port];
+      cand_victim_state_q[port] <= victim_state[port];
+    end
+    cand_victim_tag_q <= ld_victim_tag;
+    cand_row_q <= c2_tag;
+    cand_line_q <= {miss_line, ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]};
+    cand_shared_q <= miss_shared;
+    cand_way_q <= miss_way;
+    cand_way_free_q <= upgrade_way_free;
+  end
+
+  // The way of an upgrade is checked in C2 against the reservations and against the misses in the
+  // allocation stage, which are the only ones that can reserve it before C3.
+  always_comb begin
+    upgrade_way_free = !reserved[CTRL_PORT][miss_way];
+    for (int cand = 0; cand < VICTIM_PORTS; cand++) begin
+      if (cand_valid_q[cand] && cand_line_q[cand][SET_W-1:0] == c2_set &&
+          cand_taken_way[cand] == miss_way) begin
+        upgrade_way_free = 1'b0;
+      end
+    end
+  end
+
+  assign cand_victim_tag = {cand_row_q[cand_victim_way_q[CTRL_PORT]], cand_victim_tag_q};
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      cand_taken_way[port] = cand_victim_way_q[port];
+    end
+    if (cand_shared_q) begin
+      cand_taken_way[CTRL_PORT] = cand_way_q;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      alloc_block[port] = '0;
+      if (c2_valid && c2_set == cand_line_q[port][SET_W-1:0] &&
+          cand_victim_state_q[port] != MESI_I) begin
+        alloc_block[port] = c2_tag_match;
+      end
+    end
+  end
+
+  // A pin or a probe read of this cycle comes from a C2 op of the last one, whose way the victim
+  // masks held, so the allocation stage does not look at them again.
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      evict_block[slot] = '0;
+      for (int drain_slot = 0; drain_slot < DRAIN_SLOTS; drain_slot++) begin
+        if (pin_valid[drain_slot] &&
+            pin_line[drain_slot][SET_W-1:0] == evict_line[slot][SET_W-1:0]) begin
+          evict_block[slot][pin_way[drain_slot]] = 1'b1;
+        end
+      end
+      if (busy_valid && busy_set == evict_line[slot][SET_W-1:0]) begin
+        evict_block[slot][busy_way] = 1'b1;
       end
     end
   end
@@ -331,6 +431,7 @@ module lcr_dc
       .ld_size_i       (ld_size),
       .ld_way_i        (tag_way),
       .ld_granted_o    (granted),
+      .ld_early_i      (ld_early_q),
       .ld_data_o       (ld_data_o),
       .fill_valid_i    (fill_wr_valid),
       .fill_set_i      (fill_wr_set),
@@ -355,14 +456,32 @@ module lcr_dc
       .drain_wr_way_i  (drain_wr_way),
       .drain_wr_word_i (drain_wr_word),
       .drain_wr_data_i (drain_wr_data),
-      .drain_wr_gnt_o  (drain_wr_gnt)
+      .drain_wr_gnt_o  (drain_wr_gnt),
+      .load_hold_o     (load_hold)
   );
 
+  // The L2 ops are followed from their tag reads, so that the drain learns which RAMs they may
+  // take without waiting for the request valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_l1_q    <= '0;
+      ld_early_q <= '0;
+    end else begin
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        ld_l1_q[pipe] <= ld_tag_req_i[pipe].valid;
+      end
+      ld_early_q <= ld_l1_q;
+    end
+  end
+
   // LOAD RESPONSE
-  // A miss that loses the second allocation slot to the drain replays as tag busy, which is
-  // ready again at once.
+  // The miss outcome follows in L3. A miss that loses its allocation slot or its victim there
+  // replays as tag busy, which is ready again at once.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
-    assign ld_tag_busy_o[pipe] = tag_busy[pipe] || ld_slot_busy[pipe];
+    assign ld_tag_busy_o[pipe]  = tag_busy[pipe];
+    assign ld_mshr_wait_o[pipe] = ld_wait[pipe];
+    assign ld_mshr_id_o[pipe]   = ld_mshr[pipe];
+    assign ld_mshr_busy_o[pipe] = ld_slot_busy[pipe];
 
     always_comb begin
       ld_rsp_o[pipe] = '0;
@@ -372,9 +491,6 @@ module lcr_dc
       ld_rsp_o[pipe].tag_ce = tag_ce[pipe];
       ld_rsp_o[pipe].tag_ue = tag_ue[pipe];
       ld_rsp_o[pipe].granted = tag_hit[pipe] && granted[pipe];
-      ld_rsp_o[pipe].mshr_wait = ld_wait[pipe];
-      ld_rsp_o[pipe].mshr_id = ld_mshr[pipe];
-      ld_rsp_o[pipe].mshr_full = ld_full[pipe];
       ld_rsp_o[pipe].tag_busy = ld_tag_busy_o[pipe];
     end
   end
@@ -422,6 +538,7 @@ module lcr_dc
       .c2_valid_o       (c2_valid),
       .c2_set_o         (c2_set),
       .c2_match_o       (c2_match),
+      .c2_tag_match_o   (c2_tag_match),
       .check_busy_o     (check_busy),
       .check_busy_line_o(check_busy_line),
       .tag_rd_valid_o   (ctrl_rd_valid),
@@ -485,7 +602,8 @@ module lcr_dc
       .wr_way_o        (drain_wr_way),
       .wr_word_o       (drain_wr_word),
       .wr_data_o       (drain_wr_data),
-      .wr_gnt_i        (drain_wr_gnt)
+      .wr_gnt_i        (drain_wr_gnt),
+      .load_hold_i     (load_hold)
   );
 
   // MSHRS
@@ -493,22 +611,24 @@ module lcr_dc
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .link_up_i         (link_up),
-      .ld_miss_i         (ld_miss),
-      .ld_line_i         ({ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]}),
+      .ld_miss_i         (cand_valid_q[LD_PIPES-1:0]),
+      .ld_line_i         (cand_line_q[LD_PIPES-1:0]),
       .ld_wait_o         (ld_wait),
       .ld_mshr_o         (ld_mshr),
       .ld_full_o         (ld_full),
       .ld_busy_o         (ld_slot_busy),
-      .miss_valid_i      (miss_valid),
-      .miss_line_i       (miss_line),
-      .miss_shared_i     (miss_shared),
-      .miss_way_i        (miss_way),
+      .miss_valid_i      (cand_valid_q[CTRL_PORT]),
+      .miss_line_i       (cand_line_q[CTRL_PORT]),
+      .miss_shared_i     (cand_shared_q),
+      .miss_way_i        (cand_way_q),
+      .miss_way_free_i   (cand_way_free_q),
       .query_set_i       (victim_set),
       .reserved_o        (reserved),
-      .victim_valid_i    (victim_valid),
-      .victim_way_i      (victim_way),
-      .victim_state_i    (victim_state),
-      .victim_tag_i      (victim_tag),
+      .alloc_block_i     (alloc_block),
+      .victim_valid_i    (cand_victim_valid_q),
+      .victim_way_i      (cand_victim_way_q),
+      .victim_state_i    (cand_victim_state_q),
+      .victim_tag_i      (cand_victim_tag),
       .release_hit_i     (release_hit[VICTIM_PORTS-1:0]),
       .evict_slot_ok_i   (evict_slot_ok),
       .evict_buf_ok_i    (evict_buf_ok),
@@ -551,6 +671,7 @@ module lcr_dc
       .probe_held_drain_o(probe_held_drain),
       .hold_end_o        (hold_end),
       .mshr_free_o       (mshr_free),
+      .miss_retry_o      (miss_retry),
       .fill_event_o      (fill_valid_o),
       .fill_event_mshr_o (fill_mshr_o)
   );
@@ -582,9 +703,7 @@ module lcr_dc
   assign io_gnt_denied_o = gnt_i.denied;
 
   // WRITE-BACK BUFFER
-  assign lookup_line = {
-    probe_line, miss_line, ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]
-  };
+  assign lookup_line = {probe_line, cand_line_q};
 
   lcr_dc_wbb #(
       .LOOKUPS(LOOKUPS)
@@ -695,7 +814,7 @@ module lcr_dc
   // EVENTS
   // Anything that can let a refused miss succeed wakes every load waiting for a free MSHR and
   // retries the parked drain entries, one cycle later.
-  assign resource_event = mshr_free || fill_done || slot_free || probe_done || hold_end ||
+  assign resource_event = mshr_free || miss_retry || fill_done || slot_free || probe_done || hold_end ||
       (drain_rsp_o.valid && drain_rsp_o.status == DRAIN_DONE) || (link_up && !link_up_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -726,10 +845,9 @@ module lcr_dc
                 ld_tag_busy_o[pipe] |-> !ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_ASSERT(a_hit_state, ld_rsp_o[pipe].hit |-> ld_rsp_o[pipe].state != MESI_I)
     `LCR_ASSERT(a_miss_outcome,
-                ld_miss[pipe] |-> $onehot(
-                    {ld_rsp_o[pipe].mshr_wait, ld_rsp_o[pipe].mshr_full, ld_slot_busy[pipe]}
-                ))
-    `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && ld_miss[pipe] |-> ld_rsp_o[pipe].mshr_full)
+                cand_valid_q[pipe] |-> $onehot({ld_wait[pipe], ld_full[pipe], ld_slot_busy[pipe]}))
+    `LCR_ASSERT(a_outcome_for_miss, !cand_valid_q[pipe] |-> !ld_wait[pipe] && !ld_slot_busy[pipe])
+    `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && cand_valid_q[pipe] |-> ld_full[pipe])
     `LCR_COVER(c_hit_granted, ld_rsp_o[pipe].granted)
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])
@@ -738,6 +856,8 @@ module lcr_dc
       a_no_state_write_on_evicted_way,
       state_wr_valid[0] |-> !(evict_valid[0] && state_wr_set[0] == state_wr_set[1] && state_wr_way[0] == state_wr_way[1]))
   `LCR_ASSERT(a_mark_before_pack, pack_valid_o |-> !probe_mark_valid)
+  `LCR_ASSERT(a_evict_way_free_0, evict_valid[0] |-> !evict_block[0][evict_way[0]])
+  `LCR_ASSERT(a_evict_way_free_1, evict_valid[1] |-> !evict_block[1][evict_way[1]])
   `LCR_ASSERT(a_uncached_source, io_acq_valid_i |-> io_acq_i.source == SOURCE_UNCACHED)
   `LCR_ASSERT(
       a_uncached_response,

@@ -47,6 +47,7 @@ module lcr_dc_ctrl
     output logic                              c2_valid_o,
     output logic [      SET_W-1:0]            c2_set_o,
     output logic [       WAYS-1:0]            c2_match_o,
+    output logic [       WAYS-1:0]            c2_tag_match_o, // from flops, any state
 
     // DRAIN CHECKS IN FLIGHT, probes to these lines wait
     output logic [1:0]                  check_busy_o,
@@ -295,6 +296,7 @@ module lcr_dc_ctrl
   assign c2_set_o = c2_set;
   // Only ways holding a line count, because an invalid way may hold any tag.
   assign c2_match_o = present;
+  assign c2_tag_match_o = c2_match_q;
 
   assign check_busy_o = {
     c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK, c1_q.valid && c1_q.op == CTRL_DRAIN_CHECK

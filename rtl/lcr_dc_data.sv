@@ -8,11 +8,12 @@ module lcr_dc_data
     input logic rst_ni,
 
     // LOADS, L2
-    input  logic      [LD_PIPES-1:0]            ld_valid_i,   // live and tags readable
+    input  logic      [LD_PIPES-1:0]            ld_valid_i,    // live and tags readable
     input  pa_t       [LD_PIPES-1:0]            ld_paddr_i,
     input  lcr_size_e [LD_PIPES-1:0]            ld_size_i,
     input  logic      [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
     output logic      [LD_PIPES-1:0]            ld_granted_o,
+    input  logic      [LD_PIPES-1:0]            ld_early_i,    // an op is in L2, from flops
 
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
@@ -33,19 +34,20 @@ module lcr_dc_data
     output logic [BANKS-1:0][WORD_CW_W-1:0] line_rd_data_o,   // cycle after the grant
 
     // DRAIN
-    input  logic                 drain_urgent_i,
-    input  logic                 drain_rd_valid_i,
-    input  logic [    SET_W-1:0] drain_rd_set_i,
-    input  logic [    WAY_W-1:0] drain_rd_way_i,
-    input  logic [   WORD_W-1:0] drain_rd_word_i,
-    output logic                 drain_rd_gnt_o,
-    output logic [WORD_CW_W-1:0] drain_rd_data_o,   // cycle after the grant
-    input  logic                 drain_wr_valid_i,
-    input  logic [    SET_W-1:0] drain_wr_set_i,
-    input  logic [    WAY_W-1:0] drain_wr_way_i,
-    input  logic [   WORD_W-1:0] drain_wr_word_i,
-    input  logic [WORD_CW_W-1:0] drain_wr_data_i,
-    output logic                 drain_wr_gnt_o
+    input  logic                      drain_urgent_i,
+    input  logic                      drain_rd_valid_i,
+    input  logic [         SET_W-1:0] drain_rd_set_i,
+    input  logic [         WAY_W-1:0] drain_rd_way_i,
+    input  logic [        WORD_W-1:0] drain_rd_word_i,
+    output logic                      drain_rd_gnt_o,
+    output logic [     WORD_CW_W-1:0] drain_rd_data_o,   // cycle after the grant
+    input  logic                      drain_wr_valid_i,
+    input  logic [         SET_W-1:0] drain_wr_set_i,
+    input  logic [         WAY_W-1:0] drain_wr_way_i,
+    input  logic [        WORD_W-1:0] drain_wr_word_i,
+    input  logic [     WORD_CW_W-1:0] drain_wr_data_i,
+    output logic                      drain_wr_gnt_o,
+    output logic [BANKS*SUBBANKS-1:0] load_hold_o        // RAMs the L2 ops may request
 );
 
   `include "lcr_assert.svh"
@@ -75,6 +77,7 @@ module lcr_dc_data
   logic [LD_PIPES-1:0] two_words;
   logic [LD_PIPES-1:0][SUB_W-1:0] sub;
   logic [LD_PIPES-1:0][RAMS-1:0] use_ram;
+  logic [LD_PIPES-1:0][RAMS-1:0] may_use_ram;
   logic [LD_PIPES-1:0][RAMS-1:0] use_half;
   logic [LD_PIPES-1:0][RAMS-1:0] lose;
   logic [LD_PIPES-1:0][RAMS-1:0] ld_read;
@@ -134,7 +137,8 @@ module lcr_dc_data
 
       assign first = first_bank[pipe] == BANK;
       assign second = two_words[pipe] && second_bank[pipe] == BANK;
-      assign use_ram[pipe][ram] = ld_valid_i[pipe] && sub[pipe] == SUB && (first || second);
+      assign may_use_ram[pipe][ram] = sub[pipe] == SUB && (first || second);
+      assign use_ram[pipe][ram] = ld_valid_i[pipe] && may_use_ram[pipe][ram];
       assign use_half[pipe][ram] = first ? ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] : second_half[pipe];
     end
   end
@@ -164,18 +168,18 @@ module lcr_dc_data
         {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]} == RAM;
     assign drain_wr_req[ram] = drain_wr_valid_i &&
         {drain_wr_word_i[BANK_W-1:0], drain_wr_set_i[SUB_W-1:0]} == RAM;
-    assign load_hold[ram] = use_ram[0][ram] || use_ram[1][ram];
+    assign load_hold[ram] = (ld_early_i[0] && may_use_ram[0][ram]) ||
+        (ld_early_i[1] && may_use_ram[1][ram]);
 
     // An urgent drain has a probe waiting on its pinned line and goes ahead of loads. A drain slot
     // refused in the last cycle also goes ahead, because each refusal stalls the drain lane while a
-    // lost load costs only one replay.
-    assign drain_take[ram] = (drain_urgent_i && (drain_rd_req[ram] || drain_wr_req[ram])) ||
-        (drain_wr_late_q && drain_wr_req[ram]) ||
-        (drain_rd_late_q && drain_rd_req[ram] && !drain_wr_req[ram]);
+    // lost load costs only one replay. The drain yields to every op in L2, valid or not, which
+    // keeps the late request valid off the drain's grants.
     assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram] &&
         (drain_urgent_i || drain_wr_late_q || !load_hold[ram]);
     assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] && !ctrl_take[ram] &&
         (drain_urgent_i || drain_rd_late_q || !load_hold[ram]);
+    assign drain_take[ram] = drain_wr_gnt[ram] || drain_rd_gnt[ram];
 
     for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
       assign lose[pipe][ram] = use_ram[pipe][ram] &&
@@ -188,6 +192,7 @@ module lcr_dc_data
     assign ld_granted_o[pipe] = ld_valid_i[pipe] && lose[pipe] == '0;
   end
 
+  assign load_hold_o = load_hold;
   assign drain_rd_gnt_o = |drain_rd_gnt;
   assign drain_wr_gnt_o = |drain_wr_gnt;
 
@@ -378,6 +383,9 @@ module lcr_dc_data
              drain_wr_late_q && !drain_urgent_i && (drain_wr_gnt & load_hold) != '0)
   `LCR_COVER(c_drain_late_rd,
              drain_rd_late_q && !drain_urgent_i && (drain_rd_gnt & load_hold) != '0)
+  `LCR_ASSERT(
+      a_hold_covers_loads,
+      !drain_urgent_i && !drain_wr_late_q && !drain_rd_late_q |-> (drain_take & (use_ram[0] | use_ram[1])) == '0)
   `LCR_COVER(c_fill_beats_load, (fill_take & load_hold) != '0)
   `LCR_COVER(c_line_read_beats_load, (line_rd_take & load_hold) != '0)
   `LCR_COVER(c_line_read_waits, line_rd_valid_i && !line_rd_gnt_o)

@@ -34,18 +34,19 @@ module lcr_dc_drain
     input  logic [      WAY_W-1:0] result_way_i,
 
     // DATA ARRAY
-    output logic                 rd_valid_o,
-    output logic [    SET_W-1:0] rd_set_o,
-    output logic [    WAY_W-1:0] rd_way_o,
-    output logic [   WORD_W-1:0] rd_word_o,
-    input  logic                 rd_gnt_i,
-    input  logic [WORD_CW_W-1:0] rd_data_i,
-    output logic                 wr_valid_o,
-    output logic [    SET_W-1:0] wr_set_o,
-    output logic [    WAY_W-1:0] wr_way_o,
-    output logic [   WORD_W-1:0] wr_word_o,
-    output logic [WORD_CW_W-1:0] wr_data_o,
-    input  logic                 wr_gnt_i
+    output logic                      rd_valid_o,
+    output logic [         SET_W-1:0] rd_set_o,
+    output logic [         WAY_W-1:0] rd_way_o,
+    output logic [        WORD_W-1:0] rd_word_o,
+    input  logic                      rd_gnt_i,
+    input  logic [     WORD_CW_W-1:0] rd_data_i,
+    output logic                      wr_valid_o,
+    output logic [         SET_W-1:0] wr_set_o,
+    output logic [         WAY_W-1:0] wr_way_o,
+    output logic [        WORD_W-1:0] wr_word_o,
+    output logic [     WORD_CW_W-1:0] wr_data_o,
+    input  logic                      wr_gnt_i,
+    input  logic [BANKS*SUBBANKS-1:0] load_hold_i  // RAMs the L2 ops may request
 );
 
   `include "lcr_assert.svh"
@@ -140,6 +141,7 @@ module lcr_dc_drain
   logic [COUNT_W-1:0] queue_kept;
   logic [QUEUE_DEPTH-1:0] queue_line_first;  // no older queued word of the same line
   logic [QUEUE_DEPTH-1:0] queue_preferred;
+  logic [QUEUE_DEPTH-1:0] queue_free;  // preferred and on a RAM no load requests
   logic w0_reads;
   logic [QUEUE_W-1:0] wr_sel;
   word_tag_t wr_tag;
@@ -269,10 +271,11 @@ module lcr_dc_drain
   assign w1_bad   = w1_poison_q || (w1_partial_q && old_double_error);
 
   // WRITE SELECT
-  // The oldest queued word that is not on the RAM W0 wants to read is written, so the read slot
-  // and the write slot rarely meet on one RAM. Words of one line keep their order, which keeps the
-  // last word of a slot last and the responses of one line in order. With no such word the oldest
-  // one is written and the read waits.
+  // The oldest queued word that is neither on a RAM an L2 op may take nor on the RAM W0 wants to
+  // read is written, so the write slot is seldom refused. Without such a word the loads are
+  // ignored, and a refused write goes ahead of them in the next cycle. With every word on the
+  // read's RAM the oldest one is written and the read waits. Words of one line keep their order,
+  // which keeps the last word of a slot last and the responses of one line in order.
   assign w0_reads = w0_stream && w0_partial;
 
   always_comb begin
@@ -287,11 +290,21 @@ module lcr_dc_drain
       queue_preferred[index] = queue_valid_q[index] && queue_line_first[index] &&
           !(w0_reads && queue_tag_q[index].addr.word[BANK_W-1:0] == w0_word[BANK_W-1:0] &&
             queue_tag_q[index].addr.set[SUB_W-1:0] == w0_tag.addr.set[SUB_W-1:0]);
+      queue_free[index] = queue_preferred[index] && !load_hold_i[{
+        queue_tag_q[index].addr.word[BANK_W-1:0], queue_tag_q[index].addr.set[SUB_W-1:0]
+      }];
     end
     wr_sel = '0;
     for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
       if (queue_preferred[index]) begin
         wr_sel = QUEUE_W'(index);
+      end
+    end
+    if (queue_free != '0) begin
+      for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
+        if (queue_free[index]) begin
+          wr_sel = QUEUE_W'(index);
+        end
       end
     end
   end

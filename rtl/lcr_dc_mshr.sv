@@ -11,23 +11,25 @@ module lcr_dc_mshr
     input logic rst_ni,
     input logic link_up_i,
 
-    // LOAD MISSES, L2
-    input logic [LD_PIPES-1:0] ld_miss_i,  // live, no hit, tags readable
+    // LOAD MISSES, L3
+    input logic [LD_PIPES-1:0] ld_miss_i,  // live, no hit, tags readable in L2
     input logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] ld_line_i,
     output logic [LD_PIPES-1:0] ld_wait_o,
     output mshr_idx_t [LD_PIPES-1:0] ld_mshr_o,
     output logic [LD_PIPES-1:0] ld_full_o,
-    output logic [LD_PIPES-1:0] ld_busy_o,  // allocation slot taken, replay at once
+    output logic [LD_PIPES-1:0] ld_busy_o,  // slot or victim taken, replay at once
 
-    // DRAIN MISS, C2
+    // DRAIN MISS, C3
     input logic                   miss_valid_i,
     input logic [LINE_ADDR_W-1:0] miss_line_i,
     input logic                   miss_shared_i,
     input logic [      WAY_W-1:0] miss_way_i,
+    input logic                   miss_way_free_i, // way neither reserved nor taken since C2
 
     // VICTIMS, one port per load pipe and one for the control pipe
-    input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,
+    input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,     // L2 and C2 choice
     output logic      [VICTIM_PORTS-1:0][ WAYS-1:0] reserved_o,
+    input  logic      [VICTIM_PORTS-1:0][ WAYS-1:0] alloc_block_i,   // L3 and C3 recheck
     input  logic      [VICTIM_PORTS-1:0]            victim_valid_i,
     input  logic      [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_i,
     input  lcr_mesi_e [VICTIM_PORTS-1:0]            victim_state_i,
@@ -86,6 +88,7 @@ module lcr_dc_mshr
 
     // EVENTS
     output logic      mshr_free_o,
+    output logic      miss_retry_o,      // drain miss lost its victim or way, retry
     output logic      fill_event_o,      // registered, waiting loads replay
     output mshr_idx_t fill_event_mshr_o
 );
@@ -205,6 +208,7 @@ module lcr_dc_mshr
   logic [VICTIM_PORTS-1:0] mshr_hit_own;
   mshr_idx_t [VICTIM_PORTS-1:0] mshr_hit_id;
   logic [VICTIM_PORTS-1:0] fill_hit;
+  logic [VICTIM_PORTS-1:0] fill_hit_written;
   logic [VICTIM_PORTS-1:0][FILL_W-1:0] fill_hit_index;
 
   assign req_line = {miss_line_i, ld_line_i};
@@ -215,6 +219,7 @@ module lcr_dc_mshr
       mshr_hit_own[port] = 1'b0;
       mshr_hit_id[port] = '0;
       fill_hit[port] = 1'b0;
+      fill_hit_written[port] = 1'b0;
       fill_hit_index[port] = '0;
       for (int index = 0; index < MSHR_NUM; index++) begin
         if (valid_q[index] && entry_q[index].line == req_line[port]) begin
@@ -224,13 +229,51 @@ module lcr_dc_mshr
         end
       end
       for (int index = 0; index < FILL_DEPTH; index++) begin
-        if (fill_valid_q[index] && !fill_written_q[index] && fill_q[index].line == req_line[port]) begin
-          fill_hit[port] = 1'b1;
+        if (fill_valid_q[index] && fill_q[index].line == req_line[port]) begin
+          fill_hit[port] = !fill_written_q[index];
+          fill_hit_written[port] = fill_written_q[index];
           fill_hit_index[port] = FILL_W'(index);
         end
       end
     end
   end
+
+  // A miss found in the cycle of its line's tag write is decided here with the line already
+  // present, so it replays rather than joining the fill. A victim is fresh when the op now in C2
+  // does not touch its way and pipe 0 does not take the same one in this cycle. The reservations
+  // need no second look, because the victim masks already held the ways that this stage could
+  // reserve. They are checked by assertions only.
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] alloc_reserved;
+  logic [VICTIM_PORTS-1:0] victim_fresh;
+  logic [LD_PIPES-1:0] victim_lost;
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      alloc_reserved[port] = '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+          alloc_reserved[port][entry_q[index].way] = 1'b1;
+        end
+      end
+      for (int index = 0; index < FILL_DEPTH; index++) begin
+        if (fill_valid_q[index] && !fill_written_q[index] &&
+            fill_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+          alloc_reserved[port][fill_q[index].way] = 1'b1;
+        end
+      end
+      for (int index = 0; index < HOLDS; index++) begin
+        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+          alloc_reserved[port][hold_q[index].way] = 1'b1;
+        end
+      end
+      victim_fresh[port] = !alloc_block_i[port][victim_way_i[port]] &&
+          !(port != 0 && ld_miss_i[0] && victim_valid_i[0] &&
+            req_line[port][SET_W-1:0] == req_line[0][SET_W-1:0] &&
+            victim_way_i[port] == victim_way_i[0]);
+    end
+  end
+
+  assign victim_lost = victim_valid_i[LD_PIPES-1:0] & ~victim_fresh[LD_PIPES-1:0];
 
   // RESERVED WAYS
   // Ways of MSHRs, of fills not yet written and of lines in post-grant hold are never victims.
@@ -279,29 +322,35 @@ module lcr_dc_mshr
   assign open = link_up_i && !(probe_wait_i && probe_held_o);
 
   assign ctrl_upgrade = miss_shared_i;
-  assign ctrl_ok = ctrl_upgrade ? !reserved_o[CTRL_PORT][miss_way_i] : victim_ok(
+  assign ctrl_ok = ctrl_upgrade ? miss_way_free_i : victim_fresh[CTRL_PORT] && victim_ok(
       victim_valid_i[CTRL_PORT], victim_state_i[CTRL_PORT], evict_slot_ok_i[1], evict_buf_ok_i[1]
   );
   assign ctrl_alloc = miss_valid_i && open && !mshr_hit[CTRL_PORT] && !fill_hit[CTRL_PORT] &&
-      !release_hit_i[CTRL_PORT] && two_free && ctrl_ok;
+      !fill_hit_written[CTRL_PORT] && !release_hit_i[CTRL_PORT] && two_free && ctrl_ok;
   assign ctrl_join = miss_valid_i && open && mshr_hit[CTRL_PORT] && mshr_hit_own[CTRL_PORT];
+
+  // No later event may follow a drain miss that loses its way or meets its line's tag write, so
+  // the miss makes one itself.
+  assign miss_retry_o = miss_valid_i && open && !mshr_hit[CTRL_PORT] && !fill_hit[CTRL_PORT] &&
+      !release_hit_i[CTRL_PORT] && (fill_hit_written[CTRL_PORT] || two_free && (ctrl_upgrade ?
+      !miss_way_free_i : victim_valid_i[CTRL_PORT] && !victim_fresh[CTRL_PORT]));
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_join
     assign join_mshr[pipe] = ld_miss_i[pipe] && open && mshr_hit[pipe];
     assign join_fill[pipe] = ld_miss_i[pipe] && open && !mshr_hit[pipe] && fill_hit[pipe];
     assign join_ctrl[pipe] = ctrl_alloc && ld_line_i[pipe] == miss_line_i;
-    assign need[pipe] = ld_miss_i[pipe] && !mshr_hit[pipe] && !fill_hit[pipe] && !join_ctrl[pipe] &&
-        !release_hit_i[pipe] && open;
+    assign need[pipe] = ld_miss_i[pipe] && !mshr_hit[pipe] && !fill_hit[pipe] &&
+        !fill_hit_written[pipe] && !join_ctrl[pipe] && !release_hit_i[pipe] && open;
   end
 
   assign pipe1_join_pipe0 = alloc[0] && ld_line_i[1] == ld_line_i[0];
   assign pipe1_room = two_free || (any_free && !alloc[0]);
 
-  assign alloc[0] = need[0] && any_free && victim_ok(
+  assign alloc[0] = need[0] && any_free && victim_fresh[0] && victim_ok(
       victim_valid_i[0], victim_state_i[0], evict_slot_ok_i[0], evict_buf_ok_i[0]
   );
   assign alloc[1] = need[1] && !pipe1_join_pipe0 && !ctrl_alloc && pipe1_room &&
-      !(ld_miss_i[0] && ld_line_i[1] == ld_line_i[0]) &&
+      !(ld_miss_i[0] && ld_line_i[1] == ld_line_i[0]) && victim_fresh[1] &&
       victim_ok(
       victim_valid_i[1], victim_state_i[1], evict_slot_ok_i[1], evict_buf_ok_i[1]
   );
@@ -326,7 +375,7 @@ module lcr_dc_mshr
       slot_entry[slot].drain_waiter = slot_port_ctrl[slot];
 
       evict_valid_o[slot] = slot_alloc[slot] && evict;
-      evict_line_o[slot] = {victim_tag_i[port], query_set_i[port]};
+      evict_line_o[slot] = {victim_tag_i[port], req_line[port][SET_W-1:0]};
       evict_had_o[slot] = victim_state_i[port];
       evict_way_o[slot] = victim_way_i[port];
       evict_mshr_o[slot] = slot_id[slot];
@@ -334,7 +383,9 @@ module lcr_dc_mshr
   end
 
   // LOAD RESPONSES
-  // A pipe 1 miss that finds the second slot taken by the drain replays at once.
+  // A pipe 1 miss that finds the second slot taken by the drain replays at once. So does a miss
+  // whose victim was taken in the cycle between its choice and this one, and a miss whose line
+  // had its tag written meanwhile.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
     always_comb begin
       ld_wait_o[pipe] = 1'b1;
@@ -353,7 +404,9 @@ module lcr_dc_mshr
         ld_wait_o[pipe] = 1'b0;
       end
       ld_wait_o[pipe] = ld_miss_i[pipe] && ld_wait_o[pipe];
-      ld_busy_o[pipe] = pipe == 1 && need[pipe] && !pipe1_join_pipe0 && ctrl_alloc;
+      ld_busy_o[pipe] = ld_miss_i[pipe] && open && !mshr_hit[pipe] && fill_hit_written[pipe] ||
+          need[pipe] && any_free && victim_lost[pipe] && !(pipe == 1 && pipe1_join_pipe0) ||
+          pipe == 1 && need[pipe] && !pipe1_join_pipe0 && ctrl_alloc;
       ld_full_o[pipe] = ld_miss_i[pipe] && !ld_wait_o[pipe] && !ld_busy_o[pipe];
     end
   end
@@ -604,8 +657,18 @@ module lcr_dc_mshr
   logic [HOLDS-1:0] hold_expired;
   logic [HOLDS-1:0] hold_finish;
 
-  assign hold_new = fill_done_i &&
-      (fill_q[fill_done_q].load_waiter || fill_q[fill_done_q].drain_waiter);
+  logic done_load_waiter;
+
+  always_comb begin
+    done_load_waiter = fill_q[fill_done_q].load_waiter;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (join_fill[pipe] && fill_hit_index[pipe] == fill_done_q) begin
+        done_load_waiter = 1'b1;
+      end
+    end
+  end
+
+  assign hold_new = fill_done_i && (done_load_waiter || fill_q[fill_done_q].drain_waiter);
 
   always_comb begin
     for (int index = 0; index < HOLDS; index++) begin
@@ -648,7 +711,7 @@ module lcr_dc_mshr
         hold_valid_q[hold_ptr_q] <= 1'b1;
         hold_q[hold_ptr_q].line <= fill_q[fill_done_q].line;
         hold_q[hold_ptr_q].way <= fill_q[fill_done_q].way;
-        hold_q[hold_ptr_q].load_wait <= fill_q[fill_done_q].load_waiter;
+        hold_q[hold_ptr_q].load_wait <= done_load_waiter;
         hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
         hold_q[hold_ptr_q].timer <= '0;
         hold_ptr_q <= hold_ptr_q + HOLD_W'(1);
@@ -687,6 +750,11 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_beat_order, gnt_fire |-> entry_q[gnt_id].beat == gnt_i.beat)
   `LCR_ASSERT(a_last_beat_never_waits, g1_valid_q && g1_q.beat |-> !g1_read_pending_q)
   `LCR_ASSERT(a_alloc_free, slot_alloc[0] |-> !valid_q[slot_id[0]])
+  `LCR_ASSERT(a_victim_unreserved_0, alloc[0] |-> !alloc_reserved[0][victim_way_i[0]])
+  `LCR_ASSERT(a_victim_unreserved_1, alloc[1] |-> !alloc_reserved[1][victim_way_i[1]])
+  `LCR_ASSERT(
+      a_way_unreserved_ctrl,
+      ctrl_alloc |-> !alloc_reserved[CTRL_PORT][ctrl_upgrade?miss_way_i : victim_way_i[CTRL_PORT]])
   `LCR_ASSERT(a_alloc_free_1, slot_alloc[1] |-> !valid_q[slot_id[1]])
   `LCR_ASSERT(a_alloc_distinct, slot_alloc == 2'b11 |-> slot_id[0] != slot_id[1])
   `LCR_ASSERT(a_alloc_lines_differ,
@@ -715,7 +783,10 @@ module lcr_dc_mshr
   `LCR_COVER(c_pipe1_joins_pipe0, ld_miss_i[1] && pipe1_join_pipe0)
   `LCR_COVER(c_drain_alloc, ctrl_alloc && !ctrl_upgrade)
   `LCR_COVER(c_drain_upgrade, ctrl_alloc && ctrl_upgrade)
+  `LCR_COVER(c_drain_miss_retry, miss_retry_o)
   `LCR_COVER(c_pipe1_busy, ld_busy_o[1])
+  `LCR_COVER(c_victim_lost, ld_miss_i[0] && need[0] && victim_lost[0])
+  `LCR_COVER(c_miss_meets_tag_write, ld_miss_i[0] && fill_hit_written[0])
   `LCR_COVER(c_full, ld_full_o[0] && !any_free)
   `LCR_COVER(c_set_reserved, ld_full_o[0] && any_free && !victim_valid_i[0])
   `LCR_COVER(c_dirty_victim, evict_valid_o[0] && evict_had_o[0] == MESI_M)

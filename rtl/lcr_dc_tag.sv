@@ -292,8 +292,9 @@ module lcr_dc_tag
     end
 
     `LCR_ASSERT(a_victim_allowed,
-                victim_valid_o[port] && !$isunknown(victim_set_i[port]) |->
-                !victim_block_i[port][victim_way_o[port]])
+                victim_valid_o[port] && !$isunknown(
+                    victim_set_i[port]
+                ) |-> !victim_block_i[port][victim_way_o[port]])
   end
 
   // ASSERTIONS

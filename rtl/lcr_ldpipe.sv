@@ -38,10 +38,16 @@ module lcr_ldpipe
     input lcr_csr_t csr_i,
 
     // CACHE
-    output lcr_dc_tag_req_t dc_tag_req_o,  // L0
-    output lcr_dc_ld_req_t  dc_ld_req_o,   // L2
-    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,   // L2
-    input  lcr_dc_ld_data_t dc_ld_data_i,  // L3
+    output lcr_dc_tag_req_t dc_tag_req_o,    // L0
+    output lcr_dc_ld_req_t  dc_ld_req_o,     // L2
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The miss outcome fields stay zero here, because the outcome comes in L3.
+    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,     // L2
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lcr_dc_ld_data_t dc_ld_data_i,    // L3
+    input  logic            dc_mshr_wait_i,  // L3 miss outcome
+    input  mshr_idx_t       dc_mshr_id_i,
+    input  logic            dc_mshr_busy_i,
 
     // FORWARDING, L2
     output lcr_fwd_req_t fwd_req_o,
@@ -165,8 +171,6 @@ module lcr_ldpipe
     logic       tag_error;
     logic       hit;
     logic       granted;
-    logic       mshr_wait;
-    mshr_idx_t  mshr_id;
     logic       io_start;     // hand the load to the uncached unit
     logic       uncached;     // completing pass, data from the uncached unit
   } l3_op_t;
@@ -452,8 +456,6 @@ module lcr_ldpipe
     l3_d.tag_error   = dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
     l3_d.hit         = dc_ld_rsp_i.hit;
     l3_d.granted     = dc_ld_rsp_i.granted;
-    l3_d.mshr_wait   = dc_ld_rsp_i.mshr_wait;
-    l3_d.mshr_id     = dc_ld_rsp_i.mshr_id;
     l3_d.io_start    = io_start;
     l3_d.uncached    = io_access && io_response;
   end
@@ -546,8 +548,10 @@ module lcr_ldpipe
         l3_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (l3_q.tag_error) begin
         l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
-      end else if (!l3_q.hit && l3_q.mshr_wait) begin
-        l3_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(l3_q.mshr_id), CAUSE_NONE);
+      end else if (!l3_q.hit && dc_mshr_busy_i) begin
+        l3_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+      end else if (!l3_q.hit && dc_mshr_wait_i) begin
+        l3_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(dc_mshr_id_i), CAUSE_NONE);
       end else if (!l3_q.hit) begin
         l3_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
       end else if (!l3_q.granted) begin
@@ -648,8 +652,7 @@ module lcr_ldpipe
       tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
   `LCR_ASSERT(a_dc_grant_hit, dc_ld_req_o.valid && dc_ld_rsp_i.granted |-> dc_ld_rsp_i.hit)
   `LCR_ASSERT(a_dc_hit_state, dc_ld_req_o.valid && dc_ld_rsp_i.hit |-> dc_ld_rsp_i.state != MESI_I)
-  `LCR_ASSERT(a_dc_miss_kind,
-              dc_ld_req_o.valid |-> !(dc_ld_rsp_i.mshr_wait && dc_ld_rsp_i.mshr_full))
+  `LCR_ASSERT(a_dc_miss_kind, l3_valid_q |-> !(dc_mshr_wait_i && dc_mshr_busy_i))
   `LCR_ASSERT(
       a_sq_fwd_whole,
       fwd_req_o.valid && !sq_fwd_rsp_i.replay && |sq_fwd_rsp_i.mask |-> (sq_fwd_rsp_i.mask & l2_q.byte_mask) == l2_q.byte_mask)

@@ -280,6 +280,9 @@ module lcr_lsu
   lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp;
   logic [LD_PIPES-1:0] dc_tag_busy;
   lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp_busy;
+  logic [LD_PIPES-1:0] dc_mshr_wait;
+  mshr_idx_t [LD_PIPES-1:0] dc_mshr_id;
+  logic [LD_PIPES-1:0] dc_mshr_busy;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
@@ -453,6 +456,9 @@ module lcr_lsu
         .dc_ld_req_o          (dc_ld_req[pipe]),
         .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
         .dc_ld_data_i         (dc_ld_data[pipe]),
+        .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
+        .dc_mshr_id_i         (dc_mshr_id[pipe]),
+        .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
         .fwd_req_o            (fwd_req[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
@@ -641,6 +647,9 @@ module lcr_lsu
       .ld_rsp_o         (dc_ld_rsp),
       .ld_tag_busy_o    (dc_tag_busy),
       .ld_data_o        (dc_ld_data),
+      .ld_mshr_wait_o   (dc_mshr_wait),
+      .ld_mshr_id_o     (dc_mshr_id),
+      .ld_mshr_busy_o   (dc_mshr_busy),
       .drain_req_valid_i(drain_valid),
       .drain_req_ready_o(drain_ready),
       .drain_req_i      (drain_req),

@@ -60,7 +60,8 @@ Load pipes
    * - L2
      - way compare, tag check, state read, RAM arbitration and RAM address, response ``lcr_dc_ld_rsp_t``
    * - L3
-     - RAM output of one or two words, SECDED check, bytes aligned to the load, ``lcr_dc_ld_data_t``
+     - RAM output of one or two words, SECDED check, bytes aligned to the load, ``lcr_dc_ld_data_t``, miss
+       allocation and its outcome
 
 A load hits when a way in a state other than I holds its tag. The compare uses the raw stored tags. The syndrome of
 every valid way of the set is checked beside it, and any nonzero one reports ``tag_ce`` or ``tag_ue`` and keeps the
@@ -69,7 +70,8 @@ load from using the hit. Invalid ways are not checked because their RAM contents
 A load that finds the tag port taken in L0 reports ``ld_tag_busy_o`` in L2 and replays with RP_TAG. So does a load
 that is in L1 while the set it read is written, because it would compare an old row against the new state.
 
-A load that misses is handed to the MSHRs in the same cycle, as described under Miss path.
+A load that misses is handed to the MSHRs in the next cycle, and the outcome is reported in L3, as described under
+Miss path.
 
 A load within a line that crosses a word boundary reads two adjacent banks in one pass. Bank 3 is followed by bank 0
 with PA[5] set in the row. L3 returns eight bytes starting at the load's address, taken from the two words
@@ -120,12 +122,17 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
        conflict. A misaligned load is granted only if it wins both its RAMs.
    * - 5
      - drain write slot
-     - takes a RAM that no live load requests, or any RAM when it was refused in the previous cycle
+     - takes a RAM that no op in L2 may request, or any RAM when it was refused in the previous cycle. The drain
+       is told these RAMs (``load_hold``) and offers a word on a free RAM when it has one.
    * - 6
      - drain read slot
      - as the write slot, and never on the RAM the write slot uses in the same cycle
 
 A load that loses its RAM replays with RP_BANK. Scrubs are not built.
+
+``load_hold`` covers every load pipe that made a tag read two cycles before, whether or not its request is valid,
+because the request valid comes late through the PMP. A load loses its RAM to any drain access granted on it, which
+happens only for an urgent or refused drain access.
 
 A drain slot that was refused in one cycle goes ahead of loads in the next. A refused read stalls W0 and a refused
 write can fill the write queue, while a load that loses costs one replay. In the random-hit throughput test this
@@ -134,7 +141,7 @@ raises the load replays from about 0.03 to 0.04 per load.
 Control pipe
 ~~~~~~~~~~~~
 
-The control pipe has three stages and takes one op a cycle:
+The control pipe has three stages, plus C3 for a drain miss, and takes one op a cycle:
 
 - C0 selects the op and reads the control copy of the tags. The priority is fill tag write, probe, then the drain's
   tag check. C0 is idle while C2 writes a tag row, because the copy has a single port.
@@ -142,6 +149,7 @@ The control pipe has three stages and takes one op a cycle:
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches.
 - C2 reads the state flops, and the line is present in the matching way unless that way is I.
+- C3 holds a drain miss with its victim for the allocation stage. It takes no port and stalls nothing.
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +191,10 @@ Each slot passes three steps in arrival order:
 The read data is valid in W1 only, so W1 never stalls. W0 issues a word only when the queue has room for it
 counting the word in W1.
 
-The write slot offers the oldest queued word that is not on the RAM that W0 reads in the same cycle. When every
-queued word is on that RAM, it offers the oldest one and the read waits. A word never passes an older queued word
+The write slot offers the oldest queued word that is neither in ``load_hold`` nor on the RAM that W0 reads in the
+same cycle. Without such a word it offers the oldest word that is not on the read's RAM, and
+when every queued word is on that RAM, it offers the oldest one and the read waits. A write that the loads refuse
+goes ahead of them in the next cycle. A word never passes an older queued word
 of its own line (same set and way), so the words of one entry are written in order, and the entries of one line
 finish in order. Words of different lines may pass each other. Without this choice the read slot lost about one
 cycle in sixteen to the drain's own write. A line of partial words streams at one word a cycle when loads leave the RAMs free, with
@@ -234,6 +244,7 @@ Victim choice
 ~~~~~~~~~~~~~
 
 There are three victim ports, one for the set of each load pipe in L2 and one for the set of the control pipe's C2.
+The victim is registered with the miss and used in the allocation stage one cycle later.
 Each names a way outside its block mask. An allowed way in state I is taken first (the lowest one). Otherwise the
 LRU tree is walked, and at each node the walk turns to the other child when the preferred subtree holds no allowed
 way. A port is invalid when every way is blocked. A way is blocked when it is:
@@ -243,7 +254,10 @@ way. A port is invalid when every way is blocked. A way is blocked when it is:
 - pinned by the drain;
 - matched by the op in C2 (so an eviction never meets a probe or drain check on one way);
 - being read for a probe;
-- the victim of port 0 in the same set (ports 1 and 2 only).
+- the victim or upgrade way of a miss in the allocation stage in the same set.
+
+The three walks are independent. When pipe 1 or the drain chose the same way of the same set as pipe 0 in one
+cycle, the allocation stage refuses the second one.
 
 Miss path
 ~~~~~~~~~
@@ -255,8 +269,11 @@ for it. We keep one MSHR per line, and a line in the fill queue counts as in fli
 Allocation
 ^^^^^^^^^^
 
-Misses are decided in the cycle they are found, from three sources: the load pipes in L2, and the drain's tag check
-in C2. A load that hits in no way, is not tag busy and has no tag error is a miss. Each miss has one outcome:
+Misses are found in the load pipes' L2 and in the drain's tag check in C2. A load that hits in no way, is not tag
+busy and has no tag error is a miss. Each miss is registered with its line and victim and decided one cycle later,
+in the allocation stage (L3 for a load, C3 for the drain). The MSHR, fill queue and write-back buffer lookups are
+made there from the registered line, so a second miss to a line in the cycle after the first one finds the new
+MSHR and joins it. Each miss has one outcome:
 
 .. list-table::
    :header-rows: 1
@@ -268,20 +285,30 @@ in C2. A load that hits in no way, is not tag busy and has no tag error is a mis
      - load joins, ``mshr_wait`` with that MSHR's id. A drain joins an M acquire and is refused by an S one.
    * - line allocated in this cycle by another source
      - joins that allocation
+   * - line in the fill queue with its tag written since the compare
+     - load replays at once (``busy``), the drain does not allocate
    * - line waiting for its release-ack
      - refused
    * - link in reset, or a probe waits on a line in post-grant hold
      - refused, joins included
    * - no free MSHR, no allowed victim, or no write-back slot or buffer for the victim
      - refused
+   * - victim way blocked since it was chosen, or taken by pipe 0 in this cycle
+     - load replays at once (``busy``), the drain does not allocate
    * - otherwise
      - allocated, ``mshr_wait`` with the new id
 
-A refused load reports ``mshr_full``. A refused drain gets NEED_M and waits for ``retry_o``.
+The allocation stage checks the registered victim again against the blocks of its own cycle: the reserved and
+held ways, the pins, the way read for a probe, and every way whose tag the op in C2 matched (only for a victim
+that was not in I). The state and tag of the victim cannot change in between, because every way that a state
+write or tag write of the compare cycle touches was blocked when the victim was chosen.
+
+A refused load reports ``mshr_full``. A load that loses its slot or its victim reports ``busy`` and replays with
+RP_TAG. The drain gets NEED_M on any miss and waits for ``retry_o``.
 
 Two MSHRs can be allocated a cycle. Slot 0 belongs to pipe 0 and takes the lowest free MSHR. Slot 1 takes the
 highest free MSHR and belongs to the drain when the drain allocates, otherwise to pipe 1. A pipe 1 miss that needs
-slot 1 in a cycle in which the drain takes it reports tag busy and replays at once (RP_TAG). The drain needs two free
+slot 1 in a cycle in which the drain takes it reports ``busy`` and replays at once (RP_TAG). The drain needs two free
 MSHRs to allocate, so pipe 0 never loses one to it.
 
 A load acquires S and a drain acquires M. A drain miss on a line present in S upgrades in place: the MSHR takes
@@ -389,7 +416,8 @@ that removes or downgrades a present line marks it in its C2, ahead of its probe
 release slot in a later cycle, before its release leaves. Probe marks take the port first.
 
 Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: an MSHR freed, a fill tag written, a
-release slot freed, a probe answered, a post-grant hold ended, a drain entry done, and the end of the link reset.
+release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
+C3 or met its line's tag write, and the end of the link reset.
 The events are more than strictly needed, and a load or drain that retries too early is refused again.
 
 Link reset
@@ -408,11 +436,13 @@ Timing notes
 
 We expect these paths to be the tightest:
 
-- load tag compare in L2, then the allocation and ``mshr_wait``, ``mshr_id`` and ``mshr_full`` into the pipe's L3
-  register. The victim ports and the MSHR lookups run from flops beside the compare. The victim of port 0 enters the
-  masks of ports 1 and 2, so two victim walks are in series.
-- the allocation decision into the MSHR entries, the eviction state writes and the write-back slots.
+- the victim walks in L2 and C2, from the state and LRU flops of the set through the block masks into the
+  allocation stage registers. The C2 walk also starts from the state read of the op's own way.
+- the allocation stage, from the registered misses through the MSHR, fill queue and release lookups into the MSHR
+  entries, the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and
+  ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
+- the drain's write pick, which starts from the L2 request flops through ``load_hold`` and ends at the RAM address.
 
 Reset
 ~~~~~
@@ -442,11 +472,18 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - L2 request (valid, PA, size). The set must equal the one requested in L0.
    * - ``ld_rsp_o[2]``
      - out
-     - L2 response, combinational from ``ld_req_i``. ``granted`` implies ``hit``. A miss reports exactly one of
-       ``mshr_wait`` (with ``mshr_id``), ``mshr_full`` and ``tag_busy``.
+     - L2 response, combinational from ``ld_req_i``. ``granted`` implies ``hit``. ``mshr_wait``, ``mshr_id`` and
+       ``mshr_full`` are zero.
    * - ``ld_tag_busy_o[2]``
      - out
-     - L2, replay with RP_TAG (tags not readable, or allocation slot taken). Equals ``ld_rsp_o.tag_busy``.
+     - L2, replay with RP_TAG (tags not readable). Equals ``ld_rsp_o.tag_busy``.
+   * - ``ld_mshr_wait_o[2]``, ``ld_mshr_id_o[2]``
+     - out
+     - L3, the miss of the previous cycle waits for the fill of that MSHR
+   * - ``ld_mshr_busy_o[2]``
+     - out
+     - L3, the miss lost its allocation slot or victim, replay with RP_TAG. A miss with neither this nor
+       ``ld_mshr_wait_o`` is refused (RP_MSHR_FULL).
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
