@@ -309,12 +309,27 @@ module lcr_dc_drain
     end
   end
 
-  assign wr_tag = queue_tag_q[wr_sel];
+  // Views padded to a power of two keep the select inside its array.
+  word_tag_t queue_tag_pad[2**QUEUE_W];
+  logic [WORD_CW_W-1:0] queue_data_pad[2**QUEUE_W];
+
+  always_comb begin
+    for (int index = 0; index < 2 ** QUEUE_W; index++) begin
+      queue_tag_pad[index]  = '0;
+      queue_data_pad[index] = '0;
+      if (index < QUEUE_DEPTH) begin
+        queue_tag_pad[index]  = queue_tag_q[index];
+        queue_data_pad[index] = queue_data_q[index];
+      end
+    end
+  end
+
+  assign wr_tag = queue_tag_pad[wr_sel];
   assign wr_valid_o = queue_valid_q[0];
   assign wr_set_o = wr_tag.addr.set;
   assign wr_way_o = wr_tag.addr.way;
   assign wr_word_o = wr_tag.addr.word;
-  assign wr_data_o = queue_data_q[wr_sel];
+  assign wr_data_o = queue_data_pad[wr_sel];
   assign wr_fire = wr_valid_o && wr_gnt_i;
   assign done_now = wr_fire && wr_tag.last;
 
