@@ -112,18 +112,21 @@ some byte of the load comes from the cache.
      - ``tag_ce`` or ``tag_ue``
      - fault ``CAUSE_HW_ERROR``
    * - 13
-     - miss with ``mshr_wait``
-     - replay ``RP_MSHR``, wake tag = ``mshr_id``
+     - miss, and the cache reports ``busy`` in L3
+     - replay ``RP_TAG``
    * - 14
+     - miss, and the cache reports ``mshr_wait`` in L3
+     - replay ``RP_MSHR``, wake tag = ``mshr_id``
+   * - 15
      - any other miss
      - replay ``RP_MSHR_FULL``
-   * - 15
+   * - 16
      - hit without ``granted``
      - replay ``RP_BANK``
-   * - 16
+   * - 17
      - data ``ue`` or ``ce``
      - fault ``CAUSE_HW_ERROR``
-   * - 17
+   * - 18
      - otherwise
      - done
 
