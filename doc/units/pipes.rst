@@ -64,7 +64,7 @@ tag port was busy. The merged bytes are sign or zero extended by size and ``zero
 Outcome
 ~~~~~~~
 
-The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 16 apply only when
+The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 17 apply only when
 some byte of the load comes from the cache.
 
 .. list-table::
