@@ -458,7 +458,7 @@ nothing.
    * - 0x018, 0x01C
      - ``CE_ADDR_LO``, ``CE_ADDR_HI``
      - RO
-     - physical address of the first corrected event, bits 31:0 and 55:32
+     - physical address of the 8-byte word of the first corrected event, bits 31:0 and 55:32
    * - 0x020
      - ``UE_INFO``
      - RO
@@ -466,7 +466,7 @@ nothing.
    * - 0x024, 0x028
      - ``UE_ADDR_LO``, ``UE_ADDR_HI``
      - RO
-     - physical address of the first uncorrected event
+     - physical address of the 8-byte word of the first uncorrected event
 
 A write and an event on the same edge are ordered write first. A count write leaves the count equal to the events
 of that edge. Clearing a record bit while a new event of that kind arrives stores the new event and leaves the bit

@@ -344,10 +344,12 @@ module lcr_dc_data
       ld_data_o[pipe].ue = |(used & double_error);
       ld_data_o[pipe].ce = |(used & single_error) && !ld_data_o[pipe].ue;
       ld_data_o[pipe].syndrome = '0;
+      ld_data_o[pipe].error_word = 1'b0;
       if (used[0] && syndrome[0] != '0) begin
         ld_data_o[pipe].syndrome = syndrome[0];
       end else if (used[1]) begin
-        ld_data_o[pipe].syndrome = syndrome[1];
+        ld_data_o[pipe].syndrome   = syndrome[1];
+        ld_data_o[pipe].error_word = 1'b1;
       end
     end
 

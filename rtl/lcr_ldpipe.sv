@@ -584,7 +584,10 @@ module lcr_ldpipe
     err_event_o.uncorrectable = dc_ld_data_i.ue;
     err_event_o.source = ERR_SRC_LOAD;
     err_event_o.syndrome = dc_ld_data_i.syndrome;
-    err_event_o.paddr = l3_q.pa;
+    // The log records the 8-byte word in error, the second one of a load that spans two.
+    err_event_o.paddr = {
+      l3_q.pa[PA_W-1:LINE_OFF_W], l3_q.pa[LINE_OFF_W-1:3] + 3'(dc_ld_data_i.error_word), 3'b000
+    };
   end
 
   // UNCACHED TAKE AND RELEASE

@@ -609,6 +609,7 @@ package lcr_pkg;
     logic                  ce;
     logic                  ue;
     logic [WORD_ECC_W-1:0] syndrome;
+    logic                  error_word;  // the syndrome is the second word's
   } lcr_dc_ld_data_t;
 
   // INTERNAL: CSB DRAIN
