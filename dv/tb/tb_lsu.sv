@@ -1125,6 +1125,7 @@ module tb_lsu;
   endtask
 
   `include "tb_lsu_miss.svh"
+  `include "tb_lsu_errlog.svh"
 
   // MAIN
   initial begin
@@ -1168,6 +1169,7 @@ module tb_lsu;
       "link_reset": test_link_reset();
       "refill": test_refill();
       "litmus": test_litmus();
+      "errlog": test_errlog();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();
