@@ -263,11 +263,65 @@ These are SVA cover properties in ``lsu_cover`` on the LSU ports.
   of it.
 - Resets: a writeback while ``presetn_i`` is low.
 
+Further top-level runs
+----------------------
+
+``top_errlog`` injects double-bit errors and corrupt beats into fills and reads the error log over APB: counts,
+the held first record (syndrome from the testbench's own encoder, source, the address of the word in error), the
+RW1C status and the interrupt. ``top_random_fast`` and ``top_random_fast_1`` rerun the random traffic with the L2
+granting two cycles and one cycle after the acquire, and ``top_coh_fast`` the coherence cases with two. The random
+runs with injected fill errors are ``top_random_ecc_1`` and ``top_random_ecc_2``. The throughput test also binds a
+probe into the LSU (``dv/perf``) that reports sub-bank conflicts and store buffer occupancy. It reads internal
+signals and checks nothing.
+
+Unit tests
+----------
+
+Each hard unit has its own testbench with its own reference model, written from the unit's note and the unit
+contract, reading only the module's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scope
+   * - ``sq_csb_unit``
+     - SQ and CSB together: allocation, address and data in either order, store done once, every forwarding case,
+       commit and move order, flush with committed stores behind a full CSB and ROB index wrap, coalescing,
+       barriers, NEED_M, fences, final memory in program order per address.
+   * - ``dtlb_unit``
+     - DTLB with a page-table and walker model: translation for every page size, permissions against the
+       privileged spec, walks, merging, retry, SFENCE.VMA of every kind with stale walks, the 512 GiB case,
+       capacity, and page-size overlap.
+   * - ``lq_unit``
+     - LQ, replay and fault tracker: allocation, read ports, every wake condition with its event before and after
+       the pass, picks cycle by cycle, commit, flush with rollback, fault records and the head report.
+   * - ``errlog_unit``
+     - Error log: register map, APB errors, saturation rules, first records, same-edge orders, both resets.
+   * - ``ecc_codec``, ``sram_1p``, ``sram_1p_asap7``
+     - SECDED codecs and the RAM wrapper, behavioural and mapped to the ASAP7 macro models. These two benches
+       were written by the wrappers' designer, with expected values from the testbench's own syndrome and array.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults drawn with ``scripts/mutants_draw.py``, five or six
+per unit and about half in control logic, each with the test that must catch it. ``make mutants`` applies each to
+a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
+in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
+
+Known failures
+--------------
+
+Tests that fail for a known reason are listed with it in ``dv/known_failing.list``. They run in every ``make
+test`` and do not fail it. The README's known issues say why.
+
 Not yet covered
 ---------------
 
-- Vector operations, atomics (LR, SC, AMO) and the error log registers have no tests, since the units are not
-  built. The VRF and APB models only check that their ports stay idle.
+- Vector operations and atomics (LR, SC, AMO) have no tests, since the units are not built. The VRF model only
+  checks that its ports stay idle.
 - Spike commit logs are not used. The reference model is the only source of expected values.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl is not built.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
