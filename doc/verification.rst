@@ -334,3 +334,9 @@ Not yet covered
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
 - Correctable-error latency and the DR-04 scenario have no test yet.
+- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
+  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
+  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
+  and an SC), R2-3 (a vector load that faults at element 5 under renaming, restarted from vstart, compared with an
+  unfaulted run) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
+  another line of the set).
