@@ -1,0 +1,116 @@
+# Lancers-LSU
+
+Lancers-LSU is the load-store unit of an out-of-order RV64GCV application core. It runs loads on two pipes and
+store addresses on a third, holds every fault until the operation reaches the head of the ROB, carries a poison bit
+with every speculative load result, and keeps a 32 KiB write-back L1 data cache coherent with a shared L2. It is
+written in SystemVerilog for one 400 MHz clock on ASAP7.
+
+```
+              dispatch   issue (2 load, store address, store data)        CSR, SFENCE.VMA
+                 |             |                                               |
+      +----------v-------------v-----------------------------------------------v---------+
+      |  +--------+   +---------------------+   +----------+   +----------------------+  |
+      |  |  LQ    |<->| load pipe 0  L0..L3 |<->|  DTLB    |<->| walker port          |--+--> walker
+      |  |  72    |   | load pipe 1  L0..L3 |   |  48 ent. |   +----------------------+  |
+      |  | replay |   | store pipe   S0..S3 |   | PMP, PMA |                             |
+      |  | faults |   +----^-----------^----+   +----------+                             |
+      |  +--------+        |           |                                               |
+      |  +--------+  fwd   |           |  tags, data   +-----------------------------+ |
+      |  |  SQ 48 |--------+           +-------------->| L1 D-cache 32 KiB, 8 ways   | |
+      |  +---+----+                                    | 4 banks x 4 sub-banks,      | |
+      |      | commit                                  | SECDED, control pipe        | |
+      |  +---v----+   drain                            | MSHRs, write-back buffer    |-+--> L2 link
+      |  | CSB 16 |--------------------------------->  +-----------------------------+ |
+      |  +--------+                                                                    |
+      |  error log (APB4) <------------------- array error events                     |--> APB, irq
+      +--------------------------------------------------------------------------------+
+                 |             |                    |
+            writeback     completion            head fault
+```
+
+## Features
+
+Built and tested at the top level:
+
+- Two identical four-stage load pipes with a load-to-use of four cycles, an early wakeup and a cancel, and
+  within-line misaligned accesses in one pass.
+- Store-address pipe and store-data port written separately in either order.
+- 72-entry load queue with replay wake conditions and per-pipe oldest-first replay.
+- 48-entry store queue with byte-accurate forwarding from the youngest older store, and a committed bit that keeps
+  committed stores safe from flushes.
+- 16-line committed store buffer with coalescing, barrier-ordered drain and every FENCE kind.
+- 48-entry DTLB for 4 KiB, 2 MiB and 1 GiB pages with Sv39 and Sv48, four walks, SFENCE.VMA, and PMP and PMA checks.
+- 32 KiB 8-way L1 with three tag copies, sixteen data sub-banks on ASAP7 SRAM macros and SECDED on data and tags.
+- Non-blocking miss path with 16 MSHRs, a write-back buffer, probes, MESI over the L2 link and the link reset.
+- Uncached accesses to I/O regions at the ROB head, with the non-speculative handshake.
+- Faults deferred to the ROB head, poison on every unusable result.
+- Error log with corrected and uncorrected counts over APB4.
+
+Not yet built, so these ports are tied idle: `vop_issue_*` (ready low), `vrf_rd_*` and `vrf_wr_*` (valid low) and
+`ordrep_*` (valid low). LR, SC and AMO operations are accepted at dispatch but not executed, so they never report
+on `op_done`. The known issues below list every missing feature.
+
+See `doc/` for the specification (`interface.rst`), the microarchitecture (`architecture.rst` and `units/`), the
+coherence protocol (`coherence.rst`), the test plan (`verification.rst`) and the design review
+(`design_review.rst`). The register header is `sw/lcr_errlog_regs.h`. Everything that names the team's synthesis,
+layout, simulation and equivalence tools is in `tools/`, whose README gives their versions.
+
+## Build and test
+
+```
+make ci        # lint, test, elab and mutants: the CI test command
+make lint      # Verilator -Wall and slang on both shipped builds
+make test      # unit and top-level tests on the simulator and under Verilator
+make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
+make mutants   # planted one-line faults of the units whose tests pass
+make model     # Murphi protocol models (outside CI)
+make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
+make pnr       # layout (outside CI)
+```
+
+`.ci/run` installs what the checks need and runs `make ci`.
+
+## Measured results
+
+Each figure names the make target that measured it. Targets are the customer's figures.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.77 | at least 1.8 (missed) | `make test` (`top_throughput`) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.88 | at least 0.9 (missed) | `make test` (`top_throughput`) |
+| Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
+| CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
+| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
+| Extra cycles of a load with a correctable error | not measured | at most 6 | correction path not built |
+| Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -119 ps (384,646 cells, 74,181 um2) | 0 | `make synth` |
+| Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
+
+`make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
+
+## Known issues
+
+- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9. The drain lane's single write slot yields to
+  loads. A 16-slot drain lane met both targets in a trial but missed timing in its slot select, so it is not
+  shipped.
+- Refill reaches 20.9 B a cycle against the 25.6 budgeted. The MSHR lifetime is the miss latency plus about two
+  cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
+- Synthesis misses 2.5 ns by 119 ps. The failing paths are the LQ free count after a flush, and the cache's
+  allocation stage into the LQ replay state.
+- Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
+  replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
+- A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
+- Drain, probe and eviction reads report no array errors to the error log.
+- Line- and page-crossing accesses raise address-misaligned instead of being split into two halves.
+- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench holds
+  each load until every older store to its bytes has issued its address. Probes and evictions already mark the
+  loads of their line.
+- LR, SC and AMO operations are not executed and never complete. The non-speculative handshake serves uncached
+  loads only.
+- Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
+- A denied uncached put is ignored, and the poison of an uncached store is not sent.
+- Clean bytes that share a CSB entry with a poisoned store are reported poisoned.
+- The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
+  load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
+  `top_probe_on_grant`). Progress holds.
+- Line and branch coverage, formal proofs and layout are not yet run, and Spike comparison is not built.
