@@ -95,16 +95,19 @@ Each figure names the make target that measured it. Targets are the customer's f
   shipped.
 - Refill reaches 20.9 B a cycle against the 25.6 budgeted. The MSHR lifetime is the miss latency plus about two
   cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
-- Synthesis misses 2.5 ns by 119 ps. The failing paths are the LQ free count after a flush, and the cache's
-  allocation stage into the LQ replay state.
+- Synthesis misses 2.5 ns by 119 ps. The failing paths are the LQ free count after a flush, the cache's
+  allocation stage into the LQ replay state, and the store-address add from the issue port (103 ps). Registering
+  that port made loads miss older store addresses while the ordering check is missing, so it was taken out.
 - Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
   replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
 - A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
 - Drain, probe and eviction reads report no array errors to the error log.
 - Line- and page-crossing accesses raise address-misaligned instead of being split into two halves.
-- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench holds
-  each load until every older store to its bytes has issued its address. Probes and evictions already mark the
-  loads of their line.
+- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench issues
+  a load only in a cycle after every older store to its bytes has issued its address. Probes and evictions already
+  mark the loads of their line.
+- `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
+  load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
 - LR, SC and AMO operations are not executed and never complete. The non-speculative handshake serves uncached
   loads only.
 - Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
