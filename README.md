@@ -83,7 +83,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error | not measured | at most 6 | correction path not built |
 | Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -119 ps (384,646 cells, 74,181 um2) | 0 | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 `make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
@@ -95,9 +95,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   shipped.
 - Refill reaches 20.9 B a cycle against the 25.6 budgeted. The MSHR lifetime is the miss latency plus about two
   cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
-- Synthesis misses 2.5 ns by 119 ps. The failing paths are the LQ free count after a flush, the cache's
-  allocation stage into the LQ replay state, and the store-address add from the issue port (103 ps). Registering
-  that port made loads miss older store addresses while the ordering check is missing, so it was taken out.
+- Timing closure is thin. `make synth` meets 2.5 ns by 10.6 ps on the final RTL, but its own layout estimate
+  misses by 11 ps, and runs on the RTL one commit earlier missed by up to 119 ps. The paths near zero are the LQ
+  free count after a flush, the cache's allocation stage into the LQ replay state and the store-address add from
+  the issue port. Registering that port made loads miss older store addresses while the ordering check is
+  missing, so it was taken out. No layout has been run.
 - Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
   replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
 - A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
