@@ -119,8 +119,9 @@ if [ -f "$known" ]; then
 fi
 
 # RUNS
-# Models are built while the simulator runs, and the Verilator runs follow.
-export BUILD_JOBS=$(((jobs + ${#models[@]} - 1) / ${#models[@]}))
+# Models are built while the simulator runs, and the Verilator runs follow. Every build may use all cores,
+# because the large top-level model would otherwise compile on one core long after the small ones are done.
+export BUILD_JOBS=$jobs
 echo "test: ${#names[@]} tests, ${#models[@]} Verilator models, $jobs jobs"
 {
   for key in "${!models[@]}"; do echo "build $key"; done
