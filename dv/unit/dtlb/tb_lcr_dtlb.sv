@@ -56,6 +56,14 @@ module tb_lcr_dtlb;
   int unsigned table_salt;
   logic [8:0]  huge_region;  // VA[47:39] of the Sv48 512 GiB leaf
 
+  // Region rewritten over the hashed tables, mapped linearly by leaves of leaf.level
+  typedef struct {
+    logic [VPN_W-1:0] vpn;
+    lcr_level_e       span;
+    leaf_t            leaf;
+  } remap_t;
+  remap_t remaps[$];
+
   function automatic int unsigned mix(int unsigned a, int unsigned b);
     int unsigned h = a * 32'h9E3779B1 ^ (b + 32'h7F4A7C15 + (a << 6) + (a >> 2));
     h ^= h >> 15;
@@ -73,6 +81,15 @@ module tb_lcr_dtlb;
     logic global_page;
     leaf.page_fault = 1'b0;
     leaf.access_fault = 1'b0;
+
+    // Latest remap wins
+    for (int i = remaps.size() - 1; i >= 0; i--)
+      if ((vpn & level_mask(remaps[i].span)) == remaps[i].vpn) begin
+        leaf = remaps[i].leaf;
+        leaf.pte[53:10] = leaf.pte[53:10] | PPN_W'(offset_in(vpn, remaps[i].span) & level_mask(leaf.level));
+        return leaf;
+      end
+
     if (c.satp_mode == SATP_SV48 && vpn[35:27] == huge_region) begin
       leaf.level = LEVEL_512G;
       h = h1;
@@ -215,6 +232,11 @@ module tb_lcr_dtlb;
   int unsigned cov_fence[4];
   int unsigned cov_global_kept;
   int unsigned cov_evict;
+  int unsigned cov_overlap;
+
+  logic                         directed_req;  // lookups driven by a directed case
+  logic [WALKS-1:0]             walk_held;     // walks the walker model leaves unanswered
+  lcr_tlb_rsp_t [TLB_PORTS-1:0] seen;
 
   task automatic fail(string what);
     errors++;
@@ -234,6 +256,11 @@ module tb_lcr_dtlb;
     endcase
   endfunction
 
+  // VPN bits below the page size
+  function automatic logic [VPN_W-1:0] offset_in(logic [VPN_W-1:0] vpn, lcr_level_e level);
+    return vpn & ~level_mask(level);
+  endfunction
+
   // Entry level as stored: a 512 GiB leaf is kept as its 1 GiB piece
   function automatic lcr_level_e stored_level(lcr_level_e level);
     return level == LEVEL_512G ? LEVEL_1G : level;
@@ -249,6 +276,13 @@ module tb_lcr_dtlb;
           (installed[i].global_page || installed[i].asid == c.asid))
         return i;
     return -1;
+  endfunction
+
+  // Overlap at the larger page size, in address spaces that can hit both
+  function automatic logic overlaps(page_t a, page_t b);
+    lcr_level_e larger = a.level > b.level ? a.level : b.level;
+    return (a.vpn & level_mask(larger)) == (b.vpn & level_mask(larger)) &&
+        (a.global_page || b.global_page || a.asid == b.asid);
   endfunction
 
   // Fence match on a stored page
@@ -274,6 +308,7 @@ module tb_lcr_dtlb;
   endfunction
 
   task automatic drive_lookups();
+    if (directed_req) return;
     for (int p = 0; p < TLB_PORTS; p++) begin
       req[p] = '0;
       if (!chance(p_req)) continue;
@@ -292,7 +327,7 @@ module tb_lcr_dtlb;
     walk_rsp_valid = 1'b0;
     walk_rsp = '0;
     for (int w = 0; w < WALKS; w++)
-      if (walks[w].busy && walks[w].requested && walks[w].rsp_cycle < 0 && walks[w].due <= cycle)
+      if (walks[w].busy && walks[w].requested && walks[w].rsp_cycle < 0 && walks[w].due <= cycle && !walk_held[w])
         if (pick < 0 || chance(50)) pick = w;
     if (pick >= 0) begin
       leaf_t leaf = leaf_of(walks[pick].vpn, csr);
@@ -474,16 +509,26 @@ module tb_lcr_dtlb;
             (leaf.level == LEVEL_2M && leaf.pte[18:10] != 0) || (leaf.level == LEVEL_1G && leaf.pte[27:10] != 0) ||
             (leaf.level == LEVEL_512G && leaf.pte[36:10] != 0);
         logic stale = walks[w].stale || (sfence_done && 1'b0);
-        if (!stale && !fault_entry && find_installed(walks[w].vpn, csr) < 0) begin
+        if (!stale) begin
           page_t pg;
+          int removed = 0;
           pg.vpn = walks[w].vpn;
-          pg.level = stored_level(leaf.level);
-          pg.global_page = leaf.pte[PTE_G];
+          pg.level = fault_entry ? LEVEL_4K : stored_level(leaf.level);
+          pg.global_page = !fault_entry && leaf.pte[PTE_G];
           pg.asid = csr.asid;
           pg.cycle = cycle;
-          installed.push_back(pg);
-          installs++;
-          if (installs > int'(DTLB_ENTRIES)) cov_evict++;
+
+          // A failed-walk entry removes overlapping pages too, but is not tracked here
+          for (int i = installed.size() - 1; i >= 0; i--)
+            if (overlaps(installed[i], pg)) begin
+              installed.delete(i);
+              removed++;
+            end
+          if (!fault_entry) begin
+            installed.push_back(pg);
+            if (removed == 0) installs++;
+            if (installs > int'(DTLB_ENTRIES)) cov_evict++;
+          end
         end
         walks[w].busy = 1'b0;
       end
@@ -506,6 +551,7 @@ module tb_lcr_dtlb;
     check_sfence();
     check_lookups();
     check_walks();
+    seen = rsp;
     @(posedge clk);
     update();
     cycle++;
@@ -565,6 +611,156 @@ module tb_lcr_dtlb;
     repeat (cycles) step();
   endtask
 
+  // PAGE-SIZE OVERLAP
+  localparam int unsigned TOUCH_TRIES = 8;
+  localparam int unsigned FILL_TIMEOUT = 200;
+
+  function automatic pa_t page_pa(logic [PPN_W-1:0] ppn, lcr_level_e level, va_t va);
+    return {ppn | PPN_W'(offset_in(va[47:12], level)), va[11:0]};
+  endfunction
+
+  task automatic remap(va_t va, lcr_level_e span, lcr_level_e level, logic [PPN_W-1:0] ppn, logic global_page);
+    remap_t m;
+    m.vpn = va[47:12] & level_mask(span);
+    m.span = span;
+    m.leaf.level = level;
+    m.leaf.page_fault = 1'b0;
+    m.leaf.access_fault = 1'b0;
+    m.leaf.pte = '0;
+    m.leaf.pte[PTE_V] = 1'b1;
+    m.leaf.pte[PTE_R] = 1'b1;
+    m.leaf.pte[PTE_W] = 1'b1;
+    m.leaf.pte[PTE_G] = global_page;
+    m.leaf.pte[PTE_A] = 1'b1;
+    m.leaf.pte[PTE_D] = 1'b1;
+    m.leaf.pte[53:10] = ppn;
+    remaps.push_back(m);
+  endtask
+
+  // Loads of load_va on both load pipes and a store to store_va, for one cycle
+  task automatic probe(va_t load_va, va_t store_va);
+    req = '0;
+    for (int p = 0; p < TLB_PORTS; p++) begin
+      req[p].valid = 1'b1;
+      req[p].vaddr = p == 2 ? store_va : load_va + 64'(8 * p);
+      req[p].acc = p == 2 ? ACC_STORE : ACC_LOAD;
+    end
+    step();
+  endtask
+
+  task automatic expect_hit(int port, pa_t pa, string what);
+    checks++;
+    if (!seen[port].hit || seen[port].miss || seen[port].page_fault || seen[port].access_fault ||
+        seen[port].paddr != pa)
+      fail($sformatf("%s: port %0d va %h hit %0b miss %0b pa %h pf %0b af %0b, expected hit pa %h", what, port,
+                     req[port].vaddr, seen[port].hit, seen[port].miss, seen[port].paddr, seen[port].page_fault,
+                     seen[port].access_fault, pa));
+  endtask
+
+  task automatic expect_miss(int port, string what);
+    checks++;
+    if (seen[port].hit || !seen[port].miss)
+      fail($sformatf("%s: port %0d va %h hit %0b miss %0b pa %h, expected miss", what, port, req[port].vaddr,
+                     seen[port].hit, seen[port].miss, seen[port].paddr));
+  endtask
+
+  // Miss on port 0 that allocated a walk, whose ID is returned
+  task automatic expect_walk(string what, output int id);
+    expect_miss(0, what);
+    checks++;
+    if (seen[0].retry || seen[0].walk_full) fail($sformatf("%s: port 0 got no walk", what));
+    id = int'(seen[0].walk_id);
+  endtask
+
+  // Returns in the cycle after the fill cycle of walk id
+  task automatic wait_fill(int id);
+    int start = cycle;
+    req = '0;
+    while (walks[id].busy && cycle - start < int'(FILL_TIMEOUT)) step();
+    checks++;
+    if (walks[id].busy) fail($sformatf("walk %0d never filled", id));
+  endtask
+
+  task automatic touch(va_t va);
+    for (int i = 0; i < int'(TOUCH_TRIES); i++) begin
+      probe(va, va + 16);
+      if (seen[0].hit) break;
+      req = '0;
+      quiesce();
+    end
+    req = '0;
+  endtask
+
+  // Larger leaf filled over a cached smaller page after the tables changed without a fence
+  task automatic overlap_grow(va_t cached_va, va_t walk_va, lcr_level_e small_level, lcr_level_e large_level,
+                              logic small_global, logic [ASID_W-1:0] walk_asid, logic [PPN_W-1:0] small_ppn,
+                              logic [PPN_W-1:0] large_ppn);
+    int id;
+    $display("overlap: level %0d over cached level %0d at va %h", large_level, small_level, cached_va);
+
+    remap(cached_va, small_level, small_level, small_ppn, small_global);
+    touch(cached_va);
+    probe(cached_va, cached_va + 16);
+    for (int p = 0; p < TLB_PORTS; p++) expect_hit(p, page_pa(small_ppn, small_level, req[p].vaddr), "cached page");
+
+    remap(cached_va, large_level, large_level, large_ppn, 1'b0);
+    csr.asid = walk_asid;
+    probe(walk_va, walk_va + 16);
+    expect_walk("miss in the remapped region", id);
+    wait_fill(id);
+
+    probe(cached_va, walk_va);
+    for (int p = 0; p < TLB_PORTS; p++)
+      expect_hit(p, page_pa(large_ppn, large_level, req[p].vaddr), "lookup after the larger fill");
+    cov_overlap++;
+    req = '0;
+    quiesce();
+  endtask
+
+  // 4 KiB piece filled inside a cached larger page by a walk that was in flight when the tables changed
+  task automatic overlap_shrink(va_t cached_va, va_t walk_va, lcr_level_e large_level, logic [PPN_W-1:0] large_ppn,
+                                logic [PPN_W-1:0] small_ppn);
+    int parked;
+    int id;
+    logic [PPN_W-1:0] piece_ppn;
+    $display("overlap: 4 KiB piece in cached level %0d at va %h", large_level, cached_va);
+
+    // Park a walk in the large page
+    remap(cached_va, large_level, large_level, large_ppn, 1'b0);
+    walk_held = '1;
+    probe(walk_va, walk_va + 16);
+    expect_walk("parked walk", parked);
+
+    // Cache the large page
+    probe(cached_va, cached_va + 16);
+    expect_walk("walk of the large page", id);
+    walk_held[id] = 1'b0;
+    wait_fill(id);
+    probe(cached_va, cached_va + 16);
+    for (int p = 0; p < TLB_PORTS; p++) expect_hit(p, page_pa(large_ppn, large_level, req[p].vaddr), "cached page");
+
+    // Remap to 4 KiB pages and answer the parked walk
+    remap(cached_va, large_level, LEVEL_4K, small_ppn, 1'b0);
+    walk_held = '0;
+    wait_fill(parked);
+    probe(cached_va, walk_va);
+    expect_miss(0, "large page after the 4 KiB fill");
+    expect_miss(1, "large page after the 4 KiB fill");
+    piece_ppn = small_ppn | PPN_W'(offset_in(walk_va[47:12], large_level));
+    expect_hit(2, page_pa(piece_ppn, LEVEL_4K, walk_va), "4 KiB piece");
+    req = '0;
+    quiesce();
+
+    touch(cached_va);
+    probe(cached_va, cached_va + 16);
+    piece_ppn = small_ppn | PPN_W'(offset_in(cached_va[47:12], large_level));
+    for (int p = 0; p < TLB_PORTS; p++)
+      expect_hit(p, page_pa(piece_ppn, LEVEL_4K, req[p].vaddr), "walk again after the removal");
+    cov_overlap++;
+    req = '0;
+    quiesce();
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -579,7 +775,9 @@ module tb_lcr_dtlb;
     foreach (walks[w]) walks[w] = '{busy: 0, requested: 0, stale: 0, vpn: '0, alloc_cycle: 0, rsp_cycle: -1, due: 0};
     foreach (done_due[w]) done_due[w] = -1;
     {cov_hit, cov_bypass, cov_pf, cov_af, cov_merge, cov_retry, cov_full, cov_ooo, cov_stale} = '0;
-    {cov_global_kept, cov_evict} = '0;
+    {cov_global_kept, cov_evict, cov_overlap} = '0;
+    directed_req = 1'b0;
+    walk_held = '0;
     foreach (cov_levels[i]) cov_levels[i] = 0;
     foreach (cov_fence[i]) cov_fence[i] = 0;
     csr = '0;
@@ -667,14 +865,32 @@ module tb_lcr_dtlb;
     end
     quiesce();
 
+    // Page tables changed without a fence, in both directions of page size
+    $display("directed: page-size overlap");
+    fence(1'b1, 1'b1, '0, '0, 1);
+    installed.delete();
+    installs = 0;
+    set_csr(PRIV_S, SATP_SV39, 16'h21);
+    directed_req = 1'b1;
+    overlap_grow(64'h1_4345_6128, 64'h1_6100_0040, LEVEL_4K, LEVEL_1G, 1'b0, 16'h21, 44'h00C35A7B, 44'h0AB40000);
+    overlap_grow(64'h2_0A12_3208, 64'h2_0A0F_F010, LEVEL_4K, LEVEL_2M, 1'b1, 16'h22, 44'h0005E1D3, 44'h00073E00);
+    overlap_grow(64'h3_0123_4560, 64'h3_3FE0_1000, LEVEL_2M, LEVEL_1G, 1'b0, 16'h22, 44'h00123400, 44'h0AC00000);
+    overlap_shrink(64'h5_1234_5670, 64'h5_2ABC_D018, LEVEL_1G, 44'h0BC40000, 44'h07F00000);
+    overlap_shrink(64'h6_0040_1238, 64'h6_005F_F100, LEVEL_2M, 44'h00316200, 44'h00ABCE00);
+    directed_req = 1'b0;
+    fence(1'b1, 1'b1, '0, '0, 1);
+    remaps.delete();
+    installed.delete();
+
     $display("hits %0d bypass %0d page faults %0d access faults %0d", cov_hit, cov_bypass, cov_pf, cov_af);
     $display("levels 4K %0d 2M %0d 1G %0d 512G %0d", cov_levels[0], cov_levels[1], cov_levels[2], cov_levels[3]);
     $display("merge %0d retry %0d walk_full %0d out-of-order %0d stale %0d evict %0d global kept %0d", cov_merge,
              cov_retry, cov_full, cov_ooo, cov_stale, cov_evict, cov_global_kept);
     $display("fences all %0d asid %0d addr %0d both %0d", cov_fence[3], cov_fence[2], cov_fence[1], cov_fence[0]);
+    $display("page-size overlap %0d", cov_overlap);
     if (cov_hit == 0 || cov_bypass == 0 || cov_pf == 0 || cov_af == 0 || cov_merge == 0 || cov_retry == 0 ||
         cov_full == 0 || cov_ooo == 0 || cov_stale == 0 || cov_evict == 0 || cov_levels[0] == 0 ||
-        cov_levels[1] == 0 || cov_levels[2] == 0 || cov_levels[3] == 0)
+        cov_levels[1] == 0 || cov_levels[2] == 0 || cov_levels[3] == 0 || cov_overlap == 0)
       fail("a case of the test plan was never reached");
     $display("checks: %0d, errors: %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
