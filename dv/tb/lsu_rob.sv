@@ -773,7 +773,7 @@ module lsu_rob
         default: ;
       endcase
       if (entry.op.kind != K_NOP) last_commit_edge = cycle;
-      refetch = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i);
+      refetch  = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i);
       rob[idx] = null;
       idx++;
       if (refetch) break;

@@ -19,74 +19,74 @@ module tb_lcr_sq_csb;
   end
 
   // STORE QUEUE PORTS
-  logic                               flush_valid;
-  rob_idx_t                           flush_rob_idx;
-  rob_idx_t                           rob_head;
-  logic     [         SQ_DEPTH-1:0]   sq_kill;
-  lcr_disp_t [DISPATCH_W-1:0]         disp;
-  logic                               disp_fire;
-  logic     [       DISPATCH_W-1:0]   sq_alloc_valid;
-  sq_idx_t  [       DISPATCH_W-1:0]   sq_alloc_idx;
-  sq_idx_t  [       DISPATCH_W-1:0]   sq_tail_at_slot;
-  logic     [         SQ_CNT_W-1:0]   sq_free;
-  sq_idx_t                            info_idx;
-  lcr_op_e                            info_op;
-  lcr_size_e                          info_size;
-  rob_idx_t                           info_rob_idx;
-  lcr_amo_e                           info_amo;
-  logic                               info_aq;
-  logic                               info_rl;
-  logic                               addr_wr_valid;
-  sq_idx_t                            addr_wr_idx;
-  pa_t                                addr_wr_pa;
-  lcr_size_e                          addr_wr_size;
-  logic                               addr_wr_fault;
-  logic                               addr_wr_io;
-  logic                               std_valid;
-  logic                               std_ready;
-  lcr_std_issue_t                     std_issue;
-  logic     [                  1:0]   st_done_valid;
-  lcr_st_done_t [1:0]                 st_done;
-  logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt;
-  logic                               head_unc_valid;
-  sq_idx_t                            head_unc_idx;
-  rob_idx_t                           head_unc_rob;
-  logic                               head_unc_addr_done;
-  lcr_fwd_req_t [LD_PIPES-1:0]        fwd_req;
-  lcr_fwd_rsp_t [LD_PIPES-1:0]        sq_fwd_rsp;
-  lcr_fwd_rsp_t [LD_PIPES-1:0]        csb_fwd_rsp;
-  logic                               op_done_valid;
-  lcr_op_done_t                       op_done;
-  logic                               fence_block_valid;
-  rob_idx_t                           fence_block_rob;
-  logic                               stores_drained;
-  logic                               wake_data_valid;
-  sq_idx_t                            wake_data_idx;
-  logic                               wake_leave_valid;
-  sq_idx_t                            wake_leave_idx;
-  logic                               wake_fence_done;
-  logic                               io_st_valid;
-  pa_t                                io_st_pa;
-  lcr_size_e                          io_st_size;
-  xword_t                             io_st_data;
-  logic                               io_st_poison;
+  logic                                       flush_valid;
+  rob_idx_t                                   flush_rob_idx;
+  rob_idx_t                                   rob_head;
+  logic           [             SQ_DEPTH-1:0] sq_kill;
+  lcr_disp_t      [           DISPATCH_W-1:0] disp;
+  logic                                       disp_fire;
+  logic           [           DISPATCH_W-1:0] sq_alloc_valid;
+  sq_idx_t        [           DISPATCH_W-1:0] sq_alloc_idx;
+  sq_idx_t        [           DISPATCH_W-1:0] sq_tail_at_slot;
+  logic           [             SQ_CNT_W-1:0] sq_free;
+  sq_idx_t                                    info_idx;
+  lcr_op_e                                    info_op;
+  lcr_size_e                                  info_size;
+  rob_idx_t                                   info_rob_idx;
+  lcr_amo_e                                   info_amo;
+  logic                                       info_aq;
+  logic                                       info_rl;
+  logic                                       addr_wr_valid;
+  sq_idx_t                                    addr_wr_idx;
+  pa_t                                        addr_wr_pa;
+  lcr_size_e                                  addr_wr_size;
+  logic                                       addr_wr_fault;
+  logic                                       addr_wr_io;
+  logic                                       std_valid;
+  logic                                       std_ready;
+  lcr_std_issue_t                             std_issue;
+  logic           [                      1:0] st_done_valid;
+  lcr_st_done_t   [                      1:0] st_done;
+  logic           [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt;
+  logic                                       head_unc_valid;
+  sq_idx_t                                    head_unc_idx;
+  rob_idx_t                                   head_unc_rob;
+  logic                                       head_unc_addr_done;
+  lcr_fwd_req_t   [             LD_PIPES-1:0] fwd_req;
+  lcr_fwd_rsp_t   [             LD_PIPES-1:0] sq_fwd_rsp;
+  lcr_fwd_rsp_t   [             LD_PIPES-1:0] csb_fwd_rsp;
+  logic                                       op_done_valid;
+  lcr_op_done_t                               op_done;
+  logic                                       fence_block_valid;
+  rob_idx_t                                   fence_block_rob;
+  logic                                       stores_drained;
+  logic                                       wake_data_valid;
+  sq_idx_t                                    wake_data_idx;
+  logic                                       wake_leave_valid;
+  sq_idx_t                                    wake_leave_idx;
+  logic                                       wake_fence_done;
+  logic                                       io_st_valid;
+  pa_t                                        io_st_pa;
+  lcr_size_e                                  io_st_size;
+  xword_t                                     io_st_data;
+  logic                                       io_st_poison;
 
   // SQ TO CSB MOVE
-  logic                               csb_empty;
-  logic                               move_valid;
-  logic                               move_ready;
-  logic                               move_barrier;
-  logic     [      LINE_ADDR_W-1:0]   move_line;
-  logic     [       LINE_BYTES-1:0]   move_mask;
-  xword_t                             move_word;
-  logic                               move_poison;
+  logic                                       csb_empty;
+  logic                                       move_valid;
+  logic                                       move_ready;
+  logic                                       move_barrier;
+  logic           [          LINE_ADDR_W-1:0] move_line;
+  logic           [           LINE_BYTES-1:0] move_mask;
+  xword_t                                     move_word;
+  logic                                       move_poison;
 
   // DRAIN
-  logic                               drain_valid;
-  logic                               drain_ready;
-  lcr_drain_req_t                     drain_req;
-  lcr_drain_rsp_t                     drain_rsp;
-  logic                               retry;
+  logic                                       drain_valid;
+  logic                                       drain_ready;
+  lcr_drain_req_t                             drain_req;
+  lcr_drain_rsp_t                             drain_rsp;
+  logic                                       retry;
 
   // DEVICES UNDER TEST
   lcr_sq u_sq (
@@ -200,25 +200,25 @@ module tb_lcr_sq_csb;
     logic        reported;
     logic        op_done_seen;
     int          op_done_cycle;
-    int          head_since;  // first cycle at the ROB head, -1 before
-    int          ready_since;  // first cycle at the head with its ordering held
+    int          head_since;     // first cycle at the ROB head, -1 before
+    int          ready_since;    // first cycle at the head with its ordering held
     int          disp_cycle;
   } sq_entry_t;
 
   typedef struct {
-    logic                   barrier;
-    logic [LINE_ADDR_W-1:0] line;
-    logic [LINE_BYTES-1:0]  mask;
+    logic                    barrier;
+    logic [LINE_ADDR_W-1:0]  line;
+    logic [LINE_BYTES-1:0]   mask;
     logic [LINE_BYTES*8-1:0] data;
-    logic [LINE_BYTES-1:0]  byte_poison;
-    logic                   any_poison;  // some merged store had poisoned data
-    int unsigned            byte_seq[LINE_BYTES];
-    logic                   offered;
-    logic                   started;  // offered to the drain at least once
-    logic                   inflight;
-    logic                   parked;
-    int                     csb_idx;
-    int                     write_cycle;
+    logic [LINE_BYTES-1:0]   byte_poison;
+    logic                    any_poison;            // some merged store had poisoned data
+    int unsigned             byte_seq[LINE_BYTES];
+    logic                    offered;
+    logic                    started;               // offered to the drain at least once
+    logic                    inflight;
+    logic                    parked;
+    int                      csb_idx;
+    int                      write_cycle;
   } csb_entry_t;
 
   typedef struct {
@@ -234,19 +234,19 @@ module tb_lcr_sq_csb;
   } rob_op_t;
 
   typedef struct {
-    lcr_op_e   op;
-    pa_t       pa;
-    lcr_size_e size;
-    xword_t    data;
-    logic      poison;
-    logic      fault;
-    int        addr_delay;
-    int        data_delay;
-    int        life;  // loads and atomics: cycles before they may commit
+    lcr_op_e    op;
+    pa_t        pa;
+    lcr_size_e  size;
+    xword_t     data;
+    logic       poison;
+    logic       fault;
+    int         addr_delay;
+    int         data_delay;
+    int         life;        // loads and atomics: cycles before they may commit
     logic [3:0] pred;
     logic [3:0] succ;
-    logic      tso;
-    logic      fence_i;
+    logic       tso;
+    logic       fence_i;
   } op_desc_t;
 
   typedef struct {
@@ -255,100 +255,100 @@ module tb_lcr_sq_csb;
     int          due;
   } issue_t;
 
-  sq_entry_t   sq_model[SQ_DEPTH];
-  int          sq_head_m;
-  int          sq_tail_m;
-  int          sq_count_m;
-  csb_entry_t  csb_q[$];
-  rob_op_t     rob_q[$];
-  op_desc_t    script_q[$];
-  issue_t      addr_pend[$];
-  issue_t      data_pend[$];
-  rob_idx_t    next_rob;
-  int unsigned next_seq;
-  int          cycle;
+  sq_entry_t                           sq_model                [SQ_DEPTH];
+  int                                  sq_head_m;
+  int                                  sq_tail_m;
+  int                                  sq_count_m;
+  csb_entry_t                          csb_q                   [       $];
+  rob_op_t                             rob_q                   [       $];
+  op_desc_t                            script_q                [       $];
+  issue_t                              addr_pend               [       $];
+  issue_t                              data_pend               [       $];
+  rob_idx_t                            next_rob;
+  int unsigned                         next_seq;
+  int                                  cycle;
 
-  logic [7:0]  mem_value[pa_t];
-  int unsigned mem_seq[pa_t];
-  logic [7:0]  gold_value[pa_t];
-  int unsigned gold_seq[pa_t];
+  logic              [            7:0] mem_value               [    pa_t];
+  int unsigned                         mem_seq                 [    pa_t];
+  logic              [            7:0] gold_value              [    pa_t];
+  int unsigned                         gold_seq                [    pa_t];
 
   // Expected store-done and wake events
-  int          wake_data_due[SQ_DEPTH];
-  int          wake_leave_due[SQ_DEPTH];
-  int          wake_data_seen[SQ_DEPTH];
-  int          wake_leave_seen[SQ_DEPTH];
+  int                                  wake_data_due           [SQ_DEPTH];
+  int                                  wake_leave_due          [SQ_DEPTH];
+  int                                  wake_data_seen          [SQ_DEPTH];
+  int                                  wake_leave_seen         [SQ_DEPTH];
 
   // Cache side of the drain
-  logic        cache_busy;
-  int          cache_rsp_cycle;
-  int          cache_rsp_idx;
-  lcr_drain_status_e cache_rsp_status;
-  logic        line_owned[logic [LINE_ADDR_W-1:0]];
-  logic        line_fresh[logic [LINE_ADDR_W-1:0]];
-  int          retry_at[$];
-  int          stall_until;
+  logic                                cache_busy;
+  int                                  cache_rsp_cycle;
+  int                                  cache_rsp_idx;
+  lcr_drain_status_e                   cache_rsp_status;
+  logic                                line_owned              [logic      [LINE_ADDR_W-1:0]];
+  logic                                line_fresh              [logic      [LINE_ADDR_W-1:0]];
+  int                                  retry_at                [       $];
+  int                                  stall_until;
 
   // Knobs
-  int          p_load;
-  int          p_fence;
-  int          p_atomic;
-  int          p_misaligned;
-  int          p_fault;
-  int          p_poison;
-  int          p_flush;
-  int          p_probe;
-  int          p_ready;
-  int          commit_rate;
-  int          wide_rate;
-  int          random_ops;
-  int          random_left;
-  logic        dispatch_on;
-  logic        stall_phases;
+  int                                  p_load;
+  int                                  p_fence;
+  int                                  p_atomic;
+  int                                  p_misaligned;
+  int                                  p_fault;
+  int                                  p_poison;
+  int                                  p_flush;
+  int                                  p_probe;
+  int                                  p_ready;
+  int                                  commit_rate;
+  int                                  wide_rate;
+  int                                  random_ops;
+  int                                  random_left;
+  logic                                dispatch_on;
+  logic                                stall_phases;
 
   // Observed this cycle
-  logic        obs_move;
-  int          obs_drain_new;
-  logic [LINE_ADDR_W-1:0] obs_drain_line;
-  logic        prev_drain_hold;
-  lcr_drain_req_t prev_drain_req;
-  logic [DISPATCH_W-1:0] disp_slot_used;
-  int          flush_commit_count;
+  logic                                obs_move;
+  int                                  obs_drain_new;
+  logic              [LINE_ADDR_W-1:0] obs_drain_line;
+  logic                                prev_drain_hold;
+  lcr_drain_req_t                      prev_drain_req;
+  logic              [ DISPATCH_W-1:0] disp_slot_used;
+  int                                  flush_commit_count;
 
   // Counters
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cov_fwd_full;
-  int unsigned cov_fwd_partial;
-  int unsigned cov_fwd_nodata;
-  int unsigned cov_fwd_none;
-  int unsigned cov_fwd_poison;
-  int unsigned cov_fwd_younger_ignored;
-  int unsigned cov_csb_multi;
-  int unsigned cov_coalesce;
-  int unsigned cov_new_barrier;
-  int unsigned cov_new_started;
-  int unsigned cov_need_m;
-  int unsigned cov_pass_parked;
-  int unsigned cov_pass_line;
-  int unsigned cov_out_of_age;
-  int unsigned cov_merge_poison;
-  int unsigned cov_flush;
-  int unsigned cov_flush_committed;
-  int unsigned cov_flush_wrap;
-  int unsigned cov_trap;
-  int unsigned cov_fence_wait;
-  int unsigned cov_fence_i;
-  int unsigned cov_tso;
-  int unsigned cov_barrier_move;
-  int unsigned cov_commit2;
-  int unsigned cov_addr_first;
-  int unsigned cov_data_first;
-  int unsigned cov_same_cycle;
-  int unsigned cov_csb_full;
-  int unsigned stores_committed;
-  int unsigned stores_drained_bytes;
-  int          last_progress;
+  int unsigned                         checks;
+  int unsigned                         errors;
+  int unsigned                         cov_fwd_full;
+  int unsigned                         cov_fwd_partial;
+  int unsigned                         cov_fwd_nodata;
+  int unsigned                         cov_fwd_none;
+  int unsigned                         cov_fwd_poison;
+  int unsigned                         cov_fwd_younger_ignored;
+  int unsigned                         cov_csb_multi;
+  int unsigned                         cov_coalesce;
+  int unsigned                         cov_new_barrier;
+  int unsigned                         cov_new_started;
+  int unsigned                         cov_need_m;
+  int unsigned                         cov_pass_parked;
+  int unsigned                         cov_pass_line;
+  int unsigned                         cov_out_of_age;
+  int unsigned                         cov_merge_poison;
+  int unsigned                         cov_flush;
+  int unsigned                         cov_flush_committed;
+  int unsigned                         cov_flush_wrap;
+  int unsigned                         cov_trap;
+  int unsigned                         cov_fence_wait;
+  int unsigned                         cov_fence_i;
+  int unsigned                         cov_tso;
+  int unsigned                         cov_barrier_move;
+  int unsigned                         cov_commit2;
+  int unsigned                         cov_addr_first;
+  int unsigned                         cov_data_first;
+  int unsigned                         cov_same_cycle;
+  int unsigned                         cov_csb_full;
+  int unsigned                         stores_committed;
+  int unsigned                         stores_drained_bytes;
+  int                                  last_progress;
 
   // HELPERS
   function automatic int nbytes(lcr_size_e size);
@@ -424,7 +424,8 @@ module tb_lcr_sq_csb;
 
   // An entry may start draining: no barrier ahead of it, no older entry of its line, not parked or in flight
   function automatic logic csb_eligible(int pos);
-    if (csb_q[pos].barrier || csb_q[pos].parked || csb_q[pos].inflight || csb_q[pos].offered) return 1'b0;
+    if (csb_q[pos].barrier || csb_q[pos].parked || csb_q[pos].inflight || csb_q[pos].offered)
+      return 1'b0;
     for (int i = 0; i < pos; i++) begin
       if (csb_q[i].barrier) return 1'b0;
       if (csb_q[i].line == csb_q[pos].line) return 1'b0;
@@ -469,8 +470,21 @@ module tb_lcr_sq_csb;
   function automatic op_desc_t random_desc();
     op_desc_t d;
     int kind = $urandom_range(99);
-    d = '{op: OP_LOAD, pa: '0, size: SIZE_B, data: '0, poison: 1'b0, fault: 1'b0, addr_delay: 0,
-          data_delay: 0, life: 0, pred: '0, succ: '0, tso: 1'b0, fence_i: 1'b0};
+    d = '{
+        op: OP_LOAD,
+        pa: '0,
+        size: SIZE_B,
+        data: '0,
+        poison: 1'b0,
+        fault: 1'b0,
+        addr_delay: 0,
+        data_delay: 0,
+        life: 0,
+        pred: '0,
+        succ: '0,
+        tso: 1'b0,
+        fence_i: 1'b0
+    };
     d.size = lcr_size_e'($urandom_range(3));
     d.pa = pick_addr(d.size, 1'b1);
     d.data = {$urandom, $urandom};
@@ -481,15 +495,39 @@ module tb_lcr_sq_csb;
       d.op = OP_LOAD;
     end else if (kind < p_load + p_fence) begin
       d.op = OP_FENCE;
-      case ($urandom_range(7))
-        0: begin d.pred = 4'b0011; d.succ = 4'b0011; end
-        1: begin d.pred = 4'b0001; d.succ = 4'b0001; end
-        2: begin d.pred = 4'b0001; d.succ = 4'b0010; end
-        3: begin d.pred = 4'b0010; d.succ = 4'b0011; end
-        4: begin d.pred = 4'b0011; d.succ = 4'b0011; d.tso = 1'b1; end
+      case ($urandom_range(
+          7
+      ))
+        0: begin
+          d.pred = 4'b0011;
+          d.succ = 4'b0011;
+        end
+        1: begin
+          d.pred = 4'b0001;
+          d.succ = 4'b0001;
+        end
+        2: begin
+          d.pred = 4'b0001;
+          d.succ = 4'b0010;
+        end
+        3: begin
+          d.pred = 4'b0010;
+          d.succ = 4'b0011;
+        end
+        4: begin
+          d.pred = 4'b0011;
+          d.succ = 4'b0011;
+          d.tso  = 1'b1;
+        end
         5: d.fence_i = 1'b1;
-        6: begin d.pred = 4'b1100; d.succ = 4'b1100; end
-        default: begin d.pred = 4'b0010; d.succ = 4'b0010; end
+        6: begin
+          d.pred = 4'b1100;
+          d.succ = 4'b1100;
+        end
+        default: begin
+          d.pred = 4'b0010;
+          d.succ = 4'b0010;
+        end
       endcase
     end else if (kind < p_load + p_fence + p_atomic) begin
       d.op = lcr_op_e'(rand_range(int'(OP_LR), int'(OP_AMO)));
@@ -515,14 +553,15 @@ module tb_lcr_sq_csb;
 
   function automatic op_desc_t make_load(pa_t pa, lcr_size_e size, int life);
     op_desc_t d = random_desc();
-    d.op = OP_LOAD;
-    d.pa = pa;
+    d.op   = OP_LOAD;
+    d.pa   = pa;
     d.size = size;
     d.life = life;
     return d;
   endfunction
 
-  function automatic op_desc_t make_fence(logic [3:0] pred, logic [3:0] succ, logic tso, logic fence_i);
+  function automatic op_desc_t make_fence(logic [3:0] pred, logic [3:0] succ, logic tso,
+                                          logic fence_i);
     op_desc_t d = random_desc();
     d.op = OP_FENCE;
     d.pred = pred;
@@ -566,8 +605,9 @@ module tb_lcr_sq_csb;
   endtask
 
   // poison_must: a forwarded byte came from poisoned data. poison_may: a supplying entry merged poisoned data.
-  task automatic expect_csb_fwd(lcr_fwd_req_t req, output lcr_fwd_rsp_t rsp, output logic poison_must,
-                                output logic poison_may, output int sources);
+  task automatic expect_csb_fwd(lcr_fwd_req_t req, output lcr_fwd_rsp_t rsp,
+                                output logic poison_must, output logic poison_may,
+                                output int sources);
     int n = nbytes(req.size);
     int first_source;
     rsp = '0;
@@ -622,11 +662,11 @@ module tb_lcr_sq_csb;
       c.byte_poison = '0;
       c.any_poison = 1'b0;
       foreach (c.byte_seq[b]) c.byte_seq[b] = 0;
-      c.offered = 1'b0;
-      c.started = 1'b0;
+      c.offered  = 1'b0;
+      c.started  = 1'b0;
       c.inflight = 1'b0;
-      c.parked = 1'b0;
-      c.csb_idx = -1;
+      c.parked   = 1'b0;
+      c.csb_idx  = -1;
       if (csb_data_count() >= CSB_DEPTH) fail("CSB took a new entry while 16 entries were held");
       csb_q.push_back(c);
       target = csb_q.size() - 1;
@@ -652,8 +692,8 @@ module tb_lcr_sq_csb;
   // RESET OF THE MODEL
   task automatic model_reset();
     foreach (sq_model[i]) sq_model[i].valid = 1'b0;
-    sq_head_m = 0;
-    sq_tail_m = 0;
+    sq_head_m  = 0;
+    sq_tail_m  = 0;
     sq_count_m = 0;
     csb_q.delete();
     rob_q.delete();
@@ -671,16 +711,16 @@ module tb_lcr_sq_csb;
   endtask
 
   // INPUT DRIVE
-  logic                   drv_flush;
-  rob_idx_t               drv_flush_idx;
-  int                     drv_commit_ops;  // ROB ops committed this cycle
-  int                     drv_commit_sq;
-  logic                   drv_trap;
-  int                     drv_addr_pick;
-  int                     drv_data_pick;
-  int                     drv_fwd_load[LD_PIPES];
-  op_desc_t               drv_group[DISPATCH_W];
-  logic [DISPATCH_W-1:0]  drv_group_valid;
+  logic                      drv_flush;
+  rob_idx_t                  drv_flush_idx;
+  int                        drv_commit_ops;  // ROB ops committed this cycle
+  int                        drv_commit_sq;
+  logic                      drv_trap;
+  int                        drv_addr_pick;
+  int                        drv_data_pick;
+  int                        drv_fwd_load                                    [  LD_PIPES];
+  op_desc_t                  drv_group                                       [DISPATCH_W];
+  logic     [DISPATCH_W-1:0] drv_group_valid;
 
   task automatic drive_idle();
     flush_valid = 1'b0;
@@ -708,15 +748,16 @@ module tb_lcr_sq_csb;
     drain_rsp = '0;
     retry = 1'b0;
     if (cache_busy && cache_rsp_cycle == cycle) begin
-      drain_rsp.valid = 1'b1;
+      drain_rsp.valid   = 1'b1;
       drain_rsp.csb_idx = csb_idx_t'(cache_rsp_idx);
-      drain_rsp.status = cache_rsp_status;
+      drain_rsp.status  = cache_rsp_status;
     end
     if (retry_at.size() > 0 && retry_at[0] <= cycle && !drain_rsp.valid) begin
       retry = 1'b1;
       void'(retry_at.pop_front());
     end
-    if (stall_phases && cycle >= stall_until + 400 && chance(1)) stall_until = cycle + rand_range(100, 400);
+    if (stall_phases && cycle >= stall_until + 400 && chance(1))
+      stall_until = cycle + rand_range(100, 400);
     drain_ready = !cache_busy && cycle >= stall_until && chance(p_ready);
   endtask
 
@@ -766,7 +807,7 @@ module tb_lcr_sq_csb;
       end
     end
     drv_commit_ops = i;
-    drv_commit_sq = sq_ops;
+    drv_commit_sq  = sq_ops;
     if (sq_ops == 2) cov_commit2++;
 
     // Trap at the head, or a mispredict from a random younger op
@@ -781,7 +822,7 @@ module tb_lcr_sq_csb;
       if (j > i && rob_q[j-1].rob != rob_idx_t'(rob_q[j].rob - 1) && chance(50))
         drv_flush_idx = rob_q[j].rob - 1;
     end
-    flush_valid = drv_flush;
+    flush_valid   = drv_flush;
     flush_rob_idx = drv_flush_idx;
     commit_sq_cnt = drv_commit_sq[$bits(commit_sq_cnt)-1:0];
   endtask
@@ -794,7 +835,9 @@ module tb_lcr_sq_csb;
     disp_fire = 1'b0;
     drv_group_valid = '0;
 
-    if (!dispatch_on || sq_count_m > SQ_DEPTH - DISPATCH_W || occupancy > ROB_WINDOW || !chance(60)) begin
+    if (!dispatch_on || sq_count_m > SQ_DEPTH - DISPATCH_W || occupancy > ROB_WINDOW || !chance(
+            60
+        )) begin
       // A group offered in a flush cycle must be ignored
       if (drv_flush && chance(30)) begin
         disp_fire = 1'b1;
@@ -836,7 +879,8 @@ module tb_lcr_sq_csb;
 
     // A flush cycle ignores the group, which is offered again later
     if (drv_flush && disp_fire) begin
-      for (int k = DISPATCH_W - 1; k >= 0; k--) if (drv_group_valid[k]) script_q.push_front(drv_group[k]);
+      for (int k = DISPATCH_W - 1; k >= 0; k--)
+      if (drv_group_valid[k]) script_q.push_front(drv_group[k]);
       drv_group_valid = '0;
     end
   endtask
@@ -918,13 +962,13 @@ module tb_lcr_sq_csb;
     checks++;
     if (int'(sq_free) < model_free || int'(sq_free) > model_free + leavers)
       fail($sformatf("sq_free_o %0d, model %0d (+%0d leaving)", sq_free, model_free, leavers));
-    else
-      for (int k = 0; k < int'(sq_free) - model_free; k++) sq_pop_head();
+    else for (int k = 0; k < int'(sq_free) - model_free; k++) sq_pop_head();
 
     for (int k = 0; k < DISPATCH_W; k++) begin
       checks++;
       if (sq_alloc_idx[k] != sq_idx_t'(wrap_sq(sq_tail_m + k)))
-        fail($sformatf("sq_alloc_idx_o[%0d] %0d, expected %0d", k, sq_alloc_idx[k], wrap_sq(sq_tail_m + k)));
+        fail($sformatf(
+             "sq_alloc_idx_o[%0d] %0d, expected %0d", k, sq_alloc_idx[k], wrap_sq(sq_tail_m + k)));
     end
 
     for (int k = 0; k < DISPATCH_W; k++) begin
@@ -932,16 +976,27 @@ module tb_lcr_sq_csb;
       if (disp_fire && !flush_valid && disp[k].valid) begin
         checks++;
         if (sq_tail_at_slot[k] != sq_idx_t'(wrap_sq(sq_tail_m + n_sq)))
-          fail($sformatf("sq_tail_at_slot_o[%0d] %0d, expected %0d", k, sq_tail_at_slot[k],
-                         wrap_sq(sq_tail_m + n_sq)));
+          fail($sformatf(
+               "sq_tail_at_slot_o[%0d] %0d, expected %0d",
+               k,
+               sq_tail_at_slot[k],
+               wrap_sq(
+                   sq_tail_m + n_sq
+               )
+               ));
         if (disp[k].op != OP_LOAD && disp[k].op != OP_VLOAD) n_sq++;
       end
     end
     for (int k = 0; k < DISPATCH_W; k++) begin
       checks++;
       if (sq_alloc_valid[k] != (disp_fire && !flush_valid && k < n_sq))
-        fail($sformatf("sq_alloc_valid_o[%0d] %0b with %0d SQ ops, flush %0b", k, sq_alloc_valid[k], n_sq,
-                       flush_valid));
+        fail($sformatf(
+             "sq_alloc_valid_o[%0d] %0b with %0d SQ ops, flush %0b",
+             k,
+             sq_alloc_valid[k],
+             n_sq,
+             flush_valid
+             ));
     end
   endtask
 
@@ -950,8 +1005,16 @@ module tb_lcr_sq_csb;
     if (sq_count_m == 0 || !sq_model[i].valid) return;
     checks++;
     if (info_op != sq_model[i].op || info_size != sq_model[i].size || info_rob_idx != sq_model[i].rob)
-      fail($sformatf("static info of entry %0d: op %0d size %0d rob %0d, expected %0d %0d %0d", i, info_op,
-                     info_size, info_rob_idx, sq_model[i].op, sq_model[i].size, sq_model[i].rob));
+      fail($sformatf(
+           "static info of entry %0d: op %0d size %0d rob %0d, expected %0d %0d %0d",
+           i,
+           info_op,
+           info_size,
+           info_rob_idx,
+           sq_model[i].op,
+           sq_model[i].size,
+           sq_model[i].rob
+           ));
   endtask
 
   task automatic check_kill();
@@ -974,18 +1037,27 @@ module tb_lcr_sq_csb;
       checks++;
       i = sq_find_rob(st_done[p].rob_idx);
       if (i < 0 || !is_store(sq_model[i])) begin
-        fail($sformatf("st_done port %0d for ROB %0d, which is no live store", p, st_done[p].rob_idx));
+        fail($sformatf("st_done port %0d for ROB %0d, which is no live store", p, st_done[p].rob_idx
+             ));
         continue;
       end
       if (sq_model[i].reported) fail($sformatf("store ROB %0d reported twice", st_done[p].rob_idx));
       if (!sq_model[i].addr_valid || !sq_model[i].data_valid || cycle <= sq_model[i].addr_cycle)
         fail($sformatf("store ROB %0d reported before its address and data", st_done[p].rob_idx));
       if (st_done[p].fault != sq_model[i].fault)
-        fail($sformatf("store ROB %0d reported fault %0b, expected %0b", st_done[p].rob_idx, st_done[p].fault,
-                       sq_model[i].fault));
+        fail($sformatf(
+             "store ROB %0d reported fault %0b, expected %0b",
+             st_done[p].rob_idx,
+             st_done[p].fault,
+             sq_model[i].fault
+             ));
       if (sq_model[i].data_cycle <= sq_model[i].addr_cycle && (p != 0 || cycle != sq_model[i].addr_cycle + 1))
-        fail($sformatf("store ROB %0d with data first reported on port %0d at +%0d, expected port 0 at +1",
-                       st_done[p].rob_idx, p, cycle - sq_model[i].addr_cycle));
+        fail($sformatf(
+             "store ROB %0d with data first reported on port %0d at +%0d, expected port 0 at +1",
+             st_done[p].rob_idx,
+             p,
+             cycle - sq_model[i].addr_cycle
+             ));
       sq_model[i].reported = 1'b1;
     end
 
@@ -1027,13 +1099,17 @@ module tb_lcr_sq_csb;
         if (sq_model[i].head_since < 0 || sq_model[i].head_since > cycle)
           fail($sformatf("fence ROB %0d done before it reached the ROB head", op_done.rob_idx));
         if (is_drain_fence(sq_model[i]) && !model_drained())
-          fail($sformatf("fence ROB %0d done with %0d committed stores in the SQ and %0d in the CSB",
-                         op_done.rob_idx, committed_store_count(), csb_data_count()));
+          fail($sformatf(
+               "fence ROB %0d done with %0d committed stores in the SQ and %0d in the CSB",
+               op_done.rob_idx,
+               committed_store_count(),
+               csb_data_count()
+               ));
         if (op_done.fault) fail($sformatf("fence ROB %0d done with fault", op_done.rob_idx));
         if (is_drain_fence(sq_model[i]) && sq_model[i].head_since < cycle - 1) cov_fence_wait++;
         if (sq_model[i].fence_i) cov_fence_i++;
         if (sq_model[i].tso) cov_tso++;
-        sq_model[i].op_done_seen = 1'b1;
+        sq_model[i].op_done_seen  = 1'b1;
         sq_model[i].op_done_cycle = cycle;
       end
     end
@@ -1045,8 +1121,9 @@ module tb_lcr_sq_csb;
       if (e.committed || e.op != OP_FENCE || e.op_done_seen || e.head_since < 0) continue;
       if (e.rob != rob_head || e.ready_since < 0) continue;
       if (cycle > e.ready_since + 4) begin
-        fail($sformatf("fence ROB %0d at the head since cycle %0d is not done", e.rob, e.head_since));
-        sq_model[i].op_done_seen = 1'b1;
+        fail($sformatf("fence ROB %0d at the head since cycle %0d is not done", e.rob, e.head_since
+             ));
+        sq_model[i].op_done_seen  = 1'b1;
         sq_model[i].op_done_cycle = cycle;
       end
     end
@@ -1066,8 +1143,13 @@ module tb_lcr_sq_csb;
       fail($sformatf("sq_head_uncommitted_valid_o %0b, expected %0b", head_unc_valid, first >= 0));
     end else if (first >= 0) begin
       if (head_unc_idx != sq_idx_t'(first) || head_unc_rob != sq_model[first].rob)
-        fail($sformatf("oldest uncommitted entry %0d ROB %0d, expected %0d ROB %0d", head_unc_idx,
-                       head_unc_rob, first, sq_model[first].rob));
+        fail($sformatf(
+             "oldest uncommitted entry %0d ROB %0d, expected %0d ROB %0d",
+             head_unc_idx,
+             head_unc_rob,
+             first,
+             sq_model[first].rob
+             ));
       if (is_store(sq_model[first])) begin
         if (head_unc_addr_done && !sq_model[first].addr_valid)
           fail("oldest uncommitted store shows addr_done before its address write");
@@ -1093,21 +1175,39 @@ module tb_lcr_sq_csb;
       if (sq_fwd_rsp[p].mask != exp_sq.mask || sq_fwd_rsp[p].replay != exp_sq.replay ||
           (exp_sq.replay && sq_fwd_rsp[p].wait_idx != exp_sq.wait_idx) ||
           (exp_sq.mask != 0 && (sq_fwd_rsp[p].poison != exp_sq.poison)))
-        fail($sformatf("SQ search pipe %0d pa %h size %0d tail %0d: mask %h replay %0b wait %0d poison %0b, expected mask %h replay %0b wait %0d poison %0b",
-                       p, fwd_req[p].paddr, nbytes(fwd_req[p].size), fwd_req[p].sq_tail, sq_fwd_rsp[p].mask,
-                       sq_fwd_rsp[p].replay, sq_fwd_rsp[p].wait_idx, sq_fwd_rsp[p].poison, exp_sq.mask,
-                       exp_sq.replay, exp_sq.wait_idx, exp_sq.poison));
+        fail($sformatf(
+             "SQ search pipe %0d pa %h size %0d tail %0d: mask %h replay %0b wait %0d poison %0b, expected mask %h replay %0b wait %0d poison %0b",
+             p,
+             fwd_req[p].paddr,
+             nbytes(
+                 fwd_req[p].size
+             ),
+             fwd_req[p].sq_tail,
+             sq_fwd_rsp[p].mask,
+             sq_fwd_rsp[p].replay,
+             sq_fwd_rsp[p].wait_idx,
+             sq_fwd_rsp[p].poison,
+             exp_sq.mask,
+             exp_sq.replay,
+             exp_sq.wait_idx,
+             exp_sq.poison
+             ));
       if (trace && (sq_fwd_rsp[p].mask != exp_sq.mask || sq_fwd_rsp[p].replay != exp_sq.replay))
         for (int k = 0; k < sq_count_m; k++) begin
           int i = wrap_sq(sq_head_m + k);
-          $display("    sq[%0d] op%0d rob%0d c%0b a%0b pa %h/%0d f%0b d%0b", i, sq_model[i].op, sq_model[i].rob,
-                   sq_model[i].committed, sq_model[i].addr_valid, sq_model[i].pa, nbytes(sq_model[i].size),
-                   sq_model[i].fault, sq_model[i].data_valid);
+          $display("    sq[%0d] op%0d rob%0d c%0b a%0b pa %h/%0d f%0b d%0b", i, sq_model[i].op,
+                   sq_model[i].rob, sq_model[i].committed, sq_model[i].addr_valid, sq_model[i].pa,
+                   nbytes(sq_model[i].size), sq_model[i].fault, sq_model[i].data_valid);
         end
       for (int b = 0; b < 8; b++)
-        if (exp_sq.mask[b] && sq_fwd_rsp[p].data[8*b+:8] !== exp_sq.data[8*b+:8])
-          fail($sformatf("SQ search pipe %0d byte %0d: %h, expected %h", p, b, sq_fwd_rsp[p].data[8*b+:8],
-                         exp_sq.data[8*b+:8]));
+      if (exp_sq.mask[b] && sq_fwd_rsp[p].data[8*b+:8] !== exp_sq.data[8*b+:8])
+        fail($sformatf(
+             "SQ search pipe %0d byte %0d: %h, expected %h",
+             p,
+             b,
+             sq_fwd_rsp[p].data[8*b+:8],
+             exp_sq.data[8*b+:8]
+             ));
       case (kind)
         0: cov_fwd_none++;
         1: cov_fwd_full++;
@@ -1119,7 +1219,7 @@ module tb_lcr_sq_csb;
       // Younger stores past the load's tail that overlap it
       if (kind == 0) begin
         for (int k = wrap_sq(int'(fwd_req[p].sq_tail) - sq_head_m); k < sq_count_m; k++) begin
-          sq_entry_t e = sq_model[wrap_sq(sq_head_m + k)];
+          sq_entry_t e = sq_model[wrap_sq(sq_head_m+k)];
           if (is_store(e) && e.addr_valid && e.pa[PA_W-1:3] == fwd_req[p].paddr[PA_W-1:3]) begin
             cov_fwd_younger_ignored++;
             break;
@@ -1130,21 +1230,37 @@ module tb_lcr_sq_csb;
       expect_csb_fwd(fwd_req[p], exp_csb, poison_must, poison_may, sources);
       checks++;
       if (csb_fwd_rsp[p].mask != exp_csb.mask || csb_fwd_rsp[p].replay)
-        fail($sformatf("CSB search pipe %0d pa %h size %0d: mask %h replay %0b, expected mask %h", p,
-                       fwd_req[p].paddr, nbytes(fwd_req[p].size), csb_fwd_rsp[p].mask, csb_fwd_rsp[p].replay,
-                       exp_csb.mask));
+        fail($sformatf(
+             "CSB search pipe %0d pa %h size %0d: mask %h replay %0b, expected mask %h",
+             p,
+             fwd_req[p].paddr,
+             nbytes(
+                 fwd_req[p].size
+             ),
+             csb_fwd_rsp[p].mask,
+             csb_fwd_rsp[p].replay,
+             exp_csb.mask
+             ));
       for (int b = 0; b < 8; b++)
-        if (exp_csb.mask[b] && csb_fwd_rsp[p].data[8*b+:8] !== exp_csb.data[8*b+:8])
-          fail($sformatf("CSB search pipe %0d pa %h byte %0d: %h, expected %h", p, fwd_req[p].paddr, b,
-                         csb_fwd_rsp[p].data[8*b+:8], exp_csb.data[8*b+:8]));
+      if (exp_csb.mask[b] && csb_fwd_rsp[p].data[8*b+:8] !== exp_csb.data[8*b+:8])
+        fail($sformatf(
+             "CSB search pipe %0d pa %h byte %0d: %h, expected %h",
+             p,
+             fwd_req[p].paddr,
+             b,
+             csb_fwd_rsp[p].data[8*b+:8],
+             exp_csb.data[8*b+:8]
+             ));
       if (exp_csb.mask != 0 && ((poison_must && !csb_fwd_rsp[p].poison) || (!poison_may && csb_fwd_rsp[p].poison)))
-        fail($sformatf("CSB search pipe %0d poison %0b, expected %0b", p, csb_fwd_rsp[p].poison, poison_must));
+        fail($sformatf(
+             "CSB search pipe %0d poison %0b, expected %0b", p, csb_fwd_rsp[p].poison, poison_must
+             ));
       if (sources > 1) cov_csb_multi++;
     end
   endtask
 
   task automatic check_fences();
-    int oldest = -1;
+    int   oldest = -1;
     logic drained_now = model_drained();
 
     // Oldest fence holding younger loads
@@ -1164,16 +1280,22 @@ module tb_lcr_sq_csb;
       end else if (fence_block_rob != sq_model[oldest].rob) begin
         int i = sq_find_rob(fence_block_rob);
         logic just_done = i >= 0 && sq_model[i].op_done_seen && sq_model[i].op_done_cycle >= cycle - 1 &&
-            is_block_fence(sq_model[i]);
+            is_block_fence(
+            sq_model[i]
+        );
         if (!just_done || older(sq_model[oldest].rob, fence_block_rob, rob_head))
-          fail($sformatf("fence_block_rob_o %0d, expected %0d", fence_block_rob, sq_model[oldest].rob));
+          fail($sformatf(
+               "fence_block_rob_o %0d, expected %0d", fence_block_rob, sq_model[oldest].rob));
       end
     end
 
     checks++;
     if (stores_drained && !drained_now)
-      fail($sformatf("stores_drained_o high with %0d committed stores in the SQ and %0d CSB entries",
-                     committed_store_count(), csb_data_count()));
+      fail($sformatf(
+           "stores_drained_o high with %0d committed stores in the SQ and %0d CSB entries",
+           committed_store_count(),
+           csb_data_count()
+           ));
   endtask
 
   int drained_since;
@@ -1186,13 +1308,15 @@ module tb_lcr_sq_csb;
     end
     if (drained_since >= 0 && cycle > drained_since + 3 && !stores_drained && committed_store_count() == 0) begin
       logic committed_other = 1'b0;
-      for (int k = 0; k < sq_count_m; k++) if (sq_model[wrap_sq(sq_head_m + k)].committed) committed_other = 1'b1;
+      for (int k = 0; k < sq_count_m; k++)
+      if (sq_model[wrap_sq(sq_head_m+k)].committed) committed_other = 1'b1;
       checks++;
       if (!committed_other) fail("stores_drained_o low although nothing is left to drain");
     end
 
     checks++;
-    if (csb_data_count() > 0 && csb_empty) fail($sformatf("csb_empty_o high with %0d entries", csb_data_count()));
+    if (csb_data_count() > 0 && csb_empty)
+      fail($sformatf("csb_empty_o high with %0d entries", csb_data_count()));
     if (csb_data_count() == 0) begin
       if (empty_since < 0) empty_since = cycle;
     end else begin
@@ -1212,8 +1336,11 @@ module tb_lcr_sq_csb;
     if (!move_valid || !move_ready) return;
     obs_move = 1'b1;
     // Committed fences and atomics ahead of the moved entry have left
-    while (sq_count_m > 0 && sq_model[sq_head_m].committed && !is_store(sq_model[sq_head_m]) &&
-           !is_barrier_fence(sq_model[sq_head_m]))
+    while (sq_count_m > 0 && sq_model[sq_head_m].committed && !is_store(
+        sq_model[sq_head_m]
+    ) && !is_barrier_fence(
+        sq_model[sq_head_m]
+    ))
       sq_pop_head();
     if (sq_count_m == 0 || !sq_model[sq_head_m].committed) begin
       fail("SQ move with no committed entry at the head");
@@ -1233,23 +1360,36 @@ module tb_lcr_sq_csb;
         int off = int'(e.pa[LINE_OFF_W-1:0]);
         for (int b = 0; b < nbytes(e.size); b++) exp_mask[off+b] = 1'b1;
         if (move_line != e.pa[PA_W-1:LINE_OFF_W] || move_mask != exp_mask || move_poison != e.poison)
-          fail($sformatf("move of ROB %0d: line %h mask %h poison %0b, expected %h %h %0b", e.rob, move_line,
-                         move_mask, move_poison, e.pa[PA_W-1:LINE_OFF_W], exp_mask, e.poison));
+          fail($sformatf(
+               "move of ROB %0d: line %h mask %h poison %0b, expected %h %h %0b",
+               e.rob,
+               move_line,
+               move_mask,
+               move_poison,
+               e.pa[PA_W-1:LINE_OFF_W],
+               exp_mask,
+               e.poison
+               ));
         for (int b = 0; b < nbytes(e.size); b++)
-          if (move_word[8*((off+b)%8)+:8] !== e.data[8*b+:8])
-            fail($sformatf("move of ROB %0d byte %0d: %h, expected %h", e.rob, b, move_word[8*((off+b)%8)+:8],
-                           e.data[8*b+:8]));
+        if (move_word[8*((off+b)%8)+:8] !== e.data[8*b+:8])
+          fail($sformatf(
+               "move of ROB %0d byte %0d: %h, expected %h",
+               e.rob,
+               b,
+               move_word[8*((off+b)%8)+:8],
+               e.data[8*b+:8]
+               ));
       end
     end
   endtask
 
   task automatic check_wakes();
     if (wake_data_valid) begin
-      wake_data_due[wake_data_idx] = -1;
+      wake_data_due[wake_data_idx]  = -1;
       wake_data_seen[wake_data_idx] = cycle;
     end
     if (wake_leave_valid) begin
-      wake_leave_due[wake_leave_idx] = -1;
+      wake_leave_due[wake_leave_idx]  = -1;
       wake_leave_seen[wake_leave_idx] = cycle;
     end
     foreach (wake_data_due[i]) begin
@@ -1270,10 +1410,11 @@ module tb_lcr_sq_csb;
     // Valid and payload held until ready
     if (prev_drain_hold) begin
       checks++;
-      if (!drain_valid || drain_req !== prev_drain_req) fail("drain request dropped or changed before ready");
+      if (!drain_valid || drain_req !== prev_drain_req)
+        fail("drain request dropped or changed before ready");
     end
     prev_drain_hold = drain_valid && !drain_ready;
-    prev_drain_req = drain_req;
+    prev_drain_req  = drain_req;
     if (!drain_valid) return;
 
     begin
@@ -1287,15 +1428,18 @@ module tb_lcr_sq_csb;
         fail($sformatf("drain of line %h while its entry is still in flight", drain_req.line));
         return;
       end
-      if (csb_q[pos].parked) fail($sformatf("drain of line %h parked by NEED_M before a retry", drain_req.line));
+      if (csb_q[pos].parked)
+        fail($sformatf("drain of line %h parked by NEED_M before a retry", drain_req.line));
       if (!csb_q[pos].offered) begin
         int oldest = -1;
-        for (int i = 0; i < pos; i++) if (csb_q[i].barrier) fail($sformatf("drain of line %h passes a barrier", drain_req.line));
+        for (int i = 0; i < pos; i++)
+        if (csb_q[i].barrier) fail($sformatf("drain of line %h passes a barrier", drain_req.line));
         // The pick may skip an entry written in the two cycles before the offer
         foreach (csb_q[i]) begin
           logic blocked = csb_q[i].barrier || csb_q[i].inflight || csb_q[i].parked ||
               csb_q[i].write_cycle >= cycle - 2;
-          for (int o = 0; o < i; o++) if (!csb_q[o].barrier && csb_q[o].line == csb_q[i].line) blocked = 1'b1;
+          for (int o = 0; o < i; o++)
+          if (!csb_q[o].barrier && csb_q[o].line == csb_q[i].line) blocked = 1'b1;
           if (!blocked) begin
             oldest = i;
             break;
@@ -1308,31 +1452,47 @@ module tb_lcr_sq_csb;
         csb_q[pos].offered = 1'b1;
         csb_q[pos].started = 1'b1;
       end else if (csb_q[pos].csb_idx != int'(drain_req.csb_idx)) begin
-        fail($sformatf("drain of line %h under index %0d, offered before as %0d", drain_req.line,
-                       drain_req.csb_idx, csb_q[pos].csb_idx));
+        fail($sformatf(
+             "drain of line %h under index %0d, offered before as %0d",
+             drain_req.line,
+             drain_req.csb_idx,
+             csb_q[pos].csb_idx
+             ));
       end
       csb_q[pos].csb_idx = int'(drain_req.csb_idx);
 
       if (drain_req.mask != csb_q[pos].mask)
-        fail($sformatf("drain of line %h mask %h, expected %h", drain_req.line, drain_req.mask, csb_q[pos].mask));
+        fail(
+            $sformatf(
+            "drain of line %h mask %h, expected %h", drain_req.line, drain_req.mask, csb_q[pos].mask
+            ));
       for (int b = 0; b < LINE_BYTES; b++)
-        if (csb_q[pos].mask[b] && drain_req.data[8*b+:8] !== csb_q[pos].data[8*b+:8])
-          fail($sformatf("drain of line %h byte %0d: %h, expected %h", drain_req.line, b, drain_req.data[8*b+:8],
-                         csb_q[pos].data[8*b+:8]));
+      if (csb_q[pos].mask[b] && drain_req.data[8*b+:8] !== csb_q[pos].data[8*b+:8])
+        fail($sformatf(
+             "drain of line %h byte %0d: %h, expected %h",
+             drain_req.line,
+             b,
+             drain_req.data[8*b+:8],
+             csb_q[pos].data[8*b+:8]
+             ));
       if ((csb_q[pos].byte_poison != 0 && !drain_req.poison) || (!csb_q[pos].any_poison && drain_req.poison))
-        fail($sformatf("drain of line %h poison %0b, expected %0b", drain_req.line, drain_req.poison,
-                       csb_q[pos].byte_poison != 0));
+        fail($sformatf(
+             "drain of line %h poison %0b, expected %0b",
+             drain_req.line,
+             drain_req.poison,
+             csb_q[pos].byte_poison != 0
+             ));
       if (drain_ready) begin
-        obs_drain_new = pos;
+        obs_drain_new  = pos;
         obs_drain_line = drain_req.line;
       end
     end
   endtask
 
   // Some eligible entry waits while the cache is ready and nothing is offered
-  int drain_idle;
+  int   drain_idle;
   logic parked_last;  // some entry was parked in the previous cycle
-  int move_idle;
+  int   move_idle;
   task automatic check_progress();
     logic eligible = 1'b0;
     logic room;
@@ -1349,14 +1509,16 @@ module tb_lcr_sq_csb;
       int first = -1;
       for (int k = 0; k < sq_count_m; k++) begin
         int i = wrap_sq(sq_head_m + k);
-        if (sq_model[i].committed && !is_store(sq_model[i]) && !is_barrier_fence(sq_model[i])) continue;
+        if (sq_model[i].committed && !is_store(sq_model[i]) && !is_barrier_fence(sq_model[i]))
+          continue;
         first = i;
         break;
       end
       if (first >= 0 && sq_model[first].committed && room && !move_valid) move_idle++;
       else move_idle = 0;
       if (move_idle > 6) begin
-        fail($sformatf("committed SQ entry ROB %0d does not move with room in the CSB", sq_model[first].rob));
+        fail($sformatf(
+             "committed SQ entry ROB %0d does not move with room in the CSB", sq_model[first].rob));
         move_idle = 0;
       end
     end
@@ -1374,7 +1536,8 @@ module tb_lcr_sq_csb;
     // Drain responses
     if (drain_rsp.valid) begin
       int pos = -1;
-      foreach (csb_q[i]) if (csb_q[i].inflight && csb_q[i].csb_idx == int'(drain_rsp.csb_idx)) pos = i;
+      foreach (csb_q[i])
+      if (csb_q[i].inflight && csb_q[i].csb_idx == int'(drain_rsp.csb_idx)) pos = i;
       cache_busy = 1'b0;
       if (pos < 0) begin
         fail("drain response for no entry in flight");
@@ -1384,9 +1547,14 @@ module tb_lcr_sq_csb;
           if (!csb_q[pos].mask[b]) continue;
           checks++;
           if (mem_seq.exists(a) && mem_seq[a] >= csb_q[pos].byte_seq[b])
-            fail($sformatf("byte %h written by store %0d after store %0d", a, csb_q[pos].byte_seq[b], mem_seq[a]));
+            fail($sformatf(
+                 "byte %h written by store %0d after store %0d",
+                 a,
+                 csb_q[pos].byte_seq[b],
+                 mem_seq[a]
+                 ));
           mem_value[a] = csb_q[pos].data[8*b+:8];
-          mem_seq[a] = csb_q[pos].byte_seq[b];
+          mem_seq[a]   = csb_q[pos].byte_seq[b];
           stores_drained_bytes++;
         end
         csb_q.delete(pos);
@@ -1394,7 +1562,7 @@ module tb_lcr_sq_csb;
         last_progress = cycle;
       end else begin
         csb_q[pos].inflight = 1'b0;
-        csb_q[pos].parked = 1'b1;
+        csb_q[pos].parked   = 1'b1;
         cov_need_m++;
       end
     end
@@ -1407,7 +1575,7 @@ module tb_lcr_sq_csb;
       logic [LINE_ADDR_W-1:0] line = csb_q[obs_drain_new].line;
       logic owned;
       csb_q[obs_drain_new].inflight = 1'b1;
-      csb_q[obs_drain_new].offered = 1'b0;
+      csb_q[obs_drain_new].offered  = 1'b0;
       if (!line_owned.exists(line)) line_owned[line] = chance(85);
       owned = line_owned[line];
       if (owned && !(line_fresh.exists(line) && line_fresh[line]) && chance(p_probe)) owned = 1'b0;
@@ -1427,7 +1595,8 @@ module tb_lcr_sq_csb;
     // SQ to CSB move
     if (obs_move) begin
       sq_entry_t e = sq_model[sq_head_m];
-      wake_leave_due[sq_head_m] = is_store(e) && wake_leave_seen[sq_head_m] != cycle ? cycle + 1 : -1;
+      wake_leave_due[sq_head_m] = is_store(e) && wake_leave_seen[sq_head_m] != cycle ? cycle + 1 :
+          -1;
       if (move_barrier) begin
         csb_entry_t c;
         c.barrier = 1'b1;
@@ -1437,11 +1606,11 @@ module tb_lcr_sq_csb;
         c.byte_poison = '0;
         c.any_poison = 1'b0;
         foreach (c.byte_seq[b]) c.byte_seq[b] = 0;
-        c.offered = 1'b0;
-        c.started = 1'b0;
+        c.offered  = 1'b0;
+        c.started  = 1'b0;
         c.inflight = 1'b0;
-        c.parked = 1'b0;
-        c.csb_idx = -1;
+        c.parked   = 1'b0;
+        c.csb_idx  = -1;
         csb_q.push_back(c);
         csb_prune();
       end else if (is_store(e)) begin
@@ -1461,7 +1630,7 @@ module tb_lcr_sq_csb;
         sq_entry_t e = sq_model[op.sq_idx];
         for (int b = 0; b < nbytes(e.size); b++) begin
           gold_value[e.pa+pa_t'(b)] = e.data[8*b+:8];
-          gold_seq[e.pa+pa_t'(b)] = e.seq;
+          gold_seq[e.pa+pa_t'(b)]   = e.seq;
         end
         stores_committed++;
       end
@@ -1471,7 +1640,7 @@ module tb_lcr_sq_csb;
     // Flush of every uncommitted op at or younger than the index
     if (flush_valid) begin
       logic committed_look_younger = 1'b0;
-      int killed = 0;
+      int   killed = 0;
       cov_flush++;
       for (int k = 0; k < sq_count_m; k++) begin
         int i = wrap_sq(sq_head_m + k);
@@ -1482,15 +1651,18 @@ module tb_lcr_sq_csb;
       if (flush_rob_idx < head) cov_flush_wrap++;
       while (sq_count_m > 0) begin
         int i = wrap_sq(sq_tail_m - 1);
-        if (sq_model[i].committed || !rob_at_or_younger(sq_model[i].rob, flush_rob_idx, head)) break;
+        if (sq_model[i].committed || !rob_at_or_younger(sq_model[i].rob, flush_rob_idx, head))
+          break;
         sq_model[i].valid = 1'b0;
         wake_data_due[i] = -1;
         sq_tail_m = i;
         sq_count_m--;
         killed++;
       end
-      while (rob_q.size() > 0 && rob_at_or_younger(rob_q[rob_q.size()-1].rob, flush_rob_idx, head))
-        void'(rob_q.pop_back());
+      while (rob_q.size() > 0 && rob_at_or_younger(
+          rob_q[rob_q.size()-1].rob, flush_rob_idx, head
+      ))
+      void'(rob_q.pop_back());
       next_rob = flush_rob_idx;
     end
 
@@ -1590,22 +1762,75 @@ module tb_lcr_sq_csb;
   // TRACE
   logic trace;
   task automatic trace_cycle();
-    string line = $sformatf("%0d head %0d sq %0d/%0d/%0d csb %0d", cycle, rob_head, sq_head_m, sq_tail_m, sq_count_m,
-                            csb_q.size());
-    if (commit_sq_cnt != 0 || drv_commit_ops != 0) line = {line, $sformatf(" commit %0d(%0d sq)", drv_commit_ops, commit_sq_cnt)};
+    string line = $sformatf(
+        "%0d head %0d sq %0d/%0d/%0d csb %0d",
+        cycle,
+        rob_head,
+        sq_head_m,
+        sq_tail_m,
+        sq_count_m,
+        csb_q.size()
+    );
+    if (commit_sq_cnt != 0 || drv_commit_ops != 0)
+      line = {line, $sformatf(" commit %0d(%0d sq)", drv_commit_ops, commit_sq_cnt)};
     if (flush_valid) line = {line, $sformatf(" FLUSH %0d", flush_rob_idx)};
-    if (disp_fire) for (int k = 0; k < DISPATCH_W; k++) if (disp[k].valid) line = {line, $sformatf(" disp[%0d] op%0d rob%0d", k, disp[k].op, disp[k].rob_idx)};
-    if (addr_wr_valid) line = {line, $sformatf(" addr[%0d]=%h/%0d f%0b", addr_wr_idx, addr_wr_pa, addr_wr_size, addr_wr_fault)};
+    if (disp_fire)
+      for (int k = 0; k < DISPATCH_W; k++)
+        if (disp[k].valid)
+          line = {line, $sformatf(" disp[%0d] op%0d rob%0d", k, disp[k].op, disp[k].rob_idx)};
+    if (addr_wr_valid)
+      line = {
+        line,
+        $sformatf(" addr[%0d]=%h/%0d f%0b", addr_wr_idx, addr_wr_pa, addr_wr_size, addr_wr_fault)
+      };
     if (std_valid) line = {line, $sformatf(" data[%0d]=%h", std_issue.sq_idx, std_issue.data)};
-    for (int p = 0; p < 2; p++) if (st_done_valid[p]) line = {line, $sformatf(" st_done%0d rob%0d f%0b", p, st_done[p].rob_idx, st_done[p].fault)};
+    for (int p = 0; p < 2; p++)
+      if (st_done_valid[p])
+        line = {
+          line, $sformatf(" st_done%0d rob%0d f%0b", p, st_done[p].rob_idx, st_done[p].fault)
+        };
     if (op_done_valid) line = {line, $sformatf(" op_done rob%0d", op_done.rob_idx)};
-    if (move_valid) line = {line, $sformatf(" move%s b%0b line %h mask %h word %h", move_ready ? "" : "(wait)", move_barrier, move_line, move_mask, move_word)};
-    if (drain_valid) line = {line, $sformatf(" drain%s idx%0d line %h mask %h", drain_ready ? "" : "(wait)", drain_req.csb_idx, drain_req.line, drain_req.mask)};
-    if (drain_rsp.valid) line = {line, $sformatf(" rsp idx%0d st%0d", drain_rsp.csb_idx, drain_rsp.status)};
+    if (move_valid)
+      line = {
+        line,
+        $sformatf(
+            " move%s b%0b line %h mask %h word %h",
+            move_ready ? "" : "(wait)",
+            move_barrier,
+            move_line,
+            move_mask,
+            move_word
+        )
+      };
+    if (drain_valid)
+      line = {
+        line,
+        $sformatf(
+            " drain%s idx%0d line %h mask %h",
+            drain_ready ? "" : "(wait)",
+            drain_req.csb_idx,
+            drain_req.line,
+            drain_req.mask
+        )
+      };
+    if (drain_rsp.valid)
+      line = {line, $sformatf(" rsp idx%0d st%0d", drain_rsp.csb_idx, drain_rsp.status)};
     if (retry) line = {line, " retry"};
     line = {line, $sformatf(" drained %0b empty %0b", stores_drained, csb_empty)};
     $display("%s", line);
-    foreach (csb_q[i]) $display("    csb[%0d] b%0b line %h mask %h off%0b st%0b if%0b pk%0b idx%0d", i, csb_q[i].barrier, csb_q[i].line, csb_q[i].mask, csb_q[i].offered, csb_q[i].started, csb_q[i].inflight, csb_q[i].parked, csb_q[i].csb_idx);
+    foreach (csb_q[i])
+      $display(
+          "    csb[%0d] b%0b line %h mask %h off%0b st%0b if%0b pk%0b idx%0d",
+          i,
+          csb_q[i].barrier,
+          csb_q[i].line,
+          csb_q[i].mask,
+          csb_q[i].offered,
+          csb_q[i].started,
+          csb_q[i].inflight,
+          csb_q[i].parked,
+          csb_q[i].csb_idx
+      );
   endtask
 
   // ONE CYCLE
@@ -1706,7 +1931,8 @@ module tb_lcr_sq_csb;
   task automatic directed_need_m();
     pa_t x = MEM_BASE + 56'h1000;
     $display("directed: NEED_M parks one entry");
-    for (int l = 0; l < 6; l++) line_owned[x[PA_W-1:LINE_OFF_W] + LINE_ADDR_W'(l)] = l == 0 ? 1'b0 : 1'b1;
+    for (int l = 0; l < 6; l++)
+      line_owned[x[PA_W-1:LINE_OFF_W]+LINE_ADDR_W'(l)] = l == 0 ? 1'b0 : 1'b1;
     for (int l = 0; l < 6; l++) script_q.push_back(make_store(x + pa_t'(l * 64), SIZE_D, 1, 1));
     script_q.push_back(make_store(x + 8, SIZE_W, 1, 1));
     run_until_quiet(4000);
@@ -1735,7 +1961,8 @@ module tb_lcr_sq_csb;
     $display("directed: flush with committed stores behind a full CSB");
     next_rob = 8'd230;
     stall_until = cycle + 300;
-    for (int l = 0; l < 24; l++) script_q.push_back(make_store(MEM_BASE + 56'h4000 + pa_t'(l * 64), SIZE_D, 1, 1));
+    for (int l = 0; l < 24; l++)
+      script_q.push_back(make_store(MEM_BASE + 56'h4000 + pa_t'(l * 64), SIZE_D, 1, 1));
     for (int l = 0; l < 6; l++) begin
       op_desc_t d = make_store(MEM_BASE + 56'h4000 + pa_t'(l * 72), SIZE_W, 1, 1);
       d.fault = l == 2;
@@ -1787,7 +2014,7 @@ module tb_lcr_sq_csb;
     drive_idle();
     repeat (5) @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
 
     // Directed
     p_flush = 0;
@@ -1808,32 +2035,44 @@ module tb_lcr_sq_csb;
     random_left = random_ops;
     while (random_left > 0) step();
     stall_phases = 1'b0;
-    stall_until = 0;
+    stall_until  = 0;
     run_until_quiet(20000);
 
     // Memory image
     foreach (gold_value[a]) begin
       checks++;
-      if (!mem_value.exists(a)) fail($sformatf("byte %h never written, expected %h", a, gold_value[a]));
+      if (!mem_value.exists(a))
+        fail($sformatf("byte %h never written, expected %h", a, gold_value[a]));
       else if (mem_value[a] !== gold_value[a] || mem_seq[a] != gold_seq[a])
-        fail($sformatf("byte %h is %h from store %0d, expected %h from store %0d", a, mem_value[a], mem_seq[a],
-                       gold_value[a], gold_seq[a]));
+        fail($sformatf(
+             "byte %h is %h from store %0d, expected %h from store %0d",
+             a,
+             mem_value[a],
+             mem_seq[a],
+             gold_value[a],
+             gold_seq[a]
+             ));
     end
-    foreach (mem_value[a]) if (!gold_value.exists(a)) fail($sformatf("byte %h written by no committed store", a));
+    foreach (mem_value[a])
+    if (!gold_value.exists(a)) fail($sformatf("byte %h written by no committed store", a));
 
-    $display("stores committed %0d, bytes drained %0d, cycles %0d", stores_committed, stores_drained_bytes, cycle);
-    $display("forwarding: full %0d partial %0d no-data %0d none %0d poison %0d younger-ignored %0d csb-multi %0d",
-             cov_fwd_full, cov_fwd_partial, cov_fwd_nodata, cov_fwd_none, cov_fwd_poison,
-             cov_fwd_younger_ignored, cov_csb_multi);
-    $display("csb: coalesced %0d new-after-barrier %0d new-after-start %0d need-m %0d pass-parked %0d pass-line %0d out-of-age %0d refused %0d",
-             cov_coalesce, cov_new_barrier, cov_new_started, cov_need_m, cov_pass_parked, cov_pass_line,
-             cov_out_of_age, cov_csb_full);
-    $display("flush %0d committed-look-younger %0d wrap %0d trap %0d; fence wait %0d fence.i %0d tso %0d barriers %0d",
-             cov_flush, cov_flush_committed, cov_flush_wrap, cov_trap, cov_fence_wait, cov_fence_i, cov_tso,
-             cov_barrier_move);
+    $display("stores committed %0d, bytes drained %0d, cycles %0d", stores_committed,
+             stores_drained_bytes, cycle);
+    $display(
+        "forwarding: full %0d partial %0d no-data %0d none %0d poison %0d younger-ignored %0d csb-multi %0d",
+        cov_fwd_full, cov_fwd_partial, cov_fwd_nodata, cov_fwd_none, cov_fwd_poison,
+        cov_fwd_younger_ignored, cov_csb_multi);
+    $display(
+        "csb: coalesced %0d new-after-barrier %0d new-after-start %0d need-m %0d pass-parked %0d pass-line %0d out-of-age %0d refused %0d",
+        cov_coalesce, cov_new_barrier, cov_new_started, cov_need_m, cov_pass_parked, cov_pass_line,
+        cov_out_of_age, cov_csb_full);
+    $display(
+        "flush %0d committed-look-younger %0d wrap %0d trap %0d; fence wait %0d fence.i %0d tso %0d barriers %0d",
+        cov_flush, cov_flush_committed, cov_flush_wrap, cov_trap, cov_fence_wait, cov_fence_i,
+        cov_tso, cov_barrier_move);
     $display("csb: poisoned and clean stores merged %0d", cov_merge_poison);
-    $display("commit 2 %0d; data after address %0d, address after data %0d, same cycle %0d", cov_commit2,
-             cov_addr_first, cov_data_first, cov_same_cycle);
+    $display("commit 2 %0d; data after address %0d, address after data %0d, same cycle %0d",
+             cov_commit2, cov_addr_first, cov_data_first, cov_same_cycle);
 
     // Every case of the test plan was reached
     if (cov_fwd_full == 0 || cov_fwd_partial == 0 || cov_fwd_nodata == 0 || cov_fwd_none == 0 ||
