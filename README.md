@@ -110,6 +110,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   mark the loads of their line.
 - `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
   load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
+- Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
+  `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
+  buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
 - LR, SC and AMO operations are not executed and never complete. The non-speculative handshake serves uncached
   loads only.
 - Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
