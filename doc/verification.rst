@@ -315,7 +315,8 @@ Known failures
 --------------
 
 Tests that fail for a known reason are listed with it in ``dv/known_failing.list``. They run in every ``make
-test`` and do not fail it. The README's known issues say why.
+test`` and do not fail it. An entry may name one simulator (``sim`` or ``verilator``) after the test, and then covers
+only that run, so a failure on the other simulator still fails the suite. The README's known issues say why.
 
 Not yet covered
 ---------------

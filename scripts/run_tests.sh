@@ -15,8 +15,11 @@ if [ "${1:-}" = --job ]; then
     model=$(model_dir "$3" "$4")
     mkdir -p "$model"
     rm -f "$model/built"
+    # The testbench classes dominate the C++ and gain little from optimization, so the slow path is built at
+    # -O0 and the evaluation loop at -O1.
     if timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --assert --timing -Wno-fatal \
-      --x-assign unique --x-initial unique -j "$BUILD_JOBS" +incdir+rtl \
+      --x-assign unique --x-initial unique -j "$BUILD_JOBS" --output-split 5000 +incdir+rtl \
+      -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
       --top-module "$4" -f "$3" --Mdir "$model/obj" </dev/null >"$model/build.log" 2>&1; then
       touch "$model/built"
     fi
@@ -104,43 +107,59 @@ if [ ${#names[@]} -eq 0 ]; then
 fi
 
 # KNOWN ISSUES
+# An entry is 'name [sim|verilator] reason'. Without a simulator it covers both runs of the test.
 if [ -f "$known" ]; then
   line_number=0
   while IFS= read -r line || [ -n "$line" ]; do
     line_number=$((line_number + 1))
     read -r name text <<<"${line%%#*}"
     [ -z "$name" ] && continue
+    simulators="sim verilator"
+    read -r first rest <<<"$text"
+    if [ "$first" = sim ] || [ "$first" = verilator ]; then
+      simulators=$first
+      text=$rest
+    fi
     if [ -z "$text" ] || [ -z "${listed[$name]:-}" ]; then
-      echo "$known:$line_number: expected a test of $list and a reason" >&2
+      echo "$known:$line_number: expected a test of $list, an optional simulator and a reason" >&2
       exit 2
     fi
-    reason[$name]=$text
+    for simulator in $simulators; do
+      if [ -n "${reason[$simulator/$name]:-}" ]; then
+        echo "$known:$line_number: $name is listed twice for $simulator" >&2
+        exit 2
+      fi
+      reason[$simulator/$name]=$text
+    done
   done <"$known"
 fi
 
 # RUNS
-# Models are built while the simulator runs, and the Verilator runs follow. Every build may use all cores,
-# because the large top-level model would otherwise compile on one core long after the small ones are done.
+# Every Verilator model is built first, each with all cores, so that the large top-level model never competes
+# with simulator runs for its build time limit. The runs of both simulators follow.
 export BUILD_JOBS=$jobs
 echo "test: ${#names[@]} tests, ${#models[@]} Verilator models, $jobs jobs"
+build_start=$SECONDS
+for key in "${!models[@]}"; do echo "build $key"; done | xargs -P "$jobs" -L 1 bash "$0" --job
+echo "test: models built in $((SECONDS - build_start)) s"
 {
-  for key in "${!models[@]}"; do echo "build $key"; done
   for test in "${tests[@]}"; do echo "sim $test"; done
+  for test in "${tests[@]}"; do echo "verilator $test"; done
 } | xargs -P "$jobs" -L 1 bash "$0" --job
-for test in "${tests[@]}"; do echo "verilator $test"; done | xargs -P "$jobs" -L 1 bash "$0" --job
 
 # SUMMARY
 passed=0 failed=0 known_failing=0 known_passing=0
 for simulator in sim verilator; do
   for name in "${names[@]}"; do
     result=$(cat "$OUT/$simulator/$name/result" 2>/dev/null || echo "no result")
+    known_reason=${reason[$simulator/$name]:-}
     if [ "$result" = PASS ]; then
       passed=$((passed + 1))
-      [ -n "${reason[$name]:-}" ] && known_passing=$((known_passing + 1))
+      [ -n "$known_reason" ] && known_passing=$((known_passing + 1))
       printf '%-10s %-36s PASS\n' "$simulator" "$name"
-    elif [ -n "${reason[$name]:-}" ]; then
+    elif [ -n "$known_reason" ]; then
       known_failing=$((known_failing + 1))
-      printf '%-10s %-36s KNOWN ISSUE (%s): %s\n' "$simulator" "$name" "$result" "${reason[$name]}"
+      printf '%-10s %-36s KNOWN ISSUE (%s): %s\n' "$simulator" "$name" "$result" "$known_reason"
     else
       failed=$((failed + 1))
       printf '%-10s %-36s FAIL (%s) %s\n' "$simulator" "$name" "$result" "$OUT/$simulator/$name/run.log"
