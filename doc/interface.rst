@@ -62,7 +62,7 @@ Every memory operation is dispatched once in program order and receives exactly 
      - address on ``sta_issue``, data on ``std_issue``
    * - ``OP_LR``, ``OP_SC``, ``OP_AMO``
      - SQ
-     - address on ``sta_issue``, source operand (SC, AMO) on ``std_issue``; result on ``op_done``
+     - address on ``sta_issue``, source operand (SC, AMO) on ``std_issue``, result on ``op_done``, see Atomics
    * - ``OP_FENCE``
      - SQ
      - FENCE (``fence_pred``, ``fence_succ``), FENCE.TSO (``fence_tso``) and FENCE.I (``fence_i``); not issued
@@ -415,6 +415,143 @@ needs no non-speculative request. The store leaves the SQ when ``GNT_PUTACK`` ar
 older store for fences, SFENCE.VMA and later I/O loads. ``denied`` on a put is ignored, and the poison of a store is
 not sent.
 
+Atomics
+-------
+
+LR, SC and the AMOs (``AMO_SWAP``, ``AMO_ADD``, ``AMO_XOR``, ``AMO_AND``, ``AMO_OR``, ``AMO_MIN``, ``AMO_MAX``,
+``AMO_MINU``, ``AMO_MAXU``) are performed in the L1 on a line held in M, one at a time and only at the ROB head.
+Each takes one SQ entry. ``size`` is ``SIZE_W`` or ``SIZE_D``, and ``amo``, ``aq`` and ``rl`` come with the dispatch.
+
+Issue and result
+~~~~~~~~~~~~~~~~
+
+The address is issued on ``sta_issue`` like a store address, with ``imm`` zero. SC and the AMOs take their source
+operand (rs2) on ``std_issue``, in either order with the address. LR takes no ``std_issue``. An atomic never reports
+on ``st_done``. It reports exactly once on ``op_done`` with ``DONE_ATOMIC`` unless it is killed, and the ROB commits
+it only after that report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - ``op_done.data`` with ``poison`` and ``fault`` clear
+   * - LR.W, LR.D
+     - the memory value, LR.W sign-extended from 32 bits
+   * - AMO*.W, AMO*.D
+     - the old memory value, .W sign-extended from 32 bits (also for ``AMO_MINU`` and ``AMO_MAXU``)
+   * - SC.W, SC.D
+     - 0 when the store was performed, 1 when it was not
+
+An AMO writes ``f(old, rs2)`` over the accessed bytes, with .W operating on the low 32 bits of rs2 and signed
+compares for ``AMO_MIN`` and ``AMO_MAX``. A faulted atomic reports ``op_done`` with ``fault`` and ``poison`` set
+and ``data`` zero, and its cause is delivered on the head fault report.
+
+Execution order
+~~~~~~~~~~~~~~~
+
+An atomic starts when all of the following hold, and they keep holding until it ends, because nothing can commit
+behind it:
+
+- it is the ROB head (``rob_head_i`` equals its index, as registered by the LSU);
+- its address has been issued, and for SC and AMO its operand too;
+- no older store and no older W,W barrier is left in the SQ or the CSB, and the drain lane is idle ("older stores
+  drained" as for fences). This applies to every atomic, so a relaxed AMO or SC behind ``FENCE RW,W`` never
+  passes the barrier, and ``rl`` needs nothing further since every older load has committed.
+
+If the atomic has a recorded fault, it reports the fault at that point and touches nothing. Otherwise it raises
+``nonspec_req_o`` with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
+its first cache access or change the reservation. A flush that kills the atomic before the grant drops the request
+and leaves no state, since nothing was sent to the cache. Once granted it always finishes and reports.
+
+``aq`` holds every younger load until the atomic's ``op_done``, as a fence with successor R does, so such a load
+writes back only after that report. Without ``aq`` younger loads run as usual, except that a load overlapping the
+bytes of an older SC or AMO whose address is known is not forwarded from it and waits until the atomic has left the
+SQ after its commit. LR never holds a load. As for stores, younger loads are not checked against an atomic whose
+address comes later (no ordering check yet), so the testbench issues a load only after every older atomic to its
+bytes has issued its address. Younger stores commit after the atomic and so reach memory after it.
+
+Cache access and holds
+~~~~~~~~~~~~~~~~~~~~~~
+
+After the grant, the atomic checks its line in the control pipe, with write permission needed (E or M, E turning into
+M). A line in S or absent is acquired with ``ACQ_M``, and the check is repeated after the grant. A granted atomic
+whose line is taken by a probe during its wait simply acquires it again. From its successful check the line is
+held, as the drain's pinned lines are: probes to the line wait, and its way is not chosen as a victim.
+
+- AMO: the word is read, corrected if it has a single-bit error, combined and written back in one pass. The hold
+  ends with the write. It normally lasts 6 cycles. The read and the write each lose to loads for at most one cycle
+  and otherwise yield only to fill beats and line reads of the control pipe on the same sub-bank, so the hold is
+  bounded by that traffic.
+- LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
+  read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
+  early at the next SC of this hart or an LSU reset.
+- SC: with a valid matching reservation, the line is checked as above and the word written. A failing SC makes no
+  cache access.
+
+Reservation
+~~~~~~~~~~~
+
+The LSU keeps one reservation: a valid bit, the physical address and the size of the last LR. It is set by an LR
+when it reads its word, replacing any earlier one. An SC succeeds when, at the point of its write, the reservation
+is valid and its address and size equal the SC's. Then it writes and returns 0. Otherwise it writes nothing and
+returns 1.
+
+The reservation is cleared by:
+
+- every SC that was granted, whether it succeeds or fails;
+- a probe that downgrades or removes the line, and an eviction of the line;
+- an SC whose tag check finds the line no longer in E or M (it fails);
+- an LSU reset.
+
+Stores of this hart, flushes and traps do not clear it. An SC that faults at address issue is never
+granted and leaves the reservation as it was.
+
+Faults
+~~~~~~
+
+Every fault is recorded when it is found and delivered only at the ROB head. No faulted atomic changes memory or
+the reservation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Condition (in priority order)
+     - Cause, LR
+     - Cause, SC and AMO
+   * - poisoned base
+     - 19
+     - 19
+   * - address not a multiple of the size
+     - 4
+     - 6
+   * - page fault (as for loads and stores; SC and AMO need R and W)
+     - 13
+     - 15
+   * - access fault, PMP, or a PMA region that is absent, I/O or without ``atomic``
+     - 5
+     - 7
+   * - poisoned operand (``std_issue`` poison)
+     - 19
+     - 19
+   * - uncorrectable error in the accessed word, found after the grant
+     - 19
+     - 19
+
+tval is the VA for the misaligned, page and access rows and zero for the three rows of cause 19. A fault at address
+issue and a poisoned operand are known before the atomic can start, so they raise no ``nonspec_req_o``. An uncorrectable
+error is found after the grant: the atomic writes nothing, an LR sets no reservation, and an SC clears it.
+
+SC and an ordering flush
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An SC at the ROB head may lose its reservation (a probe of its line) in the cycle in which a younger load is
+flushed for an ordering violation. The flush is from the younger load's index, so it never kills the SC. The SC's
+result is decided by the reservation alone at the point of its write: if the mark came first, the SC returns 1 and
+writes nothing, otherwise it writes and returns 0, and the probe waits for the write. Either way the SC reports
+exactly once, and a refetched load of the SC's bytes returns them exactly when the SC returned 0.
+
 APB error log
 -------------
 
@@ -528,6 +665,14 @@ Where requests meet
      - the load joins that MSHR and replays after its fill
    * - AMO, SC or uncached store after a W,W fence barrier in the CSB
      - it waits until no older barrier remains in the SQ or the CSB
+   * - probe and a line an AMO or SC holds between its tag check and its write
+     - the probe waits until the write
+   * - probe and the line of an LR within its hold
+     - the probe waits until the hold ends, then clears the reservation
+   * - probe or eviction of the reserved line and an SC
+     - the SC fails if the probe or eviction came before its write, otherwise the probe waits for the write
+   * - a flush and an atomic waiting for ``nonspec_gnt_i``
+     - the request drops, nothing reaches the cache and the reservation is unchanged
    * - an uncached message and an MSHR acquire in one cycle
      - the uncached message goes first, unless the MSHR acquire was offered in the previous cycle and not accepted
    * - a flush and an I/O load waiting for ``nonspec_gnt_i``
