@@ -28,6 +28,18 @@ module lcr_dc
     output logic           drain_busy_o,
     output logic           retry_o,            // parked NEED_M entries try again
 
+    // ATOMIC AT THE ROB HEAD
+    input  logic         amo_req_valid_i,
+    input  lcr_amo_req_t amo_req_i,
+    output logic         amo_old_valid_o,
+    output xword_t       amo_old_data_o,
+    output logic         amo_old_ue_o,
+    input  logic         amo_new_valid_i,
+    input  logic         amo_new_skip_i,
+    input  xword_t       amo_new_data_i,
+    output logic         amo_done_o,
+    output logic         amo_lost_o,
+
     // WAKE AND LOAD-LOAD MARK
     output logic                        fill_valid_o,
     output mshr_idx_t                   fill_mshr_o,
@@ -132,7 +144,28 @@ module lcr_dc
   logic [1:0] check_busy;
   logic [1:0][LINE_ADDR_W-1:0] check_busy_line;
 
-  // Drain
+  // Drain lane, in front of the atomic port
+  logic lane_check_valid;
+  logic lane_check_ready;
+  logic [SLOT_W-1:0] lane_check_slot;
+  logic [LINE_ADDR_W-1:0] lane_check_line;
+  logic lane_result_valid;
+  logic lane_rd_valid;
+  logic [SET_W-1:0] lane_rd_set;
+  logic [WAY_W-1:0] lane_rd_way;
+  logic [WORD_W-1:0] lane_rd_word;
+  logic lane_rd_gnt;
+  logic lane_wr_valid;
+  logic [SET_W-1:0] lane_wr_set;
+  logic [WAY_W-1:0] lane_wr_way;
+  logic [WORD_W-1:0] lane_wr_word;
+  logic [WORD_CW_W-1:0] lane_wr_data;
+  logic lane_wr_gnt;
+  logic amo_check_exempt;
+  logic [1:0] amo_pin_valid;
+  logic [1:0][LINE_ADDR_W-1:0] amo_pin_line;
+  logic [1:0][WAY_W-1:0] amo_pin_way;
+
   logic check_valid;
   logic check_ready;
   logic check_blocked;
@@ -322,6 +355,11 @@ module lcr_dc
           victim_block[port][pin_way[slot]] = 1'b1;
         end
       end
+      for (int pin = 0; pin < 2; pin++) begin
+        if (amo_pin_valid[pin] && amo_pin_line[pin][SET_W-1:0] == victim_set[port]) begin
+          victim_block[port][amo_pin_way[pin]] = 1'b1;
+        end
+      end
       if (c2_valid && c2_set == victim_set[port]) begin
         victim_block[port] = victim_block[port] | c2_match;
       end
@@ -407,6 +445,11 @@ module lcr_dc
         if (pin_valid[drain_slot] &&
             pin_line[drain_slot][SET_W-1:0] == evict_line[slot][SET_W-1:0]) begin
           evict_block[slot][pin_way[drain_slot]] = 1'b1;
+        end
+      end
+      for (int pin = 0; pin < 2; pin++) begin
+        if (amo_pin_valid[pin] && amo_pin_line[pin][SET_W-1:0] == evict_line[slot][SET_W-1:0]) begin
+          evict_block[slot][amo_pin_way[pin]] = 1'b1;
         end
       end
       if (busy_valid && busy_set == evict_line[slot][SET_W-1:0]) begin
@@ -498,7 +541,7 @@ module lcr_dc
   // CONTROL PIPE
   // A drain check does not start on a line that a probe waits for, unless the drain is the op
   // that missed on that line and the probe waits for it.
-  assign check_blocked = probe_wait && probe_line == check_line && !probe_held_drain;
+  assign check_blocked = probe_wait && probe_line == check_line && !probe_held_drain && !amo_check_exempt;
 
   lcr_dc_ctrl #(
       .SLOT_W(SLOT_W)
@@ -583,27 +626,87 @@ module lcr_dc
       .pin_valid_o     (pin_valid),
       .pin_line_o      (pin_line),
       .pin_way_o       (pin_way),
-      .check_valid_o   (check_valid),
-      .check_ready_i   (check_ready && !check_blocked),
-      .check_slot_o    (check_slot),
-      .check_line_o    (check_line),
-      .result_valid_i  (result_valid),
+      .check_valid_o   (lane_check_valid),
+      .check_ready_i   (lane_check_ready),
+      .check_slot_o    (lane_check_slot),
+      .check_line_o    (lane_check_line),
+      .result_valid_i  (lane_result_valid),
       .result_slot_i   (result_slot),
       .result_hit_i    (result_hit),
       .result_way_i    (result_way),
-      .rd_valid_o      (drain_rd_valid),
-      .rd_set_o        (drain_rd_set),
-      .rd_way_o        (drain_rd_way),
-      .rd_word_o       (drain_rd_word),
-      .rd_gnt_i        (drain_rd_gnt),
+      .rd_valid_o      (lane_rd_valid),
+      .rd_set_o        (lane_rd_set),
+      .rd_way_o        (lane_rd_way),
+      .rd_word_o       (lane_rd_word),
+      .rd_gnt_i        (lane_rd_gnt),
       .rd_data_i       (drain_rd_data),
-      .wr_valid_o      (drain_wr_valid),
-      .wr_set_o        (drain_wr_set),
-      .wr_way_o        (drain_wr_way),
-      .wr_word_o       (drain_wr_word),
-      .wr_data_o       (drain_wr_data),
-      .wr_gnt_i        (drain_wr_gnt),
+      .wr_valid_o      (lane_wr_valid),
+      .wr_set_o        (lane_wr_set),
+      .wr_way_o        (lane_wr_way),
+      .wr_word_o       (lane_wr_word),
+      .wr_data_o       (lane_wr_data),
+      .wr_gnt_i        (lane_wr_gnt),
       .load_hold_i     (load_hold)
+  );
+
+  // ATOMIC PORT
+  // The atomic borrows the drain lane's check and RAM slots, which are idle while it runs.
+  lcr_dc_amo #(
+      .SLOT_W(SLOT_W)
+  ) u_amo (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (amo_req_valid_i),
+      .req_i              (amo_req_i),
+      .old_valid_o        (amo_old_valid_o),
+      .old_data_o         (amo_old_data_o),
+      .old_ue_o           (amo_old_ue_o),
+      .new_valid_i        (amo_new_valid_i),
+      .new_skip_i         (amo_new_skip_i),
+      .new_data_i         (amo_new_data_i),
+      .done_o             (amo_done_o),
+      .lost_o             (amo_lost_o),
+      .retry_i            (retry_q),
+      .drain_busy_i       (drain_busy_o),
+      .lane_check_valid_i (lane_check_valid),
+      .lane_check_ready_o (lane_check_ready),
+      .lane_check_slot_i  (lane_check_slot),
+      .lane_check_line_i  (lane_check_line),
+      .lane_result_valid_o(lane_result_valid),
+      .lane_rd_valid_i    (lane_rd_valid),
+      .lane_rd_set_i      (lane_rd_set),
+      .lane_rd_way_i      (lane_rd_way),
+      .lane_rd_word_i     (lane_rd_word),
+      .lane_rd_gnt_o      (lane_rd_gnt),
+      .lane_wr_valid_i    (lane_wr_valid),
+      .lane_wr_set_i      (lane_wr_set),
+      .lane_wr_way_i      (lane_wr_way),
+      .lane_wr_word_i     (lane_wr_word),
+      .lane_wr_data_i     (lane_wr_data),
+      .lane_wr_gnt_o      (lane_wr_gnt),
+      .check_valid_o      (check_valid),
+      .check_ready_i      (check_ready && !check_blocked),
+      .check_slot_o       (check_slot),
+      .check_line_o       (check_line),
+      .check_exempt_o     (amo_check_exempt),
+      .result_valid_i     (result_valid),
+      .result_hit_i       (result_hit),
+      .result_way_i       (result_way),
+      .rd_valid_o         (drain_rd_valid),
+      .rd_set_o           (drain_rd_set),
+      .rd_way_o           (drain_rd_way),
+      .rd_word_o          (drain_rd_word),
+      .rd_gnt_i           (drain_rd_gnt),
+      .rd_data_i          (drain_rd_data),
+      .wr_valid_o         (drain_wr_valid),
+      .wr_set_o           (drain_wr_set),
+      .wr_way_o           (drain_wr_way),
+      .wr_word_o          (drain_wr_word),
+      .wr_data_o          (drain_wr_data),
+      .wr_gnt_i           (drain_wr_gnt),
+      .pin_valid_o        (amo_pin_valid),
+      .pin_line_o         (amo_pin_line),
+      .pin_way_o          (amo_pin_way)
   );
 
   // MSHRS
@@ -755,6 +858,11 @@ module lcr_dc
     probe_pinned = 1'b0;
     for (int slot = 0; slot < DRAIN_SLOTS; slot++) begin
       if (pin_valid[slot] && pin_line[slot] == probe_line) begin
+        probe_pinned = 1'b1;
+      end
+    end
+    for (int pin = 0; pin < 2; pin++) begin
+      if (amo_pin_valid[pin] && amo_pin_line[pin] == probe_line) begin
         probe_pinned = 1'b1;
       end
     end

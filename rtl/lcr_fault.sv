@@ -42,6 +42,12 @@ module lcr_fault
     input rob_idx_t sq_head_uncommitted_rob_idx_i,
     input logic     sq_head_uncommitted_addr_done_i,
 
+    // ATOMIC AT THE HEAD, its own faults with tval zero
+    output lcr_cause_e sq_head_cause_o,
+    input  logic       amo_fault_valid_i,
+    input  rob_idx_t   amo_fault_rob_idx_i,
+    input  lcr_cause_e amo_fault_cause_i,
+
     // VECTOR FAULT
     input logic                  vec_fault_valid_i,
     input rob_idx_t              vec_fault_rob_idx_i,
@@ -158,6 +164,7 @@ module lcr_fault
   logic            lq_at_head;
   logic            sq_at_head;
   logic            vec_at_head;
+  logic            amo_at_head;
   logic            head_killed;
   logic            report_valid_d;
   lcr_head_fault_t report_d;
@@ -169,12 +176,14 @@ module lcr_fault
       sq_head_cause != CAUSE_NONE &&
       sq_head_uncommitted_rob_idx_i == rob_head_i;
   assign vec_at_head = vec_fault_valid_i && vec_fault_rob_idx_i == rob_head_i;
+  assign amo_at_head = amo_fault_valid_i && amo_fault_rob_idx_i == rob_head_i;
+  assign sq_head_cause_o = sq_head_cause;
 
   // A flush from the head itself drops the report computed in its cycle.
   assign head_killed = flush_valid_i && rob_at_or_younger(rob_head_i, flush_rob_idx_i, rob_head_i);
 
   always_comb begin
-    report_valid_d   = (lq_at_head || sq_at_head || vec_at_head) && !head_killed;
+    report_valid_d   = (lq_at_head || sq_at_head || vec_at_head || amo_at_head) && !head_killed;
     report_d         = '0;
     report_d.rob_idx = rob_head_i;
     if (lq_at_head) begin
@@ -187,6 +196,8 @@ module lcr_fault
       report_d.cause  = vec_fault_cause_i;
       report_d.tval   = vec_fault_tval_i;
       report_d.vstart = vec_fault_vstart_i;
+    end else if (amo_at_head) begin
+      report_d.cause = amo_fault_cause_i;
     end
   end
 
@@ -209,6 +220,7 @@ module lcr_fault
   `LCR_ASSERT(lq_head_fault_is_done, !lq_at_head || lq_head_done_i)
   `LCR_ASSERT(store_fault_has_cause, !st_fault_valid_i || st_fault_cause_i != CAUSE_NONE)
   `LCR_ASSERT(vector_fault_has_cause, !vec_fault_valid_i || vec_fault_cause_i != CAUSE_NONE)
+  `LCR_ASSERT(atomic_fault_has_cause, !amo_fault_valid_i || amo_fault_cause_i != CAUSE_NONE)
   `LCR_ASSERT_KNOWN(report_valid_known, head_fault_valid_o)
   `LCR_ASSERT_KNOWN(report_known, !head_fault_valid_o || !$isunknown(head_fault_o))
 

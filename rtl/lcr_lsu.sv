@@ -340,6 +340,40 @@ module lcr_lsu
   logic line_mark_valid;
   logic [LINE_ADDR_W-1:0] line_mark;
 
+  // Atomic nets
+  logic atomic_valid;
+  lcr_op_e atomic_op;
+  lcr_amo_e atomic_amo;
+  lcr_size_e atomic_size;
+  pa_t atomic_pa;
+  logic atomic_fault;
+  logic atomic_data_valid;
+  xword_t atomic_data;
+  logic atomic_poison;
+  logic atomic_done;
+  lcr_cause_e sq_head_cause;
+  logic amo_req_valid;
+  lcr_amo_req_t amo_req;
+  logic amo_old_valid;
+  xword_t amo_old_data;
+  logic amo_old_ue;
+  logic amo_new_valid;
+  logic amo_new_skip;
+  xword_t amo_new_data;
+  logic amo_done;
+  logic amo_lost;
+  logic amo_fault_valid;
+  rob_idx_t amo_fault_rob_idx;
+  lcr_cause_e amo_fault_cause;
+  logic amo_nonspec_req;
+  rob_idx_t amo_nonspec_rob_idx;
+  logic io_nonspec_req;
+  rob_idx_t io_nonspec_rob_idx;
+  logic sq_op_done_valid;
+  lcr_op_done_t sq_op_done;
+  logic amo_op_done_valid;
+  lcr_op_done_t amo_op_done;
+
   // Uncached nets
   logic io_take_ok;
   logic io_done;
@@ -588,10 +622,20 @@ module lcr_lsu
       .sq_head_uncommitted_idx_o      (sq_head_uncommitted_idx),
       .sq_head_uncommitted_rob_idx_o  (sq_head_uncommitted_rob_idx),
       .sq_head_uncommitted_addr_done_o(sq_head_uncommitted_addr_done),
+      .atomic_valid_o                 (atomic_valid),
+      .atomic_op_o                    (atomic_op),
+      .atomic_amo_o                   (atomic_amo),
+      .atomic_size_o                  (atomic_size),
+      .atomic_pa_o                    (atomic_pa),
+      .atomic_fault_o                 (atomic_fault),
+      .atomic_data_valid_o            (atomic_data_valid),
+      .atomic_data_o                  (atomic_data),
+      .atomic_poison_o                (atomic_poison),
+      .atomic_done_i                  (atomic_done),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
-      .op_done_valid_o                (op_done_valid_o),
-      .op_done_o                      (op_done_o),
+      .op_done_valid_o                (sq_op_done_valid),
+      .op_done_o                      (sq_op_done),
       .fence_block_valid_o            (fence_block_valid),
       .fence_block_rob_o              (fence_block_rob),
       .stores_drained_o               (stores_drained),
@@ -656,6 +700,16 @@ module lcr_lsu
       .drain_rsp_o      (drain_rsp),
       .drain_busy_o     (drain_busy),
       .retry_o          (dc_retry),
+      .amo_req_valid_i  (amo_req_valid),
+      .amo_req_i        (amo_req),
+      .amo_old_valid_o  (amo_old_valid),
+      .amo_old_data_o   (amo_old_data),
+      .amo_old_ue_o     (amo_old_ue),
+      .amo_new_valid_i  (amo_new_valid),
+      .amo_new_skip_i   (amo_new_skip),
+      .amo_new_data_i   (amo_new_data),
+      .amo_done_o       (amo_done),
+      .amo_lost_o       (amo_lost),
       .fill_valid_o     (wake.fill_valid),
       .fill_mshr_o      (wake.fill_mshr),
       .mshr_freed_o     (wake.mshr_freed),
@@ -713,8 +767,8 @@ module lcr_lsu
       .load_denied_o    (io_denied),
       .release_i        (io_release),
       .stores_drained_i (stores_drained),
-      .nonspec_req_o    (nonspec_req_o),
-      .nonspec_rob_idx_o(nonspec_rob_idx_o),
+      .nonspec_req_o    (io_nonspec_req),
+      .nonspec_rob_idx_o(io_nonspec_rob_idx),
       .nonspec_gnt_i    (nonspec_gnt_i),
       .io_st_valid_i    (io_st_valid),
       .io_st_ready_o    (io_st_ready),
@@ -731,6 +785,56 @@ module lcr_lsu
       .gnt_data_i       (io_gnt_data),
       .gnt_denied_i     (io_gnt_denied)
   );
+
+  // ATOMICS
+  lcr_amo u_amo (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rob_head_i         (rob_head_q),
+      .flush_valid_i      (flush_valid_q),
+      .flush_rob_idx_i    (flush_rob_idx_q),
+      .nonspec_req_o      (amo_nonspec_req),
+      .nonspec_rob_idx_o  (amo_nonspec_rob_idx),
+      .nonspec_gnt_i      (nonspec_gnt_i),
+      .atomic_valid_i     (atomic_valid),
+      .atomic_rob_idx_i   (sq_head_uncommitted_rob_idx),
+      .atomic_addr_valid_i(sq_head_uncommitted_addr_done),
+      .atomic_op_i        (atomic_op),
+      .atomic_amo_i       (atomic_amo),
+      .atomic_size_i      (atomic_size),
+      .atomic_pa_i        (atomic_pa),
+      .atomic_fault_i     (atomic_fault),
+      .atomic_cause_i     (sq_head_cause),
+      .atomic_data_valid_i(atomic_data_valid),
+      .atomic_data_i      (atomic_data),
+      .atomic_poison_i    (atomic_poison),
+      .atomic_done_o      (atomic_done),
+      .stores_drained_i   (stores_drained),
+      .dc_req_valid_o     (amo_req_valid),
+      .dc_req_o           (amo_req),
+      .dc_old_valid_i     (amo_old_valid),
+      .dc_old_data_i      (amo_old_data),
+      .dc_old_ue_i        (amo_old_ue),
+      .dc_new_valid_o     (amo_new_valid),
+      .dc_new_skip_o      (amo_new_skip),
+      .dc_new_data_o      (amo_new_data),
+      .dc_done_i          (amo_done),
+      .dc_lost_i          (amo_lost),
+      .line_mark_valid_i  (line_mark_valid),
+      .line_mark_i        (line_mark),
+      .op_done_valid_o    (amo_op_done_valid),
+      .op_done_o          (amo_op_done),
+      .fault_valid_o      (amo_fault_valid),
+      .fault_rob_idx_o    (amo_fault_rob_idx),
+      .fault_cause_o      (amo_fault_cause)
+  );
+
+  // Fences and atomics finish only as the ROB head, so their completions never meet, and only one
+  // head operation asks to go non-speculative at a time.
+  assign op_done_valid_o = sq_op_done_valid || amo_op_done_valid;
+  assign op_done_o = amo_op_done_valid ? amo_op_done : sq_op_done;
+  assign nonspec_req_o = io_nonspec_req || amo_nonspec_req;
+  assign nonspec_rob_idx_o = amo_nonspec_req ? amo_nonspec_rob_idx : io_nonspec_rob_idx;
 
   // FAULT TRACKER
   lcr_ld_result_t [LD_PIPES-1:0] fault_result;
@@ -772,6 +876,10 @@ module lcr_lsu
       .sq_head_uncommitted_idx_i      (sq_head_uncommitted_idx),
       .sq_head_uncommitted_rob_idx_i  (sq_head_uncommitted_rob_idx),
       .sq_head_uncommitted_addr_done_i(sq_head_uncommitted_addr_done),
+      .sq_head_cause_o                (sq_head_cause),
+      .amo_fault_valid_i              (amo_fault_valid),
+      .amo_fault_rob_idx_i            (amo_fault_rob_idx),
+      .amo_fault_cause_i              (amo_fault_cause),
       .vec_fault_valid_i              (1'b0),
       .vec_fault_rob_idx_i            ('0),
       .vec_fault_cause_i              (CAUSE_NONE),
@@ -824,6 +932,8 @@ module lcr_lsu
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)
+  `LCR_ASSERT(a_one_op_done, !(sq_op_done_valid && amo_op_done_valid))
+  `LCR_ASSERT(a_one_nonspec_req, !(io_nonspec_req && amo_nonspec_req))
   `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
                                     std_issue_ready_o})
   `LCR_ASSERT_KNOWN(a_valid_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,

@@ -33,8 +33,10 @@ rtl/lcr_dc_drain.sv
 rtl/lcr_dc_mshr.sv
 rtl/lcr_dc_wbb.sv
 rtl/lcr_dc_link.sv
+rtl/lcr_dc_amo.sv
 rtl/lcr_dc.sv
 rtl/lcr_sync.sv
 rtl/lcr_errlog.sv
 rtl/lcr_uncached.sv
+rtl/lcr_amo.sv
 rtl/lcr_lsu.sv

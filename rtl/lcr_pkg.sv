@@ -632,6 +632,17 @@ package lcr_pkg;
     lcr_drain_status_e status;
   } lcr_drain_rsp_t;
 
+  // INTERNAL: ATOMICS
+  localparam int unsigned LR_HOLD_CYCLES = 64;  // probe hold on the line after an LR
+
+  // One atomic at the ROB head, from its tag check to its word write
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [2:0]             word;  // PA[5:3]
+    logic                   lr;    // keep the line held after the read
+    logic                   sc;    // end at once if the line is not in E or M
+  } lcr_amo_req_t;
+
   // INTERNAL: ERROR EVENTS
   typedef enum logic [3:0] {
     ERR_SRC_LOAD        = 4'd0,

@@ -55,6 +55,18 @@ module lcr_sq
     output rob_idx_t                             sq_head_uncommitted_rob_idx_o,
     output logic                                 sq_head_uncommitted_addr_done_o,
 
+    // ATOMIC AT THE OLDEST UNCOMMITTED ENTRY
+    output logic      atomic_valid_o,       // not yet done
+    output lcr_op_e   atomic_op_o,
+    output lcr_amo_e  atomic_amo_o,
+    output lcr_size_e atomic_size_o,
+    output pa_t       atomic_pa_o,
+    output logic      atomic_fault_o,
+    output logic      atomic_data_valid_o,
+    output xword_t    atomic_data_o,
+    output logic      atomic_poison_o,
+    input  logic      atomic_done_i,
+
     // FORWARDING SEARCH (L2)
     input  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
     output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
@@ -141,8 +153,10 @@ module lcr_sq
         (!slot.fence_tso && slot.fence_pred[FENCE_W_BIT] && slot.fence_succ[FENCE_R_BIT]));
   endfunction
 
+  // An atomic with aq holds younger loads as a fence with successor R does.
   function automatic logic fence_load_block(lcr_disp_t slot);
-    return slot.op == OP_FENCE && (slot.fence_tso || slot.fence_succ[FENCE_R_BIT]);
+    return (slot.op == OP_FENCE && (slot.fence_tso || slot.fence_succ[FENCE_R_BIT])) ||
+        (slot.op inside {OP_LR, OP_SC, OP_AMO} && slot.aq);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -151,7 +165,7 @@ module lcr_sq
   entry_vec_t committed_q, committed_d;
   entry_vec_t addr_valid_q, addr_valid_d;
   entry_vec_t data_valid_q, data_valid_d;
-  entry_vec_t fence_done_q, fence_done_d;  // fence completed at the ROB head
+  entry_vec_t fence_done_q, fence_done_d;  // fence or atomic completed at the ROB head
 
   // Static fields, written at dispatch
   lcr_op_e [SQ_DEPTH-1:0] op_q;
@@ -421,7 +435,8 @@ module lcr_sq
       committed_d[e] = (committed_q[e] || commit_now[e]) && !alloc[e];
       addr_valid_d[e] = (addr_valid_q[e] || (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e))) && !alloc[e];
       data_valid_d[e] = (data_valid_q[e] || (data_wr && data_idx == SQ_IDX_W'(e))) && !alloc[e];
-      fence_done_d[e]       = (fence_done_q[e] || (fence_finish && commit_q == SQ_IDX_W'(e))) && !alloc[e];
+      fence_done_d[e] = (fence_done_q[e] ||
+          ((fence_finish || atomic_done_i) && commit_q == SQ_IDX_W'(e))) && !alloc[e];
     end
     if (head_leave) begin
       valid_d[head_q]     = 1'b0;
@@ -593,6 +608,18 @@ module lcr_sq
     );
   end
 
+  // ATOMIC AT THE ROB HEAD
+  assign atomic_valid_o = view[commit_q].valid && !view[commit_q].committed &&
+      view[commit_q].op inside {OP_LR, OP_SC, OP_AMO} && !view[commit_q].fence_done;
+  assign atomic_op_o = view[commit_q].op;
+  assign atomic_amo_o = view[commit_q].amo;
+  assign atomic_size_o = view[commit_q].size;
+  assign atomic_pa_o = {view[commit_q].line, view[commit_q].offset};
+  assign atomic_fault_o = view[commit_q].fault;
+  assign atomic_data_valid_o = view[commit_q].data_valid;
+  assign atomic_data_o = view[commit_q].data;
+  assign atomic_poison_o = view[commit_q].poison;
+
   // FENCE COMPLETION AND LOAD BLOCK
   // The block is registered, so the fence-done wake is delayed to the cycle in which the block drops.
   entry_vec_t block_fence;
@@ -600,6 +627,7 @@ module lcr_sq
   entry_vec_t from_commit;
   logic op_st_done_valid_q;
   rob_idx_t op_done_rob_q;
+  logic atomic_done_q;
   logic wake_fence_q;
   logic block_valid_q;
   rob_idx_t block_rob_q;
@@ -616,11 +644,13 @@ module lcr_sq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_st_done_valid_q <= 1'b0;
+      atomic_done_q   <= 1'b0;
       wake_fence_q    <= 1'b0;
       block_valid_q   <= 1'b0;
     end else begin
       op_st_done_valid_q <= fence_finish;
-      wake_fence_q    <= op_st_done_valid_q;
+      atomic_done_q   <= atomic_done_i;
+      wake_fence_q    <= op_st_done_valid_q || atomic_done_q;
       block_valid_q   <= |block_fence;
     end
   end
@@ -716,5 +746,7 @@ module lcr_sq
   `LCR_COVER(SqFwdData, fwd_req_i[0].valid && |fwd_rsp_o[0].mask)
   `LCR_COVER(SqFwdReplay, fwd_req_i[0].valid && fwd_rsp_o[0].replay)
   `LCR_COVER(SqFull, count_q == SQ_CNT_W'(SQ_DEPTH))
+  `LCR_ASSERT(SqAtomicDoneAtHead, atomic_done_i |-> atomic_valid_o)
+  `LCR_COVER(SqAtomicHoldsLoads, block_valid_q && view[commit_q].op inside {OP_LR, OP_SC, OP_AMO})
 
 endmodule

@@ -125,6 +125,16 @@ module tb_lcr_sq_csb;
       .sq_head_uncommitted_idx_o      (head_unc_idx),
       .sq_head_uncommitted_rob_idx_o  (head_unc_rob),
       .sq_head_uncommitted_addr_done_o(head_unc_addr_done),
+      .atomic_valid_o                 (),
+      .atomic_op_o                    (),
+      .atomic_amo_o                   (),
+      .atomic_size_o                  (),
+      .atomic_pa_o                    (),
+      .atomic_fault_o                 (),
+      .atomic_data_valid_o            (),
+      .atomic_data_o                  (),
+      .atomic_poison_o                (),
+      .atomic_done_i                  (1'b0),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
       .op_done_valid_o                (op_done_valid),
@@ -367,8 +377,20 @@ module tb_lcr_sq_csb;
     return e.op == OP_FENCE && (e.fence_i || (!e.tso && e.pred[FENCE_W_BIT] && e.succ[FENCE_R_BIT]));
   endfunction
 
+  // An atomic with aq holds younger loads too. This bench gives no atomic done, so it holds them until commit.
   function automatic logic is_block_fence(sq_entry_t e);
-    return e.op == OP_FENCE && (e.tso || e.succ[FENCE_R_BIT]);
+    return (e.op == OP_FENCE && (e.tso || e.succ[FENCE_R_BIT])) ||
+        (e.op inside {OP_LR, OP_SC, OP_AMO} && e.aq);
+  endfunction
+
+  // The block output is registered, so an aq atomic committed in the last cycle may still show.
+  function automatic logic atomic_just_committed(rob_idx_t rob);
+    for (int i = 0; i < int'(SQ_DEPTH); i++) begin
+      if (sq_model[i].committed && sq_model[i].rob == rob && sq_model[i].op inside {OP_LR, OP_SC, OP_AMO} &&
+          sq_model[i].aq && sq_model[i].commit_cycle >= cycle - 1)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int wrap_sq(int idx);
@@ -1283,7 +1305,12 @@ module tb_lcr_sq_csb;
             is_block_fence(
             sq_model[i]
         );
-        if (!just_done || older(sq_model[oldest].rob, fence_block_rob, rob_head))
+        // A committed atomic is behind the head, so it is not compared by age.
+        if (!atomic_just_committed(
+                fence_block_rob
+            ) && (!just_done || older(
+                sq_model[oldest].rob, fence_block_rob, rob_head
+            )))
           fail($sformatf(
                "fence_block_rob_o %0d, expected %0d", fence_block_rob, sq_model[oldest].rob));
       end
