@@ -8,7 +8,10 @@ package lcr_ref_pkg;
     K_LOAD,
     K_STORE,
     K_FENCE,
-    K_SFENCE
+    K_SFENCE,
+    K_LR,
+    K_SC,
+    K_AMO
   } ref_kind_e;
 
   class ref_op;
@@ -28,6 +31,11 @@ package lcr_ref_pkg;
     lcr_sfence_t sfence;
     int gap;  // instructions without memory access ahead of this one
     int issue_delay = -1;  // cycles from dispatch to operands ready, -1 random
+    lcr_amo_e amo;
+    bit aq;
+    bit rl;
+    int data_src = -1;  // store data is this op's result plus data_add, -1 for data
+    longint unsigned data_add;
 
     function longint unsigned va();
       return base + {{52{imm[11]}}, imm};
@@ -55,6 +63,11 @@ package lcr_ref_pkg;
       other.sfence = sfence;
       other.gap = gap;
       other.issue_delay = issue_delay;
+      other.amo = amo;
+      other.aq = aq;
+      other.rl = rl;
+      other.data_src = data_src;
+      other.data_add = data_add;
       return other;
     endfunction
 
@@ -73,8 +86,23 @@ package lcr_ref_pkg;
             sfence.vaddr,
             sfence.asid
         );
+        K_LR: return $sformatf("#%0d lr%0d%s va=%h", seq, bytes(), ordering_text(), va());
+        K_SC:
+        return $sformatf("#%0d sc%0d%s va=%h data=%h", seq, bytes(), ordering_text(), va(), data);
+        K_AMO:
+        return $sformatf(
+            "#%0d %s%0d%s va=%h data=%h", seq, amo.name(), bytes(), ordering_text(), va(), data
+        );
         default: return $sformatf("#%0d nop", seq);
       endcase
+    endfunction
+
+    function string ordering_text();
+      return {aq ? ".aq" : "", rl ? ".rl" : ""};
+    endfunction
+
+    function bit is_atomic();
+      return kind inside {K_LR, K_SC, K_AMO};
     endfunction
   endclass
 
@@ -277,6 +305,7 @@ package lcr_ref_pkg;
       result.value = 0;
       result.shared_mask = 0;
       result.tval = va;
+      if (op.is_atomic()) return evaluate_atomic(op);
       if (op.kind != K_LOAD && op.kind != K_STORE) return result;
 
       if (line_cross_traps && (va[5:0] + bytes > 64)) begin
@@ -339,7 +368,121 @@ package lcr_ref_pkg;
     // Commit a store in program order
     function void apply(ref_op op, ref_result_t result);
       if (op.kind != K_STORE || result.fault) return;
-      for (int b = 0; b < op.bytes(); b++) mem.write(result.pa + b, op.data[8*b+:8]);
+      for (int b = 0; b < op.bytes(); b++) own_write(result.pa + b, op.data[8*b+:8]);
+    endfunction
+
+    // ATOMICS
+    // LR sets the reservation, and an SC that matches it clears it. A mismatching SC fails without a grant and
+    // leaves it. Probes and evictions are not seen here, so the ROB model decides whether the line left the L1
+    // under the reservation.
+    bit reservation_valid;
+    longint unsigned reservation_pa;
+    lcr_size_e reservation_size;
+
+    // Misalignment first, then translation, then PMP and PMA. LR takes the load causes.
+    function ref_result_t evaluate_atomic(ref_op op);
+      ref_result_t result;
+      bit is_lr = op.kind == K_LR;
+      lcr_acc_e acc = is_lr ? ACC_LOAD : ACC_AMO;
+      lcr_cause_e access_fault = is_lr ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
+      longint unsigned va = op.va();
+      int bytes = op.bytes();
+      lcr_pma_region_t region;
+      lcr_cause_e cause;
+      longint unsigned raw = 0;
+      result.fault = 0;
+      result.cause = CAUSE_NONE;
+      result.tval = va;
+      result.pa = 0;
+      result.io = 0;
+      result.value = 0;
+      result.shared_mask = 0;
+
+      if ((va & (bytes - 1)) != 0) begin
+        result.fault = 1;
+        result.cause = is_lr ? CAUSE_LD_MISALIGNED : CAUSE_ST_MISALIGNED;
+        return result;
+      end
+      cause = translate(va, acc, result.pa);
+      if (cause != CAUSE_NONE) begin
+        result.fault = 1;
+        result.cause = cause;
+        return result;
+      end
+      if (!pmp_allows(
+              result.pa, bytes, acc, data_priv(csr)
+          ) || !pma_lookup(
+              result.pa, region
+          ) || region.io || !region.atomic || !region.readable ||
+              (!is_lr && !region.writable)) begin
+        result.fault = 1;
+        result.cause = access_fault;
+        return result;
+      end
+
+      for (int b = 0; b < bytes; b++) begin
+        raw[8*b+:8] = mem.read(result.pa + b);
+        if (shared.exists(result.pa + b)) result.shared_mask[b] = 1;
+      end
+      result.value = extend(raw, op.size, 0);
+      return result;
+    endfunction
+
+    // New memory value of an AMO, in the low bytes of the op's width
+    function longint unsigned amo_compute(lcr_amo_e amo, lcr_size_e size, longint unsigned old,
+                                          longint unsigned src);
+      bit word = size == SIZE_W;
+      longint signed_old = word ? longint'({{32{old[31]}}, old[31:0]}) : longint'(old);
+      longint signed_src = word ? longint'({{32{src[31]}}, src[31:0]}) : longint'(src);
+      longint unsigned unsigned_old = word ? {32'd0, old[31:0]} : old;
+      longint unsigned unsigned_src = word ? {32'd0, src[31:0]} : src;
+      longint unsigned value;
+      case (amo)
+        AMO_SWAP: value = src;
+        AMO_ADD:  value = old + src;
+        AMO_XOR:  value = old ^ src;
+        AMO_AND:  value = old & src;
+        AMO_OR:   value = old | src;
+        AMO_MIN:  value = (signed_old < signed_src) ? old : src;
+        AMO_MAX:  value = (signed_old > signed_src) ? old : src;
+        AMO_MINU: value = (unsigned_old < unsigned_src) ? old : src;
+        default:  value = (unsigned_old > unsigned_src) ? old : src;
+      endcase
+      return word ? {32'd0, value[31:0]} : value;
+    endfunction
+
+    // The reservation of the last LR covers exactly its own address and size.
+    function bit reservation_matches(ref_op op, ref_result_t result);
+      return reservation_valid && reservation_pa == result.pa && reservation_size == op.size;
+    endfunction
+
+    // Commit an atomic in program order with the old value it read. A shared byte records this hart's
+    // write in its write order, so later loads must not see an older value.
+    function void apply_atomic(ref_op op, ref_result_t result, longint unsigned old,
+                               bit sc_success);
+      longint unsigned value;
+      case (op.kind)
+        K_LR: begin
+          reservation_valid = 1;
+          reservation_pa = result.pa;
+          reservation_size = op.size;
+          return;
+        end
+        K_SC: begin
+          if (reservation_matches(op, result)) reservation_valid = 0;
+          if (!sc_success) return;
+          value = op.data;
+        end
+        default: value = amo_compute(op.amo, op.size, old, op.data);
+      endcase
+      for (int b = 0; b < op.bytes(); b++) own_write(result.pa + b, value[8*b+:8]);
+    endfunction
+
+    function void own_write(longint unsigned pa, byte unsigned value);
+      mem.write(pa, value);
+      if (!shared.exists(pa)) return;
+      log_values[pa].push_back(value);
+      last_seen[pa] = log_values[pa].size() - 1;
     endfunction
 
     // OTHER HARTS

@@ -87,6 +87,14 @@ module lsu_rob
     bit op_done;
     bit op_fault;
     bit nonspec_granted;
+    bit nonspec_asked;
+    longint unsigned grant_edge;
+    longint unsigned done_edge;
+    longint unsigned op_data;
+    bit op_poison;
+    longint unsigned left_at_grant;  // last edge the reserved line left the L1, seen at the grant
+    longint unsigned left_at_done;
+    bit interrupt_waiting;
   endclass
 
   typedef struct {
@@ -155,7 +163,7 @@ module lsu_rob
   endfunction
 
   function automatic bit is_sq_kind(ref_kind_e kind);
-    return kind == K_STORE || kind == K_FENCE;
+    return kind inside {K_STORE, K_FENCE, K_LR, K_SC, K_AMO};
   endfunction
 
   function automatic int live_count();
@@ -231,7 +239,7 @@ module lsu_rob
     if (!hold_loads_for_stores) return 1;
     for (rob_idx_t i = head; i != idx; i++) begin
       rob_entry entry = rob[i];
-      if (entry == null || entry.killed || entry.op.kind != K_STORE) continue;
+      if (entry == null || entry.killed || !(entry.op.kind inside {K_STORE, K_SC, K_AMO})) continue;
       if (!entry.sta_issued && overlaps(entry.op, rob[idx].op)) return 0;
     end
     return 1;
@@ -248,8 +256,12 @@ module lsu_rob
           if (entry == ld_offer[0] || entry == ld_offer[1]) continue;
           if (!load_may_issue(i)) continue;
         end
-        2: if (entry.op.kind != K_STORE || entry.sta_issued) continue;
-        default: if (entry.op.kind != K_STORE || entry.std_issued) continue;
+        2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
+        default:
+        if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued || !data_ready(
+                entry
+            ))
+          continue;
       endcase
       candidates.push_back(entry);
       if (candidates.size() >= 8) break;
@@ -284,6 +296,12 @@ module lsu_rob
     case (entry.op.kind)
       K_LOAD:  disp.op = OP_LOAD;
       K_STORE: disp.op = OP_STORE;
+      K_LR, K_SC, K_AMO: begin
+        disp.op  = (entry.op.kind == K_LR) ? OP_LR : (entry.op.kind == K_SC) ? OP_SC : OP_AMO;
+        disp.amo = entry.op.amo;
+        disp.aq  = entry.op.aq;
+        disp.rl  = entry.op.rl;
+      end
       default: begin
         disp.op = OP_FENCE;
         disp.fence_pred = entry.op.pred;
@@ -378,7 +396,7 @@ module lsu_rob
       // An offer is driven in the cycle after its pick, so one edge after acceptance is issue in dispatch + 2.
       entry.ready_edge = cycle + ((entry.op.issue_delay >= 1) ? entry.op.issue_delay :
                                   (entry.op.issue_delay == 0) ? 1 : urange(1, issue_delay_max));
-      if (entry.op.kind == K_LOAD || entry.op.kind == K_STORE || entry.op.kind == K_FENCE) begin
+      if (entry.op.kind inside {K_LOAD, K_STORE, K_FENCE, K_LR, K_SC, K_AMO}) begin
         while (!group_disp[slot].valid) slot++;
         check(group_disp[slot].rob_idx == idx, "dispatch slot bookkeeping");
         slot++;
@@ -473,6 +491,8 @@ module lsu_rob
     end
     pending_lines.delete();
   endfunction
+
+  `include "lsu_rob_amo.svh"
 
   // SAMPLE
   function automatic void sample_dispatch_and_issue();
@@ -575,6 +595,7 @@ module lsu_rob
                     wb_i[p].poison,
                     wb_i[p].fault
                     ));
+            check_load_after_acquire(idx);
             entry.wb_done   = 1;
             entry.wb_data   = wb_i[p].data;
             entry.wb_poison = wb_i[p].poison;
@@ -628,7 +649,8 @@ module lsu_rob
       int state = entry_state(idx, "op done");
       if (state == 1) begin
         rob_entry entry = rob[idx];
-        if (entry.op.kind != K_FENCE || op_done_i.kind != DONE_FENCE)
+        if (entry.op.is_atomic() && op_done_i.kind == DONE_ATOMIC) atomic_done(entry, idx);
+        else if (entry.op.kind != K_FENCE || op_done_i.kind != DONE_FENCE)
           fail($sformatf("op done of kind %0d for %s", op_done_i.kind, entry.op.text()));
         else begin
           check(!entry.op_done, $sformatf("second fence done for %s", entry.op.text()));
@@ -663,8 +685,10 @@ module lsu_rob
     if (nonspec_req_i) begin
       check(nonspec_rob_idx_i == head || nonspec_rob_idx_i == prev_head, $sformatf(
             "non-speculative request for ROB %0d away from the head %0d", nonspec_rob_idx_i, head));
-      if (rob[nonspec_rob_idx_i] != null)
-        void'(entry_state(nonspec_rob_idx_i, "non-speculative request"));
+      if (rob[nonspec_rob_idx_i] != null && entry_state(
+              nonspec_rob_idx_i, "non-speculative request"
+          ) == 1)
+        rob[nonspec_rob_idx_i].nonspec_asked = 1;
     end
   endfunction
 
@@ -685,12 +709,12 @@ module lsu_rob
         (rob[head].wb_fault || rob[head].st_fault || rob[head].op_fault) && head_fault_valid_i &&
         head_fault_i.rob_idx == head) begin
       rob_entry entry = rob[head];
-      ref_result_t expected = model.evaluate(entry.op);
+      ref_result_t expected = expected_of(entry);
       if (!expected.fault && head_fault_i.cause == CAUSE_HW_ERROR && ue_lines.exists(
               expected.pa >> 6
           ))
         check(
-            head_fault_i.tval == entry.op.va(), $sformatf(
+            head_fault_i.tval == (entry.op.is_atomic() ? 0 : entry.op.va()), $sformatf(
             "%s trapped on an uncorrectable error with tval %h", entry.op.text(), head_fault_i.tval
             ));
       else if (!expected.fault)
@@ -710,6 +734,7 @@ module lsu_rob
               expected.tval
               ));
       end
+      if (entry.op.is_atomic()) atomic_trapped(entry, expected);
       traps++;
       kill_from(head);
       next_seq = entry.op.seq + 1;
@@ -741,6 +766,11 @@ module lsu_rob
       end
     end
 
+    if (interrupt_at_head(flush_idx)) begin
+      flush = 1;
+      return;
+    end
+
     // In-order commit
     while (idx != tail) begin
       rob_entry entry = rob[idx];
@@ -750,7 +780,8 @@ module lsu_rob
         K_NOP: take = 1;
         K_LOAD: take = entry.wb_done && !entry.wb_fault && lq_count < COMMIT_LQ_W;
         K_STORE: take = entry.st_done && !entry.st_fault && sq_count < COMMIT_SQ_W;
-        K_FENCE: take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;
+        K_FENCE, K_LR, K_SC, K_AMO:
+        take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;
         K_SFENCE: take = entry.op_done;
         default: take = 0;
       endcase
@@ -765,15 +796,21 @@ module lsu_rob
           loads_committed++;
         end
         K_STORE: begin
+          resolve_data(entry);
           commit_store(entry);
           sq_count++;
           stores_committed++;
         end
         K_FENCE: sq_count++;
+        K_LR, K_SC, K_AMO: begin
+          check_atomic(entry);
+          sq_count++;
+        end
         default: ;
       endcase
       if (entry.op.kind != K_NOP) last_commit_edge = cycle;
-      refetch  = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i);
+      refetch = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i) ||
+          entry.interrupt_waiting;
       rob[idx] = null;
       idx++;
       if (refetch) break;
@@ -835,10 +872,11 @@ module lsu_rob
     // Non-speculative grant
     if (nonspec_req_i && !flush && rob[head] != null && nonspec_rob_idx_i == head &&
         !rob[head].nonspec_granted) begin
-      if (nonspec_wait < 0) nonspec_wait = urange(0, 6);
+      if (nonspec_wait < 0) nonspec_wait = urange(0, nonspec_delay_max);
       if (nonspec_wait == 0) begin
         grant = 1;
         rob[head].nonspec_granted = 1;
+        nonspec_granted_now(rob[head]);
         nonspec_wait = -1;
       end else nonspec_wait--;
     end
@@ -882,7 +920,7 @@ module lsu_rob
     std_valid_o <= std_offer != null;
     std_o <= (std_offer == null) ? '0 : '{
         sq_idx: std_offer.sq_idx,
-        data: std_offer.op.data,
+        data: std_data(std_offer),
         poison: std_offer.poison_data
     };
 
