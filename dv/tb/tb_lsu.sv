@@ -1126,6 +1126,7 @@ module tb_lsu;
 
   `include "tb_lsu_miss.svh"
   `include "tb_lsu_errlog.svh"
+  `include "tb_lsu_amo.svh"
 
   // MAIN
   initial begin
@@ -1170,6 +1171,14 @@ module tb_lsu;
       "refill": test_refill();
       "litmus": test_litmus();
       "errlog": test_errlog();
+      "amo_alu": test_amo_alu();
+      "amo_lrsc": test_amo_lrsc();
+      "amo_faults": test_amo_faults();
+      "amo_order": test_amo_order();
+      "amo_interrupt": test_amo_interrupt();
+      "amo_counter": test_amo_counter();
+      "amo_spinlock": test_amo_spinlock();
+      "amo_sc_ordrep": test_amo_sc_ordrep();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();

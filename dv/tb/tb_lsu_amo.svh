@@ -1,0 +1,637 @@
+// ATOMIC PROGRAM STEPS
+// Atomics take their address from rs1 alone, so imm is zero.
+function automatic ref_op atomic_op(ref_kind_e kind, lcr_amo_e amo, longint unsigned va, int bytes,
+                                    longint unsigned data, bit aq = 0, bit rl = 0, int delay = -1,
+                                    int gap = -1);
+  ref_op op = new();
+  op.kind = kind;
+  op.amo = amo;
+  op.size = lcr_size_e'($clog2(bytes));
+  op.base = va;
+  op.imm = 0;
+  op.data = data;
+  op.aq = aq;
+  op.rl = rl;
+  op.issue_delay = delay;
+  return push(op, gap);
+endfunction
+
+function automatic ref_op amo(lcr_amo_e func, longint unsigned va, int bytes, longint unsigned data,
+                              bit aq = 0, bit rl = 0, int delay = -1);
+  return atomic_op(K_AMO, func, va, bytes, data, aq, rl, delay);
+endfunction
+
+function automatic ref_op lr(longint unsigned va, int bytes, bit aq = 0, bit rl = 0,
+                             int delay = -1);
+  return atomic_op(K_LR, AMO_SWAP, va, bytes, 0, aq, rl, delay);
+endfunction
+
+function automatic ref_op sc(longint unsigned va, int bytes, longint unsigned data, bit aq = 0,
+                             bit rl = 0, int delay = -1);
+  return atomic_op(K_SC, AMO_SWAP, va, bytes, data, aq, rl, delay);
+endfunction
+
+// Result of a committed atomic, or -1 when it trapped or was skipped
+function automatic longint result_of_op(ref_op op);
+  if (!u_rob.atomic_values.exists(op.seq)) return -1;
+  return longint'(u_rob.atomic_values[op.seq]);
+endfunction
+
+function automatic void expect_sc(ref_op op, longint expected, string what);
+  check(result_of_op(op) == expected, $sformatf(
+        "%s: %s returned %0d, expected %0d", what, op.text(), result_of_op(op), expected));
+endfunction
+
+// OTHER HARTS
+// Another hart's access through the L2: a line held in E or M is probed first, and a line that this L1
+// is still acquiring is read from the L2, which orders the access ahead of that grant.
+task automatic other_read(longint unsigned pa, int bytes, output longint unsigned value);
+  longint unsigned line = pa >> 6;
+  if (dir_state(line) inside {MESI_E, MESI_M} && !acquire_open.exists(line))
+    probe_line(line, PRB_TO_S);
+  value = 0;
+  for (int b = 0; b < bytes; b++) value[8*b+:8] = l2_mem.read(pa + b);
+endtask
+
+// Read-modify-write by another hart: the line is taken from this L1 and changed while no acquire for it
+// is open, so the L2 serializes it against this hart's accesses.
+task automatic take_line(longint unsigned line);
+  forever begin
+    probe_line(line, PRB_TO_I);
+    if (dir_state(line) == MESI_I && !acquire_open.exists(line) && !u_l2.probe_sent.exists(line))
+      break;
+  end
+endtask
+
+task automatic other_rmw(longint unsigned pa, int bytes, lcr_amo_e func, longint unsigned operand,
+                         bit logged, output longint unsigned old);
+  longint unsigned value;
+  take_line(pa >> 6);
+  old = 0;
+  for (int b = 0; b < bytes; b++) old[8*b+:8] = l2_mem.read(pa + b);
+  value = model.amo_compute(func, lcr_size_e'($clog2(bytes)), old, operand);
+  for (int b = 0; b < bytes; b++) begin
+    if (logged && value[8*b+:8] != old[8*b+:8]) model.other_write(pa + b, value[8*b+:8]);
+    l2_mem.write(pa + b, value[8*b+:8]);
+  end
+endtask
+
+// Compare-and-swap by another hart, as its own LR/SC pair would do it
+task automatic other_cas(longint unsigned pa, longint unsigned expected, longint unsigned value,
+                         output longint unsigned old);
+  take_line(pa >> 6);
+  for (int b = 0; b < 8; b++) old[8*b+:8] = l2_mem.read(pa + b);
+  if (old != expected) return;
+  for (int b = 0; b < 8; b++) begin
+    if (value[8*b+:8] != old[8*b+:8]) model.other_write(pa + b, value[8*b+:8]);
+    l2_mem.write(pa + b, value[8*b+:8]);
+  end
+endtask
+
+// Each AMO function and width over signed and unsigned extremes, with the word read back.
+task automatic test_amo_alu();
+  longint unsigned doubles[8] = '{
+      64'h0,
+      64'h1,
+      64'hffff_ffff_ffff_ffff,
+      64'h8000_0000_0000_0000,
+      64'h7fff_ffff_ffff_ffff,
+      64'h0000_0000_8000_0000,
+      64'h0000_0000_ffff_ffff,
+      64'h1234_5678_9abc_def0
+  };
+  longint unsigned words[6] = '{
+      64'h0,
+      64'h1,
+      64'hffff_ffff,
+      64'h8000_0000,
+      64'h7fff_ffff,
+      64'h0000_8000
+  };
+  int slot = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  for (int f = 0; f <= int'(AMO_MAXU); f++) begin
+    lcr_amo_e func = lcr_amo_e'(f);
+    foreach (doubles[i])
+    foreach (doubles[j]) begin
+      longint unsigned va = DATA_VA + 4096 * (slot % 8) + 'h100 + 8 * (slot / 8 % 16);
+      void'(store(va, 8, doubles[i]));
+      void'(amo(func, va, 8, doubles[j], chance(30), chance(30)));
+      void'(load(va, 8, 0, -1, 0));
+      slot++;
+    end
+    // Words in either half of a doubleword, with junk above rs2's low 32 bits
+    foreach (words[i])
+    foreach (words[j]) begin
+      longint unsigned va = DATA_VA + 4096 * (slot % 8) + 'h100 + 8 * (slot / 8 % 16);
+      int half = urange(0, 1);
+      void'(store(va, 8, {$urandom, $urandom}));
+      void'(store(va + 4 * half, 4, words[i]));
+      void'(amo(func, va + 4 * half, 4, {$urandom, words[j][31:0]}, chance(30), chance(30)));
+      void'(load(va, 8, 0, -1, 0));
+      void'(load(va + 4 * half, 4, 1, -1, 0));
+      slot++;
+    end
+    wait_idle($sformatf("running %s", func.name()));
+  end
+  check(u_rob.atomics_committed == 9 * (64 + 36), $sformatf(
+        "%0d AMOs committed, expected %0d", u_rob.atomics_committed, 9 * (64 + 36)));
+  drain_and_compare();
+endtask
+
+// LR and SC outcomes from the reservation rules, a probe and an eviction of the reserved line, and the
+// LR hold against a probe.
+task automatic test_amo_lrsc();
+  longint unsigned x = DATA_VA + 'h1100;
+  longint unsigned y = DATA_VA + 'h2140;
+  longint unsigned x_line;
+  ref_op ops[$];
+  ref_op first;
+  longint unsigned lr_done;
+  longint unsigned answer_edge;
+  map_sv39();
+  commit_width_pct = 100;
+  x_line = pa_of(x) >> 6;
+
+  // Success, then failures without a reservation or with a different address or size
+  ops.push_back(lr(x, 8));
+  ops.push_back(sc(x, 8, 64'h1111_2222_3333_4444));
+  ops.push_back(sc(x, 8, 64'h5555));
+  ops.push_back(lr(x + 8, 4));
+  ops.push_back(sc(x + 8, 4, 64'hffff_ffff_8765_4321));
+  ops.push_back(lr(x, 8));
+  ops.push_back(sc(x + 8, 8, 64'h6666));  // other address, not granted, reservation kept
+  ops.push_back(sc(x, 4, 64'h7777));  // other size, kept again
+  ops.push_back(sc(x, 8, 64'h8888));
+  ops.push_back(sc(x, 8, 64'h9999));  // cleared by the granted SC
+  ops.push_back(lr(x, 8));
+  void'(store(x + 16, 8, 64'h1234));  // own store keeps it
+  ops.push_back(sc(x, 8, 64'haaaa));
+  ops.push_back(lr(x, 8));
+  ops.push_back(lr(y, 8));  // replaces it
+  ops.push_back(sc(x, 8, 64'hbbbb));
+  ops.push_back(sc(y, 8, 64'hcccc));
+  void'(load(x, 8, 0, -1, 0));
+  void'(load(y, 8, 0, -1, 0));
+  wait_idle("LR and SC");
+  expect_sc(ops[1], 0, "LR then SC");
+  expect_sc(ops[2], 1, "SC after SC");
+  expect_sc(ops[4], 0, "LR.W then SC.W");
+  expect_sc(ops[6], 1, "SC to another address");
+  expect_sc(ops[7], 1, "SC of another size");
+  expect_sc(ops[8], 0, "SC after two mismatching SCs");
+  expect_sc(ops[9], 1, "second SC");
+  expect_sc(ops[11], 0, "SC after an own store");
+  expect_sc(ops[14], 1, "SC after a later LR elsewhere");
+  expect_sc(ops[15], 0, "SC to the later LR");
+
+  // Probes to I and to S after the hold clear the reservation
+  for (int round = 0; round < 4; round++) begin
+    first = lr(x, 8);
+    wait_idle("LR before a probe");
+    repeat (80) @(posedge clk);
+    probe_line(x_line, (round % 2) ? PRB_TO_S : PRB_TO_I);
+    check(line_left_edge.exists(x_line) && line_left_edge[x_line] > u_rob.reservation_done_edge,
+          "probe of the reserved line left no trace");
+    first = sc(x, 8, {$urandom, $urandom});
+    void'(load(x, 8, 0, -1, 0));
+    wait_idle("SC after a probe");
+    expect_sc(first, 1, "SC after a probe");
+  end
+
+  // A probe sent as the LR is done waits out the hold, then clears the reservation.
+  for (int round = 0; round < 3; round++) begin
+    first = lr(x, 8);
+    @(posedge clk iff (op_done_valid && op_done.kind == DONE_ATOMIC));
+    lr_done = cycle;
+    probe_line(x_line, PRB_TO_I);
+    answer_edge = line_left_edge[x_line];
+    check(answer_edge >= lr_done + 56 && answer_edge <= lr_done + 64 + 40, $sformatf(
+          "probe during the LR hold answered %0d cycles after the LR, expected the 64-cycle hold",
+          answer_edge - lr_done
+          ));
+    wait_idle("LR hold");
+    first = sc(x, 8, {$urandom, $urandom});
+    wait_idle("SC after the hold");
+    expect_sc(first, 1, "SC after a probe that waited for the hold");
+  end
+
+  // A constrained loop: the SC follows the LR while a probe waits, and must succeed.
+  for (int round = 0; round < 4; round++) begin
+    ref_op pair_sc;
+    first   = lr(x, 8, 0, 0, 1);
+    pair_sc = sc(x, 8, {$urandom, $urandom}, 0, 0, 1);
+    fork
+      begin
+        @(posedge clk iff (op_done_valid && op_done.kind == DONE_ATOMIC));
+        probe_line(x_line, PRB_TO_I);
+      end
+      wait_idle("LR and SC under a probe");
+    join
+    expect_sc(pair_sc, 0, "SC right after its LR with a probe waiting");
+  end
+
+  // An eviction of the reserved line clears it
+  for (int round = 0; round < 2; round++) begin
+    first = lr(x, 8);
+    wait_idle("LR before an eviction");
+    lr_done = cycle;
+    for (int page = 0; page < 16; page++)
+    if (DATA_VA + 4096 * page + 'h100 != x) void'(load(DATA_VA + 4096 * page + 'h100, 8));
+    for (int k = 0; k < 8; k++) void'(load(BIG_VA + 4096 * k + 'h100, 8));
+    wait_idle("evicting");
+    check(line_left_edge.exists(x_line) && line_left_edge[x_line] > lr_done,
+          "the reserved line was not evicted");
+    first = sc(x, 8, {$urandom, $urandom});
+    wait_idle("SC after an eviction");
+    expect_sc(first, 1, "SC after an eviction");
+  end
+  drain_and_compare();
+endtask
+
+// Atomics that fault: each row of the fault table, with no memory change and no reservation change.
+task automatic test_amo_faults();
+  longint unsigned ue_va = DATA_VA + 'h3200;
+  longint unsigned x = DATA_VA + 'h4100;
+  ref_op faulting[$];
+  ref_op op;
+  ref_op pair_sc;
+  map_sv39();
+  mispredict_pct = 10;
+  ue_lines[pa_of(ue_va)>>6] = 1;
+  for (int round = 0; round < 2; round++) begin
+    faulting.push_back(amo(AMO_ADD, x + 2, 4, 1));  // misaligned
+    faulting.push_back(amo(AMO_SWAP, x + 4, 8, 1));
+    faulting.push_back(lr(x + 4, 8));
+    faulting.push_back(sc(x + 1, 4, 1));
+    faulting.push_back(amo(AMO_OR, IO_VA + 'h40, 8, 1));  // I/O region
+    faulting.push_back(lr(IO_VA + 'h40, 4));
+    faulting.push_back(amo(AMO_AND, FAULT_VA + 'h1008, 8, 0));  // read-only page
+    faulting.push_back(sc(FAULT_VA + 'h1010, 8, 0));
+    faulting.push_back(lr(FAULT_VA + 'h3008, 8));  // A clear
+    faulting.push_back(amo(AMO_MAX, FAULT_VA + 'h4008, 4, 0));  // D clear
+    faulting.push_back(amo(AMO_MIN, FAULT_VA + 'h2008, 8, 0));  // user page
+    faulting.push_back(amo(AMO_XOR, FAULT_VA + 'h5008, 8, 0));  // walker access fault
+    faulting.push_back(lr(FAULT_VA + 'h5010, 8));
+    faulting.push_back(amo(AMO_ADD, FAULT_VA + 'h6008, 8, 0));  // no PMA region
+    faulting.push_back(amo(AMO_MAXU, FAULT_VA + 'h7008, 8, 0));  // PMP denies
+    faulting.push_back(lr(FAULT_VA + 'h7010, 4));
+    faulting.push_back(lr(FAULT_VA + 'h0008, 8));  // not mapped
+    faulting.push_back(amo(AMO_MINU, FAULT_VA + 'h8008, 8, 0));  // walker page fault
+    // Poisoned base and operand
+    op = amo(AMO_ADD, x + 8, 8, 5);
+    op.base_poison = 1;
+    faulting.push_back(op);
+    op = amo(AMO_SWAP, x + 16, 8, 5);
+    op.data_poison = 1;
+    faulting.push_back(op);
+    op = sc(x + 24, 8, 5);
+    op.data_poison = 1;
+    faulting.push_back(op);
+    // Uncorrectable line
+    faulting.push_back(amo(AMO_ADD, ue_va, 8, 1));
+    faulting.push_back(lr(ue_va + 8, 8));
+    // A read-only page still allows LR, and a faulting SC leaves the reservation.
+    void'(lr(FAULT_VA + 'h1018, 8));
+    void'(lr(x + 32, 8));
+    faulting.push_back(sc(x + 33, 8, 1));
+    faulting.push_back(sc(FAULT_VA + 'h1000, 8, 1));
+    pair_sc = sc(x + 32, 8, 64'h4242);
+    void'(load(x, 8, 0, -1, 0));
+    void'(load(x + 8, 8, 0, -1, 0));
+    void'(load(x + 16, 8, 0, -1, 0));
+    wait_idle("running faulting atomics");
+    expect_sc(pair_sc, 0, "SC after faulting SCs");
+  end
+  mispredict_pct = 0;
+  foreach (faulting[i])
+    check(result_of_op(faulting[i]) == -1, $sformatf("%s did not trap", faulting[i].text()));
+  check(u_rob.atomic_traps == faulting.size(), $sformatf(
+        "%0d atomics trapped, expected %0d", u_rob.atomic_traps, faulting.size()));
+  drain_and_compare();
+endtask
+
+// aq holds younger loads, and every atomic waits for older stores and barriers (R2-1). Another hart
+// watches the flag and reads x when it sees the new flag.
+task automatic test_amo_order();
+  localparam int ROUNDS = 6;
+  map_sv39();
+  commit_width_pct = 100;
+
+  // Younger loads behind aq, checked at every writeback
+  for (int round = 0; round < 20; round++) begin
+    longint unsigned va = DATA_VA + 4096 * (round % 4) + 'h180;
+    case (round % 3)
+      0: void'(amo(AMO_SWAP, va, 8, round, 1, 0));
+      1: void'(lr(va, 8, 1, 0));
+      default: void'(amo(AMO_ADD, va, 4, round, 1, 1));
+    endcase
+    for (int k = 0; k < 6; k++) void'(load(lines[urange(0, lines.size()-1)] + 8 * k, 8, 0, 1, 0));
+    void'(load(va, 8, 0, 1, 0));
+  end
+  wait_idle("aq");
+
+  // Release patterns: fence rw,w then a relaxed AMO, fence rw,w then an SC, an AMO with rl, and fence rw,w
+  // then an uncached store. x starts outside the L1 and its grant is slow, the flag line is held in M.
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned x_va = DATA_VA + 4096 * (8 + kind * 2 + round / 4) + 'h900 + 64 * (round % 4);
+      longint unsigned flag_va = (kind == 3) ? IO_VA + 'h80 + 8 * round : DATA_VA + 4096 * 12 + 'h40;
+      longint unsigned x_pa = pa_of(x_va);
+      longint unsigned flag_pa = pa_of(flag_va);
+      longint unsigned x_new = {$urandom, $urandom};
+      longint unsigned flag_new = 64'h100 + 16 * kind + round;
+      bit flag_seen = 0;
+      bit done = 0;
+      ref_op flag_write;
+      if (kind != 3) begin
+        void'(store(flag_va + 8, 8, {$urandom, $urandom}));
+        void'(fence(4'b0011, 4'b0011));
+        if (kind == 1) void'(lr(flag_va, 8));
+      end
+      wait_idle("release warm-up");
+      grant_latency = 200;
+      void'(store(x_va, 8, x_new, 1, 0));
+      if (kind != 2) void'(fence(4'b0011, 4'b0001));
+      case (kind)
+        0: flag_write = amo(AMO_SWAP, flag_va, 8, flag_new, 0, 0, 1);
+        1: flag_write = sc(flag_va, 8, flag_new, 0, 0, 1);
+        2: flag_write = amo(AMO_SWAP, flag_va, 8, flag_new, 0, 1, 1);
+        default: flag_write = store(flag_va, 8, flag_new, 1, 0);
+      endcase
+      fork
+        begin
+          // The SC's reservation must survive, so the other hart reads only after it is done.
+          while (!done) begin
+            longint unsigned seen;
+            longint unsigned x_seen;
+            repeat (urange(4, 24)) @(posedge clk);
+            if (kind == 1 && !u_rob.atomic_values.exists(flag_write.seq)) continue;
+            if (done) break;
+            other_read(flag_pa, 8, seen);
+            if (seen == flag_new) begin
+              other_read(x_pa, 8, x_seen);
+              check(x_seen == x_new, $sformatf(
+                    "release kind %0d round %0d: another hart saw the new flag and old x %h",
+                    kind,
+                    round,
+                    x_seen
+                    ));
+              flag_seen = 1;
+              break;
+            end
+          end
+        end
+        begin
+          wait_idle("release");
+          done = 1;
+        end
+      join
+      grant_latency = 40;
+      check(flag_seen || (kind == 1 && result_of_op(flag_write) == 1), $sformatf(
+            "release kind %0d round %0d: the new flag was never seen", kind, round));
+    end
+  end
+  drain_and_compare();
+endtask
+
+// R2-2: interrupts while an atomic waits at the head, before and after its grant.
+task automatic test_amo_interrupt();
+  map_sv39();
+  u_rob.interrupt_pct = 25;
+  u_rob.nonspec_delay_max = 12;
+  mispredict_pct = 4;
+  for (int n = 0; n < 300; n++) begin
+    longint unsigned va = DATA_VA + 4096 * urange(0, 3) + 'h300 + 8 * urange(0, 7);
+    int bytes = chance(50) ? 8 : 4;
+    if (bytes == 4) va += 4 * urange(0, 1);
+    case (urange(
+        0, 5
+    ))
+      0, 1:
+      void'(amo(lcr_amo_e'(urange(0, 8)), va, bytes, {$urandom, $urandom}, chance(30), chance(30)));
+      2: begin
+        void'(lr(va, bytes, chance(30)));
+        void'(sc(va, bytes, {$urandom, $urandom}, 0, chance(30)));
+      end
+      3: void'(store(va, bytes, {$urandom, $urandom}));
+      default: void'(load(va, bytes, 0, -1));
+    endcase
+    if (chance(20)) random_ops(2);
+  end
+  wait_idle("atomics under interrupts");
+  mispredict_pct = 0;
+  u_rob.interrupt_pct = 0;
+  $display("interrupts: %0d before the grant, %0d after it; %0d SCs failed of %0d atomics",
+           u_rob.interrupts_before_grant, u_rob.interrupts_after_grant, u_rob.sc_failures,
+           u_rob.atomics_committed);
+  check(u_rob.interrupts_before_grant > 0, "no interrupt came before a grant");
+  check(u_rob.interrupts_after_grant > 0, "no interrupt came after a grant");
+  drain_and_compare();
+endtask
+
+// A shared counter: every increment of this hart and of the other harts returns a distinct old value,
+// they form one unbroken chain, and the final value counts them all.
+task automatic check_chain(longint unsigned olds[$], longint unsigned initial_value,
+                           longint unsigned increment, longint unsigned mask, string what);
+  olds.sort() with ((item - initial_value) & mask);
+  foreach (olds[k])
+    check(((olds[k] - initial_value) & mask) == ((k * increment) & mask), $sformatf(
+          "%s: increment %0d of %0d saw %h, expected %h",
+          what,
+          k,
+          olds.size(),
+          olds[k] & mask,
+          (initial_value + k * increment) & mask
+          ));
+endtask
+
+task automatic test_amo_counter();
+  localparam int THIS_HART = 60;
+  localparam int OTHER_HARTS = 60;
+  longint unsigned counter_va = DATA_VA + 4096 * 5 + 'h1c0;
+  longint unsigned counter_pa;
+  longint unsigned initial_d;
+  longint unsigned initial_w;
+  longint unsigned olds_d[$];
+  longint unsigned olds_w[$];
+  ref_op adds_d[$];
+  ref_op adds_w[$];
+  longint unsigned final_d;
+  longint unsigned final_w;
+  map_sv39();
+  counter_pa = pa_of(counter_va);
+  u_rob.racy_words[counter_pa>>3] = 1;
+  u_rob.racy_words[(counter_pa+8)>>3] = 1;
+  for (int b = 0; b < 8; b++) begin
+    initial_d[8*b+:8] = l2_mem.read(counter_pa + b);
+    initial_w[8*b+:8] = l2_mem.read(counter_pa + 8 + b);
+  end
+  for (int n = 0; n < THIS_HART; n++) begin
+    adds_d.push_back(amo(AMO_ADD, counter_va, 8, 1, chance(30), chance(30)));
+    adds_w.push_back(amo(AMO_ADD, counter_va + 8, 4, 3, chance(30), chance(30)));
+    random_ops(urange(0, 4));
+  end
+  fork
+    for (int n = 0; n < OTHER_HARTS; n++) begin
+      longint unsigned old;
+      repeat (urange(0, 60)) @(posedge clk);
+      other_rmw(counter_pa, 8, AMO_ADD, 1, 0, old);
+      olds_d.push_back(old);
+      other_rmw(counter_pa + 8, 4, AMO_ADD, 3, 0, old);
+      olds_w.push_back(old);
+    end
+    wait_idle("shared counter");
+  join
+  wait_idle("shared counter");
+  foreach (adds_d[i]) begin
+    check(result_of_op(adds_d[i]) != -1, $sformatf("%s did not commit", adds_d[i].text()));
+    olds_d.push_back(u_rob.atomic_values[adds_d[i].seq]);
+  end
+  foreach (adds_w[i]) begin
+    check(result_of_op(adds_w[i]) != -1, $sformatf("%s did not commit", adds_w[i].text()));
+    check(
+        u_rob.atomic_values[adds_w[i].seq] ==
+                {{32{u_rob.atomic_values[adds_w[i].seq][31]}}, u_rob.atomic_values[adds_w[i].seq][31:0]},
+        "AMOADD.W result not sign-extended");
+    olds_w.push_back(u_rob.atomic_values[adds_w[i].seq]);
+  end
+  check_chain(olds_d, initial_d, 1, '1, "AMOADD.D counter");
+  check_chain(olds_w, initial_w, 3, 64'hffff_ffff, "AMOADD.W counter");
+  final_d = initial_d + THIS_HART + OTHER_HARTS;
+  final_w = {initial_w[63:32], 32'(initial_w[31:0] + 3 * (THIS_HART + OTHER_HARTS))};
+  for (int b = 0; b < 8; b++) begin
+    ref_memory.write(counter_pa + b, final_d[8*b+:8]);
+    ref_memory.write(counter_pa + 8 + b, final_w[8*b+:8]);
+  end
+  drain_and_compare();
+endtask
+
+// A spin lock taken with LR.aq and SC.aq against another hart, with a counter updated under the lock
+// by plain loads and stores. A lost update shows a broken lock. Each acquisition has a cycle watchdog.
+task automatic test_amo_spinlock();
+  localparam int THIS_HART = 12;
+  localparam int OTHER_HARTS = 12;
+  localparam int ACQUIRE_CYCLES = 40_000;
+  longint unsigned lock_va = DATA_VA + 4096 * 6 + 'h240;
+  longint unsigned count_va = DATA_VA + 4096 * 7 + 'h280;
+  longint unsigned lock_pa;
+  longint unsigned count_pa;
+  longint unsigned count_initial;
+  bit other_holds = 0;
+  int attempts = 0;
+  int other_done = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  lock_pa = pa_of(lock_va);
+  count_pa = pa_of(count_va);
+  for (int b = 0; b < 8; b++) begin
+    l2_mem.write(lock_pa + b, 0);
+    ref_memory.write(lock_pa + b, 0);
+    model.share(lock_pa + b);
+    count_initial[8*b+:8] = l2_mem.read(count_pa + b);
+  end
+  fork
+    // The other hart
+    while (other_done < OTHER_HARTS) begin
+      longint unsigned old;
+      repeat (urange(0, 40)) @(posedge clk);
+      other_cas(lock_pa, 0, 2, old);
+      if (old != 0) continue;
+      other_holds = 1;
+      repeat (urange(0, 50)) @(posedge clk);
+      other_rmw(count_pa, 8, AMO_ADD, 1, 0, old);
+      for (int b = 0; b < 8; b++) ref_memory.write(count_pa + b, l2_mem.read(count_pa + b));
+      repeat (urange(0, 20)) @(posedge clk);
+      other_holds = 0;
+      other_cas(lock_pa, 2, 0, old);
+      check(old == 2, "the other hart's lock changed under it");
+      other_done++;
+    end
+    // This hart
+    for (int n = 0; n < THIS_HART; n++) begin
+      longint unsigned start = cycle;
+      ref_op load_count;
+      forever begin
+        ref_op take = lr(lock_va, 8, 1, 0, 1);
+        ref_op store_lock = sc(lock_va, 8, 1, 1, 0, 1);
+        u_rob.guard_of[store_lock.seq] = take.seq;
+        attempts++;
+        wait_idle("taking the lock");
+        if (!u_rob.guard_failed.exists(store_lock.seq) && result_of_op(store_lock) == 0) break;
+        if (cycle - start > ACQUIRE_CYCLES) begin
+          fail($sformatf("lock not taken in %0d cycles (%0d attempts)", ACQUIRE_CYCLES, attempts));
+          finish();
+        end
+        repeat (urange(0, 30)) @(posedge clk);
+      end
+      check(!other_holds, "lock taken while the other hart holds it");
+      load_count = load(count_va, 8, 0, 1, 0);
+      begin
+        ref_op update = store(count_va, 8, 0, 1, 0);
+        update.data_src = load_count.seq;
+        update.data_add = 1;
+      end
+      if (n % 2 == 0) begin
+        void'(fence(4'b0011, 4'b0001));
+        void'(store(lock_va, 8, 0, 1, 0));
+      end else void'(amo(AMO_SWAP, lock_va, 8, 0, 0, 1, 1));
+      wait_idle("critical section");
+    end
+  join
+  $display("spin lock: %0d attempts for %0d acquisitions", attempts, THIS_HART);
+  begin
+    longint unsigned expected = count_initial + THIS_HART + OTHER_HARTS;
+    longint unsigned count_final;
+    other_read(count_pa, 8, count_final);
+    check(count_final == expected, $sformatf(
+          "lock-protected counter ended at %h, expected %h", count_final, expected));
+  end
+  drain_and_compare();
+endtask
+
+// An SC at the head loses its reservation to a probe while a younger load is flushed for an ordering
+// violation. The SC's result and a refetched load of its bytes must agree, and the SC reports once.
+task automatic test_amo_sc_ordrep();
+  longint unsigned x = DATA_VA + 4096 * 9 + 'h3c0;
+  longint unsigned y = DATA_VA + 4096 * 10 + 'h3c0;
+  int close = 0;
+  map_sv39();
+  hold_loads_for_stores = 0;
+  issue_gap_pct = 0;
+  commit_width_pct = 100;
+  for (int round = 0; round < 40; round++) begin
+    ref_op take;
+    ref_op put;
+    longint unsigned probe_edge = 0;
+    longint unsigned ordrep_edge = 0;
+    take = lr(x, 8);
+    wait_idle("LR");
+    repeat (70) @(posedge clk);  // past the LR hold
+    put = sc(x, 8, {$urandom, $urandom}, 0, 0, 1);
+    void'(store(y, 8, {$urandom, $urandom}, 8 + round % 12, 0));
+    void'(load(y, 8, 0, 1, 0));
+    void'(load(x, 8, 0, 30, 0));
+    fork
+      begin
+        repeat (4 + round % 16) @(posedge clk);
+        probe_edge = cycle;
+        probe_line(pa_of(x) >> 6, PRB_TO_I);
+      end
+      begin
+        @(posedge clk iff ordrep_valid);
+        ordrep_edge = cycle;
+      end
+    join_none
+    wait_idle("SC with an ordering flush");
+    repeat (20) @(posedge clk);
+    disable fork;
+    if (ordrep_edge != 0 && probe_edge != 0 && ordrep_edge + 8 >= probe_edge &&
+          ordrep_edge <= probe_edge + 8)
+      close++;
+  end
+  hold_loads_for_stores = 1;
+  check(close > 0, "no ordering flush came near a probe of the SC's line");
+  drain_and_compare();
+endtask
