@@ -26,11 +26,17 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        random. Commits up to four loads and two SQ operations a cycle in order, traps on the head fault report by
        flushing from the head and continuing with the next instruction, injects wrong-path operations and
        flushes them, flushes real operations at random and dispatches them again, answers ordering replays with
-       a flush, grants non-speculative requests and sends SFENCE.VMA at the head. When it commits SFENCE.VMA or
+       a flush, grants non-speculative requests after 0 to 6 cycles (a test can widen this) and sends SFENCE.VMA
+       at the head. When it commits SFENCE.VMA or
        FENCE.I it flushes from the next ROB index in the same cycle and dispatches the younger ops again. No
        group is taken in the cycle after a flush, and ``disp_ready_o`` must be low then. It predicts every LQ
        and SQ index and checks the wakeup, cancel and writeback protocol, the store and operation completions
-       and the head fault report.
+       and the head fault report. Atomics are dispatched with ``amo``, ``aq`` and ``rl``, issue their address
+       with ``imm`` zero and their operand on the store-data port. A store or SC can take its data from an
+       older load or atomic (its result plus a constant), and an op can be guarded by an older atomic's result
+       as if behind a branch, so it is flushed and skipped when that result is not zero. Interrupts can be
+       injected while an atomic waits at the head: before its grant the ROB flushes it and dispatches it again,
+       and after its grant it waits for the commit and flushes the younger ops.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -45,7 +51,9 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        runs the link-reset handshake and drops every message and record of the port before acknowledging. Tests
        can delay release-acks, hold back releases, delay its handling of probe answers so that a release
        overtakes them, and queue a probe to I at the last beat of every grant (probe-on-grant mode). It counts
-       acquires per line.
+       acquires per line. The atomics tests run other harts' AMOs and compare-and-swaps on its memory: the line
+       is first probed to I until this L1 holds it nowhere and has no acquire open for it, and the change is then
+       made in one step, so the L2 orders it against this hart.
    * - ``lsu_vrf``
      - Vector register file. Answers reads in order and applies writes. No vector operation is dispatched yet, so
        it only checks that both ports stay idle.
@@ -77,7 +85,13 @@ it commits or traps, so the model sees exactly the stores that committed before.
   ``PMA_REGIONS_DEFAULT``.
 
 For each load it returns the extended value and for each fault the cause and tval. Page faults rank above access
-faults, which rank above misaligned device accesses. A line-crossing access raises address-misaligned with tval set
+faults, which rank above misaligned device accesses.
+
+Atomics follow the interface specification's fault table: a poisoned base, then misalignment, then page faults
+(SC and AMO need R and W), then access faults (PMP, no region, I/O or no ``atomic``), then a poisoned operand. LR
+takes the load causes. The AMO functions are computed from the A extension, in 32 bits for .W with signed
+compares for MIN and MAX, and every result is sign-extended from a word. The model keeps one reservation (address
+and size of the last committed LR). An SC that matches it clears it, and one that does not leaves it. A line-crossing access raises address-misaligned with tval set
 to the access address, ahead of translation. This is the unit's behavior today and a known limitation, since the
 architecture splits such accesses.
 
@@ -89,6 +103,15 @@ Checks at commit
 - A trap must be one that the model raises, with the same cause and tval. On a line that had an injected
   uncorrectable error, a hardware error with tval set to the access address is also accepted.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
+- An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
+  reports once on ``op_done`` at the head, after its operands and after older stores have drained (the fence
+  drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
+  ``nonspec_req_o``. A non-faulting atomic needs a grant first, except an SC that fails for want of a matching
+  reservation.
+- An SC must fail when the model's reservation does not match, or when the line left this L1 (a probe answer or a
+  release) after the LR's ``op_done`` and before the SC's grant. It must succeed when the reservation matches and
+  the line has not left since the LR's grant. Otherwise both results are accepted and the model follows the result.
+- No load younger than an atomic with ``aq`` writes back before that atomic's ``op_done``.
 
 Invariants
 ~~~~~~~~~~
@@ -144,6 +167,10 @@ Decisions where the specification is silent
 - A probe answer must follow the release-ack when the probe was sent while the release of its line waited for
   that ack, or when a release overtook the probe and the answer reports I (rule 2).
 - The walker is in the LSU's reset domain and drops walks in flight when ``rst_ni`` is asserted.
+- A probe of a line in E or M by another hart's read in the atomics tests goes to S, while a line that this L1 is
+  still acquiring is read from the L2 memory, because the L2 orders that read ahead of the grant.
+- An aq atomic's ``op_done`` and a younger load's writeback in one cycle count as an error, since the load must
+  write back after the report.
 - Check bytes on the link use the Hsiao (72,64) code of the data RAMs. Data bits 0 to 55 take the weight-3
   columns in lexicographic order of their bit positions and bits 56 to 63 the weight-5 columns 1f, 2f, 4f, 8f,
   f1, f2, f4 and f8. The testbench has its own encoder.
@@ -246,6 +273,45 @@ Tests
        ``ld flag; fence r,r; ld x``, where a new flag with an old x is an error. RVWMO forbids both outcomes
        through the fence rule of preserved program order.
 
+   * - ``top_amo_alu``
+     - Every AMO function in .W and .D over 0, 1, -1 and the signed and unsigned extremes of each width, both
+       halves of a doubleword for .W with random bits above rs2's low word, random ``aq`` and ``rl``. Each AMO is
+       followed by loads of the word and the doubleword. Old values, final memory, 900 AMOs committed.
+   * - ``top_amo_lrsc``
+     - LR and SC success, SC without a reservation, with another address or size (kept), after an own store
+       (kept) and after a later LR elsewhere. SC after a probe to I or S that comes after the LR hold. A probe
+       sent at the LR's ``op_done`` must be answered 56 to 104 cycles later (the 64-cycle hold) and the SC after
+       it fails. An LR and SC back to back with that probe waiting must succeed. SC after 23 loads to the set
+       have evicted the line. Each SC result is checked directly as well.
+   * - ``top_amo_faults``
+     - Each row of the atomic fault table for LR, SC and AMO: misaligned, I/O region, read-only, A and D clear,
+       user page, walker faults, no PMA region, PMP, unmapped, poisoned base and operand and an uncorrectable line
+       (cause 19, tval zero). Faulting SCs leave the reservation, so a later SC succeeds. Wrong paths at 10%.
+       Every listed atomic must trap.
+   * - ``top_amo_order``
+     - Loads behind ``aq`` AMOs and LRs. Then the R2-1 release sequence as a litmus test, six rounds each:
+       ``sd x; fence rw,w`` then a relaxed AMOSWAP or an SC of the flag, ``sd x; amoswap.rl flag``, and ``sd x;
+       fence rw,w`` then an uncached store of the flag. x starts outside the L1 with 200-cycle grants, and the
+       flag line is in M. Another hart polls the flag and, once it is new, must read the new x.
+   * - ``top_amo_interrupt``
+     - R2-2. 300 random atomics, LR/SC pairs, loads and stores with interrupts at 25% a cycle while an atomic
+       waits at the head and grants after 0 to 12 cycles, plus wrong paths. Fails unless interrupts came both
+       before and after a grant. Every atomic must run exactly once, which the old values and final memory show.
+   * - ``top_amo_counter``
+     - A shared counter in .D (+1) and one in .W (+3), 60 AMOADDs of each from this hart and 60 increments of
+       each from another hart. All old values, this hart's and the other hart's, must form one unbroken chain
+       from the initial value, and the final values count every increment.
+   * - ``top_amo_spinlock``
+     - A spin lock taken 12 times with ``lr.aq``/``sc.aq`` (the SC guarded by the LR result) against another hart
+       that takes it 12 times by compare-and-swap, released by ``fence rw,w; sd`` or ``amoswap.rl``. A counter
+       updated under the lock by plain load and store on both sides must count all 24, and this hart must never
+       take the lock while the other holds it. Each acquisition has a 40,000-cycle watchdog.
+   * - ``top_amo_sc_ordrep``
+     - The corner case of the requirements: an SC at the head whose line is probed while a younger load of
+       another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
+       refetched load of its bytes are checked by the model. The test fails unless an ordering replay came within
+       8 cycles of the probe in some round.
+
 Cover points
 ------------
 
@@ -321,23 +387,26 @@ only that run, so a failure on the other simulator still fails the suite. The RE
 Not yet covered
 ---------------
 
-- Vector operations and atomics (LR, SC, AMO) have no tests, since the units are not built. The VRF model only
-  checks that its ports stay idle.
+- Vector operations have no tests, since the unit is not built. The VRF model only checks that its ports stay idle.
+- Atomics are not in the random tests, the reset tests or the Spike comparison. Wrong-path copies of atomics
+  are issued as loads or stores.
+- The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
+  rounds read x through the other hart. For the SC form they read only after the SC committed, because a probe
+  of the flag line would clear the reservation.
+- ``top_amo_sc_ordrep`` needs the ordering check. Until it exists no ordering replay comes and the test fails.
 - Spike commit logs are not used. The reference model is the only source of expected values.
-- The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl is not built.
+- The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
+  R2-1 are in ``top_amo_order``.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
 - The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
   the CSB. The litmus rounds and final memory cover that case only in part.
 - Line-crossing accesses are expected to trap, so the split path is not tested.
-- A probe that meets an outstanding ``ACQ_M`` from S and the LR reservation hold-off of the coherence note are not
-  generated. Cases P3 and P5 and the LR half of M4 need atomics.
+- A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have no
+  directed sequence. The LR hold is measured in ``top_amo_lrsc``.
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
 - Correctable-error latency and the DR-04 scenario have no test yet.
-- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
-  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
-  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
-  and an SC), R2-3 (a vector load that faults at element 5 under renaming, restarted from vstart, compared with an
-  unfaulted run) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
+- Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
+  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
   another line of the set).

@@ -363,12 +363,14 @@ task automatic test_amo_order();
       fork
         begin
           // The SC's reservation must survive, so the other hart reads only after it is done.
-          while (!done) begin
+          // The last read comes after the program is done, so a new flag is seen at least there.
+          forever begin
             longint unsigned seen;
             longint unsigned x_seen;
+            bit last;
             repeat (urange(4, 24)) @(posedge clk);
-            if (kind == 1 && !u_rob.atomic_values.exists(flag_write.seq)) continue;
-            if (done) break;
+            last = done;
+            if (!last && kind == 1 && !u_rob.atomic_values.exists(flag_write.seq)) continue;
             other_read(flag_pa, 8, seen);
             if (seen == flag_new) begin
               other_read(x_pa, 8, x_seen);
@@ -381,6 +383,7 @@ task automatic test_amo_order();
               flag_seen = 1;
               break;
             end
+            if (last) break;
           end
         end
         begin
