@@ -460,12 +460,13 @@ behind it:
   passes the barrier, and ``rl`` needs nothing further since every older load has committed.
 
 If the atomic has a recorded fault, it reports the fault at that point and touches nothing. Otherwise it raises
-``nonspec_req_o`` with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
+``nonspec_req_o``, also for an SC that will fail, since every SC clears the reservation, with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
 its first cache access or change the reservation. A flush that kills the atomic before the grant drops the request
 and leaves no state, since nothing was sent to the cache. Once granted it always finishes and reports.
 
 ``aq`` holds every younger load until the atomic's ``op_done``, as a fence with successor R does, so such a load
-writes back only after that report. Without ``aq`` younger loads run as usual, except that a load overlapping the
+writes back only after that report. A load with a poisoned base reads no memory and writes back at once, also
+behind a fence or an ``aq`` atomic. Without ``aq`` younger loads run as usual, except that a load overlapping the
 bytes of an older SC or AMO whose address is known is not forwarded from it and waits until the atomic has left the
 SQ after its commit. LR never holds a load. As for stores, younger loads are not checked against an atomic whose
 address comes later (no ordering check yet), so the testbench issues a load only after every older atomic to its
@@ -545,6 +546,10 @@ error is found after the grant: the atomic writes nothing, an LR sets no reserva
 
 SC and an ordering flush
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+A probe takes the line in the L1 when it writes the line's state in the control pipe, which is a few cycles before
+its ``PACK`` reaches the L2. An SC granted after that point fails, even if its ``op_done`` comes before the
+``PACK``.
 
 An SC at the ROB head may lose its reservation (a probe of its line) in the cycle in which a younger load is
 flushed for an ordering violation. The flush is from the younger load's index, so it never kills the SC. The SC's

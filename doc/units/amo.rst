@@ -21,9 +21,10 @@ operand with its poison, and whether the address and operand have arrived. The u
    * - ``IDLE``
      - wait until the SQ entry is an atomic at the ROB head with its address (and operand) in and older stores
        drained. A recorded address fault goes to ``FAULT``. A poisoned base or operand goes to ``FAULT`` with
-       cause 19. An SC without a matching reservation goes to ``DONE`` with result 1. Otherwise ``REQ``.
+       cause 19. Otherwise ``REQ``.
    * - ``REQ``
-     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``.
+     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``. An SC without
+       a matching reservation then clears it and goes to ``DONE`` with result 1, with no cache access.
    * - ``CACHE``
      - the cache port checks the line, acquires M on a miss, reads the word, and for AMO and SC writes it
    * - ``FAULT``
