@@ -460,8 +460,9 @@ behind it:
   passes the barrier, and ``rl`` needs nothing further since every older load has committed.
 
 If the atomic has a recorded fault, it reports the fault at that point and touches nothing. Otherwise it raises
-``nonspec_req_o``, also for an SC that will fail, since every SC clears the reservation, with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
-its first cache access or change the reservation. A flush that kills the atomic before the grant drops the request
+``nonspec_req_o`` with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
+its first cache access or change the reservation. This includes an SC without a matching reservation, because
+every SC clears the reservation. A flush that kills the atomic before the grant drops the request
 and leaves no state, since nothing was sent to the cache. Once granted it always finishes and reports.
 
 ``aq`` holds every younger load until the atomic's ``op_done``, as a fence with successor R does, so such a load
