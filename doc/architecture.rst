@@ -32,6 +32,9 @@ Units
        reset
    * - ``lcr_uncached``
      - I/O loads at the ROB head and committed I/O stores as uncached get and put messages
+   * - ``lcr_amo``, ``lcr_dc_amo``
+     - LR, SC and AMOs at the ROB head, reservation and AMO ALU, and their port into the cache on the drain lane's
+       check and RAM slots
    * - ``lcr_errlog``, ``lcr_sync``
      - error counts and first-error records over APB4, with the LSU reset synchronized into its domain
    * - ``lcr_sram_1p``, ``lcr_ecc_enc``, ``lcr_ecc_dec``
@@ -73,6 +76,7 @@ of its resources, its reset and what is not built yet:
 - ``units/sq_csb.rst``: store queue, forwarding, fences and the committed store buffer
 - ``units/dcache.rst``: the L1 data cache, hit path, control pipe, drain lane and miss path
 - ``units/uncached.rst``: uncached accesses
+- ``units/amo.rst``: atomics
 - ``units/errlog.rst``: the error log
 
 The coherence protocol and the rules its model check settled are in ``coherence.rst``.

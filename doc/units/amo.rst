@@ -9,8 +9,9 @@ drained, and no store can commit behind it, so the drain lane is idle for the wh
 Sequence
 --------
 
-The SQ shows its oldest uncommitted entry to the unit: operation, AMO function, size, ``aq``, physical address,
-operand with its poison, and whether the address and operand have arrived. The unit works through these states:
+The SQ shows its oldest uncommitted entry to the unit: operation, AMO function, size, physical address, operand
+with its poison, fault bit, and whether the address and operand have arrived. The ``aq`` hold of younger loads
+stays in the SQ. The unit works through these states:
 
 .. list-table::
    :header-rows: 1
@@ -19,51 +20,59 @@ operand with its poison, and whether the address and operand have arrived. The u
    * - State
      - Work
    * - ``IDLE``
-     - wait until the SQ entry is an atomic at the ROB head with its address (and operand) in and older stores
-       drained. A recorded address fault goes to ``FAULT``. A poisoned base or operand goes to ``FAULT`` with
-       cause 19. Otherwise ``REQ``.
+     - wait until the SQ entry is an atomic at the ROB head, not yet done, with its address in. An entry with a
+       recorded address fault goes to ``DONE`` at once, since the fault tracker already reports it. A poisoned
+       base or operand goes to ``FAULT``. Otherwise, once the operand is in and older stores have drained,
+       ``REQ``.
    * - ``REQ``
      - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``. An SC without
        a matching reservation then clears it and goes to ``DONE`` with result 1, with no cache access.
    * - ``CACHE``
      - the cache port checks the line, acquires M on a miss, reads the word, and for AMO and SC writes it
    * - ``FAULT``
-     - write the cause into the fault tracker's atomic port (not for address faults, which the store-address pipe
-       recorded), then report ``op_done`` with ``fault``
+     - record cause 19 for the fault tracker's atomic port, kept until a flush removes the atomic. Also entered
+       from ``CACHE`` when the word was uncorrectable.
    * - ``DONE``
-     - report ``op_done``, mark the SQ entry done so that loads held by ``aq`` go, and wait for the commit
+     - report ``op_done`` (with ``fault`` and ``poison`` after a fault), and mark the SQ entry done, so that loads
+       held by ``aq`` go and the entry is not started again before it commits
 
 Cache port
 ----------
 
 ``lcr_dc_amo`` sits inside ``lcr_dc``. It issues its tag check on the drain's check input of the control pipe and
-takes the result two cycles later. A miss has already requested the MSHR for M through the control pipe's miss
-output, as a drain miss does, so the port only waits for a miss-path event (fill, MSHR freed, retry, probe done)
-or at most 32 cycles and checks again. After a hit it pins the line, which joins the drain's pins in victim choice
-and in the probe hold, and issues the read on the drain read slot. The word arrives the cycle after the grant,
-is decoded in the next and combined in the one after, and the encoded word goes out on the drain write slot.
+takes the result two cycles later, while the drain lane sees neither. A miss has already requested the MSHR for M
+through the control pipe's miss output, as a drain miss does, so the port only waits for a miss-path event (fill,
+MSHR freed, retry, probe done) or at most 32 cycles and checks again. The post-grant hold counts the atomic as the
+drain that missed, so its repeated check is let through ahead of a waiting probe. After a hit the port pins the
+line. The pin joins the drain's pins in victim choice and in the probe hold, and it raises the drain's urgent flag
+when a probe waits. The word is read on the drain read slot and written on the drain write slot.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
-   * - Cycle
+   * - State
      - Work
-   * - C0 to C2
-     - tag check in the control pipe, E turns into M, miss to the MSHR
-   * - R0
-     - read request on the drain read slot, line pinned from here
-   * - R1
+   * - ``CHECK``, ``RESULT``
+     - tag check in C0 to C2, E turns into M, miss to the MSHR. An SC whose line is not in E or M ends here.
+   * - ``PARK``
+     - wait for a miss-path event or 32 cycles, then ``CHECK``
+   * - ``READ``
+     - read request on the drain read slot until granted, line pinned from here
+   * - ``DATA``
      - word out of the RAM, registered
-   * - R2
-     - SECDED decode, old value registered
-   * - R3
-     - AMO ALU on the old value and the operand, new word registered
-   * - W0
-     - encode and write request on the drain write slot, pin dropped after the grant
+   * - ``DECODE``
+     - SECDED decode, old value and uncorrectable flag registered
+   * - ``HELD``
+     - old value to ``lcr_amo``, which registers the new word (AMO ALU, SC operand) or a skip. The new word is
+       encoded and registered.
+   * - ``WRITE``
+     - write request on the drain write slot until granted. The pin drops with the grant.
 
-An LR ends at R2 and keeps its pin for ``LR_HOLD_CYCLES`` (64) more cycles. An SC skips the read. It is decided at
-W0: the write goes out only if the reservation is still valid, and otherwise the pin drops with no write.
+With no waits the pin lasts 6 cycles, from ``READ`` to ``WRITE``. Every atomic reads its word, so that a 4-byte
+SC can be merged and re-encoded, and an uncorrectable word is found before anything is written. An LR skips the
+write at ``HELD`` and keeps the line pinned for ``LR_HOLD_CYCLES`` (64) more cycles. An SC decides at ``HELD``: the
+write goes out only if the reservation is still valid and matches.
 
 Reservation
 -----------
@@ -75,6 +84,19 @@ cycle, as does an SC whose check finds the line gone. The LR hold is a counter t
 Holds
 -----
 
-The AMO hold runs from R0 to W0. Both slots are drain slots, which win over loads after one refused cycle and
-yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a fixed 64 cycles. A
-probe for a pinned line raises the drain's urgent flag, which applies to the atomic's slots too.
+The AMO hold runs from ``READ`` to ``WRITE``. Both slots are drain slots, which win over loads after one refused
+cycle and yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a counter of
+64 cycles in ``lcr_dc_amo``. It ends early at the result of the next atomic's tag check, which pins the line
+itself if it hit. A probe waiting on a held line blocks new tag checks of that line, except the SC's check while
+its LR's hold runs, so that the SC of a constrained loop is not locked out by the probe its own hold delays.
+
+Interfaces
+----------
+
+``lcr_amo`` reads the oldest uncommitted SQ entry (``atomic_*`` outputs of ``lcr_sq``) and marks it done with
+``atomic_done_i``. That sets the entry's done bit, which releases the load hold of an ``aq`` atomic as it does for
+fences, and wakes loads replaying with ``RP_FENCE``. The fault tracker takes the unit's own faults (cause 19 for a
+poisoned base or operand and an uncorrectable word) on its atomic port and shows the unit the recorded cause of
+the entry, so an address fault is only reported, not recorded again. ``op_done`` and the non-speculative request
+are shared with the fence logic of the SQ and with ``lcr_uncached``, and an assertion checks that two of them are
+never active together.
