@@ -100,7 +100,7 @@ module lcr_amo
   assign at_head = atomic_valid_i && atomic_rob_idx_i == rob_head_i && atomic_addr_valid_i;
   assign killed = flush_valid_i && rob_at_or_younger(atomic_rob_idx_i, flush_rob_idx_i, rob_head_i);
   assign operand_in = atomic_op_i == OP_LR || atomic_data_valid_i;
-  assign take = state_q == SEQ_IDLE && at_head && !killed && (atomic_fault_i || operand_in);
+  assign take = state_q == SEQ_IDLE && at_head && !killed && operand_in;
   assign start = take && !atomic_fault_i && !(atomic_op_i != OP_LR && atomic_poison_i) && stores_drained_i;
 
   // RESERVATION MATCH
