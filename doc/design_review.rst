@@ -91,16 +91,14 @@ yet built.
        store wait in the CSB. An SC or an uncached store does the same.
      - data corruption
      - AMOs, SCs and uncached stores wait until no older barrier remains in the SQ or the CSB.
-     - ``top_amo_order`` (``fence rw,w`` then a relaxed AMO or an SC, and AMO.rl, each with x held back by a slow
-       grant, against the L2 model's other hart). Its uncached-store round fails on the testbench's read of the
-       device flag and is listed as a known issue.
+     - ``top_amo_order`` (``fence rw,w`` then a relaxed AMOSWAP, an SC or an uncached store of a flag, and
+       ``amoswap.rl``, read through another hart), and the drain check at every atomic's ``op_done``
    * - R2-2
      - An interrupt flushes an AMO at the head after it wrote memory, so it runs twice.
      - data corruption
      - ``nonspec_req_o`` and ``nonspec_gnt_i``. Once granted, the ROB holds interrupts and flushes of that op.
-     - ``top_amo_interrupt`` (interrupt flushes from the head before and after the grant, each atomic checked to
-       run once), uncached loads in ``top_smoke``. ``top_amo_interrupt`` fails on a testbench check of
-       poisoned-base loads and is listed as a known issue.
+     - ``top_amo_interrupt`` (interrupts before and after the grant of AMOs, LRs and SCs), uncached loads in
+       ``top_smoke``
    * - R2-3
      - A vector load faults at element 5. With renamed destinations the trap restores the old mapping and elements
        0 to 4 are lost.

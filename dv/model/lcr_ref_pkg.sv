@@ -372,9 +372,8 @@ package lcr_ref_pkg;
     endfunction
 
     // ATOMICS
-    // LR sets the reservation, and an SC that matches it clears it. A mismatching SC fails without a grant and
-    // leaves it. Probes and evictions are not seen here, so the ROB model decides whether the line left the L1
-    // under the reservation.
+    // LR sets the reservation and every SC clears it. Probes and evictions are not seen here, so the ROB model
+    // decides whether the line left the L1 under the reservation.
     bit reservation_valid;
     longint unsigned reservation_pa;
     lcr_size_e reservation_size;
@@ -469,7 +468,7 @@ package lcr_ref_pkg;
           return;
         end
         K_SC: begin
-          if (reservation_matches(op, result)) reservation_valid = 0;
+          reservation_valid = 0;
           if (!sc_success) return;
           value = op.data;
         end

@@ -595,7 +595,7 @@ module lsu_rob
                     wb_i[p].poison,
                     wb_i[p].fault
                     ));
-            check_load_after_acquire(idx);
+            check_load_after_acquire(idx, wb_i[p]);
             entry.wb_done   = 1;
             entry.wb_data   = wb_i[p].data;
             entry.wb_poison = wb_i[p].poison;

@@ -13,9 +13,16 @@ bit atomic_drain_check = 1;  // every atomic must find older stores drained
 bit racy_words[longint unsigned];  // 8-byte words that other harts update too, checked by the test
 int guard_of[int];  // an op that runs only when this producer returned zero, as behind a branch
 bit guard_failed[int];
+// A probe clears the reservation when the L1 takes it, before its answer, so the testbench records that edge.
+longint unsigned probe_taken_edge[longint unsigned];
 
 function automatic longint unsigned left_edge(longint unsigned line);
   return line_left_edge.exists(line) ? line_left_edge[line] : 0;
+endfunction
+
+function automatic longint unsigned touched_edge(longint unsigned line);
+  longint unsigned taken = probe_taken_edge.exists(line) ? probe_taken_edge[line] : 0;
+  return (taken > left_edge(line)) ? taken : left_edge(line);
 endfunction
 
 // Result of a producer, live or committed: 1 when known
@@ -65,13 +72,20 @@ function automatic void resolve_data(rob_entry entry);
 endfunction
 
 // An acquire op holds younger loads until it is done.
-function automatic void check_load_after_acquire(rob_idx_t idx);
+// A load with a poisoned base reads no memory and may write back at once.
+function automatic void check_load_after_acquire(rob_idx_t idx, lcr_ld_wb_t wb);
+  if (rob[idx].poison_base) return;
   for (rob_idx_t i = head; i != idx; i++) begin
     rob_entry entry = rob[i];
     if (entry == null || entry.killed || !entry.op.is_atomic() || !entry.op.aq) continue;
     if (!entry.op_done)
       fail($sformatf(
-           "load %s wrote back before the older %s was done", rob[idx].op.text(), entry.op.text()));
+           "load %s wrote back (poison %b fault %b) before the older %s was done",
+           rob[idx].op.text(),
+           wb.poison,
+           wb.fault,
+           entry.op.text()
+           ));
   end
 endfunction
 
@@ -90,14 +104,12 @@ endfunction
 
 function automatic void atomic_done(rob_entry entry, rob_idx_t idx);
   ref_result_t expected = expected_of(entry);
-  bit sc_refused = entry.op.kind == K_SC && !op_done_i.fault && op_done_i.data == 1;
   check(!entry.op_done, $sformatf("second op done for %s", entry.op.text()));
   check(idx == head || idx == prev_head, $sformatf(
         "%s done as ROB %0d away from the head %0d", entry.op.text(), idx, head));
   check(entry.sta_issued && (entry.op.kind == K_LR || entry.std_issued), $sformatf(
         "%s done before its operands issued", entry.op.text()));
-  // An SC without a matching reservation fails without asking.
-  if (!op_done_i.fault && !sc_refused)
+  if (!op_done_i.fault)
     check(entry.nonspec_granted, $sformatf(
           "%s done without a non-speculative grant", entry.op.text()));
   if (op_done_i.fault)
@@ -113,7 +125,7 @@ function automatic void atomic_done(rob_entry entry, rob_idx_t idx);
   entry.op_data   = op_done_i.data;
   entry.op_poison = op_done_i.poison;
   entry.done_edge = cycle;
-  if (!expected.fault) entry.left_at_done = left_edge(expected.pa >> 6);
+  if (!expected.fault) entry.left_at_done = touched_edge(expected.pa >> 6);
 endfunction
 
 // Faults known at issue raise no non-speculative request.
@@ -193,8 +205,8 @@ function automatic void check_atomic(rob_entry entry);
 
   if (entry.op.kind == K_SC) begin
     bit matched = model.reservation_matches(entry.op, expected);
-    // The line leaving after the LR was done and before the SC's grant clears the reservation. Leaving
-    // while either op runs may or may not.
+    // The line leaving after the LR was done and before the SC's grant clears the reservation. A probe taken
+    // or the line leaving while either op runs may or may not.
     bit lost = entry.left_at_grant > reservation_done_edge;
     bit may_lose = entry.left_at_done > reservation_grant_edge;
     if (!matched || lost)

@@ -1,3 +1,8 @@
+// PROBES TAKEN BY THE L1
+always @(posedge clk)
+  if (rst_n && prb_valid && prb_ready)
+    u_rob.probe_taken_edge[longint'(prb.line)] = cycle;
+
 // ATOMIC PROGRAM STEPS
 // Atomics take their address from rs1 alone, so imm is zero.
 function automatic ref_op atomic_op(ref_kind_e kind, lcr_amo_e amo, longint unsigned va, int bytes,
@@ -53,12 +58,18 @@ task automatic other_read(longint unsigned pa, int bytes, output longint unsigne
   for (int b = 0; b < bytes; b++) value[8*b+:8] = l2_mem.read(pa + b);
 endtask
 
-// Read-modify-write by another hart: the line is taken from this L1 and changed while no acquire for it
-// is open, so the L2 serializes it against this hart's accesses.
+// Read-modify-write by another hart: the line is taken from this L1 and changed in one step before any
+// grant of it starts, so the L2 serializes it against this hart's accesses.
+// An acquire that this L1 sent right after its probe answer may be open, but its grant data is read only
+// when the grant starts, so the change is ordered ahead of that grant.
 task automatic take_line(longint unsigned line);
   forever begin
     probe_line(line, PRB_TO_I);
-    if (dir_state(line) == MESI_I && !acquire_open.exists(line) && !u_l2.probe_sent.exists(line))
+    if (dir_state(
+            line
+        ) == MESI_I && !u_l2.probe_sent.exists(
+            line
+        ) && !(u_l2.response_active && u_l2.current.line == line))
       break;
   end
 endtask
@@ -154,23 +165,28 @@ task automatic test_amo_lrsc();
   commit_width_pct = 100;
   x_line = pa_of(x) >> 6;
 
-  // Success, then failures without a reservation or with a different address or size
+  // Success, then failures without a reservation or with a different address or size. Every SC clears the
+  // reservation, and stores of this hart keep it.
   ops.push_back(lr(x, 8));
   ops.push_back(sc(x, 8, 64'h1111_2222_3333_4444));
   ops.push_back(sc(x, 8, 64'h5555));
   ops.push_back(lr(x + 8, 4));
   ops.push_back(sc(x + 8, 4, 64'hffff_ffff_8765_4321));
   ops.push_back(lr(x, 8));
-  ops.push_back(sc(x + 8, 8, 64'h6666));  // other address, not granted, reservation kept
-  ops.push_back(sc(x, 4, 64'h7777));  // other size, kept again
-  ops.push_back(sc(x, 8, 64'h8888));
-  ops.push_back(sc(x, 8, 64'h9999));  // cleared by the granted SC
+  ops.push_back(sc(x + 8, 8, 64'h6666));  // other address
+  ops.push_back(sc(x, 8, 64'h7777));
   ops.push_back(lr(x, 8));
-  void'(store(x + 16, 8, 64'h1234));  // own store keeps it
+  ops.push_back(sc(x, 4, 64'h8888));  // other size
+  ops.push_back(sc(x, 8, 64'h9999));
+  ops.push_back(lr(x, 8));
+  void'(store(x + 16, 8, 64'h1234));
+  void'(store(x, 8, 64'h4321));
   ops.push_back(sc(x, 8, 64'haaaa));
   ops.push_back(lr(x, 8));
   ops.push_back(lr(y, 8));  // replaces it
   ops.push_back(sc(x, 8, 64'hbbbb));
+  ops.push_back(lr(x, 4));
+  ops.push_back(lr(y, 8));
   ops.push_back(sc(y, 8, 64'hcccc));
   void'(load(x, 8, 0, -1, 0));
   void'(load(y, 8, 0, -1, 0));
@@ -179,12 +195,12 @@ task automatic test_amo_lrsc();
   expect_sc(ops[2], 1, "SC after SC");
   expect_sc(ops[4], 0, "LR.W then SC.W");
   expect_sc(ops[6], 1, "SC to another address");
-  expect_sc(ops[7], 1, "SC of another size");
-  expect_sc(ops[8], 0, "SC after two mismatching SCs");
-  expect_sc(ops[9], 1, "second SC");
-  expect_sc(ops[11], 0, "SC after an own store");
-  expect_sc(ops[14], 1, "SC after a later LR elsewhere");
-  expect_sc(ops[15], 0, "SC to the later LR");
+  expect_sc(ops[7], 1, "SC after an SC to another address");
+  expect_sc(ops[9], 1, "SC of another size");
+  expect_sc(ops[10], 1, "SC after an SC of another size");
+  expect_sc(ops[12], 0, "SC after own stores");
+  expect_sc(ops[15], 1, "SC after a later LR elsewhere");
+  expect_sc(ops[18], 0, "SC to the later of two LRs");
 
   // Probes to I and to S after the hold clear the reservation
   for (int round = 0; round < 4; round++) begin
@@ -260,6 +276,7 @@ task automatic test_amo_faults();
   map_sv39();
   mispredict_pct = 10;
   ue_lines[pa_of(ue_va)>>6] = 1;
+  u_apb.irq_allowed = 1;
   for (int round = 0; round < 2; round++) begin
     faulting.push_back(amo(AMO_ADD, x + 2, 4, 1));  // misaligned
     faulting.push_back(amo(AMO_SWAP, x + 4, 8, 1));
@@ -279,16 +296,16 @@ task automatic test_amo_faults();
     faulting.push_back(lr(FAULT_VA + 'h7010, 4));
     faulting.push_back(lr(FAULT_VA + 'h0008, 8));  // not mapped
     faulting.push_back(amo(AMO_MINU, FAULT_VA + 'h8008, 8, 0));  // walker page fault
-    // Poisoned base and operand
-    op = amo(AMO_ADD, x + 8, 8, 5);
-    op.base_poison = 1;
-    faulting.push_back(op);
-    op = amo(AMO_SWAP, x + 16, 8, 5);
-    op.data_poison = 1;
-    faulting.push_back(op);
-    op = sc(x + 24, 8, 5);
-    op.data_poison = 1;
-    faulting.push_back(op);
+    // Poisoned base and operand. Poison is sent on the first dispatch only, and any older trap dispatches
+    // the op again, so each one runs alone.
+    wait_idle("running faulting atomics");
+    for (int k = 0; k < 3; k++) begin
+      op = (k == 2) ? sc(x + 24, 8, 5) : amo(k ? AMO_SWAP : AMO_ADD, x + 8 + 8 * k, 8, 5);
+      if (k == 0) op.base_poison = 1;
+      else op.data_poison = 1;
+      faulting.push_back(op);
+      wait_idle("running a poisoned atomic");
+    end
     // Uncorrectable line
     faulting.push_back(amo(AMO_ADD, ue_va, 8, 1));
     faulting.push_back(lr(ue_va + 8, 8));
@@ -363,13 +380,16 @@ task automatic test_amo_order();
       fork
         begin
           // The SC's reservation must survive, so the other hart reads only after it is done.
-          // The last read comes after the program is done, so a new flag is seen at least there.
+          // Reads go on for a while after the program is done, because an uncached store is sent only
+          // after its commit, once older stores have left the store buffer.
+          longint unsigned done_edge = 0;
           forever begin
             longint unsigned seen;
             longint unsigned x_seen;
             bit last;
             repeat (urange(4, 24)) @(posedge clk);
-            last = done;
+            if (done && done_edge == 0) done_edge = cycle;
+            last = done && cycle > done_edge + 2000;
             if (!last && kind == 1 && !u_rob.atomic_values.exists(flag_write.seq)) continue;
             other_read(flag_pa, 8, seen);
             if (seen == flag_new) begin
