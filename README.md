@@ -43,12 +43,13 @@ Built and tested at the top level:
 - 32 KiB 8-way L1 with three tag copies, sixteen data sub-banks on ASAP7 SRAM macros and SECDED on data and tags.
 - Non-blocking miss path with 16 MSHRs, a write-back buffer, probes, MESI over the L2 link and the link reset.
 - Uncached accesses to I/O regions at the ROB head, with the non-speculative handshake.
+- LR/SC and AMOs (.W and .D, with aq and rl) performed in the L1 at the ROB head behind the non-speculative
+  handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
 - Error log with corrected and uncorrected counts over APB4.
 
 Not yet built, so these ports are tied idle: `vop_issue_*` (ready low), `vrf_rd_*` and `vrf_wr_*` (valid low) and
-`ordrep_*` (valid low). LR, SC and AMO operations are accepted at dispatch but not executed, so they never report
-on `op_done`. The known issues below list every missing feature.
+`ordrep_*` (valid low). The known issues below list every missing feature.
 
 See `doc/` for the specification (`interface.rst`), the microarchitecture (`architecture.rst` and `units/`), the
 coherence protocol (`coherence.rst`), the test plan (`verification.rst`) and the design review
@@ -113,8 +114,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
   `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
   buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
-- LR, SC and AMO operations are not executed and never complete. The non-speculative handshake serves uncached
-  loads only.
+- `top_amo_sc_ordrep` fails. It needs the store-load ordering check, which is not built, so no ordering flush
+  meets the SC's probe and its younger load keeps stale data. The SC's own outcome is specified.
+- An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
+  error log.
 - Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
 - A denied uncached put is ignored, and the poison of an uncached store is not sent.
 - Clean bytes that share a CSB entry with a poisoned store are reported poisoned.
