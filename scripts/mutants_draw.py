@@ -23,6 +23,7 @@ UNITS = {
     "lq": (("rtl/lcr_lq.sv", "rtl/lcr_replay.sv", "rtl/lcr_fault.sv"), 2, 3),
     "sq": (("rtl/lcr_sq*.sv", "rtl/lcr_csb*.sv"), 3, 2),
     "pipes": (("rtl/lcr_issue.sv", "rtl/lcr_agu.sv", "rtl/lcr_ldpipe.sv", "rtl/lcr_stpipe.sv"), 2, 3),
+    "atomics": (("rtl/lcr_amo.sv", "rtl/lcr_dc_amo.sv"), 1, 1),
 }
 
 # CATCHING TESTS
@@ -34,6 +35,8 @@ TESTS = (
     ("rtl/lcr_pm[pa].sv", "pmp_unit"),
     ("rtl/lcr_sq*.sv", "sq_csb_unit"),
     ("rtl/lcr_csb*.sv", "sq_csb_unit"),
+    ("rtl/lcr_amo.sv", "top_amo_interrupt"),
+    ("rtl/lcr_dc_amo.sv", "top_amo_lrsc"),
     ("rtl/*.sv", "top_random"),
 )
 ASAP7_TESTS = {"sram_1p": "sram_1p_asap7"}
