@@ -35,8 +35,8 @@ TESTS = (
     ("rtl/lcr_pm[pa].sv", "pmp_unit"),
     ("rtl/lcr_sq*.sv", "sq_csb_unit"),
     ("rtl/lcr_csb*.sv", "sq_csb_unit"),
-    ("rtl/lcr_amo.sv", "top_amo_interrupt"),
-    ("rtl/lcr_dc_amo.sv", "top_amo_lrsc"),
+    ("rtl/lcr_amo.sv", "top_amo_faults"),
+    ("rtl/lcr_dc_amo.sv", "top_random"),
     ("rtl/*.sv", "top_random"),
 )
 ASAP7_TESTS = {"sram_1p": "sram_1p_asap7"}
