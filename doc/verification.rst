@@ -373,7 +373,8 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults drawn with ``scripts/mutants_draw.py``, five or six
-per unit and about half in control logic, each with the test that must catch it. ``make mutants`` applies each to
+per unit and about half in control logic, each with the test that must catch it. The atomics unit, built after
+that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_amo``. ``make mutants`` applies each to
 a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
 in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 
