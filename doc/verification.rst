@@ -52,8 +52,8 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        can delay release-acks, hold back releases, delay its handling of probe answers so that a release
        overtakes them, and queue a probe to I at the last beat of every grant (probe-on-grant mode). It counts
        acquires per line. The atomics tests run other harts' AMOs and compare-and-swaps on its memory: the line
-       is first probed to I until this L1 holds it nowhere and has no acquire open for it, and the change is then
-       made in one step, so the L2 orders it against this hart.
+       is first probed to I, and the change is made in one step before any grant of the line starts, so the L2
+       orders it ahead of an acquire that this L1 sent after its probe answer.
    * - ``lsu_vrf``
      - Vector register file. Answers reads in order and applies writes. No vector operation is dispatched yet, so
        it only checks that both ports stay idle.
@@ -91,7 +91,7 @@ Atomics follow the interface specification's fault table: a poisoned base, then 
 (SC and AMO need R and W), then access faults (PMP, no region, I/O or no ``atomic``), then a poisoned operand. LR
 takes the load causes. The AMO functions are computed from the A extension, in 32 bits for .W with signed
 compares for MIN and MAX, and every result is sign-extended from a word. The model keeps one reservation (address
-and size of the last committed LR). An SC that matches it clears it, and one that does not leaves it. A line-crossing access raises address-misaligned with tval set
+and size of the last committed LR), and every SC clears it. A line-crossing access raises address-misaligned with tval set
 to the access address, ahead of translation. This is the unit's behavior today and a known limitation, since the
 architecture splits such accesses.
 
@@ -106,12 +106,13 @@ Checks at commit
 - An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
   reports once on ``op_done`` at the head, after its operands and after older stores have drained (the fence
   drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
-  ``nonspec_req_o``. A non-faulting atomic needs a grant first, except an SC that fails for want of a matching
-  reservation.
+  ``nonspec_req_o``. A non-faulting atomic needs a grant first.
 - An SC must fail when the model's reservation does not match, or when the line left this L1 (a probe answer or a
-  release) after the LR's ``op_done`` and before the SC's grant. It must succeed when the reservation matches and
-  the line has not left since the LR's grant. Otherwise both results are accepted and the model follows the result.
-- No load younger than an atomic with ``aq`` writes back before that atomic's ``op_done``.
+  release) after the LR's ``op_done`` and before the SC's grant. It must succeed when the reservation matches, the
+  L1 has taken no probe of the line and the line has not left since the LR's grant. Otherwise both results are
+  accepted and the model follows the result.
+- No load younger than an atomic with ``aq`` writes back before that atomic's ``op_done``, unless its base is
+  poisoned.
 
 Invariants
 ~~~~~~~~~~
@@ -169,6 +170,8 @@ Decisions where the specification is silent
 - The walker is in the LSU's reset domain and drops walks in flight when ``rst_ni`` is asserted.
 - A probe of a line in E or M by another hart's read in the atomics tests goes to S, while a line that this L1 is
   still acquiring is read from the L2 memory, because the L2 orders that read ahead of the grant.
+- ``top_amo_faults`` lets a poisoned base or operand reach the head on an atomic that runs alone, so that the
+  fault row of the specification is exercised. Elsewhere poison comes only behind a faulting load.
 - An aq atomic's ``op_done`` and a younger load's writeback in one cycle count as an error, since the load must
   write back after the report.
 - Check bytes on the link use the Hsiao (72,64) code of the data RAMs. Data bits 0 to 55 take the weight-3
@@ -278,8 +281,8 @@ Tests
        halves of a doubleword for .W with random bits above rs2's low word, random ``aq`` and ``rl``. Each AMO is
        followed by loads of the word and the doubleword. Old values, final memory, 900 AMOs committed.
    * - ``top_amo_lrsc``
-     - LR and SC success, SC without a reservation, with another address or size (kept), after an own store
-       (kept) and after a later LR elsewhere. SC after a probe to I or S that comes after the LR hold. A probe
+     - LR and SC success, SC without a reservation, with another address or size and the SC after it (every SC
+       clears the reservation), after own stores (kept), after a later LR elsewhere and to the later of two LRs. SC after a probe to I or S that comes after the LR hold. A probe
        sent at the LR's ``op_done`` must be answered 56 to 104 cycles later (the 64-cycle hold) and the SC after
        it fails. An LR and SC back to back with that probe waiting must succeed. SC after 23 loads to the set
        have evicted the line. Each SC result is checked directly as well.
