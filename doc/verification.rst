@@ -285,7 +285,7 @@ Tests
        clears the reservation), after own stores (kept), after a later LR elsewhere and to the later of two LRs. SC after a probe to I or S that comes after the LR hold. A probe
        sent at the LR's ``op_done`` must be answered 56 to 104 cycles later (the 64-cycle hold) and the SC after
        it fails. An LR and SC back to back with that probe waiting must succeed. SC after 23 loads to the set
-       have evicted the line. Each SC result is checked directly as well.
+       have evicted the line. SC after an LSU reset. Each SC result is checked directly as well.
    * - ``top_amo_faults``
      - Each row of the atomic fault table for LR, SC and AMO: misaligned, I/O region, read-only, A and D clear,
        user page, walker faults, no PMA region, PMP, unmapped, poisoned base and operand and an uncorrectable line
@@ -309,6 +309,10 @@ Tests
        that takes it 12 times by compare-and-swap, released by ``fence rw,w; sd`` or ``amoswap.rl``. A counter
        updated under the lock by plain load and store on both sides must count all 24, and this hart must never
        take the lock while the other holds it. Each acquisition has a 40,000-cycle watchdog.
+   * - ``top_amo_random``
+     - 600 atomics of every kind among the random traffic of ``top_random`` (probes, wrong paths, flushes of
+       real ops, reordered fills), with interrupts at 5% a cycle while an atomic waits at the head. The atomics
+       use words that other harts never write, so every old value and SC result is checked by the model.
    * - ``top_amo_sc_ordrep``
      - The corner case of the requirements: an SC at the head whose line is probed while a younger load of
        another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
@@ -392,8 +396,8 @@ Not yet covered
 ---------------
 
 - Vector operations have no tests, since the unit is not built. The VRF model only checks that its ports stay idle.
-- Atomics are not in the random tests, the reset tests or the Spike comparison. Wrong-path copies of atomics
-  are issued as loads or stores.
+- Atomics are not in ``top_random``, the reset tests or the Spike comparison, and ``top_amo_random`` keeps them
+  off the words that other harts write. Wrong-path copies of atomics are issued as loads or stores.
 - The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
   rounds read x through the other hart. For the SC form they read only after the SC committed, because a probe
   of the flag line would clear the reservation.

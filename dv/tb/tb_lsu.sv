@@ -1179,6 +1179,7 @@ module tb_lsu;
       "amo_counter": test_amo_counter();
       "amo_spinlock": test_amo_spinlock();
       "amo_sc_ordrep": test_amo_sc_ordrep();
+      "amo_random": test_amo_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();

@@ -263,6 +263,55 @@ task automatic test_amo_lrsc();
     wait_idle("SC after an eviction");
     expect_sc(first, 1, "SC after an eviction");
   end
+
+  // An LSU reset clears it, and an SC in the first cycles after the link comes back fails.
+  first = lr(x, 8);
+  wait_idle("LR before a reset");
+  pulse_lsu_reset(urange(2, 8));
+  model.reservation_valid = 0;
+  first = sc(x, 8, {$urandom, $urandom}, 0, 0, 0);
+  wait_idle("SC after a reset");
+  expect_sc(first, 1, "SC after an LSU reset");
+  drain_and_compare();
+endtask
+
+// Atomics among random traffic with probes, wrong paths, flushes and interrupts. The atomics use words of
+// lines that other harts never write, so every old value is exact.
+task automatic test_amo_random();
+  longint unsigned words[$];
+  map_sv39();
+  share_lines(6);
+  foreach (lines[i]) begin
+    if (shared_lines.exists(pa_of(lines[i]) >> 6)) continue;
+    for (int w = 0; w < 8; w++) words.push_back(lines[i] + 8 * w);
+  end
+  mispredict_pct = 8;
+  flush_real_pct = 1;
+  probe_pct = 3;
+  grant_jitter = 16;
+  u_rob.interrupt_pct = 5;
+  for (int n = 0; n < 600; n++) begin
+    longint unsigned va = words[urange(0, words.size()-1)];
+    int bytes = chance(50) ? 8 : 4;
+    if (bytes == 4) va += 4 * urange(0, 1);
+    random_ops(urange(1, 4));
+    case (urange(
+        0, 3
+    ))
+      0, 1:
+      void'(amo(lcr_amo_e'(urange(0, 8)), va, bytes, {$urandom, $urandom}, chance(30), chance(30)));
+      2: void'(lr(va, bytes, chance(30)));
+      default: void'(sc(va, bytes, {$urandom, $urandom}, 0, chance(30)));
+    endcase
+  end
+  wait_idle("random traffic with atomics");
+  mispredict_pct = 0;
+  flush_real_pct = 0;
+  u_rob.interrupt_pct = 0;
+  $display("atomics: %0d committed, %0d SCs failed, %0d interrupts before and %0d after a grant",
+           u_rob.atomics_committed, u_rob.sc_failures, u_rob.interrupts_before_grant,
+           u_rob.interrupts_after_grant);
+  check(u_rob.atomics_committed > 500, "fewer than 500 atomics committed");
   drain_and_compare();
 endtask
 

@@ -118,7 +118,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   meets the SC's probe and its younger load keeps stale data. The SC's own outcome is specified.
 - An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
   error log.
-- Atomics are not in the random, reset or Spike runs.
+- Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
 - Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
 - A denied uncached put is ignored, and the poison of an uncached store is not sent.
 - Clean bytes that share a CSB entry with a poisoned store are reported poisoned.
