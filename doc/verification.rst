@@ -335,6 +335,8 @@ These are SVA cover properties in ``lsu_cover`` on the LSU ports.
   ``PACK_DATA``, ``REL`` and ``REL_DATA``, a release-ack, the link-reset handshake and an acquire within 20 cycles
   of it.
 - Resets: a writeback while ``presetn_i`` is low.
+- Atomics (in ``tb_lsu_amo.svh``): an atomic done, an atomic faulted, a flush while a non-speculative request
+  waits, and a probe taken while one waits.
 
 Further top-level runs
 ----------------------

@@ -3,6 +3,18 @@ always @(posedge clk)
   if (rst_n && prb_valid && prb_ready)
     u_rob.probe_taken_edge[longint'(prb.line)] = cycle;
 
+// ATOMICS COVER POINTS
+cover_atomic_done :
+cover property (@(posedge clk) disable iff (!rst_n)
+    op_done_valid && op_done.kind == DONE_ATOMIC && !op_done.fault);
+cover_atomic_fault :
+cover property (@(posedge clk) disable iff (!rst_n)
+    op_done_valid && op_done.kind == DONE_ATOMIC && op_done.fault);
+cover_flush_at_request :
+cover property (@(posedge clk) disable iff (!rst_n) nonspec_req && flush_valid && !nonspec_gnt);
+cover_probe_at_request :
+cover property (@(posedge clk) disable iff (!rst_n) nonspec_req && prb_valid && prb_ready);
+
 // ATOMIC PROGRAM STEPS
 // Atomics take their address from rs1 alone, so imm is zero.
 function automatic ref_op atomic_op(ref_kind_e kind, lcr_amo_e amo, longint unsigned va, int bytes,
