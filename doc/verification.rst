@@ -26,17 +26,18 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        random. Commits up to four loads and two SQ operations a cycle in order, traps on the head fault report by
        flushing from the head and continuing with the next instruction, injects wrong-path operations and
        flushes them, flushes real operations at random and dispatches them again, answers ordering replays with
-       a flush, grants non-speculative requests after 0 to 6 cycles (a test can widen this) and sends SFENCE.VMA
-       at the head. When it commits SFENCE.VMA or
+       a flush, grants non-speculative requests and sends SFENCE.VMA at the head. When it commits SFENCE.VMA or
        FENCE.I it flushes from the next ROB index in the same cycle and dispatches the younger ops again. No
        group is taken in the cycle after a flush, and ``disp_ready_o`` must be low then. It predicts every LQ
        and SQ index and checks the wakeup, cancel and writeback protocol, the store and operation completions
-       and the head fault report. Atomics are dispatched with ``amo``, ``aq`` and ``rl``, issue their address
-       with ``imm`` zero and their operand on the store-data port. A store or SC can take its data from an
-       older load or atomic (its result plus a constant), and an op can be guarded by an older atomic's result
-       as if behind a branch, so it is flushed and skipped when that result is not zero. Interrupts can be
-       injected while an atomic waits at the head: before its grant the ROB flushes it and dispatches it again,
-       and after its grant it waits for the commit and flushes the younger ops.
+       and the head fault report.
+       Grants come 0 to 6 cycles after the request unless a test widens this. Atomics are dispatched with
+       ``amo``, ``aq`` and ``rl``, issue their address with ``imm`` zero and their operand on the store-data
+       port. A store or SC can take its data from an older load or atomic (its result plus a constant), and an
+       op can be guarded by an older atomic's result as if behind a branch, so it is flushed and skipped when
+       that result is not zero. Interrupts can be injected while an atomic waits at the head: before its grant
+       the ROB flushes it and dispatches it again, and after its grant it waits for the commit and flushes the
+       younger ops.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -91,9 +92,10 @@ Atomics follow the interface specification's fault table: a poisoned base, then 
 (SC and AMO need R and W), then access faults (PMP, no region, I/O or no ``atomic``), then a poisoned operand. LR
 takes the load causes. The AMO functions are computed from the A extension, in 32 bits for .W with signed
 compares for MIN and MAX, and every result is sign-extended from a word. The model keeps one reservation (address
-and size of the last committed LR), and every SC clears it. A line-crossing access raises address-misaligned with tval set
-to the access address, ahead of translation. This is the unit's behavior today and a known limitation, since the
-architecture splits such accesses.
+and size of the last committed LR), and every SC clears it.
+
+A line-crossing access raises address-misaligned with tval set to the access address, ahead of translation. This
+is the unit's behavior today and a known limitation, since the architecture splits such accesses.
 
 Checks at commit
 ~~~~~~~~~~~~~~~~
@@ -275,17 +277,17 @@ Tests
        the flag line inside it. Message passing with the other hart writing x and then flag while this hart runs
        ``ld flag; fence r,r; ld x``, where a new flag with an old x is an error. RVWMO forbids both outcomes
        through the fence rule of preserved program order.
-
    * - ``top_amo_alu``
      - Every AMO function in .W and .D over 0, 1, -1 and the signed and unsigned extremes of each width, both
        halves of a doubleword for .W with random bits above rs2's low word, random ``aq`` and ``rl``. Each AMO is
        followed by loads of the word and the doubleword. Old values, final memory, 900 AMOs committed.
    * - ``top_amo_lrsc``
      - LR and SC success, SC without a reservation, with another address or size and the SC after it (every SC
-       clears the reservation), after own stores (kept), after a later LR elsewhere and to the later of two LRs. SC after a probe to I or S that comes after the LR hold. A probe
-       sent at the LR's ``op_done`` must be answered 56 to 104 cycles later (the 64-cycle hold) and the SC after
-       it fails. An LR and SC back to back with that probe waiting must succeed. SC after 23 loads to the set
-       have evicted the line. SC after an LSU reset. Each SC result is checked directly as well.
+       clears the reservation), after own stores (kept), after a later LR elsewhere and to the later of two LRs. SC
+       after a probe to I or S that comes after the LR hold. A probe sent at the LR's ``op_done`` must be answered 56
+       to 104 cycles later (the 64-cycle hold) and the SC after it fails. An LR and SC back to back with that probe
+       waiting must succeed. SC after 23 loads to the set have evicted the line. SC after an LSU reset. Each SC result
+       is checked directly as well.
    * - ``top_amo_faults``
      - Each row of the atomic fault table for LR, SC and AMO: misaligned, I/O region, read-only, A and D clear,
        user page, walker faults, no PMA region, PMP, unmapped, poisoned base and operand and an uncorrectable line
@@ -318,6 +320,7 @@ Tests
        another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
        refetched load of its bytes are checked by the model. The test fails unless an ordering replay came within
        8 cycles of the probe in some round.
+
 
 Cover points
 ------------
@@ -397,7 +400,8 @@ only that run, so a failure on the other simulator still fails the suite. The RE
 Not yet covered
 ---------------
 
-- Vector operations have no tests, since the unit is not built. The VRF model only checks that its ports stay idle.
+- Vector operations have no tests, since the unit is not built. The VRF model only checks that its ports stay
+  idle.
 - Atomics are not in ``top_random``, the reset tests or the Spike comparison, and ``top_amo_random`` keeps them
   off the words that other harts write. Wrong-path copies of atomics are issued as loads or stores.
 - The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
@@ -412,11 +416,11 @@ Not yet covered
 - The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
   the CSB. The litmus rounds and final memory cover that case only in part.
 - Line-crossing accesses are expected to trap, so the split path is not tested.
-- A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have no
-  directed sequence. The LR hold is measured in ``top_amo_lrsc``.
+- A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have
+  no directed sequence. The LR hold is measured in ``top_amo_lrsc``.
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
 - Correctable-error latency and the DR-04 scenario have no test yet.
 - Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
-  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
-  another line of the set).
+  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a
+  double-bit error in one tag copy while the line is dirty, with a wrong-path load of another line of the set).
