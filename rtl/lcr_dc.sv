@@ -112,6 +112,7 @@ module lcr_dc
   logic [VICTIM_PORTS-1:0][SET_W-1:0] victim_set;
   logic [VICTIM_PORTS-1:0][WAYS-1:0] victim_block;
   logic [VICTIM_PORTS-1:0][WAYS-1:0] reserved;
+  logic [WAYS-1:0] upgrade_reserved;
   logic [VICTIM_PORTS-1:0] victim_valid;
   logic [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way;
   lcr_mesi_e [VICTIM_PORTS-1:0] victim_state;
@@ -406,7 +407,7 @@ module lcr_dc
   // The way of an upgrade is checked in C2 against the reservations and against the misses in the
   // allocation stage, which are the only ones that can reserve it before C3.
   always_comb begin
-    upgrade_way_free = !reserved[CTRL_PORT][miss_way];
+    upgrade_way_free = !upgrade_reserved[miss_way];
     for (int cand = 0; cand < VICTIM_PORTS; cand++) begin
       if (cand_valid_q[cand] && cand_line_q[cand][SET_W-1:0] == c2_set &&
           cand_taken_way[cand] == miss_way) begin
@@ -727,6 +728,8 @@ module lcr_dc
       .miss_way_free_i   (cand_way_free_q),
       .query_set_i       (victim_set),
       .reserved_o        (reserved),
+      .upgrade_line_i    (miss_line),
+      .upgrade_reserved_o(upgrade_reserved),
       .alloc_block_i     (alloc_block),
       .victim_valid_i    (cand_victim_valid_q),
       .victim_way_i      (cand_victim_way_q),

@@ -5,6 +5,7 @@ module lcr_dc_mshr
     parameter  int unsigned FILL_DEPTH   = 4,
     parameter  int unsigned HOLDS        = 16,
     parameter  int unsigned HOLD_CYCLES  = 32,
+    parameter  int unsigned HOLD_AGE     = 256,
     localparam int unsigned VICTIM_PORTS = LD_PIPES + 1
 ) (
     input logic clk_i,
@@ -29,6 +30,8 @@ module lcr_dc_mshr
     // VICTIMS, one port per load pipe and one for the control pipe
     input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,     // L2 and C2 choice
     output logic      [VICTIM_PORTS-1:0][ WAYS-1:0] reserved_o,
+    input  logic      [ LINE_ADDR_W-1:0]            upgrade_line_i,  // C2 line of the control pipe
+    output logic      [        WAYS-1:0]            upgrade_reserved_o,
     input  logic      [VICTIM_PORTS-1:0][ WAYS-1:0] alloc_block_i,   // L3 and C3 recheck
     input  logic      [VICTIM_PORTS-1:0]            victim_valid_i,
     input  logic      [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_i,
@@ -100,6 +103,7 @@ module lcr_dc_mshr
   localparam int unsigned ACQ_CNT_W = $clog2(MSHR_NUM + 1);
   localparam int unsigned HOLD_W = $clog2(HOLDS);
   localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
+  localparam int unsigned AGE_W = $clog2(HOLD_AGE);
   localparam int unsigned CTRL_PORT = LD_PIPES;
 
   typedef struct packed {
@@ -128,6 +132,7 @@ module lcr_dc_mshr
     logic                   load_wait;
     logic                   drain_wait;
     logic [TIMER_W-1:0]     timer;
+    logic [AGE_W-1:0]       age;
   } hold_t;
 
   function automatic logic victim_ok(logic valid, lcr_mesi_e state, logic slot_ok, logic buf_ok);
@@ -244,10 +249,12 @@ module lcr_dc_mshr
   // need no second look, because the victim masks already held the ways that this stage could
   // reserve. They are checked by assertions only.
   logic [VICTIM_PORTS-1:0][WAYS-1:0] alloc_reserved;
+  logic [WAYS-1:0] upgrade_alloc_reserved;  // assertions only, the holds of other lines
   logic [VICTIM_PORTS-1:0] victim_fresh;
   logic [LD_PIPES-1:0] victim_lost;
 
   always_comb begin
+    upgrade_alloc_reserved = '0;
     for (int port = 0; port < VICTIM_PORTS; port++) begin
       alloc_reserved[port] = '0;
       for (int index = 0; index < MSHR_NUM; index++) begin
@@ -264,6 +271,25 @@ module lcr_dc_mshr
       for (int index = 0; index < HOLDS; index++) begin
         if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
           alloc_reserved[port][hold_q[index].way] = 1'b1;
+        end
+      end
+      if (port == CTRL_PORT) begin
+        upgrade_alloc_reserved = alloc_reserved[port];
+        for (int index = 0; index < HOLDS; index++) begin
+          if (hold_valid_q[index] && hold_q[index].line == req_line[port]) begin
+            upgrade_alloc_reserved[hold_q[index].way] = 1'b0;
+          end
+        end
+        for (int index = 0; index < MSHR_NUM; index++) begin
+          if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+            upgrade_alloc_reserved[entry_q[index].way] = 1'b1;
+          end
+        end
+        for (int index = 0; index < FILL_DEPTH; index++) begin
+          if (fill_valid_q[index] && !fill_written_q[index] &&
+              fill_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+            upgrade_alloc_reserved[fill_q[index].way] = 1'b1;
+          end
         end
       end
       victim_fresh[port] = !alloc_block_i[port][victim_way_i[port]] &&
@@ -295,6 +321,29 @@ module lcr_dc_mshr
         if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[port]) begin
           reserved_o[port][hold_q[index].way] = 1'b1;
         end
+      end
+    end
+  end
+
+  // An upgrade keeps its line in its way, so a hold on that same line does not block it. Without this
+  // exception a drain that must upgrade a line held for flushed loads would retry until the hold ends.
+  always_comb begin
+    upgrade_reserved_o = '0;
+    for (int index = 0; index < MSHR_NUM; index++) begin
+      if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT]) begin
+        upgrade_reserved_o[entry_q[index].way] = 1'b1;
+      end
+    end
+    for (int index = 0; index < FILL_DEPTH; index++) begin
+      if (fill_valid_q[index] && !fill_written_q[index] &&
+          fill_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT]) begin
+        upgrade_reserved_o[fill_q[index].way] = 1'b1;
+      end
+    end
+    for (int index = 0; index < HOLDS; index++) begin
+      if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT] &&
+          hold_q[index].line != upgrade_line_i) begin
+        upgrade_reserved_o[hold_q[index].way] = 1'b1;
       end
     end
   end
@@ -649,12 +698,15 @@ module lcr_dc_mshr
   // POST-GRANT HOLD
   // A filled line that some op waits for holds probes until a load hits it and, for a drain
   // miss, until the drain's tag check hits it. The timer counts only cycles in which a probe
-  // waits for the line. With every entry taken, a new hold replaces the oldest one.
+  // waits for the line. With every entry taken, a new hold replaces the oldest one. A hold whose
+  // ops were all flushed would otherwise keep its way out of victim choice until it is replaced,
+  // so every hold also ends HOLD_AGE cycles after its fill.
   logic hold_new;
   logic [HOLDS-1:0] hold_load_wait;
   logic [HOLDS-1:0] hold_drain_wait;
   logic [HOLDS-1:0] hold_probed;
   logic [HOLDS-1:0] hold_expired;
+  logic [HOLDS-1:0] hold_aged;
   logic [HOLDS-1:0] hold_finish;
 
   logic done_load_waiter;
@@ -684,8 +736,10 @@ module lcr_dc_mshr
             drain_hit_way_i == hold_q[index].way);
       hold_probed[index] = probe_wait_i && probe_line_i == hold_q[index].line;
       hold_expired[index] = hold_probed[index] && hold_q[index].timer == TIMER_W'(HOLD_CYCLES - 1);
+      hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
       hold_finish[index] = hold_valid_q[index] &&
-          (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index]);
+          (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
+           hold_aged[index]);
     end
   end
 
@@ -703,6 +757,9 @@ module lcr_dc_mshr
         if (hold_probed[index]) begin
           hold_q[index].timer <= hold_q[index].timer + TIMER_W'(1);
         end
+        if (hold_valid_q[index] && !hold_aged[index]) begin
+          hold_q[index].age <= hold_q[index].age + AGE_W'(1);
+        end
         if (hold_finish[index]) begin
           hold_valid_q[index] <= 1'b0;
         end
@@ -714,6 +771,7 @@ module lcr_dc_mshr
         hold_q[hold_ptr_q].load_wait <= done_load_waiter;
         hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
         hold_q[hold_ptr_q].timer <= '0;
+        hold_q[hold_ptr_q].age <= '0;
         hold_ptr_q <= hold_ptr_q + HOLD_W'(1);
       end
     end
@@ -752,9 +810,10 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_alloc_free, slot_alloc[0] |-> !valid_q[slot_id[0]])
   `LCR_ASSERT(a_victim_unreserved_0, alloc[0] |-> !alloc_reserved[0][victim_way_i[0]])
   `LCR_ASSERT(a_victim_unreserved_1, alloc[1] |-> !alloc_reserved[1][victim_way_i[1]])
-  `LCR_ASSERT(
-      a_way_unreserved_ctrl,
-      ctrl_alloc |-> !alloc_reserved[CTRL_PORT][ctrl_upgrade?miss_way_i : victim_way_i[CTRL_PORT]])
+  `LCR_ASSERT(a_way_unreserved_ctrl,
+              ctrl_alloc && !ctrl_upgrade |-> !alloc_reserved[CTRL_PORT][victim_way_i[CTRL_PORT]])
+  `LCR_ASSERT(a_way_unreserved_upgrade,
+              ctrl_alloc && ctrl_upgrade |-> !upgrade_alloc_reserved[miss_way_i])
   `LCR_ASSERT(a_alloc_free_1, slot_alloc[1] |-> !valid_q[slot_id[1]])
   `LCR_ASSERT(a_alloc_distinct, slot_alloc == 2'b11 |-> slot_id[0] != slot_id[1])
   `LCR_ASSERT(a_alloc_lines_differ,
@@ -794,5 +853,7 @@ module lcr_dc_mshr
   `LCR_COVER(c_miss_under_hold, ld_miss_i[0] && link_up_i && probe_wait_i && probe_held_o)
   `LCR_COVER(c_hold_expires, hold_expired != '0)
   `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
+  `LCR_COVER(c_hold_aged, (hold_valid_q & hold_aged) != '0)
+  `LCR_COVER(c_upgrade_past_own_hold, upgrade_reserved_o != reserved_o[CTRL_PORT])
 
 endmodule

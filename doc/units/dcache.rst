@@ -359,8 +359,15 @@ While a probe waits on a held line, no miss is taken at all (no allocation and n
 line starts unless the drain is the op the hold waits for.
 
 Note that the load part ends with any load hit on the line, not with the replay of each waiting load. A waiting
-load that is flushed therefore cannot hold the line. When all 16 tracker entries are in use, a new hold replaces
-the oldest one, which then ends early.
+load that is flushed therefore cannot hold the line against probes for more than the probe bound. When all 16
+tracker entries are in use, a new hold replaces the oldest one, which then ends early.
+
+A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
+ends 256 cycles after its fill (``HOLD_AGE``), so that its way returns to victim choice. The way of an upgrade
+(a drain miss on a line in S) is checked against MSHRs, unwritten fills and the holds of other lines only. A hold on
+the upgrade's own line does not block it, because the upgrade keeps the line in its way. Before this rule, a drain
+that had to upgrade a line held for flushed loads retried for as long as the hold lasted, and with no probe for the
+line that was forever (``top_random_fast_1`` under the Verilator seed hung at its final fence).
 
 Write-back buffer
 ^^^^^^^^^^^^^^^^^
