@@ -459,7 +459,9 @@ behind it:
   drained" as for fences). This applies to every atomic, so a relaxed AMO or SC behind ``FENCE RW,W`` never
   passes the barrier, and ``rl`` needs nothing further since every older load has committed.
 
-If the atomic has a recorded fault, it reports the fault at that point and touches nothing. Otherwise it raises
+An atomic with a fault found at address issue, a poisoned base or a poisoned operand touches nothing. It reports
+``op_done`` with ``fault`` once it is the head with its address and operand in, without waiting for older stores,
+and the head fault report shows its cause while it is the head. Any other atomic raises
 ``nonspec_req_o`` with its ROB index and holds it until ``nonspec_gnt_i``, and only after the grant does it make
 its first cache access or change the reservation. This includes an SC without a matching reservation, because
 every SC clears the reservation. A flush that kills the atomic before the grant drops the request
