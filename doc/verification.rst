@@ -297,7 +297,8 @@ Tests
      - Loads behind ``aq`` AMOs and LRs. Then the R2-1 release sequence as a litmus test, six rounds each:
        ``sd x; fence rw,w`` then a relaxed AMOSWAP or an SC of the flag, ``sd x; amoswap.rl flag``, and ``sd x;
        fence rw,w`` then an uncached store of the flag. x starts outside the L1 with 200-cycle grants, and the
-       flag line is in M. Another hart polls the flag and, once it is new, must read the new x.
+       flag line is in M. Another hart polls the flag and, once it is new, must read the new x. It also reads x
+       at the atomic's ``op_done``, which comes after the flag write.
    * - ``top_amo_interrupt``
      - R2-2. 300 random atomics, LR/SC pairs, loads and stores with interrupts at 25% a cycle while an atomic
        waits at the head and grants after 0 to 12 cycles, plus wrong paths. Fails unless interrupts came both
@@ -405,8 +406,8 @@ Not yet covered
 - Atomics are not in ``top_random``, the reset tests or the Spike comparison, and ``top_amo_random`` keeps them
   off the words that other harts write. Wrong-path copies of atomics are issued as loads or stores.
 - The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
-  rounds read x through the other hart. For the SC form they read only after the SC committed, because a probe
-  of the flag line would clear the reservation.
+  rounds also read x through the other hart. In the SC form the flag is polled only after the SC committed,
+  because a probe of the flag line would clear the reservation.
 - ``top_amo_sc_ordrep`` needs the ordering check. Until it exists no ordering replay comes and the test fails.
 - Spike commit logs are not used. The reference model is the only source of expected values.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of

@@ -439,6 +439,21 @@ task automatic test_amo_order();
         default: flag_write = store(flag_va, 8, flag_new, 1, 0);
       endcase
       fork
+        // x must be visible to the other hart once the atomic has written the flag, which is before its
+        // op_done. Reading x does not touch the flag line, so an SC keeps its reservation.
+        if (kind != 3) begin
+          longint unsigned x_seen;
+          @(posedge clk iff (op_done_valid && op_done.kind == DONE_ATOMIC));
+          if (!op_done.fault && !(kind == 1 && op_done.data != 0)) begin
+            other_read(x_pa, 8, x_seen);
+            check(x_seen == x_new, $sformatf(
+                  "release kind %0d round %0d: x read at the atomic's op_done is old %h",
+                  kind,
+                  round,
+                  x_seen
+                  ));
+          end
+        end
         begin
           // The SC's reservation must survive, so the other hart reads only after it is done.
           // Reads go on for a while after the program is done, because an uncached store is sent only
