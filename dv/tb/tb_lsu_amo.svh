@@ -575,7 +575,7 @@ task automatic test_amo_counter();
   fork
     for (int n = 0; n < OTHER_HARTS; n++) begin
       longint unsigned old;
-      repeat (urange(0, 60)) @(posedge clk);
+      repeat (urange(0, 12)) @(posedge clk);
       other_rmw(counter_pa, 8, AMO_ADD, 1, 0, old);
       olds_d.push_back(old);
       other_rmw(counter_pa + 8, 4, AMO_ADD, 3, 0, old);
@@ -635,7 +635,7 @@ task automatic test_amo_spinlock();
     // The other hart
     while (other_done < OTHER_HARTS) begin
       longint unsigned old;
-      repeat (urange(0, 40)) @(posedge clk);
+      repeat (urange(0, 4)) @(posedge clk);
       other_cas(lock_pa, 0, 2, old);
       if (old != 0) continue;
       other_holds = 1;
