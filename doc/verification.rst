@@ -106,8 +106,8 @@ Checks at commit
   uncorrectable error, a hardware error with tval set to the access address is also accepted.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
 - An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
-  reports once on ``op_done`` at the head, after its operands and after older stores have drained (the fence
-  drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
+  reports once on ``op_done`` at the head, after its operands and, unless it faulted, after older stores have
+  drained (the fence drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
   ``nonspec_req_o``. A non-faulting atomic needs a grant first.
 - An SC must fail when the model's reservation does not match, or when the line left this L1 (a probe answer or a
   release) after the LR's ``op_done`` and before the SC's grant. It must succeed when the reservation matches, the

@@ -119,7 +119,8 @@ function automatic void atomic_done(rob_entry entry, rob_idx_t idx);
           op_done_i.poison,
           op_done_i.data
           ));
-  if (atomic_drain_check) check_drained(entry.op.text());
+  // A faulted atomic reports without waiting for older stores.
+  if (atomic_drain_check && !op_done_i.fault) check_drained(entry.op.text());
   entry.op_done   = 1;
   entry.op_fault  = op_done_i.fault;
   entry.op_data   = op_done_i.data;
