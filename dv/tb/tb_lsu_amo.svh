@@ -439,6 +439,21 @@ task automatic test_amo_order();
         default: flag_write = store(flag_va, 8, flag_new, 1, 0);
       endcase
       fork
+        // x must be visible to the other hart once the atomic has written the flag, which is before its
+        // op_done. Reading x does not touch the flag line, so an SC keeps its reservation.
+        if (kind != 3) begin
+          longint unsigned x_seen;
+          @(posedge clk iff (op_done_valid && op_done.kind == DONE_ATOMIC));
+          if (!op_done.fault && !(kind == 1 && op_done.data != 0)) begin
+            other_read(x_pa, 8, x_seen);
+            check(x_seen == x_new, $sformatf(
+                  "release kind %0d round %0d: x read at the atomic's op_done is old %h",
+                  kind,
+                  round,
+                  x_seen
+                  ));
+          end
+        end
         begin
           // The SC's reservation must survive, so the other hart reads only after it is done.
           // Reads go on for a while after the program is done, because an uncached store is sent only
@@ -560,7 +575,7 @@ task automatic test_amo_counter();
   fork
     for (int n = 0; n < OTHER_HARTS; n++) begin
       longint unsigned old;
-      repeat (urange(0, 60)) @(posedge clk);
+      repeat (urange(0, 12)) @(posedge clk);
       other_rmw(counter_pa, 8, AMO_ADD, 1, 0, old);
       olds_d.push_back(old);
       other_rmw(counter_pa + 8, 4, AMO_ADD, 3, 0, old);
@@ -620,7 +635,7 @@ task automatic test_amo_spinlock();
     // The other hart
     while (other_done < OTHER_HARTS) begin
       longint unsigned old;
-      repeat (urange(0, 40)) @(posedge clk);
+      repeat (urange(0, 4)) @(posedge clk);
       other_cas(lock_pa, 0, 2, old);
       if (old != 0) continue;
       other_holds = 1;
