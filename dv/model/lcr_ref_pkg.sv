@@ -11,7 +11,9 @@ package lcr_ref_pkg;
     K_SFENCE,
     K_LR,
     K_SC,
-    K_AMO
+    K_AMO,
+    K_VLOAD,
+    K_VSTORE
   } ref_kind_e;
 
   class ref_op;
@@ -516,5 +518,7 @@ package lcr_ref_pkg;
       return 0;
     endfunction
   endclass
+
+  `include "lcr_ref_vec.svh"
 
 endpackage

@@ -1,7 +1,9 @@
 -f rtl/lcr_lsu.f
 +incdir+dv/tb
++incdir+dv/model
 dv/model/lcr_ref_pkg.sv
 dv/tb/lsu_tb_pkg.sv
+dv/tb/lsu_vec_pkg.sv
 dv/tb/lsu_hs_check.sv
 dv/tb/lsu_rob.sv
 dv/tb/lsu_walker.sv

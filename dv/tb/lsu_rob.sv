@@ -3,6 +3,7 @@ module lsu_rob
   import lcr_pkg::*;
   import lcr_ref_pkg::*;
   import lsu_tb_pkg::*;
+  import lsu_vec_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,9 @@ module lsu_rob
     output logic                          std_valid_o,
     input  logic                          std_ready_i,
     output lcr_std_issue_t                std_o,
+    output logic                          vop_valid_o,
+    input  logic                          vop_ready_i,
+    output lcr_vop_issue_t                vop_o,
 
     input logic       [LD_PIPES-1:0] wakeup_valid_i,
     input rob_idx_t   [LD_PIPES-1:0] wakeup_rob_idx_i,
@@ -60,6 +64,7 @@ module lsu_rob
   localparam int ROB_LIMIT = 224;  // live entries, kept below 256 so ages stay unambiguous
 
   // ENTRIES
+  typedef class rob_vinfo;
   class rob_entry;
     int unsigned inst;
     ref_op op;
@@ -95,6 +100,7 @@ module lsu_rob
     longint unsigned left_at_grant;  // last edge the reserved line left the L1, seen at the grant
     longint unsigned left_at_done;
     bit interrupt_waiting;
+    rob_vinfo vec;
   endclass
 
   typedef struct {
@@ -158,12 +164,14 @@ module lsu_rob
   // Committed store lines awaiting their drain, with the edge of the last store
   longint unsigned pending_lines[longint unsigned];
 
+  `include "lsu_rob_vec.svh"
+
   function automatic bit is_lq_kind(ref_kind_e kind);
-    return kind == K_LOAD;
+    return kind == K_LOAD || kind == K_VLOAD;
   endfunction
 
   function automatic bit is_sq_kind(ref_kind_e kind);
-    return kind inside {K_STORE, K_FENCE, K_LR, K_SC, K_AMO};
+    return kind inside {K_STORE, K_FENCE, K_LR, K_SC, K_AMO, K_VSTORE};
   endfunction
 
   function automatic int live_count();
@@ -202,9 +210,11 @@ module lsu_rob
     int oldest_lq = -1;
     int oldest_sq = -1;
     int oldest_seq = -1;
+    rob_entry killed_entries[$];
     for (rob_idx_t i = idx; i != tail; i++) begin
       rob_entry entry = rob[i];
       if (entry == null || entry.killed) continue;
+      killed_entries.push_back(entry);
       entry.killed = 1;
       entry.kill_edge = cycle;
       if (entry.is_lq) begin
@@ -217,6 +227,7 @@ module lsu_rob
     if (oldest_lq >= 0) lq_tail = oldest_lq;
     if (oldest_sq >= 0) sq_tail = oldest_sq;
     if (oldest_seq >= 0) next_seq = oldest_seq;
+    vec_kill(killed_entries);
     tail = idx;
     for (int p = 0; p < LD_PIPES; p++)
     if (ld_offer[p] != null && ld_offer[p].killed) ld_offer[p] = null;
@@ -289,6 +300,7 @@ module lsu_rob
   // DISPATCH GROUP
   function automatic lcr_disp_t disp_fields(rob_entry entry, rob_idx_t idx);
     lcr_disp_t disp = '0;
+    if (entry.vec != null) return vec_disp_fields(entry, idx);
     disp.valid = 1;
     disp.rob_idx = idx;
     disp.size = entry.op.size;
@@ -344,6 +356,7 @@ module lsu_rob
     while (slot < DISPATCH_W) begin
       ref_op op;
       rob_entry entry;
+      rob_vinfo vinfo = null;
       if (!chance(disp_slot_pct)) begin
         slot++;
         continue;
@@ -354,12 +367,23 @@ module lsu_rob
       else op = null;
       if (op == null) break;
       if (live_count() + group_entries.size() + op.gap + 2 > ROB_LIMIT) break;
+      // One vector op closes the group, so its rename sees no other allocation.
+      if (vec_kind(op.kind)) begin
+        ref_vop vop;
+        void'($cast(vop, op));
+        vinfo = vec_prepare(vop);
+        if (vinfo == null) begin
+          vrename_stalls++;
+          break;
+        end
+      end
       for (int g = 0; g < op.gap; g++) begin
         ref_op nop = new();
         group_entries.push_back(new_entry(nop, wrong));
         idx++;
       end
       entry = new_entry(op, wrong);
+      if (vinfo != null) entry.vec = vinfo;
       group_entries.push_back(entry);
       if (op.kind == K_SFENCE) begin
         // SFENCE.VMA takes a ROB index but no dispatch slot, and closes the group.
@@ -371,6 +395,7 @@ module lsu_rob
       idx++;
       if (!wrong) seq++;
       slot++;
+      if (entry.vec != null) break;
     end
     if (group_entries.size() == 0) return;
     group_valid = 1;
@@ -396,7 +421,7 @@ module lsu_rob
       // An offer is driven in the cycle after its pick, so one edge after acceptance is issue in dispatch + 2.
       entry.ready_edge = cycle + ((entry.op.issue_delay >= 1) ? entry.op.issue_delay :
                                   (entry.op.issue_delay == 0) ? 1 : urange(1, issue_delay_max));
-      if (entry.op.kind inside {K_LOAD, K_STORE, K_FENCE, K_LR, K_SC, K_AMO}) begin
+      if (entry.op.kind inside {K_LOAD, K_STORE, K_FENCE, K_LR, K_SC, K_AMO, K_VLOAD, K_VSTORE}) begin
         while (!group_disp[slot].valid) slot++;
         check(group_disp[slot].rob_idx == idx, "dispatch slot bookkeeping");
         slot++;
@@ -420,6 +445,7 @@ module lsu_rob
         dispatch_count[entry.op.seq] = dispatch_count.exists(entry.op.seq) ?
             dispatch_count[entry.op.seq] + 1 : 1;
       end
+      if (entry.vec != null) vec_accept(entry);
       rob[idx] = entry;
       idx++;
     end
@@ -521,6 +547,11 @@ module lsu_rob
     if (std_valid_o && std_ready_i && std_offer != null) begin
       std_offer.std_issued = 1;
       std_offer = null;
+    end
+    if (vop_valid_o && vop_ready_i && vop_offer != null) begin
+      vop_offer.vec.issued = 1;
+      vop_offer.issue_edge = cycle;
+      vop_offer = null;
     end
   endfunction
 
@@ -647,7 +678,8 @@ module lsu_rob
     if (op_done_valid_i) begin
       rob_idx_t idx = op_done_i.rob_idx;
       int state = entry_state(idx, "op done");
-      if (state == 1) begin
+      if (state == 1 && rob[idx].vec != null) vec_done(rob[idx], op_done_i);
+      else if (state == 1) begin
         rob_entry entry = rob[idx];
         if (entry.op.is_atomic() && op_done_i.kind == DONE_ATOMIC) atomic_done(entry, idx);
         else if (entry.op.kind != K_FENCE || op_done_i.kind != DONE_FENCE)
@@ -710,7 +742,8 @@ module lsu_rob
         head_fault_i.rob_idx == head) begin
       rob_entry entry = rob[head];
       ref_result_t expected = expected_of(entry);
-      if (!expected.fault && head_fault_i.cause == CAUSE_HW_ERROR && ue_lines.exists(
+      if (entry.vec != null) vec_trap(entry);
+      else if (!expected.fault && head_fault_i.cause == CAUSE_HW_ERROR && ue_lines.exists(
               expected.pa >> 6
           ))
         check(
@@ -783,6 +816,8 @@ module lsu_rob
         K_FENCE, K_LR, K_SC, K_AMO:
         take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;
         K_SFENCE: take = entry.op_done;
+        K_VLOAD: take = entry.op_done && !entry.op_fault && lq_count < COMMIT_LQ_W;
+        K_VSTORE: take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;
         default: take = 0;
       endcase
       if (!take) break;
@@ -802,6 +837,15 @@ module lsu_rob
           stores_committed++;
         end
         K_FENCE: sq_count++;
+        K_VLOAD: begin
+          vec_commit(entry);
+          lq_count++;
+          lq_live--;
+        end
+        K_VSTORE: begin
+          vec_commit(entry);
+          sq_count++;
+        end
         K_LR, K_SC, K_AMO: begin
           check_atomic(entry);
           sq_count++;
@@ -899,6 +943,9 @@ module lsu_rob
       if (ld_offer[p] == null && !chance(issue_gap_pct)) ld_offer[p] = pick(p);
     if (sta_offer == null && !chance(issue_gap_pct)) sta_offer = pick(2);
     if (std_offer == null && !chance(issue_gap_pct)) std_offer = pick(3);
+    if (vop_offer == null && !chance(vop_gap_pct)) vop_offer = vec_pick();
+    vop_valid_o <= vop_offer != null;
+    vop_o <= (vop_offer == null) ? '0 : vec_issue_fields(vop_offer);
     for (int p = 0; p < LD_PIPES; p++) begin
       lcr_ld_issue_t issue = '0;
       if (ld_offer[p] != null) begin
@@ -988,6 +1035,9 @@ module lsu_rob
       sta_o <= '0;
       std_valid_o <= random_init ? 1'($urandom) : '0;
       std_o <= '0;
+      vec_reset();
+      vop_valid_o <= random_init ? 1'($urandom) : '0;
+      vop_o <= '0;
       rob_head_o <= random_init ? rob_idx_t'($urandom) : '0;
       commit_lq_cnt_o <= '0;
       commit_sq_cnt_o <= '0;

@@ -1,7 +1,8 @@
-// Vector register file model: reads answered in order, writes recorded.
+// Vector register file model: reads answered in order after random delays, byte-enabled writes.
 module lsu_vrf
   import lcr_pkg::*;
   import lsu_tb_pkg::*;
+  import lsu_vec_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -15,11 +16,10 @@ module lsu_vrf
     input  lcr_vrf_wr_t                wr_i
 );
 
-  logic [VLEN-1:0] registers[1 << VREG_W];
   logic [VREG_W-1:0] pending[$];
-  int unsigned reads;
-  int unsigned writes;
 
+  // READ PORT
+  // Answers leave in request order with the register as it is at the answer.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending.delete();
@@ -27,28 +27,43 @@ module lsu_vrf
       rd_rsp_valid_o <= 0;
       rd_rsp_data_o <= '0;
     end else begin
-      // No vector operation is dispatched yet, so the ports must stay idle.
-      check(!rd_valid_i && !wr_valid_i, "vector register file port active without vector ops");
       if (rd_valid_i && rd_ready_o) begin
+        check(!$isunknown(rd_i.vreg), "register read of an unknown register");
         pending.push_back(rd_i.vreg);
-        reads++;
+        vrf_reads++;
       end
-      if (wr_valid_i) begin
-        for (int b = 0; b < VLENB; b++)
-        if (wr_i.be[b]) registers[wr_i.vreg][8*b+:8] = wr_i.data[8*b+:8];
-        writes++;
-      end
-      rd_ready_o <= chance(80);
-      if (pending.size() > 0 && chance(70)) begin
+      rd_ready_o <= chance(vrf_ready_pct);
+      if (pending.size() > 0 && chance(vrf_rsp_pct)) begin
         rd_rsp_valid_o <= 1;
-        rd_rsp_data_o  <= registers[pending.pop_front()];
+        rd_rsp_data_o  <= vregs[pending.pop_front()];
       end else begin
         rd_rsp_valid_o <= 0;
-        rd_rsp_data_o  <= '0;
+        rd_rsp_data_o  <= {8{32'($urandom)}};
       end
     end
   end
 
-  initial foreach (registers[i]) registers[i] = {8{32'($urandom)}};
+  // WRITE PORT
+  // Writes are applied half a cycle early, so the ROB model sees a write of the cycle in which the op reports
+  // done.
+  always @(negedge clk_i) begin
+    if (rst_ni && wr_valid_i) begin
+      automatic longint unsigned at_edge = cycle + 1;
+      vrf_writes++;
+      if ($isunknown(wr_i.vreg) || $isunknown(wr_i.be)) fail("register write with unknown fields");
+      else if (!vreg_write_allowed(wr_i.vreg, at_edge))
+        fail($sformatf(
+             "register write to v%0d, which no live vector load owns (last closed at cycle %0d)",
+             wr_i.vreg,
+             vreg_closed_edge[wr_i.vreg]
+             ));
+      else begin
+        for (int b = 0; b < VLENB; b++) if (wr_i.be[b]) vregs[wr_i.vreg][8*b+:8] = wr_i.data[8*b+:8];
+        checks++;
+      end
+    end
+  end
+
+  initial foreach (vregs[i]) vregs[i] = {8{32'($urandom)}};
 
 endmodule

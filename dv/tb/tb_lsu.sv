@@ -3,6 +3,7 @@ module tb_lsu;
   import lcr_pkg::*;
   import lcr_ref_pkg::*;
   import lsu_tb_pkg::*;
+  import lsu_vec_pkg::*;
 
   localparam int unsigned STALL_CYCLES = 20_000;
 
@@ -27,7 +28,9 @@ module tb_lsu;
   logic                               std_issue_valid;
   logic                               std_issue_ready;
   lcr_std_issue_t                     std_issue;
+  logic                               vop_issue_valid;
   logic                               vop_issue_ready;
+  lcr_vop_issue_t                     vop_issue;
   logic            [    LD_PIPES-1:0] ld_wakeup_valid;
   rob_idx_t        [    LD_PIPES-1:0] ld_wakeup_rob_idx;
   logic            [    LD_PIPES-1:0] ld_cancel_valid;
@@ -130,9 +133,9 @@ module tb_lsu;
       .std_issue_valid_i  (std_issue_valid),
       .std_issue_ready_o  (std_issue_ready),
       .std_issue_i        (std_issue),
-      .vop_issue_valid_i  (1'b0),
+      .vop_issue_valid_i  (vop_issue_valid),
       .vop_issue_ready_o  (vop_issue_ready),
-      .vop_issue_i        ('0),
+      .vop_issue_i        (vop_issue),
       .ld_wakeup_valid_o  (ld_wakeup_valid),
       .ld_wakeup_rob_idx_o(ld_wakeup_rob_idx),
       .ld_cancel_valid_o  (ld_cancel_valid),
@@ -227,6 +230,9 @@ module tb_lsu;
       .std_valid_o       (std_issue_valid),
       .std_ready_i       (std_issue_ready),
       .std_o             (std_issue),
+      .vop_valid_o       (vop_issue_valid),
+      .vop_ready_i       (vop_issue_ready),
+      .vop_o             (vop_issue),
       .wakeup_valid_i    (ld_wakeup_valid),
       .wakeup_rob_idx_i  (ld_wakeup_rob_idx),
       .cancel_valid_i    (ld_cancel_valid),
@@ -1127,6 +1133,7 @@ module tb_lsu;
   `include "tb_lsu_miss.svh"
   `include "tb_lsu_errlog.svh"
   `include "tb_lsu_amo.svh"
+  `include "tb_lsu_vec.svh"
 
   // MAIN
   initial begin
@@ -1180,6 +1187,16 @@ module tb_lsu;
       "amo_spinlock": test_amo_spinlock();
       "amo_sc_ordrep": test_amo_sc_ordrep();
       "amo_random": test_amo_random();
+      "vec_unit": test_vec_unit();
+      "vec_strided": test_vec_strided();
+      "vec_indexed": test_vec_indexed();
+      "vec_segment": test_vec_segment();
+      "vec_whole_mask": test_vec_whole_mask();
+      "vec_ff": test_vec_ff();
+      "vec_faults": test_vec_faults();
+      "vec_corner": test_vec_corner();
+      "vec_random": test_vec_random();
+      "vec_throughput": test_vec_throughput();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();
