@@ -87,7 +87,9 @@ Dispatch
      - up to four operations, slot 0 oldest. Each slot has its own ``valid``.
    * - ``disp_ready_o``
      - out
-     - registered. High when at least four LQ and four SQ entries are free and the LSU is out of reset.
+     - registered. High when at least four LQ entries, four SQ entries and four vector operation slots are free
+       and the LSU is out of reset. The LSU has eight vector operation slots, one per vector operation from
+       dispatch to its ``op_done`` (or to the flush of a faulted one).
    * - ``disp_lq_idx_o[3:0]``
      - out
      - registered. The k-th LQ operation of the group, counted in slot order, takes ``disp_lq_idx_o[k]``.
@@ -126,10 +128,11 @@ Issue
        of reset.
    * - ``vop_issue_*``
      - in/out
-     - scalar operands of a vector operation (base, stride, poison) by LQ or SQ index.
+     - scalar operands of a vector operation (base, stride, poison) by LQ or SQ index. Ready is high whenever the
+       LSU is out of reset.
 
 An operation is issued once on its port, two or more cycles after the cycle in which it was dispatched. Either load port can take any load. ``ld_issue_ready_o[p]`` is low in a
-cycle where a replay takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
+cycle where a replay or a vector access takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
 and store data may arrive in either order and in any cycles after dispatch. The address is ``base + sext(imm)``. An
 issue in a flush cycle for an operation that the flush kills is dropped. Issuing an operation that is not dispatched
 or already killed is a protocol error and is checked by an assertion.
@@ -221,10 +224,10 @@ arithmetic.
 A fault is reported only for the operation at the ROB head. The ROB then traps by flushing from the head's index.
 Causes are the RISC-V exception codes: load and store address-misaligned (4, 6), access fault (5, 7), page fault
 (13, 15) and hardware error (19) for an uncorrectable data error. tval is the faulting virtual address, which for a
-vector operation is the address of the faulting element, with ``vstart`` its element index.
+vector operation is the address of the faulting access, with ``vstart`` its element index.
 
-An AMO, an SC, an LR and an uncached access change memory or a device when they execute, so they must never be
-flushed afterwards. Before its first such access the operation raises ``nonspec_req_o`` with its ROB index while it
+An AMO, an SC, an LR, an uncached access and a vector store change memory or a device when they execute, so they
+must never be flushed afterwards. Before its first such access the operation raises ``nonspec_req_o`` with its ROB index while it
 is the ROB head. The ROB answers with ``nonspec_gnt_i`` in any later cycle. Once it has granted, the ROB must not
 flush that operation, for an interrupt or any other reason, until the LSU reports it done or faulted. The LSU keeps
 the request up until the grant, and drops it if a flush kills the operation first.
@@ -338,14 +341,193 @@ are outstanding, with distinct IDs. The walker answers once per request with ``w
 the leaf PTE, its level (0 for 4 KiB to 3 for 512 GiB), a page fault flag or an access fault flag. The response is
 always accepted. The walker reads page tables through the L2, so it sees every store that has left the CSB.
 
-Vector register file
---------------------
+Vector memory operations
+------------------------
 
-``vrf_rd_*`` is a valid/ready request for one 256-bit register, answered in request order by ``vrf_rd_rsp_valid_i``.
-``vrf_wr_*`` writes one register with a 32-bit byte enable and has no flow control. A vector load writes its new
-destination group, and every byte it does not load (masked-off, tail and those before vstart or after a fault) is
-written from the old destination group ``vd_old``. When a vector load traps, the ROB keeps the new mapping, so the
-restarted load finds the elements already loaded.
+A vector load or store is dispatched once with its descriptor in ``disp_i[k].vec`` and takes one LQ entry (loads)
+or one SQ entry (stores). Its scalar operands arrive once on ``vop_issue`` by LQ or SQ index, two or more cycles
+after dispatch. ``vop_issue_ready_o`` is registered and high whenever the LSU is out of reset. The LSU reads the
+vector sources (mask, indices, store data and the old destination) on the VRF read port, writes the new destination
+on the VRF write port, and reports the operation once on ``op_done`` with ``DONE_VECTOR``. Vector operations are
+executed one at a time in program order.
+
+Descriptor
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Field
+     - Meaning
+   * - ``mode``
+     - ``VMODE_UNIT`` (unit-stride with its segment and fault-only-first forms), ``VMODE_STRIDED``,
+       ``VMODE_IDX_UNORD``, ``VMODE_IDX_ORD``, ``VMODE_WHOLE`` (whole-register), ``VMODE_MASK`` (``vlm.v``,
+       ``vsm.v``)
+   * - ``eew``
+     - 8 << ``eew`` bits. The index width for indexed operations, the data width otherwise. Ignored for
+       ``VMODE_MASK``, which uses 8.
+   * - ``sew``, ``lmul``
+     - ``vtype.vsew`` and ``vtype.vlmul`` as encoded in ``vtype``
+   * - ``nf``
+     - fields minus one (0 to 7). For ``VMODE_WHOLE`` the number of registers minus one (0, 1, 3 or 7).
+   * - ``vm``
+     - 1 for unmasked. ``VMODE_WHOLE`` and ``VMODE_MASK`` are always unmasked.
+   * - ``ff``
+     - fault-only-first, only for ``VMODE_UNIT`` loads
+   * - ``vl``, ``vstart``
+     - ``vl`` and ``vstart`` of the instruction. For ``VMODE_MASK`` ``vstart`` counts bytes. ``VMODE_WHOLE``
+       ignores ``vl``.
+   * - ``vd``
+     - first register of the new destination group (loads) or of the store data group (stores)
+   * - ``vd_old``
+     - first register of the previous mapping of the destination group (loads)
+   * - ``vs2``
+     - first register of the index group (indexed operations)
+   * - ``vmask``
+     - physical register that holds ``v0`` (``vm`` = 0)
+
+Register groups are contiguous physical registers, so a group is named by its first register. The descriptor
+names a legal instruction. The LSU derives the following, with byte widths written ``dbytes`` and ``ibytes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Quantity
+     - Value
+   * - data width ``dbytes``
+     - ``1 << sew`` for indexed operations, 1 for ``VMODE_MASK``, ``1 << eew`` otherwise
+   * - index width ``ibytes``
+     - ``1 << eew`` (indexed operations)
+   * - fields ``NF``
+     - ``nf + 1``, and 1 for ``VMODE_WHOLE`` and ``VMODE_MASK``
+   * - registers per field ``R``
+     - LMUL for indexed operations, ``nf + 1`` for ``VMODE_WHOLE``, 1 for ``VMODE_MASK``, and
+       EEW/SEW x LMUL otherwise, rounded up to 1 when it is a fraction
+   * - element count ``evl``
+     - ``ceil(vl / 8)`` for ``VMODE_MASK``, ``R x 32 / dbytes`` for ``VMODE_WHOLE``, ``vl`` otherwise
+   * - data byte of element i, field f
+     - register ``vd + f x R + floor(i x dbytes / 32)``, byte ``(i x dbytes) mod 32`` and the next
+       ``dbytes - 1`` bytes
+   * - index of element i
+     - the ``ibytes``-byte element at register ``vs2 + floor(i x ibytes / 32)``, byte ``(i x ibytes) mod 32``,
+       taken as an unsigned number
+   * - address of element i, field f
+     - unit-stride, whole-register and mask: ``base + (i x NF + f) x dbytes``. Strided:
+       ``base + i x stride + f x dbytes`` with ``stride`` signed. Indexed: ``base + index_i + f x dbytes``.
+       All modulo 2^64.
+
+Element i is active when ``vstart <= i < evl`` and either ``vm`` is set or bit i of register ``vmask`` is set.
+Every field of an active element is accessed, as one access of ``dbytes`` bytes, in element order and field order
+within an element, until the operation stops. Inactive elements are never accessed and never fault.
+
+Per access the LSU checks, in this order, and the first check that fails stops the operation at that element:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 22 23
+
+   * - Condition
+     - Load cause
+     - Store cause
+   * - address not a multiple of ``dbytes``
+     - 4
+     - 6
+   * - page fault from translation, as for scalar accesses
+     - 13
+     - 15
+   * - access fault from translation, PMP denies, no PMA region, region not readable (load) or not writable (store)
+     - 5
+     - 7
+   * - PMA region with ``io`` set. Vector accesses to I/O regions are not supported.
+     - 5
+     - 7
+   * - uncorrectable data error, or an uncorrectable tag error, in the word read
+     - 19
+     -
+
+A correctable error is corrected and does not stop the operation. The element at which the operation stops is the
+stop element, and its index is the stop index.
+
+Load results
+~~~~~~~~~~~~
+
+A vector load writes every register of its destination group, ``vd`` to ``vd + NF x R - 1``, exactly once, with
+``be`` all ones. Register ``vd + k`` takes, byte by byte, the loaded value for each byte of an active element
+below the stop index, and the same byte of ``vd_old + k`` for every other byte: elements below ``vstart``,
+masked-off elements, tail elements and bytes past ``evl``, and every field of the stop element and of the elements
+after it. Tail and masked-off elements are therefore undisturbed under every ``vta`` and ``vma``, which both
+policies allow. The group is written in this way when the load completes and when it stops at a fault, so the ROB
+keeps the new mapping when the load traps, and the restarted load finds the elements before ``vstart`` in its
+``vd_old``. A poisoned base, ``vstart >= evl`` and ``evl`` = 0 load nothing and write the whole group from
+``vd_old``.
+
+Store results
+~~~~~~~~~~~~~
+
+A vector store writes each accessed field to memory, in element order and field order. When two accesses of one
+store write the same byte, the later one wins, for ordered and unordered indexed stores alike. A store that stops
+has written every element below the stop index and the fields of the stop element that come before the faulting
+one, and nothing after. A store with a poisoned base writes nothing.
+
+Completion, faults and restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - ``op_done`` and head report
+   * - no stop
+     - ``poison`` 0, ``fault`` 0, ``vl_trim`` 0, ``vl`` = the descriptor's ``vl``
+   * - poisoned base
+     - ``poison`` 1, ``fault`` 0, no head report
+   * - stop at element i, fault-only-first load with i > 0
+     - ``poison`` 0, ``fault`` 0, ``vl_trim`` 1, ``vl`` = i. No fault is recorded.
+   * - any other stop at element i
+     - ``poison`` 1, ``fault`` 1. While the operation is the ROB head, ``head_fault_o`` reports its cause,
+       ``tval`` = the address of the faulting access and ``vstart`` = i.
+
+``op_done`` follows every VRF write of a load and every memory write of a store, in a later cycle. The head report
+of a vector operation appears only after its ``op_done``. The ROB traps by flushing from the operation, and a
+restart with ``vstart`` = i and the new mapping as ``vd_old`` leaves the VRF and memory as an unfaulted run would.
+A fence's ``op_done`` and a vector ``op_done`` never share a cycle. The vector one waits.
+
+When vector operations run
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
+its ``op_done``, every older load has written back and every older store, SC and AMO has been issued on
+``sta_issue``. Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
+no forwarding into vector loads.
+
+A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no
+committed store is left in the SQ or the CSB. It raises ``nonspec_req_o`` as an uncached access does, and makes its
+first memory write only after ``nonspec_gnt_i``.
+
+A load younger than a vector operation that has not sent its ``op_done`` is held as behind a fence, so it writes
+back only after that ``op_done``. This keeps store-load and load-load order without a search by vector accesses.
+A vector operation never touches a VRF register before every older vector operation has sent its ``op_done``, and
+reads its sources after its ``vop_issue``. The ROB issues it only once every source written outside the LSU holds
+its final value.
+
+Flush
+~~~~~
+
+A flush kills a vector operation in any state, and from the cycle after the flush is applied there is no VRF
+write, memory write, ``op_done`` or fault report for it. Registers of its new destination group written before the
+flush belong to the mapping that the flush discards. A vector store cannot be flushed after its non-speculative
+grant, as for uncached accesses.
+
+Vector register file
+~~~~~~~~~~~~~~~~~~~~
+
+``vrf_rd_*`` is a valid/ready request for one 256-bit register, answered in request order by
+``vrf_rd_rsp_valid_i`` with the register's contents at the time of the answer. The LSU holds the request and its
+register number stable until ready. ``vrf_wr_*`` writes one register with a 32-bit byte enable and has no flow
+control. Which sources are read, how often and in which order is free.
 
 L2 coherent link
 ----------------
@@ -685,3 +867,13 @@ Where requests meet
      - the uncached message goes first, unless the MSHR acquire was offered in the previous cycle and not accepted
    * - a flush and an I/O load waiting for ``nonspec_gnt_i``
      - the request drops and no message is sent
+   * - a vector access and an older store to overlapping bytes in the SQ or the CSB
+     - the access waits until the store has left the CSB. Nothing is forwarded.
+   * - a vector store at the ROB head and a committed scalar store in the SQ
+     - the vector store waits until the scalar store has left the SQ and the CSB
+   * - a vector operation and a younger scalar load
+     - the load is held until the vector operation's ``op_done``
+   * - a vector ``op_done`` and a fence's ``op_done`` in one cycle
+     - the fence's goes first
+   * - a flush and a vector store waiting for ``nonspec_gnt_i``
+     - the request drops and the store writes nothing
