@@ -26,7 +26,8 @@ yet built.
      - A vector store at the head writes the CSB before a committed ``sb`` to the same byte.
      - data corruption
      - A vector store starts only when the SQ holds no committed store.
-     - not yet built (vector memory)
+     - ``top_vec_corner`` (a committed byte store held in the SQ behind a full CSB, then a vector store over the
+       byte, final memory)
    * - DR-03
      - A probe or eviction between the drain's tag check and its write loses the store.
      - data corruption
@@ -75,12 +76,13 @@ yet built.
      - One vector op at a time leaves gaps that drop unit-stride loads below 24 B a cycle.
      - target missed
      - Two op contexts in the sequencer.
-     - not yet built (vector memory)
+     - ``top_vec_throughput`` (bytes a cycle against 24)
    * - DR-12
      - Misaligned vector groups need two VRF writes.
      - target missed
      - A 32-byte carry register realigns groups.
-     - not yet built (vector memory)
+     - ``top_vec_throughput`` (random element-aligned bases), ``top_vec_unit`` (groups that straddle registers,
+       masks and ``vstart``)
    * - DR-13
      - 16 MSHRs at 43 cycles of life cannot cover 25 B a cycle.
      - target missed
@@ -105,7 +107,8 @@ yet built.
      - data corruption
      - Dispatch carries ``vd`` and ``vd_old``. Every byte not loaded is written from ``vd_old``, and the ROB keeps
        the new mapping at a vector load trap.
-     - not yet built (vector memory). Fields and rule in the interface specification.
+     - ``top_vec_faults`` (faults at element 0, a middle and the last element of every mode, restarted and
+       compared with the unfaulted run)
    * - R2-4
      - A double-bit error in one tag copy makes a wrong-path load invalidate a dirty way. A later load returns stale
        data.

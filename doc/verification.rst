@@ -37,7 +37,8 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        op can be guarded by an older atomic's result as if behind a branch, so it is flushed and skipped when
        that result is not zero. Interrupts can be injected while an atomic waits at the head: before its grant
        the ROB flushes it and dispatches it again, and after its grant it waits for the commit and flushes the
-       younger ops.
+       younger ops. Vector operations are
+       described below.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -56,8 +57,11 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        is first probed to I, and the change is made in one step before any grant of the line starts, so the L2
        orders it ahead of an acquire that this L1 sent after its probe answer.
    * - ``lsu_vrf``
-     - Vector register file. Answers reads in order and applies writes. No vector operation is dispatched yet, so
-       it only checks that both ports stay idle.
+     - Vector register file of 64 physical registers. Takes read requests with a random ready (80% of cycles,
+       50% in ``top_vec_random``) and answers them in request order after random delays, with the register as it
+       is at the answer. Applies byte-enabled writes half a cycle early, so the ROB model sees a write of the
+       cycle in which the op reports done. A write to a register that is not in the new destination group of a
+       live vector load is an error, except in the two cycles after the flush that killed its owner.
    * - ``lsu_apb``
      - APB4 requester. Checks that ``pready_o`` and ``err_irq_o`` are low in ``presetn_i`` reset and that no
        interrupt rises without an injected uncorrectable error. Register reads run only in ``top_reset_apb``.
@@ -65,6 +69,29 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
      - One per channel that the LSU drives (acquire, grant-ack, probe answer, release, walk request, register
        read). Valid must be held with a stable payload until ready, and must be low in reset. A link reset
        excuses a dropped link message.
+
+Vector operations
+~~~~~~~~~~~~~~~~~
+
+The ROB model renames vector registers as a core would. Each of the 32 architectural registers maps to one of the
+64 physical ones, and a group always maps to contiguous registers. A vector load gets a new destination group at
+dispatch from the free registers, with aligned runs tried first, and sends the old mapping as ``vd_old``. The old
+group is freed when the load commits or traps, because a trap keeps the new mapping. A flush restores the old
+mapping, youngest op first, and holds a killed group out of the free list for four cycles, so that a late write of
+the killed op cannot land on a new owner. When the old mapping of a group is scattered, rename waits for an empty
+ROB and moves the group into contiguous registers, as a register move would. Tests write registers (masks, indices,
+store data) only with the ROB empty, so every source written outside the LSU holds its final value when the op
+issues. Sources written by older vector loads are not waited for, since the LSU runs vector operations in order.
+
+Scalar operands go out on ``vop_issue`` after a random delay, out of order like other issues, with random idle
+cycles (20% by default). A vector store's non-speculative request is granted like an uncached one, and the ROB
+model then neither flushes it nor lets a wrong path resolve over it. ``op_done`` must carry ``DONE_VECTOR`` once per
+op. At commit the new destination group in the VRF model must equal the reference model's group byte for byte, the
+trimmed ``vl`` must match for fault-only-first loads, and poison must be clear. At a trap the cause, tval and vstart
+must match, the destination group must hold the partial result, the model takes the partial result, and the
+handler maps the pages the test names. For a test restart the model also computes the unfaulted run from the state
+before the faulting op, and the restarted op must leave that destination group, or those memory bytes, when it
+commits.
 
 Besides the models, the testbench checks in every cycle that all ready and valid outputs are low in reset, that the
 control outputs are known out of reset and that the store-data ready is high from the second cycle after reset. The
@@ -87,6 +114,14 @@ it commits or traps, so the model sees exactly the stores that committed before.
 
 For each load it returns the extended value and for each fault the cause and tval. Page faults rank above access
 faults, which rank above misaligned device accesses.
+
+The vector part (``dv/model/lcr_ref_vec.svh``) holds the 32 architectural vector registers and executes a vector op
+as the interface specification defines it: element and field addresses for every mode, active elements from
+``vstart``, ``evl`` and the mask, the checks of each access in their order (misaligned element, translation, PMP
+and PMA, I/O region), and the stop element. For a load it returns the whole destination group, with loaded bytes
+below the stop and the old group's bytes everywhere else. For a store it returns the bytes written in program order,
+including the fields of the stop element ahead of the faulting one. A fault-only-first load that stops above
+element 0 returns the trimmed ``vl`` instead of a fault.
 
 Atomics follow the interface specification's fault table: a poisoned base, then misalignment, then page faults
 (SC and AMO need R and W), then access faults (PMP, no region, I/O or no ``atomic``), then a poisoned operand. LR
@@ -323,6 +358,59 @@ Tests
        8 cycles of the probe in some round.
 
 
+Vector tests
+~~~~~~~~~~~~
+
+Vector data lives in a 128 KiB region of its own, which the L2 model never probes. Fault cases use page pairs
+whose second page is unmapped until the trap handler maps it. Destination groups are v8 to v23, and v24 to v31 hold
+indices. Register contents, masks and indices are random in every round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_vec_unit``
+     - Unit-stride loads and stores for every EEW at every legal EMUL with ``vl`` = VLMAX and bases that straddle
+       registers (DR-12), then eight rounds of random ones, masked and unmasked, with random ``vl`` and
+       ``vstart``, and scalar loads between them. Destination groups, final memory.
+   * - ``top_vec_strided``
+     - Strides of 0, negative, small, large and smaller than the element, so elements overlap, in directed and
+       random ops.
+   * - ``top_vec_indexed``
+     - Ordered and unordered indexed loads and stores with index EEW 8 to 64 and data SEW 8 to 64, at every legal
+       index EMUL.
+   * - ``top_vec_segment``
+     - Segment forms of unit-stride, strided and indexed ops with 2 to 8 fields.
+   * - ``top_vec_whole_mask``
+     - Whole-register loads and stores of 1, 2, 4 and 8 registers, and ``vlm.v`` and ``vsm.v``, with ``vstart``.
+   * - ``top_vec_ff``
+     - Fault-only-first loads with no fault, a fault at element 0 (trap), a fault at a middle and at the last
+       element (trimmed ``vl``), and element 0 masked off with a fault at element 1 (trimmed to 1).
+   * - ``top_vec_faults``
+     - R2-3. For every mode, load and store, with and without segments, a page fault at element 0, at a middle
+       element and at the last element, masked or not. The handler maps the page, SFENCE.VMA follows, and the op
+       restarts with ``vstart`` at the stop element, renamed again with the trapped op's group as ``vd_old``. The
+       trap must come at that element, and the restart must commit and equal the unfaulted run. Then a misaligned
+       element and a vector access to the I/O region, each loaded and stored, which must trap.
+   * - ``top_vec_corner``
+     - The two vector corner cases of the requirements: a masked unit-stride load with nonzero ``vstart`` whose
+       last elements lie in an unmapped page and are masked off must complete without a trap, and a
+       fault-only-first load faulting at element 0 followed by a younger store and a load of its bytes must trap,
+       after which the store and load run again and commit. A writeback of that load ahead of the trap must carry
+       the store's data. Then DR-02: a byte store that has committed waits in the SQ behind a full CSB (300-cycle
+       grants) while a vector store over the same byte reaches the head. Final memory.
+   * - ``top_vec_random``, ``top_vec_random_2``
+     - Eight rounds of 40 ops, 45% vector ops of every mode (segments at 20%, 8% into an unmapped page) and the
+       rest scalar loads, stores and fences, with wrong paths, random flushes, probes, VRF read backpressure and
+       two LSU resets with vector ops in flight.
+   * - ``top_vec_throughput``
+     - DR-11 and DR-12. 256 lines brought into the L1, then 4,000 unit-stride loads of EEW 8 to 64, EMUL 1 to 8,
+       ``vl`` = VLMAX and random element-aligned bases, with full dispatch and no issue gaps. Each EMUL has its own
+       destination registers. Over 8,000 cycles it reports the loaded bytes of committed ops per cycle on a
+       ``PERF`` line and fails below 24.
+
 Cover points
 ------------
 
@@ -412,6 +500,11 @@ Not yet covered
 - Spike commit logs are not used. The reference model is the only source of expected values.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
   R2-1 are in ``top_amo_order``.
+- Atomics (LR, SC, AMO) have no tests, since the unit is not built.
+- Spike commit logs are not used. The reference model is the only source of expected values, also for vector
+  operations.
+- Vector operations never meet injected data errors, a poisoned base or lines that other harts write.
+- The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl is not built.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
 - The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
@@ -425,3 +518,8 @@ Not yet covered
 - Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
   load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a
   double-bit error in one tag copy while the line is dirty, with a wrong-path load of another line of the set).
+- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
+  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
+  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
+  and an SC) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
+  another line of the set).

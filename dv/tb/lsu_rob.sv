@@ -993,7 +993,7 @@ module lsu_rob
         "ROB %0d %s%s: issued ld %b sta %b std %b, writeback %b fault %b, store done %b, op done %b",
         head,
         entry.wrong_path ? "wrong-path " : "",
-        entry.op.text(),
+        (entry.vec != null) ? entry.vec.op.vtext() : entry.op.text(),
         entry.ld_issued,
         entry.sta_issued,
         entry.std_issued,

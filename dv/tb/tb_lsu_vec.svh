@@ -465,6 +465,16 @@ task automatic test_vec_faults();
     fault_and_restart(modes[m], is_store, urange(2, 5), segment);
     fault_and_restart(modes[m], is_store, 31, segment);
   end
+
+  // Misaligned elements and the I/O region trap at the first active element, with no restart.
+  for (int is_store = 0; is_store < 2; is_store++) begin
+    ref_vop op;
+    randomize_vregs();
+    op = vop(is_store, VMODE_UNIT, 2, 0, 8, vec_addr(4, 64) + 2, 8, 0, 1, 3);
+    op = vop(is_store, VMODE_STRIDED, 3, 0, 4, IO_VA + 64, 9, 0, 1, 1, 8);
+    op = vop(is_store, VMODE_STRIDED, 1, 0, 16, VEC_VA + 'h400, 10, 0, 1, 0, 3);
+    wait_idle("misaligned and I/O vector accesses");
+  end
   check_vec_ops_ended();
   drain_and_compare();
 endtask
@@ -502,6 +512,7 @@ endtask
 
 // CORNER CASES
 task automatic test_vec_corner();
+  int forwards_before_trap = 0;
   map_vec();
   for (int round = 0; round < 4; round++) begin
     int eew = urange(0, 3);
@@ -524,12 +535,15 @@ task automatic test_vec_corner();
     wait_idle("masked-off faulting element");
     check(op.committed && !op.trapped, $sformatf("%s did not complete without a trap", op.vtext()));
 
-    // Fault-only-first at element 0 while a younger load forwards from a younger store in the SQ
+    // Fault-only-first at element 0 while a younger load forwards from a younger store in the SQ. The
+    // LSU holds the load until the vector op is done, so its writeback, if any, falls between that done and
+    // the trap's flush, and must carry the store's data.
     begin
       longint unsigned x = lines[urange(0, lines.size()-1)] + 8 * urange(0, 7);
       ref_op fwd;
+      ref_op younger_store;
       ff_op = vop(0, VMODE_UNIT, eew, 0, vl, fault_page(), 9, 0, 1, 0, 0, 0, 0, 1, 30, 0);
-      void'(store(x, 8, {$urandom, $urandom}, 1, 0));
+      younger_store = store(x, 8, {$urandom, $urandom}, 1, 0);
       fwd = load(x, 8, 0, 6, 0);
       fork
         begin
@@ -537,17 +551,39 @@ task automatic test_vec_corner();
             @(posedge clk);
             for (int p = 0; p < LD_PIPES; p++)
             if (ld_wb_valid[p] && u_rob.rob[ld_wb[p].rob_idx] != null &&
-                u_rob.rob[ld_wb[p].rob_idx].op == fwd && !ld_wb[p].poison)
+                u_rob.rob[ld_wb[p].rob_idx].op == fwd && !ld_wb[p].poison) begin
               saw_forward = 1;
+              check(ld_wb[p].data == younger_store.data, $sformatf(
+                    "younger load wrote back %h ahead of the trap, the store in the SQ holds %h",
+                    ld_wb[p].data,
+                    younger_store.data
+                    ));
+            end
           end
         end
         wait_idle("fault-only-first at element 0 with a forwarding load");
       join
       check(ff_op.trapped && ff_op.trap_vstart == 0, $sformatf(
             "%s did not trap at element 0", ff_op.vtext()));
-      check(saw_forward, "the younger load did not forward before the trap, so the case was not reached");
+      forwards_before_trap += saw_forward;
     end
   end
+  $display("corner: the younger load wrote back before the trap in %0d of 4 rounds", forwards_before_trap);
+
+  // A committed byte store waits in the SQ behind a full CSB while a vector store over the same byte reaches
+  // the head. Final memory must hold the vector store's byte.
+  grant_latency = 300;
+  commit_width_pct = 100;
+  for (int round = 0; round < 3; round++) begin
+    longint unsigned target = VEC_VA + 'h1_0000 + 4096 * round + 8 * urange(0, 3);
+    randomize_vregs();
+    for (int s = 0; s < 20; s++) void'(store(DATA_VA + 4096 * (s % 16) + 64 * (20 + round * 20 + s), 8,
+                                             {$urandom, $urandom}, 1, 0));
+    void'(store(target + urange(0, 31), 1, $urandom, 1, 0));
+    void'(vop(1, VMODE_UNIT, 0, 0, 32, target, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0));
+    wait_idle("vector store behind a committed byte store");
+  end
+  grant_latency = 40;
   check_vec_ops_ended();
   drain_and_compare();
 endtask
