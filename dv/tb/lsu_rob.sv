@@ -736,10 +736,10 @@ module lsu_rob
     flush = 0;
     flush_idx = 0;
 
-    // Trap at the head
+    // Trap at the head, after a random wait where a test asks for one
     if (live_count() > 0 && rob[head] != null && !rob[head].killed && !rob[head].wrong_path &&
         (rob[head].wb_fault || rob[head].st_fault || rob[head].op_fault) && head_fault_valid_i &&
-        head_fault_i.rob_idx == head) begin
+        head_fault_i.rob_idx == head && trap_wait_done()) begin
       rob_entry entry = rob[head];
       ref_result_t expected = expected_of(entry);
       if (entry.vec != null) vec_trap(entry);

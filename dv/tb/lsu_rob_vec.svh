@@ -182,6 +182,20 @@
     end
   endfunction
 
+  // The ROB may take a head fault any number of cycles after it is reported.
+  int trap_wait = -1;
+
+  function automatic bit trap_wait_done();
+    if (trap_delay_max == 0) return 1;
+    if (trap_wait < 0) trap_wait = urange(0, trap_delay_max);
+    if (trap_wait > 0) begin
+      trap_wait--;
+      return 0;
+    end
+    trap_wait = -1;
+    return 1;
+  endfunction
+
   // ISSUE
   // Sources written by older vector loads need no wait, because the LSU runs vector ops in order. Sources
   // written outside the LSU are written only with the ROB empty.
@@ -287,7 +301,8 @@
       end
       vmodel.apply(op, expected);
       if (op.is_store()) begin
-        foreach (expected.store_pa[k]) pending_lines[expected.store_pa[k]>>6] = cycle;
+        // A vector store writes the CSB before it commits, so its lines count from its issue.
+        foreach (expected.store_pa[k]) pending_lines[expected.store_pa[k]>>6] = entry.issue_edge;
         if (op.have_unfaulted)
           foreach (op.unfaulted_mem[pa])
           check(ref_memory.read(pa) == op.unfaulted_mem[pa], $sformatf(
@@ -339,7 +354,8 @@
             ));
       if (!op.is_store()) compare_group(op, info.new_group, expected, "at its trap");
       vmodel.apply(op, expected);
-      if (op.is_store()) foreach (expected.store_pa[k]) pending_lines[expected.store_pa[k]>>6] = cycle;
+      if (op.is_store())
+        foreach (expected.store_pa[k]) pending_lines[expected.store_pa[k]>>6] = entry.issue_edge;
     end
     op.trapped = 1;
     op.trap_vstart = int'(head_fault_i.vstart);

@@ -15,6 +15,7 @@ package lsu_vec_pkg;
   int vrf_ready_pct = 80;  // chance per cycle that the read port takes a request
   int vrf_rsp_pct = 70;  // chance per cycle that the oldest read is answered
   int vop_gap_pct = 20;  // chance that the vector issue port idles in a cycle
+  int trap_delay_max = 0;  // cycles the ROB may wait before it takes a head fault
 
   // REFERENCE MODEL AND STATISTICS
   ref_vmodel vmodel;

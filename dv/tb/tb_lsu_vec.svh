@@ -419,15 +419,16 @@ task automatic fault_and_restart(lcr_vmode_e mode, bit is_store, int target, bit
   ref_vop again;
   int element;
   bit vm = chance(50);
+  logic [VLEN-1:0] mask = random_vreg();
   randomize_vregs();
+  // The op is taken back out of the program until its mask and indices are written, and the faulting element
+  // must be active.
   op = faulting_vop(mode, is_store, target, segment, vm, indices, page, element);
-  // The faulting element must be active.
-  if (op.masked()) begin
-    logic [VLEN-1:0] mask = random_vreg();
-    mask[element] = 1;
-    vpoke(0, mask);
-  end
+  void'(program_ops.pop_back());
+  mask[element] = 1;
+  vpoke(0, mask);
   if (op.indexed()) poke_indices(24, op.index_regs(), op.eew, 1, 0, indices);
+  void'(push(op));
   add_fix(op, page);
   void'(sfence_vma(1, 1, 0, 0));
   again = op.vcopy();
@@ -514,6 +515,9 @@ endtask
 task automatic test_vec_corner();
   int forwards_before_trap = 0;
   map_vec();
+  // The ROB waits up to 60 cycles before it takes a head fault, so a load held behind the faulted vector op
+  // can write back in between.
+  trap_delay_max = 60;
   for (int round = 0; round < 4; round++) begin
     int eew = urange(0, 3);
     int w = 1 << eew;
@@ -569,6 +573,8 @@ task automatic test_vec_corner();
     end
   end
   $display("corner: the younger load wrote back before the trap in %0d of 4 rounds", forwards_before_trap);
+  check(forwards_before_trap > 0, "the younger load never wrote back before the trap, so the case was not reached");
+  trap_delay_max = 0;
 
   // A committed byte store waits in the SQ behind a full CSB while a vector store over the same byte reaches
   // the head. Final memory must hold the vector store's byte.
