@@ -181,8 +181,10 @@ module lcr_lsu
     end
   end
 
+  logic vec_disp_ready;
+
   assign disp_ready_o = active_q && !flush_valid_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
-      && sq_free_o >= SQ_CNT_W'(DISPATCH_W);
+      && sq_free_o >= SQ_CNT_W'(DISPATCH_W) && vec_disp_ready;
   assign disp_fire = disp_ready_o && disp_any && !flush_valid_i;
 
   // DISPATCH REGISTER
@@ -262,6 +264,19 @@ module lcr_lsu
   lcr_tlb_rsp_t [TLB_PORTS-1:0] tlb_rsp;
 
   // Load pipe nets
+  logic [LD_PIPES-1:0] vec_take;
+  logic [LD_PIPES-1:0] pipe_issue_ready;
+  lcr_dc_tag_req_t [LD_PIPES-1:0] pipe_tag_req;
+  lcr_dc_tag_req_t [LD_PIPES-1:0] vec_tag_req;
+  lcr_tlb_req_t [LD_PIPES-1:0] pipe_tlb_req;
+  lcr_tlb_req_t [LD_PIPES-1:0] vec_tlb_req;
+  lcr_dc_ld_req_t [LD_PIPES-1:0] pipe_ld_req;
+  lcr_dc_ld_req_t [LD_PIPES-1:0] vec_ld_req;
+  lcr_fwd_req_t [LD_PIPES-1:0] pipe_fwd_req;
+  lcr_fwd_req_t [LD_PIPES-1:0] vec_fwd_req;
+  lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
+  lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
+  logic [LQ_DEPTH-1:0] lq_entry_done;
   lq_idx_t [LD_PIPES-1:0] lq_rd_idx;
   rob_idx_t [LD_PIPES-1:0] lq_rd_rob_idx;
   lcr_size_e [LD_PIPES-1:0] lq_rd_size;
@@ -401,10 +416,42 @@ module lcr_lsu
   xword_t io_gnt_data;
   logic io_gnt_denied;
 
+  // Vector sequencer nets
+  logic vec_op_done_valid;
+  lcr_op_done_t vec_op_done;
+  logic sq_wake_fence;
+  logic vec_block_valid;
+  rob_idx_t vec_block_rob;
+  logic vec_block_wake;
+  logic load_block_valid;
+  rob_idx_t load_block_rob;
+  logic sq_csb_wr_valid;
+  logic sq_csb_wr_barrier;
+  logic [LINE_ADDR_W-1:0] sq_csb_wr_line;
+  logic [LINE_BYTES-1:0] sq_csb_wr_mask;
+  xword_t sq_csb_wr_word;
+  logic sq_csb_wr_poison;
+  logic vec_csb_wr_valid;
+  logic [LINE_ADDR_W-1:0] vec_csb_wr_line;
+  logic [LINE_BYTES-1:0] vec_csb_wr_mask;
+  xword_t vec_csb_wr_word;
+  logic vec_nonspec_req;
+  rob_idx_t vec_nonspec_rob_idx;
+  logic vec_fault_valid;
+  rob_idx_t vec_fault_rob_idx;
+  lcr_cause_e vec_fault_cause;
+  xword_t vec_fault_tval;
+  logic [VL_W-1:0] vec_fault_vstart;
+  logic vec_wake;
+  logic [LD_PIPES-1:0] replay_busy;
+
   // LOAD QUEUE
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lq_issue
     assign lq_issue_valid[pipe] = ld_issue_valid_i[pipe] && ld_issue_ready_o[pipe];
   end
+
+  // A vector access takes L0 of a pipe that no replay holds, and new issue waits.
+  assign ld_issue_ready_o = pipe_issue_ready & ~vec_take;
 
   lcr_lq u_lq (
       .clk_i             (clk_i),
@@ -448,7 +495,7 @@ module lcr_lsu
       .head_done_o       (lq_head_done),
       .head_faulted_o    (lq_head_faulted),
       .entry_issued_o    (),
-      .entry_done_o      (),
+      .entry_done_o      (lq_entry_done),
       .entry_poisoned_o  (),
       .entry_src_o       (),
       .entry_mark_o      ()
@@ -467,8 +514,8 @@ module lcr_lsu
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .replay_pick_i        (replay_pick[pipe]),
-        .ld_issue_valid_i     (ld_issue_valid_i[pipe]),
-        .ld_issue_ready_o     (ld_issue_ready_o[pipe]),
+        .ld_issue_valid_i     (ld_issue_valid_i[pipe] && !vec_take[pipe]),
+        .ld_issue_ready_o     (pipe_issue_ready[pipe]),
         .ld_issue_i           (ld_issue_i[pipe]),
         .lq_rd_idx_o          (lq_rd_idx[pipe]),
         .lq_rd_rob_idx_i      (lq_rd_rob_idx[pipe]),
@@ -483,21 +530,21 @@ module lcr_lsu
         .lq_addr_wr_va_o      (lq_addr_wr_va[pipe]),
         .lq_addr_wr_pa_o      (lq_addr_wr_pa[pipe]),
         .lq_addr_wr_pa_valid_o(lq_addr_wr_pa_valid[pipe]),
-        .tlb_req_o            (tlb_req[pipe]),
+        .tlb_req_o            (pipe_tlb_req[pipe]),
         .tlb_rsp_i            (tlb_rsp[pipe]),
         .csr_i                (csr_q),
-        .dc_tag_req_o         (dc_tag_req[pipe]),
-        .dc_ld_req_o          (dc_ld_req[pipe]),
+        .dc_tag_req_o         (pipe_tag_req[pipe]),
+        .dc_ld_req_o          (pipe_ld_req[pipe]),
         .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
         .dc_ld_data_i         (dc_ld_data[pipe]),
         .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
         .dc_mshr_id_i         (dc_mshr_id[pipe]),
         .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
-        .fwd_req_o            (fwd_req[pipe]),
+        .fwd_req_o            (pipe_fwd_req[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
-        .fence_block_valid_i  (fence_block_valid),
-        .fence_block_rob_i    (fence_block_rob),
+        .fence_block_valid_i  (load_block_valid),
+        .fence_block_rob_i    (load_block_rob),
         .flush_valid_i        (flush_valid_q),
         .flush_rob_idx_i      (flush_rob_idx_q),
         .rob_head_i           (rob_head_q),
@@ -515,7 +562,7 @@ module lcr_lsu
         .io_release_o         (io_release[pipe]),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
-        .err_event_o          (err_event[pipe]),
+        .err_event_o          (pipe_err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
         .fault_wr_cause_o     (ld_fault_cause[pipe]),
@@ -527,6 +574,15 @@ module lcr_lsu
         .ld_wb_valid_o        (ld_wb_valid_o[pipe]),
         .ld_wb_o              (ld_wb_o[pipe])
     );
+  end
+
+  // Pipe resources taken by vector accesses in the stages their L0 slot left empty
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_vec_mux
+    assign dc_tag_req[pipe] = vec_tag_req[pipe].valid ? vec_tag_req[pipe] : pipe_tag_req[pipe];
+    assign tlb_req[pipe]    = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
+    assign dc_ld_req[pipe]  = vec_ld_req[pipe].valid ? vec_ld_req[pipe] : pipe_ld_req[pipe];
+    assign fwd_req[pipe]    = vec_fwd_req[pipe].valid ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
+    assign err_event[pipe]  = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
 
   // STORE-ADDRESS PIPE
@@ -643,15 +699,15 @@ module lcr_lsu
       .wake_sq_data_idx_o             (wake.sq_data_idx[0]),
       .wake_sq_leave_valid_o          (wake.sq_leave_valid),
       .wake_sq_leave_idx_o            (wake.sq_leave_idx),
-      .wake_fence_done_o              (wake.fence_done),
+      .wake_fence_done_o              (sq_wake_fence),
       .csb_empty_i                    (csb_empty && !drain_busy),
-      .csb_wr_valid_o                 (csb_wr_valid),
+      .csb_wr_valid_o                 (sq_csb_wr_valid),
       .csb_wr_ready_i                 (csb_wr_ready),
-      .csb_wr_barrier_o               (csb_wr_barrier),
-      .csb_wr_line_o                  (csb_wr_line),
-      .csb_wr_mask_o                  (csb_wr_mask),
-      .csb_wr_word_o                  (csb_wr_word),
-      .csb_wr_poison_o                (csb_wr_poison),
+      .csb_wr_barrier_o               (sq_csb_wr_barrier),
+      .csb_wr_line_o                  (sq_csb_wr_line),
+      .csb_wr_mask_o                  (sq_csb_wr_mask),
+      .csb_wr_word_o                  (sq_csb_wr_word),
+      .csb_wr_poison_o                (sq_csb_wr_poison),
       .io_st_valid_o                  (io_st_valid),
       .io_st_ready_i                  (io_st_ready),
       .io_st_pa_o                     (io_st_pa),
@@ -659,6 +715,104 @@ module lcr_lsu
       .io_st_data_o                   (io_st_data),
       .io_st_poison_o                 (io_st_poison)
   );
+
+  // VECTOR SEQUENCER
+  // The SQ holds no committed store while a vector store writes the CSB, so the CSB write port is merged
+  // without arbitration.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_replay_busy
+    assign replay_busy[pipe] = replay_pick[pipe].valid;
+  end
+
+  assign vec_wake = walk_done.valid || wake.fill_valid || wake.mshr_freed || wake.sq_leave_valid;
+
+  lcr_vseq #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_vseq (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .disp_i                (disp_q),
+      .disp_fire_i           (disp_fire_q),
+      .lq_alloc_idx_i        (lq_alloc_idx),
+      .sq_alloc_idx_i        (sq_alloc_idx),
+      .sq_tail_at_slot_i     (sq_tail_at_slot),
+      .disp_ready_o          (vec_disp_ready),
+      .flush_valid_i         (flush_valid_q),
+      .flush_rob_idx_i       (flush_rob_idx_q),
+      .rob_head_i            (rob_head_q),
+      .vop_issue_valid_i     (vop_issue_valid_i),
+      .vop_issue_ready_o     (vop_issue_ready_o),
+      .vop_issue_i           (vop_issue_i),
+      .lq_head_valid_i       (lq_head_valid),
+      .lq_head_idx_i         (lq_head_idx),
+      .lq_entry_done_i       (lq_entry_done),
+      .sq_uncommitted_valid_i(sq_head_uncommitted_valid),
+      .sq_uncommitted_idx_i  (sq_head_uncommitted_idx),
+      .sq_addr_wr_valid_i    (sq_addr_wr_valid),
+      .sq_addr_wr_idx_i      (sq_addr_wr_idx),
+      .stores_drained_i      (stores_drained),
+      .nonspec_req_o         (vec_nonspec_req),
+      .nonspec_rob_idx_o     (vec_nonspec_rob_idx),
+      .nonspec_gnt_i         (nonspec_gnt_i),
+      .pipe_busy_i           (replay_busy),
+      .pipe_take_o           (vec_take),
+      .dc_tag_req_o          (vec_tag_req),
+      .tlb_req_o             (vec_tlb_req),
+      .tlb_rsp_i             (tlb_rsp[LD_PIPES-1:0]),
+      .csr_i                 (csr_q),
+      .dc_ld_req_o           (vec_ld_req),
+      .dc_ld_rsp_i           (dc_ld_rsp_busy),
+      .dc_ld_data_i          (dc_ld_data),
+      .dc_mshr_wait_i        (dc_mshr_wait),
+      .dc_mshr_busy_i        (dc_mshr_busy),
+      .fwd_req_o             (vec_fwd_req),
+      .sq_fwd_rsp_i          (sq_fwd_rsp),
+      .csb_fwd_rsp_i         (csb_fwd_rsp),
+      .err_event_o           (vec_err_event),
+      .wake_i                (vec_wake),
+      .vrf_rd_valid_o        (vrf_rd_valid_o),
+      .vrf_rd_ready_i        (vrf_rd_ready_i),
+      .vrf_rd_o              (vrf_rd_o),
+      .vrf_rd_rsp_valid_i    (vrf_rd_rsp_valid_i),
+      .vrf_rd_rsp_data_i     (vrf_rd_rsp_data_i),
+      .vrf_wr_valid_o        (vrf_wr_valid_o),
+      .vrf_wr_o              (vrf_wr_o),
+      .csb_wr_valid_o        (vec_csb_wr_valid),
+      .csb_wr_ready_i        (csb_wr_ready),
+      .csb_wr_line_o         (vec_csb_wr_line),
+      .csb_wr_mask_o         (vec_csb_wr_mask),
+      .csb_wr_word_o         (vec_csb_wr_word),
+      .port_busy_i           (sq_op_done_valid || amo_op_done_valid),
+      .op_done_valid_o       (vec_op_done_valid),
+      .op_done_o             (vec_op_done),
+      .fault_valid_o         (vec_fault_valid),
+      .fault_rob_idx_o       (vec_fault_rob_idx),
+      .fault_cause_o         (vec_fault_cause),
+      .fault_tval_o          (vec_fault_tval),
+      .fault_vstart_o        (vec_fault_vstart),
+      .block_valid_o         (vec_block_valid),
+      .block_rob_o           (vec_block_rob),
+      .block_wake_o          (vec_block_wake)
+  );
+
+
+  assign csb_wr_valid = sq_csb_wr_valid || vec_csb_wr_valid;
+  assign csb_wr_barrier = sq_csb_wr_valid && sq_csb_wr_barrier;
+  assign csb_wr_line = sq_csb_wr_valid ? sq_csb_wr_line : vec_csb_wr_line;
+  assign csb_wr_mask = sq_csb_wr_valid ? sq_csb_wr_mask : vec_csb_wr_mask;
+  assign csb_wr_word = sq_csb_wr_valid ? sq_csb_wr_word : vec_csb_wr_word;
+  assign csb_wr_poison = sq_csb_wr_valid && sq_csb_wr_poison;
+
+  // Loads wait behind the older of the fence block and the oldest vector op.
+  always_comb begin
+    load_block_valid = fence_block_valid || vec_block_valid;
+    load_block_rob = fence_block_rob;
+    if (vec_block_valid && (!fence_block_valid ||
+                            !rob_at_or_younger(vec_block_rob, fence_block_rob, rob_head_q))) begin
+      load_block_rob = vec_block_rob;
+    end
+  end
+
+  assign wake.fence_done = sq_wake_fence || vec_block_wake;
 
   // COMMITTED STORE BUFFER
   lcr_csb u_csb (
@@ -829,12 +983,13 @@ module lcr_lsu
       .fault_cause_o      (amo_fault_cause)
   );
 
-  // Fences and atomics finish only as the ROB head, so their completions never meet, and only one
-  // head operation asks to go non-speculative at a time.
-  assign op_done_valid_o = sq_op_done_valid || amo_op_done_valid;
-  assign op_done_o = amo_op_done_valid ? amo_op_done : sq_op_done;
-  assign nonspec_req_o = io_nonspec_req || amo_nonspec_req;
-  assign nonspec_rob_idx_o = amo_nonspec_req ? amo_nonspec_rob_idx : io_nonspec_rob_idx;
+  // Fences and atomics finish only as the ROB head, so their completions never meet, and a vector op
+  // waits for a cycle without either. Only one head operation asks to go non-speculative at a time.
+  assign op_done_valid_o = sq_op_done_valid || amo_op_done_valid || vec_op_done_valid;
+  assign op_done_o = amo_op_done_valid ? amo_op_done : sq_op_done_valid ? sq_op_done : vec_op_done;
+  assign nonspec_req_o = io_nonspec_req || amo_nonspec_req || vec_nonspec_req;
+  assign nonspec_rob_idx_o = amo_nonspec_req ? amo_nonspec_rob_idx :
+      vec_nonspec_req ? vec_nonspec_rob_idx : io_nonspec_rob_idx;
 
   // FAULT TRACKER
   lcr_ld_result_t [LD_PIPES-1:0] fault_result;
@@ -880,11 +1035,11 @@ module lcr_lsu
       .amo_fault_valid_i              (amo_fault_valid),
       .amo_fault_rob_idx_i            (amo_fault_rob_idx),
       .amo_fault_cause_i              (amo_fault_cause),
-      .vec_fault_valid_i              (1'b0),
-      .vec_fault_rob_idx_i            ('0),
-      .vec_fault_cause_i              (CAUSE_NONE),
-      .vec_fault_tval_i               ('0),
-      .vec_fault_vstart_i             ('0),
+      .vec_fault_valid_i              (vec_fault_valid),
+      .vec_fault_rob_idx_i            (vec_fault_rob_idx),
+      .vec_fault_cause_i              (vec_fault_cause),
+      .vec_fault_tval_i               (vec_fault_tval),
+      .vec_fault_vstart_i             (vec_fault_vstart),
       .head_fault_valid_o             (head_fault_valid_o),
       .head_fault_o                   (head_fault_o)
   );
@@ -918,22 +1073,20 @@ module lcr_lsu
   assign wake.sq_data_idx[1] = '0;
 
   // PORTS NOT YET SERVED
-  assign vop_issue_ready_o = 1'b0;
   assign ordrep_valid_o = 1'b0;
   assign ordrep_rob_idx_o = '0;
-  assign vrf_rd_valid_o = 1'b0;
-  assign vrf_rd_o = '0;
-  assign vrf_wr_valid_o = 1'b0;
-  assign vrf_wr_o = '0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{vop_issue_valid_i, vop_issue_i, vrf_rd_ready_i,
-                           vrf_rd_rsp_valid_i, vrf_rd_rsp_data_i};
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)
-  `LCR_ASSERT(a_one_op_done, !(sq_op_done_valid && amo_op_done_valid))
-  `LCR_ASSERT(a_one_nonspec_req, !(io_nonspec_req && amo_nonspec_req))
+  `LCR_ASSERT(a_one_op_done, $onehot0({sq_op_done_valid, amo_op_done_valid, vec_op_done_valid}))
+  `LCR_ASSERT(a_one_nonspec_req, $onehot0({io_nonspec_req, amo_nonspec_req, vec_nonspec_req}))
+  `LCR_ASSERT(a_one_csb_writer, !(sq_csb_wr_valid && vec_csb_wr_valid))
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_assert_vec
+    `LCR_ASSERT(a_vec_tag_alone, !(vec_tag_req[pipe].valid && pipe_tag_req[pipe].valid))
+    `LCR_ASSERT(a_vec_tlb_alone, !(vec_tlb_req[pipe].valid && pipe_tlb_req[pipe].valid))
+    `LCR_ASSERT(a_vec_ld_alone, !(vec_ld_req[pipe].valid && pipe_ld_req[pipe].valid))
+    `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
+  end
   `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
                                     std_issue_ready_o})
   `LCR_ASSERT_KNOWN(a_valid_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,

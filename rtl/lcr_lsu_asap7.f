@@ -39,4 +39,8 @@ rtl/lcr_sync.sv
 rtl/lcr_errlog.sv
 rtl/lcr_uncached.sv
 rtl/lcr_amo.sv
+rtl/lcr_vseq_pkg.sv
+rtl/lcr_vseq_lane.sv
+rtl/lcr_vseq_gen.sv
+rtl/lcr_vseq.sv
 rtl/lcr_lsu.sv

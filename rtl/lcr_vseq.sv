@@ -1,0 +1,555 @@
+// Vector memory sequencer: operation slots, start conditions, completion and the access lanes.
+module lcr_vseq
+  import lcr_pkg::*;
+  import lcr_vseq_pkg::*;
+#(
+    parameter lcr_pma_region_t [PMA_NUM-1:0] PMA_REGIONS = PMA_REGIONS_DEFAULT
+) (
+    input logic clk_i,
+    // The assertions read the reset in disable iff, which lint takes for a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // DISPATCH
+    input  lcr_disp_t [DISPATCH_W-1:0] disp_i,
+    input  logic                       disp_fire_i,
+    input  lq_idx_t   [DISPATCH_W-1:0] lq_alloc_idx_i,
+    input  sq_idx_t   [DISPATCH_W-1:0] sq_alloc_idx_i,
+    input  sq_idx_t   [DISPATCH_W-1:0] sq_tail_at_slot_i,
+    output logic                       disp_ready_o,       // four slots free
+
+    // FLUSH AND HEAD
+    input logic     flush_valid_i,
+    input rob_idx_t flush_rob_idx_i,
+    input rob_idx_t rob_head_i,
+
+    // OPERANDS
+    input  logic           vop_issue_valid_i,
+    output logic           vop_issue_ready_o,
+    input  lcr_vop_issue_t vop_issue_i,
+
+    // START CONDITIONS
+    input logic                   lq_head_valid_i,
+    input lq_idx_t                lq_head_idx_i,
+    input logic    [LQ_DEPTH-1:0] lq_entry_done_i,
+    input logic                   sq_uncommitted_valid_i,
+    input sq_idx_t                sq_uncommitted_idx_i,
+    input logic                   sq_addr_wr_valid_i,
+    input sq_idx_t                sq_addr_wr_idx_i,
+    input logic                   stores_drained_i,
+
+    // NON-SPECULATIVE HANDSHAKE
+    output logic     nonspec_req_o,
+    output rob_idx_t nonspec_rob_idx_o,
+    input  logic     nonspec_gnt_i,
+
+    // LOAD PIPE SLOTS
+    input  logic [LD_PIPES-1:0] pipe_busy_i,  // a replay pick holds L0
+    output logic [LD_PIPES-1:0] pipe_take_o,
+
+    // LANES
+    output lcr_dc_tag_req_t [LD_PIPES-1:0] dc_tag_req_o,
+    output lcr_tlb_req_t    [LD_PIPES-1:0] tlb_req_o,
+    input  lcr_tlb_rsp_t    [LD_PIPES-1:0] tlb_rsp_i,
+    input  lcr_csr_t                       csr_i,
+    output lcr_dc_ld_req_t  [LD_PIPES-1:0] dc_ld_req_o,
+    input  lcr_dc_ld_rsp_t  [LD_PIPES-1:0] dc_ld_rsp_i,
+    input  lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data_i,
+    input  logic            [LD_PIPES-1:0] dc_mshr_wait_i,
+    input  logic            [LD_PIPES-1:0] dc_mshr_busy_i,
+    output lcr_fwd_req_t    [LD_PIPES-1:0] fwd_req_o,
+    input  lcr_fwd_rsp_t    [LD_PIPES-1:0] sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t    [LD_PIPES-1:0] csb_fwd_rsp_i,
+    output lcr_err_event_t  [LD_PIPES-1:0] err_event_o,
+    input  logic                           wake_i,        // walk, fill, MSHR or SQ leave event
+
+    // VRF
+    output logic                       vrf_rd_valid_o,
+    input  logic                       vrf_rd_ready_i,
+    output lcr_vrf_rd_req_t            vrf_rd_o,
+    input  logic                       vrf_rd_rsp_valid_i,
+    input  logic            [VLEN-1:0] vrf_rd_rsp_data_i,
+    output logic                       vrf_wr_valid_o,
+    output lcr_vrf_wr_t                vrf_wr_o,
+
+    // CSB WRITE
+    output logic                     csb_wr_valid_o,
+    input  logic                     csb_wr_ready_i,
+    output logic   [LINE_ADDR_W-1:0] csb_wr_line_o,
+    output logic   [ LINE_BYTES-1:0] csb_wr_mask_o,
+    output xword_t                   csb_wr_word_o,
+
+    // COMPLETION AND FAULT
+    input  logic                  port_busy_i,        // the SQ sends a done this cycle
+    output logic                  op_done_valid_o,
+    output lcr_op_done_t          op_done_o,
+    output logic                  fault_valid_o,
+    output rob_idx_t              fault_rob_idx_o,
+    output lcr_cause_e            fault_cause_o,
+    output xword_t                fault_tval_o,
+    output logic       [VL_W-1:0] fault_vstart_o,
+
+    // LOAD BLOCK
+    output logic     block_valid_o,
+    output rob_idx_t block_rob_o,
+    output logic     block_wake_o
+);
+
+  `include "lcr_assert.svh"
+
+  typedef logic [VSLOT_W-1:0] slot_idx_t;
+  typedef logic [VSLOTS-1:0] slot_vec_t;
+
+  // SLOTS
+  slot_vec_t valid_q, valid_d;
+  slot_vec_t issued_q, issued_d;
+  slot_vec_t started_q, started_d;
+  slot_vec_t is_store_q;
+  rob_idx_t [VSLOTS-1:0] rob_q;
+  lq_idx_t [VSLOTS-1:0] lq_idx_q;
+  sq_idx_t [VSLOTS-1:0] sq_idx_q;
+  sq_idx_t [VSLOTS-1:0] sq_tail_q;
+  lcr_vdesc_t [VSLOTS-1:0] desc_q;
+  xword_t [VSLOTS-1:0] base_q;
+  xword_t [VSLOTS-1:0] stride_q;
+  slot_vec_t poison_q;
+
+  slot_idx_t head_q, head_d;
+  slot_idx_t tail_q, tail_d;
+  logic [VSLOT_W:0] count_q, count_d;
+
+  // DISPATCH
+  logic disp_take;
+  logic [DISPATCH_W-1:0] slot_vec;
+  logic [DISPATCH_W-1:0][2:0] slot_rank;
+  logic [DISPATCH_W-1:0] slot_lq;
+  lq_idx_t [DISPATCH_W-1:0] slot_lq_idx;
+  sq_idx_t [DISPATCH_W-1:0] slot_sq_idx;
+  logic [2:0] vec_count;
+  logic [2:0] pending;
+
+  assign disp_take = disp_fire_i && !flush_valid_i;
+
+  always_comb begin
+    logic [2:0] lq_rank;
+    logic [2:0] sq_rank;
+    lq_rank = '0;
+    sq_rank = '0;
+    vec_count = '0;
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      slot_vec[k] = disp_i[k].valid && disp_i[k].op inside {OP_VLOAD, OP_VSTORE};
+      slot_lq[k] = disp_i[k].valid && disp_i[k].op inside {OP_LOAD, OP_VLOAD};
+      slot_rank[k] = vec_count;
+      slot_lq_idx[k] = lq_alloc_idx_i[lq_rank[1:0]];
+      slot_sq_idx[k] = sq_alloc_idx_i[sq_rank[1:0]];
+      vec_count = vec_count + 3'(slot_vec[k]);
+      if (disp_i[k].valid) begin
+        if (slot_lq[k]) begin
+          lq_rank = lq_rank + 1'b1;
+        end else begin
+          sq_rank = sq_rank + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Groups registered but not yet allocated count against the free slots.
+  assign pending = disp_fire_i ? vec_count : '0;
+  assign disp_ready_o = VSLOTS - 32'(count_q) - 32'(pending) >= DISPATCH_W;
+
+  // OLDER STORE ADDRESSES AND LOADS
+  logic [SQ_DEPTH-1:0] sq_needs_q;
+  logic [SQ_DEPTH-1:0] sq_known_q;
+  logic [LQ_DEPTH-1:0] lq_vec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_needs_q <= '0;
+      sq_known_q <= '0;
+      lq_vec_q   <= '0;
+    end else begin
+      if (sq_addr_wr_valid_i) begin
+        sq_known_q[sq_addr_wr_idx_i] <= 1'b1;
+      end
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (disp_take && disp_i[k].valid) begin
+          if (slot_lq[k]) begin
+            lq_vec_q[slot_lq_idx[k]] <= disp_i[k].op == OP_VLOAD;
+          end else begin
+            sq_needs_q[slot_sq_idx[k]] <= disp_i[k].op inside {OP_STORE, OP_LR, OP_SC, OP_AMO};
+            sq_known_q[slot_sq_idx[k]] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // FLUSH
+  slot_vec_t kill;
+  logic head_killed;
+
+  always_comb begin
+    for (int s = 0; s < VSLOTS; s++) begin
+      kill[s] = flush_valid_i && valid_q[s] && rob_at_or_younger(rob_q[s], flush_rob_idx_i, rob_head_i);
+    end
+  end
+
+  assign head_killed = kill[head_q];
+
+  // HEAD OPERATION
+  logic head_valid;
+  logic head_store;
+  lcr_vdesc_t head_desc;
+  logic load_ok;
+  logic store_ok;
+  logic [LQ_DEPTH-1:0] lq_older;
+  logic [SQ_DEPTH-1:0] sq_older;
+  lq_idx_t head_lq;
+  sq_idx_t head_sq_tail;
+
+  assign head_valid = valid_q[head_q];
+  assign head_store = is_store_q[head_q];
+  assign head_desc = desc_q[head_q];
+  assign head_lq = lq_idx_q[head_q];
+  assign head_sq_tail = sq_tail_q[head_q];
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      lq_older[e] = lq_head_idx_i <= head_lq ?
+          (LQ_IDX_W'(e) >= lq_head_idx_i && LQ_IDX_W'(e) < head_lq) :
+          (LQ_IDX_W'(e) >= lq_head_idx_i || LQ_IDX_W'(e) < head_lq);
+    end
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      sq_older[e] = sq_uncommitted_valid_i && (sq_uncommitted_idx_i <= head_sq_tail ?
+          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i && SQ_IDX_W'(e) < head_sq_tail) :
+          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i || SQ_IDX_W'(e) < head_sq_tail));
+    end
+  end
+
+  assign load_ok = lq_head_valid_i && (lq_older & ~lq_entry_done_i & ~lq_vec_q) == '0 &&
+      (sq_older & sq_needs_q & ~sq_known_q) == '0;
+  assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
+
+  // Start
+  logic gen_busy;
+  logic gen_start;
+  logic gen_done;
+  logic gen_fault;
+  logic [VL_W-1:0] gen_elem;
+  lcr_cause_e gen_cause;
+  xword_t gen_tval;
+  logic ready_to_start;
+  logic nonspec_q;
+  logic finished_q;  // done sent, waiting in the slot for the trap
+
+  assign ready_to_start = head_valid && issued_q[head_q] && !started_q[head_q] && !gen_busy &&
+      !head_killed && !flush_valid_i;
+  assign gen_start = ready_to_start && (head_store ?
+      (poison_q[head_q] || (nonspec_q && nonspec_gnt_i)) : load_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonspec_q <= 1'b0;
+    end else begin
+      nonspec_q <= ready_to_start && head_store && !poison_q[head_q] && store_ok && !gen_start;
+    end
+  end
+
+  assign nonspec_req_o = nonspec_q;
+  assign nonspec_rob_idx_o = rob_q[head_q];
+
+  // COMPLETION
+  logic pend_q;
+  lcr_op_done_t pend_done_q;
+  logic fault_q;
+  lcr_cause_e fault_cause_q;
+  xword_t fault_tval_q;
+  logic [VL_W-1:0] fault_vstart_q;
+  logic trim;
+  logic send;
+
+  assign trim = gen_fault && head_desc.ff && head_desc.mode == VMODE_UNIT && !head_store &&
+      gen_elem != '0;
+  assign send = pend_q && !port_busy_i && !head_killed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q     <= 1'b0;
+      fault_q    <= 1'b0;
+      finished_q <= 1'b0;
+    end else begin
+      if (head_killed || (flush_valid_i && !head_valid)) begin
+        pend_q     <= 1'b0;
+        fault_q    <= 1'b0;
+        finished_q <= 1'b0;
+      end else if (gen_done) begin
+        pend_q     <= 1'b1;
+        fault_q    <= gen_fault && !trim;
+        finished_q <= 1'b0;
+      end else if (send) begin
+        pend_q     <= 1'b0;
+        finished_q <= fault_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_done) begin
+      pend_done_q         <= '0;
+      pend_done_q.kind    <= DONE_VECTOR;
+      pend_done_q.rob_idx <= rob_q[head_q];
+      pend_done_q.poison  <= poison_q[head_q] || (gen_fault && !trim);
+      pend_done_q.fault   <= gen_fault && !trim;
+      pend_done_q.vl_trim <= trim;
+      pend_done_q.vl      <= trim ? gen_elem : head_desc.vl;
+      fault_cause_q       <= gen_cause;
+      fault_tval_q        <= gen_tval;
+      fault_vstart_q      <= gen_elem;
+    end
+  end
+
+  assign op_done_valid_o = send;
+  assign op_done_o = pend_done_q;
+
+  // The head report follows the done.
+  assign fault_valid_o = finished_q && fault_q && head_valid;
+  assign fault_rob_idx_o = rob_q[head_q];
+  assign fault_cause_o = fault_cause_q;
+  assign fault_tval_o = fault_tval_q;
+  assign fault_vstart_o = fault_vstart_q;
+
+  // SLOT CONTROL
+  logic vop_match_any;
+  slot_vec_t vop_match;
+  logic pop;
+
+  logic active_q;
+
+  assign pop = send && !fault_q;
+  assign vop_issue_ready_o = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < VSLOTS; s++) begin
+      vop_match[s] = vop_issue_valid_i && vop_issue_ready_o && valid_q[s] && !issued_q[s] &&
+          is_store_q[s] == vop_issue_i.is_store &&
+          (vop_issue_i.is_store ? sq_idx_q[s] == vop_issue_i.sq_idx : lq_idx_q[s] == vop_issue_i.lq_idx);
+    end
+  end
+
+  assign vop_match_any = |vop_match;
+
+  logic [VSLOT_W:0] survivors;
+
+  always_comb begin
+    survivors = '0;
+    valid_d   = valid_q & ~kill;
+    issued_d  = issued_q | vop_match;
+    started_d = started_q;
+    head_d    = head_q;
+    tail_d    = tail_q;
+    count_d   = count_q;
+    if (gen_start) begin
+      started_d[head_q] = 1'b1;
+    end
+    if (pop) begin
+      valid_d[head_q] = 1'b0;
+      head_d          = head_q + 1'b1;
+      count_d         = count_q - 1'b1;
+    end
+    if (flush_valid_i) begin
+      for (int s = 0; s < VSLOTS; s++) begin
+        survivors = survivors + (VSLOT_W + 1)'(valid_d[s]);
+      end
+      tail_d  = head_d + slot_idx_t'(survivors);
+      count_d = survivors;
+    end else if (disp_take) begin
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (slot_vec[k]) begin
+          valid_d[tail_q+slot_idx_t'(slot_rank[k])]   = 1'b1;
+          issued_d[tail_q+slot_idx_t'(slot_rank[k])]  = 1'b0;
+          started_d[tail_q+slot_idx_t'(slot_rank[k])] = 1'b0;
+        end
+      end
+      tail_d  = tail_q + slot_idx_t'(vec_count);
+      count_d = count_d + (VSLOT_W + 1)'(vec_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      issued_q  <= '0;
+      started_q <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+    end else begin
+      valid_q   <= valid_d;
+      issued_q  <= issued_d;
+      started_q <= started_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
+      count_q   <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      if (disp_take && slot_vec[k]) begin
+        is_store_q[tail_q+slot_idx_t'(slot_rank[k])] <= disp_i[k].op == OP_VSTORE;
+        rob_q[tail_q+slot_idx_t'(slot_rank[k])]      <= disp_i[k].rob_idx;
+        lq_idx_q[tail_q+slot_idx_t'(slot_rank[k])]   <= slot_lq_idx[k];
+        sq_idx_q[tail_q+slot_idx_t'(slot_rank[k])]   <= slot_sq_idx[k];
+        sq_tail_q[tail_q+slot_idx_t'(slot_rank[k])]  <= sq_tail_at_slot_i[k];
+        desc_q[tail_q+slot_idx_t'(slot_rank[k])]     <= disp_i[k].vec;
+      end
+    end
+    for (int s = 0; s < VSLOTS; s++) begin
+      if (vop_match[s]) begin
+        base_q[s]   <= vop_issue_i.base;
+        stride_q[s] <= vop_issue_i.stride;
+        poison_q[s] <= vop_issue_i.poison;
+      end
+    end
+  end
+
+  // LOAD BLOCK
+  // The oldest slot holds every younger load, and a pulse wakes them when it moves on.
+  logic block_valid_q;
+  rob_idx_t block_rob_q;
+  logic block_wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q <= 1'b0;
+      block_wake_q  <= 1'b0;
+    end else begin
+      block_valid_q <= valid_d[head_d];
+      block_wake_q  <= block_valid_q && (!valid_d[head_d] || rob_q[head_d] != block_rob_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    block_rob_q <= rob_q[head_d];
+  end
+
+  assign block_valid_o = block_valid_q;
+  assign block_rob_o   = block_rob_q;
+  assign block_wake_o  = block_wake_q;
+
+  // SEQUENCE
+  lcr_vacc_t acc;
+  logic acc_valid;
+  logic acc_take;
+  epoch_t epoch;
+  logic [LD_PIPES-1:0] lane_valid;
+  lcr_vacc_t [LD_PIPES-1:0] lane_acc;
+  lcr_vres_t [LD_PIPES-1:0] lane_res;
+
+  assign pipe_take_o[0] = acc_valid && !pipe_busy_i[0];
+  assign pipe_take_o[1] = acc_valid && pipe_busy_i[0] && !pipe_busy_i[1];
+  assign acc_take = |pipe_take_o;
+
+  lcr_vseq_gen u_gen (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (gen_start),
+      .desc_i            (head_desc),
+      .is_store_i        (head_store),
+      .base_i            (base_q[head_q]),
+      .stride_i          (stride_q[head_q]),
+      .poison_i          (poison_q[head_q]),
+      .sq_tail_i         (head_sq_tail),
+      .abort_i           (head_killed && gen_busy),
+      .busy_o            (gen_busy),
+      .vrf_rd_valid_o    (vrf_rd_valid_o),
+      .vrf_rd_ready_i    (vrf_rd_ready_i),
+      .vrf_rd_o          (vrf_rd_o),
+      .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
+      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .vrf_wr_valid_o    (vrf_wr_valid_o),
+      .vrf_wr_o          (vrf_wr_o),
+      .acc_valid_o       (acc_valid),
+      .acc_o             (acc),
+      .acc_take_i        (acc_take),
+      .epoch_o           (epoch),
+      .res_valid_i       (|lane_valid),
+      .res_acc_i         (lane_valid[0] ? lane_acc[0] : lane_acc[1]),
+      .res_i             (lane_valid[0] ? lane_res[0] : lane_res[1]),
+      .wake_i            (wake_i),
+      .csb_wr_valid_o    (csb_wr_valid_o),
+      .csb_wr_ready_i    (csb_wr_ready_i),
+      .csb_wr_line_o     (csb_wr_line_o),
+      .csb_wr_mask_o     (csb_wr_mask_o),
+      .csb_wr_word_o     (csb_wr_word_o),
+      .done_o            (gen_done),
+      .done_fault_o      (gen_fault),
+      .done_elem_o       (gen_elem),
+      .done_cause_o      (gen_cause),
+      .done_tval_o       (gen_tval)
+  );
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane
+    lcr_vseq_lane #(
+        .PMA_REGIONS(PMA_REGIONS)
+    ) u_lane (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .in_valid_i    (pipe_take_o[pipe]),
+        .in_i          (acc),
+        .epoch_i       (epoch),
+        .dc_tag_req_o  (dc_tag_req_o[pipe]),
+        .tlb_req_o     (tlb_req_o[pipe]),
+        .tlb_rsp_i     (tlb_rsp_i[pipe]),
+        .csr_i         (csr_i),
+        .dc_ld_req_o   (dc_ld_req_o[pipe]),
+        .dc_ld_rsp_i   (dc_ld_rsp_i[pipe]),
+        .dc_ld_data_i  (dc_ld_data_i[pipe]),
+        .dc_mshr_wait_i(dc_mshr_wait_i[pipe]),
+        .dc_mshr_busy_i(dc_mshr_busy_i[pipe]),
+        .fwd_req_o     (fwd_req_o[pipe]),
+        .sq_fwd_rsp_i  (sq_fwd_rsp_i[pipe]),
+        .csb_fwd_rsp_i (csb_fwd_rsp_i[pipe]),
+        .out_valid_o   (lane_valid[pipe]),
+        .out_acc_o     (lane_acc[pipe]),
+        .out_res_o     (lane_res[pipe]),
+        .err_event_o   (err_event_o[pipe])
+    );
+  end
+
+  // ASSERTIONS
+`ifndef LCR_SYNTHESIS
+  logic unused_bits;
+  assign unused_bits = ^{vop_match_any, sq_idx_q[head_q]};
+`endif
+
+  `LCR_ASSERT(a_count_matches, count_q == (VSLOT_W + 1)'($countones(valid_q)))
+  `LCR_ASSERT(a_no_overflow, disp_take |-> 32'(count_q) + 32'(vec_count) <= VSLOTS)
+  `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid))
+  `LCR_ASSERT(a_one_take, $onehot0(pipe_take_o))
+  `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |->
+                               $onehot(vop_match))
+  `LCR_ASSERT(a_start_in_order, gen_start |-> head_valid && !started_q[head_q])
+  `LCR_ASSERT(a_done_has_op, gen_done |-> head_valid && started_q[head_q])
+  `LCR_ASSERT(a_grant_asked, gen_start && head_store && !poison_q[head_q] |-> nonspec_q)
+  `LCR_ASSERT_KNOWN(a_outputs_known, {op_done_valid_o, fault_valid_o, block_valid_o, nonspec_req_o,
+                                      pipe_take_o, vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o})
+
+  `LCR_COVER(c_two_slots, count_q >= 2)
+  `LCR_COVER(c_full, count_q == (VSLOT_W + 1)'(VSLOTS))
+  `LCR_COVER(c_store_start, gen_start && head_store)
+  `LCR_COVER(c_load_waits_older, ready_to_start && !head_store && !load_ok)
+  `LCR_COVER(c_done_waits_port, pend_q && port_busy_i)
+  `LCR_COVER(c_flush_running, head_killed && gen_busy)
+  `LCR_COVER(c_fault_report, fault_valid_o && rob_q[head_q] == rob_head_i)
+
+endmodule

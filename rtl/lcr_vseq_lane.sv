@@ -1,0 +1,295 @@
+// One vector access lane beside a load pipe, from V0 to its outcome in V3.
+module lcr_vseq_lane
+  import lcr_pkg::*;
+  import lcr_vseq_pkg::*;
+#(
+    parameter lcr_pma_region_t [PMA_NUM-1:0] PMA_REGIONS = PMA_REGIONS_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ACCESS, V0
+    input logic      in_valid_i,
+    input lcr_vacc_t in_i,
+    input epoch_t    epoch_i,     // current epoch, older accesses have no side effects
+
+    // CACHE AND TRANSLATION
+    output lcr_dc_tag_req_t dc_tag_req_o,    // V0
+    output lcr_tlb_req_t    tlb_req_o,       // V1
+    input  lcr_tlb_rsp_t    tlb_rsp_i,
+    input  lcr_csr_t        csr_i,           // V2
+    output lcr_dc_ld_req_t  dc_ld_req_o,     // V2
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The miss outcome fields are taken in V3 from their own ports.
+    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,     // V2
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lcr_dc_ld_data_t dc_ld_data_i,    // V3
+    input  logic            dc_mshr_wait_i,
+    input  logic            dc_mshr_busy_i,
+
+    // STORE SEARCH, V2
+    output lcr_fwd_req_t fwd_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Any overlap makes the access wait, so the forwarded bytes are not read.
+    input  lcr_fwd_rsp_t sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t csb_fwd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // OUTCOME, V3
+    output logic           out_valid_o,
+    output lcr_vacc_t      out_acc_o,
+    output lcr_vres_t      out_res_o,
+    output lcr_err_event_t err_event_o
+);
+
+  `include "lcr_assert.svh"
+
+  typedef struct packed {
+    logic       decided;
+    lcr_vout_e  outcome;
+    lcr_vwake_e wake;
+    lcr_cause_e cause;
+  } verdict_t;
+
+  function automatic verdict_t verdict(lcr_vout_e outcome, lcr_vwake_e wake, lcr_cause_e cause);
+    verdict_t result;
+    result.decided = 1'b1;
+    result.outcome = outcome;
+    result.wake    = wake;
+    result.cause   = cause;
+    return result;
+  endfunction
+
+  // V0
+  logic v0_misaligned;
+
+  always_comb begin
+    unique case (in_i.size)
+      SIZE_B: v0_misaligned = 1'b0;
+      SIZE_H: v0_misaligned = in_i.va[0];
+      SIZE_W: v0_misaligned = |in_i.va[1:0];
+      SIZE_D: v0_misaligned = |in_i.va[2:0];
+    endcase
+  end
+
+  assign dc_tag_req_o.valid = in_valid_i && !in_i.is_store && !v0_misaligned;
+  assign dc_tag_req_o.set   = in_i.va[LINE_OFF_W+:SET_W];
+
+  // V0/V1 REGISTER
+  logic      v1_valid_q;
+  lcr_vacc_t v1_q;
+  logic      v1_misaligned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v1_valid_q <= 1'b0;
+    end else begin
+      v1_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      v1_q            <= in_i;
+      v1_misaligned_q <= v0_misaligned;
+    end
+  end
+
+  // V1 TRANSLATION
+  logic v1_live;
+
+  assign v1_live = v1_valid_q && v1_q.epoch == epoch_i;
+
+  assign tlb_req_o.valid = v1_live && !v1_misaligned_q;
+  assign tlb_req_o.vaddr = v1_q.va;
+  assign tlb_req_o.acc = v1_q.is_store ? ACC_STORE : ACC_LOAD;
+
+  // V1/V2 REGISTER
+  logic         v2_valid_q;
+  lcr_vacc_t    v2_q;
+  logic         v2_misaligned_q;
+  lcr_tlb_rsp_t v2_tlb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v2_valid_q <= 1'b0;
+    end else begin
+      v2_valid_q <= v1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v1_valid_q) begin
+      v2_q            <= v1_q;
+      v2_misaligned_q <= v1_misaligned_q;
+      v2_tlb_q        <= tlb_rsp_i;
+    end
+  end
+
+  // V2 CHECKS
+  logic          v2_live;
+  logic          pmp_fault;
+  lcr_pma_attr_t pma_attr;
+  logic          pma_denied;
+  logic          v2_access;
+  verdict_t      v2_early;
+  lcr_cause_e    page_cause;
+  lcr_cause_e    access_cause;
+  lcr_cause_e    misaligned_cause;
+
+  assign v2_live = v2_valid_q && v2_q.epoch == epoch_i;
+
+  lcr_pmp u_pmp (
+      .paddr_i(v2_tlb_q.paddr),
+      .size_i (v2_q.size),
+      .acc_i  (v2_q.is_store ? ACC_STORE : ACC_LOAD),
+      .csr_i  (csr_i),
+      .fault_o(pmp_fault)
+  );
+
+  lcr_pma #(
+      .PMA_REGIONS(PMA_REGIONS)
+  ) u_pma (
+      .paddr_i(v2_tlb_q.paddr),
+      .attr_o (pma_attr)
+  );
+
+  // Vector accesses to I/O regions are refused.
+  assign pma_denied = !pma_attr.hit || pma_attr.io ||
+      (v2_q.is_store ? !pma_attr.writable : !pma_attr.readable);
+
+  assign page_cause = v2_q.is_store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+  assign access_cause = v2_q.is_store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+  assign misaligned_cause = v2_q.is_store ? CAUSE_ST_MISALIGNED : CAUSE_LD_MISALIGNED;
+
+  always_comb begin
+    v2_early = '0;
+    if (v2_misaligned_q) begin
+      v2_early = verdict(VOUT_FAULT, VWAKE_NOW, misaligned_cause);
+    end else if (v2_tlb_q.retry) begin
+      v2_early = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
+    end else if (v2_tlb_q.walk_full || v2_tlb_q.miss) begin
+      v2_early = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
+    end else if (v2_tlb_q.page_fault) begin
+      v2_early = verdict(VOUT_FAULT, VWAKE_NOW, page_cause);
+    end else if (v2_tlb_q.access_fault || pmp_fault || pma_denied) begin
+      v2_early = verdict(VOUT_FAULT, VWAKE_NOW, access_cause);
+    end else if (v2_q.is_store) begin
+      v2_early = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
+    end
+  end
+
+  assign v2_access = v2_live && !v2_early.decided;
+
+  assign dc_ld_req_o.valid = v2_access;
+  assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
+  assign dc_ld_req_o.size = v2_q.size;
+
+  assign fwd_req_o.valid = v2_access;
+  assign fwd_req_o.lq_idx = '0;
+  assign fwd_req_o.paddr = v2_tlb_q.paddr;
+  assign fwd_req_o.size = v2_q.size;
+  assign fwd_req_o.sq_tail = v2_q.sq_tail;
+
+  // V2/V3 REGISTER
+  logic      v3_valid_q;
+  lcr_vacc_t v3_q;
+  verdict_t  v3_early_q;
+  pa_t       v3_pa_q;
+  logic      v3_overlap_q;
+  logic      v3_tag_busy_q;
+  logic      v3_tag_error_q;
+  logic      v3_hit_q;
+  logic      v3_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v3_valid_q <= 1'b0;
+    end else begin
+      v3_valid_q <= v2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v2_valid_q) begin
+      v3_q           <= v2_q;
+      v3_early_q     <= v2_early;
+      v3_pa_q        <= v2_tlb_q.paddr;
+      v3_overlap_q   <= sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
+      v3_tag_busy_q  <= dc_ld_rsp_i.tag_busy;
+      v3_tag_error_q <= dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
+      v3_hit_q       <= dc_ld_rsp_i.hit;
+      v3_granted_q   <= dc_ld_rsp_i.granted;
+    end
+  end
+
+  // V3 OUTCOME
+  // Correctable errors are taken as hardware errors, as in the scalar pipes, until the correction path exists.
+  verdict_t v3_verdict;
+  logic     v3_read;
+
+  always_comb begin
+    v3_verdict = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
+    if (v3_early_q.decided) begin
+      v3_verdict = v3_early_q;
+    end else if (v3_overlap_q) begin
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
+    end else if (v3_tag_busy_q) begin
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
+    end else if (v3_tag_error_q) begin
+      v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
+    end else if (!v3_hit_q && dc_mshr_busy_i) begin
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
+    end else if (!v3_hit_q) begin
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
+    end else if (!v3_granted_q) begin
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
+    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
+      v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
+    end
+  end
+
+  assign v3_read = v3_valid_q && v3_q.epoch == epoch_i && !v3_early_q.decided && !v3_overlap_q &&
+      !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
+
+  assign out_valid_o = v3_valid_q;
+  assign out_acc_o = v3_q;
+  assign out_res_o.outcome = v3_verdict.outcome;
+  assign out_res_o.wake = v3_verdict.wake;
+  assign out_res_o.cause = v3_verdict.cause;
+  assign out_res_o.pa = v3_pa_q;
+  assign out_res_o.data = dc_ld_data_i.data;
+
+  always_comb begin
+    err_event_o               = '0;
+    err_event_o.valid         = v3_read && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+    err_event_o.uncorrectable = dc_ld_data_i.ue;
+    err_event_o.source        = ERR_SRC_LOAD;
+    err_event_o.syndrome      = dc_ld_data_i.syndrome;
+    err_event_o.paddr         = {v3_pa_q[PA_W-1:3], 3'b000};
+  end
+
+  // ASSERTIONS
+`ifndef LCR_SYNTHESIS
+  logic unused_bits;
+  assign unused_bits = ^{dc_mshr_wait_i, dc_ld_data_i.error_word, pma_attr.atomic, v2_tlb_q.hit,
+                         v2_tlb_q.walk_id, v3_verdict.decided};
+`endif
+
+  `LCR_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
+  `LCR_ASSERT_KNOWN(a_in_known, in_valid_i ? in_i : '0)
+  `LCR_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  `LCR_ASSERT(a_three_stages, out_valid_o |-> $past(in_valid_i, 3))
+  `LCR_ASSERT(a_store_no_cache, dc_ld_req_o.valid |-> !v2_q.is_store)
+  `LCR_ASSERT(a_tlb_answer, tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry ||
+                                                                  tlb_rsp_i.walk_full))
+  `LCR_ASSERT(a_fault_has_cause,
+              out_valid_o && out_res_o.outcome == VOUT_FAULT |-> out_res_o.cause != CAUSE_NONE)
+
+  `LCR_COVER(c_load_done, v3_read && v3_verdict.outcome == VOUT_DONE)
+  `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap_q)
+  `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_hit_q)
+  `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
+  `LCR_COVER(c_stale, v3_valid_q && v3_q.epoch != epoch_i)
+
+endmodule

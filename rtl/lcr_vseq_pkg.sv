@@ -1,0 +1,51 @@
+// Access and outcome types shared by the vector sequencer modules.
+package lcr_vseq_pkg;
+  import lcr_pkg::*;
+
+  localparam int unsigned VSLOTS = 8;
+  localparam int unsigned VSLOT_W = 3;
+  localparam int unsigned EPOCH_W = 3;
+  localparam int unsigned FIELDS = 8;
+  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned VBYTE_W = 5;  // byte within a register
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  // One element field, from the generator into a lane
+  typedef struct packed {
+    logic                 is_store;
+    epoch_t               epoch;
+    va_t                  va;
+    lcr_size_e            size;
+    sq_idx_t              sq_tail;
+    logic [VL_W-1:0]      elem;
+    logic [FIELD_W-1:0]   field;
+    va_t                  elem_va;   // address of field 0, for a rewind
+    logic [VBYTE_W-1:0]   vbyte;     // first byte in the row buffer
+    xword_t               st_data;   // store bytes from lane 0 up
+  } lcr_vacc_t;
+
+  typedef enum logic [1:0] {
+    VOUT_DONE  = 2'd0,
+    VOUT_RETRY = 2'd1,
+    VOUT_FAULT = 2'd2
+  } lcr_vout_e;
+
+  typedef enum logic [1:0] {
+    VWAKE_NOW   = 2'd0,  // next cycle
+    VWAKE_EVENT = 2'd1   // a walk, fill or MSHR event
+  } lcr_vwake_e;
+
+  typedef struct packed {
+    lcr_vout_e  outcome;
+    lcr_vwake_e wake;
+    lcr_cause_e cause;
+    pa_t        pa;
+    xword_t     data;     // load bytes from lane 0 up
+  } lcr_vres_t;
+
+  function automatic logic [7:0] size_bytes(lcr_size_e size);
+    return 8'd1 << size;
+  endfunction
+
+endpackage
