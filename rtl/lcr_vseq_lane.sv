@@ -64,7 +64,7 @@ module lcr_vseq_lane
   logic v0_misaligned;
 
   always_comb begin
-    unique case (in_i.size)
+    case (in_i.size)
       SIZE_B: v0_misaligned = 1'b0;
       SIZE_H: v0_misaligned = in_i.va[0];
       SIZE_W: v0_misaligned = |in_i.va[1:0];
