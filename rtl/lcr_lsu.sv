@@ -265,6 +265,7 @@ module lcr_lsu
 
   // Load pipe nets
   logic [LD_PIPES-1:0] vec_take;
+  logic [LD_PIPES-1:0] vec_v2_busy;
   logic [LD_PIPES-1:0] pipe_issue_ready;
   lcr_dc_tag_req_t [LD_PIPES-1:0] pipe_tag_req;
   lcr_dc_tag_req_t [LD_PIPES-1:0] vec_tag_req;
@@ -580,8 +581,8 @@ module lcr_lsu
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_vec_mux
     assign dc_tag_req[pipe] = vec_tag_req[pipe].valid ? vec_tag_req[pipe] : pipe_tag_req[pipe];
     assign tlb_req[pipe]    = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
-    assign dc_ld_req[pipe]  = vec_ld_req[pipe].valid ? vec_ld_req[pipe] : pipe_ld_req[pipe];
-    assign fwd_req[pipe]    = vec_fwd_req[pipe].valid ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
+    assign dc_ld_req[pipe]  = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
+    assign fwd_req[pipe]    = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
     assign err_event[pipe]  = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
 
@@ -768,6 +769,7 @@ module lcr_lsu
       .sq_fwd_rsp_i          (sq_fwd_rsp),
       .csb_fwd_rsp_i         (csb_fwd_rsp),
       .err_event_o           (vec_err_event),
+      .v2_busy_o             (vec_v2_busy),
       .wake_i                (vec_wake),
       .vrf_rd_valid_o        (vrf_rd_valid_o),
       .vrf_rd_ready_i        (vrf_rd_ready_i),

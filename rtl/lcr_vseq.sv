@@ -62,6 +62,7 @@ module lcr_vseq
     input  lcr_fwd_rsp_t    [LD_PIPES-1:0] sq_fwd_rsp_i,
     input  lcr_fwd_rsp_t    [LD_PIPES-1:0] csb_fwd_rsp_i,
     output lcr_err_event_t  [LD_PIPES-1:0] err_event_o,
+    output logic            [LD_PIPES-1:0] v2_busy_o,
     input  logic                           wake_i,        // walk, fill, MSHR or SQ leave event
 
     // VRF
@@ -519,6 +520,7 @@ module lcr_vseq
         .fwd_req_o     (fwd_req_o[pipe]),
         .sq_fwd_rsp_i  (sq_fwd_rsp_i[pipe]),
         .csb_fwd_rsp_i (csb_fwd_rsp_i[pipe]),
+        .v2_busy_o     (v2_busy_o[pipe]),
         .out_valid_o   (lane_valid[pipe]),
         .out_acc_o     (lane_acc[pipe]),
         .out_res_o     (lane_res[pipe]),

@@ -155,6 +155,8 @@ module lcr_vseq_gen
   logic [VLEN-1:0] mask_q, mask_d;
   logic [VLEN-1:0] index_q, index_d;
   vreg_t index_reg_q, index_reg_d;
+  vreg_t index_asked_q;  // register of the index read in flight
+  vreg_t index_want_q;  // register that the index state reads
   logic index_valid_q, index_valid_d;
 
   // VRF read engine
@@ -208,7 +210,7 @@ module lcr_vseq_gen
   always_comb begin
     xword_t raw;
     raw = xword_t'(index_q >> (8 * 32'(index_byte)));
-    unique case (ilog_q)
+    case (ilog_q)
       2'd0: index_value = {56'd0, raw[7:0]};
       2'd1: index_value = {48'd0, raw[15:0]};
       2'd2: index_value = {32'd0, raw[31:0]};
@@ -243,7 +245,7 @@ module lcr_vseq_gen
       end
       ST_INDEX: begin
         rd_need  = 4'd1;
-        rd_reg   = index_need;
+        rd_reg   = index_want_q;
         rd_state = 1'b1;
       end
       ST_REPAIR: begin
@@ -357,7 +359,7 @@ module lcr_vseq_gen
         ST_MASK: mask_d = vrf_rd_rsp_data_i;
         ST_INDEX: begin
           index_d       = vrf_rd_rsp_data_i;
-          index_reg_d   = index_need;
+          index_reg_d   = index_asked_q;
           index_valid_d = 1'b1;
         end
         ST_READ: buf_d[rd_rsp_q[FIELD_W-1:0]] = vrf_rd_rsp_data_i;
@@ -544,7 +546,7 @@ module lcr_vseq_gen
           state_d = ST_IDLE;
         end
       end
-      default: state_d = ST_IDLE;
+      default: ;
     endcase
 
     // abort
@@ -642,6 +644,12 @@ module lcr_vseq_gen
     index_reg_q <= index_reg_d;
     if (gen_go) begin
       acc_q <= acc_d;
+    end
+    if (rd_fire) begin
+      index_asked_q <= rd_reg;
+    end
+    if (gen_go) begin
+      index_want_q <= index_need;
     end
     cw_line_q <= cw_line_d;
     cw_mask_q <= cw_mask_d;

@@ -36,6 +36,7 @@ module lcr_vseq_lane
     /* verilator lint_on UNUSEDSIGNAL */
 
     // OUTCOME, V3
+    output logic           v2_busy_o,    // the V2 requests carry this lane's payload
     output logic           out_valid_o,
     output lcr_vacc_t      out_acc_o,
     output lcr_vres_t      out_res_o,
@@ -122,7 +123,7 @@ module lcr_vseq_lane
     if (v1_valid_q) begin
       v2_q            <= v1_q;
       v2_misaligned_q <= v1_misaligned_q;
-      v2_tlb_q        <= tlb_rsp_i;
+      v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
     end
   end
 
@@ -184,6 +185,8 @@ module lcr_vseq_lane
   assign dc_ld_req_o.valid = v2_access;
   assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
   assign dc_ld_req_o.size = v2_q.size;
+
+  assign v2_busy_o = v2_valid_q;
 
   assign fwd_req_o.valid = v2_access;
   assign fwd_req_o.lq_idx = '0;
