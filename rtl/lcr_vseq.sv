@@ -349,9 +349,11 @@ module lcr_vseq
   assign vop_match_any = |vop_match;
 
   logic [VSLOT_W:0] survivors;
+  rob_idx_t [VSLOTS-1:0] rob_d;  // for the load block, which may name a slot allocated this cycle
 
   always_comb begin
     survivors = '0;
+    rob_d     = rob_q;
     valid_d   = valid_q & ~kill;
     issued_d  = issued_q | vop_match;
     started_d = started_q;
@@ -378,6 +380,7 @@ module lcr_vseq
           valid_d[tail_q+slot_idx_t'(slot_rank[k])]   = 1'b1;
           issued_d[tail_q+slot_idx_t'(slot_rank[k])]  = 1'b0;
           started_d[tail_q+slot_idx_t'(slot_rank[k])] = 1'b0;
+          rob_d[tail_q+slot_idx_t'(slot_rank[k])]     = disp_i[k].rob_idx;
         end
       end
       tail_d  = tail_q + slot_idx_t'(vec_count);
@@ -424,23 +427,34 @@ module lcr_vseq
   end
 
   // LOAD BLOCK
-  // The oldest slot holds every younger load, and a pulse wakes them when it moves on.
+  // The oldest slot without its done holds every younger load, and a pulse wakes them when it moves
+  // on. A faulted slot has sent its done and waits only for the trap, so the next slot blocks.
   logic block_valid_q;
   rob_idx_t block_rob_q;
   logic block_wake_q;
+  slot_idx_t block_slot;
+  logic block_valid_d;
+
+  always_comb begin
+    block_slot = head_d;
+    if (valid_d[head_d] && (finished_q || send) && fault_q && !head_killed) begin
+      block_slot = head_d + 1'b1;
+    end
+    block_valid_d = valid_d[block_slot];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_valid_q <= 1'b0;
       block_wake_q  <= 1'b0;
     end else begin
-      block_valid_q <= valid_d[head_d];
-      block_wake_q  <= block_valid_q && (!valid_d[head_d] || rob_q[head_d] != block_rob_q);
+      block_valid_q <= block_valid_d;
+      block_wake_q  <= block_valid_q && (!block_valid_d || rob_d[block_slot] != block_rob_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    block_rob_q <= rob_q[head_d];
+    block_rob_q <= rob_d[block_slot];
   end
 
   assign block_valid_o = block_valid_q;

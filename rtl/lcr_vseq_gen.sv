@@ -164,6 +164,9 @@ module lcr_vseq_gen
   read_cnt_t rd_rsp_q, rd_rsp_d;  // responses of the current state
   read_cnt_t outstanding_q, outstanding_d;
   read_cnt_t drop_q, drop_d;  // responses of an abandoned state still to come
+  logic rd_pend_q, rd_pend_d;  // request offered and not yet taken
+  logic rd_stale_q, rd_stale_d;  // that request belongs to an abandoned state
+  vreg_t rd_pend_reg_q;
 
   // Access slot and lanes
   logic acc_valid_q, acc_valid_d;
@@ -257,9 +260,16 @@ module lcr_vseq_gen
     endcase
   end
 
-  assign vrf_rd_valid_o = rd_state && rd_req_q < rd_need;
-  assign vrf_rd_o.vreg = rd_reg;
+  // A request once offered is held until taken, even when its state is abandoned. Its response is then
+  // dropped.
+  logic rd_fire_stale;
+  logic rd_fire_live;
+
+  assign vrf_rd_valid_o = rd_pend_q || (rd_state && rd_req_q < rd_need);
+  assign vrf_rd_o.vreg = rd_pend_q ? rd_pend_reg_q : rd_reg;
   assign rd_fire = vrf_rd_valid_o && vrf_rd_ready_i;
+  assign rd_fire_stale = rd_fire && rd_pend_q && rd_stale_q;
+  assign rd_fire_live = rd_fire && !rd_fire_stale;
   assign rsp_drop = vrf_rd_rsp_valid_i && drop_q != '0;
   assign rsp_take = vrf_rd_rsp_valid_i && drop_q == '0;
 
@@ -340,10 +350,12 @@ module lcr_vseq_gen
     index_d       = index_q;
     index_reg_d   = index_reg_q;
     index_valid_d = index_valid_q;
-    rd_req_d      = rd_req_q + read_cnt_t'(rd_fire);
+    rd_req_d      = rd_req_q + read_cnt_t'(rd_fire_live);
     rd_rsp_d      = rd_rsp_q + read_cnt_t'(rsp_take);
     outstanding_d = outstanding_q + read_cnt_t'(rd_fire) - read_cnt_t'(vrf_rd_rsp_valid_i);
-    drop_d        = drop_q - read_cnt_t'(rsp_drop);
+    drop_d        = drop_q - read_cnt_t'(rsp_drop) + read_cnt_t'(rd_fire_stale);
+    rd_pend_d     = vrf_rd_valid_o && !vrf_rd_ready_i;
+    rd_stale_d    = rd_pend_q && rd_stale_q;
     acc_valid_d   = acc_valid_q && !acc_take_i;
     inflight_d    = inflight_q + INFLIGHT_W'(acc_valid_q && acc_take_i) - INFLIGHT_W'(res_valid_i);
     cw_valid_d    = cw_valid_q && !csb_wr_ready_i;
@@ -413,6 +425,7 @@ module lcr_vseq_gen
       acc_valid_d  = 1'b0;
       wait_d       = 1'b0;
       drop_d       = outstanding_d;
+      rd_stale_d   = 1'b1;
       rd_req_d     = '0;
       rd_rsp_d     = '0;
       wr_field_d   = '0;
@@ -556,6 +569,7 @@ module lcr_vseq_gen
       acc_valid_d = 1'b0;
       wait_d      = 1'b0;
       drop_d      = outstanding_d;
+      rd_stale_d  = 1'b1;
     end
   end
 
@@ -585,6 +599,8 @@ module lcr_vseq_gen
       rd_rsp_q      <= '0;
       outstanding_q <= '0;
       drop_q        <= '0;
+      rd_pend_q     <= 1'b0;
+      rd_stale_q    <= 1'b0;
       acc_valid_q   <= 1'b0;
       inflight_q    <= '0;
       cw_valid_q    <= 1'b0;
@@ -608,6 +624,8 @@ module lcr_vseq_gen
       rd_rsp_q      <= rd_rsp_d;
       outstanding_q <= outstanding_d;
       drop_q        <= drop_d;
+      rd_pend_q     <= rd_pend_d;
+      rd_stale_q    <= rd_stale_d;
       acc_valid_q   <= acc_valid_d;
       inflight_q    <= inflight_d;
       cw_valid_q    <= cw_valid_d;
@@ -645,9 +663,10 @@ module lcr_vseq_gen
     if (gen_go) begin
       acc_q <= acc_d;
     end
-    if (rd_fire) begin
+    if (rd_fire_live) begin
       index_asked_q <= rd_reg;
     end
+    rd_pend_reg_q <= vrf_rd_o.vreg;
     if (gen_go) begin
       index_want_q <= index_need;
     end
@@ -679,8 +698,7 @@ module lcr_vseq_gen
   `LCR_ASSERT_KNOWN(a_state_known, state_q)
   `LCR_ASSERT_KNOWN(a_outputs_known, {acc_valid_o, vrf_rd_valid_o, vrf_wr_valid_o, csb_wr_valid_o,
                                       done_o})
-  `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o && !abort_i && !res_fault, vrf_rd_ready_i,
-                        vrf_rd_o)
+  `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
   `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> outstanding_q != '0)
