@@ -244,16 +244,23 @@ module lcr_vseq
   logic nonspec_q;
   logic finished_q;  // done sent, waiting in the slot for the trap
 
+  // The ROB grants once, so a grant is kept until the store starts.
+  logic granted_q;
+  logic granted;
+
+  assign granted = granted_q || (nonspec_q && nonspec_gnt_i);
   assign ready_to_start = head_valid && issued_q[head_q] && !started_q[head_q] && !gen_busy &&
-      !head_killed && !flush_valid_i;
-  assign gen_start = ready_to_start && (head_store ?
-      (poison_q[head_q] || (nonspec_q && nonspec_gnt_i)) : load_ok);
+      !head_killed;
+  assign gen_start = ready_to_start && (head_store ? (poison_q[head_q] || granted) : load_ok);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nonspec_q <= 1'b0;
+      granted_q <= 1'b0;
     end else begin
-      nonspec_q <= ready_to_start && head_store && !poison_q[head_q] && store_ok && !gen_start;
+      nonspec_q <= ready_to_start && head_store && !poison_q[head_q] && store_ok && !granted &&
+          !gen_start;
+      granted_q <= granted && !gen_start && !head_killed;
     end
   end
 
@@ -556,7 +563,8 @@ module lcr_vseq
                                $onehot(vop_match))
   `LCR_ASSERT(a_start_in_order, gen_start |-> head_valid && !started_q[head_q])
   `LCR_ASSERT(a_done_has_op, gen_done |-> head_valid && started_q[head_q])
-  `LCR_ASSERT(a_grant_asked, gen_start && head_store && !poison_q[head_q] |-> nonspec_q)
+  `LCR_ASSERT(a_grant_asked, gen_start && head_store && !poison_q[head_q] |-> nonspec_q || granted_q)
+  `LCR_ASSERT(a_grant_for_head, granted_q |-> head_valid && head_store && !started_q[head_q])
   `LCR_ASSERT_KNOWN(a_outputs_known, {op_done_valid_o, fault_valid_o, block_valid_o, nonspec_req_o,
                                       pipe_take_o, vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o})
 
