@@ -154,6 +154,7 @@
   function automatic void vec_kill(rob_entry killed[$]);
     for (int i = killed.size() - 1; i >= 0; i--) begin
       rob_vinfo info = killed[i].vec;
+      if (info != null && !info.keep) vec_kills++;
       if (info == null || info.op.is_store() || info.keep) continue;
       for (int k = 0; k < info.regs; k++) begin
         int p = info.new_group + k;

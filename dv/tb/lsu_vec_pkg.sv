@@ -24,6 +24,7 @@ package lsu_vec_pkg;
   longint unsigned vec_load_bytes;  // bytes of committed vector loads
   longint unsigned vec_traps;
   longint unsigned vec_trims;
+  longint unsigned vec_kills;  // vector ops killed by a flush other than their own trap
   longint unsigned vrf_reads;
   longint unsigned vrf_writes;
 

@@ -268,6 +268,13 @@ function automatic void check_vec_ops_ended();
   check(open == 0, $sformatf("%0d vector ops neither committed nor trapped", open));
 endfunction
 
+function automatic void vec_report();
+  $display("vector: %0d loads, %0d stores, %0d traps, %0d trims, %0d killed, %0d reads, %0d writes",
+           vec_loads_committed, vec_stores_committed, vec_traps, vec_trims, vec_kills, vrf_reads,
+           vrf_writes);
+  check(vec_loads_committed + vec_stores_committed > 0, "no vector op committed");
+endfunction
+
 // CLASS TESTS
 task automatic vec_class_rounds(lcr_vmode_e mode, int rounds, bit segment = 0);
   for (int round = 0; round < rounds; round++) begin
@@ -285,6 +292,7 @@ task automatic vec_class_rounds(lcr_vmode_e mode, int rounds, bit segment = 0);
     wait_idle($sformatf("vector round %0d", round));
   end
   check_vec_ops_ended();
+  vec_report();
   drain_and_compare();
 endtask
 
@@ -477,6 +485,7 @@ task automatic test_vec_faults();
     wait_idle("misaligned and I/O vector accesses");
   end
   check_vec_ops_ended();
+  vec_report();
   drain_and_compare();
 endtask
 
@@ -508,6 +517,7 @@ task automatic test_vec_ff();
     wait_idle("fault-only-first, masked element 0");
   end
   check_vec_ops_ended();
+  vec_report();
   drain_and_compare();
 endtask
 
@@ -591,6 +601,7 @@ task automatic test_vec_corner();
   end
   grant_latency = 40;
   check_vec_ops_ended();
+  vec_report();
   drain_and_compare();
 endtask
 
@@ -607,7 +618,7 @@ task automatic test_vec_random();
   map_vec();
   vrf_ready_pct = 50;
   vrf_rsp_pct = 40;
-  for (int round = 0; round < 8; round++) begin
+  for (int round = 0; round < 12; round++) begin
     int index_eew = urange(0, 3);
     longint unsigned limit = (index_eew == 0) ? 248 : 8192;
     longint unsigned none[$];
@@ -616,7 +627,7 @@ task automatic test_vec_random();
     mispredict_pct = 6;
     flush_real_pct = 1;
     probe_pct = 2;
-    for (int n = 0; n < 40; n++) begin
+    for (int n = 0; n < 60; n++) begin
       if (chance(45)) begin
         lcr_vmode_e mode = modes[urange(0, 5)];
         ref_vop op = random_vop(mode, chance(40), 24, index_eew, limit, chance(20));
@@ -626,7 +637,7 @@ task automatic test_vec_random();
               urange(0, 3);
       end else random_ops(1);
     end
-    if (round == 3 || round == 6) begin
+    if (round == 4 || round == 9) begin
       // LSU reset with vector ops in flight
       repeat (urange(20, 200)) @(posedge clk);
       probe_pct = 0;
@@ -637,6 +648,7 @@ task automatic test_vec_random();
     flush_real_pct = 0;
     probe_pct = 0;
   end
+  vec_report();
   drain_and_compare();
 endtask
 
@@ -689,5 +701,6 @@ task automatic test_vec_throughput();
   check(bytes_per_cycle >= 24.0, $sformatf(
         "unit-stride vector loads stream %0.2f B a cycle, target 24", bytes_per_cycle));
   wait_idle("stopping");
+  vec_report();
   drain_and_compare();
 endtask
