@@ -779,8 +779,9 @@ module lsu_rob
     if (head_fault_valid_i) begin
       check(head_fault_i.rob_idx == head || head_fault_i.rob_idx == prev_head, $sformatf(
             "fault reported for ROB %0d, head is %0d", head_fault_i.rob_idx, head));
-      if (rob[head_fault_i.rob_idx] != null)
-        void'(entry_state(head_fault_i.rob_idx, "head fault report"));
+      if (rob[head_fault_i.rob_idx] != null &&
+          entry_state(head_fault_i.rob_idx, "head fault report") == 1)
+        vec_check_report(rob[head_fault_i.rob_idx]);
     end
 
     // Wrong path reaching the head, or its branch resolving
@@ -993,7 +994,8 @@ module lsu_rob
         "ROB %0d %s%s: issued ld %b sta %b std %b, writeback %b fault %b, store done %b, op done %b",
         head,
         entry.wrong_path ? "wrong-path " : "",
-        (entry.vec != null) ? entry.vec.op.vtext() : entry.op.text(),
+        (entry.vec != null) ? {entry.vec.op.vtext(), entry.vec.issued ? " vop issued" : " vop not issued"} :
+            entry.op.text(),
         entry.ld_issued,
         entry.sta_issued,
         entry.std_issued,

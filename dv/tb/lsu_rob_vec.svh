@@ -24,6 +24,7 @@
   longint unsigned vfree_edge[VREGS];
   rob_entry vop_offer;
   longint unsigned vrename_stalls;
+  longint unsigned vcompactions;
   bit debug_rename = 0;
 
   function automatic bit vec_kind(ref_kind_e kind);
@@ -72,12 +73,33 @@
     return 1;
   endfunction
 
-  // Rename moves a scattered group into a contiguous one, as a register move would. It is done only with an
-  // empty ROB, so no op in flight reads or writes the registers.
+  // Registers may be moved only with an empty ROB and no killed group in quarantine, so no op in flight and no
+  // late write touches them.
+  function automatic bit may_move();
+    if (live_count() != 0) return 0;
+    foreach (vfree_edge[p]) if (vfree_edge[p] > cycle) return 0;
+    return 1;
+  endfunction
+
+  // Moves every architectural register to the physical register of its own number, as register moves would,
+  // when the free registers are too scattered for a new group.
+  function automatic void compact();
+    logic [VLEN-1:0] values[32];
+    foreach (values[a]) values[a] = vregs[vmap[a]];
+    foreach (vbusy[p]) vbusy[p] = p < 32;
+    foreach (values[a]) begin
+      vregs[a] = values[a];
+      vmap[a]  = a;
+      cmap[a]  = a;
+    end
+    vcompactions++;
+  endfunction
+
+  // Rename moves a scattered group into a contiguous one, as a register move would.
   function automatic bit gather(int arch, int n);
     int run;
     if (contiguous(arch, n)) return 1;
-    if (live_count() != 0) return 0;
+    if (!may_move()) return 0;
     run = find_run(n);
     if (run < 0) return 0;
     for (int k = 0; k < n; k++) begin
@@ -109,6 +131,10 @@
     info.mask_reg = vmap[0];
     if (!op.is_store()) begin
       info.new_group = find_run(info.regs);
+      if (info.new_group < 0 && may_move()) begin
+        compact();
+        return vec_prepare(op);
+      end
       if (info.new_group < 0) return null;
     end
     return info;
@@ -147,6 +173,7 @@
       vmap[info.op.vd+k] = p;
       vbusy[p] = 1;
       vreg_live[p] = 1;
+      vreg_writes[p] = 0;
     end
   endfunction
 
@@ -216,8 +243,8 @@
   function automatic lcr_vop_issue_t vec_issue_fields(rob_entry entry);
     lcr_vop_issue_t issue = '0;
     issue.is_store = entry.vec.op.is_store();
-    issue.lq_idx = entry.lq_idx;
-    issue.sq_idx = entry.sq_idx;
+    if (entry.vec.op.is_store()) issue.sq_idx = entry.sq_idx;
+    else issue.lq_idx = entry.lq_idx;
     issue.base = entry.vec.op.base;
     issue.stride = entry.vec.op.stride;
     issue.poison = entry.poison_base;
@@ -233,6 +260,18 @@
     end
     check(info.issued, $sformatf("%s done before its operands issued", info.op.vtext()));
     check(!info.done, $sformatf("second done for %s", info.op.vtext()));
+    if (entry.poison_base) begin
+      check(done.poison && !done.fault, $sformatf(
+            "%s with a poisoned base done with poison %b fault %b, expected 1 0",
+            info.op.vtext(),
+            done.poison,
+            done.fault
+            ));
+      vec_poisoned++;
+    end else if (!done.fault && !done.vl_trim)
+      check(int'(done.vl) == info.op.vl, $sformatf(
+            "%s done with vl %0d, expected the descriptor's", info.op.vtext(), done.vl));
+    if (done.fault) check(done.poison, $sformatf("%s faulted without poison", info.op.vtext()));
     info.done = 1;
     info.done_fault = done.fault;
     info.done_trim = done.vl_trim;
@@ -243,9 +282,19 @@
   endfunction
 
   // CHECKS
+  function automatic void vec_check_report(rob_entry entry);
+    if (entry.vec == null) return;
+    check(entry.vec.done && entry.vec.done_fault, $sformatf(
+          "head fault report for %s before a faulting op done", entry.vec.op.vtext()));
+  endfunction
+
   function automatic void compare_group(ref_vop op, int group, ref_vresult expected, string what);
     int shown = 0;
     int wrong = 0;
+    for (int r = 0; r < expected.dest.size() / VLENB; r++)
+    check(vreg_writes[group+r] == 1, $sformatf(
+          "%s %s: v%0d written %0d times, expected once", op.vtext(), what, group + r, vreg_writes[group+r]
+          ));
     for (int k = 0; k < expected.dest.size(); k++) begin
       byte unsigned seen = vreg_byte(group + k / VLENB, k % VLENB);
       if (seen != expected.dest[k]) begin

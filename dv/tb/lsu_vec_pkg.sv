@@ -10,6 +10,7 @@ package lsu_vec_pkg;
   logic [VLEN-1:0] vregs[VREGS];
   bit vreg_live[VREGS];  // destination of a live vector load, which may write it
   longint unsigned vreg_closed_edge[VREGS];  // commit or kill of its last writer
+  int vreg_writes[VREGS];  // writes since the register was given to its op
 
   // KNOBS
   int vrf_ready_pct = 80;  // chance per cycle that the read port takes a request
@@ -25,6 +26,7 @@ package lsu_vec_pkg;
   longint unsigned vec_traps;
   longint unsigned vec_trims;
   longint unsigned vec_kills;  // vector ops killed by a flush other than their own trap
+  longint unsigned vec_poisoned;  // ops with a poisoned base done with poison
   longint unsigned vrf_reads;
   longint unsigned vrf_writes;
 

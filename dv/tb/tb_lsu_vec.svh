@@ -269,8 +269,8 @@ function automatic void check_vec_ops_ended();
 endfunction
 
 function automatic void vec_report();
-  $display("vector: %0d loads, %0d stores, %0d traps, %0d trims, %0d killed, %0d reads, %0d writes",
-           vec_loads_committed, vec_stores_committed, vec_traps, vec_trims, vec_kills, vrf_reads,
+  $display("vector: %0d loads, %0d stores, %0d traps, %0d trims, %0d killed, %0d poisoned, %0d reads, %0d writes",
+           vec_loads_committed, vec_stores_committed, vec_traps, vec_trims, vec_kills, vec_poisoned, vrf_reads,
            vrf_writes);
   check(vec_loads_committed + vec_stores_committed > 0, "no vector op committed");
 endfunction
@@ -484,6 +484,20 @@ task automatic test_vec_faults();
     op = vop(is_store, VMODE_STRIDED, 1, 0, 16, VEC_VA + 'h400, 10, 0, 1, 0, 3);
     wait_idle("misaligned and I/O vector accesses");
   end
+
+  // Vector ops whose base comes from a faulting load. A load must be done with poison and write its group
+  // from vd_old, and a store must write nothing, before the older load's trap flushes them.
+  trap_delay_max = 60;
+  for (int k = 0; k < 6; k++) begin
+    ref_vop op;
+    randomize_vregs();
+    void'(load(fault_page() + 8, 8, 0, 1, 0));
+    op = vop(k % 3 == 2, VMODE_UNIT, urange(0, 3), 0, 4, vec_addr(8, 64), 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    op.base_poison = 1;
+    wait_idle("vector op with a poisoned base");
+  end
+  trap_delay_max = 0;
+  check(vec_poisoned > 0, "no vector op with a poisoned base was done before its flush");
   check_vec_ops_ended();
   vec_report();
   drain_and_compare();
@@ -704,3 +718,25 @@ task automatic test_vec_throughput();
   vec_report();
   drain_and_compare();
 endtask
+
+// TRACE
+// +vec_trace=N prints the vector ports, commits and flushes from cycle N on.
+longint unsigned vec_trace_from = 0;
+bit vec_trace = $value$plusargs("vec_trace=%d", vec_trace_from);
+
+always @(posedge clk) begin
+  if (vec_trace && rst_n && cycle >= vec_trace_from) begin
+    if (vop_issue_valid && vop_issue_ready) $display("[%0d] vop issue %p", cycle, vop_issue);
+    if (nonspec_req) $display("[%0d] nonspec request %0d grant %b", cycle, nonspec_rob_idx, nonspec_gnt);
+    if (vrf_rd_valid && vrf_rd_ready) $display("[%0d] register read v%0d", cycle, vrf_rd.vreg);
+    if (vrf_wr_valid) $display("[%0d] register write v%0d", cycle, vrf_wr.vreg);
+    if (op_done_valid) $display("[%0d] op done %p", cycle, op_done);
+    if (head_fault_valid) $display("[%0d] head fault %p", cycle, head_fault);
+    if (flush_valid) $display("[%0d] flush %0d", cycle, flush_rob_idx);
+    if (commit_lq_cnt != 0 || commit_sq_cnt != 0)
+      $display("[%0d] commit %0d loads %0d stores at head %0d", cycle, commit_lq_cnt, commit_sq_cnt,
+               rob_head);
+    for (int k = 0; k < DISPATCH_W; k++)
+    if (disp[k].valid && disp_ready) $display("[%0d] dispatch ROB %0d op %0d", cycle, disp[k].rob_idx, disp[k].op);
+  end
+end
