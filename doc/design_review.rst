@@ -25,9 +25,9 @@ yet built.
    * - DR-02
      - A vector store at the head writes the CSB before a committed ``sb`` to the same byte.
      - data corruption
-     - A vector store starts only when the SQ holds no committed store.
+     - A vector store starts only at the ROB head and once no committed store is left in the SQ or the CSB.
      - ``top_vec_corner`` (a committed byte store held in the SQ behind a full CSB, then a vector store over the
-       byte, final memory)
+       byte, final memory), ``top_vec_random``
    * - DR-03
      - A probe or eviction between the drain's tag check and its write loses the store.
      - data corruption
@@ -75,14 +75,15 @@ yet built.
    * - DR-11
      - One vector op at a time leaves gaps that drop unit-stride loads below 24 B a cycle.
      - target missed
-     - Two op contexts in the sequencer.
-     - ``top_vec_throughput`` (bytes a cycle against 24)
+     - Two op contexts in the sequencer. Not built: the sequencer has one context and one access a cycle.
+     - ``top_vec_throughput`` (bytes a cycle against 24), which fails at 1.23
    * - DR-12
      - Misaligned vector groups need two VRF writes.
      - target missed
-     - A 32-byte carry register realigns groups.
-     - ``top_vec_throughput`` (random element-aligned bases), ``top_vec_unit`` (groups that straddle registers,
-       masks and ``vstart``)
+     - Loaded bytes are assembled in one 32-byte row buffer per field, which stands in for the carry register, so
+       every destination register is written once whatever the base.
+     - ``top_vec_unit`` (groups that straddle registers, masks and ``vstart``), ``top_vec_segment``;
+       ``top_vec_throughput`` (random element-aligned bases) still misses 24
    * - DR-13
      - 16 MSHRs at 43 cycles of life cannot cover 25 B a cycle.
      - target missed
@@ -108,7 +109,7 @@ yet built.
      - Dispatch carries ``vd`` and ``vd_old``. Every byte not loaded is written from ``vd_old``, and the ROB keeps
        the new mapping at a vector load trap.
      - ``top_vec_faults`` (faults at element 0, a middle and the last element of every mode, restarted and
-       compared with the unfaulted run)
+       compared with the unfaulted run), ``top_vec_ff``, ``top_vec_random``
    * - R2-4
      - A double-bit error in one tag copy makes a wrong-path load invalidate a dirty way. A later load returns stale
        data.

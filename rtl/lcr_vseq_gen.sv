@@ -291,9 +291,16 @@ module lcr_vseq_gen
   assign res_fault = res_live && res_i.outcome == VOUT_FAULT;
   assign res_trim = desc_ff_q && res_acc_i.elem != '0;
 
-  // Store bytes rotated onto their lanes within the word
+  // Bytes of one access, and the load bytes placed at their row buffer bytes
   xword_t store_word;
   logic [7:0] store_bytes;
+  logic [VLEN-1:0] load_placed;
+  logic [VLENB-1:0] load_be;
+
+  assign load_placed = VLEN'(res_i.data) << (8 * 32'(res_acc_i.vbyte));
+  assign load_be = VLENB'(store_bytes) << res_acc_i.vbyte;
+
+  // Store bytes rotated onto their lanes within the word
 
   always_comb begin
     for (int lane = 0; lane < XLEN / 8; lane++) begin
@@ -390,9 +397,8 @@ module lcr_vseq_gen
     // outcomes
     if (res_done && !res_acc_i.is_store) begin
       for (int b = 0; b < VLENB; b++) begin
-        if (b >= 32'(res_acc_i.vbyte) &&
-            b < 32'(res_acc_i.vbyte) + 32'(size_bytes(res_acc_i.size))) begin
-          buf_d[res_acc_i.field][8*b+:8] = res_i.data[8*(b-32'(res_acc_i.vbyte))+:8];
+        if (load_be[b]) begin
+          buf_d[res_acc_i.field][8*b+:8] = load_placed[8*b+:8];
         end
       end
     end
@@ -501,7 +507,7 @@ module lcr_vseq_gen
           elem_va_d = elem_va_q + (step_q << prep_q);
         end
         prep_d = prep_q + 1'b1;
-        if (32'(prep_q) == VL_W - 1) begin
+        if (32'(prep_q) == VL_W - 1 || (vstart_q >> prep_q) == '0) begin
           state_d  = ST_READ;
           rd_req_d = '0;
           rd_rsp_d = '0;

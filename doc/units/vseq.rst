@@ -53,12 +53,16 @@ written", set by the store-address pipe's S2 write. Both are flops, so the start
 over 48 and 72 bits.
 
 A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative
-request and runs from the grant. Requiring the CSB to be empty as well as the SQ is stronger than DR-02 needs, and
-costs only a few cycles at the head.
+request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts.
+Requiring the CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the
+head.
 
-While any slot is valid, the oldest one is offered as a load block in the same form as the SQ's fence block. The
-top passes the older of the two to the load pipes, so every younger scalar load replays with ``RP_FENCE`` until the
-operation's ``op_done``. A one-cycle wake pulse goes out whenever the block moves or drops. This keeps vector
+The oldest slot that has not sent its ``op_done`` is offered as a load block in the same form as the SQ's fence
+block. A faulted slot has sent it, so the slot behind it blocks instead. The top passes the older of the two
+blocks to the load pipes, so every younger scalar load replays with ``RP_FENCE`` until the operation's
+``op_done``. A one-cycle wake pulse goes out whenever the block moves or drops. The block's ROB index is taken
+from the dispatch slot when the blocking slot is allocated in the same cycle, because a load already in L1 compares
+against it in the next cycle. This keeps vector
 accesses out of the store-load and load-load searches: no younger load can have executed before a vector access,
 and a vector load runs only after every older store address is known.
 
@@ -161,14 +165,20 @@ Flush and reset
 ---------------
 
 A flush that kills the running operation returns the generator to idle and bumps the epoch, so results still in
-the lanes are dropped. A VRF read still outstanding is counted and its response discarded. Every control register
+the lanes are dropped. A VRF read request that has been offered is held until it is taken, as the port requires,
+even when its state is abandoned. Every read taken but not yet answered at the abort, and every held request taken
+later, is counted, and that many responses are discarded. Every control register
 is reset by ``rst_ni``. The row buffers, the mask and index buffers and the access payloads are data and are not
 reset.
 
 Not built yet
 -------------
 
-- One operation context and one access a cycle. Unit-stride groups of 32 bytes over the four banks, the
-  line-crossing window over both pipes and the second context are not built, so unit-stride loads stream at
-  about one element a cycle and miss the 24-byte target.
-- Correctable errors in words read by vector loads are taken as hardware errors, as in the scalar pipes.
+- One operation context and one access of one element field a cycle. Unit-stride groups of 32 bytes over the
+  four banks, the line-crossing window over both pipes, two accesses a cycle and the second context are not built,
+  so unit-stride loads stream at about one element a cycle and miss the 24-byte target (DR-11 is not met).
+- Correctable errors in words read by vector accesses are taken as hardware errors.
+- Younger loads are held until the vector operation's ``op_done``, also when they would take every byte from the
+  SQ. A younger load therefore cannot forward while a fault-only-first load faults at element 0, which is one of
+  the corner cases of the requirements.
+- Vector stores do not drive the LQ's store-load search. The hold of younger loads makes it unnecessary.

@@ -47,9 +47,13 @@ Built and tested at the top level:
   handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
 - Error log with corrected and uncorrected counts over APB4.
+- RVV 1.0 vector loads and stores for VLEN 256 (unit-stride, strided, indexed ordered and unordered, segments,
+  whole-register, mask and fault-only-first) through a sequencer that feeds element accesses into free load pipe
+  slots, fills every byte it does not load from `vd_old`, traps at the first faulting active element with its
+  `vstart`, trims `vl` for fault-only-first, and runs stores at the ROB head through the CSB.
 
-Not yet built, so these ports are tied idle: `vop_issue_*` (ready low), `vrf_rd_*` and `vrf_wr_*` (valid low) and
-`ordrep_*` (valid low). The known issues below list every missing feature.
+Not yet built, so this port is tied idle: `ordrep_*` (valid low). The known issues below list every missing
+feature.
 
 See `doc/` for the specification (`interface.rst`), the microarchitecture (`architecture.rst` and `units/`), the
 coherence protocol (`coherence.rst`), the test plan (`verification.rst`) and the design review
@@ -83,7 +87,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error | not measured | at most 6 | correction path not built |
-| Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -119,7 +123,16 @@ Each figure names the make target that measured it. Targets are the customer's f
 - An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
   error log.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
-- Vector memory operations are not built. `vop_issue_*` and the VRF ports stay idle.
+- Unit-stride vector loads stream 1.23 B a cycle against 24 (`top_vec_throughput` fails). The sequencer has one
+  operation context and issues one element field a cycle, and it reads and writes each register row before the
+  next (DR-11 is not met). The 32-byte groups over four banks, the line-crossing window over both pipes and the
+  second context are not built.
+- Correctable errors in words that vector accesses read are taken as hardware errors (cause 19).
+- Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte,
+  so the corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the
+  SQ is not reached (`top_vec_corner` fails on that check).
+- Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
+  stands in for it.
 - A denied uncached put is ignored, and the poison of an uncached store is not sent.
 - Clean bytes that share a CSB entry with a poisoned store are reported poisoned.
 - The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
