@@ -24,6 +24,7 @@ UNITS = {
     "sq": (("rtl/lcr_sq*.sv", "rtl/lcr_csb*.sv"), 3, 2),
     "pipes": (("rtl/lcr_issue.sv", "rtl/lcr_agu.sv", "rtl/lcr_ldpipe.sv", "rtl/lcr_stpipe.sv"), 2, 3),
     "atomics": (("rtl/lcr_amo.sv", "rtl/lcr_dc_amo.sv"), 1, 1),
+    "vseq": (("rtl/lcr_vseq*.sv",), 2, 2),
 }
 
 # CATCHING TESTS
@@ -37,6 +38,7 @@ TESTS = (
     ("rtl/lcr_csb*.sv", "sq_csb_unit"),
     ("rtl/lcr_amo.sv", "top_amo_faults"),
     ("rtl/lcr_dc_amo.sv", "top_random"),
+    ("rtl/lcr_vseq*.sv", "top_vec_random"),
     ("rtl/*.sv", "top_random"),
 )
 ASAP7_TESTS = {"sram_1p": "sram_1p_asap7"}
