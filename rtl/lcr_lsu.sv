@@ -580,10 +580,10 @@ module lcr_lsu
   // Pipe resources taken by vector accesses in the stages their L0 slot left empty
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_vec_mux
     assign dc_tag_req[pipe] = vec_tag_req[pipe].valid ? vec_tag_req[pipe] : pipe_tag_req[pipe];
-    assign tlb_req[pipe]    = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
-    assign dc_ld_req[pipe]  = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
-    assign fwd_req[pipe]    = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
-    assign err_event[pipe]  = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
+    assign tlb_req[pipe] = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
+    assign dc_ld_req[pipe] = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
+    assign fwd_req[pipe] = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
+    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
 
   // STORE-ADDRESS PIPE
@@ -807,9 +807,10 @@ module lcr_lsu
   // Loads wait behind the older of the fence block and the oldest vector op.
   always_comb begin
     load_block_valid = fence_block_valid || vec_block_valid;
-    load_block_rob = fence_block_rob;
-    if (vec_block_valid && (!fence_block_valid ||
-                            !rob_at_or_younger(vec_block_rob, fence_block_rob, rob_head_q))) begin
+    load_block_rob   = fence_block_rob;
+    if (vec_block_valid && (!fence_block_valid || !rob_at_or_younger(
+            vec_block_rob, fence_block_rob, rob_head_q
+        ))) begin
       load_block_rob = vec_block_rob;
     end
   end

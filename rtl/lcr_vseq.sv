@@ -63,7 +63,7 @@ module lcr_vseq
     input  lcr_fwd_rsp_t    [LD_PIPES-1:0] csb_fwd_rsp_i,
     output lcr_err_event_t  [LD_PIPES-1:0] err_event_o,
     output logic            [LD_PIPES-1:0] v2_busy_o,
-    input  logic                           wake_i,        // walk, fill, MSHR or SQ leave event
+    input  logic                           wake_i,          // walk, fill, MSHR or SQ leave event
 
     // VRF
     output logic                       vrf_rd_valid_o,
@@ -82,14 +82,14 @@ module lcr_vseq
     output xword_t                   csb_wr_word_o,
 
     // COMPLETION AND FAULT
-    input  logic                  port_busy_i,        // the SQ sends a done this cycle
-    output logic                  op_done_valid_o,
-    output lcr_op_done_t          op_done_o,
-    output logic                  fault_valid_o,
-    output rob_idx_t              fault_rob_idx_o,
-    output lcr_cause_e            fault_cause_o,
-    output xword_t                fault_tval_o,
-    output logic       [VL_W-1:0] fault_vstart_o,
+    input  logic                    port_busy_i,      // the SQ sends a done this cycle
+    output logic                    op_done_valid_o,
+    output lcr_op_done_t            op_done_o,
+    output logic                    fault_valid_o,
+    output rob_idx_t                fault_rob_idx_o,
+    output lcr_cause_e              fault_cause_o,
+    output xword_t                  fault_tval_o,
+    output logic         [VL_W-1:0] fault_vstart_o,
 
     // LOAD BLOCK
     output logic     block_valid_o,
@@ -135,8 +135,8 @@ module lcr_vseq
   always_comb begin
     logic [2:0] lq_rank;
     logic [2:0] sq_rank;
-    lq_rank = '0;
-    sq_rank = '0;
+    lq_rank   = '0;
+    sq_rank   = '0;
     vec_count = '0;
     for (int k = 0; k < DISPATCH_W; k++) begin
       slot_vec[k] = disp_i[k].valid && disp_i[k].op inside {OP_VLOAD, OP_VSTORE};
@@ -192,7 +192,8 @@ module lcr_vseq
 
   always_comb begin
     for (int s = 0; s < VSLOTS; s++) begin
-      kill[s] = flush_valid_i && valid_q[s] && rob_at_or_younger(rob_q[s], flush_rob_idx_i, rob_head_i);
+      kill[s] = flush_valid_i && valid_q[s] &&
+          rob_at_or_younger(rob_q[s], flush_rob_idx_i, rob_head_i);
     end
   end
 
@@ -559,11 +560,12 @@ module lcr_vseq
   `LCR_ASSERT(a_no_overflow, disp_take |-> 32'(count_q) + 32'(vec_count) <= VSLOTS)
   `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid))
   `LCR_ASSERT(a_one_take, $onehot0(pipe_take_o))
-  `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |->
-                               $onehot(vop_match))
+  `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot
+                               (vop_match))
   `LCR_ASSERT(a_start_in_order, gen_start |-> head_valid && !started_q[head_q])
   `LCR_ASSERT(a_done_has_op, gen_done |-> head_valid && started_q[head_q])
-  `LCR_ASSERT(a_grant_asked, gen_start && head_store && !poison_q[head_q] |-> nonspec_q || granted_q)
+  `LCR_ASSERT(a_grant_asked,
+              gen_start && head_store && !poison_q[head_q] |-> nonspec_q || granted_q)
   `LCR_ASSERT(a_grant_for_head, granted_q |-> head_valid && head_store && !started_q[head_q])
   `LCR_ASSERT_KNOWN(a_outputs_known, {op_done_valid_o, fault_valid_o, block_valid_o, nonspec_req_o,
                                       pipe_take_o, vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o})

@@ -116,14 +116,14 @@ module lcr_vseq_gen
         rlog_d = lmul_log > 0 ? 2'(lmul_log) : 2'd0;
       end
       VMODE_WHOLE: begin
-        nf_d = '0;
+        nf_d   = '0;
         rlog_d = desc_i.nf[2] ? 2'd3 : desc_i.nf[1] ? 2'd2 : desc_i.nf[0] ? 2'd1 : 2'd0;
-        evl_d = (VL_W'(VLENB) << rlog_d) >> desc_i.eew;
+        evl_d  = (VL_W'(VLENB) << rlog_d) >> desc_i.eew;
       end
       VMODE_MASK: begin
         dlog_d = 2'd0;
-        nf_d = '0;
-        evl_d = (desc_i.vl + VL_W'(7)) >> 3;
+        nf_d   = '0;
+        evl_d  = (desc_i.vl + VL_W'(7)) >> 3;
       end
       default: begin
         rlog_d = emul_log > 0 ? 2'(emul_log) : 2'd0;
@@ -193,7 +193,7 @@ module lcr_vseq_gen
   logic [3:0] rows;
 
   assign fields = {1'b0, nf_q} + 1'b1;
-  assign rows = 4'd1 << rlog_q;
+  assign rows   = 4'd1 << rlog_q;
 
   always_comb begin
     row_end = ({1'b0, VL_W'(row_q)} + 1'b1) << (VBYTE_W - 32'(dlog_q));
@@ -232,8 +232,8 @@ module lcr_vseq_gen
   logic rsp_drop;
 
   always_comb begin
-    rd_need = '0;
-    rd_reg = vmask_q;
+    rd_need  = '0;
+    rd_reg   = vmask_q;
     rd_state = 1'b0;
     case (state_q)
       ST_MASK: begin
@@ -336,40 +336,40 @@ module lcr_vseq_gen
 
   // CONTROL
   always_comb begin
-    state_d       = state_q;
-    row_d         = row_q;
-    elem_d        = elem_q;
-    field_d       = field_q;
-    elem_va_d     = elem_va_q;
-    epoch_d       = epoch_q;
-    prep_d        = prep_q;
-    wr_field_d    = wr_field_q;
-    wait_d        = wait_q;
-    timer_d       = timer_q;
-    stopped_d     = stopped_q;
-    stop_fault_d  = stop_fault_q;
-    stop_elem_d   = stop_elem_q;
-    stop_field_d  = stop_field_q;
-    stop_cause_d  = stop_cause_q;
-    stop_tval_d   = stop_tval_q;
-    buf_d         = buf_q;
-    mask_d        = mask_q;
-    index_d       = index_q;
-    index_reg_d   = index_reg_q;
-    index_valid_d = index_valid_q;
-    rd_req_d      = rd_req_q + read_cnt_t'(rd_fire_live);
-    rd_rsp_d      = rd_rsp_q + read_cnt_t'(rsp_take);
-    outstanding_d = outstanding_q + read_cnt_t'(rd_fire) - read_cnt_t'(vrf_rd_rsp_valid_i);
-    drop_d        = drop_q - read_cnt_t'(rsp_drop) + read_cnt_t'(rd_fire_stale);
-    rd_pend_d     = vrf_rd_valid_o && !vrf_rd_ready_i;
-    rd_stale_d    = rd_pend_q && rd_stale_q;
-    acc_valid_d   = acc_valid_q && !acc_take_i;
-    inflight_d    = inflight_q + INFLIGHT_W'(acc_valid_q && acc_take_i) - INFLIGHT_W'(res_valid_i);
-    cw_valid_d    = cw_valid_q && !csb_wr_ready_i;
-    cw_line_d     = cw_line_q;
-    cw_mask_d     = cw_mask_q;
-    cw_word_d     = cw_word_q;
-    done_o        = 1'b0;
+    state_d        = state_q;
+    row_d          = row_q;
+    elem_d         = elem_q;
+    field_d        = field_q;
+    elem_va_d      = elem_va_q;
+    epoch_d        = epoch_q;
+    prep_d         = prep_q;
+    wr_field_d     = wr_field_q;
+    wait_d         = wait_q;
+    timer_d        = timer_q;
+    stopped_d      = stopped_q;
+    stop_fault_d   = stop_fault_q;
+    stop_elem_d    = stop_elem_q;
+    stop_field_d   = stop_field_q;
+    stop_cause_d   = stop_cause_q;
+    stop_tval_d    = stop_tval_q;
+    buf_d          = buf_q;
+    mask_d         = mask_q;
+    index_d        = index_q;
+    index_reg_d    = index_reg_q;
+    index_valid_d  = index_valid_q;
+    rd_req_d       = rd_req_q + read_cnt_t'(rd_fire_live);
+    rd_rsp_d       = rd_rsp_q + read_cnt_t'(rsp_take);
+    outstanding_d  = outstanding_q + read_cnt_t'(rd_fire) - read_cnt_t'(vrf_rd_rsp_valid_i);
+    drop_d         = drop_q - read_cnt_t'(rsp_drop) + read_cnt_t'(rd_fire_stale);
+    rd_pend_d      = vrf_rd_valid_o && !vrf_rd_ready_i;
+    rd_stale_d     = rd_pend_q && rd_stale_q;
+    acc_valid_d    = acc_valid_q && !acc_take_i;
+    inflight_d     = inflight_q + INFLIGHT_W'(acc_valid_q && acc_take_i) - INFLIGHT_W'(res_valid_i);
+    cw_valid_d     = cw_valid_q && !csb_wr_ready_i;
+    cw_line_d      = cw_line_q;
+    cw_mask_d      = cw_mask_q;
+    cw_word_d      = cw_word_q;
+    done_o         = 1'b0;
     vrf_wr_valid_o = 1'b0;
 
     // read responses
@@ -580,7 +580,7 @@ module lcr_vseq_gen
   end
 
   assign vrf_wr_o.vreg = vd_q + (vreg_t'(wr_field_q) << rlog_q) + vreg_t'(row_q);
-  assign vrf_wr_o.be = '1;
+  assign vrf_wr_o.be   = '1;
   assign vrf_wr_o.data = buf_q[wr_field_q];
 
   // REGISTERS
@@ -641,23 +641,22 @@ module lcr_vseq_gen
   // Operation fields, buffers and payloads
   always_ff @(posedge clk_i) begin
     if (state_q == ST_IDLE && start_i) begin
-      store_q   <= is_store_i;
+      store_q <= is_store_i;
       indexed_q <= desc_i.mode inside {VMODE_IDX_UNORD, VMODE_IDX_ORD};
-      dlog_q    <= dlog_d;
-      ilog_q    <= desc_i.eew;
-      nf_q      <= nf_d;
-      rlog_q    <= rlog_d;
-      evl_q     <= evl_d;
-      vstart_q  <= desc_i.vstart;
-      vm_q      <= desc_i.vm || desc_i.mode inside {VMODE_WHOLE, VMODE_MASK};
+      dlog_q <= dlog_d;
+      ilog_q <= desc_i.eew;
+      nf_q <= nf_d;
+      rlog_q <= rlog_d;
+      evl_q <= evl_d;
+      vstart_q <= desc_i.vstart;
+      vm_q <= desc_i.vm || desc_i.mode inside {VMODE_WHOLE, VMODE_MASK};
       desc_ff_q <= desc_i.ff && desc_i.mode == VMODE_UNIT && !is_store_i;
-      vd_q      <= desc_i.vd;
-      vd_old_q  <= desc_i.vd_old;
-      vs2_q     <= desc_i.vs2;
-      vmask_q   <= desc_i.vmask;
-      base_q    <= base_i;
-      step_q    <= desc_i.mode == VMODE_STRIDED ? stride_i :
-          (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+      vd_q <= desc_i.vd;
+      vd_old_q <= desc_i.vd_old;
+      vs2_q <= desc_i.vs2;
+      vmask_q <= desc_i.vmask;
+      base_q <= base_i;
+      step_q <= desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
       sq_tail_q <= sq_tail_i;
     end
     elem_va_q   <= elem_va_d;

@@ -284,8 +284,9 @@ module lcr_vseq_lane
   `LCR_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `LCR_ASSERT(a_three_stages, out_valid_o |-> $past(in_valid_i, 3))
   `LCR_ASSERT(a_store_no_cache, dc_ld_req_o.valid |-> !v2_q.is_store)
-  `LCR_ASSERT(a_tlb_answer, tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry ||
-                                                                  tlb_rsp_i.walk_full))
+  `LCR_ASSERT(
+      a_tlb_answer,
+      tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
   `LCR_ASSERT(a_fault_has_cause,
               out_valid_o && out_res_o.outcome == VOUT_FAULT |-> out_res_o.cause != CAUSE_NONE)
 

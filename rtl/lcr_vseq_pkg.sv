@@ -13,16 +13,16 @@ package lcr_vseq_pkg;
 
   // One element field, from the generator into a lane
   typedef struct packed {
-    logic                 is_store;
-    epoch_t               epoch;
-    va_t                  va;
-    lcr_size_e            size;
-    sq_idx_t              sq_tail;
-    logic [VL_W-1:0]      elem;
-    logic [FIELD_W-1:0]   field;
-    va_t                  elem_va;   // address of field 0, for a rewind
-    logic [VBYTE_W-1:0]   vbyte;     // first byte in the row buffer
-    xword_t               st_data;   // store bytes from lane 0 up
+    logic               is_store;
+    epoch_t             epoch;
+    va_t                va;
+    lcr_size_e          size;
+    sq_idx_t            sq_tail;
+    logic [VL_W-1:0]    elem;
+    logic [FIELD_W-1:0] field;
+    va_t                elem_va;   // address of field 0, for a rewind
+    logic [VBYTE_W-1:0] vbyte;     // first byte in the row buffer
+    xword_t             st_data;   // store bytes from lane 0 up
   } lcr_vacc_t;
 
   typedef enum logic [1:0] {
