@@ -499,8 +499,8 @@ When vector operations run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
-its ``op_done``, every older load has written back and every older store, SC and AMO has been issued on
-``sta_issue``. Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
+its ``op_done``, every older load has written back, every older store, SC and AMO has been issued on
+``sta_issue``, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
 no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no

@@ -751,6 +751,8 @@ module lcr_lsu
       .sq_addr_wr_valid_i    (sq_addr_wr_valid),
       .sq_addr_wr_idx_i      (sq_addr_wr_idx),
       .stores_drained_i      (stores_drained),
+      .fence_block_valid_i   (fence_block_valid),
+      .fence_block_rob_i     (fence_block_rob),
       .nonspec_req_o         (vec_nonspec_req),
       .nonspec_rob_idx_o     (vec_nonspec_rob_idx),
       .nonspec_gnt_i         (nonspec_gnt_i),

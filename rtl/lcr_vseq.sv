@@ -30,14 +30,16 @@ module lcr_vseq
     input  lcr_vop_issue_t vop_issue_i,
 
     // START CONDITIONS
-    input logic                   lq_head_valid_i,
-    input lq_idx_t                lq_head_idx_i,
-    input logic    [LQ_DEPTH-1:0] lq_entry_done_i,
-    input logic                   sq_uncommitted_valid_i,
-    input sq_idx_t                sq_uncommitted_idx_i,
-    input logic                   sq_addr_wr_valid_i,
-    input sq_idx_t                sq_addr_wr_idx_i,
-    input logic                   stores_drained_i,
+    input logic                    lq_head_valid_i,
+    input lq_idx_t                 lq_head_idx_i,
+    input logic     [LQ_DEPTH-1:0] lq_entry_done_i,
+    input logic                    sq_uncommitted_valid_i,
+    input sq_idx_t                 sq_uncommitted_idx_i,
+    input logic                    sq_addr_wr_valid_i,
+    input sq_idx_t                 sq_addr_wr_idx_i,
+    input logic                    stores_drained_i,
+    input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
+    input rob_idx_t                fence_block_rob_i,
 
     // NON-SPECULATIVE HANDSHAKE
     output logic     nonspec_req_o,
@@ -230,7 +232,10 @@ module lcr_vseq
   end
 
   assign load_ok = lq_head_valid_i && (lq_older & ~lq_entry_done_i & ~lq_vec_q) == '0 &&
-      (sq_older & sq_needs_q & ~sq_known_q) == '0;
+      (sq_older & sq_needs_q & ~sq_known_q) == '0 && !(fence_block_valid_i &&
+      rob_q[head_q] != fence_block_rob_i && rob_at_or_younger(
+      rob_q[head_q], fence_block_rob_i, rob_head_i
+  ));
   assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
 
   // Start

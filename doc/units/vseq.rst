@@ -46,7 +46,8 @@ Only the oldest slot runs. A load starts when all of the following hold:
 - every LQ entry from the LQ head up to its own is done or is a vector load (older vector loads have finished,
   since they ran first);
 - every SQ entry from the oldest uncommitted one up to its SQ tail either has its address or carries none (fences,
-  vector stores).
+  vector stores);
+- no older fence holds younger loads, which the SQ's fence block tells.
 
 We keep our own bit per SQ entry for "needs an address" (store, LR, SC, AMO), set at dispatch, and for "address
 written", set by the store-address pipe's S2 write. Both are flops, so the start check is a range mask and an AND
