@@ -128,11 +128,12 @@ Each figure names the make target that measured it. Targets are the customer's f
   next (DR-11 is not met). The 32-byte groups over four banks, the line-crossing window over both pipes and the
   second context are not built.
 - Correctable errors in words that vector accesses read are taken as hardware errors (cause 19).
-- Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte,
-  so the corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the
-  SQ is not reached (`top_vec_corner` fails on that check).
-- The vector sequencer's mutants (m33 to m36) are drawn but the unit is not enabled for `make mutants`. Against
-  `top_vec_random`, m36 (an epoch step of minus one instead of plus one on a retry) survives. It looks
+- Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
+  The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
+  is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
+  uses.
+- The vector sequencer's mutants (m35 to m38) are drawn but the unit is not enabled for `make mutants`. Against
+  `top_vec_random`, m38 (an epoch step of minus one instead of plus one on a retry) survives. It looks
   equivalent, because an epoch only has to differ from those of the at most three accesses in flight, but that
   is not proved with eqy or mcy, and both waivers are taken.
 - Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
