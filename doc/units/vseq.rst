@@ -180,6 +180,6 @@ Not built yet
   so unit-stride loads stream at about one element a cycle and miss the 24-byte target (DR-11 is not met).
 - Correctable errors in words read by vector accesses are taken as hardware errors.
 - Younger loads are held until the vector operation's ``op_done``, also when they would take every byte from the
-  SQ. A younger load therefore cannot forward while a fault-only-first load faults at element 0, which is one of
-  the corner cases of the requirements.
+  SQ. A younger load can therefore forward while a fault-only-first load faults at element 0 (a corner case of
+  the requirements) only between that ``op_done`` and the trap.
 - Vector stores do not drive the LQ's store-load search. The hold of younger loads makes it unnecessary.
