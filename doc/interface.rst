@@ -493,7 +493,7 @@ Completion, faults and restart
 ``op_done`` follows every VRF write of a load and every memory write of a store, in a later cycle. The head report
 of a vector operation appears only after its ``op_done``. The ROB traps by flushing from the operation, and a
 restart with ``vstart`` = i and the new mapping as ``vd_old`` leaves the VRF and memory as an unfaulted run would.
-A fence's ``op_done`` and a vector ``op_done`` never share a cycle. The vector one waits.
+A vector ``op_done`` never shares a cycle with the ``op_done`` of a fence or an atomic. The vector one waits.
 
 When vector operations run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,7 +873,7 @@ Where requests meet
      - the vector store waits until the scalar store has left the SQ and the CSB
    * - a vector operation and a younger scalar load
      - the load is held until the vector operation's ``op_done``
-   * - a vector ``op_done`` and a fence's ``op_done`` in one cycle
-     - the fence's goes first
+   * - a vector ``op_done`` and a fence's or an atomic's ``op_done`` in one cycle
+     - the fence's or the atomic's goes first
    * - a flush and a vector store waiting for ``nonspec_gnt_i``
      - the request drops and the store writes nothing
