@@ -101,7 +101,10 @@
     if (contiguous(arch, n)) return 1;
     if (!may_move()) return 0;
     run = find_run(n);
-    if (run < 0) return 0;
+    if (run < 0) begin
+      compact();
+      return 1;
+    end
     for (int k = 0; k < n; k++) begin
       int old = vmap[arch+k];
       vregs[run+k] = vregs[old];
