@@ -779,8 +779,9 @@ module lsu_rob
     if (head_fault_valid_i) begin
       check(head_fault_i.rob_idx == head || head_fault_i.rob_idx == prev_head, $sformatf(
             "fault reported for ROB %0d, head is %0d", head_fault_i.rob_idx, head));
-      if (rob[head_fault_i.rob_idx] != null &&
-          entry_state(head_fault_i.rob_idx, "head fault report") == 1)
+      if (rob[head_fault_i.rob_idx] != null && entry_state(
+              head_fault_i.rob_idx, "head fault report"
+          ) == 1)
         vec_check_report(rob[head_fault_i.rob_idx]);
     end
 

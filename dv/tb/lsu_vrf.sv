@@ -58,9 +58,11 @@ module lsu_vrf
              vreg_closed_edge[wr_i.vreg]
              ));
       else begin
-        check(wr_i.be == '1, $sformatf("register write to v%0d with byte enables %h", wr_i.vreg, wr_i.be));
+        check(wr_i.be == '1, $sformatf(
+              "register write to v%0d with byte enables %h", wr_i.vreg, wr_i.be));
         if (vreg_live[wr_i.vreg]) vreg_writes[wr_i.vreg]++;
-        for (int b = 0; b < VLENB; b++) if (wr_i.be[b]) vregs[wr_i.vreg][8*b+:8] = wr_i.data[8*b+:8];
+        for (int b = 0; b < VLENB; b++)
+        if (wr_i.be[b]) vregs[wr_i.vreg][8*b+:8] = wr_i.data[8*b+:8];
         checks++;
       end
     end

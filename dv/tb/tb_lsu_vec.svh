@@ -15,8 +15,7 @@ int vec_case_count;
 function automatic void map_vec();
   map_sv39();
   for (int i = 0; i < VEC_PAGES; i++) pages.map(VEC_VA + i * 4096, 0, VEC_PA + i * 4096, RWAD);
-  for (int k = 0; k < PAIRS; k++)
-  pages.map(PAIR_VA + k * 8192, 0, PAIR_PA + k * 8192, RWAD);
+  for (int k = 0; k < PAIRS; k++) pages.map(PAIR_VA + k * 8192, 0, PAIR_PA + k * 8192, RWAD);
   vmodel = new(model);
   foreach (vmodel.vregs[a])
   for (int b = 0; b < VLENB; b++) vmodel.vregs[a][b] = vreg_byte(u_rob.cmap[a], b);
@@ -113,7 +112,7 @@ endfunction
 // Legal EMUL codes for a width: at least one element in a register group
 function automatic int random_lmul(int eew, bit whole_only = 0);
   int codes[$];
-  int all[7] = '{5, 6, 7, 0, 1, 2, 3};
+  int all  [7] = '{5, 6, 7, 0, 1, 2, 3};
   foreach (all[i]) begin
     int log2 = (all[i] >= 4) ? all[i] - 8 : all[i];
     if (whole_only && log2 < 0) continue;
@@ -147,13 +146,14 @@ function automatic longint unsigned vec_addr(int align, int span);
 endfunction
 
 // Index values of width 8 << eew, each a multiple of align and at most limit
-function automatic logic [VLEN-1:0] index_reg(int eew, int align, longint unsigned limit,
-                                              int first, ref longint unsigned values[$]);
+function automatic logic [VLEN-1:0] index_reg(int eew, int align, longint unsigned limit, int first,
+                                              ref longint unsigned values[$]);
   logic [VLEN-1:0] value = '0;
   int w = 1 << eew;
   for (int i = 0; i < VLENB / w; i++) begin
-    longint unsigned index = values.size() > first + i ? values[first+i] :
-        longint'(urange(0, limit / align)) * align;
+    longint unsigned index = values.size() > first + i ? values[first+i] : longint'(urange(
+        0, limit / align
+    )) * align;
     for (int b = 0; b < w; b++) value[8*(i*w+b)+:8] = index[8*b+:8];
   end
   return value;
@@ -193,22 +193,36 @@ function automatic ref_vop random_vop(lcr_vmode_e mode, bit is_store, int index_
   bit vm = chance(60);
   case (mode)
     VMODE_WHOLE: begin
-      nf = (1 << urange(0, 3)) - 1;
+      nf   = (1 << urange(0, 3)) - 1;
       lmul = 0;
       if (is_store) eew = 0;
       vm = 1;
       vd = pick_group(nf + 1, nf + 1, 8, index_vs2);
       w = 1 << eew;
       base = vec_addr(w, (nf + 1) * VLENB);
-      return vop(is_store, mode, eew, 0, 0, base, vd, nf, 1, chance(20) ? urange(
-                 0, (nf + 1) * VLENB / w - 1) : 0);
+      return vop(
+          is_store,
+          mode,
+          eew,
+          0,
+          0,
+          base,
+          vd,
+          nf,
+          1,
+          chance(
+              20
+          ) ? urange(
+              0, (nf + 1) * VLENB / w - 1) : 0
+      );
     end
     VMODE_MASK: begin
-      vl = urange(1, VLEN);
+      vl   = urange(1, VLEN);
       base = vec_addr(1, VLENB);
-      vd = urange(8, index_vs2 - 1);
-      return vop(is_store, mode, 0, 0, vl, base, vd, 0, 1, chance(20) ? urange(0, (vl + 7) / 8 - 1) :
-                 0);
+      vd   = urange(8, index_vs2 - 1);
+      return vop(
+          is_store, mode, 0, 0, vl, base, vd, 0, 1, chance(20) ? urange(0, (vl + 7) / 8 - 1) : 0
+      );
     end
     default: ;
   endcase
@@ -217,9 +231,11 @@ function automatic ref_vop random_vop(lcr_vmode_e mode, bit is_store, int index_
     // Index EMUL = index EEW / SEW * LMUL must stay within 1/8 to 8.
     eew = index_eew;
     do begin
-      sew = urange(0, 3);
+      sew  = urange(0, 3);
       lmul = random_lmul(sew);
-    end while (!index_legal(lmul, eew, sew));
+    end while (!index_legal(
+        lmul, eew, sew
+    ));
     w = 1 << sew;
   end else begin
     lmul = random_lmul(eew);
@@ -229,11 +245,13 @@ function automatic ref_vop random_vop(lcr_vmode_e mode, bit is_store, int index_
   if (segment) nf = urange(1, 8 / regs - 1);
   if (segment && nf > 7) nf = 7;
   max = vlmax_of((mode == VMODE_IDX_ORD || mode == VMODE_IDX_UNORD) ? sew : eew, lmul);
-  vl = chance(40) ? max : urange(1, max);
-  vd = pick_group(regs, regs * (nf + 1), 8, index_vs2);
+  vl  = chance(40) ? max : urange(1, max);
+  vd  = pick_group(regs, regs * (nf + 1), 8, index_vs2);
   case (mode)
     VMODE_STRIDED: begin
-      case (urange(0, 3))
+      case (urange(
+          0, 3
+      ))
         0: stride = 0;
         1: stride = -longint'(w * (nf + 1) * urange(1, 8));
         default: stride = w * (nf + 1) * urange(1, 16);
@@ -248,8 +266,25 @@ function automatic ref_vop random_vop(lcr_vmode_e mode, bit is_store, int index_
     end
     default: base = vec_addr(w, vl * w * (nf + 1));
   endcase
-  return vop(is_store, mode, eew, lmul, vl, base, vd, nf, vm, chance(25) ? urange(0, vl - 1) : 0,
-             stride, sew, index_vs2);
+  return vop(
+      is_store,
+      mode,
+      eew,
+      lmul,
+      vl,
+      base,
+      vd,
+      nf,
+      vm,
+      chance(
+          25
+      ) ? urange(
+          0, vl - 1
+      ) : 0,
+      stride,
+      sew,
+      index_vs2
+  );
 endfunction
 
 // Random mask in v0 and random register contents elsewhere
@@ -269,9 +304,10 @@ function automatic void check_vec_ops_ended();
 endfunction
 
 function automatic void vec_report();
-  $display("vector: %0d loads, %0d stores, %0d traps, %0d trims, %0d killed, %0d poisoned, %0d reads, %0d writes",
-           vec_loads_committed, vec_stores_committed, vec_traps, vec_trims, vec_kills, vec_poisoned, vrf_reads,
-           vrf_writes);
+  $display(
+      "vector: %0d loads, %0d stores, %0d traps, %0d trims, %0d killed, %0d poisoned, %0d reads, %0d writes",
+      vec_loads_committed, vec_stores_committed, vec_traps, vec_trims, vec_kills, vec_poisoned,
+      vrf_reads, vrf_writes);
   check(vec_loads_committed + vec_stores_committed > 0, "no vector op committed");
 endfunction
 
@@ -302,14 +338,38 @@ task automatic test_vec_unit();
   // Directed: each EEW at each legal EMUL, vl = VLMAX, misaligned to the group
   randomize_vregs();
   for (int eew = 0; eew < 4; eew++)
-  for (int code = 0; code < 8; code++) begin
-    int log2 = (code >= 4) ? code - 8 : code;
-    if (code == 4 || log2 < eew - 3) continue;
-    void'(vop(0, VMODE_UNIT, eew, code, vlmax_of(eew, code), VEC_VA + 4096 + 8 * eew + (1 << eew) *
-              urange(0, 7), pick_group(regs_of(code), regs_of(code), 8, 32)));
-    void'(vop(1, VMODE_UNIT, eew, code, vlmax_of(eew, code), VEC_VA + 8192 + 512 * eew + (1 << eew) *
-              urange(0, 7), pick_group(regs_of(code), regs_of(code), 8, 32)));
-  end
+    for (int code = 0; code < 8; code++) begin
+      int log2 = (code >= 4) ? code - 8 : code;
+      if (code == 4 || log2 < eew - 3) continue;
+      void'(vop(
+          0,
+          VMODE_UNIT,
+          eew,
+          code,
+          vlmax_of(
+              eew, code
+          ),
+          VEC_VA + 4096 + 8 * eew + (1 << eew) * urange(
+              0, 7
+          ),
+          pick_group(
+              regs_of(code), regs_of(code), 8, 32)
+      ));
+      void'(vop(
+          1,
+          VMODE_UNIT,
+          eew,
+          code,
+          vlmax_of(
+              eew, code
+          ),
+          VEC_VA + 8192 + 512 * eew + (1 << eew) * urange(
+              0, 7
+          ),
+          pick_group(
+              regs_of(code), regs_of(code), 8, 32)
+      ));
+    end
   wait_idle("directed unit-stride");
   vec_class_rounds(VMODE_UNIT, 8);
 endtask
@@ -370,7 +430,7 @@ function automatic ref_vop faulting_vop(lcr_vmode_e mode, bit is_store, int targ
     VMODE_WHOLE: begin
       nf = (1 << urange(0, 3)) - 1;
       if (is_store) eew = 0;
-      w = 1 << eew;
+      w   = 1 << eew;
       evl = (nf + 1) * VLENB / w;
       if (target > evl - 1) target = evl - 1;
       op = vop(is_store, mode, eew, 0, 0, page - target * w, 8, nf, 1, 0, 0, 0, 0, 0, 1);
@@ -387,8 +447,8 @@ function automatic ref_vop faulting_vop(lcr_vmode_e mode, bit is_store, int targ
       if (vl > VLENB / w) vl = VLENB / w;
       if (target > vl - 1) target = vl - 1;
       stride = w * (nf + 1) * urange(1, 4);
-      op = vop(is_store, mode, eew, lmul, vl, page - target * stride, 8, nf, vm, 0, stride, 0, 0,
-               0, 1);
+      op = vop(is_store, mode, eew, lmul, vl, page - target * stride, 8, nf, vm, 0, stride, 0, 0, 0,
+               1);
       element = target;
     end
     VMODE_IDX_ORD, VMODE_IDX_UNORD: begin
@@ -411,8 +471,23 @@ function automatic ref_vop faulting_vop(lcr_vmode_e mode, bit is_store, int targ
       vl = target + 1 + urange(0, 4);
       if (vl > VLENB / w) vl = VLENB / w;
       if (target > vl - 1) target = vl - 1;
-      op = vop(is_store, VMODE_UNIT, eew, lmul, vl, page - target * w * (nf + 1), 8, nf, vm, 0, 0,
-               0, 0, 0, 1);
+      op = vop(
+          is_store,
+          VMODE_UNIT,
+          eew,
+          lmul,
+          vl,
+          page - target * w * (nf + 1),
+          8,
+          nf,
+          vm,
+          0,
+          0,
+          0,
+          0,
+          0,
+          1
+      );
       element = target;
     end
   endcase
@@ -466,14 +541,14 @@ task automatic test_vec_faults();
   };
   map_vec();
   foreach (modes[m])
-  for (int is_store = 0; is_store < 2; is_store++)
-  for (int segment = 0; segment < 2; segment++) begin
-    if (segment && (modes[m] == VMODE_WHOLE || modes[m] == VMODE_MASK)) continue;
-    // Element 0, a middle element and the last element
-    fault_and_restart(modes[m], is_store, 0, segment);
-    fault_and_restart(modes[m], is_store, urange(2, 5), segment);
-    fault_and_restart(modes[m], is_store, 31, segment);
-  end
+    for (int is_store = 0; is_store < 2; is_store++)
+      for (int segment = 0; segment < 2; segment++) begin
+        if (segment && (modes[m] == VMODE_WHOLE || modes[m] == VMODE_MASK)) continue;
+        // Element 0, a middle element and the last element
+        fault_and_restart(modes[m], is_store, 0, segment);
+        fault_and_restart(modes[m], is_store, urange(2, 5), segment);
+        fault_and_restart(modes[m], is_store, 31, segment);
+      end
 
   // Misaligned elements and the I/O region trap at the first active element, with no restart.
   for (int is_store = 0; is_store < 2; is_store++) begin
@@ -492,7 +567,8 @@ task automatic test_vec_faults();
     ref_vop op;
     randomize_vregs();
     void'(load(fault_page() + 8, 8, 0, 1, 0));
-    op = vop(k % 3 == 2, VMODE_UNIT, urange(0, 3), 0, 4, vec_addr(8, 64), 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    op = vop(k % 3 == 2, VMODE_UNIT, urange(0, 3), 0, 4, vec_addr(8, 64), 8, 0, 1, 0, 0, 0, 0, 0, 1,
+             0);
     op.base_poison = 1;
     wait_idle("vector op with a poisoned base");
   end
@@ -546,7 +622,9 @@ task automatic test_vec_corner();
     int eew = urange(0, 3);
     int w = 1 << eew;
     int vl = VLENB / w;
-    int masked_off = urange(1, (vl - 2 < 3) ? vl - 2 : 3);  // elements in the faulting page, masked off
+    int masked_off = urange(
+        1, (vl - 2 < 3) ? vl - 2 : 3
+    );  // elements in the faulting page, masked off
     longint unsigned page = fault_page();
     logic [VLEN-1:0] mask = random_vreg();
     ref_vop op;
@@ -558,8 +636,19 @@ task automatic test_vec_corner();
     vpoke(0, mask);
 
     // A nonzero vstart and a masked-off faulting element: completes with no trap
-    op = vop(0, VMODE_UNIT, eew, 0, vl, page - w * (vl - masked_off), 8, 0, 0,
-             urange(1, vl - masked_off - 1));
+    op = vop(
+        0,
+        VMODE_UNIT,
+        eew,
+        0,
+        vl,
+        page - w * (vl - masked_off),
+        8,
+        0,
+        0,
+        urange(
+            1, vl - masked_off - 1)
+    );
     wait_idle("masked-off faulting element");
     check(op.committed && !op.trapped, $sformatf("%s did not complete without a trap", op.vtext()));
 
@@ -596,8 +685,10 @@ task automatic test_vec_corner();
       forwards_before_trap += saw_forward;
     end
   end
-  $display("corner: the younger load wrote back before the trap in %0d of 4 rounds", forwards_before_trap);
-  check(forwards_before_trap > 0, "the younger load never wrote back before the trap, so the case was not reached");
+  $display("corner: the younger load wrote back before the trap in %0d of 4 rounds",
+           forwards_before_trap);
+  check(forwards_before_trap > 0,
+        "the younger load never wrote back before the trap, so the case was not reached");
   trap_delay_max = 0;
 
   // A committed byte store waits in the SQ behind a full CSB while a vector store over the same byte reaches
@@ -607,8 +698,10 @@ task automatic test_vec_corner();
   for (int round = 0; round < 3; round++) begin
     longint unsigned target = VEC_VA + 'h1_0000 + 4096 * round + 8 * urange(0, 3);
     randomize_vregs();
-    for (int s = 0; s < 20; s++) void'(store(DATA_VA + 4096 * (s % 16) + 64 * (20 + round * 20 + s), 8,
-                                             {$urandom, $urandom}, 1, 0));
+    for (int s = 0; s < 20; s++)
+    void'(store(
+        DATA_VA + 4096 * (s % 16) + 64 * (20 + round * 20 + s), 8, {$urandom, $urandom}, 1, 0
+    ));
     void'(store(target + urange(0, 31), 1, $urandom, 1, 0));
     void'(vop(1, VMODE_UNIT, 0, 0, 32, target, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0));
     wait_idle("vector store behind a committed byte store");
@@ -631,7 +724,7 @@ task automatic test_vec_random();
   };
   map_vec();
   vrf_ready_pct = 50;
-  vrf_rsp_pct = 40;
+  vrf_rsp_pct   = 40;
   for (int round = 0; round < 12; round++) begin
     int index_eew = urange(0, 3);
     longint unsigned limit = (index_eew == 0) ? 248 : 8192;
@@ -647,8 +740,11 @@ task automatic test_vec_random();
         ref_vop op = random_vop(mode, chance(40), 24, index_eew, limit, chance(20));
         // Some ops run into an unmapped page and trap.
         if (chance(8) && mode != VMODE_IDX_ORD && mode != VMODE_IDX_UNORD)
-          op.base = PAIR_VA + 8192 * urange(PAIRS - 8, PAIRS - 1) + 4096 - op.data_bytes() *
-              urange(0, 3);
+          op.base = PAIR_VA + 8192 * urange(
+              PAIRS - 8, PAIRS - 1
+          ) + 4096 - op.data_bytes() * urange(
+              0, 3
+          );
       end else random_ops(1);
     end
     if (round == 4 || round == 9) begin
@@ -687,7 +783,7 @@ task automatic test_vec_throughput();
   disp_slot_pct = 100;
   commit_width_pct = 100;
   for (longint unsigned offset = 0; offset < REGION; offset += 64)
-  void'(load(VEC_VA + offset, 8, 0, 0, 0));
+    void'(load(VEC_VA + offset, 8, 0, 0, 0));
   wait_idle("warming up");
   for (int n = 0; n < 4000; n++) begin
     int eew = urange(0, 3);
@@ -701,17 +797,37 @@ task automatic test_vec_throughput();
       2: vd = 16 + 4 * (dest_l4++ % 2);
       default: vd = 8;
     endcase
-    op = vop(0, VMODE_UNIT, eew, lmul, vlmax_of(eew, lmul), VEC_VA + (1 << eew) * urange(
-             0, (REGION - regs * VLENB) >> eew), vd, 0, 1, 0, 0, 0, 0, 0, -1, 0);
+    op = vop(
+        0,
+        VMODE_UNIT,
+        eew,
+        lmul,
+        vlmax_of(
+            eew, lmul
+        ),
+        VEC_VA + (1 << eew) * urange(
+            0, (REGION - regs * VLENB) >> eew
+        ),
+        vd,
+        0,
+        1,
+        0,
+        0,
+        0,
+        0,
+        0,
+        -1,
+        0
+    );
   end
   repeat (1000) @(posedge clk);
   bytes_before  = vec_load_bytes;
   cycles_before = cycle;
   repeat (WINDOW) @(posedge clk);
   bytes_per_cycle = real'(vec_load_bytes - bytes_before) / real'(cycle - cycles_before);
-  stop_dispatch = 1;
-  $display("PERF vector_load_bytes_per_cycle %0.2f target 24 %s (rename stalls %0d)", bytes_per_cycle,
-           bytes_per_cycle >= 24.0 ? "met" : "missed", u_rob.vrename_stalls);
+  stop_dispatch   = 1;
+  $display("PERF vector_load_bytes_per_cycle %0.2f target 24 %s (rename stalls %0d)",
+           bytes_per_cycle, bytes_per_cycle >= 24.0 ? "met" : "missed", u_rob.vrename_stalls);
   check(bytes_per_cycle >= 24.0, $sformatf(
         "unit-stride vector loads stream %0.2f B a cycle, target 24", bytes_per_cycle));
   wait_idle("stopping");
@@ -727,16 +843,23 @@ bit vec_trace = $value$plusargs("vec_trace=%d", vec_trace_from);
 always @(posedge clk) begin
   if (vec_trace && rst_n && cycle >= vec_trace_from) begin
     if (vop_issue_valid && vop_issue_ready) $display("[%0d] vop issue %p", cycle, vop_issue);
-    if (nonspec_req) $display("[%0d] nonspec request %0d grant %b", cycle, nonspec_rob_idx, nonspec_gnt);
+    if (nonspec_req)
+      $display("[%0d] nonspec request %0d grant %b", cycle, nonspec_rob_idx, nonspec_gnt);
     if (vrf_rd_valid && vrf_rd_ready) $display("[%0d] register read v%0d", cycle, vrf_rd.vreg);
     if (vrf_wr_valid) $display("[%0d] register write v%0d", cycle, vrf_wr.vreg);
     if (op_done_valid) $display("[%0d] op done %p", cycle, op_done);
     if (head_fault_valid) $display("[%0d] head fault %p", cycle, head_fault);
     if (flush_valid) $display("[%0d] flush %0d", cycle, flush_rob_idx);
     if (commit_lq_cnt != 0 || commit_sq_cnt != 0)
-      $display("[%0d] commit %0d loads %0d stores at head %0d", cycle, commit_lq_cnt, commit_sq_cnt,
-               rob_head);
+      $display(
+          "[%0d] commit %0d loads %0d stores at head %0d",
+          cycle,
+          commit_lq_cnt,
+          commit_sq_cnt,
+          rob_head
+      );
     for (int k = 0; k < DISPATCH_W; k++)
-    if (disp[k].valid && disp_ready) $display("[%0d] dispatch ROB %0d op %0d", cycle, disp[k].rob_idx, disp[k].op);
+    if (disp[k].valid && disp_ready)
+      $display("[%0d] dispatch ROB %0d op %0d", cycle, disp[k].rob_idx, disp[k].op);
   end
 end
