@@ -61,7 +61,8 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        50% in ``top_vec_random``) and answers them in request order after random delays, with the register as it
        is at the answer. Applies byte-enabled writes half a cycle early, so the ROB model sees a write of the
        cycle in which the op reports done. A write to a register that is not in the new destination group of a
-       live vector load is an error, except in the two cycles after the flush that killed its owner.
+       live vector load is an error, except in the two cycles after the flush that killed its owner. So is a
+       write whose byte enables are not all set, and a destination register written other than exactly once.
    * - ``lsu_apb``
      - APB4 requester. Checks that ``pready_o`` and ``err_irq_o`` are low in ``presetn_i`` reset and that no
        interrupt rises without an injected uncorrectable error. Register reads run only in ``top_reset_apb``.
@@ -79,19 +80,24 @@ dispatch from the free registers, with aligned runs tried first, and sends the o
 group is freed when the load commits or traps, because a trap keeps the new mapping. A flush restores the old
 mapping, youngest op first, and holds a killed group out of the free list for four cycles, so that a late write of
 the killed op cannot land on a new owner. When the old mapping of a group is scattered, rename waits for an empty
-ROB and moves the group into contiguous registers, as a register move would. Tests write registers (masks, indices,
+ROB and moves the group into contiguous registers, as a register move would. When no free run is long enough for a
+new group, it waits for an empty ROB and moves every architectural register to the physical register of its own
+number. Tests write registers (masks, indices,
 store data) only with the ROB empty, so every source written outside the LSU holds its final value when the op
 issues. Sources written by older vector loads are not waited for, since the LSU runs vector operations in order.
 
 Scalar operands go out on ``vop_issue`` after a random delay, out of order like other issues, with random idle
 cycles (20% by default). A vector store's non-speculative request is granted like an uncached one, and the ROB
 model then neither flushes it nor lets a wrong path resolve over it. ``op_done`` must carry ``DONE_VECTOR`` once per
-op. At commit the new destination group in the VRF model must equal the reference model's group byte for byte, the
+op, with the descriptor's ``vl`` unless it trims, with poison on a fault, and with poison and no fault for a
+poisoned base. A head fault report for a vector op must follow its faulting ``op_done``. Tests can let the ROB
+model take a head fault up to ``trap_delay_max`` cycles late. At commit the new destination group in the VRF model must equal the reference model's group byte for byte, the
 trimmed ``vl`` must match for fault-only-first loads, and poison must be clear. At a trap the cause, tval and vstart
 must match, the destination group must hold the partial result, the model takes the partial result, and the
 handler maps the pages the test names. For a test restart the model also computes the unfaulted run from the state
 before the faulting op, and the restarted op must leave that destination group, or those memory bytes, when it
-commits.
+commits. Each vector test prints its vector commits, traps, trims, killed ops and register accesses on a
+``vector:`` line, and ``+vec_trace=N`` prints the vector ports, commits and flushes from cycle N on.
 
 Besides the models, the testbench checks in every cycle that all ready and valid outputs are low in reset, that the
 control outputs are known out of reset and that the store-data ready is high from the second cycle after reset. The
@@ -393,16 +399,19 @@ indices. Register contents, masks and indices are random in every round.
        element and at the last element, masked or not. The handler maps the page, SFENCE.VMA follows, and the op
        restarts with ``vstart`` at the stop element, renamed again with the trapped op's group as ``vd_old``. The
        trap must come at that element, and the restart must commit and equal the unfaulted run. Then a misaligned
-       element and a vector access to the I/O region, each loaded and stored, which must trap.
+       element and a vector access to the I/O region, each loaded and stored, which must trap. Then vector ops
+       whose base is poisoned behind a faulting scalar load, with the trap taken up to 60 cycles late: a load must
+       be done with poison and no fault before the flush, at least once, and a store must write nothing.
    * - ``top_vec_corner``
      - The two vector corner cases of the requirements: a masked unit-stride load with nonzero ``vstart`` whose
        last elements lie in an unmapped page and are masked off must complete without a trap, and a
        fault-only-first load faulting at element 0 followed by a younger store and a load of its bytes must trap,
-       after which the store and load run again and commit. A writeback of that load ahead of the trap must carry
-       the store's data. Then DR-02: a byte store that has committed waits in the SQ behind a full CSB (300-cycle
+       after which the store and load run again and commit. The LSU holds the load until the vector op is done,
+       so the ROB model takes this trap up to 60 cycles after the head report. The load must write back ahead of
+       the trap in at least one of four rounds, with the store's data. Then DR-02: a byte store that has committed waits in the SQ behind a full CSB (300-cycle
        grants) while a vector store over the same byte reaches the head. Final memory.
    * - ``top_vec_random``, ``top_vec_random_2``
-     - Eight rounds of 40 ops, 45% vector ops of every mode (segments at 20%, 8% into an unmapped page) and the
+     - Twelve rounds of 60 ops, 45% vector ops of every mode (segments at 20%, 8% into an unmapped page) and the
        rest scalar loads, stores and fences, with wrong paths, random flushes, probes, VRF read backpressure and
        two LSU resets with vector ops in flight.
    * - ``top_vec_throughput``
