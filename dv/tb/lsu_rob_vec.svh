@@ -25,7 +25,6 @@ longint unsigned vfree_edge[VREGS];
 rob_entry vop_offer;
 longint unsigned vrename_stalls;
 longint unsigned vcompactions;
-bit debug_rename = 0;
 
 function automatic bit vec_kind(ref_kind_e kind);
   return kind == K_VLOAD || kind == K_VSTORE;
@@ -127,7 +126,6 @@ function automatic rob_vinfo vec_prepare(ref_vop op);
     return null;
   end
   if (!gather(op.vd, info.regs)) return null;
-  if (debug_rename) $display("[%0d] rename %s", cycle, op.vtext());
   if (op.indexed() && !gather(op.vs2, op.index_regs())) return null;
   info.old_group = vmap[op.vd];
   info.index_group = op.indexed() ? vmap[op.vs2] : 0;

@@ -9,7 +9,6 @@ localparam longint unsigned PAIR_PA = 64'h8200_0000;
 localparam int PAIRS = 128;
 
 int unsigned next_pair;
-int vec_case_count;
 
 // SETUP
 function automatic void map_vec();
@@ -105,17 +104,15 @@ function automatic ref_vop vop(bit is_store, lcr_vmode_e mode, int eew, int lmul
   endcase
   op.issue_delay = delay;
   void'(push(op, gap));
-  vec_case_count++;
   return op;
 endfunction
 
 // Legal EMUL codes for a width: at least one element in a register group
-function automatic int random_lmul(int eew, bit whole_only = 0);
+function automatic int random_lmul(int eew);
   int codes[$];
   int all  [7] = '{5, 6, 7, 0, 1, 2, 3};
   foreach (all[i]) begin
     int log2 = (all[i] >= 4) ? all[i] - 8 : all[i];
-    if (whole_only && log2 < 0) continue;
     if (log2 < eew - 3) continue;  // EMUL at least EEW / ELEN
     codes.push_back(all[i]);
   end
@@ -826,8 +823,9 @@ task automatic test_vec_throughput();
   repeat (WINDOW) @(posedge clk);
   bytes_per_cycle = real'(vec_load_bytes - bytes_before) / real'(cycle - cycles_before);
   stop_dispatch   = 1;
-  $display("PERF vector_load_bytes_per_cycle %0.2f target 24 %s (rename stalls %0d)",
-           bytes_per_cycle, bytes_per_cycle >= 24.0 ? "met" : "missed", u_rob.vrename_stalls);
+  $display("PERF vector_load_bytes_per_cycle %0.2f target 24 %s (rename stalls %0d, moves %0d)",
+           bytes_per_cycle, bytes_per_cycle >= 24.0 ? "met" : "missed", u_rob.vrename_stalls,
+           u_rob.vcompactions);
   check(bytes_per_cycle >= 24.0, $sformatf(
         "unit-stride vector loads stream %0.2f B a cycle, target 24", bytes_per_cycle));
   wait_idle("stopping");
