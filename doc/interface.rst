@@ -252,7 +252,67 @@ Ordering replay
 ---------------
 
 ``ordrep_valid_o`` with ``ordrep_rob_idx_o`` asks the ROB to flush from a load and refetch it, because it broke
-store-load or load-load order. The ROB answers by a flush from that index in a later cycle.
+store-load or load-load order. At most one load is named a cycle. The ROB answers by a flush from that index in a
+later cycle, and it must not commit the named load in the cycle of the report or later. When it has several
+reports pending it flushes from the oldest live one. A report for a load that a flush has already killed is
+ignored, as are reports in cycles t and t+1 of a flush in cycle t that kills the load.
+
+The report is never later than the cycle in which the load could first commit. A store-load report comes no later
+than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback.
+
+Store-load order
+~~~~~~~~~~~~~~~~
+
+A load takes its bytes from the youngest older store that wrote them, so it goes wrong when an older store's address
+becomes known only after the load has taken its data. The check runs in the cycle in which a store's address is
+written (S2 of the store-address pipe, or a vector store group on the ordering search port). In that cycle the
+store's bytes are compared with every live load that is younger in ROB order. A load is a violator when all of the
+following hold:
+
+- the store is a store, SC or AMO with a valid address and no fault (a poisoned base or a faulting store is not
+  checked, because it never commits),
+- at least one byte of the load (of either half of a split load) has the same physical address as a byte of the
+  store,
+- the load has taken its data, which means that in that cycle it had completed without a fault, or it was in L3
+  of a load pipe in a pass that completes it, or it was in L2 of a load pipe,
+- the data came from a source older than the store. The cache and the CSB are always older. An SQ forward counts
+  when the forwarding store is older than the checked store, and does not count when it is younger, because that
+  store covers every byte of the load. A load in L2 in the store's cycle counts whatever its source and whatever
+  its pass turns out to be, because its search result is not known in time.
+
+The oldest violator is reported in the next cycle (S3). A store that misses the DTLB writes its address, and is
+checked, only in the pass that translates it. A load in L1 or earlier in that cycle searches the SQ afterwards and
+sees the store, so it is not a violator.
+
+In terms of the ports, a load whose first ``ld_issue`` was accepted in cycle u can only be reported for a store
+whose ``sta_issue`` was accepted in cycle u-1 or later, or for a vector store group. A load that commits is never
+left with a value that an older store of this hart should have replaced.
+
+Two searches in one cycle (the store pipe and a vector store group), or several violators of one search, give one
+report for the oldest violator. The younger ones are killed by the flush that follows. A violation and a flush in
+the same cycle are both acted on. A violator that the flush kills is dropped, and the oldest surviving violator is
+reported. A store in S2 that the flush kills is still checked, which is harmless because every violator is younger
+and is killed as well.
+
+Load-load order
+~~~~~~~~~~~~~~~
+
+Two loads of one address must not see the stores of other harts out of order. Every probe (``PRB_TO_S`` or
+``PRB_TO_I``) that finds the line present, and every eviction, marks each live load whose physical address lies in
+that line, loads in L1 to L3 included. The mark is cleared when the load starts a new pass.
+
+When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
+marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a violator, and the oldest one is
+reported in cycle t. The granularity is the line, so two loads of different bytes of one line can be replayed
+without need. A marked load that waits for a replay is not a violator, because it reads again.
+
+Either half of a split load takes part with its own line.
+
+Vector stores
+~~~~~~~~~~~~~
+
+A vector store group is checked by the same rule when its addresses are known, one line and byte mask at a time,
+in the cycle the sequencer presents it. A group that writes two lines is checked as two searches.
 
 Fences
 ------
@@ -332,6 +392,52 @@ Translation and checks
 
 Page faults take priority over access faults, which take priority over misalignment of an I/O access. Load faults
 use codes 5 and 13, stores and AMOs codes 7 and 15. The PMA table is the parameter ``PMA_REGIONS``.
+
+Misaligned accesses
+-------------------
+
+A scalar load or store whose bytes lie in one 64-byte line is performed in one piece, aligned or not. One whose
+bytes span two lines (page-crossing accesses included) is split into two halves:
+
+- the low half holds the bytes from the VA up to the end of its line,
+- the high half holds the rest, starting at the next line boundary, whose VA is the low VA rounded up to 64.
+
+Each half translates, checks PMP and PMA on its own bytes, searches the SQ and the CSB, reads the cache, replays
+and faults on its own. The halves of a page-crossing access can therefore see different pages, permissions and
+regions. An LR, SC or AMO that is misaligned at all, split or not, faults with address-misaligned (cause 4 for LR,
+6 otherwise, tval = VA) and is never split. A split access with either half in an I/O region faults with an access
+fault in that half.
+
+A split load writes back once, after both halves have completed or faulted. Its value merges the low half's bytes
+(the low end of the value) with the high half's. It is poisoned when either half is poisoned or faulted.
+
+A fault is recorded for the split access when either half faults. The low half's fault is taken when both fault.
+The cause is that half's cause, and tval is the VA of that half's first byte: the original VA for the low half and
+the line boundary for the high half. This is the address of the faulting portion that the privileged
+specification allows.
+
+A split store reports ``st_done`` once, after both halves have written their addresses and its data is present,
+with ``fault`` set when either half faulted. Each half is a store of its own for forwarding, for the ordering check
+and in the CSB:
+
+- a younger load forwards from a half that covers every byte the load (or the load's half) reads in that line,
+  and a partial overlap with a half replays as for any store,
+- each half is checked against younger loads when its address is written,
+- after commit the low half enters the CSB first and the high half in the next move, and the high half's line is
+  written to the cache only after the low half's line has been written.
+
+Corner case
+~~~~~~~~~~~
+
+A misaligned store S of 8 bytes at line X offset 60 covers X bytes 60 to 63 and line Y bytes 0 to 3. Line X holds a
+double-bit error in its word 7 (bytes 56 to 63), and line Y has been probed away. A younger load of the same 8 bytes
+is split like the store, and each of its halves is covered by the matching half of S, which forwards it whether S
+is in the SQ or in the CSB. The load returns the bytes of S with poison and fault clear, reads neither line, makes
+no miss and logs no error. A load that also needs cache bytes of word 7 of X (LW at X offset 58, say) waits while S
+is in the SQ, because the overlap is partial, and then faults with hardware error (cause 19, tval = its VA) when it
+reads the word. When S drains, its high half acquires Y again and writes it. Its low half is a partial write into
+an uncorrectable word, so the word stays uncorrectable, and every later load of word 7 of X faults with hardware
+error, the bytes of S included.
 
 Walker
 ------
@@ -592,10 +698,14 @@ grant drops the request, and no message is sent. The load writes back on a load 
 two cycles earlier. A ``denied`` response makes it an access fault (cause 5, tval = VA) that writes back with
 ``poison`` and ``fault`` set.
 
-An I/O store is sent after it has committed, once it is at the SQ head and every older store has left the CSB. It
-needs no non-speculative request. The store leaves the SQ when ``GNT_PUTACK`` arrives, so until then it counts as an
-older store for fences, SFENCE.VMA and later I/O loads. ``denied`` on a put is ignored, and the poison of a store is
-not sent.
+An I/O store is performed at the ROB head, before it commits, like an I/O load. Its address and data are written
+as for any store, but it reports ``st_done`` only when its put has been answered. When it is the ROB head, its data
+is present and no older store is left in the SQ or the CSB, it raises ``nonspec_req_o`` and sends ``ACQ_PUT`` after
+``nonspec_gnt_i``. ``ACQ_PUT`` carries ``corrupt`` set when the store data is poisoned, and the L2 keeps the written
+bytes poisoned. ``GNT_PUTACK`` gives ``st_done``, with ``fault`` set when ``denied`` was set. A denied put is then
+an access fault (cause 7, tval = VA) reported at the head, and the store traps instead of committing. A store that
+commits leaves the SQ at once. Until its put is answered the store counts as an older store for fences,
+SFENCE.VMA and later I/O loads.
 
 Atomics
 -------
@@ -877,3 +987,16 @@ Where requests meet
      - the fence's or the atomic's goes first
    * - a flush and a vector store waiting for ``nonspec_gnt_i``
      - the request drops and the store writes nothing
+   * - a store address and a younger load that has taken its data, overlapping
+     - the load is reported on ``ordrep`` as under Ordering replay
+   * - a store address and a younger load in L1 or earlier
+     - the load sees the store in its SQ search
+   * - a probe or eviction and a younger load of its line that has taken its data, then an older load of the line
+       completes
+     - the younger load is reported on ``ordrep``
+   * - two ordering violations in one cycle
+     - the oldest violator is reported
+   * - an ordering violation and a flush in one cycle
+     - both act. A violator killed by the flush is not reported.
+   * - a load of bytes from a CSB entry that also holds poisoned bytes
+     - only bytes written with poisoned data are poisoned. A load of clean bytes is clean.
