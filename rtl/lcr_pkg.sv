@@ -560,6 +560,16 @@ package lcr_pkg;
     lq_idx_t lq_idx;
   } lcr_replay_pick_t;
 
+  // INTERNAL: ORDERING SEARCH
+  // One line of a store whose address is written this cycle, checked against younger loads.
+  typedef struct packed {
+    logic                   valid;
+    rob_idx_t               rob_idx;
+    sq_idx_t                sq_idx;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0]  mask;     // store bytes within the line
+  } lcr_ord_search_t;
+
   // INTERNAL: FORWARDING SEARCH (L2)
   typedef struct packed {
     logic      valid;
