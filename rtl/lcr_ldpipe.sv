@@ -77,8 +77,11 @@ module lcr_ldpipe
 
     // RESULT, L3
     output lcr_ld_result_t       ld_result_o,
-    output logic           [2:0] ld_result_src_o,    // data sources {CSB, SQ, cache}
-    output lcr_err_event_t       err_event_o,        // L3 array error on the bytes used
+    output logic           [2:0] ld_result_src_o,      // data sources {CSB, SQ, cache}
+    output sq_idx_t              ld_result_fwd_idx_o,  // youngest older store of the SQ search
+    output logic                 l2_valid_o,           // load in L2, for the ordering check
+    output lq_idx_t              l2_lq_idx_o,
+    output lcr_err_event_t       err_event_o,          // L3 array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
     output lcr_cause_e           fault_wr_cause_o,
@@ -575,6 +578,11 @@ module lcr_ldpipe
   end
 
   assign ld_result_src_o = {|csb_bytes, |sq_bytes && !l3_q.uncached, need_cache};
+  assign ld_result_fwd_idx_o = l3_q.sq_wait_idx;
+
+  // ORDERING TAP
+  assign l2_valid_o = l2_valid_q;
+  assign l2_lq_idx_o = l2_q.lq_idx;
 
   // ERROR EVENT
   always_comb begin

@@ -44,8 +44,17 @@ module lcr_lq
     input logic    [LD_PIPES-1:0] pa_wr_ok_i,      // translated
 
     // RESULTS (L3)
-    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
-    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
+    input logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,  // youngest older store found
+
+    // ORDERING CHECKS
+    input  logic            [LD_PIPES-1:0] l2_valid_i,
+    input  lq_idx_t         [LD_PIPES-1:0] l2_lq_idx_i,
+    input  lcr_ord_search_t                ord_st_search_i,   // store-address pipe, S2
+    input  lcr_ord_search_t                ord_vec_search_i,  // vector store groups
+    output logic                           ordrep_valid_o,
+    output rob_idx_t                       ordrep_rob_idx_o,
 
     // REPLAY
     input  lcr_wake_t                       wake_i,
@@ -147,6 +156,8 @@ module lcr_lq
   va_t [LQ_DEPTH-1:0] va_d;
   pa_t [LQ_DEPTH-1:0] pa_q;
   pa_t [LQ_DEPTH-1:0] pa_d;
+  sq_idx_t [LQ_DEPTH-1:0] fwd_idx_q;
+  sq_idx_t [LQ_DEPTH-1:0] fwd_idx_d;
 
   // POINTERS
   lq_idx_t head_q;
@@ -459,6 +470,7 @@ module lcr_lq
     sq_tail_d  = sq_tail_q;
     va_d       = va_q;
     pa_d       = pa_q;
+    fwd_idx_d  = fwd_idx_q;
 
     // allocation
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -501,6 +513,7 @@ module lcr_lq
             done_d[ld_result_i[p].lq_idx]     = 1'b1;
             poisoned_d[ld_result_i[p].lq_idx] = ld_result_i[p].poison;
             src_d[ld_result_i[p].lq_idx]      = ld_result_src_i[p];
+            fwd_idx_d[ld_result_i[p].lq_idx]  = ld_result_fwd_idx_i[p];
           end
           LD_FAULT: begin
             done_d[ld_result_i[p].lq_idx]     = 1'b1;
@@ -622,7 +635,34 @@ module lcr_lq
     sq_tail_q  <= sq_tail_d;
     va_q       <= va_d;
     pa_q       <= pa_d;
+    fwd_idx_q  <= fwd_idx_d;
   end
+
+  // ORDERING CHECKS
+  lcr_ord u_ord (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_i          (head_q),
+      .rob_head_i      (rob_head_i),
+      .valid_i         (valid_q),
+      .pa_valid_i      (pa_valid_q),
+      .done_i          (done_q),
+      .faulted_i       (faulted_q),
+      .inflight_i      (inflight_q),
+      .mark_i          (mark_q),
+      .src_i           (src_q),
+      .pa_i            (pa_q),
+      .size_i          (size_q),
+      .rob_idx_i       (rob_idx_q),
+      .sq_tail_i       (sq_tail_q),
+      .fwd_idx_i       (fwd_idx_q),
+      .l2_valid_i      (l2_valid_i),
+      .l2_lq_idx_i     (l2_lq_idx_i),
+      .ld_result_i     (ld_result_i),
+      .search_i        ({ord_vec_search_i, ord_st_search_i}),
+      .ordrep_valid_o  (ordrep_valid_o),
+      .ordrep_rob_idx_o(ordrep_rob_idx_o)
+  );
 
   // OUTPUTS
   assign lq_alloc_idx_o = alloc_idx_q;

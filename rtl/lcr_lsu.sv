@@ -305,6 +305,10 @@ module lcr_lsu
   lcr_fwd_rsp_t [LD_PIPES-1:0] csb_fwd_rsp;
   lcr_ld_result_t [LD_PIPES-1:0] ld_result;
   logic [LD_PIPES-1:0][2:0] ld_result_src;
+  sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
+  logic [LD_PIPES-1:0] ld_l2_valid;
+  lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
+  lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
   lcr_cause_e [LD_PIPES-1:0] ld_fault_cause;
@@ -455,51 +459,58 @@ module lcr_lsu
   assign ld_issue_ready_o = pipe_issue_ready & ~vec_take;
 
   lcr_lq u_lq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .disp_i            (disp_q),
-      .disp_fire_i       (disp_fire_q),
-      .sq_tail_at_slot_i (sq_tail_at_slot),
-      .lq_alloc_idx_o    (lq_alloc_idx),
-      .lq_alloc_valid_o  (lq_alloc_valid),
-      .lq_free_o         (lq_free),
-      .issue_valid_i     (lq_issue_valid),
-      .issue_lq_idx_i    ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
-      .rd_idx_i          (lq_rd_idx),
-      .rd_rob_idx_o      (lq_rd_rob_idx),
-      .rd_op_o           (),
-      .rd_size_o         (lq_rd_size),
-      .rd_zero_ext_o     (lq_rd_zero_ext),
-      .rd_sq_tail_o      (lq_rd_sq_tail),
-      .rd_va_o           (lq_rd_va),
-      .rd_pa_o           (lq_rd_pa),
-      .rd_pa_valid_o     (lq_rd_pa_valid),
-      .pa_wr_valid_i     (lq_addr_wr_valid),
-      .pa_wr_lq_idx_i    (lq_addr_wr_idx),
-      .pa_wr_va_i        (lq_addr_wr_va),
-      .pa_wr_pa_i        (lq_addr_wr_pa),
-      .pa_wr_ok_i        (lq_addr_wr_pa_valid),
-      .ld_result_i       (ld_result),
-      .ld_result_src_i   (ld_result_src),
-      .wake_i            (wake),
-      .replay_pick_o     (replay_pick),
-      .probe_mark_valid_i(line_mark_valid),
-      .probe_mark_line_i (line_mark),
-      .rob_head_i        (rob_head_q),
-      .commit_lq_cnt_i   (commit_lq_cnt_q),
-      .flush_valid_i     (flush_valid_q),
-      .flush_rob_idx_i   (flush_rob_idx_q),
-      .kill_o            (lq_kill),
-      .head_valid_o      (lq_head_valid),
-      .head_idx_o        (lq_head_idx),
-      .head_rob_idx_o    (lq_head_rob_idx),
-      .head_done_o       (lq_head_done),
-      .head_faulted_o    (lq_head_faulted),
-      .entry_issued_o    (),
-      .entry_done_o      (lq_entry_done),
-      .entry_poisoned_o  (),
-      .entry_src_o       (),
-      .entry_mark_o      ()
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .disp_i             (disp_q),
+      .disp_fire_i        (disp_fire_q),
+      .sq_tail_at_slot_i  (sq_tail_at_slot),
+      .lq_alloc_idx_o     (lq_alloc_idx),
+      .lq_alloc_valid_o   (lq_alloc_valid),
+      .lq_free_o          (lq_free),
+      .issue_valid_i      (lq_issue_valid),
+      .issue_lq_idx_i     ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
+      .rd_idx_i           (lq_rd_idx),
+      .rd_rob_idx_o       (lq_rd_rob_idx),
+      .rd_op_o            (),
+      .rd_size_o          (lq_rd_size),
+      .rd_zero_ext_o      (lq_rd_zero_ext),
+      .rd_sq_tail_o       (lq_rd_sq_tail),
+      .rd_va_o            (lq_rd_va),
+      .rd_pa_o            (lq_rd_pa),
+      .rd_pa_valid_o      (lq_rd_pa_valid),
+      .pa_wr_valid_i      (lq_addr_wr_valid),
+      .pa_wr_lq_idx_i     (lq_addr_wr_idx),
+      .pa_wr_va_i         (lq_addr_wr_va),
+      .pa_wr_pa_i         (lq_addr_wr_pa),
+      .pa_wr_ok_i         (lq_addr_wr_pa_valid),
+      .ld_result_i        (ld_result),
+      .ld_result_src_i    (ld_result_src),
+      .ld_result_fwd_idx_i(ld_result_fwd_idx),
+      .l2_valid_i         (ld_l2_valid),
+      .l2_lq_idx_i        (ld_l2_lq_idx),
+      .ord_st_search_i    (st_ord_search),
+      .ord_vec_search_i   ('0),
+      .ordrep_valid_o     (ordrep_valid_o),
+      .ordrep_rob_idx_o   (ordrep_rob_idx_o),
+      .wake_i             (wake),
+      .replay_pick_o      (replay_pick),
+      .probe_mark_valid_i (line_mark_valid),
+      .probe_mark_line_i  (line_mark),
+      .rob_head_i         (rob_head_q),
+      .commit_lq_cnt_i    (commit_lq_cnt_q),
+      .flush_valid_i      (flush_valid_q),
+      .flush_rob_idx_i    (flush_rob_idx_q),
+      .kill_o             (lq_kill),
+      .head_valid_o       (lq_head_valid),
+      .head_idx_o         (lq_head_idx),
+      .head_rob_idx_o     (lq_head_rob_idx),
+      .head_done_o        (lq_head_done),
+      .head_faulted_o     (lq_head_faulted),
+      .entry_issued_o     (),
+      .entry_done_o       (lq_entry_done),
+      .entry_poisoned_o   (),
+      .entry_src_o        (),
+      .entry_mark_o       ()
   );
 
   // LOAD PIPES
@@ -563,6 +574,9 @@ module lcr_lsu
         .io_release_o         (io_release[pipe]),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
+        .ld_result_fwd_idx_o  (ld_result_fwd_idx[pipe]),
+        .l2_valid_o           (ld_l2_valid[pipe]),
+        .l2_lq_idx_o          (ld_l2_lq_idx[pipe]),
         .err_event_o          (pipe_err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
@@ -614,6 +628,7 @@ module lcr_lsu
       .fault_wr_sq_idx_o  (st_fault_sq_idx),
       .fault_wr_cause_o   (st_fault_cause),
       .fault_wr_tval_o    (st_fault_tval),
+      .ord_search_o       (st_ord_search),
       .s3_valid_o         (),
       .s3_sq_idx_o        (),
       .s3_rob_idx_o       (),
@@ -1076,10 +1091,6 @@ module lcr_lsu
   assign wake.walk_done = walk_done;
   assign wake.sq_data_valid[1] = 1'b0;
   assign wake.sq_data_idx[1] = '0;
-
-  // PORTS NOT YET SERVED
-  assign ordrep_valid_o = 1'b0;
-  assign ordrep_rob_idx_o = '0;
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)

@@ -20,6 +20,7 @@ rtl/lcr_stpipe.sv
 rtl/lcr_dtlb_walk.sv
 rtl/lcr_dtlb.sv
 rtl/lcr_replay.sv
+rtl/lcr_ord.sv
 rtl/lcr_lq.sv
 rtl/lcr_fault.sv
 rtl/lcr_sq_fwd.sv

@@ -585,7 +585,7 @@ package lcr_pkg;
     xword_t     data;
     logic       poison;
     logic       replay;    // SQ only: overlap that cannot be forwarded
-    sq_idx_t    wait_idx;  // SQ only: store to wait for
+    sq_idx_t    wait_idx;  // SQ only: youngest older store found, to wait for or forwarding
   } lcr_fwd_rsp_t;
 
   // INTERNAL: CACHE LOAD PORT

@@ -120,13 +120,13 @@ module lcr_sq_fwd
   always_comb begin
     rsp_o = '0;
     if (req_i.valid && |older) begin
+      rsp_o.wait_idx = pick_idx;
       if (pick_fwd_ok) begin
         rsp_o.mask   = size_mask;
         rsp_o.data   = pick_data >> {shift, 3'b000};
         rsp_o.poison = pick_poison;
       end else begin
-        rsp_o.replay   = 1'b1;
-        rsp_o.wait_idx = pick_idx;
+        rsp_o.replay = 1'b1;
       end
     end
   end

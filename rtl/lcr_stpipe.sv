@@ -41,6 +41,9 @@ module lcr_stpipe
     output lcr_cause_e fault_wr_cause_o,
     output xword_t     fault_wr_tval_o,
 
+    // ORDERING SEARCH, S2
+    output lcr_ord_search_t ord_search_o,
+
     // S3
     output logic     s3_valid_o,
     output sq_idx_t  s3_sq_idx_o,
@@ -270,6 +273,23 @@ module lcr_stpipe
   assign fault_wr_sq_idx_o = s2_q.op.sq_idx;
   assign fault_wr_cause_o = s2_cause;
   assign fault_wr_tval_o = s2_q.op.va;
+
+  // Ordering search
+  // Every store, SC or AMO with a good address is checked against younger loads. The 64-byte mask
+  // comes from the word mask, because no checked store crosses a line.
+  logic [LINE_BYTES-1:0] s2_line_mask;
+
+  assign s2_line_mask = ((LINE_BYTES'(1) << (1 << s2_q.op.size)) - LINE_BYTES'(1)) <<
+      s2_q.pa[LINE_OFF_W-1:0];
+
+  always_comb begin
+    ord_search_o = '0;
+    ord_search_o.valid = s2_done && !s2_q.op.poison && !s2_q.op.lr && s2_cause == CAUSE_NONE;
+    ord_search_o.rob_idx = s2_q.op.rob_idx;
+    ord_search_o.sq_idx = s2_q.op.sq_idx;
+    ord_search_o.line = s2_q.pa[PA_W-1:LINE_OFF_W];
+    ord_search_o.mask = s2_line_mask;
+  end
 
   // S2/S3 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
