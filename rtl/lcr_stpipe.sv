@@ -120,14 +120,41 @@ module lcr_stpipe
     end
   end
 
-  assign sta_issue_ready_o = running_q && !(s2_valid_q && s2_q.tlb_wait);
-  assign s0_fire = sta_issue_valid_i && sta_issue_ready_o;
+  // ISSUE REGISTER
+  // The issue port feeds a register, so the address add starts from flops. A store held there while
+  // S0 is blocked is dropped if a flush kills it.
+  logic           issue_valid_q;
+  lcr_sta_issue_t issue_q;
+  logic           s0_blocked;
+  logic           issue_take;
 
-  assign sq_rd_idx_o = sta_issue_i.sq_idx;
+  assign s0_blocked = s2_valid_q && s2_q.tlb_wait;
+  assign sta_issue_ready_o = running_q && !(issue_valid_q && s0_blocked);
+  assign issue_take = sta_issue_valid_i && sta_issue_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else if (issue_take) begin
+      issue_valid_q <= 1'b1;
+    end else if (!s0_blocked || s0_kill) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_take) begin
+      issue_q <= sta_issue_i;
+    end
+  end
+
+  assign s0_fire = issue_valid_q && !s0_blocked;
+
+  assign sq_rd_idx_o = issue_q.sq_idx;
 
   lcr_agu u_agu (
-      .base_i      (sta_issue_i.base),
-      .imm_i       (sta_issue_i.imm),
+      .base_i      (issue_q.base),
+      .imm_i       (issue_q.imm),
       .use_va_i    (1'b0),
       .va_i        ('0),
       .size_i      (sq_rd_size_i),
@@ -141,7 +168,7 @@ module lcr_stpipe
   assign s0_atomic = sq_rd_op_i inside {OP_LR, OP_SC, OP_AMO};
 
   always_comb begin
-    s0_op.sq_idx     = sta_issue_i.sq_idx;
+    s0_op.sq_idx     = issue_q.sq_idx;
     s0_op.rob_idx    = sq_rd_rob_idx_i;
     s0_op.lr         = sq_rd_op_i == OP_LR;
     s0_op.atomic     = s0_atomic;
@@ -149,7 +176,7 @@ module lcr_stpipe
     s0_op.va         = s0_va;
     s0_op.misaligned = s0_misaligned;
     s0_op.bad_align  = s0_line_cross || (s0_atomic && s0_misaligned);
-    s0_op.poison     = sta_issue_i.base_poison;
+    s0_op.poison     = issue_q.base_poison;
   end
 
   // S0/S1 REGISTER
@@ -322,7 +349,7 @@ module lcr_stpipe
 
   `LCR_ASSERT_KNOWN(a_issue_valid_known, sta_issue_valid_i)
   `LCR_ASSERT_KNOWN(a_issue_known,
-                    s0_fire ? {sta_issue_i, sq_rd_rob_idx_i, sq_rd_op_i, sq_rd_size_i} : '0)
+                    s0_fire ? {issue_q, sq_rd_rob_idx_i, sq_rd_op_i, sq_rd_size_i} : '0)
   `LCR_ASSERT_KNOWN(a_outputs_known, {sq_addr_wr_valid_o, fault_wr_valid_o, s3_valid_o,
                                       tlb_req_o.valid})
   `LCR_ASSERT_KNOWN(
