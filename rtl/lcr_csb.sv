@@ -68,7 +68,7 @@ module lcr_csb
   logic [CSB_DEPTH-1:0][LINE_ADDR_W-1:0] line_q;
   logic [CSB_DEPTH-1:0][LINE_BYTES-1:0] mask_q;
   logic [CSB_DEPTH-1:0][LINE_BYTES*8-1:0] data_q;
-  entry_vec_t poison_q;
+  logic [CSB_DEPTH-1:0][LINE_BYTES-1:0] poison_q;  // per byte, so clean bytes beside poisoned ones stay clean
 
   logic open_valid_q;  // entry written last, kept back from the drain while stores keep arriving
   csb_idx_t open_idx_q;
@@ -89,8 +89,7 @@ module lcr_csb
   end
 
   // WRITE DECODE
-  // A store coalesces only into the youngest entry of its line. The entry keeps one poison bit, set when any
-  // store merged into it had poisoned data.
+  // A store coalesces only into the youngest entry of its line.
   logic store_wr;
   logic barrier_wr;
   logic merge;
@@ -223,10 +222,10 @@ module lcr_csb
       if (alloc[e]) begin
         line_q[e]   <= wr_line_i;
         mask_q[e]   <= wr_mask_i;
-        poison_q[e] <= wr_poison_i;
+        poison_q[e] <= wr_poison_i ? wr_mask_i : '0;
       end else if (write_en[e]) begin
         mask_q[e]   <= mask_q[e] | wr_mask_i;
-        poison_q[e] <= poison_q[e] | wr_poison_i;
+        poison_q[e] <= (poison_q[e] & ~wr_mask_i) | (wr_poison_i ? wr_mask_i : '0);
       end
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (write_en[e] && wr_mask_i[b]) begin
@@ -242,7 +241,9 @@ module lcr_csb
     drain_o.line    = line_q[offer_idx_q];
     drain_o.mask    = mask_q[offer_idx_q];
     drain_o.data    = data_q[offer_idx_q];
-    drain_o.poison  = poison_q[offer_idx_q];
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      drain_o.poison[w] = |poison_q[offer_idx_q][w*WORD_BYTES+:WORD_BYTES];
+    end
   end
 
   assign drain_valid_o = offer_valid_q;

@@ -10,7 +10,7 @@ module lcr_csb_search
     input logic [CSB_DEPTH-1:0][ LINE_ADDR_W-1:0] line_i,
     input logic [CSB_DEPTH-1:0][  LINE_BYTES-1:0] mask_i,
     input logic [CSB_DEPTH-1:0][LINE_BYTES*8-1:0] data_i,
-    input logic [CSB_DEPTH-1:0]                   poison_i,
+    input logic [CSB_DEPTH-1:0][  LINE_BYTES-1:0] poison_i,
     input logic [CSB_DEPTH-1:0][   CSB_DEPTH-1:0] older_i,   // [a][b]: a is older than b
 
     // SEARCH
@@ -54,17 +54,21 @@ module lcr_csb_search
   // WINDOW PER ENTRY
   logic [CSB_DEPTH-1:0][  WINDOW-1:0] hold;  // entry holds window byte
   logic [CSB_DEPTH-1:0][WINDOW*8-1:0] window_data;
+  logic [CSB_DEPTH-1:0][  WINDOW-1:0] window_poisoned;
 
   always_comb begin
     for (int e = 0; e < CSB_DEPTH; e++) begin
       logic                  match;
       logic [WORD_BYTES-1:0] low_mask;
       logic [WORD_BYTES-1:0] high_mask;
-      match          = req_i.valid && valid_i[e] && line_i[e] == load_line;
-      low_mask       = mask_i[e][WORD_BYTES*load_word+:WORD_BYTES];
-      high_mask      = next_in_line ? mask_i[e][WORD_BYTES*next_word+:WORD_BYTES] : '0;
-      hold[e]        = match ? {high_mask, low_mask} : '0;
+      match = req_i.valid && valid_i[e] && line_i[e] == load_line;
+      low_mask = mask_i[e][WORD_BYTES*load_word+:WORD_BYTES];
+      high_mask = next_in_line ? mask_i[e][WORD_BYTES*next_word+:WORD_BYTES] : '0;
+      hold[e] = match ? {high_mask, low_mask} : '0;
       window_data[e] = {data_i[e][XLEN*next_word+:XLEN], data_i[e][XLEN*load_word+:XLEN]};
+      window_poisoned[e] = {
+        poison_i[e][WORD_BYTES*next_word+:WORD_BYTES], poison_i[e][WORD_BYTES*load_word+:WORD_BYTES]
+      };
     end
   end
 
@@ -88,7 +92,7 @@ module lcr_csb_search
         pick[b][e]       = hold[e][b] && !younger_holds;
         window_byte[b]   = window_byte[b] | ({8{pick[b][e]}} & window_data[e][8*b+:8]);
         window_found[b]  = window_found[b] | hold[e][b];
-        window_poison[b] = window_poison[b] | (pick[b][e] & poison_i[e]);
+        window_poison[b] = window_poison[b] | (pick[b][e] & window_poisoned[e][b]);
       end
     end
   end

@@ -500,7 +500,7 @@ module lcr_dc_drain
       w1_data_q    <= entry_q[w0_slot].data[w0_word*XLEN+:XLEN];
       w1_mask_q    <= w0_mask;
       w1_partial_q <= w0_partial;
-      w1_poison_q  <= entry_q[w0_slot].poison;
+      w1_poison_q  <= entry_q[w0_slot].poison[w0_word];
     end
     queue_tag_q  <= queue_tag_d;
     queue_data_q <= queue_data_d;

@@ -624,11 +624,11 @@ package lcr_pkg;
 
   // INTERNAL: CSB DRAIN
   typedef struct packed {
-    csb_idx_t                csb_idx;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [LINE_BYTES-1:0]   mask;
-    logic [LINE_BYTES*8-1:0] data;
-    logic                    poison;   // some byte came from poisoned store data
+    csb_idx_t                  csb_idx;
+    logic [LINE_ADDR_W-1:0]    line;
+    logic [LINE_BYTES-1:0]     mask;
+    logic [LINE_BYTES*8-1:0]   data;
+    logic [WORDS_PER_LINE-1:0] poison;   // word holds a byte written with poisoned data
   } lcr_drain_req_t;
 
   typedef enum logic [1:0] {
