@@ -403,18 +403,20 @@ bytes span two lines (page-crossing accesses included) is split into two halves:
 - the high half holds the rest, starting at the next line boundary, whose VA is the low VA rounded up to 64.
 
 Each half translates, checks PMP and PMA on its own bytes, searches the SQ and the CSB, reads the cache, replays
-and faults on its own. The halves of a page-crossing access can therefore see different pages, permissions and
+and faults on its own. A split load runs its halves only while it is the ROB head, low half first. Its passes
+before then replay, with no translation and no fault. The halves of a page-crossing access can therefore see different pages, permissions and
 regions. An LR, SC or AMO that is misaligned at all, split or not, faults with address-misaligned (cause 4 for LR,
 6 otherwise, tval = VA) and is never split. A split access with either half in an I/O region faults with an access
 fault in that half.
 
-A split load writes back once, after both halves have completed or faulted. Its value merges the low half's bytes
-(the low end of the value) with the high half's. It is poisoned when either half is poisoned or faulted.
+A split load writes back once, when its low half faults or when its high half completes or faults. Its value merges
+the low half's bytes (the low end of the value) with the high half's. It is poisoned when either half is poisoned
+or faulted.
 
-A fault is recorded for the split access when either half faults. The low half's fault is taken when both fault.
-The cause is that half's cause, and tval is the VA of that half's first byte: the original VA for the low half and
-the line boundary for the high half. This is the address of the faulting portion that the privileged
-specification allows.
+A fault is recorded for the split access when either half faults, and the low half is checked first, so its fault
+is the one taken when both would fault. The cause is that half's cause, and tval is the VA of that half's first
+byte: the original VA for the low half and the line boundary for the high half. This is the address of the
+faulting portion that the privileged specification allows.
 
 A split store reports ``st_done`` once, after both halves have written their addresses and its data is present,
 with ``fault`` set when either half faulted. Each half is a store of its own for forwarding, for the ordering check

@@ -22,6 +22,7 @@ module lcr_ldpipe
     input  va_t       lq_rd_va_i,
     input  pa_t       lq_rd_pa_i,
     input  logic      lq_rd_pa_valid_i,
+    input  logic      lq_rd_split_high_i,
 
     // LQ ADDRESS WRITE, L1
     output logic    lq_addr_wr_valid_o,
@@ -126,6 +127,9 @@ module lcr_ldpipe
     byte_mask_t byte_mask;
     logic       misaligned;
     logic       line_cross;
+    logic       split_high;
+    va_t        pass_va;      // first byte of this half, or the VA
+    lcr_size_e  access_size;  // size of the access this pass makes
     logic       poison;
   } l1_op_t;
 
@@ -140,6 +144,9 @@ module lcr_ldpipe
     byte_mask_t byte_mask;
     logic       misaligned;
     logic       line_cross;
+    logic       split_high;
+    va_t        pass_va;
+    lcr_size_e  access_size;
     logic       poison;
     logic       fence;
     logic       tlb_hit;
@@ -165,6 +172,9 @@ module lcr_ldpipe
     va_t        va;
     pa_t        pa;
     byte_mask_t byte_mask;
+    logic       line_cross;
+    logic       split_high;
+    va_t        pass_va;
     verdict_t   early;
     fwd_bytes_t sq;
     logic       sq_replay;
@@ -240,9 +250,42 @@ module lcr_ldpipe
 
   assign l0_kill = killed(lq_rd_rob_idx_i, flush_valid_i, flush_rob_idx_i, rob_head_i);
 
+  // SPLIT HALVES
+  // A line-crossing load reads its two halves in two passes, low half first. Each half is read as
+  // the aligned word or doubleword that holds it, chosen so that PMP sees no byte of another 4-byte
+  // grain. The low half keeps the load's page, so only its PA offset changes in L1. The high half
+  // comes only from a replay, so its line increment starts from the LQ VA, off the address add.
+  logic                        l0_split_high;
+  logic       [LINE_OFF_W-1:0] l0_offset;
+  logic       [  LINE_OFF_W:0] l0_end;  // one past the last byte, counted from the line
+  va_t                         l0_high_va;
+  lcr_size_e                   l0_access_size;
+  byte_mask_t                  l0_access_mask;
+  logic       [     SET_W-1:0] l0_set;
+
+  assign l0_split_high = l0_replay && lq_rd_split_high_i;
+  assign l0_offset = l0_va[LINE_OFF_W-1:0];
+  assign l0_end = {1'b0, l0_offset} + (LINE_OFF_W + 1)'(1 << lq_rd_size_i);
+  assign l0_high_va = {lq_rd_va_i[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+
+  always_comb begin
+    l0_access_size = lq_rd_size_i;
+    l0_access_mask = l0_byte_mask;
+    if (l0_line_cross) begin
+      if (l0_split_high) begin
+        l0_access_size = (l0_end <= (LINE_OFF_W + 1)'(LINE_BYTES + 4)) ? SIZE_W : SIZE_D;
+      end else begin
+        l0_access_size = l0_offset[2] ? SIZE_W : SIZE_D;
+      end
+      l0_access_mask = (l0_access_size == SIZE_W) ? 8'h0f : 8'hff;
+    end
+  end
+
+  assign l0_set = l0_split_high ? lq_rd_va_i[LINE_OFF_W+:SET_W] + 1'b1 : l0_va[LINE_OFF_W+:SET_W];
+
   // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
-  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison && !l0_line_cross;
-  assign dc_tag_req_o.set = l0_va[LINE_OFF_W+:SET_W];
+  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
+  assign dc_tag_req_o.set = l0_set;
 
   // L0/L1 REGISTER
   logic   l1_valid_q;
@@ -250,18 +293,21 @@ module lcr_ldpipe
   l1_op_t l1_d;
 
   always_comb begin
-    l1_d.lq_idx     = l0_lq_idx;
-    l1_d.rob_idx    = lq_rd_rob_idx_i;
-    l1_d.size       = lq_rd_size_i;
-    l1_d.zero_ext   = lq_rd_zero_ext_i;
-    l1_d.sq_tail    = lq_rd_sq_tail_i;
-    l1_d.va         = l0_va;
-    l1_d.pa         = lq_rd_pa_i;
-    l1_d.pa_valid   = l0_replay && lq_rd_pa_valid_i;
-    l1_d.byte_mask  = l0_byte_mask;
-    l1_d.misaligned = l0_misaligned;
-    l1_d.line_cross = l0_line_cross;
-    l1_d.poison     = l0_base_poison;
+    l1_d.lq_idx      = l0_lq_idx;
+    l1_d.rob_idx     = lq_rd_rob_idx_i;
+    l1_d.size        = lq_rd_size_i;
+    l1_d.zero_ext    = lq_rd_zero_ext_i;
+    l1_d.sq_tail     = lq_rd_sq_tail_i;
+    l1_d.va          = l0_va;
+    l1_d.pa          = lq_rd_pa_i;
+    l1_d.pa_valid    = l0_replay && lq_rd_pa_valid_i && !l0_line_cross;
+    l1_d.byte_mask   = l0_access_mask;
+    l1_d.misaligned  = l0_misaligned;
+    l1_d.line_cross  = l0_line_cross;
+    l1_d.split_high  = l0_split_high;
+    l1_d.pass_va     = l0_high_va;
+    l1_d.access_size = l0_access_size;
+    l1_d.poison      = l0_base_poison;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,17 +331,21 @@ module lcr_ldpipe
   pa_t  l1_pa;
   logic l1_fence;
 
-  assign l1_kill = killed(l1_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
-  assign l1_access = l1_valid_q && !l1_q.poison && !l1_q.line_cross;
+  assign l1_kill   = killed(l1_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
+  assign l1_access = l1_valid_q && !l1_q.poison;
 
-  // A replay whose first pass translated reuses that PA and leaves the DTLB port idle.
+  // A replay whose first pass translated reuses that PA and leaves the DTLB port idle. Split halves
+  // always translate, because the two halves may lie in different pages.
+  pa_t l1_access_pa;
+
   assign tlb_req_o.valid = l1_access && !l1_q.pa_valid;
-  assign tlb_req_o.vaddr = l1_q.va;
+  assign tlb_req_o.vaddr = l1_q.split_high ? l1_q.pass_va : l1_q.va;
   assign tlb_req_o.acc = ACC_LOAD;
 
   assign l1_translated = l1_q.pa_valid ||
       (tlb_rsp_i.hit && !tlb_rsp_i.page_fault && !tlb_rsp_i.access_fault);
   assign l1_pa = l1_q.pa_valid ? l1_q.pa : tlb_rsp_i.paddr;
+  assign l1_access_pa = (l1_q.line_cross && !l1_q.split_high) ? {l1_pa[PA_W-1:2], 2'b00} : l1_pa;
 
   // LQ address write
   assign lq_addr_wr_valid_o = l1_access && !l1_kill;
@@ -326,10 +376,13 @@ module lcr_ldpipe
     l2_d.zero_ext      = l1_q.zero_ext;
     l2_d.sq_tail       = l1_q.sq_tail;
     l2_d.va            = l1_q.va;
-    l2_d.pa            = l1_pa;
+    l2_d.pa            = l1_access_pa;
     l2_d.byte_mask     = l1_q.byte_mask;
     l2_d.misaligned    = l1_q.misaligned;
     l2_d.line_cross    = l1_q.line_cross;
+    l2_d.split_high    = l1_q.split_high;
+    l2_d.pass_va       = l1_q.pass_va;
+    l2_d.access_size   = l1_q.access_size;
     l2_d.poison        = l1_q.poison;
     l2_d.fence         = l1_fence;
     l2_d.tlb_hit       = l1_q.pa_valid || tlb_rsp_i.hit;
@@ -367,12 +420,16 @@ module lcr_ldpipe
   verdict_t      l2_early;
 
   assign l2_kill = killed(l2_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
-  assign l2_access = l2_valid_q && !l2_q.poison && !l2_q.line_cross && !l2_q.fence &&
+  logic l2_split_wait;
+
+  // A split load runs its halves only as the ROB head.
+  assign l2_split_wait = l2_q.line_cross && l2_q.rob_idx != rob_head_i;
+  assign l2_access = l2_valid_q && !l2_q.poison && !l2_split_wait && !l2_q.fence &&
       l2_q.tlb_hit && !l2_q.page_fault && !l2_q.access_fault;
 
   lcr_pmp u_pmp (
       .paddr_i(l2_q.pa),
-      .size_i (l2_q.size),
+      .size_i (l2_q.access_size),
       .acc_i  (ACC_LOAD),
       .csr_i  (csr_i),
       .fault_o(pmp_fault)
@@ -400,12 +457,12 @@ module lcr_ldpipe
   // is the longest path of L2: PMP compare, request valid, then the sub-bank arbitration.
   assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io && !pmp_fault;
   assign dc_ld_req_o.paddr = l2_q.pa;
-  assign dc_ld_req_o.size = l2_q.size;
+  assign dc_ld_req_o.size = l2_q.access_size;
 
   assign fwd_req_o.valid = l2_access;
   assign fwd_req_o.lq_idx = l2_q.lq_idx;
   assign fwd_req_o.paddr = l2_q.pa;
-  assign fwd_req_o.size = l2_q.size;
+  assign fwd_req_o.size = l2_q.access_size;
   assign fwd_req_o.sq_tail = l2_q.sq_tail;
 
   // Verdict before the cache
@@ -414,8 +471,8 @@ module lcr_ldpipe
     if (l2_q.poison) begin
       l2_early = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
       l2_early.poison = 1'b1;
-    end else if (l2_q.line_cross) begin
-      l2_early = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_MISALIGNED);
+    end else if (l2_split_wait) begin
+      l2_early = verdict(LD_REPLAY, RP_HEAD, '0, CAUSE_NONE);
     end else if (l2_q.fence) begin
       l2_early = verdict(LD_REPLAY, RP_FENCE, '0, CAUSE_NONE);
     end else if (l2_q.tlb_retry) begin
@@ -446,6 +503,9 @@ module lcr_ldpipe
     l3_d.va          = l2_q.va;
     l3_d.pa          = l2_q.pa;
     l3_d.byte_mask   = l2_q.byte_mask;
+    l3_d.line_cross  = l2_q.line_cross;
+    l3_d.split_high  = l2_q.split_high;
+    l3_d.pass_va     = l2_q.pass_va;
     l3_d.early       = l2_early;
     l3_d.sq.mask     = sq_fwd_rsp_i.mask;
     l3_d.sq.data     = sq_fwd_rsp_i.data;
@@ -486,8 +546,10 @@ module lcr_ldpipe
   byte_mask_t cache_bytes;
   logic       need_cache;
   xword_t     merged;
+  xword_t     value;
   xword_t     extended;
   logic       fwd_poison;
+  verdict_t   pass_verdict;
   verdict_t   l3_verdict;
 
   assign l3_kill = killed(l3_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
@@ -525,10 +587,10 @@ module lcr_ldpipe
   // Sign or zero extension
   always_comb begin
     unique case (l3_q.size)
-      SIZE_B: extended = {{(XLEN - 8) {!l3_q.zero_ext && merged[7]}}, merged[7:0]};
-      SIZE_H: extended = {{(XLEN - 16) {!l3_q.zero_ext && merged[15]}}, merged[15:0]};
-      SIZE_W: extended = {{(XLEN - 32) {!l3_q.zero_ext && merged[31]}}, merged[31:0]};
-      SIZE_D: extended = merged;
+      SIZE_B: extended = {{(XLEN - 8) {!l3_q.zero_ext && value[7]}}, value[7:0]};
+      SIZE_H: extended = {{(XLEN - 16) {!l3_q.zero_ext && value[15]}}, value[15:0]};
+      SIZE_W: extended = {{(XLEN - 32) {!l3_q.zero_ext && value[31]}}, value[31:0]};
+      SIZE_D: extended = value;
     endcase
   end
 
@@ -536,32 +598,78 @@ module lcr_ldpipe
   // Correctable errors are taken as hardware errors until the correction buffer exists, so a
   // stuck bit cannot hold a load in replay.
   always_comb begin
-    l3_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
-    l3_verdict.poison = fwd_poison;
+    pass_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
+    pass_verdict.poison = fwd_poison;
     if (l3_q.early.decided) begin
-      l3_verdict = l3_q.early;
+      pass_verdict = l3_q.early;
     end else if (l3_q.uncached) begin
       if (io_denied_i) begin
-        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
+        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
       end
     end else if (l3_q.sq_replay) begin
-      l3_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_q.sq_wait_idx), CAUSE_NONE);
+      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_q.sq_wait_idx), CAUSE_NONE);
     end else if (need_cache) begin
       if (l3_q.tag_busy) begin
-        l3_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (l3_q.tag_error) begin
-        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
       end else if (!l3_q.hit && dc_mshr_busy_i) begin
-        l3_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (!l3_q.hit && dc_mshr_wait_i) begin
-        l3_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(dc_mshr_id_i), CAUSE_NONE);
+        pass_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(dc_mshr_id_i), CAUSE_NONE);
       end else if (!l3_q.hit) begin
-        l3_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
+        pass_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
       end else if (!l3_q.granted) begin
-        l3_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
+        pass_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
       end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
-        l3_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
       end
+    end
+  end
+
+  // SPLIT LOADS
+  // The low half parks its bytes in the pipe's split buffer and replays at once for the high half,
+  // which runs on the same pipe and merges them. Only the ROB head splits, so one buffer a pipe is
+  // enough.
+  logic split_low_done;
+  xword_t split_data_q;
+  logic split_poison_q;
+  xword_t low_shifted;
+  logic [3:0] low_count;
+
+  assign split_low_done = l3_q.line_cross && !l3_q.split_high && !l3_q.early.decided &&
+      pass_verdict.outcome == LD_DONE;
+
+  always_ff @(posedge clk_i) begin
+    if (l3_live && split_low_done) begin
+      split_data_q   <= merged;
+      split_poison_q <= pass_verdict.poison;
+    end
+  end
+
+  assign low_shifted = split_data_q >> {l3_q.va[1:0], 3'b000};
+  assign low_count   = 4'd8 - 4'(l3_q.va[2:0]);
+
+  always_comb begin
+    value = merged;
+    if (l3_q.line_cross && l3_q.split_high) begin
+      for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
+        if (4'(index) < low_count) begin
+          value[8*index+:8] = low_shifted[8*index+:8];
+        end else begin
+          value[8*index+:8] = merged[8*(4'(index)-low_count)+:8];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    l3_verdict = pass_verdict;
+    if (split_low_done) begin
+      l3_verdict = verdict(LD_REPLAY, RP_SPLIT, '0, CAUSE_NONE);
+    end else if (l3_q.line_cross && l3_q.split_high && !l3_q.early.decided &&
+                 pass_verdict.outcome == LD_DONE) begin
+      l3_verdict.poison = pass_verdict.poison || split_poison_q;
     end
   end
 
@@ -609,7 +717,7 @@ module lcr_ldpipe
   assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
   assign fault_wr_lq_idx_o = l3_q.lq_idx;
   assign fault_wr_cause_o = l3_verdict.cause;
-  assign fault_wr_tval_o = l3_q.va;
+  assign fault_wr_tval_o = l3_q.split_high ? l3_q.pass_va : l3_q.va;
 
   assign ld_cancel_valid_o = l3_live && l3_verdict.outcome == LD_REPLAY;
   assign ld_cancel_rob_idx_o = l3_q.rob_idx;
@@ -682,7 +790,11 @@ module lcr_ldpipe
   `LCR_COVER(c_replay_pass, l0_valid && l0_replay)
   `LCR_COVER(c_poisoned_base,
              ld_wb_valid_o && l3_q.early.decided && ld_wb_o.poison && !ld_wb_o.fault)
-  `LCR_COVER(c_line_cross, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_MISALIGNED)
+  `LCR_COVER(c_split_low, ld_cancel_valid_o && ld_result_o.reason == RP_SPLIT)
+  `LCR_COVER(c_split_done, ld_wb_valid_o && l3_q.split_high && !ld_wb_o.fault)
+  `LCR_COVER(c_split_high_fault, fault_wr_valid_o && l3_q.split_high)
+  `LCR_COVER(c_split_waits_for_head,
+             ld_cancel_valid_o && l3_q.line_cross && ld_result_o.reason == RP_HEAD)
   `LCR_COVER(c_page_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_PAGE)
   `LCR_COVER(c_access_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_ACCESS)
   `LCR_COVER(c_full_forward, ld_wb_valid_o && !need_cache && |sq_bytes)

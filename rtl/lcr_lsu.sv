@@ -286,6 +286,7 @@ module lcr_lsu
   va_t [LD_PIPES-1:0] lq_rd_va;
   pa_t [LD_PIPES-1:0] lq_rd_pa;
   logic [LD_PIPES-1:0] lq_rd_pa_valid;
+  logic [LD_PIPES-1:0] lq_rd_split_high;
   logic [LD_PIPES-1:0] lq_addr_wr_valid;
   lq_idx_t [LD_PIPES-1:0] lq_addr_wr_idx;
   va_t [LD_PIPES-1:0] lq_addr_wr_va;
@@ -478,6 +479,7 @@ module lcr_lsu
       .rd_va_o            (lq_rd_va),
       .rd_pa_o            (lq_rd_pa),
       .rd_pa_valid_o      (lq_rd_pa_valid),
+      .rd_split_high_o    (lq_rd_split_high),
       .pa_wr_valid_i      (lq_addr_wr_valid),
       .pa_wr_lq_idx_i     (lq_addr_wr_idx),
       .pa_wr_va_i         (lq_addr_wr_va),
@@ -537,6 +539,7 @@ module lcr_lsu
         .lq_rd_va_i           (lq_rd_va[pipe]),
         .lq_rd_pa_i           (lq_rd_pa[pipe]),
         .lq_rd_pa_valid_i     (lq_rd_pa_valid[pipe]),
+        .lq_rd_split_high_i   (lq_rd_split_high[pipe]),
         .lq_addr_wr_valid_o   (lq_addr_wr_valid[pipe]),
         .lq_addr_wr_idx_o     (lq_addr_wr_idx[pipe]),
         .lq_addr_wr_va_o      (lq_addr_wr_va[pipe]),

@@ -172,6 +172,7 @@ module lcr_ord
   end
 
   // LOAD-LOAD
+  // The low half of a split load counts as a completion of its own line.
   // A load completing in L3 finds the younger marked loads of its line that have taken data. The
   // search runs on registered state, and only the completion gates its result.
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
@@ -207,7 +208,9 @@ module lcr_ord
     for (int p = 0; p < LD_PIPES; p++) begin
       logic found;
       {found, candidate_idx[p+1]} = oldest(load_violator[p], head_i);
-      candidate_valid[p+1] = found && ld_result_i[p].valid && ld_result_i[p].outcome == LD_DONE;
+      candidate_valid[p+1] = found && ld_result_i[p].valid &&
+          (ld_result_i[p].outcome == LD_DONE ||
+           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
     end
     for (int c = 0; c < CANDIDATES; c++) begin
       candidate_pos[c] = (candidate_idx[c] >= head_i) ? POS_W'(candidate_idx[c] - head_i) :

@@ -512,16 +512,17 @@ package lcr_pkg;
   // INTERNAL: REPLAY
   typedef enum logic [3:0] {
     RP_NONE      = 4'd0,
-    RP_BANK      = 4'd1,  // sub-bank conflict, ready at once
-    RP_TLB       = 4'd2,  // walk id
-    RP_WALK_FULL = 4'd3,  // any walk done
-    RP_MSHR_FULL = 4'd4,  // any MSHR freed, also set fully reserved
-    RP_MSHR      = 4'd5,  // secondary miss, MSHR id
-    RP_STORE     = 4'd6,  // partial overlap or missing data, SQ index
-    RP_FENCE     = 4'd7,  // younger than a fence or aq op, fence done
-    RP_ECC       = 4'd8,  // correctable error, ready at once with top priority
-    RP_HEAD      = 4'd9,  // uncached, waits for the ROB head
-    RP_TAG       = 4'd10  // tag busy (control pipe write), ready at once
+    RP_BANK      = 4'd1,   // sub-bank conflict, ready at once
+    RP_TLB       = 4'd2,   // walk id
+    RP_WALK_FULL = 4'd3,   // any walk done
+    RP_MSHR_FULL = 4'd4,   // any MSHR freed, also set fully reserved
+    RP_MSHR      = 4'd5,   // secondary miss, MSHR id
+    RP_STORE     = 4'd6,   // partial overlap or missing data, SQ index
+    RP_FENCE     = 4'd7,   // younger than a fence or aq op, fence done
+    RP_ECC       = 4'd8,   // correctable error, ready at once with top priority
+    RP_HEAD      = 4'd9,   // uncached, waits for the ROB head
+    RP_TAG       = 4'd10,  // tag busy (control pipe write), ready at once
+    RP_SPLIT     = 4'd11   // low half of a split load done, high half next, ready at once
   } lcr_replay_e;
 
   // Wake events seen by the replay controller

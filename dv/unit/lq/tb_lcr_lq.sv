@@ -109,6 +109,7 @@ module tb_lcr_lq;
       .rd_va_o(rd_va),
       .rd_pa_o(rd_pa),
       .rd_pa_valid_o(rd_pa_valid),
+      .rd_split_high_o(),
       .pa_wr_valid_i(pa_wr_valid),
       .pa_wr_lq_idx_i(pa_wr_lq_idx),
       .pa_wr_va_i(pa_wr_va),
