@@ -165,8 +165,9 @@ unless a flush kills the load in between, in which case neither appears. Each lo
 exactly once. A load issued in cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue
 in cycle t+4 (load-to-use of four cycles).
 
-``poison`` is set when the value must not be used: the load faulted, found an uncorrectable error, forwarded
-poisoned store data or had a poisoned base. ``fault`` is set when a fault is recorded for the load. It is delivered
+``poison`` is set when the value must not be used: the load faulted or had a poisoned base. A load that finds an
+uncorrectable error, or takes any byte from poisoned store data in the SQ or the CSB, faults with hardware error
+(cause 19, tval = VA), so a poisoned value never commits without its exception. ``fault`` is set when a fault is recorded for the load. It is delivered
 only at the ROB head through the head fault report. A value with ``poison`` clear is the architecturally correct
 result of the load.
 
@@ -284,8 +285,9 @@ The oldest violator is reported in the next cycle (S3). A store that misses the 
 checked, only in the pass that translates it. A load in L1 or earlier in that cycle searches the SQ afterwards and
 sees the store, so it is not a violator.
 
-In terms of the ports, a load whose first ``ld_issue`` was accepted in cycle u can only be reported for a store
-whose ``sta_issue`` was accepted in cycle u-1 or later, or for a vector store group. A load that commits is never
+In terms of the ports, a load whose first ``ld_issue`` was accepted in cycle u can only be reported for an older
+overlapping store whose ``st_done`` comes in cycle u+3 or later, or for a vector store group. A store that misses
+the DTLB writes its address late, and its ``st_done`` is late with it. A load that commits is never
 left with a value that an older store of this hart should have replaced.
 
 Two searches in one cycle (the store pipe and a vector store group), or several violators of one search, give one
@@ -410,8 +412,8 @@ regions. An LR, SC or AMO that is misaligned at all, split or not, faults with a
 fault in that half.
 
 A split load writes back once, when its low half faults or when its high half completes or faults. Its value merges
-the low half's bytes (the low end of the value) with the high half's. It is poisoned when either half is poisoned
-or faulted.
+the low half's bytes (the low end of the value) with the high half's. A half that takes poisoned store bytes faults
+like any load.
 
 A fault is recorded for the split access when either half faults, and the low half is checked first, so its fault
 is the one taken when both would fault. The cause is that half's cause, and tval is the VA of that half's first
@@ -1001,4 +1003,5 @@ Where requests meet
    * - an ordering violation and a flush in one cycle
      - both act. A violator killed by the flush is not reported.
    * - a load of bytes from a CSB entry that also holds poisoned bytes
-     - only bytes written with poisoned data are poisoned. A load of clean bytes is clean.
+     - only bytes written with poisoned data are poisoned. A load of clean bytes is clean, and a load of a poisoned
+       byte faults with hardware error.

@@ -625,15 +625,20 @@ module lcr_ldpipe
         pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
       end
     end
+
+    // Poisoned store bytes are taken like an uncorrectable word, so a poisoned value never commits
+    // without its exception.
+    if (!l3_q.early.decided && pass_verdict.outcome == LD_DONE && fwd_poison) begin
+      pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+    end
   end
 
   // SPLIT LOADS
   // The low half parks its bytes in the pipe's split buffer and replays at once for the high half,
   // which runs on the same pipe and merges them. Only the ROB head splits, so one buffer a pipe is
-  // enough.
+  // enough. A poisoned half has already faulted, so the buffer holds clean bytes only.
   logic split_low_done;
   xword_t split_data_q;
-  logic split_poison_q;
   xword_t low_shifted;
   logic [3:0] low_count;
 
@@ -642,8 +647,7 @@ module lcr_ldpipe
 
   always_ff @(posedge clk_i) begin
     if (l3_live && split_low_done) begin
-      split_data_q   <= merged;
-      split_poison_q <= pass_verdict.poison;
+      split_data_q <= merged;
     end
   end
 
@@ -667,9 +671,6 @@ module lcr_ldpipe
     l3_verdict = pass_verdict;
     if (split_low_done) begin
       l3_verdict = verdict(LD_REPLAY, RP_SPLIT, '0, CAUSE_NONE);
-    end else if (l3_q.line_cross && l3_q.split_high && !l3_q.early.decided &&
-                 pass_verdict.outcome == LD_DONE) begin
-      l3_verdict.poison = pass_verdict.poison || split_poison_q;
     end
   end
 
