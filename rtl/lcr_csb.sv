@@ -16,6 +16,7 @@ module lcr_csb
     input  logic   [ LINE_BYTES-1:0] wr_mask_i,
     input  xword_t                   wr_word_i,     // byte k feeds every line byte k mod 8
     input  logic                     wr_poison_i,
+    input  logic                     wr_after_i,    // drains after the entry written last
 
     // FORWARDING SEARCH (L2)
     input  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
@@ -107,7 +108,7 @@ module lcr_csb
   always_comb begin
     for (int e = 0; e < CSB_DEPTH; e++) begin
       same_line[e] = valid_q[e] && line_q[e] == wr_line_i;
-      merge_hit[e] = same_line[e] && line_tail_q[e] && !fenced_q[e] && !started_q[e];
+      merge_hit[e] = same_line[e] && line_tail_q[e] && !fenced_q[e] && !started_q[e] && !wr_after_i;
     end
     merge    = |merge_hit;
     alloc    = (store_wr && !merge) ? lowest(~valid_q) : '0;
@@ -157,6 +158,14 @@ module lcr_csb
   end
 
   // ENTRY CONTROL
+  // The high half of a split store takes an entry of its own that waits for the entry of its low half.
+  entry_vec_t last_written;
+
+  always_comb begin
+    last_written = '0;
+    last_written[open_idx_q] = open_valid_q;
+  end
+
   always_comb begin
     valid_d     = (valid_q & ~freed) | alloc;
     started_d   = (started_q | (load_offer ? pick : '0)) & ~alloc;
@@ -173,7 +182,7 @@ module lcr_csb
         end
       end
       if (alloc[e]) begin
-        wait_d[e] = valid_q & ~freed & (fenced_q | same_line);
+        wait_d[e] = valid_q & ~freed & (fenced_q | same_line | (wr_after_i ? last_written : '0));
         for (int f = 0; f < CSB_DEPTH; f++) begin
           older_d[e][f] = 1'b0;
           older_d[f][e] = f != e;

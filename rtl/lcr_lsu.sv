@@ -329,6 +329,9 @@ module lcr_lsu
   lcr_cause_e sq_addr_wr_cause;
   logic sq_addr_wr_io;
   logic sq_addr_wr_poison;
+  logic sq_addr_wr_split;
+  logic sq_addr_wr_high;
+  logic csb_wr_after;
   logic st_fault_valid;
   sq_idx_t st_fault_sq_idx;
   lcr_cause_e st_fault_cause;
@@ -437,6 +440,7 @@ module lcr_lsu
   logic [LINE_BYTES-1:0] sq_csb_wr_mask;
   xword_t sq_csb_wr_word;
   logic sq_csb_wr_poison;
+  logic sq_csb_wr_after;
   logic vec_csb_wr_valid;
   logic [LINE_ADDR_W-1:0] vec_csb_wr_line;
   logic [LINE_BYTES-1:0] vec_csb_wr_mask;
@@ -627,6 +631,8 @@ module lcr_lsu
       .sq_addr_wr_cause_o (sq_addr_wr_cause),
       .sq_addr_wr_io_o    (sq_addr_wr_io),
       .sq_addr_wr_poison_o(sq_addr_wr_poison),
+      .sq_addr_wr_split_o (sq_addr_wr_split),
+      .sq_addr_wr_high_o  (sq_addr_wr_high),
       .fault_wr_valid_o   (st_fault_valid),
       .fault_wr_sq_idx_o  (st_fault_sq_idx),
       .fault_wr_cause_o   (st_fault_cause),
@@ -687,6 +693,8 @@ module lcr_lsu
       .addr_wr_size_i                 (sq_addr_wr_size),
       .addr_wr_fault_i                (sq_addr_wr_cause != CAUSE_NONE || sq_addr_wr_poison),
       .addr_wr_io_i                   (sq_addr_wr_io),
+      .addr_wr_split_i                (sq_addr_wr_split),
+      .addr_wr_high_i                 (sq_addr_wr_high),
       .std_issue_valid_i              (std_issue_valid_i),
       .std_issue_ready_o              (std_issue_ready_o),
       .std_issue_i                    (std_issue_i),
@@ -727,6 +735,7 @@ module lcr_lsu
       .csb_wr_mask_o                  (sq_csb_wr_mask),
       .csb_wr_word_o                  (sq_csb_wr_word),
       .csb_wr_poison_o                (sq_csb_wr_poison),
+      .csb_wr_after_o                 (sq_csb_wr_after),
       .io_st_valid_o                  (io_st_valid),
       .io_st_ready_i                  (io_st_ready),
       .io_st_pa_o                     (io_st_pa),
@@ -823,6 +832,7 @@ module lcr_lsu
   assign csb_wr_mask = sq_csb_wr_valid ? sq_csb_wr_mask : vec_csb_wr_mask;
   assign csb_wr_word = sq_csb_wr_valid ? sq_csb_wr_word : vec_csb_wr_word;
   assign csb_wr_poison = sq_csb_wr_valid && sq_csb_wr_poison;
+  assign csb_wr_after = sq_csb_wr_valid && sq_csb_wr_after;
 
   // Loads wait behind the older of the fence block and the oldest vector op.
   always_comb begin
@@ -848,6 +858,7 @@ module lcr_lsu
       .wr_mask_i    (csb_wr_mask),
       .wr_word_i    (csb_wr_word),
       .wr_poison_i  (csb_wr_poison),
+      .wr_after_i   (csb_wr_after),
       .fwd_req_i    (fwd_req),
       .fwd_rsp_o    (csb_fwd_rsp),
       .drain_valid_o(drain_valid),

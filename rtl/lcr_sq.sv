@@ -38,6 +38,8 @@ module lcr_sq
     input lcr_size_e addr_wr_size_i,
     input logic      addr_wr_fault_i,
     input logic      addr_wr_io_i,
+    input logic      addr_wr_split_i,  // low half of a line-crossing store, the high half follows
+    input logic      addr_wr_high_i,   // high half: its PA and fault only
 
     // STORE DATA
     input  logic           std_issue_valid_i,
@@ -94,6 +96,7 @@ module lcr_sq
     output logic   [ LINE_BYTES-1:0] csb_wr_mask_o,
     output xword_t                   csb_wr_word_o,     // byte k feeds every line byte k mod 8
     output logic                     csb_wr_poison_o,
+    output logic                     csb_wr_after_o,    // high half, drains after the low half
 
     // UNCACHED STORE
     output logic      io_st_valid_o,
@@ -166,6 +169,10 @@ module lcr_sq
   entry_vec_t addr_valid_q, addr_valid_d;
   entry_vec_t data_valid_q, data_valid_d;
   entry_vec_t fence_done_q, fence_done_d;  // fence or atomic completed at the ROB head
+  entry_vec_t split_wait_q, split_wait_d;  // low half written, high half not yet
+  entry_vec_t high_valid_q, high_valid_d;  // high half of a split store written
+  logic high_moved_q;  // the head entry's low half has entered the CSB
+  logic high_moved_d;
 
   // Static fields, written at dispatch
   lcr_op_e [SQ_DEPTH-1:0] op_q;
@@ -186,6 +193,8 @@ module lcr_sq
   logic [SQ_DEPTH-1:0][LINE_BYTES-1:0] mask_q;
   entry_vec_t fault_q;
   entry_vec_t io_q;
+  logic [SQ_DEPTH-1:0][LINE_ADDR_W-1:0] high_line_q;
+  logic [SQ_DEPTH-1:0][XLEN/8-1:0] high_mask_q;  // bytes 0 to 7 of the high line
 
   // Data fields
   xword_t [SQ_DEPTH-1:0] data_q;
@@ -306,6 +315,10 @@ module lcr_sq
     logic fault;
     xword_t data;
     logic poison;
+    logic split_wait;
+    logic high_valid;
+    logic [LINE_ADDR_W-1:0] high_line;
+    logic [XLEN/8-1:0] high_mask;
   } entry_view_t;
 
   entry_view_t [SQ_SLOTS-1:0] view;
@@ -337,6 +350,10 @@ module lcr_sq
       view[e].fault      = fault_q[e];
       view[e].data       = data_q[e];
       view[e].poison     = poison_q[e];
+      view[e].split_wait = split_wait_q[e];
+      view[e].high_valid = high_valid_q[e];
+      view[e].high_line  = high_line_q[e];
+      view[e].high_mask  = high_mask_q[e];
     end
   end
 
@@ -363,6 +380,29 @@ module lcr_sq
 
   assign addr_wr_mask = LINE_BYTES'(addr_wr_bytes) << addr_wr_pa_i[LINE_OFF_W-1:0];
 
+  // The high half holds the bytes that run past the end of the low half's line.
+  logic addr_wr_low;
+  logic addr_wr_high;
+  logic [XLEN/8-1:0] entry_bytes;
+  // The low byte lanes belong to the low half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*XLEN/8-1:0] addr_wr_spill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign addr_wr_low  = addr_wr && !addr_wr_high_i;
+  assign addr_wr_high = addr_wr && addr_wr_high_i;
+
+  always_comb begin
+    case (view[addr_wr_idx_i].size)
+      SIZE_B:  entry_bytes = 8'h01;
+      SIZE_H:  entry_bytes = 8'h03;
+      SIZE_W:  entry_bytes = 8'h0f;
+      default: entry_bytes = 8'hff;
+    endcase
+  end
+
+  assign addr_wr_spill = (2 * XLEN / 8)'(entry_bytes) << view[addr_wr_idx_i].offset[2:0];
+
   // HEAD ENTRY
   logic head_ready;  // committed entry at the head
   logic head_store;
@@ -373,7 +413,12 @@ module lcr_sq
   logic [2:0] head_rotate;
   xword_t head_word;
 
+  logic head_split;
+  logic head_high;  // the high half of the head entry is moving
+
   assign head_ready   = view[head_q].valid && view[head_q].committed;
+  assign head_split   = view[head_q].high_valid;
+  assign head_high    = head_split && high_moved_q;
   assign head_store   = view[head_q].is_store;
   assign head_io      = view[head_q].io;
   assign head_barrier = view[head_q].barrier;
@@ -389,25 +434,27 @@ module lcr_sq
     end
   end
 
-  assign csb_wr_valid_o   = head_ready && ((head_store && !head_io) || head_barrier);
+  assign csb_wr_valid_o = head_ready && ((head_store && !head_io) || head_barrier);
   assign csb_wr_barrier_o = head_barrier;
-  assign csb_wr_line_o    = view[head_q].line;
-  assign csb_wr_mask_o    = head_store ? view[head_q].mask : '0;
-  assign csb_wr_word_o    = head_word;
-  assign csb_wr_poison_o  = view[head_q].poison;
+  assign csb_wr_line_o = head_high ? view[head_q].high_line : view[head_q].line;
+  assign csb_wr_mask_o    = !head_store ? '0 :
+      (head_high ? LINE_BYTES'(view[head_q].high_mask) : view[head_q].mask);
+  assign csb_wr_word_o = head_word;
+  assign csb_wr_poison_o = view[head_q].poison;
+  assign csb_wr_after_o = head_high;
 
   // Uncached stores wait until every older store has left the CSB.
-  assign io_st_valid_o    = head_ready && head_store && head_io && csb_empty_i;
-  assign io_st_pa_o       = {view[head_q].line, view[head_q].offset};
-  assign io_st_size_o     = view[head_q].size;
-  assign io_st_data_o     = head_data;
-  assign io_st_poison_o   = view[head_q].poison;
+  assign io_st_valid_o = head_ready && head_store && head_io && csb_empty_i;
+  assign io_st_pa_o = {view[head_q].line, view[head_q].offset};
+  assign io_st_size_o = view[head_q].size;
+  assign io_st_data_o = head_data;
+  assign io_st_poison_o = view[head_q].poison;
 
   always_comb begin
     head_leave = 1'b0;
     if (head_ready) begin
       if (csb_wr_valid_o) begin
-        head_leave = csb_wr_ready_i;
+        head_leave = csb_wr_ready_i && (!head_split || head_high);
       end else if (head_store) begin
         head_leave = io_st_valid_o && io_st_ready_i;
       end else begin
@@ -434,6 +481,21 @@ module lcr_sq
       valid_d[e] = (valid_q[e] && !kill[e]) || alloc[e];
       committed_d[e] = (committed_q[e] || commit_now[e]) && !alloc[e];
       addr_valid_d[e] = (addr_valid_q[e] || (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e))) && !alloc[e];
+      split_wait_d[e] = split_wait_q[e];
+      high_valid_d[e] = high_valid_q[e];
+      if (addr_wr_idx_i == SQ_IDX_W'(e)) begin
+        if (addr_wr_low) begin
+          split_wait_d[e] = addr_wr_split_i && !addr_wr_fault_i;
+        end
+        if (addr_wr_high) begin
+          split_wait_d[e] = 1'b0;
+          high_valid_d[e] = 1'b1;
+        end
+      end
+      if (alloc[e]) begin
+        split_wait_d[e] = 1'b0;
+        high_valid_d[e] = 1'b0;
+      end
       data_valid_d[e] = (data_valid_q[e] || (data_wr && data_idx == SQ_IDX_W'(e))) && !alloc[e];
       fence_done_d[e] = (fence_done_q[e] ||
           ((fence_finish || atomic_done_i) && commit_q == SQ_IDX_W'(e))) && !alloc[e];
@@ -442,6 +504,7 @@ module lcr_sq
       valid_d[head_q]     = 1'b0;
       committed_d[head_q] = 1'b0;
     end
+    high_moved_d = head_leave ? 1'b0 : (high_moved_q || (head_split && csb_wr_valid_o && csb_wr_ready_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -451,12 +514,18 @@ module lcr_sq
       addr_valid_q <= '0;
       data_valid_q <= '0;
       fence_done_q <= '0;
+      split_wait_q <= '0;
+      high_valid_q <= '0;
+      high_moved_q <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       committed_q  <= committed_d;
       addr_valid_q <= addr_valid_d;
       data_valid_q <= data_valid_d;
       fence_done_q <= fence_done_d;
+      split_wait_q <= split_wait_d;
+      high_valid_q <= high_valid_d;
+      high_moved_q <= high_moved_d;
     end
   end
 
@@ -476,13 +545,18 @@ module lcr_sq
         drain_wait_q[e] <= fence_drain_wait(disp_i[alloc_slot[e]]);
         load_block_q[e] <= fence_load_block(disp_i[alloc_slot[e]]);
       end
-      if (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (addr_wr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         offset_q[e] <= addr_wr_pa_i[LINE_OFF_W-1:0];
         mask_q[e]   <= addr_wr_mask;
         size_q[e]   <= addr_wr_size_i;
         fault_q[e]  <= addr_wr_fault_i;
         io_q[e]     <= addr_wr_io_i;
+      end
+      if (addr_wr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+        high_line_q[e] <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
+        high_mask_q[e] <= addr_wr_spill[2*XLEN/8-1:XLEN/8];
+        fault_q[e]     <= fault_q[e] || addr_wr_fault_i;
       end
       if (data_wr && data_idx == SQ_IDX_W'(e)) begin
         data_q[e]   <= std_issue_i.data;
@@ -547,8 +621,10 @@ module lcr_sq
       std_ready_q <= 1'b0;
     end else begin
       st_done_valid_q[0] <= addr_wr && view[addr_wr_idx_i].is_store &&
+          !(addr_wr_low && addr_wr_split_i && !addr_wr_fault_i) &&
           (view[addr_wr_idx_i].data_valid || (data_wr && data_idx == addr_wr_idx_i));
-      st_done_valid_q[1] <= data_wr && view[data_idx].is_store && view[data_idx].addr_valid;
+      st_done_valid_q[1] <= data_wr && view[data_idx].is_store && view[data_idx].addr_valid &&
+          !view[data_idx].split_wait;
       std_ready_q <= 1'b1;
     end
   end
@@ -576,7 +652,7 @@ module lcr_sq
   assign sq_head_uncommitted_valid_o     = view[commit_q].valid && !view[commit_q].committed;
   assign sq_head_uncommitted_idx_o       = commit_q;
   assign sq_head_uncommitted_rob_idx_o   = view[commit_q].rob;
-  assign sq_head_uncommitted_addr_done_o = view[commit_q].addr_valid;
+  assign sq_head_uncommitted_addr_done_o = view[commit_q].addr_valid && !view[commit_q].split_wait;
 
   // FORWARDING SEARCH
   entry_vec_t fwd_cand;
@@ -599,6 +675,9 @@ module lcr_sq
         .fwd_ok_i(fwd_ok),
         .line_i  (line_q),
         .mask_i  (mask_q),
+        .high_valid_i(high_valid_q),
+        .high_line_i(high_line_q),
+        .high_mask_i(high_mask_q),
         .offset_i(fwd_offset),
         .data_i  (data_q),
         .poison_i(poison_q),
@@ -720,13 +799,16 @@ module lcr_sq
   `LCR_ASSERT(SqCommitCount, commit_sq_cnt_i <= 2'd2)
   `LCR_ASSERT(
       SqAddrWrLive,
-      addr_wr_valid_i |-> addr_entry.valid && !addr_entry.committed && !addr_entry.addr_valid)
+      addr_wr_valid_i |-> addr_entry.valid && !addr_entry.committed && (addr_wr_high_i ? addr_entry.split_wait : !addr_entry.addr_valid))
   `LCR_ASSERT(
       SqDataWrLive,
       std_issue_valid_i && std_issue_ready_o |-> data_entry.valid && !data_entry.committed && !data_entry.data_valid)
   `LCR_ASSERT(
       SqCommittedStoreComplete,
       head_ready && head_store |-> view[head_q].addr_valid && view[head_q].data_valid && !view[head_q].fault)
+  `LCR_ASSERT(SqSplitNotCommitted, head_ready |-> !view[head_q].split_wait)
+  `LCR_COVER(SqSplitMove, head_ready && head_high && csb_wr_valid_o && csb_wr_ready_i)
+  `LCR_COVER(SqSplitForward, |fwd_rsp_o[0].mask && |(high_valid_q & valid_q))
   `LCR_ASSERT(SqStdReadyStays, $past(std_issue_ready_o) |-> std_issue_ready_o)
   `LCR_ASSERT_HANDSHAKE(SqCsbWr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_barrier_o, csb_wr_line_o,
                                                                   csb_wr_mask_o, csb_wr_word_o,

@@ -10,6 +10,9 @@ module lcr_sq_fwd
     input logic [SQ_DEPTH-1:0] fwd_ok_i,  // plain store with data present
     input logic [SQ_DEPTH-1:0][LINE_ADDR_W-1:0] line_i,
     input logic [SQ_DEPTH-1:0][LINE_BYTES-1:0] mask_i,  // bytes written, at line offsets
+    input logic [SQ_DEPTH-1:0] high_valid_i,  // split store with its high half written
+    input logic [SQ_DEPTH-1:0][LINE_ADDR_W-1:0] high_line_i,
+    input logic [SQ_DEPTH-1:0][XLEN/8-1:0] high_mask_i,  // high half bytes, line offsets 0 to 7
     input logic [SQ_DEPTH-1:0][2:0] offset_i,  // PA[2:0] of the store
     input xword_t [SQ_DEPTH-1:0] data_i,  // store-relative bytes
     input logic [SQ_DEPTH-1:0] poison_i,
@@ -70,11 +73,17 @@ module lcr_sq_fwd
 
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      overlap[e]    = cand_i[e] && line_i[e] == load_line && |(mask_i[e] & load_mask);
-      covered[e]    = ~|(load_mask & ~mask_i[e]);
+      logic low_hit;
+      logic high_hit;
+      low_hit = line_i[e] == load_line && |(mask_i[e] & load_mask);
+      high_hit      = high_valid_i[e] && high_line_i[e] == load_line &&
+          |(LINE_BYTES'(high_mask_i[e]) & load_mask);
+      overlap[e] = cand_i[e] && (low_hit || high_hit);
+      covered[e]    = low_hit ? ~|(load_mask & ~mask_i[e]) :
+          ~|(load_mask & ~LINE_BYTES'(high_mask_i[e]));
       below_tail[e] = SQ_IDX_W'(e) < req_i.sq_tail;
-      from_head[e]  = SQ_IDX_W'(e) >= head_i;
-      in_window[e]  = wrapped ? (below_tail[e] || from_head[e]) : (below_tail[e] && from_head[e]);
+      from_head[e] = SQ_IDX_W'(e) >= head_i;
+      in_window[e] = wrapped ? (below_tail[e] || from_head[e]) : (below_tail[e] && from_head[e]);
     end
     older = overlap & in_window;
   end

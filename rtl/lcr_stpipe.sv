@@ -31,9 +31,11 @@ module lcr_stpipe
     output va_t        sq_addr_wr_va_o,
     output pa_t        sq_addr_wr_pa_o,
     output lcr_size_e  sq_addr_wr_size_o,
-    output lcr_cause_e sq_addr_wr_cause_o,  // CAUSE_NONE when the address is good
+    output lcr_cause_e sq_addr_wr_cause_o,   // CAUSE_NONE when the address is good
     output logic       sq_addr_wr_io_o,
-    output logic       sq_addr_wr_poison_o, // base was poisoned, address unknown for good
+    output logic       sq_addr_wr_poison_o,  // base was poisoned, address unknown for good
+    output logic       sq_addr_wr_split_o,   // low half of a line-crossing store
+    output logic       sq_addr_wr_high_o,    // high half of a line-crossing store
 
     // FAULT WRITE, S2
     output logic       fault_wr_valid_o,
@@ -58,15 +60,18 @@ module lcr_stpipe
   `include "lcr_assert.svh"
 
   typedef struct packed {
-    sq_idx_t   sq_idx;
-    rob_idx_t  rob_idx;
-    logic      lr;          // faults as a load
-    logic      atomic;      // LR, SC or AMO
-    lcr_size_e size;
-    va_t       va;
-    logic      misaligned;
-    logic      bad_align;   // line crossing, or any misaligned atomic
-    logic      poison;
+    sq_idx_t               sq_idx;
+    rob_idx_t              rob_idx;
+    logic                  lr;          // faults as a load
+    logic                  atomic;      // LR, SC or AMO
+    lcr_size_e             size;
+    va_t                   va;
+    logic                  misaligned;
+    logic                  bad_align;   // any misaligned atomic
+    logic                  line_cross;  // split store, low half first
+    logic                  split_high;  // this pass is the high half
+    logic [LINE_OFF_W-1:0] offset;      // line offset of the store's first byte
+    logic                  poison;
   } s1_op_t;
 
   typedef struct packed {
@@ -111,6 +116,8 @@ module lcr_stpipe
   logic   s0_atomic;
   s1_op_t s0_op;
   logic   recirculate;
+  logic   split_next;
+  s1_op_t high_op;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +135,7 @@ module lcr_stpipe
   logic           s0_blocked;
   logic           issue_take;
 
-  assign s0_blocked = s2_valid_q && s2_q.tlb_wait;
+  assign s0_blocked = s2_valid_q && (s2_q.tlb_wait || (s2_q.op.line_cross && !s2_q.op.split_high));
   assign sta_issue_ready_o = running_q && !(issue_valid_q && s0_blocked);
   assign issue_take = sta_issue_valid_i && sta_issue_ready_o;
 
@@ -175,7 +182,10 @@ module lcr_stpipe
     s0_op.size       = sq_rd_size_i;
     s0_op.va         = s0_va;
     s0_op.misaligned = s0_misaligned;
-    s0_op.bad_align  = s0_line_cross || (s0_atomic && s0_misaligned);
+    s0_op.bad_align  = s0_atomic && s0_misaligned;
+    s0_op.line_cross = s0_line_cross && !s0_atomic;
+    s0_op.split_high = 1'b0;
+    s0_op.offset     = s0_va[LINE_OFF_W-1:0];
     s0_op.poison     = issue_q.base_poison;
   end
 
@@ -184,13 +194,15 @@ module lcr_stpipe
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= recirculate || (s0_fire && !s0_kill);
+      s1_valid_q <= recirculate || split_next || (s0_fire && !s0_kill);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
       s1_q <= s2_q.op;
+    end else if (split_next) begin
+      s1_q <= high_op;
     end else if (s0_fire) begin
       s1_q <= s0_op;
     end
@@ -244,9 +256,36 @@ module lcr_stpipe
 
   assign s2_acc = s2_q.op.lr ? ACC_LOAD : (s2_q.op.atomic ? ACC_AMO : ACC_STORE);
 
+  // SPLIT HALVES
+  // A line-crossing store goes round S1 and S2 twice, low half first. PMP checks the aligned word or
+  // doubleword that holds each half, which covers no 4-byte grain outside it. The high half goes
+  // round only when the low half has no fault.
+  logic [LINE_OFF_W:0] s2_end;  // one past the last byte, counted from the low half's line
+  pa_t s2_check_pa;
+  lcr_size_e s2_check_size;
+
+  assign s2_end = {1'b0, s2_q.op.offset} + (LINE_OFF_W + 1)'(1 << s2_q.op.size);
+
+  always_comb begin
+    s2_check_pa   = s2_q.pa;
+    s2_check_size = s2_q.op.size;
+    if (s2_q.op.line_cross && s2_q.op.split_high) begin
+      s2_check_size = (s2_end <= (LINE_OFF_W + 1)'(LINE_BYTES + 4)) ? SIZE_W : SIZE_D;
+    end else if (s2_q.op.line_cross) begin
+      s2_check_pa   = {s2_q.pa[PA_W-1:2], 2'b00};
+      s2_check_size = s2_q.op.offset[2] ? SIZE_W : SIZE_D;
+    end
+  end
+
+  always_comb begin
+    high_op            = s2_q.op;
+    high_op.split_high = 1'b1;
+    high_op.va         = {s2_q.op.va[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+  end
+
   lcr_pmp u_pmp (
-      .paddr_i(s2_q.pa),
-      .size_i (s2_q.op.size),
+      .paddr_i(s2_check_pa),
+      .size_i (s2_check_size),
       .acc_i  (s2_acc),
       .csr_i  (csr_i),
       .fault_o(pmp_fault)
@@ -294,6 +333,11 @@ module lcr_stpipe
   assign sq_addr_wr_cause_o = s2_cause;
   assign sq_addr_wr_io_o = !s2_q.op.poison && s2_cause == CAUSE_NONE && pma_attr.io;
   assign sq_addr_wr_poison_o = s2_q.op.poison;
+  assign sq_addr_wr_split_o = s2_q.op.line_cross && !s2_q.op.split_high;
+  assign sq_addr_wr_high_o = s2_q.op.split_high;
+
+  assign split_next = s2_done && s2_q.op.line_cross && !s2_q.op.split_high && !s2_q.op.poison &&
+      s2_cause == CAUSE_NONE;
 
   // Fault write
   assign fault_wr_valid_o = s2_done && s2_cause != CAUSE_NONE;
@@ -302,12 +346,16 @@ module lcr_stpipe
   assign fault_wr_tval_o = s2_q.op.va;
 
   // Ordering search
-  // Every store, SC or AMO with a good address is checked against younger loads. The 64-byte mask
-  // comes from the word mask, because no checked store crosses a line.
-  logic [LINE_BYTES-1:0] s2_line_mask;
+  // Every store, SC or AMO with a good address is checked against younger loads, each half of a
+  // split store in its own pass.
+  logic [2*LINE_BYTES-1:0] s2_store_bytes;
+  logic [2*LINE_BYTES-1:0] s2_spread;
+  logic [  LINE_BYTES-1:0] s2_line_mask;
 
-  assign s2_line_mask = ((LINE_BYTES'(1) << (1 << s2_q.op.size)) - LINE_BYTES'(1)) <<
-      s2_q.pa[LINE_OFF_W-1:0];
+  assign s2_store_bytes = ((2 * LINE_BYTES)'(1) << (1 << s2_q.op.size)) - (2 * LINE_BYTES)'(1);
+  assign s2_spread = s2_store_bytes << s2_q.op.offset;
+  assign s2_line_mask = s2_q.op.split_high ? s2_spread[2*LINE_BYTES-1:LINE_BYTES] :
+      s2_spread[LINE_BYTES-1:0];
 
   always_comb begin
     ord_search_o = '0;

@@ -80,6 +80,7 @@ module tb_lcr_sq_csb;
   logic           [           LINE_BYTES-1:0] move_mask;
   xword_t                                     move_word;
   logic                                       move_poison;
+  logic                                       move_after;
 
   // DRAIN
   logic                                       drain_valid;
@@ -115,6 +116,8 @@ module tb_lcr_sq_csb;
       .addr_wr_size_i                 (addr_wr_size),
       .addr_wr_fault_i                (addr_wr_fault),
       .addr_wr_io_i                   (addr_wr_io),
+      .addr_wr_split_i                (1'b0),
+      .addr_wr_high_i                 (1'b0),
       .std_issue_valid_i              (std_valid),
       .std_issue_ready_o              (std_ready),
       .std_issue_i                    (std_issue),
@@ -155,6 +158,7 @@ module tb_lcr_sq_csb;
       .csb_wr_mask_o                  (move_mask),
       .csb_wr_word_o                  (move_word),
       .csb_wr_poison_o                (move_poison),
+      .csb_wr_after_o                 (move_after),
       .io_st_valid_o                  (io_st_valid),
       .io_st_ready_i                  (1'b1),
       .io_st_pa_o                     (io_st_pa),
@@ -173,6 +177,7 @@ module tb_lcr_sq_csb;
       .wr_mask_i    (move_mask),
       .wr_word_i    (move_word),
       .wr_poison_i  (move_poison),
+      .wr_after_i   (move_after),
       .fwd_req_i    (fwd_req),
       .fwd_rsp_o    (csb_fwd_rsp),
       .drain_valid_o(drain_valid),
