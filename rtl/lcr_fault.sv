@@ -25,10 +25,12 @@ module lcr_fault
     input xword_t         [LD_PIPES-1:0] ld_tval_i,
 
     // STORE FAULTS (S2)
-    input logic       st_fault_valid_i,
-    input sq_idx_t    st_fault_sq_idx_i,
+    input logic st_fault_valid_i,
+    input sq_idx_t st_fault_sq_idx_i,
     input lcr_cause_e st_fault_cause_i,
-    input xword_t     st_fault_tval_i,
+    input xword_t st_fault_tval_i,
+    input logic st_denied_valid_i,  // denied uncached put, an access fault with the recorded tval
+    input sq_idx_t st_denied_sq_idx_i,
 
     // HEAD CANDIDATES
     input rob_idx_t rob_head_i,
@@ -103,6 +105,9 @@ module lcr_fault
     if (st_fault_valid_i) begin
       sq_cause_d[st_fault_sq_idx_i] = st_fault_cause_i;
       sq_tval_d[st_fault_sq_idx_i]  = st_fault_tval_i;
+    end
+    if (st_denied_valid_i) begin
+      sq_cause_d[st_denied_sq_idx_i] = CAUSE_ST_ACCESS;
     end
 
     // allocation
@@ -218,7 +223,8 @@ module lcr_fault
   `LCR_ASSERT_ONEHOT0(one_source_at_head, {lq_at_head, sq_at_head, vec_at_head})
   `LCR_ASSERT(lq_head_has_record, !lq_at_head || lq_head_cause != CAUSE_NONE)
   `LCR_ASSERT(lq_head_fault_is_done, !lq_at_head || lq_head_done_i)
-  `LCR_ASSERT(store_fault_has_cause, !st_fault_valid_i || st_fault_cause_i != CAUSE_NONE)
+  `LCR_ASSERT(writes_differ,
+              !(st_fault_valid_i && st_denied_valid_i) || st_fault_sq_idx_i != st_denied_sq_idx_i)
   `LCR_ASSERT(vector_fault_has_cause, !vec_fault_valid_i || vec_fault_cause_i != CAUSE_NONE)
   `LCR_ASSERT(atomic_fault_has_cause, !amo_fault_valid_i || amo_fault_cause_i != CAUSE_NONE)
   `LCR_ASSERT_KNOWN(report_valid_known, head_fault_valid_o)

@@ -126,9 +126,10 @@ module lcr_ldpipe
     logic       pa_valid;
     byte_mask_t byte_mask;
     logic       misaligned;
-    logic       line_cross;
-    logic       split_high;
-    va_t        pass_va;      // first byte of this half, or the VA
+    logic       line_cross;   // crosses a line and waits to be split at the ROB head
+    logic       split;        // one half of a split load
+    logic       split_high;   // the high half
+    va_t        load_va;      // VA of the load, where va is that of the half
     lcr_size_e  access_size;  // size of the access this pass makes
     logic       poison;
   } l1_op_t;
@@ -144,8 +145,9 @@ module lcr_ldpipe
     byte_mask_t byte_mask;
     logic       misaligned;
     logic       line_cross;
+    logic       split;
     logic       split_high;
-    va_t        pass_va;
+    logic [2:0] load_offset;    // VA[2:0] of the load
     lcr_size_e  access_size;
     logic       poison;
     logic       fence;
@@ -172,9 +174,9 @@ module lcr_ldpipe
     va_t        va;
     pa_t        pa;
     byte_mask_t byte_mask;
-    logic       line_cross;
+    logic       split;
     logic       split_high;
-    va_t        pass_va;
+    logic [2:0] load_offset;
     verdict_t   early;
     fwd_bytes_t sq;
     logic       sq_replay;
@@ -263,7 +265,10 @@ module lcr_ldpipe
   byte_mask_t                  l0_access_mask;
   logic       [     SET_W-1:0] l0_set;
 
-  assign l0_split_high = l0_replay && lq_rd_split_high_i;
+  logic                        l0_split;
+
+  assign l0_split = l0_line_cross && lq_rd_rob_idx_i == rob_head_i;
+  assign l0_split_high = l0_split && l0_replay && lq_rd_split_high_i;
   assign l0_offset = l0_va[LINE_OFF_W-1:0];
   assign l0_end = {1'b0, l0_offset} + (LINE_OFF_W + 1)'(1 << lq_rd_size_i);
   assign l0_high_va = {lq_rd_va_i[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
@@ -271,7 +276,7 @@ module lcr_ldpipe
   always_comb begin
     l0_access_size = lq_rd_size_i;
     l0_access_mask = l0_byte_mask;
-    if (l0_line_cross) begin
+    if (l0_split) begin
       if (l0_split_high) begin
         l0_access_size = (l0_end <= (LINE_OFF_W + 1)'(LINE_BYTES + 4)) ? SIZE_W : SIZE_D;
       end else begin
@@ -281,10 +286,10 @@ module lcr_ldpipe
     end
   end
 
-  assign l0_set = l0_split_high ? lq_rd_va_i[LINE_OFF_W+:SET_W] + 1'b1 : l0_va[LINE_OFF_W+:SET_W];
+  assign l0_set = l0_split_high ? l0_high_va[LINE_OFF_W+:SET_W] : l0_va[LINE_OFF_W+:SET_W];
 
   // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
-  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
+  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison && !(l0_line_cross && !l0_split);
   assign dc_tag_req_o.set = l0_set;
 
   // L0/L1 REGISTER
@@ -298,14 +303,15 @@ module lcr_ldpipe
     l1_d.size        = lq_rd_size_i;
     l1_d.zero_ext    = lq_rd_zero_ext_i;
     l1_d.sq_tail     = lq_rd_sq_tail_i;
-    l1_d.va          = l0_va;
+    l1_d.va          = l0_split_high ? l0_high_va : l0_va;
     l1_d.pa          = lq_rd_pa_i;
     l1_d.pa_valid    = l0_replay && lq_rd_pa_valid_i && !l0_line_cross;
     l1_d.byte_mask   = l0_access_mask;
     l1_d.misaligned  = l0_misaligned;
-    l1_d.line_cross  = l0_line_cross;
+    l1_d.line_cross  = l0_line_cross && !l0_split;
+    l1_d.split       = l0_split;
     l1_d.split_high  = l0_split_high;
-    l1_d.pass_va     = l0_high_va;
+    l1_d.load_va     = l0_va;
     l1_d.access_size = l0_access_size;
     l1_d.poison      = l0_base_poison;
   end
@@ -332,25 +338,25 @@ module lcr_ldpipe
   logic l1_fence;
 
   assign l1_kill   = killed(l1_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
-  assign l1_access = l1_valid_q && !l1_q.poison;
+  assign l1_access = l1_valid_q && !l1_q.poison && !l1_q.line_cross;
 
   // A replay whose first pass translated reuses that PA and leaves the DTLB port idle. Split halves
   // always translate, because the two halves may lie in different pages.
   pa_t l1_access_pa;
 
   assign tlb_req_o.valid = l1_access && !l1_q.pa_valid;
-  assign tlb_req_o.vaddr = l1_q.split_high ? l1_q.pass_va : l1_q.va;
+  assign tlb_req_o.vaddr = l1_q.va;
   assign tlb_req_o.acc = ACC_LOAD;
 
   assign l1_translated = l1_q.pa_valid ||
       (tlb_rsp_i.hit && !tlb_rsp_i.page_fault && !tlb_rsp_i.access_fault);
   assign l1_pa = l1_q.pa_valid ? l1_q.pa : tlb_rsp_i.paddr;
-  assign l1_access_pa = (l1_q.line_cross && !l1_q.split_high) ? {l1_pa[PA_W-1:2], 2'b00} : l1_pa;
+  assign l1_access_pa = (l1_q.split && !l1_q.split_high) ? {l1_pa[PA_W-1:2], 2'b00} : l1_pa;
 
   // LQ address write
   assign lq_addr_wr_valid_o = l1_access && !l1_kill;
   assign lq_addr_wr_idx_o = l1_q.lq_idx;
-  assign lq_addr_wr_va_o = l1_q.va;
+  assign lq_addr_wr_va_o = l1_q.load_va;
   assign lq_addr_wr_pa_o = l1_pa;
   assign lq_addr_wr_pa_valid_o = l1_translated;
 
@@ -380,8 +386,9 @@ module lcr_ldpipe
     l2_d.byte_mask     = l1_q.byte_mask;
     l2_d.misaligned    = l1_q.misaligned;
     l2_d.line_cross    = l1_q.line_cross;
+    l2_d.split         = l1_q.split;
     l2_d.split_high    = l1_q.split_high;
-    l2_d.pass_va       = l1_q.pass_va;
+    l2_d.load_offset   = l1_q.load_va[2:0];
     l2_d.access_size   = l1_q.access_size;
     l2_d.poison        = l1_q.poison;
     l2_d.fence         = l1_fence;
@@ -420,11 +427,7 @@ module lcr_ldpipe
   verdict_t      l2_early;
 
   assign l2_kill = killed(l2_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
-  logic l2_split_wait;
-
-  // A split load runs its halves only as the ROB head.
-  assign l2_split_wait = l2_q.line_cross && l2_q.rob_idx != rob_head_i;
-  assign l2_access = l2_valid_q && !l2_q.poison && !l2_split_wait && !l2_q.fence &&
+  assign l2_access = l2_valid_q && !l2_q.poison && !l2_q.line_cross && !l2_q.fence &&
       l2_q.tlb_hit && !l2_q.page_fault && !l2_q.access_fault;
 
   lcr_pmp u_pmp (
@@ -471,7 +474,7 @@ module lcr_ldpipe
     if (l2_q.poison) begin
       l2_early = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
       l2_early.poison = 1'b1;
-    end else if (l2_split_wait) begin
+    end else if (l2_q.line_cross) begin
       l2_early = verdict(LD_REPLAY, RP_HEAD, '0, CAUSE_NONE);
     end else if (l2_q.fence) begin
       l2_early = verdict(LD_REPLAY, RP_FENCE, '0, CAUSE_NONE);
@@ -503,9 +506,9 @@ module lcr_ldpipe
     l3_d.va          = l2_q.va;
     l3_d.pa          = l2_q.pa;
     l3_d.byte_mask   = l2_q.byte_mask;
-    l3_d.line_cross  = l2_q.line_cross;
+    l3_d.split       = l2_q.split;
     l3_d.split_high  = l2_q.split_high;
-    l3_d.pass_va     = l2_q.pass_va;
+    l3_d.load_offset = l2_q.load_offset;
     l3_d.early       = l2_early;
     l3_d.sq.mask     = sq_fwd_rsp_i.mask;
     l3_d.sq.data     = sq_fwd_rsp_i.data;
@@ -642,7 +645,7 @@ module lcr_ldpipe
   xword_t low_shifted;
   logic [3:0] low_count;
 
-  assign split_low_done = l3_q.line_cross && !l3_q.split_high && !l3_q.early.decided &&
+  assign split_low_done = l3_q.split && !l3_q.split_high && !l3_q.early.decided &&
       pass_verdict.outcome == LD_DONE;
 
   always_ff @(posedge clk_i) begin
@@ -651,12 +654,12 @@ module lcr_ldpipe
     end
   end
 
-  assign low_shifted = split_data_q >> {l3_q.va[1:0], 3'b000};
-  assign low_count   = 4'd8 - 4'(l3_q.va[2:0]);
+  assign low_shifted = split_data_q >> {l3_q.load_offset[1:0], 3'b000};
+  assign low_count   = 4'd8 - 4'(l3_q.load_offset);
 
   always_comb begin
     value = merged;
-    if (l3_q.line_cross && l3_q.split_high) begin
+    if (l3_q.split_high) begin
       for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
         if (4'(index) < low_count) begin
           value[8*index+:8] = low_shifted[8*index+:8];
@@ -718,7 +721,7 @@ module lcr_ldpipe
   assign fault_wr_valid_o = l3_live && l3_verdict.outcome == LD_FAULT;
   assign fault_wr_lq_idx_o = l3_q.lq_idx;
   assign fault_wr_cause_o = l3_verdict.cause;
-  assign fault_wr_tval_o = l3_q.split_high ? l3_q.pass_va : l3_q.va;
+  assign fault_wr_tval_o = l3_q.va;
 
   assign ld_cancel_valid_o = l3_live && l3_verdict.outcome == LD_REPLAY;
   assign ld_cancel_rob_idx_o = l3_q.rob_idx;
@@ -794,8 +797,9 @@ module lcr_ldpipe
   `LCR_COVER(c_split_low, ld_cancel_valid_o && ld_result_o.reason == RP_SPLIT)
   `LCR_COVER(c_split_done, ld_wb_valid_o && l3_q.split_high && !ld_wb_o.fault)
   `LCR_COVER(c_split_high_fault, fault_wr_valid_o && l3_q.split_high)
-  `LCR_COVER(c_split_waits_for_head,
-             ld_cancel_valid_o && l3_q.line_cross && ld_result_o.reason == RP_HEAD)
+  `LCR_COVER(
+      c_split_waits_for_head,
+      ld_cancel_valid_o && l3_q.early.decided && ld_result_o.reason == RP_HEAD && l3_q.rob_idx != rob_head_i)
   `LCR_COVER(c_page_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_PAGE)
   `LCR_COVER(c_access_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_ACCESS)
   `LCR_COVER(c_full_forward, ld_wb_valid_o && !need_cache && |sq_bytes)

@@ -417,6 +417,11 @@ module lcr_lsu
   lcr_size_e io_st_size;
   xword_t io_st_data;
   logic io_st_poison;
+  logic io_st_denied;
+  logic io_st_ack;
+  rob_idx_t io_st_rob_idx;
+  logic io_denied_valid;
+  sq_idx_t io_denied_idx;
   logic io_acq_valid;
   logic io_acq_ready;
   lcr_acq_t io_acq;
@@ -741,7 +746,12 @@ module lcr_lsu
       .io_st_pa_o                     (io_st_pa),
       .io_st_size_o                   (io_st_size),
       .io_st_data_o                   (io_st_data),
-      .io_st_poison_o                 (io_st_poison)
+      .io_st_poison_o                 (io_st_poison),
+      .io_st_denied_i                 (io_st_denied),
+      .io_st_ack_o                    (io_st_ack),
+      .io_st_rob_idx_o                (io_st_rob_idx),
+      .io_denied_valid_o              (io_denied_valid),
+      .io_denied_idx_o                (io_denied_idx)
   );
 
   // VECTOR SEQUENCER
@@ -960,6 +970,9 @@ module lcr_lsu
       .nonspec_gnt_i    (nonspec_gnt_i),
       .io_st_valid_i    (io_st_valid),
       .io_st_ready_o    (io_st_ready),
+      .io_st_denied_o   (io_st_denied),
+      .io_st_ack_i      (io_st_ack),
+      .io_st_rob_idx_i  (io_st_rob_idx),
       .io_st_pa_i       (io_st_pa),
       .io_st_size_i     (io_st_size),
       .io_st_data_i     (io_st_data),
@@ -1055,6 +1068,8 @@ module lcr_lsu
       .st_fault_sq_idx_i              (st_fault_sq_idx),
       .st_fault_cause_i               (st_fault_cause),
       .st_fault_tval_i                (st_fault_tval),
+      .st_denied_valid_i              (io_denied_valid),
+      .st_denied_sq_idx_i             (io_denied_idx),
       .rob_head_i                     (rob_head_q),
       .lq_head_valid_i                (lq_head_valid),
       .lq_head_idx_i                  (lq_head_idx),

@@ -370,7 +370,8 @@ package lcr_pkg;
     logic [SOURCE_W-1:0] source;
     pa_t                 addr;
     lcr_size_e           size;
-    xword_t              data;    // PUT data, byte i at data[8*i+:8] counted from addr
+    xword_t              data;     // PUT data, byte i at data[8*i+:8] counted from addr
+    logic                corrupt;  // PUT data is poisoned
   } lcr_acq_t;
 
   typedef enum logic [2:0] {

@@ -99,8 +99,13 @@ module lcr_sq
     output logic                     csb_wr_after_o,    // high half, drains after the low half
 
     // UNCACHED STORE
-    output logic      io_st_valid_o,
-    input  logic      io_st_ready_i,
+    output logic      io_st_valid_o,      // oldest uncommitted store, at the ROB head
+    input  logic      io_st_ready_i,      // its put is answered
+    input  logic      io_st_denied_i,
+    output logic      io_st_ack_o,        // answer taken, reported on st_done port 1
+    output rob_idx_t  io_st_rob_idx_o,
+    output logic      io_denied_valid_o,  // to the fault tracker
+    output sq_idx_t   io_denied_idx_o,
     output pa_t       io_st_pa_o,
     output lcr_size_e io_st_size_o,
     output xword_t    io_st_data_o,
@@ -443,20 +448,42 @@ module lcr_sq
   assign csb_wr_poison_o = view[head_q].poison;
   assign csb_wr_after_o = head_high;
 
-  // Uncached stores wait until every older store has left the CSB.
-  assign io_st_valid_o = head_ready && head_store && head_io && csb_empty_i;
-  assign io_st_pa_o = {view[head_q].line, view[head_q].offset};
-  assign io_st_size_o = view[head_q].size;
-  assign io_st_data_o = head_data;
-  assign io_st_poison_o = view[head_q].poison;
+  // UNCACHED STORE
+  // An uncached store is performed at the ROB head before it commits, once every older store has left
+  // the SQ and the CSB, so that a denied put can trap. The answer takes st_done port 1 in a cycle
+  // without a data write.
+  logic io_sent_q;  // the store at the commit pointer has been answered
+  logic io_take;
+
+  assign io_st_valid_o = view[commit_q].valid && !view[commit_q].committed && view[commit_q].is_store &&
+      view[commit_q].io && view[commit_q].addr_valid && view[commit_q].data_valid &&
+      !view[commit_q].fault && view[commit_q].rob == rob_head_i && !head_ready && csb_empty_i &&
+      !io_sent_q;
+  assign io_st_pa_o = {view[commit_q].line, view[commit_q].offset};
+  assign io_st_size_o = view[commit_q].size;
+  assign io_st_data_o = view[commit_q].data;
+  assign io_st_poison_o = view[commit_q].poison;
+  assign io_st_rob_idx_o = view[commit_q].rob;
+  assign io_take = io_st_ready_i && !data_wr;
+  assign io_st_ack_o = io_take;
+  assign io_denied_valid_o = io_take && io_st_denied_i;
+  assign io_denied_idx_o = commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_sent_q <= 1'b0;
+    end else if (commit_sq_cnt_i != '0 || |kill) begin
+      io_sent_q <= 1'b0;
+    end else if (io_take) begin
+      io_sent_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     head_leave = 1'b0;
     if (head_ready) begin
       if (csb_wr_valid_o) begin
         head_leave = csb_wr_ready_i && (!head_split || head_high);
-      end else if (head_store) begin
-        head_leave = io_st_valid_o && io_st_ready_i;
       end else begin
         head_leave = 1'b1;
       end
@@ -620,11 +647,12 @@ module lcr_sq
       st_done_valid_q <= '0;
       std_ready_q <= 1'b0;
     end else begin
-      st_done_valid_q[0] <= addr_wr && view[addr_wr_idx_i].is_store &&
+      st_done_valid_q[0] <= addr_wr && view[addr_wr_idx_i].is_store && !addr_wr_io_i &&
           !(addr_wr_low && addr_wr_split_i && !addr_wr_fault_i) &&
           (view[addr_wr_idx_i].data_valid || (data_wr && data_idx == addr_wr_idx_i));
-      st_done_valid_q[1] <= data_wr && view[data_idx].is_store && view[data_idx].addr_valid &&
-          !view[data_idx].split_wait;
+      st_done_valid_q[1] <= io_take ||
+          (data_wr && view[data_idx].is_store && view[data_idx].addr_valid &&
+           !view[data_idx].split_wait && !view[data_idx].io);
       std_ready_q <= 1'b1;
     end
   end
@@ -632,8 +660,8 @@ module lcr_sq
   always_ff @(posedge clk_i) begin
     st_done_q[0].rob_idx <= view[addr_wr_idx_i].rob;
     st_done_q[0].fault   <= addr_wr_fault_i;
-    st_done_q[1].rob_idx <= view[data_idx].rob;
-    st_done_q[1].fault   <= view[data_idx].fault;
+    st_done_q[1].rob_idx <= io_take ? view[commit_q].rob : view[data_idx].rob;
+    st_done_q[1].fault   <= io_take ? io_st_denied_i : view[data_idx].fault;
   end
 
   assign st_done_valid_o                 = st_done_valid_q;
@@ -813,8 +841,11 @@ module lcr_sq
   `LCR_ASSERT_HANDSHAKE(SqCsbWr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_barrier_o, csb_wr_line_o,
                                                                   csb_wr_mask_o, csb_wr_word_o,
                                                                   csb_wr_poison_o})
-  `LCR_ASSERT_HANDSHAKE(SqIoSt, io_st_valid_o, io_st_ready_i, {io_st_pa_o, io_st_size_o,
-                                                               io_st_data_o, io_st_poison_o})
+  // The offer stands until its answer is taken, unless a flush kills the store before its grant.
+  `LCR_ASSERT(SqIoStHeld, io_st_valid_o && !io_take && !flush_valid_i |=> io_st_valid_o && $stable
+                          ({io_st_pa_o, io_st_size_o, io_st_data_o, io_st_poison_o}))
+  `LCR_ASSERT(SqIoAnswerOffered, io_st_ready_i |-> io_st_valid_o)
+  `LCR_COVER(SqIoAnswerWaits, io_st_ready_i && data_wr)
   `LCR_ASSERT_KNOWN(SqKnownCtrl, {csb_wr_valid_o, io_st_valid_o, st_done_valid_o, op_done_valid_o,
                                   fence_block_valid_o, stores_drained_o, sq_free_o,
                                   sq_head_uncommitted_valid_o})

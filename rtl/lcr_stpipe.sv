@@ -340,7 +340,8 @@ module lcr_stpipe
       s2_cause == CAUSE_NONE;
 
   // Fault write
-  assign fault_wr_valid_o = s2_done && s2_cause != CAUSE_NONE;
+  // An uncached store also records its VA, in case its put is denied at the head.
+  assign fault_wr_valid_o = s2_done && (s2_cause != CAUSE_NONE || sq_addr_wr_io_o);
   assign fault_wr_sq_idx_o = s2_q.op.sq_idx;
   assign fault_wr_cause_o = s2_cause;
   assign fault_wr_tval_o = s2_q.op.va;

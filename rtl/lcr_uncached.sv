@@ -33,14 +33,17 @@ module lcr_uncached
     output rob_idx_t nonspec_rob_idx_o,
     input  logic     nonspec_gnt_i,
 
-    // UNCACHED STORE AT THE SQ HEAD
+    // UNCACHED STORE AT THE ROB HEAD
     input  logic      io_st_valid_i,
-    output logic      io_st_ready_o,
+    output logic      io_st_ready_o,    // put answered, held until io_st_ack_i
+    output logic      io_st_denied_o,
+    input  logic      io_st_ack_i,
+    input  rob_idx_t  io_st_rob_idx_i,
     input  pa_t       io_st_pa_i,
     input  lcr_size_e io_st_size_i,
     input  xword_t    io_st_data_i,
     input  logic      io_st_poison_i,
-    input  logic      csb_idle_i,      // CSB empty and drain idle
+    input  logic      csb_idle_i,       // CSB empty and drain idle
 
     // ACQUIRE AND RESPONSE
     output logic        acq_valid_o,
@@ -58,29 +61,32 @@ module lcr_uncached
 
   typedef enum logic [2:0] {
     STATE_IDLE          = 3'd0,
-    STATE_LOAD_REQUEST  = 3'd1,  // nonspec_req_o up, waiting for the grant
+    STATE_REQUEST       = 3'd1,  // nonspec_req_o up, waiting for the grant
     STATE_LOAD_ACQUIRE  = 3'd2,
     STATE_LOAD_WAIT     = 3'd3,
     STATE_LOAD_DONE     = 3'd4,  // response held until the completing pass
     STATE_STORE_ACQUIRE = 3'd5,
     STATE_STORE_WAIT    = 3'd6,
-    STATE_STORE_DONE    = 3'd7   // io_st_ready_o, the SQ entry leaves
+    STATE_STORE_DONE    = 3'd7   // io_st_ready_o until the SQ takes the answer
   } state_e;
 
-  state_e                 state_q;
-  state_e                 state_d;
-  lq_idx_t                lq_idx_q;
-  rob_idx_t               rob_idx_q;
-  pa_t                    pa_q;
-  lcr_size_e              size_q;
-  xword_t                 data_q;  // put data, then get response
-  logic                   denied_q;
+  logic store_request_q;  // the request in STATE_REQUEST is for a store
+
+  state_e state_q;
+  state_e state_d;
+  lq_idx_t lq_idx_q;
+  rob_idx_t rob_idx_q;
+  pa_t pa_q;
+  lcr_size_e size_q;
+  xword_t data_q;  // put data, then get response
+  logic denied_q;
+  logic poison_q;
 
   // LOAD TAKE
-  logic                   take_any;
-  logic      [PIPE_W-1:0] take_pipe;
-  logic                   load_kill;
-  logic                   store_start;
+  logic take_any;
+  logic [PIPE_W-1:0] take_pipe;
+  logic load_kill;
+  logic store_start;
 
   always_comb begin
     take_any  = |take_valid_i;
@@ -102,16 +108,16 @@ module lcr_uncached
     case (state_q)
       STATE_IDLE: begin
         if (take_any) begin
-          state_d = STATE_LOAD_REQUEST;
+          state_d = STATE_REQUEST;
         end else if (io_st_valid_i) begin
-          state_d = STATE_STORE_ACQUIRE;
+          state_d = STATE_REQUEST;
         end
       end
-      STATE_LOAD_REQUEST: begin
-        if (load_kill) begin
+      STATE_REQUEST: begin
+        if (load_kill || (store_request_q && !io_st_valid_i)) begin
           state_d = STATE_IDLE;
         end else if (nonspec_gnt_i) begin
-          state_d = STATE_LOAD_ACQUIRE;
+          state_d = store_request_q ? STATE_STORE_ACQUIRE : STATE_LOAD_ACQUIRE;
         end
       end
       STATE_LOAD_ACQUIRE: begin
@@ -140,7 +146,9 @@ module lcr_uncached
         end
       end
       STATE_STORE_DONE: begin
-        state_d = STATE_IDLE;
+        if (io_st_ack_i) begin
+          state_d = STATE_IDLE;
+        end
       end
       default: state_d = STATE_IDLE;
     endcase
@@ -149,9 +157,13 @@ module lcr_uncached
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= STATE_IDLE;
+      state_q         <= STATE_IDLE;
+      store_request_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (state_q == STATE_IDLE) begin
+        store_request_q <= !take_any && io_st_valid_i;
+      end
     end
   end
 
@@ -164,9 +176,13 @@ module lcr_uncached
       size_q    <= take_size_i[take_pipe];
       data_q    <= '0;
     end else if (store_start) begin
-      pa_q   <= io_st_pa_i;
-      size_q <= io_st_size_i;
-      data_q <= io_st_data_i;
+      rob_idx_q <= io_st_rob_idx_i;
+      pa_q      <= io_st_pa_i;
+      size_q    <= io_st_size_i;
+      data_q    <= io_st_data_i;
+      poison_q  <= io_st_poison_i;
+    end else if (state_q == STATE_STORE_WAIT && gnt_valid_i) begin
+      denied_q <= gnt_denied_i;
     end else if (state_q == STATE_LOAD_WAIT && gnt_valid_i) begin
       data_q   <= gnt_data_i;
       denied_q <= gnt_denied_i;
@@ -182,20 +198,22 @@ module lcr_uncached
   assign load_data_o = data_q;
   assign load_denied_o = denied_q;
 
-  assign nonspec_req_o = state_q == STATE_LOAD_REQUEST;
+  assign nonspec_req_o = state_q == STATE_REQUEST;
   assign nonspec_rob_idx_o = rob_idx_q;
 
   assign io_st_ready_o = state_q == STATE_STORE_DONE;
+  assign io_st_denied_o = denied_q;
 
   assign acq_valid_o = state_q == STATE_LOAD_ACQUIRE || state_q == STATE_STORE_ACQUIRE;
 
   always_comb begin
-    acq_o        = '0;
-    acq_o.op     = state_q == STATE_STORE_ACQUIRE ? ACQ_PUT : ACQ_GET;
-    acq_o.source = SOURCE_UNCACHED;
-    acq_o.addr   = pa_q;
-    acq_o.size   = size_q;
-    acq_o.data   = state_q == STATE_STORE_ACQUIRE ? data_q : '0;
+    acq_o         = '0;
+    acq_o.op      = state_q == STATE_STORE_ACQUIRE ? ACQ_PUT : ACQ_GET;
+    acq_o.source  = SOURCE_UNCACHED;
+    acq_o.addr    = pa_q;
+    acq_o.size    = size_q;
+    acq_o.data    = state_q == STATE_STORE_ACQUIRE ? data_q : '0;
+    acq_o.corrupt = state_q == STATE_STORE_ACQUIRE && poison_q;
   end
 
   // ASSERTIONS
@@ -205,7 +223,8 @@ module lcr_uncached
   logic [PA_W-1:0] size_mask;
 
   assign waiting_response = state_q == STATE_LOAD_WAIT || state_q == STATE_STORE_WAIT;
-  assign load_granted = state_q inside {STATE_LOAD_ACQUIRE, STATE_LOAD_WAIT, STATE_LOAD_DONE};
+  assign load_granted = state_q inside {STATE_LOAD_ACQUIRE, STATE_LOAD_WAIT, STATE_LOAD_DONE,
+                                        STATE_STORE_ACQUIRE, STATE_STORE_WAIT};
   assign size_mask = PA_W'((1 << acq_o.size) - 1);
 `endif
 
@@ -247,6 +266,9 @@ module lcr_uncached
   `LCR_COVER(c_acquire_stalled, acq_valid_o && !acq_ready_i)
   `LCR_COVER(c_put, acq_valid_o && acq_ready_i && acq_o.op == ACQ_PUT)
   `LCR_COVER(c_get, acq_valid_o && acq_ready_i && acq_o.op == ACQ_GET)
-  `LCR_COVER(c_poisoned_put, store_start && io_st_poison_i)
+  `LCR_COVER(c_poisoned_put, acq_valid_o && acq_ready_i && acq_o.corrupt)
+  `LCR_COVER(c_put_denied, gnt_valid_i && state_q == STATE_STORE_WAIT && gnt_denied_i)
+  `LCR_COVER(c_store_flushed, nonspec_req_o && store_request_q && load_kill)
+  `LCR_COVER(c_answer_waits, io_st_ready_o && !io_st_ack_i)
 
 endmodule

@@ -162,6 +162,8 @@ module tb_lcr_lq;
       .st_fault_sq_idx_i(st_fault_sq_idx),
       .st_fault_cause_i(st_fault_cause),
       .st_fault_tval_i(st_fault_tval),
+      .st_denied_valid_i(1'b0),
+      .st_denied_sq_idx_i('0),
       .rob_head_i(rob_head),
       .lq_head_valid_i(head_valid),
       .lq_head_idx_i(head_idx),
