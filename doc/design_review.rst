@@ -38,8 +38,10 @@ yet built.
      - A probe to a line while a younger load of it is in L2 leaves that load unmarked.
      - data corruption
      - Probes and evictions mark every LQ entry with its PA in the line, in-flight loads included.
-     - marks are set by every probe and eviction (``lq_unit``). The load-load check that reads them is not yet
-       built.
+     - marks are set by every probe and eviction (``lq_unit``). The load-load check reads them and flushes from
+       the younger load, at line granularity: ``top_load_load`` (other harts write lines this hart reads twice,
+       load-load invariant checked on every commit) and ``top_ll_probe`` (a probe timed to L1, L2 and L3 of the
+       younger load).
    * - DR-05
      - Two harts take a line from each other forever, because a probe outranks the drain right after the grant.
      - hang

@@ -17,6 +17,8 @@ operation reaches the ROB head.
        rollback, probe marks
    * - ``lcr_replay``
      - wake conditions, the event window, the oldest-ready search of each pipe and the pick registers
+   * - ``lcr_ord``
+     - store-load and load-load ordering checks and the ``ordrep`` report
    * - ``lcr_fault``
      - cause and tval of 72 LQ and 48 SQ entries, the registered head report
 
@@ -68,9 +70,15 @@ payload is left unreset and is read only under the valid bit.
    * - src
      - 3
      - sources of the data at completion: bit 0 cache, bit 1 SQ, bit 2 CSB
+   * - fwd_idx
+     - 6
+     - youngest older SQ store found by the last completing pass, the forwarding store when src is SQ alone
    * - mark
      - 1
      - load-load mark, set by a probe or eviction of the entry's line
+   * - split_high
+     - 1
+     - the low half of a split load is done, and the next pass reads the high half
 
 Allocation
 ~~~~~~~~~~
@@ -92,9 +100,11 @@ translated, the PA (``pa_wr_*``). From the next cycle the PA is visible to order
 
 L3 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
 
-- ``LD_DONE`` sets done, records poison and the data sources from ``ld_result_src_i``.
+- ``LD_DONE`` sets done, records poison, the data sources from ``ld_result_src_i`` and the SQ index from
+  ``ld_result_fwd_idx_i``.
 - ``LD_FAULT`` sets done, faulted and poisoned. The cause and the tval (``ld_tval_i``) go to the fault tracker.
 - ``LD_REPLAY`` records the reason and wake tag and makes the entry waiting, or ready at once as described below.
+  ``RP_SPLIT`` also sets split_high.
 
 Replay
 ~~~~~~
@@ -109,7 +119,7 @@ Each reason has one wake condition. Walk, MSHR and SQ indices are taken from the
      - Ready when
    * - ``RP_ECC``
      - at once, and it takes the next slot of its pipe ahead of every other replay
-   * - ``RP_BANK``, ``RP_TAG``
+   * - ``RP_BANK``, ``RP_TAG``, ``RP_SPLIT``
      - at once
    * - ``RP_TLB``
      - ``walk_done`` with the same walk ID
@@ -154,9 +164,33 @@ Probe marks
 
 ``probe_mark_valid_i`` with a line address marks every live entry whose PA is valid and lies in that line. A PA
 written in the same cycle is compared too, so a load in L1 is marked as well as loads in L2, L3 and completed
-loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The marks
-are output on ``entry_mark_o`` for the load-load ordering check. Probes and evictions are not wired to this input
-yet, and the check that reads the marks is not built.
+loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The cache drives
+this input for every probe that finds its line and for every eviction, and ``lcr_ord`` reads the marks.
+
+Ordering checks
+~~~~~~~~~~~~~~~
+
+``lcr_ord`` reads the entry state and reports at most one load a cycle on ``ordrep_valid_o`` and
+``ordrep_rob_idx_o``. The rules are those of the interface specification. The store-load check has two stages:
+
+- S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` for vector
+  store groups) is compared with every entry that is valid, translated, and done without a fault or in flight.
+  The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
+  against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
+  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Hits, search valids, store SQ indices and
+  the L2 marks are registered.
+- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done without a fault and its
+  source was older than the store. The cache and the CSB are always older. An SQ-only source is older when the
+  forwarding store lies further back from the load's SQ tail than the checked store. Loads that were in L3 at t
+  have written their result at the end of t, so the registered queue state gives their outcome and source.
+
+The load-load check runs in L3 of the older load. Its line and ROB age are read from the queue by the L3 result's
+index, which is registered, and every marked entry of that line that is younger and done or in flight hits. Only
+the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split load's low half) gates the found flag.
+
+Each of the three hit vectors (store-load, load-load per pipe) goes through an oldest-first search from the LQ
+head, and the oldest of the three candidates by LQ position is reported. The flush is kept out of the select. A
+violator killed in the cycle of its report is reported anyway, which the ROB ignores.
 
 Commit and flush
 ~~~~~~~~~~~~~~~~
@@ -271,15 +305,24 @@ Ports of lcr_lq
      - in
      - read port index (L0)
    * - ``rd_rob_idx_o``, ``rd_op_o``, ``rd_size_o``, ``rd_zero_ext_o``, ``rd_sq_tail_o``, ``rd_va_o``, ``rd_pa_o``,
-       ``rd_pa_valid_o`` [2]
+       ``rd_pa_valid_o``, ``rd_split_high_o`` [2]
      - out
      - entry fields, combinational from ``rd_idx_i``
    * - ``pa_wr_valid_i``, ``pa_wr_lq_idx_i``, ``pa_wr_va_i``, ``pa_wr_pa_i``, ``pa_wr_ok_i`` [2]
      - in
      - address write at the end of L1, ok when translated
-   * - ``ld_result_i[2]``, ``ld_result_src_i[2]``
+   * - ``ld_result_i[2]``, ``ld_result_src_i[2]``, ``ld_result_fwd_idx_i[2]``
      - in
-     - L3 result and the data sources of a completed load
+     - L3 result, the data sources and the SQ store found by a completed load
+   * - ``l2_valid_i[2]``, ``l2_lq_idx_i[2]``
+     - in
+     - load in L2 of each pipe, for the store-load check
+   * - ``ord_st_search_i``, ``ord_vec_search_i``
+     - in
+     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store groups
+   * - ``ordrep_valid_o``, ``ordrep_rob_idx_o``
+     - out
+     - oldest violator of this cycle
    * - ``wake_i``
      - in
      - wake events (``lcr_wake_t``)
@@ -332,7 +375,10 @@ Ports of lcr_fault
      - L3 results, written on ``LD_FAULT``
    * - ``st_fault_valid_i``, ``st_fault_sq_idx_i``, ``st_fault_cause_i``, ``st_fault_tval_i``
      - in
-     - store fault in S2
+     - store fault in S2, or the VA of an uncached store with cause ``CAUSE_NONE``
+   * - ``st_denied_valid_i``, ``st_denied_sq_idx_i``
+     - in
+     - denied uncached put, sets ``CAUSE_ST_ACCESS`` and keeps the recorded tval
    * - ``rob_head_i``
      - in
      - ROB head index
@@ -353,7 +399,4 @@ Ports of lcr_fault
 Not built yet
 ~~~~~~~~~~~~~
 
-- The store-load and load-load ordering searches, which will read the PAs, sizes, data sources and marks kept here.
-- The split of line-crossing accesses into two halves of one entry.
 - Completion of vector load entries, which the sequencer will report. Until then a vector load entry is never done.
-- The wiring of probes and evictions to the mark input.

@@ -30,7 +30,8 @@ Load pipe
    * - Stage
      - Work
    * - L0
-     - source select, LQ read by ``lq_idx``, address add (new issue) or LQ VA (replay), tag read request on VA[11:6]
+     - source select, LQ read by ``lq_idx``, address add (new issue) or LQ VA (replay), split half, tag read
+       request on VA[11:6]
    * - L1
      - DTLB lookup, LQ address write, early wakeup, fence check
    * - L2
@@ -78,8 +79,8 @@ some byte of the load comes from the cache.
      - base poisoned
      - done, poisoned, no fault. No tag read, lookup or request is made.
    * - 2
-     - access crosses a line
-     - fault ``CAUSE_LD_MISALIGNED``
+     - access crosses a line and the load is not the ROB head
+     - replay ``RP_HEAD``, no translation
    * - 3
      - younger than ``fence_block_rob_i`` while ``fence_block_valid_i`` (checked in L1)
      - replay ``RP_FENCE``
@@ -127,6 +128,12 @@ some byte of the load comes from the cache.
      - data ``ue`` or ``ce``
      - fault ``CAUSE_HW_ERROR``
    * - 18
+     - a used SQ or CSB byte came from poisoned store data
+     - fault ``CAUSE_HW_ERROR``
+   * - 19
+     - low half of a split load, otherwise
+     - replay ``RP_SPLIT``, bytes kept in the split buffer
+   * - 20
      - otherwise
      - done
 
@@ -139,13 +146,42 @@ Each outcome drives the outputs of L3 as follows:
    * - Outcome
      - Outputs
    * - done
-     - ``ld_wb`` with the data, poison set when a used SQ or CSB byte came from poisoned data (or by row 1).
-       ``ld_result`` ``LD_DONE``.
+     - ``ld_wb`` with the data, poison set only by row 1. ``ld_result`` ``LD_DONE``.
    * - fault
      - ``ld_wb`` with data zero, poison and fault set. ``ld_result`` ``LD_FAULT`` with the cause. Fault write of
        ``lq_idx``, cause and tval = VA.
    * - replay
      - ``ld_cancel`` with the ROB index. ``ld_result`` ``LD_REPLAY`` with reason and wake tag. No writeback.
+
+Split loads
+~~~~~~~~~~~
+
+A load whose bytes cross a line is split only while it is the ROB head, which L0 tells from the LQ read. Its
+earlier passes make no access and replay with ``RP_HEAD``. At the head each half is read as the aligned word or
+doubleword that holds it, so that PMP sees no 4-byte grain the half does not touch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Half
+     - Access
+     - VA of the pass
+   * - low
+     - word at line offset 60 when the load starts there or later, else doubleword at 56
+     - the load's VA (same page, the PA offset is rounded down in L1)
+   * - high
+     - word at offset 0 when at most four bytes spill over, else doubleword
+     - the load's line plus one, from the LQ VA, so the increment stays off the address add
+
+The low half ends with ``RP_SPLIT``, which is ready at once, and leaves its bytes in the pipe's split buffer. The
+LQ sets split_high and the entry's replays stay on the same pipe, so the high half finds the buffer there. It merges
+the low bytes (shifted by VA[1:0]) below its own and writes back. A fault in either half writes back at once with
+tval = the VA of the pass, which is the load's VA for the low half and the line boundary for the high half. Because
+only the ROB head splits, one buffer a pipe is enough, and no split load can break store-load or load-load order.
+
+Every split pass translates, because the halves can lie in different pages, and writes the LQ with the load's own
+VA and the PA of the half. The ordering checks see the PA of the last pass.
 
 ``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
 only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
@@ -171,17 +207,30 @@ Store-address pipe
    * - Stage
      - Work
    * - S0
-     - issue, SQ read of ROB index, op and size by ``sq_idx``, address add
+     - issue register, SQ read of ROB index, op and size by ``sq_idx``, address add
    * - S1
      - DTLB port 2: ``ACC_LOAD`` for LR, ``ACC_AMO`` for SC and AMO, ``ACC_STORE`` for stores
    * - S2
-     - PMP and PMA check, SQ address write, fault write
+     - PMP and PMA check, SQ address write, fault write, ordering search
    * - S3
      - stage register (``s3_valid_o``, SQ and ROB index)
 
+The issue port feeds a register, so the S0 address add starts from flops. A store in that register waits while S0
+is blocked, and ``sta_issue_ready_o`` is low then, from registered state only.
+
 A store that misses the DTLB (``miss``, ``retry`` or ``walk_full``) is not written in S2. It goes back into S1 in
-the next cycle and looks up again. ``sta_issue_ready_o`` is low in each cycle in which S2 holds such a store, so
-the slot it takes in S1 is free. Stores behind a miss wait for the walk, while loads run on.
+the next cycle and looks up again. S0 is blocked in each cycle in which S2 holds such a store, so the slot it takes
+in S1 is free. Stores behind a miss wait for the walk, while loads run on.
+
+A store whose bytes cross a line (not an atomic) goes round twice. The low half passes S1 and S2 with the store's
+own VA, and PMP checks the word or doubleword that holds it, as for split loads. When it has no fault it goes back
+into S1 as the high half, with the VA of the next line, and S0 is blocked for that cycle. Each half writes the SQ
+(``sq_addr_wr_split_o`` on the low half, ``sq_addr_wr_high_o`` on the high half) and makes its own ordering search.
+A fault of the low half ends the store, and a fault of the high half has tval = the line boundary.
+
+In S2 every store, SC or AMO with a good address drives ``ord_search_o`` with its ROB and SQ indices, its line and
+the 64-bit mask of its bytes in that line. The load queue checks it against younger loads and reports the oldest
+violator one cycle later.
 
 The SQ address write carries VA, PA, size, the cause (``CAUSE_NONE`` when the address is good), the I/O flag and a
 poison flag. LR faults with the load causes and the other ops with the store causes. The first row that matches
@@ -198,7 +247,7 @@ gives the cause:
      - base poisoned
      - none, poison flag set, no lookup and no fault write
    * - 2
-     - access crosses a line, or an LR, SC or AMO is misaligned at all
+     - an LR, SC or AMO is misaligned at all
      - address misaligned
    * - 3
      - DTLB page fault
@@ -209,7 +258,8 @@ gives the cause:
      - access fault
 
 The I/O flag is set for a store to an I/O region without a fault. A fault write (``sq_idx``, cause, tval = VA) is
-made whenever the cause is not ``CAUSE_NONE``. A poisoned base can only come from an older load that traps, so
+made whenever the cause is not ``CAUSE_NONE``, and also for an I/O store with ``CAUSE_NONE``, so that the tracker
+holds its VA if the put is denied at the head. A poisoned base can only come from an older load that traps, so
 the store never commits, and the poison flag tells the SQ to treat the address as unknown for good.
 
 Timing
@@ -222,7 +272,8 @@ came close are these:
   only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. This
   path met by the layout estimate of synthesis with 17 ps to spare, and the pre-layout timing report showed it
   59 ps short. It is the first path to watch at the top level. The store pipe's S0 add showed 9 ps short in the
-  same report.
+  same report, and it now starts from the issue register. The split select adds a 2-to-1 mux on the load's VA and
+  tag set after the add, which has not been synthesized yet.
 - L2, PMP on the registered PA to the cache request valid, and from there the cache's RAM arbitration. With CSR
   inputs counted as late, PMP to the request output met with 88 ps. If the whole path fails, PMP can leave the
   request valid and gate only the MSHR allocation, from the registered PMP result.
@@ -262,7 +313,7 @@ Load pipe ports
      - L0
      - LQ entry read, combinational from the pick or the issue port
    * - ``lq_rd_rob_idx_i``, ``lq_rd_size_i``, ``lq_rd_zero_ext_i``, ``lq_rd_sq_tail_i``, ``lq_rd_va_i``,
-       ``lq_rd_pa_i``, ``lq_rd_pa_valid_i``
+       ``lq_rd_pa_i``, ``lq_rd_pa_valid_i``, ``lq_rd_split_high_i``
      - in
      - L0
      - fields of that entry, combinational
@@ -302,10 +353,14 @@ Load pipe ports
      - in
      - all
      - flush and age reference
-   * - ``ld_result_o``
+   * - ``ld_result_o``, ``ld_result_src_o``, ``ld_result_fwd_idx_o``
      - out
      - L3
-     - outcome to the LQ and ``lcr_replay``
+     - outcome to the LQ and ``lcr_replay``, data sources and the SQ store found
+   * - ``l2_valid_o``, ``l2_lq_idx_o``
+     - out
+     - L2
+     - load in L2, for the store-load check
    * - ``fault_wr_valid_o``, ``_lq_idx_o``, ``_cause_o``, ``_tval_o``
      - out
      - L3
@@ -347,7 +402,7 @@ Store-address pipe ports
      - S2
      - CSR state for PMP
    * - ``sq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_size_o``, ``_cause_o``, ``_io_o``,
-       ``_poison_o``
+       ``_poison_o``, ``_split_o``, ``_high_o``
      - out
      - S2
      - SQ address write, taken at the end of S2
@@ -355,6 +410,10 @@ Store-address pipe ports
      - out
      - S2
      - fault record to ``lcr_fault``
+   * - ``ord_search_o``
+     - out
+     - S2
+     - store line for the ordering check (``lcr_ord_search_t``)
    * - ``s3_valid_o``, ``s3_sq_idx_o``, ``s3_rob_idx_o``
      - out
      - S3
@@ -367,8 +426,6 @@ Store-address pipe ports
 Not built yet
 ~~~~~~~~~~~~~
 
-- Split of line- and page-crossing accesses. They fault with address misaligned today.
 - The correction buffer and the ``RP_ECC`` replay. A correctable data or tag error on bytes a load uses is taken
   as a hardware error (cause 19), and the ``a_no_correctable_error`` assertion flags it.
-- The store-load ordering search in S2 and the violation select in S3.
 - Vector element groups, which do not enter the load pipes yet.

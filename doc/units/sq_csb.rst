@@ -48,6 +48,10 @@ committed. Entries from the commit pointer up to the tail are live and in ROB or
    * - ``addr_valid``, ``line``, ``offset``, ``mask``, ``fault``, ``io``
      - S2
      - PA[55:6], PA[5:0], the 64-bit byte mask of the store within its line, fault flag, I/O region
+   * - ``split_wait``, ``high_valid``, ``high_line``, ``high_mask``
+     - S2, high half
+     - a split store's low half is written and its high half not yet, the high half is written, its line and
+       its bytes at offsets 0 to 7 of that line
    * - ``data_valid``, ``data``, ``poison``
      - store-data port
      - store-relative bytes (byte 0 at ``data[7:0]``)
@@ -78,6 +82,11 @@ The address comes from S2 and the data from the store-data port, in either order
 port is ready from the second cycle after reset on. A write in a flush cycle to an entry that the flush kills
 changes nothing.
 
+A split store completes with its high half. Its low half write sets ``split_wait`` and reports nothing, unless it
+faulted, in which case no high half follows. The high half write leaves ``line``, ``offset`` and ``mask`` alone,
+records ``high_line`` and the bytes that the store's mask runs past the end of the low line, and ORs its fault into
+``fault``.
+
 Plain stores report on ``st_done`` exactly once, one cycle after the write that completes them:
 
 .. list-table::
@@ -93,7 +102,7 @@ Plain stores report on ``st_done`` exactly once, one cycle after the write that 
    * - both
      - ``rob_idx`` of the store and ``fault`` as recorded from S2
    * - neither
-     - fences, LR, SC, AMO and vector stores
+     - fences, LR, SC, AMO and vector stores, and I/O stores, which report on port 1 when their put is answered
 
 A done in the cycle of a flush that kills the store is still sent. The ROB ignores it.
 
@@ -102,8 +111,11 @@ Forwarding search
 
 Each load pipe sends ``lcr_fwd_req_t`` in L2 and gets ``lcr_fwd_rsp_t`` in the same cycle. The stores older than
 the load are the entries from the head up to, but not including, the load's recorded SQ tail. A candidate entry
-is valid, has its address, has no fault and writes memory (store, SC or AMO), its line equals the load's line and
-its mask shares a byte with the load. A store whose address is unknown is passed, and the ordering check of the
+is valid, has its address, has no fault and writes memory (store, SC or AMO), and either its line equals the
+load's line and its mask shares a byte with the load, or its high half is written, ``high_line`` equals the load's
+line and ``high_mask`` shares a byte with it. A store covers the load when the half that matched holds every load
+byte. Because the store bytes are kept store-relative, the same shift of the load offset minus PA[2:0] aligns the
+data of either half. A store whose address is unknown is passed, and the ordering check of the
 store finds the load later.
 
 The youngest candidate decides:
@@ -113,6 +125,10 @@ The youngest candidate decides:
 * Anything else (partial cover, data missing, SC or AMO): ``replay`` = 1 and ``wait_idx`` names that entry. The
   load waits for a data write to it or for it to leave the SQ, both of which raise a wake event.
 * No candidate: mask 0 and replay 0.
+
+``wait_idx`` names the youngest candidate whenever there is one, also when it forwards. The LQ keeps it, because
+the store-load ordering check must know whether a forwarding store is older than a store whose address arrives
+later.
 
 Data written in the search cycle is not seen. The wake of that write is registered, so it reaches the replay
 controller in the same cycle as the load's L3 result.
@@ -143,15 +159,29 @@ One committed entry a cycle leaves at the head:
      - Leaves
    * - store, cacheable
      - into the CSB when ``csb_wr_ready_i`` (line, mask, data on byte lanes, poison)
+   * - split store
+     - in two moves, the low half, then the high half (``high_line``, ``high_mask``) with ``csb_wr_after_o``
    * - store, I/O region
-     - on the uncached store port, offered only while the CSB is empty
+     - at once, because its put was made before it committed
    * - barrier fence
      - into the CSB as a barrier
    * - other fence, LR, SC, AMO, vector store
      - at once
 
 The move rotates the store bytes onto their lanes within an 8-byte word (``csb_wr_word_o``), so byte k of the word
-belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. Each leaving entry raises
+belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. The high half of a split store
+starts at a line boundary, which is a multiple of 8, so both halves use the same rotated word.
+
+Uncached stores
+~~~~~~~~~~~~~~~
+
+An I/O store is performed before it commits. It is offered on ``io_st_valid_o`` when it is the oldest uncommitted
+entry, its ROB index equals ``rob_head_i``, its address and data are present without a fault, no committed entry
+is left and the CSB is empty. The uncached unit raises the non-speculative request, sends the put with the store's
+poison as ``corrupt``, and holds the answer on ``io_st_ready_i`` and ``io_st_denied_i``. The SQ takes it in a cycle
+without a store-data write (``io_st_ack_o``), reports it on ``st_done`` port 1 with ``fault`` set when denied, and
+passes a denial to the fault tracker, which turns the VA recorded in S2 into an access fault. The offer drops when
+the answer is taken or a flush kills the store, and it is not offered again until the store commits or dies. Each leaving entry raises
 ``wake_sq_leave`` one cycle later. The SQ entry is cleared at the same edge at which the CSB takes its bytes, so no
 search can miss them.
 
@@ -234,10 +264,16 @@ A store coalesces into the entry of its line that is valid, ``line_tail``, not f
 it takes the lowest free entry, which becomes the ``line_tail`` of the line and records in ``wait`` every valid
 entry of the same line and every fenced entry.
 
-The poison bit of an entry is set when any store merged into it had poisoned data, and it stays set. The drain
-request and the search both use it, so a clean byte that shares an entry with a poisoned store is reported
-poisoned too. Poisoned data reaches a committed store only behind an older op that traps, so we keep one bit
-rather than a mask.
+Each entry keeps a poison bit per byte. A store sets the bits of its bytes to its own poison, so a clean store over a
+poisoned byte cleans it. The search returns poison only when a byte the load takes is poisoned, and the load then
+faults with hardware error. The drain request carries one bit per 8-byte word, the OR of the word's byte bits,
+because the cache keeps its check bits per word and writes such a word with an uncorrectable pattern. A clean byte
+beside a poisoned one therefore reads clean from the CSB and faults once the line is in the cache. We chose bytes in
+the CSB and words toward the cache because the cache cannot hold finer poison, and 1,024 flops keep a clean load
+clean while the store waits.
+
+The high half of a split store (``wr_after_i``) never coalesces. It takes a new entry that also waits for the entry
+written last, which holds the low half, so the low line is written to the cache first.
 
 A barrier takes no entry. It sets ``fenced`` on every valid entry, so later stores neither coalesce into them nor
 drain before they are freed. A barrier into an empty CSB has no effect.
@@ -307,8 +343,6 @@ Not built
   and leave at commit. They do nothing else here. Their aq and rl ordering belongs to the atomics unit.
 * Vector stores take an entry and leave at commit. Their data never reaches the CSB, and the rule that a vector
   store starts only with no committed store in the SQ is not checked here.
-* A line-crossing store has one address write and no split.
-* The uncached store port has no consumer in the cache yet.
 
 Ports of lcr_sq
 ---------------
@@ -345,7 +379,7 @@ Ports of lcr_sq
      - out
      - static fields of that entry (combinational)
    * - ``addr_wr_valid_i``, ``addr_wr_idx_i``, ``addr_wr_pa_i``, ``addr_wr_size_i``, ``addr_wr_fault_i``,
-       ``addr_wr_io_i``
+       ``addr_wr_io_i``, ``addr_wr_split_i``, ``addr_wr_high_i``
      - in
      - S2 address write
    * - ``std_issue_valid_i``, ``std_issue_i``
@@ -392,18 +426,25 @@ Ports of lcr_sq
      - in
      - from the CSB
    * - ``csb_wr_valid_o``, ``csb_wr_barrier_o``, ``csb_wr_line_o``, ``csb_wr_mask_o``, ``csb_wr_word_o``,
-       ``csb_wr_poison_o``
+       ``csb_wr_poison_o``, ``csb_wr_after_o``
      - out
      - move into the CSB
    * - ``csb_wr_ready_i``
      - in
      - CSB accepts
-   * - ``io_st_valid_o``, ``io_st_pa_o``, ``io_st_size_o``, ``io_st_data_o``, ``io_st_poison_o``
+   * - ``io_st_valid_o``, ``io_st_pa_o``, ``io_st_size_o``, ``io_st_data_o``, ``io_st_poison_o``,
+       ``io_st_rob_idx_o``
      - out
-     - uncached store, data store-relative
-   * - ``io_st_ready_i``
+     - uncached store at the ROB head, data store-relative
+   * - ``io_st_ready_i``, ``io_st_denied_i``
      - in
-     - uncached store accepted
+     - its put is answered, and whether it was denied
+   * - ``io_st_ack_o``
+     - out
+     - answer taken
+   * - ``io_denied_valid_o``, ``io_denied_idx_o``
+     - out
+     - denied put, to the fault tracker
 
 Ports of lcr_csb
 ----------------
@@ -415,7 +456,8 @@ Ports of lcr_csb
    * - Port
      - Dir
      - Description
-   * - ``wr_valid_i``, ``wr_barrier_i``, ``wr_line_i``, ``wr_mask_i``, ``wr_word_i``, ``wr_poison_i``
+   * - ``wr_valid_i``, ``wr_barrier_i``, ``wr_line_i``, ``wr_mask_i``, ``wr_word_i``, ``wr_poison_i``,
+       ``wr_after_i``
      - in
      - write from the SQ move
    * - ``wr_ready_o``

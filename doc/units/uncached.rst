@@ -44,15 +44,13 @@ merge gets no extra mux.
 Stores
 ------
 
-The SQ offers a committed I/O store on ``io_st`` only while the CSB is empty and the drain lane is idle, so no
-older store or barrier is left anywhere. The unit registers the address, size and data and sends the put. A
-committed store needs no non-speculative request. When ``GNT_PUTACK`` arrives, the unit raises ``io_st_ready_o``
-for one cycle and the SQ entry leaves. The SQ head stays blocked until then, so fences, SFENCE.VMA and a later I/O
-load all see the store as not yet drained.
-
-The put message has no corrupt flag, so the poison of an uncached store is not sent. A committed store with
-poisoned data needs a load that trapped to commit first, which the ROB never does. A denied put is not reported,
-because its store has already committed.
+The SQ offers an I/O store on ``io_st`` when it is the ROB head, before it commits, and only while no committed
+store is left and the CSB is empty. The unit registers the ROB index, address, size, data and poison, and raises
+the non-speculative request like a load. After the grant it sends the put, with ``corrupt`` set when the store data
+is poisoned. When ``GNT_PUTACK`` arrives, the unit holds ``io_st_ready_o`` and ``io_st_denied_o`` until the SQ
+takes the answer (``io_st_ack_i``). The SQ then reports the store done, with a fault when the put was denied, and
+the ROB either commits it or traps at the head with an access fault. Fences, SFENCE.VMA and later I/O loads are
+younger than the store, so they wait for it anyway.
 
 States
 ------
@@ -64,11 +62,11 @@ States
    * - State
      - Action and exit
    * - ``STATE_IDLE``
-     - a take from either pipe goes to ``STATE_LOAD_REQUEST``, otherwise ``io_st_valid_i`` goes to
-       ``STATE_STORE_ACQUIRE``. Loads go first, although the two never meet.
-   * - ``STATE_LOAD_REQUEST``
-     - ``nonspec_req_o`` high. A flush that kills the load goes back to idle, and wins over a grant in the same
-       cycle. The grant goes to ``STATE_LOAD_ACQUIRE``.
+     - a take from either pipe, or else ``io_st_valid_i``, goes to ``STATE_REQUEST``. Loads go first, although the
+       two never meet.
+   * - ``STATE_REQUEST``
+     - ``nonspec_req_o`` high. A flush that kills the op, or a store offer that drops, goes back to idle, and wins
+       over a grant in the same cycle. The grant goes to ``STATE_LOAD_ACQUIRE`` or ``STATE_STORE_ACQUIRE``.
    * - ``STATE_LOAD_ACQUIRE``
      - ``ACQ_GET`` with the byte address and size, until accepted
    * - ``STATE_LOAD_WAIT``
@@ -76,13 +74,13 @@ States
    * - ``STATE_LOAD_DONE``
      - ``load_done_o`` high until the completing pass releases the unit
    * - ``STATE_STORE_ACQUIRE``
-     - ``ACQ_PUT`` with the byte address, size and store-relative data, until accepted
+     - ``ACQ_PUT`` with the byte address, size, store-relative data and ``corrupt``, until accepted
    * - ``STATE_STORE_WAIT``
-     - waits for ``GNT_PUTACK``
+     - ``GNT_PUTACK`` is registered with ``denied``
    * - ``STATE_STORE_DONE``
-     - ``io_st_ready_o`` high for one cycle, back to idle
+     - ``io_st_ready_o`` high until ``io_st_ack_i``, then back to idle
 
-A flush is applied only in ``STATE_LOAD_REQUEST``. After the grant the ROB may not flush the load, and an assertion
+A flush is applied only in ``STATE_REQUEST``. After the grant the ROB may not flush the op, and an assertion
 checks that it does not. Every output comes from the state and payload flops, except ``take_ok_o``, which also
 depends on the store-side drained flag.
 
@@ -138,9 +136,13 @@ Ports
    * - ``nonspec_req_o``, ``nonspec_rob_idx_o``, ``nonspec_gnt_i``
      - out/in
      - the top's non-speculative handshake
-   * - ``io_st_valid_i``, ``io_st_ready_o``, ``io_st_pa_i``, ``io_st_size_i``, ``io_st_data_i``, ``io_st_poison_i``
-     - in/out
-     - committed I/O store at the SQ head. Ready is raised only after the put acknowledge.
+   * - ``io_st_valid_i``, ``io_st_rob_idx_i``, ``io_st_pa_i``, ``io_st_size_i``, ``io_st_data_i``,
+       ``io_st_poison_i``
+     - in
+     - I/O store at the ROB head, not yet committed
+   * - ``io_st_ready_o``, ``io_st_denied_o``, ``io_st_ack_i``
+     - out/in
+     - put answered and denied, held until the SQ takes it
    * - ``csb_idle_i``
      - in
      - CSB empty and drain idle, for an assertion only
@@ -158,6 +160,7 @@ Assertions cover the acquire handshake, the non-speculative request held with a 
 or a flush, no flush after the grant, at most one take a cycle and only at the head and in idle, responses only
 while one is awaited and of the right kind, release only in ``STATE_LOAD_DONE``, a naturally aligned address, and
 the SQ holding its store until ready. Cover points record a granted request, a flush before the grant, a flush and
-grant in one cycle, a denied get, a stalled acquire, gets, puts and a poisoned put. In ``lcr_ldpipe`` the take
+grant in one cycle, a denied get, a denied put, a store flushed before its grant, an answer that waits for the SQ, a
+stalled acquire, gets, puts and a poisoned put. In ``lcr_ldpipe`` the take
 always comes with an ``RP_HEAD`` cancel and the release with a writeback, and ``lcr_dc`` checks the source of the
 unit's acquires and the kind of every source 16 response.

@@ -34,6 +34,10 @@ Built and tested at the top level:
 
 - Two identical four-stage load pipes with a load-to-use of four cycles, an early wakeup and a cancel, and
   within-line misaligned accesses in one pass.
+- Line- and page-crossing loads and stores split into two halves that translate, check, forward and fault on their
+  own. Split loads run at the ROB head, and a split store enters the store buffer as two line writes in order.
+- Store-load ordering violations, found when a store address arrives after a younger overlapping load took its
+  data, and load-load violations from probe and eviction marks, reported on `ordrep_*` for the oldest load.
 - Store-address pipe and store-data port written separately in either order.
 - 72-entry load queue with replay wake conditions and per-pipe oldest-first replay.
 - 48-entry store queue with byte-accurate forwarding from the youngest older store, and a committed bit that keeps
@@ -42,7 +46,8 @@ Built and tested at the top level:
 - 48-entry DTLB for 4 KiB, 2 MiB and 1 GiB pages with Sv39 and Sv48, four walks, SFENCE.VMA, and PMP and PMA checks.
 - 32 KiB 8-way L1 with three tag copies, sixteen data sub-banks on ASAP7 SRAM macros and SECDED on data and tags.
 - Non-blocking miss path with 16 MSHRs, a write-back buffer, probes, MESI over the L2 link and the link reset.
-- Uncached accesses to I/O regions at the ROB head, with the non-speculative handshake.
+- Uncached accesses to I/O regions at the ROB head, with the non-speculative handshake. A denied put traps as the
+  store's access fault, and the poison of a store travels on the link.
 - LR/SC and AMOs (.W and .D, with aq and rl) performed in the L1 at the ROB head behind the non-speculative
   handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
@@ -52,8 +57,7 @@ Built and tested at the top level:
   slots, fills every byte it does not load from `vd_old`, traps at the first faulting active element with its
   `vstart`, trims `vl` for fault-only-first, and runs stores at the ROB head through the CSB.
 
-Not yet built, so this port is tied idle: `ordrep_*` (valid low). The known issues below list every missing
-feature.
+The known issues below list every missing feature.
 
 See `doc/` for the specification (`interface.rst`), the microarchitecture (`architecture.rst` and `units/`), the
 coherence protocol (`coherence.rst`), the test plan (`verification.rst`) and the design review
@@ -103,16 +107,17 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Timing closure is thin. `make synth` meets 2.5 ns by 10.6 ps on the final RTL, but its own layout estimate
   misses by 11 ps, and runs on the RTL one commit earlier missed by up to 119 ps. The paths near zero are the LQ
   free count after a flush, the cache's allocation stage into the LQ replay state and the store-address add from
-  the issue port. Registering that port made loads miss older store addresses while the ordering check is
-  missing, so it was taken out. No layout has been run.
+  the issue port. That port is registered again, now that the ordering check catches loads that pass an older
+  store's address. The ordering check, the split select and the registered port have not been through synthesis.
+  No layout has been run.
 - Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
   replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
 - A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
 - Drain, probe and eviction reads report no array errors to the error log.
-- Line- and page-crossing accesses raise address-misaligned instead of being split into two halves.
-- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench issues
-  a load only in a cycle after every older store to its bytes has issued its address. Probes and evictions already
-  mark the loads of their line.
+- A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
+  younger instruction depends on stalls it until then.
+- The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
+  need after a probe.
 - `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
   load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
@@ -138,8 +143,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   is not proved with eqy or mcy, and both waivers are taken.
 - Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
   stands in for it.
-- A denied uncached put is ignored, and the poison of an uncached store is not sent.
-- Clean bytes that share a CSB entry with a poisoned store are reported poisoned.
+- A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
+  with hardware error once the word has drained, because the cache keeps poison per word.
 - The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
