@@ -354,11 +354,12 @@ module lcr_ldpipe
   assign l1_access_pa = (l1_q.split && !l1_q.split_high) ? {l1_pa[PA_W-1:2], 2'b00} : l1_pa;
 
   // LQ address write
-  assign lq_addr_wr_valid_o = l1_access && !l1_kill;
+  // A crossing load that waits for the head records its VA too, because its split replays start from it.
+  assign lq_addr_wr_valid_o = l1_valid_q && !l1_q.poison && !l1_kill;
   assign lq_addr_wr_idx_o = l1_q.lq_idx;
   assign lq_addr_wr_va_o = l1_q.load_va;
   assign lq_addr_wr_pa_o = l1_pa;
-  assign lq_addr_wr_pa_valid_o = l1_translated;
+  assign lq_addr_wr_pa_valid_o = l1_access && l1_translated;
 
   // Early wakeup
   // Every consumer of the wakeup is younger than the load, so a flush that kills the load kills them too.
