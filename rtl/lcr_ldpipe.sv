@@ -644,6 +644,7 @@ module lcr_ldpipe
   logic split_low_done;
   xword_t split_data_q;
   xword_t low_shifted;
+  xword_t high_shifted;
   logic [3:0] low_count;
 
   assign split_low_done = l3_q.split && !l3_q.split_high && !l3_q.early.decided &&
@@ -656,17 +657,14 @@ module lcr_ldpipe
   end
 
   assign low_shifted = split_data_q >> {l3_q.load_offset[1:0], 3'b000};
-  assign low_count   = 4'd8 - 4'(l3_q.load_offset);
+  assign high_shifted = merged << {low_count, 3'b000};
+  assign low_count = 4'd8 - 4'(l3_q.load_offset);
 
   always_comb begin
     value = merged;
     if (l3_q.split_high) begin
       for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
-        if (4'(index) < low_count) begin
-          value[8*index+:8] = low_shifted[8*index+:8];
-        end else begin
-          value[8*index+:8] = merged[8*(4'(index)-low_count)+:8];
-        end
+        value[8*index+:8] = (4'(index) < low_count) ? low_shifted[8*index+:8] : high_shifted[8*index+:8];
       end
     end
   end
