@@ -132,8 +132,8 @@ module lcr_lq
   logic [LQ_DEPTH-1:0] faulted_q;
   logic [LQ_DEPTH-1:0] faulted_d;
   logic [LQ_DEPTH-1:0] mark_q;  // load-load mark from probes and evictions
-  logic [LQ_DEPTH-1:0] split_high_q;  // low half of a split load done
-  logic [LQ_DEPTH-1:0] split_high_d;
+  logic [LQ_DEPTH-1:0] high_half_q;  // low half of a split load done
+  logic [LQ_DEPTH-1:0] high_half_d;
   logic [LQ_DEPTH-1:0] mark_d;
   logic [LQ_DEPTH-1:0][PIPE_W-1:0] pipe_q;  // last pipe used
   logic [LQ_DEPTH-1:0][PIPE_W-1:0] pipe_d;
@@ -187,20 +187,20 @@ module lcr_lq
   logic [LQ_SLOTS-1:0] valid_view;
   logic [LQ_SLOTS-1:0] done_view;
   logic [LQ_SLOTS-1:0] faulted_view;
-  logic [LQ_SLOTS-1:0] split_high_view;
+  logic [LQ_SLOTS-1:0] high_half_view;
 
-  assign rob_idx_view    = $bits(rob_idx_view)'(rob_idx_q);
-  assign op_view         = $bits(op_view)'(op_q);
-  assign size_view       = $bits(size_view)'(size_q);
-  assign zero_ext_view   = $bits(zero_ext_view)'(zero_ext_q);
-  assign sq_tail_view    = $bits(sq_tail_view)'(sq_tail_q);
-  assign va_view         = $bits(va_view)'(va_q);
-  assign pa_view         = $bits(pa_view)'(pa_q);
-  assign pa_valid_view   = $bits(pa_valid_view)'(pa_valid_q);
-  assign valid_view      = $bits(valid_view)'(valid_q);
-  assign done_view       = $bits(done_view)'(done_q);
-  assign faulted_view    = $bits(faulted_view)'(faulted_q);
-  assign split_high_view = $bits(split_high_view)'(split_high_q);
+  assign rob_idx_view   = $bits(rob_idx_view)'(rob_idx_q);
+  assign op_view        = $bits(op_view)'(op_q);
+  assign size_view      = $bits(size_view)'(size_q);
+  assign zero_ext_view  = $bits(zero_ext_view)'(zero_ext_q);
+  assign sq_tail_view   = $bits(sq_tail_view)'(sq_tail_q);
+  assign va_view        = $bits(va_view)'(va_q);
+  assign pa_view        = $bits(pa_view)'(pa_q);
+  assign pa_valid_view  = $bits(pa_valid_view)'(pa_valid_q);
+  assign valid_view     = $bits(valid_view)'(valid_q);
+  assign done_view      = $bits(done_view)'(done_q);
+  assign faulted_view   = $bits(faulted_view)'(faulted_q);
+  assign high_half_view = $bits(high_half_view)'(high_half_q);
 
   // DISPATCH
   // The entries at tail+k are decoded from registered pointers, and each load slot picks the
@@ -454,29 +454,29 @@ module lcr_lq
   // Later steps override earlier ones on the same entry. Commit and kill are applied last, so a
   // write in the flush cycle to a killed entry is lost, and a freed entry keeps no status bits.
   always_comb begin
-    valid_d      = entry_stays | alloc_mask;
-    issued_d     = issued_q;
-    inflight_d   = inflight_q;
-    waiting_d    = waiting_q;
-    ready_d      = ready_q;
-    done_d       = done_q;
-    pa_valid_d   = pa_valid_q;
-    poisoned_d   = poisoned_q;
-    faulted_d    = faulted_q;
-    mark_d       = mark_q;
-    split_high_d = split_high_q;
-    pipe_d       = pipe_q;
-    reason_d     = reason_q;
-    tag_d        = tag_q;
-    src_d        = src_q;
-    rob_idx_d    = rob_idx_q;
-    op_d         = op_q;
-    size_d       = size_q;
-    zero_ext_d   = zero_ext_q;
-    sq_tail_d    = sq_tail_q;
-    va_d         = va_q;
-    pa_d         = pa_q;
-    fwd_idx_d    = fwd_idx_q;
+    valid_d     = entry_stays | alloc_mask;
+    issued_d    = issued_q;
+    inflight_d  = inflight_q;
+    waiting_d   = waiting_q;
+    ready_d     = ready_q;
+    done_d      = done_q;
+    pa_valid_d  = pa_valid_q;
+    poisoned_d  = poisoned_q;
+    faulted_d   = faulted_q;
+    mark_d      = mark_q;
+    high_half_d = high_half_q;
+    pipe_d      = pipe_q;
+    reason_d    = reason_q;
+    tag_d       = tag_q;
+    src_d       = src_q;
+    rob_idx_d   = rob_idx_q;
+    op_d        = op_q;
+    size_d      = size_q;
+    zero_ext_d  = zero_ext_q;
+    sq_tail_d   = sq_tail_q;
+    va_d        = va_q;
+    pa_d        = pa_q;
+    fwd_idx_d   = fwd_idx_q;
 
     // allocation
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -529,7 +529,7 @@ module lcr_lq
           LD_REPLAY: begin
             waiting_d[ld_result_i[p].lq_idx] = !result_ready[p];
             if (ld_result_i[p].reason == RP_SPLIT) begin
-              split_high_d[ld_result_i[p].lq_idx] = 1'b1;
+              high_half_d[ld_result_i[p].lq_idx] = 1'b1;
             end
             ready_d[ld_result_i[p].lq_idx]  = result_ready[p];
             reason_d[ld_result_i[p].lq_idx] = ld_result_i[p].reason;
@@ -578,16 +578,16 @@ module lcr_lq
     // allocation, which only takes free entries, to keep dispatch off this path.
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (!entry_stays[i]) begin
-        issued_d[i]     = 1'b0;
-        inflight_d[i]   = 1'b0;
-        waiting_d[i]    = 1'b0;
-        ready_d[i]      = 1'b0;
-        done_d[i]       = 1'b0;
-        pa_valid_d[i]   = 1'b0;
-        poisoned_d[i]   = 1'b0;
-        faulted_d[i]    = 1'b0;
-        mark_d[i]       = 1'b0;
-        split_high_d[i] = 1'b0;
+        issued_d[i]    = 1'b0;
+        inflight_d[i]  = 1'b0;
+        waiting_d[i]   = 1'b0;
+        ready_d[i]     = 1'b0;
+        done_d[i]      = 1'b0;
+        pa_valid_d[i]  = 1'b0;
+        poisoned_d[i]  = 1'b0;
+        faulted_d[i]   = 1'b0;
+        mark_d[i]      = 1'b0;
+        high_half_d[i] = 1'b0;
       end
     end
   end
@@ -595,46 +595,46 @@ module lcr_lq
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      issued_q     <= '0;
-      inflight_q   <= '0;
-      waiting_q    <= '0;
-      ready_q      <= '0;
-      done_q       <= '0;
-      pa_valid_q   <= '0;
-      poisoned_q   <= '0;
-      faulted_q    <= '0;
-      mark_q       <= '0;
-      split_high_q <= '0;
-      pipe_q       <= '0;
-      reason_q     <= {LQ_DEPTH{RP_NONE}};
-      tag_q        <= '0;
-      src_q        <= '0;
-      head_q       <= '0;
-      free_q       <= LQ_CNT_W'(LQ_DEPTH);
+      valid_q     <= '0;
+      issued_q    <= '0;
+      inflight_q  <= '0;
+      waiting_q   <= '0;
+      ready_q     <= '0;
+      done_q      <= '0;
+      pa_valid_q  <= '0;
+      poisoned_q  <= '0;
+      faulted_q   <= '0;
+      mark_q      <= '0;
+      high_half_q <= '0;
+      pipe_q      <= '0;
+      reason_q    <= {LQ_DEPTH{RP_NONE}};
+      tag_q       <= '0;
+      src_q       <= '0;
+      head_q      <= '0;
+      free_q      <= LQ_CNT_W'(LQ_DEPTH);
       for (int k = 0; k < DISPATCH_W; k++) begin
         alloc_idx_q[k] <= lq_idx_t'(k);
       end
     end else begin
-      valid_q      <= valid_d;
-      issued_q     <= issued_d;
-      inflight_q   <= inflight_d;
-      waiting_q    <= waiting_d;
-      ready_q      <= ready_d;
-      done_q       <= done_d;
-      pa_valid_q   <= pa_valid_d;
-      poisoned_q   <= poisoned_d;
-      faulted_q    <= faulted_d;
-      mark_q       <= mark_d;
-      split_high_q <= split_high_d;
-      pipe_q       <= pipe_d;
-      reason_q     <= reason_d;
-      tag_q        <= tag_d;
-      src_q        <= src_d;
-      head_q       <= head_d;
-      head_rob_q   <= head_rob_d;
-      free_q       <= free_d;
-      alloc_idx_q  <= alloc_idx_d;
+      valid_q     <= valid_d;
+      issued_q    <= issued_d;
+      inflight_q  <= inflight_d;
+      waiting_q   <= waiting_d;
+      ready_q     <= ready_d;
+      done_q      <= done_d;
+      pa_valid_q  <= pa_valid_d;
+      poisoned_q  <= poisoned_d;
+      faulted_q   <= faulted_d;
+      mark_q      <= mark_d;
+      high_half_q <= high_half_d;
+      pipe_q      <= pipe_d;
+      reason_q    <= reason_d;
+      tag_q       <= tag_d;
+      src_q       <= src_d;
+      head_q      <= head_d;
+      head_rob_q  <= head_rob_d;
+      free_q      <= free_d;
+      alloc_idx_q <= alloc_idx_d;
     end
   end
 
@@ -690,7 +690,7 @@ module lcr_lq
       rd_va_o[p]         = va_view[rd_idx_i[p]];
       rd_pa_o[p]         = pa_view[rd_idx_i[p]];
       rd_pa_valid_o[p]   = pa_valid_view[rd_idx_i[p]];
-      rd_split_high_o[p] = split_high_view[rd_idx_i[p]];
+      rd_split_high_o[p] = high_half_view[rd_idx_i[p]];
     end
   end
 
