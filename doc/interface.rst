@@ -308,7 +308,8 @@ marked before cycle t, and that lies in the same 64-byte line and has completed 
 reported in cycle t. The granularity is the line, so two loads of different bytes of one line can be replayed
 without need. A marked load that waits for a replay is not a violator, because it reads again.
 
-Either half of a split load takes part with its own line.
+Either half of a split load takes part with its own line. A load with a poisoned base has no address and takes no
+part in either check.
 
 Vector stores
 ~~~~~~~~~~~~~

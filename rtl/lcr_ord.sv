@@ -176,19 +176,22 @@ module lcr_ord
   // A load completing in L3 finds the younger marked loads of its line that have taken data. The
   // search runs on registered state, and only the completion gates its result.
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
+  logic [LD_PIPES-1:0] older_translated;  // a load with a poisoned base completes with no address
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       lq_idx_t older_idx;
       rob_idx_t older_age;
       logic [LINE_ADDR_W-1:0] older_line;
-      older_idx  = ld_result_i[p].lq_idx;
-      older_age  = '0;
+      older_idx = ld_result_i[p].lq_idx;
+      older_age = '0;
       older_line = '0;
+      older_translated[p] = 1'b0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (older_idx == lq_idx_t'(i)) begin
-          older_age  = rob_age[i];
+          older_age = rob_age[i];
           older_line = pa_i[i][PA_W-1:LINE_OFF_W];
+          older_translated[p] = pa_valid_i[i];
         end
       end
       for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -208,7 +211,7 @@ module lcr_ord
     for (int p = 0; p < LD_PIPES; p++) begin
       logic found;
       {found, candidate_idx[p+1]} = oldest(load_violator[p], head_i);
-      candidate_valid[p+1] = found && ld_result_i[p].valid &&
+      candidate_valid[p+1] = found && older_translated[p] && ld_result_i[p].valid &&
           (ld_result_i[p].outcome == LD_DONE ||
            (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
     end
