@@ -355,7 +355,7 @@ module lcr_ldpipe
 
   // LQ address write
   // A crossing load that waits for the head records its VA too, because its split replays start from it.
-  assign lq_addr_wr_valid_o = l1_valid_q && !l1_q.poison && !l1_kill;
+  assign lq_addr_wr_valid_o = (l1_access || (l1_valid_q && !l1_q.poison && l1_q.line_cross)) && !l1_kill;
   assign lq_addr_wr_idx_o = l1_q.lq_idx;
   assign lq_addr_wr_va_o = l1_q.load_va;
   assign lq_addr_wr_pa_o = l1_pa;
