@@ -292,9 +292,9 @@ left with a value that an older store of this hart should have replaced.
 
 Two searches in one cycle (the store pipe and a vector store group), or several violators of one search, give one
 report for the oldest violator. The younger ones are killed by the flush that follows. A violation and a flush in
-the same cycle are both acted on. A violator that the flush kills is dropped, and the oldest surviving violator is
-reported. A store in S2 that the flush kills is still checked, which is harmless because every violator is younger
-and is killed as well.
+the same cycle are both acted on. A flush that kills the oldest violator kills every younger one too, and a report
+that still appears for it is ignored as above. A store in S2 that the flush kills is still checked, which is
+harmless because every violator is younger and is killed as well.
 
 Load-load order
 ~~~~~~~~~~~~~~~
@@ -408,7 +408,7 @@ bytes span two lines (page-crossing accesses included) is split into two halves:
 Each half translates, checks PMP and PMA on its own bytes, searches the SQ and the CSB, reads the cache, replays
 and faults on its own. A split load runs its halves only while it is the ROB head, low half first. Its passes
 before then replay, with no translation and no fault. The halves of a page-crossing access can therefore see different pages, permissions and
-regions. An LR, SC or AMO that is misaligned at all, split or not, faults with address-misaligned (cause 4 for LR,
+regions. An LR, SC or AMO that is misaligned faults with address-misaligned (cause 4 for LR,
 6 otherwise, tval = VA) and is never split. A split access with either half in an I/O region faults with an access
 fault in that half.
 
