@@ -405,11 +405,11 @@ bytes span two lines (page-crossing accesses included) is split into two halves:
 - the low half holds the bytes from the VA up to the end of its line,
 - the high half holds the rest, starting at the next line boundary, whose VA is the low VA rounded up to 64.
 
-Each half translates, checks PMP and PMA on its own bytes, searches the SQ and the CSB, reads the cache, replays
-and faults on its own. A split load runs its halves only while it is the ROB head, low half first. Its passes
-before then replay, with no translation and no fault. The halves of a page-crossing access can therefore see different pages, permissions and
-regions. An LR, SC or AMO that is misaligned faults with address-misaligned (cause 4 for LR,
-6 otherwise, tval = VA) and is never split. A split access with either half in an I/O region faults with an access
+Each half translates, checks PMP and PMA on its own bytes, searches the SQ and the CSB, reads the cache, replays and
+faults on its own. A split load runs its halves only while it is the ROB head, low half first. Its passes before then
+replay, with no translation and no fault. The halves of a page-crossing access can therefore see different pages,
+permissions and regions. An LR, SC or AMO that is misaligned faults with address-misaligned (cause 4 for LR, 6
+otherwise, tval = VA) and is never split. A split access with either half in an I/O region faults with an access
 fault in that half.
 
 A split load writes back once, when its low half faults or when its high half completes or faults. Its value merges
