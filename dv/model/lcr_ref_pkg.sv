@@ -38,6 +38,7 @@ package lcr_ref_pkg;
     bit rl;
     int data_src = -1;  // store data is this op's result plus data_add, -1 for data
     longint unsigned data_add;
+    int data_delay = 0;  // further cycles until the store data is ready
 
     function longint unsigned va();
       return base + {{52{imm[11]}}, imm};
@@ -70,6 +71,7 @@ package lcr_ref_pkg;
       other.rl = rl;
       other.data_src = data_src;
       other.data_add = data_add;
+      other.data_delay = data_delay;
       return other;
     endfunction
 
@@ -191,14 +193,22 @@ package lcr_ref_pkg;
     bit io;
     longint unsigned value;  // loads, extended
     bit [7:0] shared_mask;  // load bytes that other harts write, checked by write order
+    int split_at;  // bytes in the first half of a line-crossing access, 0 when not split
+    longint unsigned pa_high;  // PA of the second half
   } ref_result_t;
+
+  function automatic longint unsigned byte_pa(ref_result_t result, int b);
+    if (result.split_at == 0 || b < result.split_at) return result.pa + b;
+    return result.pa_high + (b - result.split_at);
+  endfunction
 
   class ref_model;
     ref_mem mem;
     ref_pages pages;
     lcr_csr_t csr;
     lcr_pma_region_t pma[PMA_NUM];
-    bit line_cross_traps = 1;  // line-crossing accesses raise address-misaligned today
+    bit poisoned[longint unsigned];  // bytes last written by a store with poisoned data
+    bit io_denied[longint unsigned];  // device bytes whose uncached access the L2 denies
 
     // Bytes written by other harts keep a write log, and loads of them are checked by order
     bit shared[longint unsigned];
@@ -290,6 +300,29 @@ package lcr_ref_pkg;
       return CAUSE_NONE;
     endfunction
 
+    // Translation, PMP and PMA of the bytes of one access or of one half of a split access
+    function lcr_cause_e check_part(longint unsigned va, int bytes, lcr_acc_e acc,
+                                    output longint unsigned pa, output bit io);
+      lcr_cause_e access_fault = (acc == ACC_LOAD) ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
+      lcr_pma_region_t region;
+      lcr_pma_region_t region_last;
+      lcr_cause_e cause = translate(va, acc, pa);
+      io = 0;
+      if (cause != CAUSE_NONE) return cause;
+      if (!pmp_allows(
+              pa, bytes, acc, data_priv(csr)
+          ) || !pma_lookup(
+              pa, region
+          ) || !pma_lookup(
+              pa + bytes - 1, region_last
+          ) || region != region_last || (acc == ACC_LOAD && !region.readable) ||
+              (acc == ACC_STORE && !region.writable))
+        return access_fault;
+      io = region.io;
+      if (io && io_denied.exists(pa)) return access_fault;
+      return CAUSE_NONE;
+    endfunction
+
     // Outcome of a load or store executed now, without side effects
     function ref_result_t evaluate(ref_op op);
       ref_result_t result;
@@ -297,8 +330,6 @@ package lcr_ref_pkg;
       lcr_cause_e access_fault = (acc == ACC_LOAD) ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
       longint unsigned va = op.va();
       int bytes = op.bytes();
-      lcr_pma_region_t region;
-      lcr_pma_region_t region_last;
       lcr_cause_e cause;
       result.fault = 0;
       result.cause = CAUSE_NONE;
@@ -307,20 +338,27 @@ package lcr_ref_pkg;
       result.value = 0;
       result.shared_mask = 0;
       result.tval = va;
+      result.split_at = 0;
+      result.pa_high = 0;
       if (op.is_atomic()) return evaluate_atomic(op);
       if (op.kind != K_LOAD && op.kind != K_STORE) return result;
 
-      if (line_cross_traps && (va[5:0] + bytes > 64)) begin
-        result.fault = 1;
-        result.cause = (acc == ACC_LOAD) ? CAUSE_LD_MISALIGNED : CAUSE_ST_MISALIGNED;
-        return result;
-      end
-
-      cause = translate(va, acc, result.pa);
-      if (cause == CAUSE_NONE && ((va + bytes - 1) >> 12) != (va >> 12)) begin
-        longint unsigned pa_last;
-        cause = translate(va + bytes - 1, acc, pa_last);
-        if (cause != CAUSE_NONE) result.tval = va + bytes - 1;
+      if (va[5:0] + bytes > 64) begin
+        // Two halves, each translated and checked alone. A half in an I/O region faults, and the
+        // low half's fault wins.
+        int low_bytes = 64 - va[5:0];
+        bit io_high;
+        result.split_at = low_bytes;
+        cause = check_part(va, low_bytes, acc, result.pa, result.io);
+        if (cause == CAUSE_NONE && result.io) cause = access_fault;
+        if (cause == CAUSE_NONE) begin
+          cause = check_part(va + low_bytes, bytes - low_bytes, acc, result.pa_high, io_high);
+          if (cause == CAUSE_NONE && io_high) cause = access_fault;
+          if (cause != CAUSE_NONE) result.tval = va + low_bytes;
+        end
+      end else begin
+        cause = check_part(va, bytes, acc, result.pa, result.io);
+        if (cause == CAUSE_NONE && result.io && (va & (bytes - 1)) != 0) cause = access_fault;
       end
       if (cause != CAUSE_NONE) begin
         result.fault = 1;
@@ -328,30 +366,11 @@ package lcr_ref_pkg;
         return result;
       end
 
-      if (!pmp_allows(
-              result.pa, bytes, acc, data_priv(csr)
-          ) || !pma_lookup(
-              result.pa, region
-          ) || !pma_lookup(
-              result.pa + bytes - 1, region_last
-          ) || region != region_last || (acc == ACC_LOAD && !region.readable) ||
-              (acc == ACC_STORE && !region.writable)) begin
-        result.fault = 1;
-        result.cause = access_fault;
-        return result;
-      end
-      result.io = region.io;
-      if (region.io && (va & (bytes - 1)) != 0) begin
-        result.fault = 1;
-        result.cause = access_fault;
-        return result;
-      end
-
       if (op.kind == K_LOAD) begin
         longint unsigned raw = 0;
         for (int b = 0; b < bytes; b++) begin
-          raw[8*b+:8] = mem.read(result.pa + b);
-          if (shared.exists(result.pa + b)) result.shared_mask[b] = 1;
+          raw[8*b+:8] = mem.read(byte_pa(result, b));
+          if (shared.exists(byte_pa(result, b))) result.shared_mask[b] = 1;
         end
         result.value = extend(raw, op.size, op.zero_ext);
       end
@@ -367,10 +386,15 @@ package lcr_ref_pkg;
       endcase
     endfunction
 
-    // Commit a store in program order
-    function void apply(ref_op op, ref_result_t result);
+    // Commit a store in program order. Bytes written with poisoned data stay poisoned until a
+    // clean store writes them.
+    function void apply(ref_op op, ref_result_t result, bit poison = 0);
       if (op.kind != K_STORE || result.fault) return;
-      for (int b = 0; b < op.bytes(); b++) own_write(result.pa + b, op.data[8*b+:8]);
+      for (int b = 0; b < op.bytes(); b++) begin
+        own_write(byte_pa(result, b), op.data[8*b+:8]);
+        if (poison) poisoned[byte_pa(result, b)] = 1;
+        else poisoned.delete(byte_pa(result, b));
+      end
     endfunction
 
     // ATOMICS

@@ -83,6 +83,8 @@ module lsu_rob
     bit sta_issued;
     bit std_issued;
     longint unsigned issue_edge;
+    longint unsigned sta_issue_edge;
+    longint unsigned st_done_edge;
     bit wb_done;
     bit wb_fault;
     bit wb_poison;
@@ -131,6 +133,12 @@ module lsu_rob
   rob_idx_t ordrep_idx;
   longint unsigned ordrep_edge;
 
+  // Directed flush for tests: once the wakeup of one op is sampled, flush from another
+  ref_op hook_wakeup_op;
+  ref_op hook_flush_op;
+  bit hook_fire;
+  longint unsigned hook_flushes;
+
   // Offered dispatch group, held until accepted
   bit group_valid;
   lcr_disp_t [DISPATCH_W-1:0] group_disp;
@@ -158,6 +166,7 @@ module lsu_rob
   longint unsigned traps;
   longint unsigned flushes;
   longint unsigned ordreps;
+  longint unsigned ordrep_flushes;
   longint unsigned last_commit_edge;
   longint unsigned load_values[int];  // committed load values by program_ops position
 
@@ -235,7 +244,8 @@ module lsu_rob
     if (std_offer != null && std_offer.killed) std_offer = null;
     if (on_wrong_path && !older(wrong_path_start, idx)) on_wrong_path = 0;
     group_valid = 0;
-    ordrep_pending = 0;
+    // A flush of younger ops leaves an ordering replay of an older load pending.
+    if (ordrep_pending && !older(ordrep_idx, idx)) ordrep_pending = 0;
     flushes++;
   endfunction
 
@@ -244,6 +254,30 @@ module lsu_rob
     longint unsigned a_lo = a.va();
     longint unsigned b_lo = b.va();
     return a_lo < b_lo + b.bytes() && b_lo < a_lo + a.bytes();
+  endfunction
+
+  // A store-load report names a load whose first issue came at least three cycles before the
+  // completion of an older store to one of its lines. A load-load report comes with the writeback of
+  // an older load of one of its lines.
+  function automatic bit lines_meet(ref_op a, ref_op b);
+    longint unsigned a_first = a.va() >> 6;
+    longint unsigned a_last = (a.va() + a.bytes() - 1) >> 6;
+    longint unsigned b_first = b.va() >> 6;
+    longint unsigned b_last = (b.va() + b.bytes() - 1) >> 6;
+    return a_first <= b_last && b_first <= a_last;
+  endfunction
+
+  function automatic bit ordrep_explained(rob_idx_t idx);
+    for (rob_idx_t i = head; i != idx; i++) begin
+      rob_entry entry = rob[i];
+      if (entry == null || entry.killed || !lines_meet(entry.op, rob[idx].op)) continue;
+      if (entry.op.kind == K_STORE && entry.sta_issued &&
+          (!entry.st_done || entry.st_done_edge >= rob[idx].issue_edge + 3))
+        return 1;
+      for (int p = 0; p < LD_PIPES; p++)
+      if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic bit load_may_issue(rob_idx_t idx);
@@ -269,9 +303,8 @@ module lsu_rob
         end
         2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
         default:
-        if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued || !data_ready(
-                entry
-            ))
+        if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued ||
+            !data_ready(entry) || entry.ready_edge + entry.op.data_delay > cycle)
           continue;
       endcase
       candidates.push_back(entry);
@@ -456,11 +489,19 @@ module lsu_rob
   endfunction
 
   // COMMIT CHECKS
+  function automatic bit poisoned_bytes(ref_result_t expected, int bytes, bit high);
+    int first = high ? expected.split_at : 0;
+    int last = (expected.split_at == 0 || high) ? bytes : expected.split_at;
+    for (int b = first; b < last; b++) if (model.poisoned.exists(byte_pa(expected, b))) return 1;
+    return 0;
+  endfunction
+
   function automatic void check_load(rob_entry entry);
     ref_result_t expected = model.evaluate(entry.op);
     int bytes = entry.op.bytes();
     longint unsigned raw = entry.wb_data;
     string why;
+    bit any_poisoned = 0;
     if (expected.fault) begin
       fail($sformatf(
            "%s committed, expected trap cause %0d tval %h",
@@ -470,10 +511,13 @@ module lsu_rob
            ));
       return;
     end
+    // Bytes that a committed store wrote with poisoned data can only be read with an exception.
+    for (int b = 0; b < bytes; b++) any_poisoned |= model.poisoned.exists(byte_pa(expected, b));
+    check(!any_poisoned, $sformatf("%s committed over poisoned store bytes", entry.op.text()));
     check(!entry.wb_poison, $sformatf("%s committed with poison", entry.op.text()));
     for (int b = 0; b < bytes; b++) begin
       if (expected.shared_mask[b]) begin
-        check(model.check_shared(expected.pa + b, raw[8*b+:8], why), $sformatf(
+        check(model.check_shared(byte_pa(expected, b), raw[8*b+:8], why), $sformatf(
               "%s: %s", entry.op.text(), why));
       end else begin
         check(raw[8*b+:8] == expected.value[8*b+:8], $sformatf(
@@ -496,7 +540,7 @@ module lsu_rob
       return;
     end
     checks++;
-    model.apply(entry.op, expected);
+    model.apply(entry.op, expected, entry.poison_data);
     if (!expected.io) pending_lines[expected.pa>>6] = cycle;
   endfunction
 
@@ -542,6 +586,7 @@ module lsu_rob
     end
     if (sta_valid_o && sta_ready_i && sta_offer != null) begin
       sta_offer.sta_issued = 1;
+      sta_offer.sta_issue_edge = cycle;
       sta_offer = null;
     end
     if (std_valid_o && std_ready_i && std_offer != null) begin
@@ -649,6 +694,10 @@ module lsu_rob
         wakeups++;
         if (state >= 0) begin
           wake_queue[p].push_back('{cycle, idx, rob[idx].inst});
+          if (state == 1 && hook_wakeup_op != null && rob[idx].op == hook_wakeup_op) begin
+            hook_fire = 1;
+            hook_wakeup_op = null;
+          end
           if (state == 1)
             check(rob[idx].op.kind == K_LOAD && rob[idx].ld_issued, $sformatf(
                   "wakeup of ROB %0d, not an issued load", idx));
@@ -669,7 +718,8 @@ module lsu_rob
             check(!entry.st_done, $sformatf("second store done for %s", entry.op.text()));
             check(entry.sta_issued && (entry.std_issued || st_done_i[port].fault), $sformatf(
                   "store done for %s before its address and data issued", entry.op.text()));
-            entry.st_done  = 1;
+            entry.st_done = 1;
+            entry.st_done_edge = cycle;
             entry.st_fault = st_done_i[port].fault;
           end
         end
@@ -708,6 +758,15 @@ module lsu_rob
     if (ordrep_valid_i) begin
       int state = entry_state(ordrep_rob_idx_i, "ordering replay");
       ordreps++;
+      if (state == 1) begin
+        check(rob[ordrep_rob_idx_i].op.kind == K_LOAD && rob[ordrep_rob_idx_i].ld_issued, $sformatf(
+              "ordering replay of ROB %0d, not an issued load", ordrep_rob_idx_i));
+        check(ordrep_explained(ordrep_rob_idx_i), $sformatf(
+              "ordering replay of %s, issued at cycle %0d, with no older store address or load writeback of its lines that explains it",
+              rob[ordrep_rob_idx_i].op.text(),
+              rob[ordrep_rob_idx_i].issue_edge
+              ));
+      end
       if (state == 1 && (!ordrep_pending || older(ordrep_rob_idx_i, ordrep_idx))) begin
         ordrep_pending = 1;
         ordrep_idx = ordrep_rob_idx_i;
@@ -742,12 +801,26 @@ module lsu_rob
         head_fault_i.rob_idx == head && trap_wait_done()) begin
       rob_entry entry = rob[head];
       ref_result_t expected = expected_of(entry);
+      // A load faults with hardware error on an uncorrectable word or on poisoned store bytes, with
+      // tval at the first byte of the half that found it.
+      bit low_ue = ue_lines.exists(
+          expected.pa >> 6
+      ) || poisoned_bytes(
+          expected, entry.op.bytes(), 0
+      );
+      bit high_ue = expected.split_at != 0 && (ue_lines.exists(
+          expected.pa_high >> 6
+      ) || poisoned_bytes(
+          expected, entry.op.bytes(), 1
+      ));
+      longint unsigned boundary = entry.op.va() + expected.split_at;
       if (entry.vec != null) vec_trap(entry);
-      else if (!expected.fault && head_fault_i.cause == CAUSE_HW_ERROR && ue_lines.exists(
-              expected.pa >> 6
-          ))
+      else if (!expected.fault && head_fault_i.cause == CAUSE_HW_ERROR && (low_ue || high_ue))
         check(
-            head_fault_i.tval == (entry.op.is_atomic() ? 0 : entry.op.va()), $sformatf(
+            entry.op.is_atomic() ? head_fault_i.tval == 0 :
+                ((low_ue && head_fault_i.tval == entry.op.va()) ||
+                 (high_ue && head_fault_i.tval == boundary)),
+            $sformatf(
             "%s trapped on an uncorrectable error with tval %h", entry.op.text(), head_fault_i.tval
             ));
       else if (!expected.fault)
@@ -811,6 +884,8 @@ module lsu_rob
       rob_entry entry = rob[idx];
       bit take = 0;
       if (entry == null || entry.killed || entry.wrong_path) break;
+      // A load named by an ordering replay is refetched, never committed.
+      if (ordrep_pending && idx == ordrep_idx) break;
       case (entry.op.kind)
         K_NOP: take = 1;
         K_LOAD: take = entry.wb_done && !entry.wb_fault && lq_count < COMMIT_LQ_W;
@@ -877,9 +952,22 @@ module lsu_rob
       if (rob[ordrep_idx] != null && !rob[ordrep_idx].killed &&
           rob_idx_t'(ordrep_idx - head) < rob_idx_t'(tail - head)) begin
         kill_from(ordrep_idx);
+        ordrep_flushes++;
         flush = 1;
         flush_idx = ordrep_idx;
         return;
+      end
+    end
+    if (hook_fire) begin
+      hook_fire = 0;
+      for (rob_idx_t i = head; i != tail; i++) begin
+        if (rob[i] != null && !rob[i].killed && rob[i].op == hook_flush_op) begin
+          kill_from(i);
+          hook_flushes++;
+          flush = 1;
+          flush_idx = i;
+          return;
+        end
       end
     end
     if (flush_real_pct > 0 && live_count() > 1 && chance(flush_real_pct)) begin
@@ -1020,6 +1108,7 @@ module lsu_rob
       lq_live = 0;
       on_wrong_path = 0;
       ordrep_pending = 0;
+      hook_fire = 0;
       group_valid = 0;
       for (int p = 0; p < LD_PIPES; p++) begin
         ld_offer[p] = null;

@@ -28,7 +28,7 @@ package lsu_tb_pkg;
   endfunction
 
   // KNOBS
-  bit hold_loads_for_stores = 1;  // a load issues only after older overlapping store addresses
+  bit hold_loads_for_stores = 0;  // a load issues only after older overlapping store addresses
   int issue_gap_pct = 20;  // chance that a port idles in a cycle
   int issue_delay_max = 12;  // operand delay after dispatch
   int mispredict_pct = 0;  // chance per dispatch group to start a wrong path
