@@ -39,6 +39,7 @@ module lsu_l2
     logic [SOURCE_W-1:0] source;
     longint unsigned line;  // byte address for uncached responses
     logic [63:0] data;
+    bit denied;
   } response_t;
 
   typedef struct {
@@ -97,6 +98,8 @@ module lsu_l2
 
   // Statistics
   int unsigned grants;
+  int unsigned puts;
+  bit put_corrupt[longint unsigned];  // corrupt flag of the last put of each device byte
   int unsigned probes;
   int unsigned releases;
   int unsigned injected;
@@ -124,6 +127,7 @@ module lsu_l2
     payload.beat = beat;
     if (response.op == GNT_DATA || response.op == GNT_PUTACK) begin
       payload.data[63:0] = response.data;
+      payload.denied = response.denied;
       return payload;
     end
     payload.sink = SINK_W'(next_sink);
@@ -347,6 +351,7 @@ module lsu_l2
     response.line   = line;
     response.source = acquire.source;
     response.data   = 0;
+    response.denied = 0;
     case (acquire.op)
       ACQ_S, ACQ_M: begin
         check(acquire.source < MSHR_NUM, $sformatf("acquire with source %0d", acquire.source));
@@ -371,18 +376,23 @@ module lsu_l2
       end
       ACQ_GET: begin
         check(acquire.source == SOURCE_UNCACHED, "uncached get with a cached source");
-        response.op   = GNT_DATA;
+        response.op = GNT_DATA;
         response.line = acquire.addr;
+        response.denied = model.io_denied.exists(acquire.addr);
         for (int b = 0; b < (1 << acquire.size); b++)
         response.data[8*b+:8] = l2_mem.read(acquire.addr + b);
         response.due = cycle + urange(4, 20);
       end
       default: begin
         check(acquire.source == SOURCE_UNCACHED, "uncached put with a cached source");
-        response.op   = GNT_PUTACK;
+        response.op = GNT_PUTACK;
         response.line = acquire.addr;
-        for (int b = 0; b < (1 << acquire.size); b++)
-        l2_mem.write(acquire.addr + b, acquire.data[8*b+:8]);
+        response.denied = model.io_denied.exists(acquire.addr);
+        puts++;
+        for (int b = 0; b < (1 << acquire.size); b++) put_corrupt[acquire.addr+b] = acquire.corrupt;
+        if (!response.denied)
+          for (int b = 0; b < (1 << acquire.size); b++)
+          l2_mem.write(acquire.addr + b, acquire.data[8*b+:8]);
         response.due = cycle + urange(4, 20);
       end
     endcase
