@@ -11,5 +11,6 @@ dv/tb/lsu_l2.sv
 dv/tb/lsu_vrf.sv
 dv/tb/lsu_apb.sv
 dv/tb/lsu_cover.sv
+dv/tb/lsu_order_tap.sv
 dv/tb/tb_lsu.sv
 dv/perf/lsu_perf_probe.sv

@@ -689,11 +689,14 @@ module tb_lsu;
     probe_pct = 0;
     void'(fence(4'b0011, 4'b0011));
     wait_idle("draining");
-    foreach (dir[line]) probe_queue.push_back('{line, PRB_TO_I, 0});
     start = cycle;
-    while ((dir.size() > 0 || u_l2.probe_sent.size() > 0 || probe_queue.size() > 0 ||
-            u_l2.probe_waiting.size() > 0) && cycle - start < STALL_CYCLES)
+    // The miss of a killed load still completes its fill, so a line can arrive after the fence.
+    while ((dir.size() > 0 || acquire_open.size() > 0 || u_l2.probe_sent.size() > 0 ||
+            probe_queue.size() > 0 || u_l2.probe_waiting.size() > 0) && cycle - start < STALL_CYCLES)
+    begin
+      foreach (dir[line]) if (!probe_pending(line)) probe_queue.push_back('{line, PRB_TO_I, 0});
       @(posedge clk);
+    end
     check(dir.size() == 0, $sformatf("%0d lines still held after probes to I", dir.size()));
     foreach (ref_memory.bytes[pa]) addresses[pa] = 1;
     foreach (l2_mem.bytes[pa]) addresses[pa] = 1;
@@ -970,8 +973,8 @@ module tb_lsu;
       void'(load(FAULT_VA + 'h8000, 8));  // walker page fault
       void'(load(64'h0000_8000_0000_0000, 8));  // not canonical
       void'(load(IO_VA + 3, 4));  // misaligned device access
-      void'(load(DATA_VA + 60, 8));  // crosses a line
-      void'(store(DATA_VA + 'h1ffe, 4, 4));  // crosses a page
+      void'(load(DATA_VA + 60, 8));  // crosses a line, split
+      void'(store(DATA_VA + 'h1ffe, 4, 4));  // crosses a page, split
       // A faulting load and younger ops on its poisoned result
       void'(load(FAULT_VA + 16, 8, 0, 1));
       begin
@@ -1134,6 +1137,7 @@ module tb_lsu;
   `include "tb_lsu_errlog.svh"
   `include "tb_lsu_amo.svh"
   `include "tb_lsu_vec.svh"
+  `include "tb_lsu_order.svh"
 
   // MAIN
   initial begin
@@ -1150,7 +1154,7 @@ module tb_lsu;
     test_name = name;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400_000;
     random_init = $test$plusargs("random_init");
-    if ($test$plusargs("no_load_hold")) hold_loads_for_stores = 0;
+    if ($test$plusargs("load_hold")) hold_loads_for_stores = 1;
     if ($test$plusargs("no_drain_check")) check_drain = 0;
     if ($value$plusargs("grant_latency=%d", seed)) grant_latency = seed;
     if ($value$plusargs("fill_errors=%d", seed)) fill_error_forced = seed;
@@ -1197,6 +1201,18 @@ module tb_lsu;
       "vec_corner": test_vec_corner();
       "vec_random": test_vec_random();
       "vec_throughput": test_vec_throughput();
+      "order_random": test_order_random(3000);
+      "load_load": test_load_load(400);
+      "ll_probe": test_ll_probe(48);
+      "replay_bank": test_replay("bank");
+      "replay_mshr": test_replay("mshr");
+      "replay_tlb": test_replay("tlb");
+      "replay_store": test_replay("store");
+      "split": test_split();
+      "split_corner": test_split_corner(6);
+      "flush_fill": test_flush_fill(48);
+      "store_poison": test_store_poison(12);
+      "io_store": test_io_store(8);
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();
