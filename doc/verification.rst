@@ -26,11 +26,11 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        random. Commits up to four loads and two SQ operations a cycle in order, traps on the head fault report by
        flushing from the head and continuing with the next instruction, injects wrong-path operations and
        flushes them, flushes real operations at random and dispatches them again, answers ordering replays with
-       a flush, grants non-speculative requests and sends SFENCE.VMA at the head. When it commits SFENCE.VMA or
-       FENCE.I it flushes from the next ROB index in the same cycle and dispatches the younger ops again. No
-       group is taken in the cycle after a flush, and ``disp_ready_o`` must be low then. It predicts every LQ
-       and SQ index and checks the wakeup, cancel and writeback protocol, the store and operation completions
-       and the head fault report.
+       a flush from the oldest named load (never committing that load), grants non-speculative requests and sends
+       SFENCE.VMA at the head. When it commits SFENCE.VMA or FENCE.I it flushes from the next ROB index in the
+       same cycle and dispatches the younger ops again. No group is taken in the cycle after a flush, and
+       ``disp_ready_o`` must be low then. It predicts every LQ and SQ index and checks the wakeup, cancel and
+       writeback protocol, the store and operation completions and the head fault report.
        Grants come 0 to 6 cycles after the request unless a test widens this. Atomics are dispatched with
        ``amo``, ``aq`` and ``rl``, issue their address with ``imm`` zero and their operand on the store-data
        port. A store or SC can take its data from an older load or atomic (its result plus a constant), and an
@@ -135,16 +135,26 @@ takes the load causes. The AMO functions are computed from the A extension, in 3
 compares for MIN and MAX, and every result is sign-extended from a word. The model keeps one reservation (address
 and size of the last committed LR), and every SC clears it.
 
-A line-crossing access raises address-misaligned with tval set to the access address, ahead of translation. This
-is the unit's behavior today and a known limitation, since the architecture splits such accesses.
+An access whose bytes span two lines is split as the interface specification states: each half is translated and
+checked on its own, the low half's fault wins, and tval is the first byte of the faulting half. A half in a device
+region is an access fault.
+
+The model also keeps the bytes last written by a committed store with poisoned data, and the PA bytes of device
+accesses that the L2 model denies.
 
 Checks at commit
 ~~~~~~~~~~~~~~~~
 
 - A committed load returns the model's value in every byte, extended as its size and ``zero_ext`` ask, with poison
   clear. A committed store or load must not be one that the model faults.
-- A trap must be one that the model raises, with the same cause and tval. On a line that had an injected
-  uncorrectable error, a hardware error with tval set to the access address is also accepted.
+- A trap must be one that the model raises, with the same cause and tval. A hardware error is also accepted for a
+  load of a line that had an injected uncorrectable error, or of bytes that a committed store wrote with poisoned
+  data, with tval set to the access address, or to the line boundary when only the high half of a split load holds
+  such bytes.
+- A load must not commit over bytes that a committed store wrote with poisoned data.
+- An ordering replay must name a live load that has issued. A store-load report needs an older store to one of
+  the load's lines whose ``st_done`` came three or more cycles after the load first issued, or has not come yet.
+  A load-load report needs the writeback of an older load of one of its lines in the same cycle.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
 - An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
   reports once on ``op_done`` at the head, after its operands and, unless it faulted, after older stores have
@@ -181,8 +191,9 @@ that the model or the L2 model has touched is compared. Lines that came back mar
 Ordering checks
 ~~~~~~~~~~~~~~~
 
-- Until store-load violation detection is built, the ROB model holds a load until every older store that
-  overlaps it has issued its address. This switch is on by default and ``+no_load_hold`` turns it off.
+- Loads issue ahead of older store addresses, aliased or not, so store-load violations occur in every random run and
+  are answered by flushes. ``+load_hold`` makes the ROB model hold a load until every older store that overlaps
+  it has issued its address, which no listed test uses.
 - When a fence with predecessor W, FENCE.TSO, FENCE.I or SFENCE.VMA completes, every line written by an older
   committed store must be held by this L1 in E or M with no acquire open, or have left the L1 since that store
   committed. A store that still waits in the SQ or the CSB shows up as a missing ``ACQ_M``.
@@ -362,6 +373,51 @@ Tests
        another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
        refetched load of its bytes are checked by the model. The test fails unless an ordering replay came within
        8 cycles of the probe in some round.
+   * - ``top_order_random``
+     - The random traffic with loads issued ahead of older store addresses. Four in ten items are a store whose
+       address issues 6 to 30 cycles after dispatch, on ten hot lines, followed by one to three loads of its bytes
+       that issue at once. Values at commit, final memory, and at least one violation answered by a flush.
+   * - ``top_load_load``
+     - 400 pairs of loads of one word of a line that other harts write, the younger issued first and the older 20
+       to 80 cycles after dispatch, among random traffic. Probes to I with other-hart writes go to those lines
+       only. The load-load invariant is checked at each commit. The test counts the pairs whose younger load read
+       first and saw a different value, and fails if there is none.
+   * - ``top_ll_probe``
+     - DR-04. 48 rounds of a held line and a pair of loads of one shared word. A probe to I with other-hart writes
+       is queued 0 to 7 cycles after the younger load issues, so its handshake falls in L1, L2 or L3 of that load.
+       The older load issues 60 cycles later and misses. Each stage must be hit, and the reordering must occur.
+   * - ``top_split``
+     - Line- and page-crossing loads and stores of 2, 4 and 8 bytes, one page pair with its frames far apart. Page
+       pairs where the low half is unmapped, the high half is unmapped, read-only, denied by PMP, in the device
+       region or in no PMA region, the low half is in the device region, or both halves fault. A store crossing a
+       line with loads of each half, of both, of one byte of each and partial overlaps of either half. A crossing
+       load with a double-bit error or a corrupt beat in the word of either half (trap), and one whose high half
+       or low half forwards poisoned store data (trap). Twelve crossing stores whose high half another hart polls
+       through probes to S, which must find the low half written once it sees the high half.
+   * - ``top_split_corner``
+     - The corner case of the requirements, as the interface specification settles it. Line X is filled with a
+       double-bit error in word 7 and line Y is probed away. ``sd`` at X+60 with a younger ``ld`` of the same bytes
+       must forward both halves, commit unpoisoned, acquire nothing and log no error. A ``lw`` at X+58 must trap.
+       After a fence, a load of word 7 of X must trap and a load of Y must return the high half of the store.
+   * - ``top_replay_bank``, ``top_replay_mshr``, ``top_replay_tlb``, ``top_replay_store``
+     - One replay cause each, counted from the reason of the L3 result: pairs of loads to two rows of one sub-bank
+       issued in one cycle, 24 misses against a 200-cycle grant latency, ten loads to pages out of the DTLB after
+       SFENCE.VMA (DTLB miss and walk-full), and loads partly covered by stores or covered by a store whose data
+       comes 40 cycles after its address. Each fails if its replay never happened. Values and final memory.
+   * - ``top_flush_fill``
+     - The corner case of a mispredict flush meeting a faulting load's fault write and an MSHR fill. In M-mode, a
+       missing load M and a younger load F of an address without a PMA region. F is released 0 to 11 cycles after
+       M's grant starts, and the ROB flushes from M when it samples F's wakeup, so the flush applies in F's L3.
+       The cover point below must fire. M's line must be acquired once and F must trap after its refetch.
+   * - ``top_store_poison``
+     - A store with poisoned data and clean stores beside it, in one word and the next, wait in the CSB behind a
+       300-cycle grant while loads read the clean bytes and a never-written byte of the same word. The loads must
+       be clean, loads of the poisoned bytes must trap with hardware error, and the line must come back to the L2
+       marked corrupt.
+   * - ``top_io_store``
+     - Uncached stores and loads at the ROB head where the L2 model denies some puts and gets. A denied put must
+       trap with a store access fault and tval at its address, a denied get with a load access fault. The put of a
+       store with poisoned data must carry ``corrupt``, and the other puts must not.
 
 
 Vector tests
@@ -438,6 +494,10 @@ These are SVA cover properties in ``lsu_cover`` on the LSU ports.
 - Resets: a writeback while ``presetn_i`` is low.
 - Atomics (in ``tb_lsu_amo.svh``): an atomic done, an atomic faulted, a flush while a non-speculative request
   waits, and a probe taken while one waits.
+
+``flush_meets_fill_and_fault`` in ``tb_lsu`` reads the flush and wake inputs of ``lcr_lq`` through a module bound
+to it (``lsu_lq_tap``). It fires in a cycle where the LQ applies a flush, an MSHR fill wakes its loads, and the load
+that the flush kills is in L3 (its wakeup two cycles earlier). ``top_flush_fill`` also counts these cycles.
 
 Further top-level runs
 ----------------------
@@ -518,12 +578,11 @@ Not yet covered
   the ports.
 - The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
   the CSB. The litmus rounds and final memory cover that case only in part.
-- Line-crossing accesses are expected to trap, so the split path is not tested.
 - A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have
   no directed sequence. The LR hold is measured in ``top_amo_lrsc``.
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
-- Correctable-error latency and the DR-04 scenario have no test yet.
+- Correctable-error latency has no test yet.
 - Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
   load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a
   double-bit error in one tag copy while the line is dirty, with a wrong-path load of another line of the set).
