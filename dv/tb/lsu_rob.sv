@@ -274,6 +274,8 @@ module lsu_rob
       if (entry.op.kind == K_STORE && entry.sta_issued &&
           (!entry.st_done || entry.st_done_edge >= rob[idx].issue_edge + 3))
         return 1;
+      // An SC or AMO completes on op_done instead, so any one whose address issued is accepted.
+      if (entry.op.kind inside {K_SC, K_AMO} && entry.sta_issued) return 1;
       for (int p = 0; p < LD_PIPES; p++)
       if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
     end
