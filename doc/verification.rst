@@ -566,7 +566,6 @@ Not yet covered
 - The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
   rounds also read x through the other hart. In the SC form the flag is polled only after the SC committed,
   because a probe of the flag line would clear the reservation.
-- ``top_amo_sc_ordrep`` needs the ordering check. Until it exists no ordering replay comes and the test fails.
 - Spike commit logs are not used. The reference model is the only source of expected values.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
   R2-1 are in ``top_amo_order``.

@@ -123,10 +123,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
   `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
   buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
-- `top_amo_sc_ordrep` fails because the testbench's ROB model commits a load that `ordrep_*` has named before
-  it flushes, which the interface specification forbids. With that commit held back the test passes.
-- `top_faults` fails because the reference model still traps line- and page-crossing accesses with
-  address-misaligned, where the specification now splits them into halves.
 - An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
   error log.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
