@@ -305,8 +305,9 @@ module lsu_rob
         end
         2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
         default:
-        if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued ||
-            !data_ready(entry) || entry.ready_edge + entry.op.data_delay > cycle)
+        if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued || !data_ready(
+                entry
+            ) || entry.ready_edge + entry.op.data_delay > cycle)
           continue;
       endcase
       candidates.push_back(entry);
