@@ -16,6 +16,7 @@ module lcr_csb
     input  logic   [ LINE_BYTES-1:0] wr_mask_i,
     input  xword_t                   wr_word_i,     // byte k feeds every line byte k mod 8
     input  logic                     wr_poison_i,
+    input  logic                     wr_after_i,    // drains after the entry written last
 
     // FORWARDING SEARCH (L2)
     input  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
@@ -68,7 +69,7 @@ module lcr_csb
   logic [CSB_DEPTH-1:0][LINE_ADDR_W-1:0] line_q;
   logic [CSB_DEPTH-1:0][LINE_BYTES-1:0] mask_q;
   logic [CSB_DEPTH-1:0][LINE_BYTES*8-1:0] data_q;
-  entry_vec_t poison_q;
+  logic [CSB_DEPTH-1:0][LINE_BYTES-1:0] poison_q;  // per byte, so clean bytes beside poisoned ones stay clean
 
   logic open_valid_q;  // entry written last, kept back from the drain while stores keep arriving
   csb_idx_t open_idx_q;
@@ -89,8 +90,7 @@ module lcr_csb
   end
 
   // WRITE DECODE
-  // A store coalesces only into the youngest entry of its line. The entry keeps one poison bit, set when any
-  // store merged into it had poisoned data.
+  // A store coalesces only into the youngest entry of its line.
   logic store_wr;
   logic barrier_wr;
   logic merge;
@@ -108,7 +108,7 @@ module lcr_csb
   always_comb begin
     for (int e = 0; e < CSB_DEPTH; e++) begin
       same_line[e] = valid_q[e] && line_q[e] == wr_line_i;
-      merge_hit[e] = same_line[e] && line_tail_q[e] && !fenced_q[e] && !started_q[e];
+      merge_hit[e] = same_line[e] && line_tail_q[e] && !fenced_q[e] && !started_q[e] && !wr_after_i;
     end
     merge    = |merge_hit;
     alloc    = (store_wr && !merge) ? lowest(~valid_q) : '0;
@@ -158,6 +158,14 @@ module lcr_csb
   end
 
   // ENTRY CONTROL
+  // The high half of a split store takes an entry of its own that waits for the entry of its low half.
+  entry_vec_t last_written;
+
+  always_comb begin
+    last_written = '0;
+    last_written[open_idx_q] = open_valid_q;
+  end
+
   always_comb begin
     valid_d     = (valid_q & ~freed) | alloc;
     started_d   = (started_q | (load_offer ? pick : '0)) & ~alloc;
@@ -174,7 +182,7 @@ module lcr_csb
         end
       end
       if (alloc[e]) begin
-        wait_d[e] = valid_q & ~freed & (fenced_q | same_line);
+        wait_d[e] = valid_q & ~freed & (fenced_q | same_line | (wr_after_i ? last_written : '0));
         for (int f = 0; f < CSB_DEPTH; f++) begin
           older_d[e][f] = 1'b0;
           older_d[f][e] = f != e;
@@ -223,10 +231,10 @@ module lcr_csb
       if (alloc[e]) begin
         line_q[e]   <= wr_line_i;
         mask_q[e]   <= wr_mask_i;
-        poison_q[e] <= wr_poison_i;
+        poison_q[e] <= wr_poison_i ? wr_mask_i : '0;
       end else if (write_en[e]) begin
         mask_q[e]   <= mask_q[e] | wr_mask_i;
-        poison_q[e] <= poison_q[e] | wr_poison_i;
+        poison_q[e] <= (poison_q[e] & ~wr_mask_i) | (wr_poison_i ? wr_mask_i : '0);
       end
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (write_en[e] && wr_mask_i[b]) begin
@@ -242,7 +250,9 @@ module lcr_csb
     drain_o.line    = line_q[offer_idx_q];
     drain_o.mask    = mask_q[offer_idx_q];
     drain_o.data    = data_q[offer_idx_q];
-    drain_o.poison  = poison_q[offer_idx_q];
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      drain_o.poison[w] = |poison_q[offer_idx_q][w*WORD_BYTES+:WORD_BYTES];
+    end
   end
 
   assign drain_valid_o = offer_valid_q;

@@ -286,6 +286,7 @@ module lcr_lsu
   va_t [LD_PIPES-1:0] lq_rd_va;
   pa_t [LD_PIPES-1:0] lq_rd_pa;
   logic [LD_PIPES-1:0] lq_rd_pa_valid;
+  logic [LD_PIPES-1:0] lq_rd_split_high;
   logic [LD_PIPES-1:0] lq_addr_wr_valid;
   lq_idx_t [LD_PIPES-1:0] lq_addr_wr_idx;
   va_t [LD_PIPES-1:0] lq_addr_wr_va;
@@ -305,6 +306,10 @@ module lcr_lsu
   lcr_fwd_rsp_t [LD_PIPES-1:0] csb_fwd_rsp;
   lcr_ld_result_t [LD_PIPES-1:0] ld_result;
   logic [LD_PIPES-1:0][2:0] ld_result_src;
+  sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
+  logic [LD_PIPES-1:0] ld_l2_valid;
+  lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
+  lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
   lcr_cause_e [LD_PIPES-1:0] ld_fault_cause;
@@ -324,6 +329,9 @@ module lcr_lsu
   lcr_cause_e sq_addr_wr_cause;
   logic sq_addr_wr_io;
   logic sq_addr_wr_poison;
+  logic sq_addr_wr_split;
+  logic sq_addr_wr_high;
+  logic csb_wr_after;
   logic st_fault_valid;
   sq_idx_t st_fault_sq_idx;
   lcr_cause_e st_fault_cause;
@@ -409,6 +417,11 @@ module lcr_lsu
   lcr_size_e io_st_size;
   xword_t io_st_data;
   logic io_st_poison;
+  logic io_st_denied;
+  logic io_st_ack;
+  rob_idx_t io_st_rob_idx;
+  logic io_denied_valid;
+  sq_idx_t io_denied_idx;
   logic io_acq_valid;
   logic io_acq_ready;
   lcr_acq_t io_acq;
@@ -432,6 +445,7 @@ module lcr_lsu
   logic [LINE_BYTES-1:0] sq_csb_wr_mask;
   xword_t sq_csb_wr_word;
   logic sq_csb_wr_poison;
+  logic sq_csb_wr_after;
   logic vec_csb_wr_valid;
   logic [LINE_ADDR_W-1:0] vec_csb_wr_line;
   logic [LINE_BYTES-1:0] vec_csb_wr_mask;
@@ -455,51 +469,59 @@ module lcr_lsu
   assign ld_issue_ready_o = pipe_issue_ready & ~vec_take;
 
   lcr_lq u_lq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .disp_i            (disp_q),
-      .disp_fire_i       (disp_fire_q),
-      .sq_tail_at_slot_i (sq_tail_at_slot),
-      .lq_alloc_idx_o    (lq_alloc_idx),
-      .lq_alloc_valid_o  (lq_alloc_valid),
-      .lq_free_o         (lq_free),
-      .issue_valid_i     (lq_issue_valid),
-      .issue_lq_idx_i    ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
-      .rd_idx_i          (lq_rd_idx),
-      .rd_rob_idx_o      (lq_rd_rob_idx),
-      .rd_op_o           (),
-      .rd_size_o         (lq_rd_size),
-      .rd_zero_ext_o     (lq_rd_zero_ext),
-      .rd_sq_tail_o      (lq_rd_sq_tail),
-      .rd_va_o           (lq_rd_va),
-      .rd_pa_o           (lq_rd_pa),
-      .rd_pa_valid_o     (lq_rd_pa_valid),
-      .pa_wr_valid_i     (lq_addr_wr_valid),
-      .pa_wr_lq_idx_i    (lq_addr_wr_idx),
-      .pa_wr_va_i        (lq_addr_wr_va),
-      .pa_wr_pa_i        (lq_addr_wr_pa),
-      .pa_wr_ok_i        (lq_addr_wr_pa_valid),
-      .ld_result_i       (ld_result),
-      .ld_result_src_i   (ld_result_src),
-      .wake_i            (wake),
-      .replay_pick_o     (replay_pick),
-      .probe_mark_valid_i(line_mark_valid),
-      .probe_mark_line_i (line_mark),
-      .rob_head_i        (rob_head_q),
-      .commit_lq_cnt_i   (commit_lq_cnt_q),
-      .flush_valid_i     (flush_valid_q),
-      .flush_rob_idx_i   (flush_rob_idx_q),
-      .kill_o            (lq_kill),
-      .head_valid_o      (lq_head_valid),
-      .head_idx_o        (lq_head_idx),
-      .head_rob_idx_o    (lq_head_rob_idx),
-      .head_done_o       (lq_head_done),
-      .head_faulted_o    (lq_head_faulted),
-      .entry_issued_o    (),
-      .entry_done_o      (lq_entry_done),
-      .entry_poisoned_o  (),
-      .entry_src_o       (),
-      .entry_mark_o      ()
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .disp_i             (disp_q),
+      .disp_fire_i        (disp_fire_q),
+      .sq_tail_at_slot_i  (sq_tail_at_slot),
+      .lq_alloc_idx_o     (lq_alloc_idx),
+      .lq_alloc_valid_o   (lq_alloc_valid),
+      .lq_free_o          (lq_free),
+      .issue_valid_i      (lq_issue_valid),
+      .issue_lq_idx_i     ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
+      .rd_idx_i           (lq_rd_idx),
+      .rd_rob_idx_o       (lq_rd_rob_idx),
+      .rd_op_o            (),
+      .rd_size_o          (lq_rd_size),
+      .rd_zero_ext_o      (lq_rd_zero_ext),
+      .rd_sq_tail_o       (lq_rd_sq_tail),
+      .rd_va_o            (lq_rd_va),
+      .rd_pa_o            (lq_rd_pa),
+      .rd_pa_valid_o      (lq_rd_pa_valid),
+      .rd_split_high_o    (lq_rd_split_high),
+      .pa_wr_valid_i      (lq_addr_wr_valid),
+      .pa_wr_lq_idx_i     (lq_addr_wr_idx),
+      .pa_wr_va_i         (lq_addr_wr_va),
+      .pa_wr_pa_i         (lq_addr_wr_pa),
+      .pa_wr_ok_i         (lq_addr_wr_pa_valid),
+      .ld_result_i        (ld_result),
+      .ld_result_src_i    (ld_result_src),
+      .ld_result_fwd_idx_i(ld_result_fwd_idx),
+      .l2_valid_i         (ld_l2_valid),
+      .l2_lq_idx_i        (ld_l2_lq_idx),
+      .ord_st_search_i    (st_ord_search),
+      .ord_vec_search_i   ('0),
+      .ordrep_valid_o     (ordrep_valid_o),
+      .ordrep_rob_idx_o   (ordrep_rob_idx_o),
+      .wake_i             (wake),
+      .replay_pick_o      (replay_pick),
+      .probe_mark_valid_i (line_mark_valid),
+      .probe_mark_line_i  (line_mark),
+      .rob_head_i         (rob_head_q),
+      .commit_lq_cnt_i    (commit_lq_cnt_q),
+      .flush_valid_i      (flush_valid_q),
+      .flush_rob_idx_i    (flush_rob_idx_q),
+      .kill_o             (lq_kill),
+      .head_valid_o       (lq_head_valid),
+      .head_idx_o         (lq_head_idx),
+      .head_rob_idx_o     (lq_head_rob_idx),
+      .head_done_o        (lq_head_done),
+      .head_faulted_o     (lq_head_faulted),
+      .entry_issued_o     (),
+      .entry_done_o       (lq_entry_done),
+      .entry_poisoned_o   (),
+      .entry_src_o        (),
+      .entry_mark_o       ()
   );
 
   // LOAD PIPES
@@ -526,6 +548,7 @@ module lcr_lsu
         .lq_rd_va_i           (lq_rd_va[pipe]),
         .lq_rd_pa_i           (lq_rd_pa[pipe]),
         .lq_rd_pa_valid_i     (lq_rd_pa_valid[pipe]),
+        .lq_rd_split_high_i   (lq_rd_split_high[pipe]),
         .lq_addr_wr_valid_o   (lq_addr_wr_valid[pipe]),
         .lq_addr_wr_idx_o     (lq_addr_wr_idx[pipe]),
         .lq_addr_wr_va_o      (lq_addr_wr_va[pipe]),
@@ -563,6 +586,9 @@ module lcr_lsu
         .io_release_o         (io_release[pipe]),
         .ld_result_o          (ld_result[pipe]),
         .ld_result_src_o      (ld_result_src[pipe]),
+        .ld_result_fwd_idx_o  (ld_result_fwd_idx[pipe]),
+        .l2_valid_o           (ld_l2_valid[pipe]),
+        .l2_lq_idx_o          (ld_l2_lq_idx[pipe]),
         .err_event_o          (pipe_err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
@@ -610,10 +636,13 @@ module lcr_lsu
       .sq_addr_wr_cause_o (sq_addr_wr_cause),
       .sq_addr_wr_io_o    (sq_addr_wr_io),
       .sq_addr_wr_poison_o(sq_addr_wr_poison),
+      .sq_addr_wr_split_o (sq_addr_wr_split),
+      .sq_addr_wr_high_o  (sq_addr_wr_high),
       .fault_wr_valid_o   (st_fault_valid),
       .fault_wr_sq_idx_o  (st_fault_sq_idx),
       .fault_wr_cause_o   (st_fault_cause),
       .fault_wr_tval_o    (st_fault_tval),
+      .ord_search_o       (st_ord_search),
       .s3_valid_o         (),
       .s3_sq_idx_o        (),
       .s3_rob_idx_o       (),
@@ -669,6 +698,8 @@ module lcr_lsu
       .addr_wr_size_i                 (sq_addr_wr_size),
       .addr_wr_fault_i                (sq_addr_wr_cause != CAUSE_NONE || sq_addr_wr_poison),
       .addr_wr_io_i                   (sq_addr_wr_io),
+      .addr_wr_split_i                (sq_addr_wr_split),
+      .addr_wr_high_i                 (sq_addr_wr_high),
       .std_issue_valid_i              (std_issue_valid_i),
       .std_issue_ready_o              (std_issue_ready_o),
       .std_issue_i                    (std_issue_i),
@@ -709,12 +740,18 @@ module lcr_lsu
       .csb_wr_mask_o                  (sq_csb_wr_mask),
       .csb_wr_word_o                  (sq_csb_wr_word),
       .csb_wr_poison_o                (sq_csb_wr_poison),
+      .csb_wr_after_o                 (sq_csb_wr_after),
       .io_st_valid_o                  (io_st_valid),
       .io_st_ready_i                  (io_st_ready),
       .io_st_pa_o                     (io_st_pa),
       .io_st_size_o                   (io_st_size),
       .io_st_data_o                   (io_st_data),
-      .io_st_poison_o                 (io_st_poison)
+      .io_st_poison_o                 (io_st_poison),
+      .io_st_denied_i                 (io_st_denied),
+      .io_st_ack_o                    (io_st_ack),
+      .io_st_rob_idx_o                (io_st_rob_idx),
+      .io_denied_valid_o              (io_denied_valid),
+      .io_denied_idx_o                (io_denied_idx)
   );
 
   // VECTOR SEQUENCER
@@ -805,6 +842,7 @@ module lcr_lsu
   assign csb_wr_mask = sq_csb_wr_valid ? sq_csb_wr_mask : vec_csb_wr_mask;
   assign csb_wr_word = sq_csb_wr_valid ? sq_csb_wr_word : vec_csb_wr_word;
   assign csb_wr_poison = sq_csb_wr_valid && sq_csb_wr_poison;
+  assign csb_wr_after = sq_csb_wr_valid && sq_csb_wr_after;
 
   // Loads wait behind the older of the fence block and the oldest vector op.
   always_comb begin
@@ -830,6 +868,7 @@ module lcr_lsu
       .wr_mask_i    (csb_wr_mask),
       .wr_word_i    (csb_wr_word),
       .wr_poison_i  (csb_wr_poison),
+      .wr_after_i   (csb_wr_after),
       .fwd_req_i    (fwd_req),
       .fwd_rsp_o    (csb_fwd_rsp),
       .drain_valid_o(drain_valid),
@@ -931,6 +970,9 @@ module lcr_lsu
       .nonspec_gnt_i    (nonspec_gnt_i),
       .io_st_valid_i    (io_st_valid),
       .io_st_ready_o    (io_st_ready),
+      .io_st_denied_o   (io_st_denied),
+      .io_st_ack_i      (io_st_ack),
+      .io_st_rob_idx_i  (io_st_rob_idx),
       .io_st_pa_i       (io_st_pa),
       .io_st_size_i     (io_st_size),
       .io_st_data_i     (io_st_data),
@@ -1026,6 +1068,8 @@ module lcr_lsu
       .st_fault_sq_idx_i              (st_fault_sq_idx),
       .st_fault_cause_i               (st_fault_cause),
       .st_fault_tval_i                (st_fault_tval),
+      .st_denied_valid_i              (io_denied_valid),
+      .st_denied_sq_idx_i             (io_denied_idx),
       .rob_head_i                     (rob_head_q),
       .lq_head_valid_i                (lq_head_valid),
       .lq_head_idx_i                  (lq_head_idx),
@@ -1076,10 +1120,6 @@ module lcr_lsu
   assign wake.walk_done = walk_done;
   assign wake.sq_data_valid[1] = 1'b0;
   assign wake.sq_data_idx[1] = '0;
-
-  // PORTS NOT YET SERVED
-  assign ordrep_valid_o = 1'b0;
-  assign ordrep_rob_idx_o = '0;
 
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)

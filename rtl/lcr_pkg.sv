@@ -370,7 +370,8 @@ package lcr_pkg;
     logic [SOURCE_W-1:0] source;
     pa_t                 addr;
     lcr_size_e           size;
-    xword_t              data;    // PUT data, byte i at data[8*i+:8] counted from addr
+    xword_t              data;     // PUT data, byte i at data[8*i+:8] counted from addr
+    logic                corrupt;  // PUT data is poisoned
   } lcr_acq_t;
 
   typedef enum logic [2:0] {
@@ -512,16 +513,17 @@ package lcr_pkg;
   // INTERNAL: REPLAY
   typedef enum logic [3:0] {
     RP_NONE      = 4'd0,
-    RP_BANK      = 4'd1,  // sub-bank conflict, ready at once
-    RP_TLB       = 4'd2,  // walk id
-    RP_WALK_FULL = 4'd3,  // any walk done
-    RP_MSHR_FULL = 4'd4,  // any MSHR freed, also set fully reserved
-    RP_MSHR      = 4'd5,  // secondary miss, MSHR id
-    RP_STORE     = 4'd6,  // partial overlap or missing data, SQ index
-    RP_FENCE     = 4'd7,  // younger than a fence or aq op, fence done
-    RP_ECC       = 4'd8,  // correctable error, ready at once with top priority
-    RP_HEAD      = 4'd9,  // uncached, waits for the ROB head
-    RP_TAG       = 4'd10  // tag busy (control pipe write), ready at once
+    RP_BANK      = 4'd1,   // sub-bank conflict, ready at once
+    RP_TLB       = 4'd2,   // walk id
+    RP_WALK_FULL = 4'd3,   // any walk done
+    RP_MSHR_FULL = 4'd4,   // any MSHR freed, also set fully reserved
+    RP_MSHR      = 4'd5,   // secondary miss, MSHR id
+    RP_STORE     = 4'd6,   // partial overlap or missing data, SQ index
+    RP_FENCE     = 4'd7,   // younger than a fence or aq op, fence done
+    RP_ECC       = 4'd8,   // correctable error, ready at once with top priority
+    RP_HEAD      = 4'd9,   // uncached, waits for the ROB head
+    RP_TAG       = 4'd10,  // tag busy (control pipe write), ready at once
+    RP_SPLIT     = 4'd11   // low half of a split load done, high half next, ready at once
   } lcr_replay_e;
 
   // Wake events seen by the replay controller
@@ -560,6 +562,16 @@ package lcr_pkg;
     lq_idx_t lq_idx;
   } lcr_replay_pick_t;
 
+  // INTERNAL: ORDERING SEARCH
+  // One line of a store whose address is written this cycle, checked against younger loads.
+  typedef struct packed {
+    logic                   valid;
+    rob_idx_t               rob_idx;
+    sq_idx_t                sq_idx;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0]  mask;     // store bytes within the line
+  } lcr_ord_search_t;
+
   // INTERNAL: FORWARDING SEARCH (L2)
   typedef struct packed {
     logic      valid;
@@ -575,7 +587,7 @@ package lcr_pkg;
     xword_t     data;
     logic       poison;
     logic       replay;    // SQ only: overlap that cannot be forwarded
-    sq_idx_t    wait_idx;  // SQ only: store to wait for
+    sq_idx_t    wait_idx;  // SQ only: youngest older store found, to wait for or forwarding
   } lcr_fwd_rsp_t;
 
   // INTERNAL: CACHE LOAD PORT
@@ -614,11 +626,11 @@ package lcr_pkg;
 
   // INTERNAL: CSB DRAIN
   typedef struct packed {
-    csb_idx_t                csb_idx;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [LINE_BYTES-1:0]   mask;
-    logic [LINE_BYTES*8-1:0] data;
-    logic                    poison;   // some byte came from poisoned store data
+    csb_idx_t                  csb_idx;
+    logic [LINE_ADDR_W-1:0]    line;
+    logic [LINE_BYTES-1:0]     mask;
+    logic [LINE_BYTES*8-1:0]   data;
+    logic [WORDS_PER_LINE-1:0] poison;   // word holds a byte written with poisoned data
   } lcr_drain_req_t;
 
   typedef enum logic [1:0] {

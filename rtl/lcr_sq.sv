@@ -38,6 +38,8 @@ module lcr_sq
     input lcr_size_e addr_wr_size_i,
     input logic      addr_wr_fault_i,
     input logic      addr_wr_io_i,
+    input logic      addr_wr_split_i,  // low half of a line-crossing store, the high half follows
+    input logic      addr_wr_high_i,   // high half: its PA and fault only
 
     // STORE DATA
     input  logic           std_issue_valid_i,
@@ -94,10 +96,16 @@ module lcr_sq
     output logic   [ LINE_BYTES-1:0] csb_wr_mask_o,
     output xword_t                   csb_wr_word_o,     // byte k feeds every line byte k mod 8
     output logic                     csb_wr_poison_o,
+    output logic                     csb_wr_after_o,    // high half, drains after the low half
 
     // UNCACHED STORE
-    output logic      io_st_valid_o,
-    input  logic      io_st_ready_i,
+    output logic      io_st_valid_o,      // oldest uncommitted store, at the ROB head
+    input  logic      io_st_ready_i,      // its put is answered
+    input  logic      io_st_denied_i,
+    output logic      io_st_ack_o,        // answer taken, reported on st_done port 1
+    output rob_idx_t  io_st_rob_idx_o,
+    output logic      io_denied_valid_o,  // to the fault tracker
+    output sq_idx_t   io_denied_idx_o,
     output pa_t       io_st_pa_o,
     output lcr_size_e io_st_size_o,
     output xword_t    io_st_data_o,
@@ -166,6 +174,10 @@ module lcr_sq
   entry_vec_t addr_valid_q, addr_valid_d;
   entry_vec_t data_valid_q, data_valid_d;
   entry_vec_t fence_done_q, fence_done_d;  // fence or atomic completed at the ROB head
+  entry_vec_t split_wait_q, split_wait_d;  // low half written, high half not yet
+  entry_vec_t high_valid_q, high_valid_d;  // high half of a split store written
+  logic high_moved_q;  // the head entry's low half has entered the CSB
+  logic high_moved_d;
 
   // Static fields, written at dispatch
   lcr_op_e [SQ_DEPTH-1:0] op_q;
@@ -186,6 +198,8 @@ module lcr_sq
   logic [SQ_DEPTH-1:0][LINE_BYTES-1:0] mask_q;
   entry_vec_t fault_q;
   entry_vec_t io_q;
+  logic [SQ_DEPTH-1:0][LINE_ADDR_W-1:0] high_line_q;
+  logic [SQ_DEPTH-1:0][XLEN/8-1:0] high_mask_q;  // bytes 0 to 7 of the high line
 
   // Data fields
   xword_t [SQ_DEPTH-1:0] data_q;
@@ -306,6 +320,10 @@ module lcr_sq
     logic fault;
     xword_t data;
     logic poison;
+    logic split_wait;
+    logic high_valid;
+    logic [LINE_ADDR_W-1:0] high_line;
+    logic [XLEN/8-1:0] high_mask;
   } entry_view_t;
 
   entry_view_t [SQ_SLOTS-1:0] view;
@@ -337,6 +355,10 @@ module lcr_sq
       view[e].fault      = fault_q[e];
       view[e].data       = data_q[e];
       view[e].poison     = poison_q[e];
+      view[e].split_wait = split_wait_q[e];
+      view[e].high_valid = high_valid_q[e];
+      view[e].high_line  = high_line_q[e];
+      view[e].high_mask  = high_mask_q[e];
     end
   end
 
@@ -363,6 +385,29 @@ module lcr_sq
 
   assign addr_wr_mask = LINE_BYTES'(addr_wr_bytes) << addr_wr_pa_i[LINE_OFF_W-1:0];
 
+  // The high half holds the bytes that run past the end of the low half's line.
+  logic addr_wr_low;
+  logic addr_wr_high;
+  logic [XLEN/8-1:0] entry_bytes;
+  // The low byte lanes belong to the low half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*XLEN/8-1:0] addr_wr_spill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign addr_wr_low  = addr_wr && !addr_wr_high_i;
+  assign addr_wr_high = addr_wr && addr_wr_high_i;
+
+  always_comb begin
+    case (view[addr_wr_idx_i].size)
+      SIZE_B:  entry_bytes = 8'h01;
+      SIZE_H:  entry_bytes = 8'h03;
+      SIZE_W:  entry_bytes = 8'h0f;
+      default: entry_bytes = 8'hff;
+    endcase
+  end
+
+  assign addr_wr_spill = (2 * XLEN / 8)'(entry_bytes) << view[addr_wr_idx_i].offset[2:0];
+
   // HEAD ENTRY
   logic head_ready;  // committed entry at the head
   logic head_store;
@@ -373,7 +418,12 @@ module lcr_sq
   logic [2:0] head_rotate;
   xword_t head_word;
 
+  logic head_split;
+  logic head_high;  // the high half of the head entry is moving
+
   assign head_ready   = view[head_q].valid && view[head_q].committed;
+  assign head_split   = view[head_q].high_valid;
+  assign head_high    = head_split && high_moved_q;
   assign head_store   = view[head_q].is_store;
   assign head_io      = view[head_q].io;
   assign head_barrier = view[head_q].barrier;
@@ -389,27 +439,51 @@ module lcr_sq
     end
   end
 
-  assign csb_wr_valid_o   = head_ready && ((head_store && !head_io) || head_barrier);
+  assign csb_wr_valid_o = head_ready && ((head_store && !head_io) || head_barrier);
   assign csb_wr_barrier_o = head_barrier;
-  assign csb_wr_line_o    = view[head_q].line;
-  assign csb_wr_mask_o    = head_store ? view[head_q].mask : '0;
-  assign csb_wr_word_o    = head_word;
-  assign csb_wr_poison_o  = view[head_q].poison;
+  assign csb_wr_line_o = head_high ? view[head_q].high_line : view[head_q].line;
+  assign csb_wr_mask_o    = !head_store ? '0 :
+      (head_high ? LINE_BYTES'(view[head_q].high_mask) : view[head_q].mask);
+  assign csb_wr_word_o = head_word;
+  assign csb_wr_poison_o = view[head_q].poison;
+  assign csb_wr_after_o = head_high;
 
-  // Uncached stores wait until every older store has left the CSB.
-  assign io_st_valid_o    = head_ready && head_store && head_io && csb_empty_i;
-  assign io_st_pa_o       = {view[head_q].line, view[head_q].offset};
-  assign io_st_size_o     = view[head_q].size;
-  assign io_st_data_o     = head_data;
-  assign io_st_poison_o   = view[head_q].poison;
+  // UNCACHED STORE
+  // An uncached store is performed at the ROB head before it commits, once every older store has left
+  // the SQ and the CSB, so that a denied put can trap. The answer takes st_done port 1 in a cycle
+  // without a data write.
+  logic io_sent_q;  // the store at the commit pointer has been answered
+  logic io_take;
+
+  assign io_st_valid_o = view[commit_q].valid && !view[commit_q].committed && view[commit_q].is_store &&
+      view[commit_q].io && view[commit_q].addr_valid && view[commit_q].data_valid &&
+      !view[commit_q].fault && view[commit_q].rob == rob_head_i && !head_ready && csb_empty_i &&
+      !io_sent_q;
+  assign io_st_pa_o = {view[commit_q].line, view[commit_q].offset};
+  assign io_st_size_o = view[commit_q].size;
+  assign io_st_data_o = view[commit_q].data;
+  assign io_st_poison_o = view[commit_q].poison;
+  assign io_st_rob_idx_o = view[commit_q].rob;
+  assign io_take = io_st_ready_i && !data_wr;
+  assign io_st_ack_o = io_take;
+  assign io_denied_valid_o = io_take && io_st_denied_i;
+  assign io_denied_idx_o = commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_sent_q <= 1'b0;
+    end else if (commit_sq_cnt_i != '0 || |kill) begin
+      io_sent_q <= 1'b0;
+    end else if (io_take) begin
+      io_sent_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     head_leave = 1'b0;
     if (head_ready) begin
       if (csb_wr_valid_o) begin
-        head_leave = csb_wr_ready_i;
-      end else if (head_store) begin
-        head_leave = io_st_valid_o && io_st_ready_i;
+        head_leave = csb_wr_ready_i && (!head_split || head_high);
       end else begin
         head_leave = 1'b1;
       end
@@ -434,6 +508,21 @@ module lcr_sq
       valid_d[e] = (valid_q[e] && !kill[e]) || alloc[e];
       committed_d[e] = (committed_q[e] || commit_now[e]) && !alloc[e];
       addr_valid_d[e] = (addr_valid_q[e] || (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e))) && !alloc[e];
+      split_wait_d[e] = split_wait_q[e];
+      high_valid_d[e] = high_valid_q[e];
+      if (addr_wr_idx_i == SQ_IDX_W'(e)) begin
+        if (addr_wr_low) begin
+          split_wait_d[e] = addr_wr_split_i && !addr_wr_fault_i;
+        end
+        if (addr_wr_high) begin
+          split_wait_d[e] = 1'b0;
+          high_valid_d[e] = 1'b1;
+        end
+      end
+      if (alloc[e]) begin
+        split_wait_d[e] = 1'b0;
+        high_valid_d[e] = 1'b0;
+      end
       data_valid_d[e] = (data_valid_q[e] || (data_wr && data_idx == SQ_IDX_W'(e))) && !alloc[e];
       fence_done_d[e] = (fence_done_q[e] ||
           ((fence_finish || atomic_done_i) && commit_q == SQ_IDX_W'(e))) && !alloc[e];
@@ -442,6 +531,7 @@ module lcr_sq
       valid_d[head_q]     = 1'b0;
       committed_d[head_q] = 1'b0;
     end
+    high_moved_d = head_leave ? 1'b0 : (high_moved_q || (head_split && csb_wr_valid_o && csb_wr_ready_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -451,12 +541,18 @@ module lcr_sq
       addr_valid_q <= '0;
       data_valid_q <= '0;
       fence_done_q <= '0;
+      split_wait_q <= '0;
+      high_valid_q <= '0;
+      high_moved_q <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       committed_q  <= committed_d;
       addr_valid_q <= addr_valid_d;
       data_valid_q <= data_valid_d;
       fence_done_q <= fence_done_d;
+      split_wait_q <= split_wait_d;
+      high_valid_q <= high_valid_d;
+      high_moved_q <= high_moved_d;
     end
   end
 
@@ -476,13 +572,18 @@ module lcr_sq
         drain_wait_q[e] <= fence_drain_wait(disp_i[alloc_slot[e]]);
         load_block_q[e] <= fence_load_block(disp_i[alloc_slot[e]]);
       end
-      if (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (addr_wr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         offset_q[e] <= addr_wr_pa_i[LINE_OFF_W-1:0];
         mask_q[e]   <= addr_wr_mask;
         size_q[e]   <= addr_wr_size_i;
         fault_q[e]  <= addr_wr_fault_i;
         io_q[e]     <= addr_wr_io_i;
+      end
+      if (addr_wr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+        high_line_q[e] <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
+        high_mask_q[e] <= addr_wr_spill[2*XLEN/8-1:XLEN/8];
+        fault_q[e]     <= fault_q[e] || addr_wr_fault_i;
       end
       if (data_wr && data_idx == SQ_IDX_W'(e)) begin
         data_q[e]   <= std_issue_i.data;
@@ -546,9 +647,12 @@ module lcr_sq
       st_done_valid_q <= '0;
       std_ready_q <= 1'b0;
     end else begin
-      st_done_valid_q[0] <= addr_wr && view[addr_wr_idx_i].is_store &&
+      st_done_valid_q[0] <= addr_wr && view[addr_wr_idx_i].is_store && !addr_wr_io_i &&
+          !(addr_wr_low && addr_wr_split_i && !addr_wr_fault_i) &&
           (view[addr_wr_idx_i].data_valid || (data_wr && data_idx == addr_wr_idx_i));
-      st_done_valid_q[1] <= data_wr && view[data_idx].is_store && view[data_idx].addr_valid;
+      st_done_valid_q[1] <= io_take ||
+          (data_wr && view[data_idx].is_store && view[data_idx].addr_valid &&
+           !view[data_idx].split_wait && !view[data_idx].io);
       std_ready_q <= 1'b1;
     end
   end
@@ -556,8 +660,8 @@ module lcr_sq
   always_ff @(posedge clk_i) begin
     st_done_q[0].rob_idx <= view[addr_wr_idx_i].rob;
     st_done_q[0].fault   <= addr_wr_fault_i;
-    st_done_q[1].rob_idx <= view[data_idx].rob;
-    st_done_q[1].fault   <= view[data_idx].fault;
+    st_done_q[1].rob_idx <= io_take ? view[commit_q].rob : view[data_idx].rob;
+    st_done_q[1].fault   <= io_take ? io_st_denied_i : view[data_idx].fault;
   end
 
   assign st_done_valid_o                 = st_done_valid_q;
@@ -576,7 +680,7 @@ module lcr_sq
   assign sq_head_uncommitted_valid_o     = view[commit_q].valid && !view[commit_q].committed;
   assign sq_head_uncommitted_idx_o       = commit_q;
   assign sq_head_uncommitted_rob_idx_o   = view[commit_q].rob;
-  assign sq_head_uncommitted_addr_done_o = view[commit_q].addr_valid;
+  assign sq_head_uncommitted_addr_done_o = view[commit_q].addr_valid && !view[commit_q].split_wait;
 
   // FORWARDING SEARCH
   entry_vec_t fwd_cand;
@@ -599,6 +703,9 @@ module lcr_sq
         .fwd_ok_i(fwd_ok),
         .line_i  (line_q),
         .mask_i  (mask_q),
+        .high_valid_i(high_valid_q),
+        .high_line_i(high_line_q),
+        .high_mask_i(high_mask_q),
         .offset_i(fwd_offset),
         .data_i  (data_q),
         .poison_i(poison_q),
@@ -720,19 +827,25 @@ module lcr_sq
   `LCR_ASSERT(SqCommitCount, commit_sq_cnt_i <= 2'd2)
   `LCR_ASSERT(
       SqAddrWrLive,
-      addr_wr_valid_i |-> addr_entry.valid && !addr_entry.committed && !addr_entry.addr_valid)
+      addr_wr_valid_i |-> addr_entry.valid && !addr_entry.committed && (addr_wr_high_i ? addr_entry.split_wait : !addr_entry.addr_valid))
   `LCR_ASSERT(
       SqDataWrLive,
       std_issue_valid_i && std_issue_ready_o |-> data_entry.valid && !data_entry.committed && !data_entry.data_valid)
   `LCR_ASSERT(
       SqCommittedStoreComplete,
       head_ready && head_store |-> view[head_q].addr_valid && view[head_q].data_valid && !view[head_q].fault)
+  `LCR_ASSERT(SqSplitNotCommitted, head_ready |-> !view[head_q].split_wait)
+  `LCR_COVER(SqSplitMove, head_ready && head_high && csb_wr_valid_o && csb_wr_ready_i)
+  `LCR_COVER(SqSplitForward, |fwd_rsp_o[0].mask && |(high_valid_q & valid_q))
   `LCR_ASSERT(SqStdReadyStays, $past(std_issue_ready_o) |-> std_issue_ready_o)
   `LCR_ASSERT_HANDSHAKE(SqCsbWr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_barrier_o, csb_wr_line_o,
                                                                   csb_wr_mask_o, csb_wr_word_o,
                                                                   csb_wr_poison_o})
-  `LCR_ASSERT_HANDSHAKE(SqIoSt, io_st_valid_o, io_st_ready_i, {io_st_pa_o, io_st_size_o,
-                                                               io_st_data_o, io_st_poison_o})
+  // The offer stands until its answer is taken, unless a flush kills the store before its grant.
+  `LCR_ASSERT(SqIoStHeld, io_st_valid_o && !io_take && !flush_valid_i |=> io_st_valid_o && $stable
+                          ({io_st_pa_o, io_st_size_o, io_st_data_o, io_st_poison_o}))
+  `LCR_ASSERT(SqIoAnswerOffered, io_st_ready_i |-> io_st_valid_o)
+  `LCR_COVER(SqIoAnswerWaits, io_st_ready_i && data_wr)
   `LCR_ASSERT_KNOWN(SqKnownCtrl, {csb_wr_valid_o, io_st_valid_o, st_done_valid_o, op_done_valid_o,
                                   fence_block_valid_o, stores_drained_o, sq_free_o,
                                   sq_head_uncommitted_valid_o})

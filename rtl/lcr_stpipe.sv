@@ -31,15 +31,20 @@ module lcr_stpipe
     output va_t        sq_addr_wr_va_o,
     output pa_t        sq_addr_wr_pa_o,
     output lcr_size_e  sq_addr_wr_size_o,
-    output lcr_cause_e sq_addr_wr_cause_o,  // CAUSE_NONE when the address is good
+    output lcr_cause_e sq_addr_wr_cause_o,   // CAUSE_NONE when the address is good
     output logic       sq_addr_wr_io_o,
-    output logic       sq_addr_wr_poison_o, // base was poisoned, address unknown for good
+    output logic       sq_addr_wr_poison_o,  // base was poisoned, address unknown for good
+    output logic       sq_addr_wr_split_o,   // low half of a line-crossing store
+    output logic       sq_addr_wr_high_o,    // high half of a line-crossing store
 
     // FAULT WRITE, S2
     output logic       fault_wr_valid_o,
     output sq_idx_t    fault_wr_sq_idx_o,
     output lcr_cause_e fault_wr_cause_o,
     output xword_t     fault_wr_tval_o,
+
+    // ORDERING SEARCH, S2
+    output lcr_ord_search_t ord_search_o,
 
     // S3
     output logic     s3_valid_o,
@@ -55,15 +60,18 @@ module lcr_stpipe
   `include "lcr_assert.svh"
 
   typedef struct packed {
-    sq_idx_t   sq_idx;
-    rob_idx_t  rob_idx;
-    logic      lr;          // faults as a load
-    logic      atomic;      // LR, SC or AMO
-    lcr_size_e size;
-    va_t       va;
-    logic      misaligned;
-    logic      bad_align;   // line crossing, or any misaligned atomic
-    logic      poison;
+    sq_idx_t               sq_idx;
+    rob_idx_t              rob_idx;
+    logic                  lr;          // faults as a load
+    logic                  atomic;      // LR, SC or AMO
+    lcr_size_e             size;
+    va_t                   va;
+    logic                  misaligned;
+    logic                  bad_align;   // any misaligned atomic
+    logic                  line_cross;  // split store, low half first
+    logic                  split_high;  // this pass is the high half
+    logic [LINE_OFF_W-1:0] offset;      // line offset of the store's first byte
+    logic                  poison;
   } s1_op_t;
 
   typedef struct packed {
@@ -108,6 +116,8 @@ module lcr_stpipe
   logic   s0_atomic;
   s1_op_t s0_op;
   logic   recirculate;
+  logic   split_next;
+  s1_op_t high_op;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,14 +127,41 @@ module lcr_stpipe
     end
   end
 
-  assign sta_issue_ready_o = running_q && !(s2_valid_q && s2_q.tlb_wait);
-  assign s0_fire = sta_issue_valid_i && sta_issue_ready_o;
+  // ISSUE REGISTER
+  // The issue port feeds a register, so the address add starts from flops. A store held there while
+  // S0 is blocked is dropped if a flush kills it.
+  logic           issue_valid_q;
+  lcr_sta_issue_t issue_q;
+  logic           s0_blocked;
+  logic           issue_take;
 
-  assign sq_rd_idx_o = sta_issue_i.sq_idx;
+  assign s0_blocked = s2_valid_q && (s2_q.tlb_wait || (s2_q.op.line_cross && !s2_q.op.split_high));
+  assign sta_issue_ready_o = running_q && !(issue_valid_q && s0_blocked);
+  assign issue_take = sta_issue_valid_i && sta_issue_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else if (issue_take) begin
+      issue_valid_q <= 1'b1;
+    end else if (!s0_blocked || s0_kill) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_take) begin
+      issue_q <= sta_issue_i;
+    end
+  end
+
+  assign s0_fire = issue_valid_q && !s0_blocked;
+
+  assign sq_rd_idx_o = issue_q.sq_idx;
 
   lcr_agu u_agu (
-      .base_i      (sta_issue_i.base),
-      .imm_i       (sta_issue_i.imm),
+      .base_i      (issue_q.base),
+      .imm_i       (issue_q.imm),
       .use_va_i    (1'b0),
       .va_i        ('0),
       .size_i      (sq_rd_size_i),
@@ -138,15 +175,18 @@ module lcr_stpipe
   assign s0_atomic = sq_rd_op_i inside {OP_LR, OP_SC, OP_AMO};
 
   always_comb begin
-    s0_op.sq_idx     = sta_issue_i.sq_idx;
+    s0_op.sq_idx     = issue_q.sq_idx;
     s0_op.rob_idx    = sq_rd_rob_idx_i;
     s0_op.lr         = sq_rd_op_i == OP_LR;
     s0_op.atomic     = s0_atomic;
     s0_op.size       = sq_rd_size_i;
     s0_op.va         = s0_va;
     s0_op.misaligned = s0_misaligned;
-    s0_op.bad_align  = s0_line_cross || (s0_atomic && s0_misaligned);
-    s0_op.poison     = sta_issue_i.base_poison;
+    s0_op.bad_align  = s0_atomic && s0_misaligned;
+    s0_op.line_cross = s0_line_cross && !s0_atomic;
+    s0_op.split_high = 1'b0;
+    s0_op.offset     = s0_va[LINE_OFF_W-1:0];
+    s0_op.poison     = issue_q.base_poison;
   end
 
   // S0/S1 REGISTER
@@ -154,13 +194,15 @@ module lcr_stpipe
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= recirculate || (s0_fire && !s0_kill);
+      s1_valid_q <= recirculate || split_next || (s0_fire && !s0_kill);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (recirculate) begin
       s1_q <= s2_q.op;
+    end else if (split_next) begin
+      s1_q <= high_op;
     end else if (s0_fire) begin
       s1_q <= s0_op;
     end
@@ -214,9 +256,36 @@ module lcr_stpipe
 
   assign s2_acc = s2_q.op.lr ? ACC_LOAD : (s2_q.op.atomic ? ACC_AMO : ACC_STORE);
 
+  // SPLIT HALVES
+  // A line-crossing store goes round S1 and S2 twice, low half first. PMP checks the aligned word or
+  // doubleword that holds each half, which covers no 4-byte grain outside it. The high half goes
+  // round only when the low half has no fault.
+  logic [LINE_OFF_W:0] s2_end;  // one past the last byte, counted from the low half's line
+  pa_t s2_check_pa;
+  lcr_size_e s2_check_size;
+
+  assign s2_end = {1'b0, s2_q.op.offset} + (LINE_OFF_W + 1)'(1 << s2_q.op.size);
+
+  always_comb begin
+    s2_check_pa   = s2_q.pa;
+    s2_check_size = s2_q.op.size;
+    if (s2_q.op.line_cross && s2_q.op.split_high) begin
+      s2_check_size = (s2_end <= (LINE_OFF_W + 1)'(LINE_BYTES + 4)) ? SIZE_W : SIZE_D;
+    end else if (s2_q.op.line_cross) begin
+      s2_check_pa   = {s2_q.pa[PA_W-1:2], 2'b00};
+      s2_check_size = s2_q.op.offset[2] ? SIZE_W : SIZE_D;
+    end
+  end
+
+  always_comb begin
+    high_op            = s2_q.op;
+    high_op.split_high = 1'b1;
+    high_op.va         = {s2_q.op.va[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+  end
+
   lcr_pmp u_pmp (
-      .paddr_i(s2_q.pa),
-      .size_i (s2_q.op.size),
+      .paddr_i(s2_check_pa),
+      .size_i (s2_check_size),
       .acc_i  (s2_acc),
       .csr_i  (csr_i),
       .fault_o(pmp_fault)
@@ -264,12 +333,39 @@ module lcr_stpipe
   assign sq_addr_wr_cause_o = s2_cause;
   assign sq_addr_wr_io_o = !s2_q.op.poison && s2_cause == CAUSE_NONE && pma_attr.io;
   assign sq_addr_wr_poison_o = s2_q.op.poison;
+  assign sq_addr_wr_split_o = s2_q.op.line_cross && !s2_q.op.split_high;
+  assign sq_addr_wr_high_o = s2_q.op.split_high;
+
+  assign split_next = s2_done && s2_q.op.line_cross && !s2_q.op.split_high && !s2_q.op.poison &&
+      s2_cause == CAUSE_NONE;
 
   // Fault write
-  assign fault_wr_valid_o = s2_done && s2_cause != CAUSE_NONE;
+  // An uncached store also records its VA, in case its put is denied at the head.
+  assign fault_wr_valid_o = s2_done && (s2_cause != CAUSE_NONE || sq_addr_wr_io_o);
   assign fault_wr_sq_idx_o = s2_q.op.sq_idx;
   assign fault_wr_cause_o = s2_cause;
   assign fault_wr_tval_o = s2_q.op.va;
+
+  // Ordering search
+  // Every store, SC or AMO with a good address is checked against younger loads, each half of a
+  // split store in its own pass.
+  logic [2*LINE_BYTES-1:0] s2_store_bytes;
+  logic [2*LINE_BYTES-1:0] s2_spread;
+  logic [  LINE_BYTES-1:0] s2_line_mask;
+
+  assign s2_store_bytes = ((2 * LINE_BYTES)'(1) << (1 << s2_q.op.size)) - (2 * LINE_BYTES)'(1);
+  assign s2_spread = s2_store_bytes << s2_q.op.offset;
+  assign s2_line_mask = s2_q.op.split_high ? s2_spread[2*LINE_BYTES-1:LINE_BYTES] :
+      s2_spread[LINE_BYTES-1:0];
+
+  always_comb begin
+    ord_search_o = '0;
+    ord_search_o.valid = s2_done && !s2_q.op.poison && !s2_q.op.lr && s2_cause == CAUSE_NONE;
+    ord_search_o.rob_idx = s2_q.op.rob_idx;
+    ord_search_o.sq_idx = s2_q.op.sq_idx;
+    ord_search_o.line = s2_q.pa[PA_W-1:LINE_OFF_W];
+    ord_search_o.mask = s2_line_mask;
+  end
 
   // S2/S3 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,7 +398,7 @@ module lcr_stpipe
 
   `LCR_ASSERT_KNOWN(a_issue_valid_known, sta_issue_valid_i)
   `LCR_ASSERT_KNOWN(a_issue_known,
-                    s0_fire ? {sta_issue_i, sq_rd_rob_idx_i, sq_rd_op_i, sq_rd_size_i} : '0)
+                    s0_fire ? {issue_q, sq_rd_rob_idx_i, sq_rd_op_i, sq_rd_size_i} : '0)
   `LCR_ASSERT_KNOWN(a_outputs_known, {sq_addr_wr_valid_o, fault_wr_valid_o, s3_valid_o,
                                       tlb_req_o.valid})
   `LCR_ASSERT_KNOWN(
