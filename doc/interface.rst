@@ -857,6 +857,102 @@ result is decided by the reservation alone at the point of its write: if the mar
 writes nothing, otherwise it writes and returns 0, and the probe waits for the write. Either way the SC reports
 exactly once, and a refetched load of the SC's bytes returns them exactly when the SC returned 0.
 
+Memory errors
+-------------
+
+Every 8-byte data word in the cache carries 8 SECDED check bits and every tag 7. A word or tag with one bit in
+error is correctable, one with two is uncorrectable. Check bits arrive with the fill data and are stored as
+received, and a fill beat with ``corrupt`` set is stored so that every word of it is uncorrectable.
+
+Loads
+~~~~~
+
+A load that reads a correctable word from the cache still returns the correct value, with ``poison`` and ``fault``
+clear. It writes back at most 6 cycles later than the same load would without the error. We count from the cycle
+in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of its ``ld_wb_valid_o[p]``,
+which is 3 cycles for a hit without an error. The design takes 4 extra cycles (7 in all) whatever the other pipe
+does, because the corrected word is held in a buffer of the load's own pipe and its second pass takes it from
+there with the highest replay priority and needs no data RAM. So a stuck bit, which shows the same error on every
+read, never stops a load from completing. The load's first pass is cancelled (``ld_cancel``) in the usual way.
+
+A load that reads an uncorrectable word writes back with ``poison`` and ``fault`` set and no value, and traps at
+the ROB head with cause 19 (hardware error) and tval = VA. Only words whose bytes the load uses count. A byte taken
+from the SQ or the CSB hides the cache byte under it, and a load that the SQ and CSB cover completely sees no error.
+
+After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
+the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
+newer write. A second read of that word after the scrub sees no error unless the bit is stuck. A scrub is not an
+event and is invisible at the ports.
+
+A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
+The scrub of the word still happens.
+
+Stores, probes and evictions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A store that writes a whole 8-byte word replaces it with a clean word and reads nothing, so it sees no error.
+- A store that writes part of a word reads the old word first. A correctable old word is corrected before the new
+  bytes are merged. An uncorrectable old word stays uncorrectable after the merge, so a later load of any byte of
+  it, the new bytes included, traps with cause 19.
+- ``PACK_DATA`` and ``REL_DATA`` beats carry corrected data with fresh check bits. A beat that holds an
+  uncorrectable word is sent with ``corrupt`` set. The other beat of the line is unaffected.
+
+Tags
+~~~~
+
+A load compares its tag in its own pipe's copy of the tag row. When any valid way of the set has a tag error in that
+copy, the load does not use the row and replays. The cache then repairs the row through the control pipe: it reads
+the set in all three copies, takes each way from a copy where it decodes without error, or corrected from a copy
+where it is correctable, and writes the repaired row to all three copies. The replay then finds the line as it was.
+A tag error therefore costs a load one or more extra passes of 4 cycles and never a trap, and a row whose ways
+each decode in at least one copy is always repaired, uncorrectable errors in one or two copies included.
+
+Only a way that is uncorrectable in all three copies is lost. Its state is set to I, and its line cannot be
+named, because its address is that tag. When the lost way was in M, its data is gone, and the L2 still records
+this port as the owner. The cache then marks the set as lost, until the next LSU reset. Every line filled into a
+lost set afterwards is stored as uncorrectable, so a later load of any line of that set that misses in the cache
+traps with cause 19 (hardware error) and never returns the stale copy of the L2. Lines of the set that stayed in the
+cache are unaffected. A store to such a line merges over uncorrectable words as above. Probes for the lost line
+are answered with ``had`` I, and it is never released. The L2 must accept both, since the only alternative is to
+return stale data silently. A lost way in E, S or I loses nothing, and the set is not marked.
+
+Error events
+~~~~~~~~~~~~
+
+Each event below is logged with its source, syndrome and the physical address of the 8-byte word (data) or of the
+line (tags, address bits 5:0 zero) in the APB error log. An event is corrected or uncorrected as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Source
+     - Event
+     - Logged
+   * - 0
+     - load pass that reads a word in error from the array
+     - one event per pass, uncorrected when a used word is uncorrectable. Syndrome and address of the first used
+       word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
+       a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
+   * - 1
+     - read of a partial store
+     - one event per word read with an error
+   * - 2
+     - probe or eviction line read
+     - one event per half line (one beat) holding a word in error, uncorrected when any word of it is
+       uncorrectable. Syndrome and address of the lowest word in error of that half.
+   * - 3
+     - tag row repair
+     - one event per repair of a set. Corrected when every way was repaired, uncorrected when a way was lost.
+       The syndrome (bits 6:0) is that of the lowest way in error, in the first copy in the order pipe 0, pipe 1,
+       control pipe. The address is the repaired tag of that way and the set, or the set alone when it was lost.
+
+A scrub, the repair write of a tag row and a load pass that sees a tag error are not events. A load with a tag error
+can cause several repairs of its set when errors keep appearing, and each logs an event.
+
+An event reaches the registers three cycles after it occurs (see below). Up to five events can occur in one cycle
+(two load passes, a store read, a line read half and a tag repair), and all of them are counted.
+
 APB error log
 -------------
 
@@ -918,10 +1014,11 @@ they stand in the access phase. ``prdata_o`` is zero on an error response, on a 
 and unused bits read as zero. A record keeps its old contents after its valid bit is cleared, until the next event
 replaces it, and reads zero after ``presetn_i``. An event is logged three edges after it is sampled.
 
-Sources are 0 load data, 1 drain read, 2 probe or eviction read, 3 tag. ``err_irq_o`` is high while
-``STATUS.bit2`` and ``CTRL.bit0`` are set. An uncorrected event sets ``STATUS.bit2``. Several events in one cycle are
-counted in full. The first-event record takes the event from the lowest-numbered source, and pipe 0 before pipe 1
-within a source. The register header ``sw/lcr_errlog_regs.h`` gives these offsets and fields.
+Sources are 0 load data, 1 drain read, 2 probe or eviction read, 3 tag, as under Error events. ``err_irq_o`` is
+high while ``STATUS.bit2`` and ``CTRL.bit0`` are set. An uncorrected event sets ``STATUS.bit2``, also when the
+record is already taken. Several events in one cycle are counted in full, each count growing by the number of its
+kind. When the record of a kind is free, it takes the event of that kind with the lowest source number, and pipe 0
+before pipe 1 within source 0. Events of one cycle that are not recorded are still counted. The register header ``sw/lcr_errlog_regs.h`` gives these offsets and fields.
 
 Where requests meet
 -------------------
@@ -942,6 +1039,14 @@ Where requests meet
      - the control pipe wins and the load replays
    * - control pipe tag write and a load tag read
      - the load replays
+   * - scrub and a store or fill to the same word
+     - the store or fill wins and the scrub is dropped, whichever came first
+   * - second pass of a load with a correctable error and a store or fill to the same word before that pass
+     - the pass reads the array again and returns the newer data. A store that is still in the CSB forwards as usual.
+   * - tag repair of a set and a load of that set
+     - a load that reads the tag row in the cycle of the repair write, or holds the old row, replays
+   * - correctable errors on both pipes in one cycle
+     - each pipe keeps its own buffer, and both loads complete within the same bound
    * - load and older stores to overlapping bytes in the SQ
      - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
        otherwise the load replays until its data arrives or it leaves the SQ
@@ -1006,3 +1111,25 @@ Where requests meet
    * - a load of bytes from a CSB entry that also holds poisoned bytes
      - only bytes written with poisoned data are poisoned. A load of clean bytes is clean, and a load of a poisoned
        byte faults with hardware error.
+
+Test access
+-----------
+
+The testbench injects array errors through the simulation model of the RAM wrapper, which is present in every build
+without ``LCR_ASAP7``. No port of the block is involved, and synthesis sees none of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Array
+     - Instance below ``lcr_lsu`` and row
+   * - data RAM of bank b (PA[4:3]) and sub-bank s (set[1:0])
+     - ``u_dc.u_data.g_ram[4*b+s].u_ram``, row {set[5:2], way, PA[5]}, 72 bits with the check byte in 71:64
+   * - tag copy of load pipe 0, load pipe 1, control pipe
+     - ``u_dc.u_tag.g_copy[0]``, ``[1]``, ``[2]``, then ``.u_ram``, row = set, way w at bits ``51*w`` and up, with
+       the check bits in the top 7 of the 51
+
+Each RAM model holds its words in ``g_flops.mem_q[row]``, which a test may change at any time. A stuck bit is made
+with the model's variables ``stuck_valid``, ``stuck_row``, ``stuck_mask`` and ``stuck_value``: while ``stuck_valid``
+is set, every read of ``stuck_row`` returns the bits of ``stuck_mask`` from ``stuck_value``, whatever was written.

@@ -3,7 +3,7 @@ L1 data cache
 
 The cache holds 32 KiB in 8 ways of 64 sets with 64-byte lines. It is indexed with VA[11:6], which equals PA[11:6],
 and tagged with PA[55:12]. It is write-back and write-allocate, with 16 MSHRs, and it talks to the L2 over the
-coherent link of the interface specification. Eight modules make it up:
+coherent link of the interface specification. Nine modules make it up:
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,8 @@ coherent link of the interface specification. Eight modules make it up:
      - write-back buffer, line reads of evictions and probes, release channel and eviction marks
    * - ``lcr_dc_link``
      - link reset, the probe register with its hold rules and the probe-ack channel
+   * - ``lcr_dc_cbuf``
+     - correction buffers of both load pipes, the data scrub queue and the tag repair request
 
 Arrays
 ~~~~~~
@@ -75,9 +77,10 @@ Miss path.
 
 A load within a line that crosses a word boundary reads two adjacent banks in one pass. Bank 3 is followed by bank 0
 with PA[5] set in the row. L3 returns eight bytes starting at the load's address, taken from the two words
-concatenated, and the pipe extends them by size. The data is not corrected. ``ce`` and ``ue`` are computed from
-the words the load actually uses, ``ue`` taking precedence, and ``syndrome`` is that of the first used word with a
-nonzero syndrome.
+concatenated, and the pipe extends them by size. The data is not corrected on this path. ``ce`` and ``ue`` are
+computed from the words the load actually uses, ``ue`` taking precedence, and ``syndrome`` is that of the first used
+word with a nonzero syndrome. A load served by the correction buffer takes its words from there instead of the RAM
+outputs, and they are always clean.
 
 L2 path
 ~~~~~~~
@@ -91,7 +94,8 @@ the RAM address pins. We kept it short as follows:
 - The source select of each RAM address mux is therefore early. The three way bits enter at the last mux level,
   through one AND-OR that merges the ways of a shared read.
 - The tag check does not gate the RAM request. It only clears ``hit`` and ``granted`` in the response.
-- Data correction is not on the L3 path, because a load with a correctable error replays.
+- Data correction is not on the L3 path, because a load with a correctable error replays. The buffer word
+  enters the L3 read through one 2:1 mux ahead of the check.
 
 The cost is that a load that misses still holds its RAMs for one cycle, so the drain can lose a slot to it.
 
@@ -114,21 +118,24 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
      - line read of a probe or eviction
      - reads one word in each bank of the sub-bank, and waits for a cycle in which no fill uses that sub-bank
    * - 3
+     - data scrub write
+     - writes one word, and waits for a cycle in which no fill or line read uses that RAM
+   * - 4
      - drain, while a probe waits on a pinned line
      - both drain slots go ahead of loads, because a partial word cannot be written before it is read
-   * - 4
+   * - 5
      - loads
      - two loads of the same word share the read. Otherwise one pipe wins and the winner alternates after each
        conflict. A misaligned load is granted only if it wins both its RAMs.
-   * - 5
+   * - 6
      - drain write slot
      - takes a RAM that no op in L2 may request, or any RAM when it was refused in the previous cycle. The drain
        is told these RAMs (``load_hold``) and offers a word on a free RAM when it has one.
-   * - 6
+   * - 7
      - drain read slot
      - as the write slot, and never on the RAM the write slot uses in the same cycle
 
-A load that loses its RAM replays with RP_BANK. Scrubs are not built.
+A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it.
 
 ``load_hold`` covers every load pipe that made a tag read two cycles before, whether or not its request is valid,
 because the request valid comes late through the PMP. A load loses its RAM to any drain access granted on it, which
@@ -143,8 +150,9 @@ Control pipe
 
 The control pipe has three stages, plus C3 for a drain miss, and takes one op a cycle:
 
-- C0 selects the op and reads the control copy of the tags. The priority is fill tag write, probe, then the drain's
-  tag check. C0 is idle while C2 writes a tag row, because the copy has a single port.
+- C0 selects the op and reads the control copy of the tags. The priority is tag repair, fill tag write, probe, data
+  scrub, then the drain's tag check. C0 is idle while C2 writes a tag row, because the copy has a single port. A
+  tag repair reads all three copies, so no load reads tags in its C0 cycle either.
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches.
@@ -167,10 +175,53 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
    * - drain check
      - a hit in E or M is a drain hit and E is written as M. Otherwise the line goes to the MSHRs as a drain miss,
        with its way when it is present in S.
+   * - data scrub
+     - hands the corrected word to the scrub write of the data RAMs when its way is not I. The write is dropped if
+       a fill beat or drain write reaches the word before it is granted.
+   * - tag repair
+     - writes the repaired row to all three copies, sets a lost way to I, and reports the tag event
 
 A drain check does not enter C0 while a probe waits for the same line, unless the line is in post-grant hold for a
-drain that missed on it. AMO, LR, SC and scrubs are not built, so the waking-op rank of the coherence rules
-reduces to the drain.
+drain that missed on it. AMO, LR and SC are not built, so the waking-op rank of the coherence rules reduces to the
+drain.
+
+Correction buffer and scrubs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each load pipe has one correction buffer entry in ``lcr_dc_cbuf``. It holds up to two corrected words of one line
+(the words of one load), with their set, way, word index and line address.
+
+#. L3. A pass whose used RAM words hold a correctable error and no uncorrectable one registers those words and their
+   place in the L4 register. The pipe reports the load as a replay with ``RP_ECC``, which ``lcr_replay`` puts into
+   the next L0 slot of the same pipe.
+#. L4. Both words are decoded and corrected, and the entry is written. Every word that had an error is pushed into
+   the scrub queue.
+#. Second pass, L2. A load of the pipe whose line, first word and word count equal the entry's is served by the
+   buffer: the response reports a granted hit whatever the tags and RAMs say, and no miss is taken. In L3 its words
+   come from the entry.
+
+A fill beat or drain write to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
+the RAM as usual. A scrub write leaves it, because it writes the same word. A later correctable error on the same
+pipe replaces the entry.
+
+The scrub queue has four entries and takes at most one word a cycle, pipe 0 first. A word that finds the queue
+full is not scrubbed, and a later read corrects it again. The oldest entry enters the control pipe as a data scrub.
+Entries are dropped by a fill beat or drain write to their word, in the queue, in the control pipe and while the
+write waits for its RAM.
+
+Tag repair
+~~~~~~~~~~
+
+A load whose set shows a tag error in its copy (``tag_ce`` or ``tag_ue``) replays with ``RP_TAG`` and asks for a
+repair of the set. One request is held, and a request for another set while one is held is dropped, because its
+load asks again on its next pass. The repair enters C0 ahead of every other op and reads the set in all three
+copies. In C1 each way is decoded in every copy, and the repaired codeword of the way is the first of these: a copy
+without error, then a copy with a correctable error, corrected, in the order control, pipe 0, pipe 1. A way with
+no such copy is lost. In C2 the repaired row is written to all three copies and the lowest lost way that is not I
+is written I. A second lost way is found by the next load of the set.
+
+When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
+grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be.
 
 Drain lane
 ~~~~~~~~~~
@@ -494,6 +545,9 @@ Every output is driven from flops or combinationally from flops and the inputs n
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
+   * - ``err_event_o[3]``
+     - out
+     - drain, line read and tag events for ports 2 to 4 of the error log
    * - ``drain_req_valid_i``, ``drain_req_ready_o``, ``drain_req_i``
      - in/out
      - drain request handshake, ready from flops
@@ -543,9 +597,33 @@ Every output is driven from flops or combinationally from flops and the inputs n
 Not built yet
 ~~~~~~~~~~~~~
 
+Error events
+~~~~~~~~~~~~
+
+The cache drives three of the five event ports of the error log, each from flops or from decoders fed by flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Event
+   * - 2, drain
+     - W1 of a partial word whose old word has an error, with the syndrome and the word's address
+   * - 3, line read
+     - the cycle after a line read grant, when a word of the half has an error. The lowest word in error gives the
+       syndrome and address.
+   * - 4, tag
+     - C2 of a tag repair that found an error
+
+Ports 0 and 1 come from the load pipes.
+
+Not built yet
+~~~~~~~~~~~~~
+
+- A probe, fill or drain check whose own row in the control copy has an uncorrectable tag does not wait for a
+  repair. A way with an uncorrectable tag in the control copy never matches in C1.
 - Uncached GET and PUT. The acquire channel never sends ``ACQ_GET`` or ``ACQ_PUT``, and a ``GNT_DATA`` or
   ``GNT_PUTACK`` grant fires an assertion.
 - AMO, LR and SC in the control pipe, with the AMO hold and the LR hold-off of the coherence rules.
-- Data and tag scrubs, and the correction buffer for loads. A correctable tag error is reported on ``tag_ce`` but
-  nothing scrubs the row. Line reads correct words for probes and releases but do not write them back.
-- Error events of probe and eviction reads (ERR_SRC_PROBE_EVICT) for the error log.
+- Line reads correct words for probes and releases but do not write them back.

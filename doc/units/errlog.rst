@@ -34,14 +34,15 @@ Ports
    * - ``err_irq_o``
      - out
      - error interrupt, from a flop
-   * - ``event_i[4]``
+   * - ``event_i[5]``
      - in
-     - ``lcr_err_event_t`` from load pipe 0, load pipe 1, the drain lane and the control pipe, in that order
+     - ``lcr_err_event_t`` from load pipe 0, load pipe 1, the drain lane, the line reads and the tag repair, in
+       that order
 
 Event path
 ----------
 
-Every event port can carry one event a cycle, and the log takes all four. An event passes three registers before
+Every event port can carry one event a cycle, and the log takes all five. An event passes three registers before
 it touches a count or a record.
 
 .. list-table::
@@ -51,11 +52,11 @@ it touches a count or a record.
    * - Stage
      - Work
    * - 1
-     - the four ports are registered as they arrive
+     - the five ports are registered as they arrive
    * - 2
      - the events are held for a second cycle
    * - 3
-     - the number of corrected and of uncorrected events is counted (0 to 4 each), and one event of each kind is
+     - the number of corrected and of uncorrected events is counted (0 to 5 each), and one event of each kind is
        picked for the first-error record
    * - update
      - counts, records and ``STATUS`` are written at the end of the stage 3 cycle
@@ -141,7 +142,7 @@ After ``presetn_i`` rises, the first access can have its setup phase at the firs
 Timing
 ------
 
-The counts add at most 4 to a 32-bit value, and a write clears by a multiplexer after the adder, so the APB inputs
+The counts add at most 5 to a 32-bit value, and a write clears by a multiplexer after the adder, so the APB inputs
 stay off the carry chain. The longest path in unit synthesis runs from the synchronizer through the adder and the
 read multiplexer into ``prdata_o``, with about 400 ps of slack at the slow corner.
 

@@ -65,7 +65,7 @@ tag port was busy. The merged bytes are sign or zero extended by size and ``zero
 Outcome
 ~~~~~~~
 
-The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 17 apply only when
+The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 17 and 19 apply only when
 some byte of the load comes from the cache.
 
 .. list-table::
@@ -111,7 +111,7 @@ some byte of the load comes from the cache.
      - replay ``RP_TAG``
    * - 12
      - ``tag_ce`` or ``tag_ue``
-     - fault ``CAUSE_HW_ERROR``
+     - replay ``RP_TAG``. The cache repairs the row.
    * - 13
      - miss, and the cache reports ``busy`` in L3
      - replay ``RP_TAG``
@@ -125,15 +125,18 @@ some byte of the load comes from the cache.
      - hit without ``granted``
      - replay ``RP_BANK``
    * - 17
-     - data ``ue`` or ``ce``
+     - data ``ue``
      - fault ``CAUSE_HW_ERROR``
    * - 18
      - a used SQ or CSB byte came from poisoned store data
      - fault ``CAUSE_HW_ERROR``
    * - 19
+     - data ``ce``
+     - replay ``RP_ECC``. The cache keeps the corrected words for the next pass.
+   * - 20
      - low half of a split load, otherwise
      - replay ``RP_SPLIT``, bytes kept in the split buffer
-   * - 20
+   * - 21
      - otherwise
      - done
 
@@ -182,6 +185,10 @@ only the ROB head splits, one buffer a pipe is enough, and no split load can bre
 
 Every split pass translates, because the halves can lie in different pages, and writes the LQ with the load's own
 VA and the PA of the half. The ordering checks see the PA of the last pass.
+
+``err_event_o`` reports a load pass on error log port p when a row from 12 on is reached with a data ``ce`` or
+``ue``, that is, when the pass read words with an error from the RAM. A pass served by the correction buffer reads
+clean words and reports nothing.
 
 ``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
 only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
@@ -426,6 +433,4 @@ Store-address pipe ports
 Not built yet
 ~~~~~~~~~~~~~
 
-- The correction buffer and the ``RP_ECC`` replay. A correctable data or tag error on bytes a load uses is taken
-  as a hardware error (cause 19), and the ``a_no_correctable_error`` assertion flags it.
 - Vector element groups, which do not enter the load pipes yet.
