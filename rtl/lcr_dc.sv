@@ -108,6 +108,27 @@ module lcr_dc
   logic [LD_PIPES-1:0][SET_W-1:0] l3_set;
   logic [LD_PIPES-1:0][WAY_W-1:0] l3_way;
 
+  // Correction buffers and scrubs
+  logic [LD_PIPES-1:0] serve;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word;
+  logic [LD_PIPES-1:0] buf_valid;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] buf_word;
+  logic scrub_valid;
+  logic scrub_ready;
+  logic [SET_W-1:0] scrub_set;
+  logic [WAY_W-1:0] scrub_way;
+  logic scrub_done;
+  logic scrub_present;
+  logic scrub_wr_valid;
+  logic [SET_W-1:0] scrub_wr_set;
+  logic [WAY_W-1:0] scrub_wr_way;
+  logic [WORD_W-1:0] scrub_wr_word;
+  logic [WORD_CW_W-1:0] scrub_wr_data;
+  logic scrub_wr_gnt;
+  logic repair_valid;
+  logic repair_ready;
+  logic [SET_W-1:0] repair_set;
+
   // Victims
   logic [VICTIM_PORTS-1:0][SET_W-1:0] victim_set;
   logic [VICTIM_PORTS-1:0][WAYS-1:0] victim_block;
@@ -464,7 +485,8 @@ module lcr_dc
     assign data_valid[pipe] = ld_req_i[pipe].valid && !tag_busy[pipe];
     assign ld_paddr[pipe] = ld_req_i[pipe].paddr;
     assign ld_size[pipe] = ld_req_i[pipe].size;
-    assign ld_miss[pipe] = data_valid[pipe] && !tag_hit[pipe] && !tag_ce[pipe] && !tag_ue[pipe];
+    assign ld_miss[pipe] = data_valid[pipe] && !tag_hit[pipe] && !tag_ce[pipe] && !tag_ue[pipe] &&
+        !serve[pipe];
   end
 
   lcr_dc_data u_data (
@@ -477,6 +499,15 @@ module lcr_dc
       .ld_granted_o    (granted),
       .ld_early_i      (ld_early_q),
       .ld_data_o       (ld_data_o),
+      .ld_word_o       (ld_word),
+      .ld_buf_valid_i  (buf_valid),
+      .ld_buf_word_i   (buf_word),
+      .scrub_wr_valid_i(scrub_wr_valid),
+      .scrub_wr_set_i  (scrub_wr_set),
+      .scrub_wr_way_i  (scrub_wr_way),
+      .scrub_wr_word_i (scrub_wr_word),
+      .scrub_wr_data_i (scrub_wr_data),
+      .scrub_wr_gnt_o  (scrub_wr_gnt),
       .fill_valid_i    (fill_wr_valid),
       .fill_set_i      (fill_wr_set),
       .fill_way_i      (fill_wr_way),
@@ -518,11 +549,58 @@ module lcr_dc
     end
   end
 
+  // CORRECTION BUFFERS AND SCRUBS
+  lcr_dc_cbuf u_cbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ld_req_i        (ld_req_i),
+      .ld_hit_i        (tag_hit),
+      .ld_way_i        (tag_way),
+      .ld_tag_busy_i   (tag_busy),
+      .ld_tag_error_i  (tag_ce | tag_ue),
+      .ld_granted_i    (granted),
+      .ld_serve_o      (serve),
+      .ld_word_i       (ld_word),
+      .ld_ce_i         ({ld_data_o[1].ce, ld_data_o[0].ce}),
+      .ld_ue_i         ({ld_data_o[1].ue, ld_data_o[0].ue}),
+      .ld_buf_valid_o  (buf_valid),
+      .ld_buf_word_o   (buf_word),
+      .fill_wr_valid_i (fill_wr_valid),
+      .fill_wr_set_i   (fill_wr_set),
+      .fill_wr_way_i   (fill_wr_way),
+      .fill_wr_beat_i  (fill_wr_beat),
+      .drain_wr_valid_i(drain_wr_gnt),
+      .drain_wr_set_i  (drain_wr_set),
+      .drain_wr_way_i  (drain_wr_way),
+      .drain_wr_word_i (drain_wr_word),
+      .scrub_valid_o   (scrub_valid),
+      .scrub_ready_i   (scrub_ready),
+      .scrub_set_o     (scrub_set),
+      .scrub_way_o     (scrub_way),
+      .scrub_done_i    (scrub_done),
+      .scrub_present_i (scrub_present),
+      .scrub_wr_valid_o(scrub_wr_valid),
+      .scrub_wr_set_o  (scrub_wr_set),
+      .scrub_wr_way_o  (scrub_wr_way),
+      .scrub_wr_word_o (scrub_wr_word),
+      .scrub_wr_data_o (scrub_wr_data),
+      .scrub_wr_gnt_i  (scrub_wr_gnt),
+      .repair_valid_o  (repair_valid),
+      .repair_set_o    (repair_set),
+      .repair_ready_i  (repair_ready)
+  );
+
+  assign repair_ready = 1'b0;
+`ifndef LCR_SYNTHESIS
+  logic unused_repair;
+  assign unused_repair = ^{repair_valid, repair_set};
+`endif
+
   // LOAD RESPONSE
   // The miss outcome follows in L3. A miss that loses its allocation slot or its victim there
   // replays as tag busy, which is ready again at once.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
-    assign ld_tag_busy_o[pipe]  = tag_busy[pipe];
+    assign ld_tag_busy_o[pipe]  = tag_busy[pipe] && !serve[pipe];
     assign ld_mshr_wait_o[pipe] = ld_wait[pipe];
     assign ld_mshr_id_o[pipe]   = ld_mshr[pipe];
     assign ld_mshr_busy_o[pipe] = ld_slot_busy[pipe];
@@ -536,6 +614,15 @@ module lcr_dc
       ld_rsp_o[pipe].tag_ue = tag_ue[pipe];
       ld_rsp_o[pipe].granted = tag_hit[pipe] && granted[pipe];
       ld_rsp_o[pipe].tag_busy = ld_tag_busy_o[pipe];
+      // A pass served by the correction buffer is a granted hit whatever the tags and RAMs say.
+      if (serve[pipe]) begin
+        ld_rsp_o[pipe].hit = 1'b1;
+        ld_rsp_o[pipe].state = MESI_S;
+        ld_rsp_o[pipe].tag_ce = 1'b0;
+        ld_rsp_o[pipe].tag_ue = 1'b0;
+        ld_rsp_o[pipe].granted = 1'b1;
+        ld_rsp_o[pipe].tag_busy = 1'b0;
+      end
     end
   end
 
@@ -566,6 +653,12 @@ module lcr_dc
       .probe_had_o      (probe_had),
       .probe_set_o      (probe_set),
       .probe_way_o      (probe_way),
+      .scrub_valid_i    (scrub_valid),
+      .scrub_ready_o    (scrub_ready),
+      .scrub_set_i      (scrub_set),
+      .scrub_way_i      (scrub_way),
+      .scrub_done_o     (scrub_done),
+      .scrub_present_o  (scrub_present),
       .check_valid_i    (check_valid && !check_blocked),
       .check_ready_o    (check_ready),
       .check_slot_i     (check_slot),

@@ -28,6 +28,14 @@ module lcr_dc_ctrl
     output logic [SET_W-1:0] probe_set_o,
     output logic [WAY_W-1:0] probe_way_o,
 
+    // DATA SCRUB
+    input  logic             scrub_valid_i,
+    output logic             scrub_ready_o,
+    input  logic [SET_W-1:0] scrub_set_i,
+    input  logic [WAY_W-1:0] scrub_way_i,
+    output logic             scrub_done_o,    // C2
+    output logic             scrub_present_o, // the way is not I
+
     // DRAIN TAG CHECK
     input  logic                   check_valid_i,
     output logic                   check_ready_o,
@@ -70,10 +78,11 @@ module lcr_dc_ctrl
 
   `include "lcr_assert.svh"
 
-  typedef enum logic [1:0] {
-    CTRL_DRAIN_CHECK = 2'd0,
-    CTRL_FILL        = 2'd1,
-    CTRL_PROBE       = 2'd2
+  typedef enum logic [2:0] {
+    CTRL_DRAIN_CHECK = 3'd0,
+    CTRL_FILL        = 3'd1,
+    CTRL_PROBE       = 3'd2,
+    CTRL_SCRUB       = 3'd3
   } ctrl_op_e;
 
   typedef struct packed {
@@ -119,7 +128,8 @@ module lcr_dc_ctrl
   assign c0_open = !(c2_q.valid && c2_q.op == CTRL_FILL);
   assign fill_ready_o = c0_open;
   assign probe_ready_o = c0_open && !fill_valid_i;
-  assign check_ready_o = c0_open && !fill_valid_i && !probe_valid_i;
+  assign scrub_ready_o = c0_open && !fill_valid_i && !probe_valid_i;
+  assign check_ready_o = c0_open && !fill_valid_i && !probe_valid_i && !scrub_valid_i;
 
   always_comb begin
     c0 = '0;
@@ -134,6 +144,11 @@ module lcr_dc_ctrl
       c0.op       = CTRL_PROBE;
       c0.line     = probe_line_i;
       c0.probe_op = probe_op_i;
+    end else if (scrub_valid_i && scrub_ready_o) begin
+      c0.valid = 1'b1;
+      c0.op    = CTRL_SCRUB;
+      c0.line  = LINE_ADDR_W'(scrub_set_i);
+      c0.way   = scrub_way_i;
     end else if (check_valid_i && check_ready_o) begin
       c0.valid = 1'b1;
       c0.op    = CTRL_DRAIN_CHECK;
@@ -230,6 +245,10 @@ module lcr_dc_ctrl
   assign c2_fill = c2_q.valid && c2_q.op == CTRL_FILL;
   assign c2_probe = c2_q.valid && c2_q.op == CTRL_PROBE;
   assign c2_check = c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK;
+
+  // DATA SCRUB
+  assign scrub_done_o = c2_q.valid && c2_q.op == CTRL_SCRUB;
+  assign scrub_present_o = state_i[c2_q.way] != MESI_I;
 
   // PROBE
   assign probe_answer = c2_probe && !probe_cancel_i;

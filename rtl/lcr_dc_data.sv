@@ -17,6 +17,9 @@ module lcr_dc_data
 
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
+    output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_o,  // RAM words read
+    input logic [LD_PIPES-1:0] ld_buf_valid_i,  // words from the buffer
+    input logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_i,
 
     // FILL WRITE, one word per bank
     input logic                            fill_valid_i,
@@ -32,6 +35,14 @@ module lcr_dc_data
     input  logic                            line_rd_half_i,
     output logic                            line_rd_gnt_o,
     output logic [BANKS-1:0][WORD_CW_W-1:0] line_rd_data_o,   // cycle after the grant
+
+    // SCRUB WRITE
+    input  logic                 scrub_wr_valid_i,
+    input  logic [    SET_W-1:0] scrub_wr_set_i,
+    input  logic [    WAY_W-1:0] scrub_wr_way_i,
+    input  logic [   WORD_W-1:0] scrub_wr_word_i,
+    input  logic [WORD_CW_W-1:0] scrub_wr_data_i,
+    output logic                 scrub_wr_gnt_o,
 
     // DRAIN
     input  logic                      drain_urgent_i,
@@ -94,6 +105,7 @@ module lcr_dc_data
   logic [RAMS-1:0] drain_take;
   logic [RAMS-1:0] fill_take;
   logic [RAMS-1:0] line_rd_take;
+  logic [RAMS-1:0] scrub_take;
   logic [RAMS-1:0] ctrl_take;
   logic [SUB_W-1:0] line_rd_sub_q;
 
@@ -162,7 +174,10 @@ module lcr_dc_data
 
     assign fill_take[ram] = fill_valid_i && fill_set_i[SUB_W-1:0] == SUB;
     assign line_rd_take[ram] = line_rd_gnt_o && line_rd_set_i[SUB_W-1:0] == SUB;
-    assign ctrl_take[ram] = fill_take[ram] || line_rd_take[ram];
+    assign scrub_take[ram] = scrub_wr_valid_i &&
+        {scrub_wr_word_i[BANK_W-1:0], scrub_wr_set_i[SUB_W-1:0]} == RAM && !fill_take[ram] &&
+        !line_rd_take[ram];
+    assign ctrl_take[ram] = fill_take[ram] || line_rd_take[ram] || scrub_take[ram];
 
     assign drain_rd_req[ram] = drain_rd_valid_i &&
         {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]} == RAM;
@@ -195,6 +210,7 @@ module lcr_dc_data
   assign load_hold_o = load_hold;
   assign drain_rd_gnt_o = |drain_rd_gnt;
   assign drain_wr_gnt_o = |drain_wr_gnt;
+  assign scrub_wr_gnt_o = |scrub_take;
 
   // The pipe that lost a conflict goes first next time.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,11 +248,14 @@ module lcr_dc_data
 
     assign ram_req[ram] = ctrl_take[ram] || drain_wr_gnt[ram] || drain_rd_gnt[ram] ||
         |{ld_read[0][ram], ld_read[1][ram]};
-    assign ram_we[ram] = fill_take[ram] || drain_wr_gnt[ram];
+    assign ram_we[ram] = fill_take[ram] || scrub_take[ram] || drain_wr_gnt[ram];
 
     always_comb begin
       if (fill_take[ram]) begin
         ram_addr[ram] = make_row(fill_set_i[SET_W-1:SUB_W], fill_way_i, fill_beat_i);
+      end else if (scrub_take[ram]) begin
+        ram_addr[ram] =
+            make_row(scrub_wr_set_i[SET_W-1:SUB_W], scrub_wr_way_i, scrub_wr_word_i[WORD_W-1]);
       end else if (line_rd_take[ram]) begin
         ram_addr[ram] = make_row(line_rd_set_i[SET_W-1:SUB_W], line_rd_way_i, line_rd_half_i);
       end else if (drain_wr_gnt[ram]) begin
@@ -254,11 +273,12 @@ module lcr_dc_data
         .DEPTH(DATA_ROWS),
         .WIDTH(WORD_CW_W)
     ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[ram]),
-        .we_i   (ram_we[ram]),
-        .addr_i (ram_addr[ram]),
-        .wdata_i(fill_take[ram] ? fill_data_i[ram/SUBBANKS] : drain_wr_data_i),
+        .clk_i(clk_i),
+        .req_i(ram_req[ram]),
+        .we_i(ram_we[ram]),
+        .addr_i(ram_addr[ram]),
+        .wdata_i(fill_take[ram] ? fill_data_i[ram/SUBBANKS] :
+                 scrub_take[ram] ? scrub_wr_data_i : drain_wr_data_i),
         .rdata_o(ram_rdata[ram])
     );
   end
@@ -306,8 +326,8 @@ module lcr_dc_data
     end
   end
 
-  // The load gets the raw bytes. A correctable error replays it, so the corrected word never needs
-  // to reach the aligner.
+  // The load gets the raw bytes. A correctable error replays it, and the second pass takes the
+  // corrected words from the buffer in place of the RAM outputs.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3
     logic [1:0][WORD_CW_W-1:0] word;
     logic [1:0][WORD_ECC_W-1:0] syndrome;
@@ -315,9 +335,10 @@ module lcr_dc_data
     logic [1:0] double_error;
     logic [1:0] used;
 
-    assign word[0] = ram_rdata[{l3_bank_q[pipe], l3_sub_q[pipe]}];
-    assign word[1] = ram_rdata[{l3_bank_q[pipe]+BANK_W'(1), l3_sub_q[pipe]}];
-    assign used = {l3_valid_q[pipe] && l3_two_q[pipe], l3_valid_q[pipe]};
+    assign ld_word_o[pipe][0] = ram_rdata[{l3_bank_q[pipe], l3_sub_q[pipe]}];
+    assign ld_word_o[pipe][1] = ram_rdata[{l3_bank_q[pipe]+BANK_W'(1), l3_sub_q[pipe]}];
+    assign word = ld_buf_valid_i[pipe] ? ld_buf_word_i[pipe] : ld_word_o[pipe];
+    assign used = {2{l3_valid_q[pipe] || ld_buf_valid_i[pipe]}} & {l3_two_q[pipe], 1'b1};
 
     for (genvar half = 0; half < 2; half++) begin : g_word
       /* verilator lint_off UNUSEDSIGNAL */
@@ -370,6 +391,7 @@ module lcr_dc_data
                 {
                   fill_take[ram],
                   line_rd_take[ram],
+                  scrub_take[ram],
                   drain_wr_gnt[ram],
                   drain_rd_gnt[ram],
                   ld_read[0][ram] || ld_read[1][ram]

@@ -599,8 +599,8 @@ module lcr_ldpipe
   end
 
   // L3 OUTCOME
-  // Correctable errors are taken as hardware errors until the correction buffer exists, so a
-  // stuck bit cannot hold a load in replay.
+  // A correctable data error replays at once. The cache keeps the corrected words for that pass,
+  // so a stuck bit cannot hold the load. A tag error replays while the cache repairs the row.
   always_comb begin
     pass_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
     pass_verdict.poison = fwd_poison;
@@ -616,7 +616,7 @@ module lcr_ldpipe
       if (l3_q.tag_busy) begin
         pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (l3_q.tag_error) begin
-        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (!l3_q.hit && dc_mshr_busy_i) begin
         pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
       end else if (!l3_q.hit && dc_mshr_wait_i) begin
@@ -625,8 +625,10 @@ module lcr_ldpipe
         pass_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
       end else if (!l3_q.granted) begin
         pass_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
-      end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
+      end else if (dc_ld_data_i.ue) begin
         pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+      end else if (dc_ld_data_i.ce) begin
+        pass_verdict = verdict(LD_REPLAY, RP_ECC, '0, CAUSE_NONE);
       end
     end
 
@@ -780,10 +782,9 @@ module lcr_ldpipe
       fwd_req_o.valid && !sq_fwd_rsp_i.replay && |sq_fwd_rsp_i.mask |-> (sq_fwd_rsp_i.mask & l2_q.byte_mask) == l2_q.byte_mask)
   `LCR_ASSERT(a_csb_no_replay, fwd_req_o.valid |-> !csb_fwd_rsp_i.replay)
 
-  // A correctable error on bytes the load uses is flagged until the correction path exists.
-  `LCR_ASSERT(
-      a_no_correctable_error,
-      l3_live && !l3_q.early.decided && !l3_q.sq_replay && need_cache && !l3_q.tag_busy && l3_q.hit && l3_q.granted |-> !dc_ld_data_i.ce)
+  `LCR_COVER(c_replay_ecc, ld_cancel_valid_o && ld_result_o.reason == RP_ECC)
+  `LCR_COVER(c_replay_tag_error,
+             ld_cancel_valid_o && ld_result_o.reason == RP_TAG && l3_q.tag_error)
 
   // Uncached loads
   `LCR_ASSERT(a_take_replays,

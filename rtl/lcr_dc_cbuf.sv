@@ -1,0 +1,446 @@
+// Correction buffers of the load pipes, the data scrub queue and the tag repair request.
+module lcr_dc_cbuf
+  import lcr_pkg::*;
+#(
+    parameter  int unsigned SCRUB_DEPTH = 4,
+    localparam int unsigned WORD_W      = $clog2(WORDS_PER_LINE)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LOADS, L2
+    input  lcr_dc_ld_req_t [LD_PIPES-1:0]            ld_req_i,
+    input  logic           [LD_PIPES-1:0]            ld_hit_i,
+    input  logic           [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
+    input  logic           [LD_PIPES-1:0]            ld_tag_busy_i,
+    input  logic           [LD_PIPES-1:0]            ld_tag_error_i,
+    input  logic           [LD_PIPES-1:0]            ld_granted_i,
+    output logic           [LD_PIPES-1:0]            ld_serve_o,      // buffer answers this pass
+
+    // LOADS, L3
+    input  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_i,       // RAM words of the pass
+    input  logic [LD_PIPES-1:0]                     ld_ce_i,
+    input  logic [LD_PIPES-1:0]                     ld_ue_i,
+    output logic [LD_PIPES-1:0]                     ld_buf_valid_o,
+    output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_o,
+
+    // ARRAY WRITES
+    input logic              fill_wr_valid_i,
+    input logic [ SET_W-1:0] fill_wr_set_i,
+    input logic [ WAY_W-1:0] fill_wr_way_i,
+    input logic              fill_wr_beat_i,
+    input logic              drain_wr_valid_i,  // granted
+    input logic [ SET_W-1:0] drain_wr_set_i,
+    input logic [ WAY_W-1:0] drain_wr_way_i,
+    input logic [WORD_W-1:0] drain_wr_word_i,
+
+    // DATA SCRUB THROUGH THE CONTROL PIPE
+    output logic             scrub_valid_o,
+    input  logic             scrub_ready_i,
+    output logic [SET_W-1:0] scrub_set_o,
+    output logic [WAY_W-1:0] scrub_way_o,
+    input  logic             scrub_done_i,    // C2
+    input  logic             scrub_present_i, // the way is not I
+
+    // DATA SCRUB WRITE
+    output logic                 scrub_wr_valid_o,
+    output logic [    SET_W-1:0] scrub_wr_set_o,
+    output logic [    WAY_W-1:0] scrub_wr_way_o,
+    output logic [   WORD_W-1:0] scrub_wr_word_o,
+    output logic [WORD_CW_W-1:0] scrub_wr_data_o,
+    input  logic                 scrub_wr_gnt_i,
+
+    // TAG REPAIR REQUEST
+    output logic             repair_valid_o,
+    output logic [SET_W-1:0] repair_set_o,
+    input  logic             repair_ready_i
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned BYTE_OFF_W = 3;
+  localparam int unsigned SCRUB_PTR_W = $clog2(SCRUB_DEPTH);
+
+  typedef struct packed {
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [WORD_W-1:0] word;
+  } place_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_W-1:0]       way;
+    logic [WORD_W-1:0]      word;  // first word
+    logic                   two;   // a second word follows
+  } access_t;
+
+  typedef struct packed {
+    logic                 live;
+    place_t               place;
+    logic [WORD_CW_W-1:0] data;
+  } scrub_t;
+
+  function automatic logic two_words(logic [BYTE_OFF_W-1:0] offset, lcr_size_e size);
+    case (size)
+      SIZE_B:  return 1'b0;
+      SIZE_H:  return offset == 3'd7;
+      SIZE_W:  return offset > 3'd4;
+      default: return offset != 3'd0;
+    endcase
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The word count is the caller's business.
+  function automatic place_t place_of(access_t access, logic second);
+    place_t result;
+    result.set  = access.line[SET_W-1:0];
+    result.way  = access.way;
+    result.word = access.word + WORD_W'(second);
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A fill beat or a drain write reaches this word in this cycle.
+  function automatic logic written(place_t place, logic fill_valid, logic [SET_W-1:0] fill_set,
+                                   logic [WAY_W-1:0] fill_way, logic fill_beat, logic drain_valid,
+                                   logic [SET_W-1:0] drain_set, logic [WAY_W-1:0] drain_way,
+                                   logic [WORD_W-1:0] drain_word);
+    return (fill_valid && fill_set == place.set && fill_way == place.way &&
+            fill_beat == place.word[WORD_W-1]) ||
+        (drain_valid && drain_set == place.set && drain_way == place.way &&
+         drain_word == place.word);
+  endfunction
+
+  function automatic logic hit_word(access_t access, logic fill_valid, logic [SET_W-1:0] fill_set,
+                                    logic [WAY_W-1:0] fill_way, logic fill_beat, logic drain_valid,
+                                    logic [SET_W-1:0] drain_set, logic [WAY_W-1:0] drain_way,
+                                    logic [WORD_W-1:0] drain_word);
+    return written(
+        place_of(
+            access, 1'b0
+        ),
+        fill_valid,
+        fill_set,
+        fill_way,
+        fill_beat,
+        drain_valid,
+        drain_set,
+        drain_way,
+        drain_word
+    ) || (access.two && written(
+        place_of(
+            access, 1'b1
+        ),
+        fill_valid,
+        fill_set,
+        fill_way,
+        fill_beat,
+        drain_valid,
+        drain_set,
+        drain_way,
+        drain_word
+    ));
+  endfunction
+
+  // PER PIPE
+  // The pass that reads a correctable word in L3 (cycle t) replays into L0 at t+1 and is in L2 at
+  // t+3. The words move along with it: raw in L4 (t+1), corrected at t+2, compared at t+3 and
+  // handed to the aligner at t+4. A write to either word on the way drops them.
+  logic [LD_PIPES-1:0] l3_read_q;
+  access_t [LD_PIPES-1:0] l3_access_q;
+  logic [LD_PIPES-1:0] l4_valid_q;
+  access_t [LD_PIPES-1:0] l4_access_q;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] l4_word_q;
+  logic [LD_PIPES-1:0] hold_valid_q;
+  access_t [LD_PIPES-1:0] hold_access_q;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] hold_word_q;
+  logic [LD_PIPES-1:0] out_valid_q;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] out_word_q;
+
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] corrected;
+  logic [LD_PIPES-1:0][1:0] corrected_error;
+  logic [LD_PIPES-1:0] capture;
+  logic [LD_PIPES-1:0] l4_keep;
+  logic [LD_PIPES-1:0] hold_keep;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+    access_t l2_access;
+
+    assign l2_access.line = ld_req_i[pipe].paddr[PA_W-1:LINE_OFF_W];
+    assign l2_access.way = ld_way_i[pipe];
+    assign l2_access.word = ld_req_i[pipe].paddr[BYTE_OFF_W+:WORD_W];
+    assign l2_access.two = two_words(ld_req_i[pipe].paddr[BYTE_OFF_W-1:0], ld_req_i[pipe].size);
+
+    // Serve
+    // The way must still hold the line, unless the tags cannot say so in this pass. Tags that
+    // are busy or in error would otherwise replay the load past the limit.
+    assign hold_keep[pipe] = hold_valid_q[pipe] && !hit_word(
+        hold_access_q[pipe],
+        fill_wr_valid_i,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        drain_wr_valid_i,
+        drain_wr_set_i,
+        drain_wr_way_i,
+        drain_wr_word_i
+    );
+
+    assign ld_serve_o[pipe] = ld_req_i[pipe].valid && hold_keep[pipe] &&
+        hold_access_q[pipe].line == l2_access.line && hold_access_q[pipe].word == l2_access.word &&
+        hold_access_q[pipe].two == l2_access.two &&
+        ((ld_hit_i[pipe] && ld_way_i[pipe] == hold_access_q[pipe].way) ||
+         ld_tag_busy_i[pipe] || ld_tag_error_i[pipe]);
+
+    // Capture
+    assign capture[pipe] = l3_read_q[pipe] && ld_ce_i[pipe] && !ld_ue_i[pipe] && !hit_word(
+        l3_access_q[pipe],
+        fill_wr_valid_i,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        drain_wr_valid_i,
+        drain_wr_set_i,
+        drain_wr_way_i,
+        drain_wr_word_i
+    );
+
+    assign l4_keep[pipe] = l4_valid_q[pipe] && !hit_word(
+        l4_access_q[pipe],
+        fill_wr_valid_i,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        drain_wr_valid_i,
+        drain_wr_set_i,
+        drain_wr_way_i,
+        drain_wr_word_i
+    );
+
+    // Correct
+    for (genvar half = 0; half < 2; half++) begin : g_word
+      logic [WORD_ECC_W-1:0] syndrome;
+      logic double_error;
+
+      lcr_ecc_dec #(
+          .DATA_W(XLEN)
+      ) u_dec (
+          .data_i        (l4_word_q[pipe][half][XLEN-1:0]),
+          .check_i       (l4_word_q[pipe][half][WORD_CW_W-1:XLEN]),
+          .syndrome_o    (syndrome),
+          .data_o        (corrected[pipe][half][XLEN-1:0]),
+          .check_o       (corrected[pipe][half][WORD_CW_W-1:XLEN]),
+          .single_error_o(corrected_error[pipe][half]),
+          .double_error_o(double_error)
+      );
+
+`ifndef LCR_SYNTHESIS
+      logic unused_syndrome;
+      assign unused_syndrome = ^{syndrome, double_error};
+`endif
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        l3_read_q[pipe]    <= 1'b0;
+        l4_valid_q[pipe]   <= 1'b0;
+        hold_valid_q[pipe] <= 1'b0;
+        out_valid_q[pipe]  <= 1'b0;
+      end else begin
+        l3_read_q[pipe]    <= ld_req_i[pipe].valid && ld_granted_i[pipe] && ld_hit_i[pipe] &&
+            !ld_serve_o[pipe];
+        l4_valid_q[pipe] <= capture[pipe];
+        hold_valid_q[pipe] <= l4_keep[pipe];
+        out_valid_q[pipe] <= ld_serve_o[pipe];
+      end
+    end
+
+    // Payload left unreset, the valid bits guard it
+    always_ff @(posedge clk_i) begin
+      l3_access_q[pipe] <= l2_access;
+      if (capture[pipe]) begin
+        l4_access_q[pipe] <= l3_access_q[pipe];
+        l4_word_q[pipe]   <= ld_word_i[pipe];
+      end
+      if (l4_valid_q[pipe]) begin
+        hold_access_q[pipe] <= l4_access_q[pipe];
+        hold_word_q[pipe]   <= corrected[pipe];
+      end
+      if (ld_serve_o[pipe]) begin
+        out_word_q[pipe] <= hold_word_q[pipe];
+      end
+    end
+
+    assign ld_buf_valid_o[pipe] = out_valid_q[pipe];
+    assign ld_buf_word_o[pipe]  = out_word_q[pipe];
+
+    `LCR_ASSERT(a_capture_granted, capture[pipe] |-> $past(ld_granted_i[pipe]))
+    `LCR_COVER(c_capture, capture[pipe])
+    `LCR_COVER(c_serve, ld_serve_o[pipe])
+    `LCR_COVER(c_serve_tag_busy, ld_serve_o[pipe] && ld_tag_busy_i[pipe])
+    `LCR_COVER(c_serve_lost_ram, ld_serve_o[pipe] && !ld_granted_i[pipe])
+    `LCR_COVER(c_dropped_by_write, l4_valid_q[pipe] && !l4_keep[pipe])
+  end
+
+  // SCRUB QUEUE
+  // One word a cycle enters, the first corrected one of pipe 0, else of pipe 1.
+  scrub_t [SCRUB_DEPTH-1:0] queue_q;
+  logic [SCRUB_DEPTH-1:0] queue_used_q;
+  logic [SCRUB_PTR_W-1:0] head_q;
+  logic [SCRUB_PTR_W-1:0] tail_q;
+  logic in_flight_q;  // the head is in the control pipe
+  scrub_t write_q;
+  logic write_valid_q;
+
+  scrub_t push_entry;
+  logic push;
+  logic pop;
+  logic issue;
+  scrub_t head;
+  logic head_live;
+
+  always_comb begin
+    push = 1'b0;
+    push_entry = '0;
+    for (int pipe = LD_PIPES - 1; pipe >= 0; pipe--) begin
+      for (int half = 1; half >= 0; half--) begin
+        if (l4_keep[pipe] && corrected_error[pipe][half] && (half == 0 || l4_access_q[pipe].two)) begin
+          push = 1'b1;
+          push_entry.live = 1'b1;
+          push_entry.place = place_of(l4_access_q[pipe], 1'(half));
+          push_entry.data = corrected[pipe][half];
+        end
+      end
+    end
+  end
+
+  assign head = queue_q[head_q];
+  assign head_live = head.live && !written(
+      head.place,
+      fill_wr_valid_i,
+      fill_wr_set_i,
+      fill_wr_way_i,
+      fill_wr_beat_i,
+      drain_wr_valid_i,
+      drain_wr_set_i,
+      drain_wr_way_i,
+      drain_wr_word_i
+  );
+
+  // The head waits in the queue while it passes the control pipe. A dead head leaves at once.
+  assign scrub_valid_o = queue_used_q[head_q] && head.live && !in_flight_q && !write_valid_q;
+  assign scrub_set_o = head.place.set;
+  assign scrub_way_o = head.place.way;
+  assign issue = scrub_valid_o && scrub_ready_i;
+  assign pop = queue_used_q[head_q] && ((in_flight_q && scrub_done_i) || (!in_flight_q && !head.live));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_used_q  <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      in_flight_q   <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else begin
+      if (push && !queue_used_q[tail_q]) begin
+        queue_used_q[tail_q] <= 1'b1;
+        tail_q <= tail_q + SCRUB_PTR_W'(1);
+      end
+      if (pop) begin
+        queue_used_q[head_q] <= 1'b0;
+        head_q <= head_q + SCRUB_PTR_W'(1);
+      end
+      if (issue) begin
+        in_flight_q <= 1'b1;
+      end else if (scrub_done_i) begin
+        in_flight_q <= 1'b0;
+      end
+      if (in_flight_q && scrub_done_i && head_live && scrub_present_i) begin
+        write_valid_q <= 1'b1;
+      end else if (write_valid_q && (scrub_wr_gnt_i || !write_q.live)) begin
+        write_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Entries are left unreset, queue_used_q guards them. Every write drops the words it reaches.
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < SCRUB_DEPTH; entry++) begin
+      if (written(
+              queue_q[entry].place,
+              fill_wr_valid_i,
+              fill_wr_set_i,
+              fill_wr_way_i,
+              fill_wr_beat_i,
+              drain_wr_valid_i,
+              drain_wr_set_i,
+              drain_wr_way_i,
+              drain_wr_word_i
+          )) begin
+        queue_q[entry].live <= 1'b0;
+      end
+    end
+    if (push && !queue_used_q[tail_q]) begin
+      queue_q[tail_q] <= push_entry;
+    end
+    if (in_flight_q && scrub_done_i) begin
+      write_q <= head;
+      write_q.live <= head_live;
+    end else if (write_valid_q && written(
+            write_q.place,
+            fill_wr_valid_i,
+            fill_wr_set_i,
+            fill_wr_way_i,
+            fill_wr_beat_i,
+            drain_wr_valid_i,
+            drain_wr_set_i,
+            drain_wr_way_i,
+            drain_wr_word_i
+        )) begin
+      write_q.live <= 1'b0;
+    end
+  end
+
+  assign scrub_wr_valid_o = write_valid_q && write_q.live;
+  assign scrub_wr_set_o   = write_q.place.set;
+  assign scrub_wr_way_o   = write_q.place.way;
+  assign scrub_wr_word_o  = write_q.place.word;
+  assign scrub_wr_data_o  = write_q.data;
+
+  // TAG REPAIR REQUEST
+  // One set is held until the control pipe takes it. Another set asked for meanwhile is dropped,
+  // because its load asks again on its next pass.
+  logic repair_valid_q;
+  logic [SET_W-1:0] repair_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_valid_q <= 1'b0;
+      repair_set_q   <= '0;
+    end else if (!repair_valid_q || repair_ready_i) begin
+      repair_valid_q <= 1'b0;
+      for (int pipe = LD_PIPES - 1; pipe >= 0; pipe--) begin
+        if (ld_req_i[pipe].valid && ld_tag_error_i[pipe] && !ld_tag_busy_i[pipe]) begin
+          repair_valid_q <= 1'b1;
+          repair_set_q   <= ld_req_i[pipe].paddr[LINE_OFF_W+:SET_W];
+        end
+      end
+    end
+  end
+
+  assign repair_valid_o = repair_valid_q;
+  assign repair_set_o   = repair_set_q;
+
+  // ASSERTIONS
+  `LCR_ASSERT(a_issue_done, in_flight_q |-> !scrub_valid_o)
+  `LCR_ASSERT(
+      a_write_no_fill,
+      scrub_wr_valid_o |-> !(fill_wr_valid_i && fill_wr_set_i == write_q.place.set && fill_wr_way_i == write_q.place.way && fill_wr_beat_i == write_q.place.word[WORD_W-1]) || !scrub_wr_gnt_i)
+  `LCR_ASSERT_KNOWN(a_scrub_valid_known, {scrub_valid_o, scrub_wr_valid_o, repair_valid_o})
+  `LCR_COVER(c_scrub_push, push)
+  `LCR_COVER(c_scrub_full, push && queue_used_q[tail_q])
+  `LCR_COVER(c_scrub_dropped, write_valid_q && !write_q.live)
+  `LCR_COVER(c_scrub_written, scrub_wr_valid_o && scrub_wr_gnt_i)
+  `LCR_COVER(c_repair, repair_valid_o && repair_ready_i)
+
+endmodule
