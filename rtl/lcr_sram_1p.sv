@@ -25,17 +25,45 @@ module lcr_sram_1p #(
 
   assign read = req_i && !we_i;
 
+`ifndef LCR_SYNTHESIS
+  // Stuck bits for tests, set by hierarchical assignment from the testbench. The macro build
+  // reads none of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit              stuck_valid;
+  bit [ADDR_W-1:0] stuck_row;
+  bit [ WIDTH-1:0] stuck_mask;
+  bit [ WIDTH-1:0] stuck_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial begin
+    stuck_valid = 1'b0;
+    stuck_row   = '0;
+    stuck_mask  = '0;
+    stuck_value = '0;
+  end
+`endif
+
   // FLOP ARRAY
   if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic [WIDTH-1:0] rdata_d;
+
+    always_comb begin
+      rdata_d = mem_q[addr_i];
+`ifndef LCR_SYNTHESIS
+      if (stuck_valid && stuck_row == addr_i) begin
+        rdata_d = (rdata_d & ~stuck_mask) | (stuck_value & stuck_mask);
+      end
+`endif
+    end
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
         mem_q[addr_i] <= wdata_i;
       end
       if (read) begin
-        rdata_q <= mem_q[addr_i];
+        rdata_q <= rdata_d;
       end
     end
 
