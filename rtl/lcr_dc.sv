@@ -20,6 +20,9 @@ module lcr_dc
     output mshr_idx_t       [LD_PIPES-1:0] ld_mshr_id_o,
     output logic            [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
 
+    // ERROR EVENTS, drain, line read and tag repair
+    output lcr_err_event_t [2:0] err_event_o,
+
     // STORE DRAIN
     input  logic           drain_req_valid_i,
     output logic           drain_req_ready_o,
@@ -128,6 +131,18 @@ module lcr_dc
   logic repair_valid;
   logic repair_ready;
   logic [SET_W-1:0] repair_set;
+  logic repair_rd;
+  logic repair_bypass;
+  logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row;
+  logic [LD_PIPES:0][TAG_ROW_W-1:0] repair_rows;
+  logic [TAG_ROW_W-1:0] repair_row;
+  logic [WAYS-1:0] repair_error;
+  logic [WAYS-1:0] repair_lost;
+  logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome;
+  logic [WAYS-1:0][TAG_W-1:0] repair_tag;
+  logic lost_dirty;
+  logic [SETS-1:0] lost_set_q;
+  logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data_raw;
 
   // Victims
   logic [VICTIM_PORTS-1:0][SET_W-1:0] victim_set;
@@ -343,6 +358,8 @@ module lcr_dc
       .l3_set_o         (l3_set),
       .l3_way_o         (l3_way),
       .ctrl_rd_valid_i  (ctrl_rd_valid),
+      .repair_rd_i      (repair_rd),
+      .ld_copy_row_o    (ld_copy_row),
       .ctrl_rd_set_i    (ctrl_rd_set),
       .ctrl_row_o       (ctrl_row),
       .ctrl_state_set_i (ctrl_state_set),
@@ -590,11 +607,39 @@ module lcr_dc
       .repair_ready_i  (repair_ready)
   );
 
-  assign repair_ready = 1'b0;
-`ifndef LCR_SYNTHESIS
-  logic unused_repair;
-  assign unused_repair = ^{repair_valid, repair_set};
-`endif
+  // TAG REPAIR
+  // A repair that meets a row written in C2 of the same cycle takes that row for all three copies,
+  // since every copy read the old one.
+  assign repair_rows = repair_bypass ? {(LD_PIPES + 1) {tag_wr_row}} : {ctrl_row, ld_copy_row};
+
+  lcr_dc_repair u_repair (
+      .row_i     (repair_rows),
+      .row_o     (repair_row),
+      .error_o   (repair_error),
+      .lost_o    (repair_lost),
+      .syndrome_o(repair_syndrome),
+      .tag_o     (repair_tag)
+  );
+
+  // LOST SETS
+  // A set that lost an M line without its address stores every later grant as uncorrectable,
+  // because any of them may be that line with stale L2 data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_set_q <= '0;
+    end else if (lost_dirty) begin
+      lost_set_q[c2_set] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    fill_wr_data = fill_wr_data_raw;
+    if (lost_set_q[fill_wr_set]) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        fill_wr_data[bank][WORD_CW_W-1:XLEN] ^= lcr_ecc_pkg::ECC72_POISON_CHECK;
+      end
+    end
+  end
 
   // LOAD RESPONSE
   // The miss outcome follows in L3. A miss that loses its allocation slot or its victim there
@@ -653,6 +698,18 @@ module lcr_dc
       .probe_had_o      (probe_had),
       .probe_set_o      (probe_set),
       .probe_way_o      (probe_way),
+      .repair_valid_i   (repair_valid),
+      .repair_ready_o   (repair_ready),
+      .repair_set_i     (repair_set),
+      .repair_rd_o      (repair_rd),
+      .repair_bypass_o  (repair_bypass),
+      .repair_row_i     (repair_row),
+      .repair_error_i   (repair_error),
+      .repair_lost_i    (repair_lost),
+      .repair_syndrome_i(repair_syndrome),
+      .repair_tag_i     (repair_tag),
+      .lost_dirty_o     (lost_dirty),
+      .tag_event_o      (err_event_o[2]),
       .scrub_valid_i    (scrub_valid),
       .scrub_ready_o    (scrub_ready),
       .scrub_set_i      (scrub_set),
@@ -740,7 +797,8 @@ module lcr_dc
       .wr_word_o       (lane_wr_word),
       .wr_data_o       (lane_wr_data),
       .wr_gnt_i        (lane_wr_gnt),
-      .load_hold_i     (load_hold)
+      .load_hold_i     (load_hold),
+      .err_event_o     (err_event_o[0])
   );
 
   // ATOMIC PORT
@@ -851,7 +909,7 @@ module lcr_dc
       .fill_wr_set_o     (fill_wr_set),
       .fill_wr_way_o     (fill_wr_way),
       .fill_wr_beat_o    (fill_wr_beat),
-      .fill_wr_data_o    (fill_wr_data),
+      .fill_wr_data_o    (fill_wr_data_raw),
       .fill_valid_o      (fill_valid),
       .fill_ready_i      (fill_ready),
       .fill_line_o       (fill_line),
@@ -924,6 +982,7 @@ module lcr_dc
       .probe_read_valid_i(probe_read_valid),
       .probe_read_set_i  (probe_read_set),
       .probe_read_way_i  (probe_read_way),
+      .probe_line_i      (probe_line),
       .probe_read_done_o (probe_read_done),
       .probe_data_o      (probe_data),
       .probe_ecc_o       (probe_ecc),
@@ -937,6 +996,7 @@ module lcr_dc
       .line_rd_half_o    (line_rd_half),
       .line_rd_gnt_i     (line_rd_gnt),
       .line_rd_data_i    (line_rd_data),
+      .err_event_o       (err_event_o[1]),
       .rel_valid_o       (rel_valid_o),
       .rel_ready_i       (rel_ready_i),
       .rel_o             (rel_o),

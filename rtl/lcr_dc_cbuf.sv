@@ -144,14 +144,15 @@ module lcr_dc_cbuf
 
   // PER PIPE
   // The pass that reads a correctable word in L3 (cycle t) replays into L0 at t+1 and is in L2 at
-  // t+3. The words move along with it: raw in L4 (t+1), corrected at t+2, compared at t+3 and
-  // handed to the aligner at t+4. A write to either word on the way drops them.
+  // t+3. The words move along with it: raw in L4 (t+1), corrected and held at t+2 and t+3,
+  // compared in L2 and handed to the aligner in L3. A write to either word on the way drops them.
   logic [LD_PIPES-1:0] l3_read_q;
   access_t [LD_PIPES-1:0] l3_access_q;
   logic [LD_PIPES-1:0] l4_valid_q;
   access_t [LD_PIPES-1:0] l4_access_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] l4_word_q;
   logic [LD_PIPES-1:0] hold_valid_q;
+  logic [LD_PIPES-1:0] hold_last_q;  // second and last cycle of the hold
   access_t [LD_PIPES-1:0] hold_access_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] hold_word_q;
   logic [LD_PIPES-1:0] out_valid_q;
@@ -245,12 +246,14 @@ module lcr_dc_cbuf
         l3_read_q[pipe]    <= 1'b0;
         l4_valid_q[pipe]   <= 1'b0;
         hold_valid_q[pipe] <= 1'b0;
+        hold_last_q[pipe]  <= 1'b0;
         out_valid_q[pipe]  <= 1'b0;
       end else begin
         l3_read_q[pipe]    <= ld_req_i[pipe].valid && ld_granted_i[pipe] && ld_hit_i[pipe] &&
             !ld_serve_o[pipe];
         l4_valid_q[pipe] <= capture[pipe];
-        hold_valid_q[pipe] <= l4_keep[pipe];
+        hold_valid_q[pipe] <= l4_keep[pipe] || (hold_keep[pipe] && !hold_last_q[pipe]);
+        hold_last_q[pipe] <= !l4_keep[pipe] && hold_valid_q[pipe] && !hold_last_q[pipe];
         out_valid_q[pipe] <= ld_serve_o[pipe];
       end
     end
@@ -262,7 +265,7 @@ module lcr_dc_cbuf
         l4_access_q[pipe] <= l3_access_q[pipe];
         l4_word_q[pipe]   <= ld_word_i[pipe];
       end
-      if (l4_valid_q[pipe]) begin
+      if (l4_keep[pipe]) begin
         hold_access_q[pipe] <= l4_access_q[pipe];
         hold_word_q[pipe]   <= corrected[pipe];
       end

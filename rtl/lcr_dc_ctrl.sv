@@ -28,6 +28,20 @@ module lcr_dc_ctrl
     output logic [SET_W-1:0] probe_set_o,
     output logic [WAY_W-1:0] probe_way_o,
 
+    // TAG REPAIR
+    input logic repair_valid_i,
+    output logic repair_ready_o,
+    input logic [SET_W-1:0] repair_set_i,
+    output logic repair_rd_o,  // C0, all three copies read the set
+    output logic repair_bypass_o,  // C1, the row written in C2 replaces all three
+    input logic [TAG_ROW_W-1:0] repair_row_i,  // C1, the repaired row
+    input logic [WAYS-1:0] repair_error_i,
+    input logic [WAYS-1:0] repair_lost_i,
+    input logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome_i,
+    input logic [WAYS-1:0][TAG_W-1:0] repair_tag_i,
+    output logic lost_dirty_o,  // C2, an M way was lost
+    output lcr_err_event_t tag_event_o,  // C2
+
     // DATA SCRUB
     input  logic             scrub_valid_i,
     output logic             scrub_ready_o,
@@ -82,7 +96,8 @@ module lcr_dc_ctrl
     CTRL_DRAIN_CHECK = 3'd0,
     CTRL_FILL        = 3'd1,
     CTRL_PROBE       = 3'd2,
-    CTRL_SCRUB       = 3'd3
+    CTRL_SCRUB       = 3'd3,
+    CTRL_REPAIR      = 3'd4
   } ctrl_op_e;
 
   typedef struct packed {
@@ -125,15 +140,21 @@ module lcr_dc_ctrl
   // The control copy has one port, so C0 reads nothing while C2 writes the tag row of a fill.
   logic c0_open;
 
-  assign c0_open = !(c2_q.valid && c2_q.op == CTRL_FILL);
-  assign fill_ready_o = c0_open;
-  assign probe_ready_o = c0_open && !fill_valid_i;
-  assign scrub_ready_o = c0_open && !fill_valid_i && !probe_valid_i;
-  assign check_ready_o = c0_open && !fill_valid_i && !probe_valid_i && !scrub_valid_i;
+  assign c0_open = !(c2_q.valid && (c2_q.op == CTRL_FILL || c2_q.op == CTRL_REPAIR));
+  assign repair_ready_o = c0_open;
+  assign fill_ready_o = c0_open && !repair_valid_i;
+  assign probe_ready_o = c0_open && !repair_valid_i && !fill_valid_i;
+  assign scrub_ready_o = c0_open && !repair_valid_i && !fill_valid_i && !probe_valid_i;
+  assign check_ready_o = c0_open && !repair_valid_i && !fill_valid_i && !probe_valid_i &&
+      !scrub_valid_i;
 
   always_comb begin
     c0 = '0;
-    if (fill_valid_i && fill_ready_o) begin
+    if (repair_valid_i && repair_ready_o) begin
+      c0.valid = 1'b1;
+      c0.op    = CTRL_REPAIR;
+      c0.line  = LINE_ADDR_W'(repair_set_i);
+    end else if (fill_valid_i && fill_ready_o) begin
       c0.valid = 1'b1;
       c0.op    = CTRL_FILL;
       c0.line  = fill_line_i;
@@ -159,6 +180,9 @@ module lcr_dc_ctrl
 
   assign tag_rd_valid_o = c0.valid;
   assign tag_rd_set_o   = c0.line[SET_W-1:0];
+  // A fill reads every copy as well and writes back the repaired row, so that a bad way in the
+  // control copy never spreads to the load copies.
+  assign repair_rd_o    = c0.valid && (c0.op == CTRL_REPAIR || c0.op == CTRL_FILL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,6 +201,7 @@ module lcr_dc_ctrl
   assign c1_set = c1_q.line[SET_W-1:0];
   assign c1_line_tag = c1_q.line[LINE_ADDR_W-1:SET_W];
   assign c1_row = (tag_wr_valid_o && tag_wr_set_o == c1_set) ? tag_wr_row_o : tag_row_i;
+  assign repair_bypass_o = tag_wr_valid_o && tag_wr_set_o == c1_set;
 
   for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_way
     logic [TAG_CW_W-1:0] codeword;
@@ -214,11 +239,23 @@ module lcr_dc_ctrl
     end
   end
 
-  // Row and tags left unreset, c2_q.valid guards them
+  // Row and tags left unreset, c2_q.valid guards them. A repair carries its repaired row.
+  logic c1_repair;
+  logic [WAYS-1:0] c2_error_q;
+  logic [WAYS-1:0] c2_lost_q;
+  logic [WAYS-1:0][TAG_ECC_W-1:0] c2_syndrome_q;
+  logic [WAYS-1:0][TAG_W-1:0] c2_repair_tag_q;
+
+  assign c1_repair = c1_q.valid && (c1_q.op == CTRL_REPAIR || c1_q.op == CTRL_FILL);
+
   always_ff @(posedge clk_i) begin
     if (c1_q.valid) begin
-      c2_row_q <= c1_row;
+      c2_row_q <= c1_repair ? repair_row_i : c1_row;
       c2_tag_q <= c1_tag;
+      c2_error_q <= repair_error_i;
+      c2_lost_q <= repair_lost_i;
+      c2_syndrome_q <= repair_syndrome_i;
+      c2_repair_tag_q <= repair_tag_i;
     end
   end
 
@@ -270,10 +307,57 @@ module lcr_dc_ctrl
 
   always_comb begin
     tag_wr_row_o = c2_row_q;
-    tag_wr_row_o[c2_q.way*TAG_CW_W+:TAG_CW_W] = {fill_check, fill_tag};
+    if (c2_fill) begin
+      tag_wr_row_o[c2_q.way*TAG_CW_W+:TAG_CW_W] = {fill_check, fill_tag};
+    end
   end
 
-  assign tag_wr_valid_o = c2_fill;
+  // REPAIR
+  // Only ways that hold a line count, because the RAM contents of invalid ways are never reset.
+  // One lost way a pass is written I, and the load that finds the next one asks again.
+  logic c2_repair;
+  logic [WAYS-1:0] repair_bad;
+  logic [WAYS-1:0] repair_lost;
+  logic repair_drop;
+  logic [WAY_W-1:0] repair_drop_way;
+  logic [WAY_W-1:0] repair_report_way;
+
+  assign c2_repair = c2_q.valid && c2_q.op == CTRL_REPAIR;
+
+  always_comb begin
+    for (int way_index = 0; way_index < WAYS; way_index++) begin
+      repair_bad[way_index]  = c2_error_q[way_index] && state_i[way_index] != MESI_I;
+      repair_lost[way_index] = c2_lost_q[way_index] && state_i[way_index] != MESI_I;
+    end
+    repair_drop = repair_lost != '0;
+    repair_drop_way = '0;
+    repair_report_way = '0;
+    for (int way_index = WAYS - 1; way_index >= 0; way_index--) begin
+      if (repair_lost[way_index]) begin
+        repair_drop_way = WAY_W'(way_index);
+      end
+      if (repair_bad[way_index]) begin
+        repair_report_way = WAY_W'(way_index);
+      end
+    end
+  end
+
+  assign lost_dirty_o = c2_repair && repair_drop && state_i[repair_drop_way] == MESI_M;
+
+  always_comb begin
+    tag_event_o = '0;
+    tag_event_o.valid = c2_repair && repair_bad != '0;
+    tag_event_o.uncorrectable = repair_drop;
+    tag_event_o.source = ERR_SRC_TAG;
+    tag_event_o.syndrome = WORD_ECC_W'(c2_syndrome_q[repair_report_way]);
+    tag_event_o.paddr = {
+      repair_lost[repair_report_way] ? '0 : c2_repair_tag_q[repair_report_way],
+      c2_set,
+      LINE_OFF_W'(0)
+    };
+  end
+
+  assign tag_wr_valid_o = c2_fill || c2_repair;
   assign tag_wr_set_o = c2_set;
 
   assign fill_done_o = c2_fill;
@@ -290,6 +374,10 @@ module lcr_dc_ctrl
       state_wr_valid_o = 1'b1;
       state_wr_way_o   = c2_q.way;
       state_wr_state_o = c2_q.state;
+    end else if (c2_repair) begin
+      state_wr_valid_o = repair_drop;
+      state_wr_way_o   = repair_drop_way;
+      state_wr_state_o = MESI_I;
     end else if (probe_answer && present != '0 && way_state != probe_next) begin
       state_wr_valid_o = 1'b1;
       state_wr_state_o = probe_next;
@@ -337,5 +425,8 @@ module lcr_dc_ctrl
   `LCR_COVER(c_probe_m, probe_answer && way_state == MESI_M)
   `LCR_COVER(c_probe_absent, probe_answer && way_state == MESI_I)
   `LCR_COVER(c_probe_cancel, c2_probe && probe_cancel_i)
+  `LCR_COVER(c_repair_corrected, tag_event_o.valid && !tag_event_o.uncorrectable)
+  `LCR_COVER(c_repair_lost, tag_event_o.valid && tag_event_o.uncorrectable)
+  `LCR_COVER(c_repair_lost_dirty, lost_dirty_o)
 
 endmodule

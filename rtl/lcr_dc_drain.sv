@@ -34,19 +34,20 @@ module lcr_dc_drain
     input  logic [      WAY_W-1:0] result_way_i,
 
     // DATA ARRAY
-    output logic                      rd_valid_o,
-    output logic [         SET_W-1:0] rd_set_o,
-    output logic [         WAY_W-1:0] rd_way_o,
-    output logic [        WORD_W-1:0] rd_word_o,
-    input  logic                      rd_gnt_i,
-    input  logic [     WORD_CW_W-1:0] rd_data_i,
-    output logic                      wr_valid_o,
-    output logic [         SET_W-1:0] wr_set_o,
-    output logic [         WAY_W-1:0] wr_way_o,
-    output logic [        WORD_W-1:0] wr_word_o,
-    output logic [     WORD_CW_W-1:0] wr_data_o,
-    input  logic                      wr_gnt_i,
-    input  logic [BANKS*SUBBANKS-1:0] load_hold_i  // RAMs the L2 ops may request
+    output logic                                rd_valid_o,
+    output logic           [         SET_W-1:0] rd_set_o,
+    output logic           [         WAY_W-1:0] rd_way_o,
+    output logic           [        WORD_W-1:0] rd_word_o,
+    input  logic                                rd_gnt_i,
+    input  logic           [     WORD_CW_W-1:0] rd_data_i,
+    output logic                                wr_valid_o,
+    output logic           [         SET_W-1:0] wr_set_o,
+    output logic           [         WAY_W-1:0] wr_way_o,
+    output logic           [        WORD_W-1:0] wr_word_o,
+    output logic           [     WORD_CW_W-1:0] wr_data_o,
+    input  logic                                wr_gnt_i,
+    input  logic           [BANKS*SUBBANKS-1:0] load_hold_i,  // RAMs the L2 ops may request
+    output lcr_err_event_t                      err_event_o   // W1, old word of a partial store
 );
 
   `include "lcr_assert.svh"
@@ -236,11 +237,11 @@ module lcr_dc_drain
 
   // W1 MERGE
   /* verilator lint_off UNUSEDSIGNAL */
-  // The merge rewrites the check bits, so the corrected old ones and the syndrome go unused.
-  logic [WORD_ECC_W-1:0] old_syndrome;
+  // The merge rewrites the check bits, so the corrected old ones go unused.
   logic [WORD_ECC_W-1:0] old_check;
   logic old_single_error;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_ECC_W-1:0] old_syndrome;
 
   lcr_ecc_dec #(
       .DATA_W(XLEN)
@@ -266,6 +267,16 @@ module lcr_dc_drain
       .data_i (merged),
       .check_o(merged_check)
   );
+
+  // Error event of the old word
+  always_comb begin
+    err_event_o = '0;
+    err_event_o.valid = w1_valid_q && w1_partial_q && old_syndrome != '0;
+    err_event_o.uncorrectable = old_double_error;
+    err_event_o.source = ERR_SRC_DRAIN;
+    err_event_o.syndrome = old_syndrome;
+    err_event_o.paddr = {entry_q[w1_tag_q.slot].line, w1_tag_q.addr.word, 3'b000};
+  end
 
   // Poisoned store data and an uncorrectable old word both leave the word uncorrectable.
   assign w1_bad   = w1_poison_q || (w1_partial_q && old_double_error);

@@ -23,21 +23,23 @@ module lcr_dc_tag
     output logic [LD_PIPES-1:0][WAY_W-1:0] l3_way_o,
 
     // CONTROL PIPE
-    input  logic                                   ctrl_rd_valid_i,
-    input  logic      [      SET_W-1:0]            ctrl_rd_set_i,
-    output logic      [  TAG_ROW_W-1:0]            ctrl_row_o,
-    input  logic      [      SET_W-1:0]            ctrl_state_set_i,
-    output lcr_mesi_e [       WAYS-1:0]            ctrl_state_o,
-    input  logic                                   tag_wr_valid_i,
-    input  logic      [      SET_W-1:0]            tag_wr_set_i,
-    input  logic      [  TAG_ROW_W-1:0]            tag_wr_row_i,
-    input  logic      [STATE_PORTS-1:0]            state_wr_valid_i,
-    input  logic      [STATE_PORTS-1:0][SET_W-1:0] state_wr_set_i,
-    input  logic      [STATE_PORTS-1:0][WAY_W-1:0] state_wr_way_i,
-    input  lcr_mesi_e [STATE_PORTS-1:0]            state_wr_state_i,
-    input  logic                                   lru_touch_valid_i,
-    input  logic      [      SET_W-1:0]            lru_touch_set_i,
-    input  logic      [      WAY_W-1:0]            lru_touch_way_i,
+    input logic ctrl_rd_valid_i,
+    input logic repair_rd_i,  // every copy reads ctrl_rd_set_i
+    output logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row_o,  // RAM outputs
+    input logic [SET_W-1:0] ctrl_rd_set_i,
+    output logic [TAG_ROW_W-1:0] ctrl_row_o,
+    input logic [SET_W-1:0] ctrl_state_set_i,
+    output lcr_mesi_e [WAYS-1:0] ctrl_state_o,
+    input logic tag_wr_valid_i,
+    input logic [SET_W-1:0] tag_wr_set_i,
+    input logic [TAG_ROW_W-1:0] tag_wr_row_i,
+    input logic [STATE_PORTS-1:0] state_wr_valid_i,
+    input logic [STATE_PORTS-1:0][SET_W-1:0] state_wr_set_i,
+    input logic [STATE_PORTS-1:0][WAY_W-1:0] state_wr_way_i,
+    input lcr_mesi_e [STATE_PORTS-1:0] state_wr_state_i,
+    input logic lru_touch_valid_i,
+    input logic [SET_W-1:0] lru_touch_set_i,
+    input logic [WAY_W-1:0] lru_touch_way_i,
 
     // VICTIM CHOICE
     input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] victim_set_i,
@@ -87,8 +89,10 @@ module lcr_dc_tag
   // TAG RAMS
   // A tag write goes to all three copies at once, so no load reads tags in that cycle.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_load_port
-    assign ram_req[pipe]  = tag_wr_valid_i || ld_tag_req_i[pipe].valid;
-    assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i : ld_tag_req_i[pipe].set;
+    assign ram_req[pipe] = tag_wr_valid_i || repair_rd_i || ld_tag_req_i[pipe].valid;
+    assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i :
+        repair_rd_i ? ctrl_rd_set_i : ld_tag_req_i[pipe].set;
+    assign ld_copy_row_o[pipe] = ram_rdata[pipe];
   end
 
   assign ram_req[CTRL_COPY]  = tag_wr_valid_i || ctrl_rd_valid_i;
@@ -122,8 +126,8 @@ module lcr_dc_tag
       l2_read_q    <= '0;
     end else begin
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-        l1_read_q[pipe] <= ld_tag_req_i[pipe].valid && !tag_wr_valid_i;
-        l1_blocked_q[pipe] <= ld_tag_req_i[pipe].valid && tag_wr_valid_i;
+        l1_read_q[pipe] <= ld_tag_req_i[pipe].valid && !tag_wr_valid_i && !repair_rd_i;
+        l1_blocked_q[pipe] <= ld_tag_req_i[pipe].valid && (tag_wr_valid_i || repair_rd_i);
         l1_set_q[pipe] <= ld_tag_req_i[pipe].set;
         l2_set_q[pipe] <= l1_set_q[pipe];
         l2_read_q[pipe] <= l1_read_q[pipe];

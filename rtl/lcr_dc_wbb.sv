@@ -29,6 +29,7 @@ module lcr_dc_wbb
     input  logic                                      probe_read_valid_i,
     input  logic [         SET_W-1:0]                 probe_read_set_i,
     input  logic [         WAY_W-1:0]                 probe_read_way_i,
+    input  logic [   LINE_ADDR_W-1:0]                 probe_line_i,        // held until the answer
     output logic                                      probe_read_done_o,
     output logic [BEATS_PER_LINE-1:0][    BEAT_W-1:0] probe_data_o,
     output logic [BEATS_PER_LINE-1:0][BEAT_ECC_W-1:0] probe_ecc_o,
@@ -38,12 +39,13 @@ module lcr_dc_wbb
     output logic [         WAY_W-1:0]                 busy_way_o,
 
     // LINE READ
-    output logic                            line_rd_valid_o,
-    output logic [SET_W-1:0]                line_rd_set_o,
-    output logic [WAY_W-1:0]                line_rd_way_o,
-    output logic                            line_rd_half_o,
-    input  logic                            line_rd_gnt_i,
-    input  logic [BANKS-1:0][WORD_CW_W-1:0] line_rd_data_i,
+    output logic                                      line_rd_valid_o,
+    output logic           [SET_W-1:0]                line_rd_set_o,
+    output logic           [WAY_W-1:0]                line_rd_way_o,
+    output logic                                      line_rd_half_o,
+    input  logic                                      line_rd_gnt_i,
+    input  logic           [BANKS-1:0][WORD_CW_W-1:0] line_rd_data_i,
+    output lcr_err_event_t                            err_event_o,      // one half of a line read
 
     // RELEASE AND RELEASE-ACK
     output logic      rel_valid_o,
@@ -242,11 +244,11 @@ module lcr_dc_wbb
   logic [BANKS-1:0][XLEN-1:0] return_data;
   logic [BANKS-1:0][WORD_ECC_W-1:0] return_check;
   logic [BANKS-1:0] return_double;
+  logic [BANKS-1:0][WORD_ECC_W-1:0] return_syndrome;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_return
     /* verilator lint_off UNUSEDSIGNAL */
-    // The buffer keeps the corrected word, so the syndrome and single-error flag go unused.
-    logic [WORD_ECC_W-1:0] syndrome;
+    // The syndrome says whether the word is in error, so the single-error flag goes unused.
     logic single_error;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -255,12 +257,29 @@ module lcr_dc_wbb
     ) u_dec (
         .data_i        (line_rd_data_i[bank][XLEN-1:0]),
         .check_i       (line_rd_data_i[bank][WORD_CW_W-1:XLEN]),
-        .syndrome_o    (syndrome),
+        .syndrome_o    (return_syndrome[bank]),
         .data_o        (return_data[bank]),
         .check_o       (return_check[bank]),
         .single_error_o(single_error),
         .double_error_o(return_double[bank])
     );
+  end
+
+  // ERROR EVENT
+  // One event a half, from the lowest word in error
+  always_comb begin
+    logic [LINE_ADDR_W-1:0] line;
+    line = return_kind_q == READ_PROBE ? probe_line_i : slot_q[return_slot_q].line;
+    err_event_o = '0;
+    err_event_o.source = ERR_SRC_PROBE_EVICT;
+    err_event_o.uncorrectable = |return_double;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (return_syndrome[bank] != '0) begin
+        err_event_o.valid = return_valid_q;
+        err_event_o.syndrome = return_syndrome[bank];
+        err_event_o.paddr = {line, return_half_q, 2'(bank), 3'b000};
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

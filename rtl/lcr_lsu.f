@@ -26,6 +26,7 @@ rtl/lcr_dc_drain.sv
 rtl/lcr_dc_mshr.sv
 rtl/lcr_dc_wbb.sv
 rtl/lcr_dc_cbuf.sv
+rtl/lcr_dc_repair.sv
 rtl/lcr_dc_link.sv
 rtl/lcr_dc_amo.sv
 rtl/lcr_dc.sv

@@ -882,6 +882,7 @@ module lcr_lsu
   // L1 DATA CACHE
 
   lcr_dc u_dc (
+      .err_event_o      (err_event[ERR_PORTS-1:LD_PIPES]),
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .ld_tag_req_i     (dc_tag_req),
@@ -1094,9 +1095,6 @@ module lcr_lsu
   );
 
   // ERROR LOG
-  // The drain and the control pipe report no array errors until scrubs and the miss path exist.
-  assign err_event[2] = '0;
-  assign err_event[3] = '0;
 
   lcr_errlog u_errlog (
       .clk_i    (clk_i),

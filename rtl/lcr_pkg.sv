@@ -663,8 +663,8 @@ package lcr_pkg;
     ERR_SRC_TAG         = 4'd3
   } lcr_err_src_e;
 
-  // Event ports in priority order: load pipe 0, load pipe 1, drain, control pipe
-  localparam int unsigned ERR_PORTS = 4;
+  // Event ports in priority order: load pipe 0, load pipe 1, drain, line reads, tag repair
+  localparam int unsigned ERR_PORTS = 5;
 
   typedef struct packed {
     logic                  valid;

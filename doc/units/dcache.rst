@@ -152,7 +152,7 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
 
 - C0 selects the op and reads the control copy of the tags. The priority is tag repair, fill tag write, probe, data
   scrub, then the drain's tag check. C0 is idle while C2 writes a tag row, because the copy has a single port. A
-  tag repair reads all three copies, so no load reads tags in its C0 cycle either.
+  tag repair and a fill read all three copies, so no load reads tags in their C0 cycle either.
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches.
@@ -166,7 +166,7 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
    * - Op
      - Work in C2
    * - fill
-     - writes the row with the new way's tag and check bits to all three copies, writes the granted state, touches
+     - writes the repaired row (see Tag repair) with the new way's tag and check bits to all three copies, writes the granted state, touches
        the LRU, and signals the fill queue. No load reads tags in that cycle.
    * - probe
      - answers from the present state. PRB_TO_I writes I and PRB_TO_S writes S over E or M. The state before the
@@ -219,6 +219,9 @@ copies. In C1 each way is decoded in every copy, and the repaired codeword of th
 without error, then a copy with a correctable error, corrected, in the order control, pipe 0, pipe 1. A way with
 no such copy is lost. In C2 the repaired row is written to all three copies and the lowest lost way that is not I
 is written I. A second lost way is found by the next load of the set.
+
+A fill takes the same repaired row as the base of its tag write, but reports no event and drops no way. Without
+this, a fill would copy a bad way of the control copy into the load copies.
 
 When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
 grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be.

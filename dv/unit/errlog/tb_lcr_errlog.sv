@@ -591,25 +591,28 @@ module tb_lcr_errlog;
     apb_write(A_CE_COUNT, 0);
     apb_write(A_UE_COUNT, 0);
 
-    // Four corrected: lowest source wins over port order
+    // Five corrected: lowest source wins over port order
+    ev = '0;
     ev[0] = make_event(1'b0, ERR_SRC_TAG, 8'h01, 56'h1);
     ev[1] = make_event(1'b0, ERR_SRC_DRAIN, 8'h02, 56'h2);
     ev[2] = make_event(1'b0, ERR_SRC_PROBE_EVICT, 8'h03, 56'h3);
     ev[3] = make_event(1'b0, ERR_SRC_DRAIN, 8'h04, 56'h4);
+    ev[4] = make_event(1'b0, ERR_SRC_TAG, 8'h05, 56'h5);
     post(1, ev);
     idle(4);
-    expect_read(A_CE_COUNT, 4, "four corrected events in one cycle");
+    expect_read(A_CE_COUNT, 5, "five corrected events in one cycle");
     expect_read(A_CE_INFO, 32'h102, "pick of source 1 at port 1 over port 3");
     expect_read(A_CE_ADDR_LO, 32'h2, "address of the picked event");
 
     // A second group does not replace a valid record
+    ev = '0;
     ev[0] = make_event(1'b0, ERR_SRC_LOAD, 8'h11, 56'h11);
     ev[1] = make_event(1'b1, ERR_SRC_TAG, 8'h12, 56'h12);
     ev[2] = make_event(1'b1, ERR_SRC_PROBE_EVICT, 8'h13, 56'h13);
     ev[3] = make_event(1'b1, ERR_SRC_PROBE_EVICT, 8'h14, 56'h14);
     post(1, ev);
     idle(4);
-    expect_read(A_CE_COUNT, 5, "mixed group, corrected");
+    expect_read(A_CE_COUNT, 6, "mixed group, corrected");
     expect_read(A_UE_COUNT, 3, "mixed group, uncorrected");
     expect_read(A_CE_INFO, 32'h102, "corrected record held while valid");
     expect_read(A_UE_INFO, 32'h213, "uncorrected pick of source 2, port 2");
@@ -696,7 +699,7 @@ module tb_lcr_errlog;
 
     // Fill the log, then reset the APB domain with events in flight and a read in its access phase
     for (int i = 0; i < ERR_PORTS; i++)
-      ev[i] = make_event(1'(i[0]), lcr_err_src_e'(i), 8'(i), 56'(i));
+      ev[i] = make_event(1'(i[0]), lcr_err_src_e'(i % 4), 8'(i), 56'(i));
     post(1, ev);
     post(2, ev);
     idle(6);
