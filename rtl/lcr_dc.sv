@@ -143,6 +143,7 @@ module lcr_dc
   logic lost_dirty;
   logic [SETS-1:0] lost_set_q;
   logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data_raw;
+  logic fill_corrupt_q;  // the beat in G1 came with corrupt
 
   // Victims
   logic [VICTIM_PORTS-1:0][SET_W-1:0] victim_set;
@@ -632,9 +633,19 @@ module lcr_dc
     end
   end
 
+  // G1 holds one beat at a time, so the flag of the last accepted beat is the one being written.
+  // A corrupt beat already carries the pattern, and a second one would cancel it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_corrupt_q <= 1'b0;
+    end else if (mshr_gnt_valid && gnt_ready_o) begin
+      fill_corrupt_q <= gnt_i.corrupt;
+    end
+  end
+
   always_comb begin
     fill_wr_data = fill_wr_data_raw;
-    if (lost_set_q[fill_wr_set]) begin
+    if (lost_set_q[fill_wr_set] && !fill_corrupt_q) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         fill_wr_data[bank][WORD_CW_W-1:XLEN] ^= lcr_ecc_pkg::ECC72_POISON_CHECK;
       end

@@ -286,7 +286,7 @@ module lcr_dc_cbuf
   end
 
   // SCRUB QUEUE
-  // One word a cycle enters, the first corrected one of pipe 0, else of pipe 1.
+  // Each pipe pushes its first corrected word, pipe 0 ahead of pipe 1.
   scrub_t [SCRUB_DEPTH-1:0] queue_q;
   logic [SCRUB_DEPTH-1:0] queue_used_q;
   logic [SCRUB_PTR_W-1:0] head_q;
@@ -295,26 +295,32 @@ module lcr_dc_cbuf
   scrub_t write_q;
   logic write_valid_q;
 
-  scrub_t push_entry;
-  logic push;
+  scrub_t [LD_PIPES-1:0] push_entry;
+  logic [LD_PIPES-1:0] push;
+  logic [LD_PIPES-1:0][SCRUB_PTR_W-1:0] push_slot;
+  logic [LD_PIPES-1:0] push_fits;
   logic pop;
   logic issue;
   scrub_t head;
   logic head_live;
 
   always_comb begin
-    push = 1'b0;
+    push = '0;
     push_entry = '0;
-    for (int pipe = LD_PIPES - 1; pipe >= 0; pipe--) begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       for (int half = 1; half >= 0; half--) begin
         if (l4_keep[pipe] && corrected_error[pipe][half] && (half == 0 || l4_access_q[pipe].two)) begin
-          push = 1'b1;
-          push_entry.live = 1'b1;
-          push_entry.place = place_of(l4_access_q[pipe], 1'(half));
-          push_entry.data = corrected[pipe][half];
+          push[pipe] = 1'b1;
+          push_entry[pipe].live = 1'b1;
+          push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
+          push_entry[pipe].data = corrected[pipe][half];
         end
       end
     end
+    push_slot[0] = tail_q;
+    push_slot[1] = tail_q + SCRUB_PTR_W'(push[0]);
+    push_fits[0] = push[0] && !queue_used_q[push_slot[0]];
+    push_fits[1] = push[1] && !queue_used_q[push_slot[1]] && (!push[0] || push_fits[0]);
   end
 
   assign head = queue_q[head_q];
@@ -345,10 +351,12 @@ module lcr_dc_cbuf
       in_flight_q   <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
-      if (push && !queue_used_q[tail_q]) begin
-        queue_used_q[tail_q] <= 1'b1;
-        tail_q <= tail_q + SCRUB_PTR_W'(1);
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        if (push_fits[pipe]) begin
+          queue_used_q[push_slot[pipe]] <= 1'b1;
+        end
       end
+      tail_q <= tail_q + SCRUB_PTR_W'(push_fits[0]) + SCRUB_PTR_W'(push_fits[1]);
       if (pop) begin
         queue_used_q[head_q] <= 1'b0;
         head_q <= head_q + SCRUB_PTR_W'(1);
@@ -383,8 +391,10 @@ module lcr_dc_cbuf
         queue_q[entry].live <= 1'b0;
       end
     end
-    if (push && !queue_used_q[tail_q]) begin
-      queue_q[tail_q] <= push_entry;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (push_fits[pipe]) begin
+        queue_q[push_slot[pipe]] <= push_entry[pipe];
+      end
     end
     if (in_flight_q && scrub_done_i) begin
       write_q <= head;
@@ -440,8 +450,9 @@ module lcr_dc_cbuf
       a_write_no_fill,
       scrub_wr_valid_o |-> !(fill_wr_valid_i && fill_wr_set_i == write_q.place.set && fill_wr_way_i == write_q.place.way && fill_wr_beat_i == write_q.place.word[WORD_W-1]) || !scrub_wr_gnt_i)
   `LCR_ASSERT_KNOWN(a_scrub_valid_known, {scrub_valid_o, scrub_wr_valid_o, repair_valid_o})
-  `LCR_COVER(c_scrub_push, push)
-  `LCR_COVER(c_scrub_full, push && queue_used_q[tail_q])
+  `LCR_COVER(c_scrub_push, push != '0)
+  `LCR_COVER(c_scrub_two, push_fits == '1)
+  `LCR_COVER(c_scrub_full, push != push_fits)
   `LCR_COVER(c_scrub_dropped, write_valid_q && !write_q.live)
   `LCR_COVER(c_scrub_written, scrub_wr_valid_o && scrub_wr_gnt_i)
   `LCR_COVER(c_repair, repair_valid_o && repair_ready_i)
