@@ -67,7 +67,8 @@ yet built.
      - A stuck bit gives the same correctable error on every replay, and the load never completes.
      - hang, limit missed
      - Per-pipe correction buffer. The replay takes the corrected word from it.
-     - not yet built (correction path)
+     - ``top_ecc`` (stuck bit under a load, every word position, both pipes, other pipe busy, extra cycles against
+       6), ``top_random_ecc_1``, ``top_random_ecc_2`` (correctable fill errors in random traffic)
    * - DR-10
      - The drain budgeted one RAM access a cycle sustains 0.57 stores a cycle with random sizes.
      - target missed
@@ -116,9 +117,10 @@ yet built.
      - A double-bit error in one tag copy makes a wrong-path load invalidate a dirty way. A later load returns stale
        data.
      - data corruption
-     - Rewrite the row from another copy that decodes cleanly and replay. Invalidate only if all copies fail.
-     - not yet built. A load that finds any tag error today faults with cause 19 and no way is invalidated, so
-       no dirty line is dropped.
+     - Rewrite the row from another copy that decodes cleanly and replay. Invalidate only if all copies fail, and
+       then store every later fill of a set that lost an M line as uncorrectable.
+     - ``top_ecc`` (single-bit errors in each copy, double-bit errors in one, two and three copies, a lost clean
+       and a lost dirty line)
    * - R2-5
      - SFENCE.VMA by address removes only the 1 GiB piece of a 512 GiB leaf that holds the address.
      - wrong translation

@@ -881,7 +881,8 @@ from the SQ or the CSB hides the cache byte under it, and a load that the SQ and
 
 After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
 the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
-newer write. A second read of that word after the scrub sees no error unless the bit is stuck. A scrub is not an
+newer write. The scrub queue holds four words, and a word that finds it full is corrected again at its next read
+instead. A second read of that word after the scrub sees no error unless the bit is stuck. A scrub is not an
 event and is invisible at the ports.
 
 A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
@@ -905,7 +906,9 @@ copy, the load does not use the row and replays. The cache then repairs the row 
 the set in all three copies, takes each way from a copy where it decodes without error, or corrected from a copy
 where it is correctable, and writes the repaired row to all three copies. The replay then finds the line as it was.
 A tag error therefore costs a load one or more extra passes of 4 cycles and never a trap, and a row whose ways
-each decode in at least one copy is always repaired, uncorrectable errors in one or two copies included.
+each decode in at least one copy is always repaired, uncorrectable errors in one or two copies included. Only ways
+that hold a line (state other than I) are repaired and checked. The bits of an invalid way are left as any copy
+held them.
 
 Only a way that is uncorrectable in all three copies is lost. Its state is set to I, and its line cannot be
 named, because its address is that tag. When the lost way was in M, its data is gone, and the L2 still records

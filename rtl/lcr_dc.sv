@@ -141,6 +141,8 @@ module lcr_dc
   logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome;
   logic [WAYS-1:0][TAG_W-1:0] repair_tag;
   logic lost_dirty;
+  logic tag_bad;
+  logic probe_tag_bad;
   logic [SETS-1:0] lost_set_q;
   logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data_raw;
   logic fill_corrupt_q;  // the beat in G1 came with corrupt
@@ -569,43 +571,45 @@ module lcr_dc
 
   // CORRECTION BUFFERS AND SCRUBS
   lcr_dc_cbuf u_cbuf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ld_req_i        (ld_req_i),
-      .ld_hit_i        (tag_hit),
-      .ld_way_i        (tag_way),
-      .ld_tag_busy_i   (tag_busy),
-      .ld_tag_error_i  (tag_ce | tag_ue),
-      .ld_granted_i    (granted),
-      .ld_serve_o      (serve),
-      .ld_word_i       (ld_word),
-      .ld_ce_i         ({ld_data_o[1].ce, ld_data_o[0].ce}),
-      .ld_ue_i         ({ld_data_o[1].ue, ld_data_o[0].ue}),
-      .ld_buf_valid_o  (buf_valid),
-      .ld_buf_word_o   (buf_word),
-      .fill_wr_valid_i (fill_wr_valid),
-      .fill_wr_set_i   (fill_wr_set),
-      .fill_wr_way_i   (fill_wr_way),
-      .fill_wr_beat_i  (fill_wr_beat),
-      .drain_wr_valid_i(drain_wr_gnt),
-      .drain_wr_set_i  (drain_wr_set),
-      .drain_wr_way_i  (drain_wr_way),
-      .drain_wr_word_i (drain_wr_word),
-      .scrub_valid_o   (scrub_valid),
-      .scrub_ready_i   (scrub_ready),
-      .scrub_set_o     (scrub_set),
-      .scrub_way_o     (scrub_way),
-      .scrub_done_i    (scrub_done),
-      .scrub_present_i (scrub_present),
-      .scrub_wr_valid_o(scrub_wr_valid),
-      .scrub_wr_set_o  (scrub_wr_set),
-      .scrub_wr_way_o  (scrub_wr_way),
-      .scrub_wr_word_o (scrub_wr_word),
-      .scrub_wr_data_o (scrub_wr_data),
-      .scrub_wr_gnt_i  (scrub_wr_gnt),
-      .repair_valid_o  (repair_valid),
-      .repair_set_o    (repair_set),
-      .repair_ready_i  (repair_ready)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ld_req_i           (ld_req_i),
+      .ld_hit_i           (tag_hit),
+      .ld_way_i           (tag_way),
+      .ld_tag_busy_i      (tag_busy),
+      .ld_tag_error_i     (tag_ce | tag_ue),
+      .ld_granted_i       (granted),
+      .ld_serve_o         (serve),
+      .ld_word_i          (ld_word),
+      .ld_ce_i            ({ld_data_o[1].ce, ld_data_o[0].ce}),
+      .ld_ue_i            ({ld_data_o[1].ue, ld_data_o[0].ue}),
+      .ld_buf_valid_o     (buf_valid),
+      .ld_buf_word_o      (buf_word),
+      .fill_wr_valid_i    (fill_wr_valid),
+      .fill_wr_set_i      (fill_wr_set),
+      .fill_wr_way_i      (fill_wr_way),
+      .fill_wr_beat_i     (fill_wr_beat),
+      .drain_wr_valid_i   (drain_wr_gnt),
+      .drain_wr_set_i     (drain_wr_set),
+      .drain_wr_way_i     (drain_wr_way),
+      .drain_wr_word_i    (drain_wr_word),
+      .scrub_valid_o      (scrub_valid),
+      .scrub_ready_i      (scrub_ready),
+      .scrub_set_o        (scrub_set),
+      .scrub_way_o        (scrub_way),
+      .scrub_done_i       (scrub_done),
+      .scrub_present_i    (scrub_present),
+      .scrub_wr_valid_o   (scrub_wr_valid),
+      .scrub_wr_set_o     (scrub_wr_set),
+      .scrub_wr_way_o     (scrub_wr_way),
+      .scrub_wr_word_o    (scrub_wr_word),
+      .scrub_wr_data_o    (scrub_wr_data),
+      .scrub_wr_gnt_i     (scrub_wr_gnt),
+      .ctrl_repair_valid_i(tag_bad),
+      .ctrl_repair_set_i  (c2_set),
+      .repair_valid_o     (repair_valid),
+      .repair_set_o       (repair_set),
+      .repair_ready_i     (repair_ready)
   );
 
   // TAG REPAIR
@@ -720,6 +724,8 @@ module lcr_dc
       .repair_syndrome_i(repair_syndrome),
       .repair_tag_i     (repair_tag),
       .lost_dirty_o     (lost_dirty),
+      .tag_bad_o        (tag_bad),
+      .probe_tag_bad_o  (probe_tag_bad),
       .tag_event_o      (err_event_o[2]),
       .scrub_valid_i    (scrub_valid),
       .scrub_ready_o    (scrub_ready),
@@ -1050,7 +1056,7 @@ module lcr_dc
       .prb_valid_i     (prb_valid_i),
       .prb_ready_o     (prb_ready_o),
       .prb_i           (prb_i),
-      .release_hit_i   (release_hit[PROBE_LOOKUP]),
+      .release_hit_i   (release_hit[PROBE_LOOKUP] || probe_tag_bad),
       .pinned_i        (probe_pinned),
       .held_i          (probe_held),
       .check_busy_i    (probe_check_busy),
@@ -1089,7 +1095,9 @@ module lcr_dc
   // EVENTS
   // Anything that can let a refused miss succeed wakes every load waiting for a free MSHR and
   // retries the parked drain entries, one cycle later.
+  // A tag write without a fill is a repair, after which a drain check that met a bad tag may hit.
   assign resource_event = mshr_free || miss_retry || fill_done || slot_free || probe_done || hold_end ||
+      (tag_wr_valid && !fill_done) ||
       (drain_rsp_o.valid && drain_rsp_o.status == DRAIN_DONE) || (link_up && !link_up_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

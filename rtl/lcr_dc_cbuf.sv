@@ -51,6 +51,8 @@ module lcr_dc_cbuf
     input  logic                 scrub_wr_gnt_i,
 
     // TAG REPAIR REQUEST
+    input  logic             ctrl_repair_valid_i,  // from C2, ahead of the loads
+    input  logic [SET_W-1:0] ctrl_repair_set_i,
     output logic             repair_valid_o,
     output logic [SET_W-1:0] repair_set_o,
     input  logic             repair_ready_i
@@ -422,7 +424,7 @@ module lcr_dc_cbuf
 
   // TAG REPAIR REQUEST
   // One set is held until the control pipe takes it. Another set asked for meanwhile is dropped,
-  // because its load asks again on its next pass.
+  // because its load, probe or drain check asks again on its next pass.
   logic repair_valid_q;
   logic [SET_W-1:0] repair_set_q;
 
@@ -437,6 +439,10 @@ module lcr_dc_cbuf
           repair_valid_q <= 1'b1;
           repair_set_q   <= ld_req_i[pipe].paddr[LINE_OFF_W+:SET_W];
         end
+      end
+      if (ctrl_repair_valid_i) begin
+        repair_valid_q <= 1'b1;
+        repair_set_q   <= ctrl_repair_set_i;
       end
     end
   end

@@ -40,6 +40,8 @@ module lcr_dc_ctrl
     input logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome_i,
     input logic [WAYS-1:0][TAG_W-1:0] repair_tag_i,
     output logic lost_dirty_o,  // C2, an M way was lost
+    output logic tag_bad_o,  // C2, a probe or drain check cannot trust its row
+    output logic probe_tag_bad_o,
     output lcr_err_event_t tag_event_o,  // C2
 
     // DATA SCRUB
@@ -121,6 +123,8 @@ module lcr_dc_ctrl
   logic [WAYS-1:0] c1_match;
   logic [WAYS-1:0][TAG_W-1:0] c1_tag;
   logic [SET_W-1:0] c1_set;
+  logic [WAYS-1:0] c1_double;
+  logic [WAYS-1:0] c2_double_q;
   logic [TAG_W-1:0] c1_line_tag;
 
   logic [SET_W-1:0] c2_set;
@@ -214,6 +218,8 @@ module lcr_dc_ctrl
     logic single_error;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    assign c1_double[way_index] = double_error;
+
     assign codeword = c1_row[way_index*TAG_CW_W+:TAG_CW_W];
 
     lcr_ecc_dec #(
@@ -251,6 +257,7 @@ module lcr_dc_ctrl
   always_ff @(posedge clk_i) begin
     if (c1_q.valid) begin
       c2_row_q <= c1_repair ? repair_row_i : c1_row;
+      c2_double_q <= c1_double;
       c2_tag_q <= c1_tag;
       c2_error_q <= repair_error_i;
       c2_lost_q <= repair_lost_i;
@@ -390,11 +397,29 @@ module lcr_dc_ctrl
 
   // DRAIN RESULT
   assign result_valid_o = c2_check;
-  assign result_slot_o = c2_q.slot;
-  assign result_hit_o = hit;
-  assign result_way_o = way;
+  assign result_slot_o  = c2_q.slot;
+  assign result_hit_o   = hit;
+  assign result_way_o   = way;
 
-  assign miss_valid_o = c2_check && !hit;
+  // A probe or drain check that does not find its line while a valid way of the control copy is
+  // uncorrectable may be looking for that very way. The probe goes back to waiting, the drain
+  // check answers NEED_M without a miss, and both come back after the repair of the set.
+  logic c2_tag_bad;
+
+  always_comb begin
+    c2_tag_bad = 1'b0;
+    for (int way_index = 0; way_index < WAYS; way_index++) begin
+      if (c2_double_q[way_index] && state_i[way_index] != MESI_I) begin
+        c2_tag_bad = 1'b1;
+      end
+    end
+    c2_tag_bad = c2_tag_bad && present == '0;
+  end
+
+  assign tag_bad_o = (c2_probe || c2_check) && c2_tag_bad;
+  assign probe_tag_bad_o = c2_probe && c2_tag_bad;
+
+  assign miss_valid_o = c2_check && !hit && !c2_tag_bad;
   assign miss_line_o = c2_q.line;
   assign miss_shared_o = way_state == MESI_S;
   assign miss_way_o = way;
@@ -428,5 +453,7 @@ module lcr_dc_ctrl
   `LCR_COVER(c_repair_corrected, tag_event_o.valid && !tag_event_o.uncorrectable)
   `LCR_COVER(c_repair_lost, tag_event_o.valid && tag_event_o.uncorrectable)
   `LCR_COVER(c_repair_lost_dirty, lost_dirty_o)
+  `LCR_COVER(c_probe_tag_bad, probe_tag_bad_o)
+  `LCR_COVER(c_check_tag_bad, c2_check && c2_tag_bad)
 
 endmodule

@@ -194,18 +194,23 @@ Each load pipe has one correction buffer entry in ``lcr_dc_cbuf``. It holds up t
 #. L3. A pass whose used RAM words hold a correctable error and no uncorrectable one registers those words and their
    place in the L4 register. The pipe reports the load as a replay with ``RP_ECC``, which ``lcr_replay`` puts into
    the next L0 slot of the same pipe.
-#. L4. Both words are decoded and corrected, and the entry is written. Every word that had an error is pushed into
-   the scrub queue.
+#. L4. Both words are decoded and corrected, and the entry is written. It is held for the next two cycles, which
+   cover the L2 of the second pass. The first word that had an error is pushed into the scrub queue.
 #. Second pass, L2. A load of the pipe whose line, first word and word count equal the entry's is served by the
-   buffer: the response reports a granted hit whatever the tags and RAMs say, and no miss is taken. In L3 its words
-   come from the entry.
+   buffer when its tag compare hits the entry's way, or when its tags are busy or in error and cannot tell. The
+   response then reports a granted hit whatever the tags and RAMs say, and no miss is taken. In L3 its words come
+   from the entry.
+
+The entry serves only the pass that follows its capture, so a value can never be returned long after the line has
+left the cache. A second pass that misses the entry reads the RAM, finds the error again and replays once more. A
+new capture on the same pipe within two cycles replaces the held words.
 
 A fill beat or drain write to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
-the RAM as usual. A scrub write leaves it, because it writes the same word. A later correctable error on the same
-pipe replaces the entry.
+the RAM as usual. A scrub write leaves it, because it writes the same word.
 
-The scrub queue has four entries and takes at most one word a cycle, pipe 0 first. A word that finds the queue
-full is not scrubbed, and a later read corrects it again. The oldest entry enters the control pipe as a data scrub.
+The scrub queue has four entries and takes the first corrected word of each pipe in a cycle, pipe 0 first. A word
+that finds the queue full, and the second word of a load whose two words both had an error, are not scrubbed. A
+later read corrects such a word again. The oldest entry enters the control pipe as a data scrub.
 Entries are dropped by a fill beat or drain write to their word, in the queue, in the control pipe and while the
 write waits for its RAM.
 
@@ -222,6 +227,11 @@ is written I. A second lost way is found by the next load of the set.
 
 A fill takes the same repaired row as the base of its tag write, but reports no event and drops no way. Without
 this, a fill would copy a bad way of the control copy into the load copies.
+
+The control pipe asks for a repair as well. A probe or drain check that finds its line in no way while a valid way
+of the control copy is uncorrectable may be looking for that way, so it does not act on the miss: the probe goes
+back to waiting (as if cancelled) and the drain check answers NEED_M without taking a miss. The repair then takes
+C0 ahead of both, and its tag write pulses ``retry_o``.
 
 When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
 grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be.
@@ -624,8 +634,6 @@ Ports 0 and 1 come from the load pipes.
 Not built yet
 ~~~~~~~~~~~~~
 
-- A probe, fill or drain check whose own row in the control copy has an uncorrectable tag does not wait for a
-  repair. A way with an uncorrectable tag in the control copy never matches in C1.
 - Uncached GET and PUT. The acquire channel never sends ``ACQ_GET`` or ``ACQ_PUT``, and a ``GNT_DATA`` or
   ``GNT_PUTACK`` grant fires an assertion.
 - AMO, LR and SC in the control pipe, with the AMO hold and the LR hold-off of the coherence rules.

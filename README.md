@@ -51,7 +51,11 @@ Built and tested at the top level:
 - LR/SC and AMOs (.W and .D, with aq and rl) performed in the L1 at the ROB head behind the non-speculative
   handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
-- Error log with corrected and uncorrected counts over APB4.
+- Correction of single-bit data errors for loads within 6 extra cycles through a per-pipe correction buffer and
+  the `RP_ECC` replay, data scrubs, correction on store merges and on probe and eviction reads, tag row repair
+  from the three tag copies.
+- Error log with corrected and uncorrected counts over APB4, fed by loads, store merges, probe and eviction reads
+  and tag repairs.
 - RVV 1.0 vector loads and stores for VLEN 256 (unit-stride, strided, indexed ordered and unordered, segments,
   whole-register, mask and fault-only-first) through a sequencer that feeds element accesses into free load pipe
   slots, fills every byte it does not load from `vd_old`, traps at the first faulting active element with its
@@ -90,7 +94,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
-| Extra cycles of a load with a correctable error | not measured | at most 6 | correction path not built |
+| Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
@@ -110,10 +114,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   the issue port. That port is registered again, now that the ordering check catches loads that pass an older
   store's address. The ordering check, the split select and the registered port have not been through synthesis.
   No layout has been run.
-- Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
-  replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
-- A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
-- Drain, probe and eviction reads report no array errors to the error log.
+- A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
+  line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. The cache cannot
+  name the lost line, so it cannot narrow this down.
+- Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
+  corrected again at its next read.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
