@@ -607,9 +607,6 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - out/in
      - link reset, request from flops
 
-Not built yet
-~~~~~~~~~~~~~
-
 Error events
 ~~~~~~~~~~~~
 
