@@ -515,8 +515,9 @@ We expect these paths to be the tightest:
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
 - the drain's write pick, which starts from the L2 request flops through ``load_hold`` and ends at the RAM address.
 - the correction buffer's serve decision in L2, a 50-bit line compare beside the fill and drain write grants of
-  the same cycle, which enters the response and the miss registers. If it fails, the write check of the L2 cycle
-  can be dropped, because the CSB still forwards the bytes of a drain write in that cycle.
+  the same cycle, which enters the response and the miss registers. If it fails, dropping the write check of the L2
+  cycle is the first candidate. The CSB still forwards the bytes of a drain write in that cycle, but the grant of
+  an upgrade in place would have to be checked first.
 
 Reset
 ~~~~~
