@@ -132,6 +132,8 @@ module lcr_dc
   logic repair_ready;
   logic [SET_W-1:0] repair_set;
   logic repair_rd;
+  logic fill_rd;
+  logic [LD_PIPES-1:0] ld_copy_valid;
   logic repair_bypass;
   logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row;
   logic [LD_PIPES:0][TAG_ROW_W-1:0] repair_rows;
@@ -362,6 +364,8 @@ module lcr_dc
       .l3_way_o         (l3_way),
       .ctrl_rd_valid_i  (ctrl_rd_valid),
       .repair_rd_i      (repair_rd),
+      .fill_rd_i        (fill_rd),
+      .ld_copy_valid_o  (ld_copy_valid),
       .ld_copy_row_o    (ld_copy_row),
       .ctrl_rd_set_i    (ctrl_rd_set),
       .ctrl_row_o       (ctrl_row),
@@ -619,6 +623,7 @@ module lcr_dc
 
   lcr_dc_repair u_repair (
       .row_i     (repair_rows),
+      .valid_i   ({1'b1, repair_bypass ? {LD_PIPES{1'b1}} : ld_copy_valid}),
       .row_o     (repair_row),
       .error_o   (repair_error),
       .lost_o    (repair_lost),
@@ -717,6 +722,7 @@ module lcr_dc
       .repair_ready_o   (repair_ready),
       .repair_set_i     (repair_set),
       .repair_rd_o      (repair_rd),
+      .fill_rd_o        (fill_rd),
       .repair_bypass_o  (repair_bypass),
       .repair_row_i     (repair_row),
       .repair_error_i   (repair_error),

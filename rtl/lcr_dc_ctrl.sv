@@ -33,6 +33,7 @@ module lcr_dc_ctrl
     output logic repair_ready_o,
     input logic [SET_W-1:0] repair_set_i,
     output logic repair_rd_o,  // C0, all three copies read the set
+    output logic fill_rd_o,  // C0, load copies read the set where their pipe leaves them free
     output logic repair_bypass_o,  // C1, the row written in C2 replaces all three
     input logic [TAG_ROW_W-1:0] repair_row_i,  // C1, the repaired row
     input logic [WAYS-1:0] repair_error_i,
@@ -184,9 +185,10 @@ module lcr_dc_ctrl
 
   assign tag_rd_valid_o = c0.valid;
   assign tag_rd_set_o   = c0.line[SET_W-1:0];
-  // A fill reads every copy as well and writes back the repaired row, so that a bad way in the
-  // control copy never spreads to the load copies.
-  assign repair_rd_o    = c0.valid && (c0.op == CTRL_REPAIR || c0.op == CTRL_FILL);
+  // A fill reads the load copies as well and writes back the repaired row, so that a bad way in
+  // the control copy does not spread to the load copies.
+  assign repair_rd_o    = c0.valid && c0.op == CTRL_REPAIR;
+  assign fill_rd_o      = c0.valid && c0.op == CTRL_FILL;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,6 +5,7 @@ module lcr_dc_repair
     localparam int unsigned COPIES = LD_PIPES + 1
 ) (
     input logic [COPIES-1:0][TAG_ROW_W-1:0] row_i,  // load pipe copies, then the control copy
+    input logic [COPIES-1:0] valid_i,  // copies that were read
     output logic [TAG_ROW_W-1:0] row_o,
     output logic [WAYS-1:0] error_o,  // some copy of the way is in error
     output logic [WAYS-1:0] lost_o,  // no copy decodes
@@ -22,6 +23,7 @@ module lcr_dc_repair
     logic [COPIES-1:0] single_error;
     logic [COPIES-1:0] double_error;
     logic [COPIES-1:0] clean;
+    logic [COPIES-1:0] usable;
 
     for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
       logic [TAG_CW_W-1:0] codeword;
@@ -40,7 +42,8 @@ module lcr_dc_repair
           .double_error_o(double_error[copy])
       );
 
-      assign clean[copy] = syndrome[copy] == '0;
+      assign clean[copy]  = valid_i[copy] && syndrome[copy] == '0;
+      assign usable[copy] = valid_i[copy] && single_error[copy];
     end
 
     // Clean copies first, the control copy ahead of the load copies, then corrected ones.
@@ -52,7 +55,7 @@ module lcr_dc_repair
         for (int step = 0; step < COPIES; step++) begin
           int copy;
           copy = (step == 0) ? CTRL_COPY : step - 1;
-          if (!found && (pass == 0 ? clean[copy] : single_error[copy])) begin
+          if (!found && (pass == 0 ? clean[copy] : usable[copy])) begin
             found = 1'b1;
             row_o[way*TAG_CW_W+:TAG_CW_W] = fixed[copy];
           end
@@ -64,19 +67,19 @@ module lcr_dc_repair
     always_comb begin
       syndrome_o[way] = '0;
       for (int copy = COPIES - 1; copy >= 0; copy--) begin
-        if (!clean[copy]) begin
+        if (valid_i[copy] && !clean[copy]) begin
           syndrome_o[way] = syndrome[copy];
         end
       end
     end
 
-    assign error_o[way] = !(&clean);
+    assign error_o[way] = (valid_i & ~clean) != '0;
     assign tag_o[way]   = row_o[way*TAG_CW_W+:TAG_W];
 
 `ifndef LCR_SYNTHESIS
     always_comb begin
       if (!$isunknown(double_error)) begin
-        `LCR_ASSERT_I(a_lost_all_bad, !lost_o[way] || &double_error)
+        `LCR_ASSERT_I(a_lost_all_bad, !lost_o[way] || &(double_error | ~valid_i))
       end
     end
 `endif

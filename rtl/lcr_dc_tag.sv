@@ -25,6 +25,8 @@ module lcr_dc_tag
     // CONTROL PIPE
     input logic ctrl_rd_valid_i,
     input logic repair_rd_i,  // every copy reads ctrl_rd_set_i
+    input logic fill_rd_i,  // load copies read ctrl_rd_set_i where their loads leave them free
+    output logic [LD_PIPES-1:0] ld_copy_valid_o,  // C1, ld_copy_row_o holds the control op's set
     output logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row_o,  // RAM outputs
     input logic [SET_W-1:0] ctrl_rd_set_i,
     output logic [TAG_ROW_W-1:0] ctrl_row_o,
@@ -75,6 +77,9 @@ module lcr_dc_tag
   lru_t lru_q[SETS];
 
   logic [LD_PIPES-1:0] l1_read_q;
+  logic [LD_PIPES-1:0] copy_take;  // the control op reads this load copy
+  logic [LD_PIPES-1:0] copy_valid_q;
+  logic [LD_PIPES-1:0] copy_block;
   logic [LD_PIPES-1:0] l1_blocked_q;
   logic [LD_PIPES-1:0][SET_W-1:0] l1_set_q;
   logic [LD_PIPES-1:0][TAG_ROW_W-1:0] l2_row_q;
@@ -89,10 +94,16 @@ module lcr_dc_tag
   // TAG RAMS
   // A tag write goes to all three copies at once, so no load reads tags in that cycle.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_load_port
-    assign ram_req[pipe] = tag_wr_valid_i || repair_rd_i || ld_tag_req_i[pipe].valid;
+    // A load of the same set shares the read. A repair blocks any other load in L0, and a fill
+    // leaves the copy to it.
+    assign copy_take[pipe] = repair_rd_i || (fill_rd_i && (!ld_tag_req_i[pipe].valid ||
+        ld_tag_req_i[pipe].set == ctrl_rd_set_i));
+    assign copy_block[pipe] = repair_rd_i && ld_tag_req_i[pipe].set != ctrl_rd_set_i;
+    assign ram_req[pipe] = tag_wr_valid_i || copy_take[pipe] || ld_tag_req_i[pipe].valid;
     assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i :
-        repair_rd_i ? ctrl_rd_set_i : ld_tag_req_i[pipe].set;
+        copy_take[pipe] ? ctrl_rd_set_i : ld_tag_req_i[pipe].set;
     assign ld_copy_row_o[pipe] = ram_rdata[pipe];
+    assign ld_copy_valid_o[pipe] = copy_valid_q[pipe];
   end
 
   assign ram_req[CTRL_COPY]  = tag_wr_valid_i || ctrl_rd_valid_i;
@@ -119,6 +130,7 @@ module lcr_dc_tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l1_read_q    <= '0;
+      copy_valid_q <= '0;
       l1_blocked_q <= '0;
       l1_set_q     <= '0;
       l2_set_q     <= '0;
@@ -126,8 +138,9 @@ module lcr_dc_tag
       l2_read_q    <= '0;
     end else begin
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-        l1_read_q[pipe] <= ld_tag_req_i[pipe].valid && !tag_wr_valid_i && !repair_rd_i;
-        l1_blocked_q[pipe] <= ld_tag_req_i[pipe].valid && (tag_wr_valid_i || repair_rd_i);
+        l1_read_q[pipe] <= ld_tag_req_i[pipe].valid && !tag_wr_valid_i && !copy_block[pipe];
+        copy_valid_q[pipe] <= copy_take[pipe];
+        l1_blocked_q[pipe] <= ld_tag_req_i[pipe].valid && (tag_wr_valid_i || copy_block[pipe]);
         l1_set_q[pipe] <= ld_tag_req_i[pipe].set;
         l2_set_q[pipe] <= l1_set_q[pipe];
         l2_read_q[pipe] <= l1_read_q[pipe];

@@ -152,7 +152,8 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
 
 - C0 selects the op and reads the control copy of the tags. The priority is tag repair, fill tag write, probe, data
   scrub, then the drain's tag check. C0 is idle while C2 writes a tag row, because the copy has a single port. A
-  tag repair and a fill read all three copies, so no load reads tags in their C0 cycle either.
+  tag repair reads all three copies, so no load of another set reads tags in its C0 cycle. A fill reads each load
+  copy that no load of another set uses in its C0 cycle, and never holds a load back.
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches.
@@ -225,8 +226,8 @@ without error, then a copy with a correctable error, corrected, in the order con
 no such copy is lost. In C2 the repaired row is written to all three copies and the lowest lost way that is not I
 is written I. A second lost way is found by the next load of the set.
 
-A fill takes the same repaired row as the base of its tag write, but reports no event and drops no way. Without
-this, a fill would copy a bad way of the control copy into the load copies.
+A fill takes the same repaired row, made from the copies it could read, as the base of its tag write, but reports
+no event and drops no way. Without this, a fill would copy a bad way of the control copy into the load copies.
 
 The control pipe asks for a repair as well. A probe or drain check that finds its line in no way while a valid way
 of the control copy is uncorrectable may be looking for that way, so it does not act on the miss: the probe goes

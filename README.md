@@ -117,6 +117,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. The cache cannot
   name the lost line, so it cannot narrow this down.
+- A fill into a set whose control copy holds an uncorrectable way repairs that way only from the load copies that
+  no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
+  the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
+  20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
 - Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
   corrected again at its next read.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
