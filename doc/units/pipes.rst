@@ -65,7 +65,7 @@ tag port was busy. The merged bytes are sign or zero extended by size and ``zero
 Outcome
 ~~~~~~~
 
-The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 17 and 19 apply only when
+The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 18 apply only when
 some byte of the load comes from the cache.
 
 .. list-table::
@@ -128,11 +128,11 @@ some byte of the load comes from the cache.
      - data ``ue``
      - fault ``CAUSE_HW_ERROR``
    * - 18
-     - a used SQ or CSB byte came from poisoned store data
-     - fault ``CAUSE_HW_ERROR``
-   * - 19
      - data ``ce``
      - replay ``RP_ECC``. The cache keeps the corrected words for the next pass.
+   * - 19
+     - a used SQ or CSB byte came from poisoned store data
+     - fault ``CAUSE_HW_ERROR``
    * - 20
      - low half of a split load, otherwise
      - replay ``RP_SPLIT``, bytes kept in the split buffer
