@@ -1117,18 +1117,21 @@ module tb_lsu;
     loads_before   = u_rob.loads_committed;
     stores_before  = u_rob.stores_committed;
     cancels_before = u_rob.cancels;
+    start_slot_count();
     repeat (WINDOW) @(posedge clk);
     loads_per_cycle = real'(u_rob.loads_committed - loads_before) / WINDOW;
     stores_per_cycle = real'(u_rob.stores_committed - stores_before) / WINDOW;
     cancels_per_load = real'(u_rob.cancels - cancels_before) /
         real'((u_rob.loads_committed - loads_before) + 1);
+    report_load_slots();
     stop_dispatch = 1;
     $display("PERF loads_per_cycle %0.3f target 1.8 %s", loads_per_cycle,
              loads_per_cycle >= 1.8 ? "met" : "missed");
     $display("PERF stores_per_cycle %0.3f target 0.9 %s", stores_per_cycle,
              stores_per_cycle >= 0.9 ? "met" : "missed");
     $display("PERF cancels_per_load %0.3f", cancels_per_load);
-    check(u_rob.loads_committed > loads_before, "no load committed in the measured window");
+    check(loads_per_cycle >= 1.8, $sformatf("%0.3f loads a cycle, target 1.8", loads_per_cycle));
+    check(stores_per_cycle >= 0.9, $sformatf("%0.3f stores a cycle, target 0.9", stores_per_cycle));
     wait_idle("stopping");
     drain_and_compare();
   endtask
@@ -1138,6 +1141,7 @@ module tb_lsu;
   `include "tb_lsu_amo.svh"
   `include "tb_lsu_vec.svh"
   `include "tb_lsu_order.svh"
+  `include "tb_lsu_perf.svh"
 
   // MAIN
   initial begin
