@@ -15,7 +15,7 @@ module lsu_perf_probe
   bit              counting = 0;
   longint unsigned cycles = 0;
   longint unsigned replays = 0;
-  longint unsigned replays_by_reason[16];
+  longint unsigned replays_by_reason   [16];
   longint unsigned conflict_cycles = 0;
   longint unsigned csb_sum = 0;
   longint unsigned csb_full = 0;

@@ -54,8 +54,9 @@ int write_acquires[longint unsigned];
 
 always @(posedge clk) begin
   if (rst_n && u_l2.link_up && acq_valid && acq_ready && acq.op == ACQ_M)
-    write_acquires[acq.addr>>6] =
-        write_acquires.exists(acq.addr >> 6) ? write_acquires[acq.addr>>6] + 1 : 1;
+    write_acquires[acq.addr>>6] = write_acquires.exists(
+      acq.addr >> 6
+    ) ? write_acquires[acq.addr>>6] + 1 : 1;
 end
 
 function automatic int write_acquires_of(longint unsigned line);
@@ -531,8 +532,8 @@ task automatic test_refill();
   disp_slot_pct = 100;
   commit_width_pct = 100;
   refill_stream(1024, "clean", clean_rate);
-  $display("PERF refill_bytes_per_cycle target %0.1f %s", TARGET, clean_rate >= TARGET ? "met" :
-           "missed");
+  $display("PERF refill_bytes_per_cycle target %0.1f %s", TARGET,
+           clean_rate >= TARGET ? "met" : "missed");
   check(clean_rate >= TARGET, $sformatf(
         "refill without dirty victims %0.2f B a cycle, target %0.1f", clean_rate, TARGET));
 

@@ -108,7 +108,7 @@ always @(negedge clk) begin
     for (int p = 0; p < LD_PIPES; p++) begin
       load_in_l1[p].valid = 0;
       load_in_l2[p].valid = 0;
-      conflict_in_l2[p] = 0;
+      conflict_in_l2[p]   = 0;
     end
   end
 end
@@ -147,22 +147,28 @@ task automatic report_load_slots();
   $display("PERF lost_replay_other %0d", other_cancels);
   $display("PERF lost_lq_full %0d", slot_counts.idle_lq_full);
   $display("PERF lost_sq_full %0d", slot_counts.idle_sq_full);
-  $display("PERF lost_issue_model %0d (operand delay %0d, ready load not offered %0d, none dispatched %0d)",
-           slot_counts.idle_operand_delay + slot_counts.idle_not_picked +
-               slot_counts.idle_not_dispatched, slot_counts.idle_operand_delay,
-           slot_counts.idle_not_picked, slot_counts.idle_not_dispatched);
+  $display(
+      "PERF lost_issue_model %0d (operand delay %0d, ready load not offered %0d, none dispatched %0d)",
+      slot_counts.idle_operand_delay + slot_counts.idle_not_picked + slot_counts.idle_not_dispatched,
+      slot_counts.idle_operand_delay, slot_counts.idle_not_picked, slot_counts.idle_not_dispatched);
   for (int reason = 0; reason < 16; reason++) begin
     lcr_replay_e named = lcr_replay_e'(reason);
     if (u_dut.u_perf_probe.replays_by_reason[reason] > 0)
-      $display("PERF replays_with_reason %s %0d", named.name(),
-               u_dut.u_perf_probe.replays_by_reason[reason]);
+      $display(
+          "PERF replays_with_reason %s %0d",
+          named.name(),
+          u_dut.u_perf_probe.replays_by_reason[reason]
+      );
   end
   // Every pass ends in a writeback or a cancel, apart from those in the pipe at the window edges.
-  check(slot_counts.new_issues + slot_counts.replay_passes <=
+  check(
+      slot_counts.new_issues + slot_counts.replay_passes <=
             slot_counts.writebacks + slot_counts.cancels + PASSES_AT_EDGES &&
             slot_counts.writebacks + slot_counts.cancels <=
             slot_counts.new_issues + slot_counts.replay_passes + PASSES_AT_EDGES,
-        $sformatf("load slots: %0d passes entered the pipes, %0d ended in a writeback or cancel",
-                  slot_counts.new_issues + slot_counts.replay_passes,
-                  slot_counts.writebacks + slot_counts.cancels));
+      $sformatf(
+      "load slots: %0d passes entered the pipes, %0d ended in a writeback or cancel",
+      slot_counts.new_issues + slot_counts.replay_passes,
+      slot_counts.writebacks + slot_counts.cancels
+      ));
 endtask
