@@ -10,6 +10,7 @@ dv/tb/lsu_walker.sv
 dv/tb/lsu_l2.sv
 dv/tb/lsu_vrf.sv
 dv/tb/lsu_apb.sv
+dv/tb/lsu_ram_access.sv
 dv/tb/lsu_cover.sv
 dv/tb/lsu_order_tap.sv
 dv/tb/tb_lsu.sv

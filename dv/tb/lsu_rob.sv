@@ -301,6 +301,7 @@ module lsu_rob
         0, 1: begin
           if (entry.op.kind != K_LOAD || entry.ld_issued) continue;
           if (entry == ld_offer[0] || entry == ld_offer[1]) continue;
+          if (load_pipe_of.exists(entry.op.seq) && load_pipe_of[entry.op.seq] != port) continue;
           if (!load_may_issue(i)) continue;
         end
         2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
@@ -949,7 +950,18 @@ module lsu_rob
       return;
     end
 
-    // Ordering replay, then random flushes of real ops
+    // A flush that a test asks for, then ordering replay and random flushes of real ops
+    if (flush_request) begin
+      for (rob_idx_t i = head; i != tail; i++) begin
+        if (rob[i] == null || rob[i].killed || rob[i].wrong_path || rob[i].op.seq != flush_request_seq)
+          continue;
+        flush_request = 0;
+        kill_from(i);
+        flush = 1;
+        flush_idx = i;
+        return;
+      end
+    end
     if (ordrep_pending && cycle >= ordrep_edge) begin
       ordrep_pending = 0;
       if (rob[ordrep_idx] != null && !rob[ordrep_idx].killed &&

@@ -54,6 +54,9 @@ package lsu_tb_pkg;
   int pack_delay = 0;  // probe answer taken to directory update, so a release can overtake it
   int link_ack_delay = -1;  // link-reset request to acknowledge, -1 for 1 to 20 cycles
   int probe_on_grant_pct = 0;  // chance of a probe to I queued at the last beat of a grant
+  int load_pipe_of[int];  // load pipe by program position, for loads that must use one pipe
+  bit flush_request = 0;  // the ROB model flushes from the op at flush_request_seq, then clears it
+  int flush_request_seq;
 
   // SHARED OBJECTS
   ref_mem l2_mem;  // the L2 model's memory

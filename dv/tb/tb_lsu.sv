@@ -328,6 +328,8 @@ module tb_lsu;
       .err_irq_i(err_irq)
   );
 
+  lsu_ram_access u_ram_access (.clk_i(clk));
+
   // HANDSHAKES DRIVEN BY THE LSU
   lsu_hs_check #(
       .WIDTH($bits(lcr_acq_t)),
@@ -1142,6 +1144,7 @@ module tb_lsu;
   `include "tb_lsu_vec.svh"
   `include "tb_lsu_order.svh"
   `include "tb_lsu_perf.svh"
+  `include "tb_lsu_ecc.svh"
 
   // MAIN
   initial begin
@@ -1217,6 +1220,7 @@ module tb_lsu;
       "flush_fill": test_flush_fill(48);
       "store_poison": test_store_poison(12);
       "io_store": test_io_store(8);
+      "ecc": test_ecc();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();

@@ -1,0 +1,813 @@
+// ECC TESTS
+// Array errors are made in the simulation model of the RAM wrapper, through the test access that
+// the interface specification gives (u_ram_access).
+localparam int TAG_COPIES = 3;
+localparam int CONTROL_COPY = 2;
+localparam int ECC_SETTLE = 12;  // event to register update, with margin
+localparam int ECC_EXTRA_LIMIT = 6;
+localparam int HIT_LATENCY = 3;  // issue to writeback of a hit without an error
+
+// WORD AND ROW HELPERS
+function automatic int set_of(longint unsigned line);
+  return int'(line % SETS);
+endfunction
+
+function automatic int data_ram_of(longint unsigned pa);
+  return BANKS * int'(pa[4:3]) + int'(pa[7:6]);
+endfunction
+
+function automatic int data_row_of(longint unsigned pa, int way);
+  return (int'(pa[11:8]) << 4) | (way << 1) | int'(pa[5]);
+endfunction
+
+function automatic logic [WORD_CW_W-1:0] clean_code(logic [63:0] data);
+  return {ecc_encode(data), data};
+endfunction
+
+// Syndrome of a word with the given code bits flipped (64 and up are check bits)
+function automatic logic [7:0] word_syndrome(int first, int second = -1);
+  logic [7:0] syndrome = (first < 64) ? hsiao_column(first) : 8'(1 << (first - 64));
+  if (second >= 0) syndrome ^= (second < 64) ? hsiao_column(second) : 8'(1 << (second - 64));
+  return syndrome;
+endfunction
+
+// The way of a line, from its tag in the control copy
+task automatic find_way(input longint unsigned line, output int way);
+  logic [TAG_ROW_W-1:0] row;
+  u_ram_access.read_tag(CONTROL_COPY, set_of(line), row);
+  way = -1;
+  for (int w = 0; w < WAYS; w++) if (row[TAG_CW_W*w+:TAG_W] == TAG_W'(line >> 6)) way = w;
+  check(way >= 0, $sformatf("line %h is not in the tag array", line << 6));
+endtask
+
+task automatic flip_word(input longint unsigned pa, input int way, input int first,
+                         input int second = -1);
+  logic [TAG_ROW_W-1:0] mask = '0;
+  mask[first] = 1;
+  if (second >= 0) mask[second] = 1;
+  u_ram_access.flip_data(data_ram_of(pa), data_row_of(pa, way), mask);
+endtask
+
+task automatic read_word(input longint unsigned pa, input int way,
+                         output logic [WORD_CW_W-1:0] code);
+  logic [TAG_ROW_W-1:0] word;
+  u_ram_access.read_data(data_ram_of(pa), data_row_of(pa, way), word);
+  code = word[WORD_CW_W-1:0];
+endtask
+
+task automatic flip_tag(input int copy, input longint unsigned line, input int way, input int first,
+                        input int second = -1);
+  logic [TAG_ROW_W-1:0] mask = '0;
+  mask[TAG_CW_W*way+first] = 1;
+  if (second >= 0) mask[TAG_CW_W*way+second] = 1;
+  u_ram_access.flip_tag(copy, set_of(line), mask);
+endtask
+
+task automatic read_tag_row(input int copy, input longint unsigned line,
+                            output logic [TAG_ROW_W-1:0] row);
+  u_ram_access.read_tag(copy, set_of(line), row);
+endtask
+
+// Check bits sit above the 44 tag bits, so a flipped check bit j gives syndrome bit j.
+function automatic logic [6:0] tag_check_syndrome(int first, int second = -1);
+  logic [6:0] syndrome = 7'(1 << (first - TAG_W));
+  if (second >= 0) syndrome ^= 7'(1 << (second - TAG_W));
+  return syndrome;
+endfunction
+
+// ERROR LOG
+typedef struct {
+  logic [31:0] status;
+  logic [31:0] ce_count;
+  logic [31:0] ue_count;
+  logic [31:0] ce_info;
+  logic [31:0] ce_lo;
+  logic [31:0] ce_hi;
+  logic [31:0] ue_info;
+  logic [31:0] ue_lo;
+  logic [31:0] ue_hi;
+} log_state_t;
+
+task automatic read_log(output log_state_t log);
+  logic error;
+  logic [APB_ADDR_W-1:0] addresses[9] = '{
+      REG_STATUS,
+      REG_CE_COUNT,
+      REG_UE_COUNT,
+      REG_CE_INFO,
+      REG_CE_ADDR_LO,
+      REG_CE_ADDR_HI,
+      REG_UE_INFO,
+      REG_UE_ADDR_LO,
+      REG_UE_ADDR_HI
+  };
+  logic [31:0] values[9];
+  for (int i = 0; i < 9; i++) begin
+    u_apb.transfer(0, addresses[i], '0, 3'b001, values[i], error);
+    check(!error, $sformatf("error log read of %h gave an error response", addresses[i]));
+  end
+  log = '{
+      values[0],
+      values[1],
+      values[2],
+      values[3],
+      values[4],
+      values[5],
+      values[6],
+      values[7],
+      values[8]
+  };
+endtask
+
+// Clears both counts, both records and the pending interrupt.
+task automatic clear_log();
+  repeat (ECC_SETTLE) @(posedge clk);
+  write_register("clearing the log", "CE_COUNT", REG_CE_COUNT, 0);
+  write_register("clearing the log", "UE_COUNT", REG_UE_COUNT, 0);
+  write_register("clearing the log", "STATUS", REG_STATUS, 32'h7);
+endtask
+
+task automatic expect_counts(string name, int ce, int ue, output log_state_t log);
+  repeat (ECC_SETTLE) @(posedge clk);
+  read_log(log);
+  check(log.ce_count == ce && log.ue_count == ue, $sformatf(
+        "%s: CE_COUNT %0d UE_COUNT %0d, expected %0d and %0d",
+        name,
+        log.ce_count,
+        log.ue_count,
+        ce,
+        ue
+        ));
+endtask
+
+function automatic void expect_record(string name, bit uncorrected, log_state_t log,
+                                      lcr_err_src_e source, logic [7:0] syndrome,
+                                      longint unsigned pa);
+  logic [31:0] info = uncorrected ? log.ue_info : log.ce_info;
+  logic [31:0] low = uncorrected ? log.ue_lo : log.ce_lo;
+  logic [31:0] high = uncorrected ? log.ue_hi : log.ce_hi;
+  logic [31:0] valid_bit = uncorrected ? 32'h2 : 32'h1;
+  check((log.status & valid_bit) != 0, $sformatf(
+        "%s: STATUS %h without the %s record", name, log.status, uncorrected ? "UE" : "CE"));
+  check(info == {20'h0, 4'(source), syndrome} && low == pa[31:0] && high == 32'(pa[55:32]),
+        $sformatf(
+        "%s: %s record info %h address %h_%h, expected source %0d syndrome %h address %h",
+        name,
+        uncorrected ? "UE" : "CE",
+        info,
+        high,
+        low,
+        source,
+        syndrome,
+        pa
+        ));
+endfunction
+
+// LOAD TIMING
+// Issue and writeback cycles per program position, sampled between edges.
+longint unsigned issue_cycle_of_seq[int];
+longint unsigned issue_cycle_of_lq[LQ_DEPTH];
+longint unsigned first_l3_of_seq[int];
+int latency_of_seq[int];
+int pipe_of_seq[int];
+longint unsigned last_flush_cycle;
+longint unsigned replay_cycles[LD_PIPES][$];
+
+function automatic int seq_of_rob(rob_idx_t idx);
+  if (u_rob.rob[idx] == null || u_rob.rob[idx].op == null || u_rob.rob[idx].wrong_path) return -1;
+  return u_rob.rob[idx].op.seq;
+endfunction
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    if (flush_valid) last_flush_cycle = cycle;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (!ld_issue_ready[p]) begin
+        replay_cycles[p].push_back(cycle);
+        if (replay_cycles[p].size() > 64) void'(replay_cycles[p].pop_front());
+      end
+      if (ld_issue_valid[p] && ld_issue_ready[p]) begin
+        issue_cycle_of_lq[ld_issue[p].lq_idx] = cycle;
+        if (u_rob.ld_offer[p] != null && u_rob.ld_offer[p].op != null)
+          issue_cycle_of_seq[u_rob.ld_offer[p].op.seq] = cycle;
+      end
+      if (ld_cancel_valid[p]) begin
+        int seq = seq_of_rob(ld_cancel_rob_idx[p]);
+        if (seq >= 0 && !first_l3_of_seq.exists(seq)) first_l3_of_seq[seq] = cycle;
+      end
+      if (ld_wb_valid[p]) begin
+        int seq = seq_of_rob(ld_wb[p].rob_idx);
+        if (seq >= 0) begin
+          latency_of_seq[seq] = int'(cycle - issue_cycle_of_lq[ld_wb[p].lq_idx]);
+          pipe_of_seq[seq] = p;
+          if (!first_l3_of_seq.exists(seq)) first_l3_of_seq[seq] = cycle;
+        end
+      end
+    end
+  end
+end
+
+function automatic ref_op pinned_load(longint unsigned va, int bytes, int pipe, int delay);
+  ref_op op = load(va, bytes, 0, delay, 0);
+  load_pipe_of[op.seq] = pipe;
+  return op;
+endfunction
+
+function automatic int latency_of(ref_op op);
+  return latency_of_seq.exists(op.seq) ? latency_of_seq[op.seq] : -1;
+endfunction
+
+// Hit loads on the other pipe, on words of the same line in other banks than the target word,
+// so that they never meet it on a RAM.
+function automatic void busy_stream(int pipe, longint unsigned line_va, longint unsigned target_va,
+                                    int count);
+  int k = 0;
+  for (int n = 0; k < count; n++) begin
+    longint unsigned va = line_va + 8 * (n % WORDS_PER_LINE);
+    if (va[4:3] == target_va[4:3]) continue;
+    void'(pinned_load(va, 8, pipe, 0));
+    k++;
+  end
+endfunction
+
+// A fresh line brought in clean by a load, and its way
+task automatic cached_line(input bit dirty, output longint unsigned va, output int way);
+  va = fresh_line();
+  own_line(va, dirty);
+  find_way(line_pa(va), way);
+endtask
+
+// CORRECTABLE DATA ERRORS
+// One word of a cached line gets one flipped bit, and a load of it is timed against the same
+// load before the error. The other pipe is idle, carries a stream of hits, or loads a word with
+// its own error in the same cycle.
+typedef enum int {
+  OTHER_IDLE,
+  OTHER_BUSY,
+  OTHER_SAME_ERROR
+} other_pipe_e;
+
+real worst_extra_cycles = 0;
+
+task automatic ce_latency_case(string name, int pipe, other_pipe_e other, int word, int bit_index);
+  longint unsigned va;
+  longint unsigned other_va;
+  longint unsigned pa;
+  int way;
+  ref_op clean_op;
+  ref_op error_op;
+  ref_op other_op;
+  int clean;
+  int with_error;
+  log_state_t log;
+  logic [WORD_CW_W-1:0] code;
+
+  cached_line(0, va, way);
+  pa = pa_of(va) + 8 * word;
+  other_va = va + 8 * ((word + 1) % WORDS_PER_LINE);
+
+  // Without the error
+  if (other == OTHER_BUSY) busy_stream(1 - pipe, va, va + 8 * word, 8);
+  clean_op = pinned_load(va + 8 * word, 8, pipe, 1);
+  if (other == OTHER_BUSY) busy_stream(1 - pipe, va, va + 8 * word, 16);
+  if (other == OTHER_SAME_ERROR) other_op = pinned_load(other_va, 8, 1 - pipe, 1);
+  wait_idle(name);
+  clean = latency_of(clean_op);
+
+  // With the error
+  clear_log();
+  flip_word(pa, way, bit_index);
+  if (other == OTHER_SAME_ERROR) flip_word(pa_of(other_va), way, (bit_index + 37) % WORD_CW_W);
+  if (other == OTHER_BUSY) busy_stream(1 - pipe, va, va + 8 * word, 8);
+  error_op = load(va + 8 * word, 8, 0, 1, 0);
+  load_pipe_of[error_op.seq] = pipe;
+  if (other == OTHER_BUSY) busy_stream(1 - pipe, va, va + 8 * word, 16);
+  if (other == OTHER_SAME_ERROR) other_op = pinned_load(other_va, 8, 1 - pipe, 1);
+  wait_idle(name);
+  with_error = latency_of(error_op);
+
+  check(clean == HIT_LATENCY, $sformatf(
+        "%s: the load without an error took %0d cycles, expected %0d", name, clean, HIT_LATENCY));
+  check(with_error >= 0 && with_error - clean <= ECC_EXTRA_LIMIT, $sformatf(
+        "%s: the load with a correctable error took %0d cycles against %0d without, limit %0d extra",
+        name,
+        with_error,
+        clean,
+        ECC_EXTRA_LIMIT
+        ));
+  check(pipe_of_seq.exists(error_op.seq) && pipe_of_seq[error_op.seq] == pipe, $sformatf(
+        "%s: the load wrote back on another pipe than it issued on", name));
+  if (with_error - clean > worst_extra_cycles) worst_extra_cycles = with_error - clean;
+  $display("PERF ecc_extra_cycles %0d (%s, pipe %0d, %0d cycles against %0d)", with_error - clean,
+           name, pipe, with_error, clean);
+
+  // One corrected event per load. With errors on both pipes in one cycle the record takes pipe 0.
+  if (other == OTHER_SAME_ERROR) begin
+    bit same_cycle = first_l3_of_seq.exists(
+        error_op.seq
+    ) && first_l3_of_seq.exists(
+        other_op.seq
+    ) && first_l3_of_seq[error_op.seq] == first_l3_of_seq[other_op.seq];
+    bit mine_first = same_cycle ? pipe == 0 : first_l3_of_seq[error_op.seq] <
+        first_l3_of_seq[other_op.seq];
+    expect_counts(name, 2, 0, log);
+    if (mine_first) expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(bit_index), pa);
+    else
+      expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome((bit_index + 37) % WORD_CW_W), pa_of(
+                    other_va));
+    if (same_cycle) $display("case %s: both corrected events in one cycle", name);
+  end else begin
+    expect_counts(name, 1, 0, log);
+    expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(bit_index), pa);
+  end
+
+  // The scrub has written the corrected word back, so a second load logs nothing.
+  read_word(pa, way, code);
+  check(code == clean_code(read_l2(pa, 8)), $sformatf(
+        "%s: the word at %h holds %h after the scrub, expected %h",
+        name,
+        pa,
+        code,
+        clean_code(
+            read_l2(pa, 8)
+        )
+        ));
+  void'(pinned_load(va + 8 * word, 8, pipe, 1));
+  wait_idle(name);
+  expect_counts({name, ", second load"}, (other == OTHER_SAME_ERROR) ? 2 : 1, 0, log);
+endtask
+
+// Every word position, on both pipes, with data and check bits, then loads that use only part of
+// two words.
+task automatic ce_word_positions();
+  for (int word = 0; word < WORDS_PER_LINE; word++)
+    ce_latency_case($sformatf("correctable error in word %0d", word), word % 2, OTHER_IDLE, word,
+                    (word * 23 + 5) % WORD_CW_W);
+  for (int word = 0; word < WORDS_PER_LINE - 1; word++) begin
+    longint unsigned va;
+    int way;
+    log_state_t log;
+    string name = $sformatf("load across words %0d and %0d", word, word + 1);
+    cached_line(0, va, way);
+    clear_log();
+    flip_word(pa_of(va) + 8 * (word + 1), way, word * 9);
+    void'(load(va + 8 * word, 4, 0, 1, 0));  // does not use the word in error
+    wait_idle(name);
+    expect_counts({name, ", first word only"}, 0, 0, log);
+    void'(load(va + 8 * word + 4, 8, 0, 1, 0));
+    wait_idle(name);
+    expect_counts(name, 1, 0, log);
+    expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(word * 9), pa_of(va) + 8 * (word + 1));
+  end
+endtask
+
+task automatic ce_latency_cases();
+  ce_latency_case("pipe 0, other pipe idle", 0, OTHER_IDLE, 2, 17);
+  ce_latency_case("pipe 1, other pipe idle", 1, OTHER_IDLE, 5, 66);
+  ce_latency_case("pipe 0, other pipe busy", 0, OTHER_BUSY, 3, 40);
+  ce_latency_case("pipe 1, other pipe busy", 1, OTHER_BUSY, 6, 3);
+  ce_latency_case("both pipes with errors", 0, OTHER_SAME_ERROR, 1, 60);
+  ce_latency_case("both pipes with errors, pipe 1 timed", 1, OTHER_SAME_ERROR, 4, 70);
+endtask
+
+// STUCK BIT
+// A bit that reads wrong on every read. Each load completes from the correction buffer and logs
+// one corrected event.
+task automatic stuck_bit_case();
+  string name = "stuck bit";
+  longint unsigned va;
+  longint unsigned pa;
+  int way;
+  int bit_index = 29;
+  logic [WORD_CW_W-1:0] code;
+  log_state_t log;
+  ref_op ops[$];
+  cached_line(0, va, way);
+  pa = pa_of(va) + 24;
+  read_word(pa, way, code);
+  clear_log();
+  u_ram_access.stick_data(data_ram_of(pa), data_row_of(pa, way), TAG_ROW_W'(1) << bit_index,
+                          ~TAG_ROW_W'(code));
+  for (int n = 0; n < 6; n++) begin
+    ops.push_back(pinned_load(va + 24, 8, n % 2, 1));
+    wait_idle(name);
+  end
+  expect_counts(name, 6, 0, log);
+  expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(bit_index), pa);
+  foreach (ops[i])
+    check(latency_of(ops[i]) >= 0 && latency_of(ops[i]) - HIT_LATENCY <= ECC_EXTRA_LIMIT, $sformatf(
+          "%s: load %0d took %0d cycles", name, i, latency_of(ops[i])));
+  u_ram_access.release_data(data_ram_of(pa));
+  void'(load(va + 24, 8, 0, 1, 0));
+  wait_idle(name);
+  expect_counts({name, " released"}, 6, 0, log);
+endtask
+
+// UNCORRECTABLE DATA ERRORS
+// A load of a word with two flipped bits traps with a hardware error.
+task automatic ue_data_case(int word, int first, int second);
+  string name = $sformatf("uncorrectable error in word %0d", word);
+  longint unsigned va;
+  longint unsigned pa;
+  int way;
+  log_state_t log;
+  cached_line(0, va, way);
+  pa = pa_of(va) + 8 * word;
+  clear_log();
+  flip_word(pa, way, first, second);
+  ue_lines[line_pa(va)] = 0;
+  watching_loads = 1;
+  watched_fault_seen = 0;
+  void'(load(va + 8 * word, 8, 0, 1, 0));
+  wait_idle(name);
+  watching_loads = 0;
+  check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
+        "%s: no hardware error at the head", name));
+  expect_counts(name, 0, 1, log);
+  expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first, second), pa);
+  check(err_irq, $sformatf("%s: no interrupt", name));
+endtask
+
+// Errors on both pipes in one cycle: an uncorrectable one on pipe 0 and a correctable one on
+// pipe 1 each take their own record and count.
+task automatic mixed_same_cycle_case();
+  string name = "uncorrectable on pipe 0, correctable on pipe 1";
+  longint unsigned va;
+  int way;
+  log_state_t log;
+  cached_line(0, va, way);
+  clear_log();
+  flip_word(pa_of(va), way, 3, 50);
+  flip_word(pa_of(va) + 8, way, 70);
+  ue_lines[line_pa(va)] = 0;
+  // The correctable load is older, so the trap does not send it again.
+  void'(pinned_load(va + 8, 8, 1, 1));
+  void'(pinned_load(va, 8, 0, 1));
+  wait_idle(name);
+  expect_counts(name, 1, 1, log);
+  expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(3, 50), pa_of(va));
+  expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(70), pa_of(va) + 8);
+endtask
+
+// FLUSH AT THE REPLAY
+// The load with a correctable error is flushed from its cancel on, one cycle later each round,
+// so one round kills it in the cycle of its second pass. The ROB model dispatches it again, and
+// the new pass must find the word scrubbed.
+task automatic flush_at_replay_cases();
+  int hits = 0;
+  for (int offset = 0; offset < 5; offset++) begin
+    string name = $sformatf("flush %0d cycles after the cancel", offset);
+    longint unsigned va;
+    int way;
+    ref_op op;
+    log_state_t log;
+    longint unsigned flushes = u_rob.flushes;
+    cached_line(0, va, way);
+    clear_log();
+    flip_word(pa_of(va) + 32, way, 11);
+    op = pinned_load(va + 32, 8, 0, 6);
+    fork
+      begin
+        while (!first_l3_of_seq.exists(op.seq)) @(posedge clk);
+        repeat (offset) @(posedge clk);
+        flush_request_seq = op.seq;
+        flush_request = 1;
+      end
+      wait_idle(name);
+    join
+    // A late flush can find the load committed already, which leaves nothing to test.
+    if (flush_request) begin
+      flush_request = 0;
+      $display("case %s: the load committed before the flush", name);
+    end else check(u_rob.flushes > flushes, $sformatf("%s: the flush was not sent", name));
+    foreach (replay_cycles[0][i]) if (replay_cycles[0][i] == last_flush_cycle + 1) hits++;
+    expect_counts(name, 1, 0, log);
+    first_l3_of_seq.delete(op.seq);
+  end
+  check(hits > 0, "flush at the replay: no flush took effect in a cycle of a replay");
+  $display("case flush at the replay: %0d rounds took effect in a replay cycle", hits);
+endtask
+
+// TAGS
+// A tag error in the copy of the load's pipe replays the load and repairs the row from the other
+// copies. Each copy must be clean afterwards, and one event is logged per repair.
+task automatic tag_case(string name, int pipe, bit [TAG_COPIES-1:0] bad_copies, int first,
+                        int second = -1, bit dirty = 0);
+  longint unsigned va;
+  longint unsigned line;
+  int way;
+  logic [TAG_ROW_W-1:0] original[TAG_COPIES];
+  logic [TAG_ROW_W-1:0] after;
+  log_state_t log;
+  bit lost = &bad_copies && second >= 0;
+  int acquires;
+  cached_line(dirty, va, way);
+  line = line_pa(va);
+  for (int c = 0; c < TAG_COPIES; c++) read_tag_row(c, line, original[c]);
+  clear_log();
+  for (int c = 0; c < TAG_COPIES; c++) if (bad_copies[c]) flip_tag(c, line, way, first, second);
+  acquires = acquires_of(line);
+  if (lost) begin
+    // The L2 accepts that this port lost the line. A dirty line is gone, and every miss of its set
+    // stores uncorrectable data until the next LSU reset.
+    dir.delete(line);
+    ue_lines[line] = dirty;
+  end
+  watching_loads = 1;
+  watched_fault_seen = 0;
+  void'(pinned_load(va + 16, 8, pipe, 1));
+  wait_idle(name);
+  watching_loads = 0;
+
+  if (!lost) begin
+    check(acquires_of(line) == acquires, $sformatf("%s: the line was fetched again", name));
+    for (int c = 0; c < TAG_COPIES; c++) begin
+      read_tag_row(c, line, after);
+      check(after == original[c], $sformatf("%s: copy %0d of the row is not repaired", name, c));
+    end
+    expect_counts(name, 1, 0, log);
+    if (first >= TAG_W)
+      expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first, second)), line << 6);
+  end else begin
+    expect_counts(name, 0, 1, log);
+    if (first >= TAG_W)
+      expect_record(name, 1, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first, second)),
+                    longint'(set_of(line)) << 6);
+    if (dirty)
+      check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
+            "%s: the lost dirty line did not trap", name));
+    else
+      check(acquires_of(line) == acquires + 1 && !watched_fault_seen, $sformatf(
+            "%s: the lost clean line was not fetched again without a fault", name));
+  end
+endtask
+
+task automatic tag_cases();
+  // One bit in each copy, check bits and tag bits
+  tag_case("tag check bit in the pipe 0 copy", 0, 3'b001, TAG_W + 2);
+  tag_case("tag check bit in the pipe 1 copy", 1, 3'b010, TAG_W + 5);
+  tag_case("tag bit in the pipe 0 copy", 0, 3'b001, 13);
+  tag_case("tag bit in the pipe 1 copy", 1, 3'b010, 40);
+  control_copy_case();
+  // Two bits in one, two and three copies
+  tag_case("two tag bits in the pipe 0 copy", 0, 3'b001, TAG_W + 1, TAG_W + 6);
+  tag_case("two tag bits in the pipe 1 copy", 1, 3'b010, TAG_W, TAG_W + 3);
+  tag_case("two tag bits in the pipe copies", 0, 3'b011, TAG_W + 1, TAG_W + 4);
+  tag_case("two tag bits in the pipe 1 and control copies", 1, 3'b110, TAG_W + 2, TAG_W + 6);
+  tag_case("two tag bits in all copies, clean line", 0, 3'b111, TAG_W + 1, TAG_W + 5);
+  tag_case("two tag bits in all copies, dirty line", 1, 3'b111, TAG_W + 3, TAG_W + 4, 1);
+  // The lost set stores every fill as uncorrectable until an LSU reset.
+  pulse_lsu_reset(4);
+  wait_link_up();
+  dirty_line_wrong_path_case();
+endtask
+
+// A tag error in the control copy is corrected by the drain's tag check, which must hit. A later
+// repair started by pipe 0 reports the syndrome of the pipe 0 copy, the first in order.
+task automatic control_copy_case();
+  string name = "tag check bit in the control copy";
+  longint unsigned va;
+  longint unsigned line;
+  int way;
+  int acquires;
+  logic [TAG_ROW_W-1:0] original;
+  logic [TAG_ROW_W-1:0] after;
+  log_state_t log;
+  cached_line(0, va, way);
+  line = line_pa(va);
+  read_tag_row(CONTROL_COPY, line, original);
+  clear_log();
+  flip_tag(CONTROL_COPY, line, way, TAG_W + 6);
+  acquires = acquires_of(line);
+  void'(store(va + 2, 2, 16'h1234, 1, 0));
+  void'(fence(4'b0011, 4'b0011));
+  wait_idle(name);
+  check(acquires_of(line) == acquires, $sformatf("%s: the drain missed", name));
+  flip_tag(0, line, way, TAG_W + 1);
+  void'(pinned_load(va + 8, 8, 0, 1));
+  wait_idle(name);
+  read_tag_row(CONTROL_COPY, line, after);
+  check(after == original, $sformatf("%s: the control copy is not repaired", name));
+  expect_counts(name, 1, 0, log);
+  expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(TAG_W + 1)), line << 6);
+endtask
+
+// R2-4: a dirty line with an uncorrectable tag in one copy, and a load of another line of the set
+// on that copy's pipe that is flushed as a wrong path would be. The line must keep its data.
+task automatic dirty_line_wrong_path_case();
+  string name = "dirty line, tag error, flushed load of its set";
+  longint unsigned va;
+  longint unsigned line;
+  longint unsigned other_va;
+  int way;
+  int acquires;
+  ref_op op;
+  log_state_t log;
+  cached_line(1, va, way);
+  line = line_pa(va);
+  other_va = fresh_in_set(set_of(line));
+  own_line(other_va, 0);
+  clear_log();
+  flip_tag(1, line, way, TAG_W + 2, TAG_W + 5);
+  acquires = acquires_of(line);
+  op = pinned_load(other_va + 8, 8, 1, 1);
+  fork
+    begin
+      while (!issue_cycle_of_seq.exists(op.seq)) @(posedge clk);
+      flush_request_seq = op.seq;
+      flush_request = 1;
+    end
+    wait_idle(name);
+  join
+  void'(pinned_load(va, 8, 1, 1));
+  void'(pinned_load(va, 8, 0, 1));
+  wait_idle(name);
+  check(acquires_of(line) == acquires, $sformatf("%s: the dirty line was fetched again", name));
+  expect_counts(name, 1, 0, log);
+endtask
+
+// DRAIN, PROBE AND EVICTION READS
+// Link beats of probe answers and releases, by line: the corrupt flag of each beat.
+bit link_beat_corrupt[longint unsigned][2];
+bit link_beat_seen[longint unsigned][2];
+
+always @(negedge clk) begin
+  if (rst_n && pack_valid && pack_ready && pack.op == PACK_DATA) begin
+    link_beat_corrupt[longint'(pack.line)][pack.beat] = pack.corrupt;
+    link_beat_seen[longint'(pack.line)][pack.beat] = 1;
+  end
+  if (rst_n && rel_valid && rel_ready && rel.op == REL_DATA) begin
+    link_beat_corrupt[longint'(rel.line)][rel.beat] = rel.corrupt;
+    link_beat_seen[longint'(rel.line)][rel.beat] = 1;
+  end
+end
+
+// A partial store over a word with one or two flipped bits. A correctable word is corrected under
+// the merge. An uncorrectable one stays so, and a load of the new bytes traps.
+task automatic drain_case(bit uncorrectable);
+  string name = uncorrectable ? "partial store over an uncorrectable word" :
+      "partial store over a correctable word";
+  longint unsigned va;
+  longint unsigned pa;
+  int way;
+  int second = uncorrectable ? 44 : -1;
+  log_state_t log;
+  logic [WORD_CW_W-1:0] code;
+  cached_line(1, va, way);
+  pa = pa_of(va) + 40;
+  clear_log();
+  flip_word(pa, way, 9, second);
+  void'(store(va + 42, 2, 16'hbeef, 1, 0));
+  void'(fence(4'b0011, 4'b0011));
+  wait_idle(name);
+  expect_counts(name, uncorrectable ? 0 : 1, uncorrectable ? 1 : 0, log);
+  expect_record(name, uncorrectable, log, ERR_SRC_DRAIN, word_syndrome(9, second), pa);
+  if (!uncorrectable) begin
+    logic [63:0] merged;
+    for (int b = 0; b < 8; b++) merged[8*b+:8] = ref_memory.read(pa + b);
+    read_word(pa, way, code);
+    check(code == clean_code(merged), $sformatf(
+          "%s: the word holds %h, expected %h", name, code, clean_code(merged)));
+  end else begin
+    ue_lines[line_pa(va)] = 0;
+    watching_loads = 1;
+    watched_fault_seen = 0;
+    void'(load(va + 42, 2, 0, 1, 0));
+    wait_idle(name);
+    watching_loads = 0;
+    check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
+          "%s: a load of the new bytes did not trap", name));
+  end
+
+  // A whole-word store reads nothing and leaves a clean word.
+  clear_log();
+  flip_word(pa - 8, way, 20, 21);
+  void'(store(va + 32, 8, 64'h0123_4567_89ab_cdef, 1, 0));
+  void'(fence(4'b0011, 4'b0011));
+  wait_idle(name);
+  void'(load(va + 32, 8, 0, 1, 0));
+  wait_idle(name);
+  expect_counts({name, ", whole word"}, 0, 0, log);
+endtask
+
+// A dirty line with errors leaves by a probe or an eviction. Correctable words arrive corrected,
+// and a beat with an uncorrectable word arrives corrupt while the other beat does not.
+task automatic line_read_case(bit eviction, bit uncorrectable);
+  string name = $sformatf(
+      "%s with %s word",
+      eviction ? "eviction" : "probe",
+      uncorrectable ? "an uncorrectable" : "a correctable"
+  );
+  longint unsigned va;
+  longint unsigned line;
+  longint unsigned pa;
+  int way;
+  int word = eviction ? 6 : 1;
+  int second = uncorrectable ? 2 : -1;
+  log_state_t log;
+  va = fresh_in_set(eviction ? 40 : 41);
+  own_line(va, 1);
+  line = line_pa(va);
+  find_way(line, way);
+  pa = (line << 6) + 8 * word;
+  clear_log();
+  flip_word(pa, way, 67, second);
+  link_beat_seen.delete(line);
+  if (eviction) begin
+    for (int n = 0; n < 12; n++) void'(load(fresh_in_set(set_of(line)), 8, 0, 0, 0));
+    wait_idle(name);
+  end else probe_line(line, PRB_TO_I);
+  repeat (ECC_SETTLE) @(posedge clk);
+  check(link_beat_seen.exists(line) && link_beat_seen[line][0] && link_beat_seen[line][1],
+        $sformatf("%s: the line did not leave with data", name));
+  if (link_beat_seen.exists(line)) begin
+    check(link_beat_corrupt[line][word/4] == uncorrectable && !link_beat_corrupt[line][1-word/4],
+          $sformatf(
+          "%s: corrupt flags %b %b", name, link_beat_corrupt[line][0], link_beat_corrupt[line][1]));
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      if (uncorrectable && w / 4 == word / 4) continue;
+      for (int b = 0; b < 8; b++)
+      check(l2_mem.read((line << 6) + 8 * w + b) == ref_memory.read((line << 6) + 8 * w + b),
+            $sformatf("%s: byte %0d of word %0d differs in the L2", name, b, w));
+    end
+  end
+  expect_counts(name, uncorrectable ? 0 : 1, uncorrectable ? 1 : 0, log);
+  expect_record(name, uncorrectable, log, ERR_SRC_PROBE_EVICT, word_syndrome(67, second), pa);
+endtask
+
+// Two correctable words in one half and one in the other: one event per half, and the record takes
+// the lowest word of the first half.
+task automatic line_read_halves_case();
+  string name = "probe with errors in both halves";
+  longint unsigned va;
+  longint unsigned line;
+  int way;
+  log_state_t log;
+  va = fresh_in_set(42);
+  own_line(va, 1);
+  line = line_pa(va);
+  find_way(line, way);
+  clear_log();
+  flip_word((line << 6) + 24, way, 30);
+  flip_word((line << 6) + 8, way, 31);
+  flip_word((line << 6) + 48, way, 32);
+  probe_line(line, PRB_TO_I);
+  expect_counts(name, 2, 0, log);
+  expect_record(name, 0, log, ERR_SRC_PROBE_EVICT, word_syndrome(31), (line << 6) + 8);
+endtask
+
+// TEST
+// +ecc_only=GROUP runs one group of cases, for diagnosis.
+function automatic bit ecc_group(string group);
+  string only;
+  if (!$value$plusargs("ecc_only=%s", only)) return 1;
+  return only == group;
+endfunction
+
+task automatic test_ecc();
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  u_apb.irq_allowed = 1;
+  if (ecc_group("words")) begin
+    $display("case data word positions");
+    ce_word_positions();
+  end
+  if (ecc_group("latency")) begin
+    $display("case correction latency");
+    ce_latency_cases();
+  end
+  if (ecc_group("stuck")) begin
+    $display("case stuck bit");
+    stuck_bit_case();
+  end
+  if (ecc_group("uncorrectable")) begin
+    $display("case uncorrectable data");
+    ue_data_case(0, 5, 6);
+    ue_data_case(7, 63, 71);
+    mixed_same_cycle_case();
+  end
+  if (ecc_group("flush")) begin
+    $display("case flush at the replay");
+    flush_at_replay_cases();
+  end
+  if (ecc_group("tags")) begin
+    $display("case tags");
+    tag_cases();
+  end
+  if (ecc_group("drain")) begin
+    $display("case drain reads");
+    drain_case(0);
+    drain_case(1);
+  end
+  if (ecc_group("lines")) begin
+    $display("case probe and eviction reads");
+    line_read_case(0, 0);
+    line_read_case(0, 1);
+    line_read_case(1, 0);
+    line_read_case(1, 1);
+    line_read_halves_case();
+  end
+  $display("PERF ecc_extra_cycles_worst %0d limit %0d", int'(worst_extra_cycles), ECC_EXTRA_LIMIT);
+  drain_and_compare();
+endtask
