@@ -192,11 +192,11 @@ always @(negedge clk) begin
           issue_cycle_of_seq[u_rob.ld_offer[p].op.seq] = cycle;
       end
       if (ld_cancel_valid[p]) begin
-        int seq = seq_of_rob(ld_cancel_rob_idx[p]);
+        automatic int seq = seq_of_rob(ld_cancel_rob_idx[p]);
         if (seq >= 0 && !first_l3_of_seq.exists(seq)) first_l3_of_seq[seq] = cycle;
       end
       if (ld_wb_valid[p]) begin
-        int seq = seq_of_rob(ld_wb[p].rob_idx);
+        automatic int seq = seq_of_rob(ld_wb[p].rob_idx);
         if (seq >= 0) begin
           latency_of_seq[seq] = int'(cycle - issue_cycle_of_lq[ld_wb[p].lq_idx]);
           pipe_of_seq[seq] = p;
@@ -480,7 +480,8 @@ task automatic flush_at_replay_cases();
       flush_request = 0;
       $display("case %s: the load committed before the flush", name);
     end else check(u_rob.flushes > flushes, $sformatf("%s: the flush was not sent", name));
-    foreach (replay_cycles[0][i]) if (replay_cycles[0][i] == last_flush_cycle + 1) hits++;
+    for (int i = 0; i < replay_cycles[0].size(); i++)
+    if (replay_cycles[0][i] == last_flush_cycle + 1) hits++;
     expect_counts(name, 1, 0, log);
     first_l3_of_seq.delete(op.seq);
   end
