@@ -232,6 +232,11 @@ Decisions where the specification is silent
 - Check bytes on the link use the Hsiao (72,64) code of the data RAMs. Data bits 0 to 55 take the weight-3
   columns in lexicographic order of their bit positions and bits 56 to 63 the weight-5 columns 1f, 2f, 4f, 8f,
   f1, f2, f4 and f8. The testbench has its own encoder.
+- The columns of the (51,44) tag code are not specified. Tag tests predict the syndrome only for flipped check
+  bits, where check bit j gives syndrome bit j, and check count, source and address for flipped tag bits.
+- When a way is lost in all three tag copies, the L2 model removes the line from its directory, as the L2 must
+  accept that loss, and a dirty line's bytes leave the final memory compare.
+- For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
 
 Tests
 -----
@@ -288,15 +293,15 @@ Tests
    * - ``top_random_ecc_*``
      - The same traffic with correctable fill errors injected at 3% per beat. ``+fill_errors=N`` sets the error
        rate to N% of fill beats for any test.
-   * - ``top_random_init``
-     - The random test started from random state. Under Verilator the build uses ``--x-initial unique`` and every
-       run gets ``+verilator+rand+reset+2``, so every test starts from random flops. ``+random_init`` also drives
-       random values on every input in reset, valids included, which the LSU must ignore.
+   * - ``top_random_init``, ``top_random_*_init``
+     - Every random test again, started from random state. Under Verilator the build uses ``--x-initial unique``
+       and every run gets ``+verilator+rand+reset+2``, so every test starts from random flops. ``+random_init``
+       also gives the simulator a random two-state start of the LSU and drives random values on every input in
+       reset, valids included, which the LSU must ignore.
    * - ``top_throughput``
      - 256 lines are loaded once, then loads from half of them and stores of random sizes to the other half run
        with no issue gaps and full dispatch. Over 20,000 cycles it reports loads and stores committed per cycle
-       against 1.8 and 0.9 and cancels per load on ``PERF`` lines. A missed target is reported as missed and is a
-       known issue, not a failure.
+       and fails below 1.8 and 0.9. It also reports where every lost load slot went (see below).
    * - ``top_coh_cases``
      - The counterexamples of the coherence note that the port can show, one directed sequence each, with a final
        memory compare. M1: a probe to S of an M line whose answer the L2 model delays while the line is evicted.
@@ -305,7 +310,11 @@ Tests
        M5: probe-on-grant over lines used by one op each. P1 and P2: a drain and a load sharing an MSHR with other
        misses and, in P2, new misses while the probe waits. P4: a probe of a pinned drain. M6: an LSU reset with
        an acquire waiting on the channel or its grant due, then a miss to that line. Each case fails if its event
-       never happened. A store line acquired twice means the post-grant hold ended before the drain used it.
+       never happened. A second ``ACQ_M`` of a store line means the post-grant hold ended before the drain used
+       it. A load that misses after the drain has written the line acquires it again with ``ACQ_S``, which the
+       protocol allows. With grants faster than 40 cycles the P1 and P2 cases keep the drain's ``ACQ_M`` on the
+       channel for the rest of 40 cycles, so the load still joins its MSHR. M6 counts a reset that meets an
+       acquire on the channel or before its grant-ack.
    * - ``top_drain_probe``
      - DR-03. A store to a line in a full set, while loads to three lines of the same sub-bank and bank keep its
        drain write waiting. In 48 rounds a probe to I of the line arrives 0 to 16 cycles after the store commits,
@@ -322,7 +331,8 @@ Tests
    * - ``top_refill``
      - DR-13. 1,024 loads to new lines with the L2 at 40 cycles and no backpressure, then every way made dirty
        and 512 more, so each miss evicts a dirty line. Reports ``PERF refill_bytes_per_cycle`` from the first
-       acquire to the last grant beat against the budget of 25.6, never as a failure.
+       acquire to the last grant beat, and fails below 25 B a cycle without dirty victims. The figure with dirty
+       victims is reported only.
    * - ``top_litmus``
      - DR-01. Store buffering as in ``top_fence`` (16 rounds). Message passing with this hart writing
        ``sd x; sd z; fence w,w; sd flag`` or the same with FENCE.TSO, where the other hart polls flag and then x
@@ -476,6 +486,19 @@ indices. Register contents, masks and indices are random in every round.
        ``vl`` = VLMAX and random element-aligned bases, with full dispatch and no issue gaps. Each EMUL has its own
        destination registers. Over 8,000 cycles it reports the loaded bytes of committed ops per cycle on a
        ``PERF`` line and fails below 24.
+   * - ``top_ecc``
+     - DR-09, R2-4. Directed array errors, made through the RAM model's test access (``lsu_ram_access``): a
+       single-bit error in each of the eight word positions and in loads that use only part of two words, the
+       correction latency on each pipe with the other pipe idle, busy with hits on other RAMs, or meeting its own
+       error in the same cycle, a stuck bit under six loads, double-bit errors on loads with both pipes in one
+       cycle, a flush sent one cycle later each round from the cancel, so one round kills the load in its replay
+       cycle, single-bit errors in each tag copy, double-bit errors in one, two and three copies of a clean and a
+       dirty line, R2-4 with a flushed load of another line of the set, partial and whole-word stores over
+       correctable and uncorrectable words, and probes and evictions of dirty lines with either error. It checks
+       values, traps, repaired rows and scrubbed words in the arrays, corrupt flags and data of each link beat,
+       and the error log's counts and records against the interface specification. A load with a correctable
+       error must write back at most 6 cycles later than the same load without it, counted from issue to
+       writeback. ``+ecc_only=GROUP`` runs one group of cases.
 
 Cover points
 ------------
@@ -507,9 +530,15 @@ Further top-level runs
 the held first record (syndrome from the testbench's own encoder, source, the address of the word in error), the
 RW1C status and the interrupt. ``top_random_fast`` and ``top_random_fast_1`` rerun the random traffic with the L2
 granting two cycles and one cycle after the acquire, and ``top_coh_fast`` the coherence cases with two. The random
-runs with injected fill errors are ``top_random_ecc_1`` and ``top_random_ecc_2``. The throughput test also binds a
-probe into the LSU (``dv/perf``) that reports sub-bank conflicts and store buffer occupancy. It reads internal
-signals and checks nothing.
+runs with injected fill errors are ``top_random_ecc_1`` and ``top_random_ecc_2``.
+
+The throughput test sorts the 40,000 load slots of its window. A slot is useful when its pass writes back. A
+cancelled pass is charged to a sub-bank conflict when the other pipe had a load in L2 on the same RAM in another
+row (known from the wakeups at the ports), to drain priority when it was a sub-bank replay without such a load, and
+to other replays otherwise. A cycle with no pass is charged to the issue model when a ready load was not offered,
+to a full LQ or SQ when dispatch was refused for want of entries in the last three cycles, and to the issue model's
+operand delay or empty window otherwise. It binds a probe into the LSU (``dv/perf``) that reads internal signals
+for this report only (replay reasons and store buffer occupancy) and checks nothing.
 
 Unit tests
 ----------
@@ -591,3 +620,9 @@ Not yet covered
   with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
   and an SC) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
   another line of the set).
+- The DR-04 scenario has no test yet.
+- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
+  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
+  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
+  and an SC), R2-3 (a vector load that faults at element 5 under renaming, restarted from vstart, compared with an
+  unfaulted run).
