@@ -91,11 +91,14 @@ Each figure names the make target that measured it. Targets are the customer's f
 |---|---|---|---|
 | Loads a cycle, 20,000 cycles of random hit traffic | 1.77 | at least 1.8 (missed) | `make test` (`top_throughput`) |
 | Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.88 | at least 0.9 (missed) | `make test` (`top_throughput`) |
+| Lost load slots of 40,000, same run | 4,693: 3,337 SQ full, 1,098 sub-bank conflict, 255 drain priority, 3 LQ full | | `make test` (`top_throughput`) |
 | Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
+| Extra cycles of a load with a correctable error, issue to writeback | 8 on either pipe, 16 with errors on both pipes in one cycle | at most 6 (missed) | `make test` (`top_ecc`) |
+| Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -103,10 +106,11 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ## Known issues
 
-- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9. The drain lane's single write slot yields to
-  loads. A 16-slot drain lane met both targets in a trial but missed timing in its slot select, so it is not
-  shipped.
-- Refill reaches 20.9 B a cycle against the 25.6 budgeted. The MSHR lifetime is the miss latency plus about two
+- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9, so `top_throughput` fails. The drain lane's
+  single write slot yields to loads, the SQ fills, and dispatch then holds back the loads: most lost load slots
+  are cycles with a full SQ. A 16-slot drain lane met both targets in a trial but missed timing in its slot
+  select, so it is not shipped.
+- Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss latency plus about two
   cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
 - Timing closure is thin. `make synth` meets 2.5 ns by 10.6 ps on the final RTL, but its own layout estimate
   misses by 11 ps, and runs on the RTL one commit earlier missed by up to 119 ps. The paths near zero are the LQ
@@ -133,6 +137,16 @@ Each figure names the make target that measured it. Targets are the customer's f
   need after a probe.
 - `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
   load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
+  the issue port. Registering that port made loads miss older store addresses while the ordering check is
+  missing, so it was taken out. No layout has been run.
+- Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
+  replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
+- A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
+- Drain, probe and eviction reads report no array errors to the error log.
+- Line- and page-crossing accesses raise address-misaligned instead of being split into two halves.
+- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench issues
+  a load only in a cycle after every older store to its bytes has issued its address. Probes and evictions already
+  mark the loads of their line.
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
   `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
   buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
@@ -160,3 +174,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
 - Line and branch coverage, formal proofs and layout are not yet run, and Spike comparison is not built.
+- `top_ecc` fails: the second pass of a load with a correctable error reads the RAM again rather than the
+  correction buffer, so the load takes 8 extra cycles against the limit of 6 and a stuck bit hangs it. Tag repair
+  and the error events of drain, probe and eviction reads are not yet in the design.
+- `top_random_ecc_1_init` hangs at its final fence when the random start state meets correctable fill errors.
