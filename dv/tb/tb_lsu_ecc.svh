@@ -404,16 +404,22 @@ task automatic stuck_bit_case();
 endtask
 
 // UNCORRECTABLE DATA ERRORS
-// A load of a word with two flipped bits traps with a hardware error.
-task automatic ue_data_case(int word, int first, int second);
-  string name = $sformatf("uncorrectable error in word %0d", word);
+// A load of a word with two flipped bits traps with a hardware error. With the log kept from the
+// case before, the count grows, the held record stays, and the pending bit is set again.
+task automatic ue_data_case(input int word, input int first, input int second, input bit keep_log,
+                            input ue_record_t held, output ue_record_t record);
+  string name = $sformatf(
+      "uncorrectable error in word %0d%s", word, keep_log ? ", record held" : ""
+  );
   longint unsigned va;
   longint unsigned pa;
   int way;
   log_state_t log;
   cached_line(0, va, way);
   pa = pa_of(va) + 8 * word;
-  clear_log();
+  record = '{word_syndrome(first, second), pa};
+  if (keep_log) write_register(name, "STATUS", REG_STATUS, STATUS_IRQ);
+  else clear_log();
   flip_word(pa, way, first, second);
   ue_lines[line_pa(va)] = 0;
   watching_loads = 1;
@@ -423,9 +429,15 @@ task automatic ue_data_case(int word, int first, int second);
   watching_loads = 0;
   check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
         "%s: no hardware error at the head", name));
-  expect_counts(name, 0, 1, log);
-  expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first, second), pa);
-  check(err_irq, $sformatf("%s: no interrupt", name));
+  expect_counts(name, 0, keep_log ? 2 : 1, log);
+  if (keep_log) expect_record(name, 1, log, ERR_SRC_LOAD, held.syndrome, held.paddr);
+  else expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first, second), pa);
+  check((log.status & STATUS_IRQ) != 0 && err_irq, $sformatf(
+        "%s: STATUS %h and interrupt %b, expected the pending bit and the interrupt",
+        name,
+        log.status,
+        err_irq
+        ));
 endtask
 
 // Errors on both pipes in one cycle: an uncorrectable one on pipe 0 and a correctable one on
@@ -766,6 +778,8 @@ function automatic bit ecc_group(string group);
 endfunction
 
 task automatic test_ecc();
+  ue_record_t first_ue;
+  ue_record_t next_ue;
   map_sv39();
   commit_width_pct = 100;
   issue_gap_pct = 0;
@@ -784,8 +798,8 @@ task automatic test_ecc();
   end
   if (ecc_group("uncorrectable")) begin
     $display("case uncorrectable data");
-    ue_data_case(0, 5, 6);
-    ue_data_case(7, 63, 71);
+    ue_data_case(0, 5, 6, 0, '{8'h0, 0}, first_ue);
+    ue_data_case(7, 63, 71, 1, first_ue, next_ue);
     mixed_same_cycle_case();
   end
   if (ecc_group("flush")) begin
