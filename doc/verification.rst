@@ -621,6 +621,8 @@ Not yet covered
   and an SC) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
   another line of the set).
 - The DR-04 scenario has no test yet.
+- ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
+  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes.
 - Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
   fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
   with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
