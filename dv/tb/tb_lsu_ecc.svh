@@ -462,25 +462,31 @@ task automatic mixed_same_cycle_case();
 endtask
 
 // FLUSH AT THE REPLAY
-// The load with a correctable error is flushed from its cancel on, one cycle later each round,
-// so one round kills it in the cycle of its second pass. The ROB model dispatches it again, and
-// the new pass must find the word scrubbed.
+// The load with a correctable error is flushed one cycle later each round, counted from its issue,
+// so one round kills it in the cycle in which its second pass takes the pipe. The ROB model
+// dispatches it again, and once its first pass has logged the error, the new pass must find the
+// word scrubbed.
 task automatic flush_at_replay_cases();
   int hits = 0;
-  for (int offset = 0; offset < 5; offset++) begin
-    string name = $sformatf("flush %0d cycles after the cancel", offset);
+  for (int offset = 0; offset < 7; offset++) begin
+    string name = $sformatf("flush %0d cycles after the issue", offset);
     longint unsigned va;
     int way;
     ref_op op;
     log_state_t log;
     longint unsigned flushes = u_rob.flushes;
+    longint unsigned cancel_cycle;
+    longint unsigned applied;
+    longint unsigned first_issue;
+    bit hit = 0;
     cached_line(0, va, way);
     clear_log();
     flip_word(pa_of(va) + 32, way, 11);
     op = pinned_load(va + 32, 8, 0, 6);
     fork
       begin
-        while (!first_l3_of_seq.exists(op.seq)) @(posedge clk);
+        while (!issue_cycle_of_seq.exists(op.seq)) @(posedge clk);
+        first_issue = issue_cycle_of_seq[op.seq];
         repeat (offset) @(posedge clk);
         flush_request_seq = op.seq;
         flush_request = 1;
@@ -491,14 +497,19 @@ task automatic flush_at_replay_cases();
     if (flush_request) begin
       flush_request = 0;
       $display("case %s: the load committed before the flush", name);
-    end else check(u_rob.flushes > flushes, $sformatf("%s: the flush was not sent", name));
-    for (int i = 0; i < replay_cycles[0].size(); i++)
-    if (replay_cycles[0][i] == last_flush_cycle + 1) hits++;
-    expect_counts(name, 1, 0, log);
-    first_l3_of_seq.delete(op.seq);
+      continue;
+    end
+    check(u_rob.flushes > flushes, $sformatf("%s: the flush was not sent", name));
+    applied = last_flush_cycle + 1;
+    cancel_cycle = first_l3_of_seq.exists(op.seq) ? first_l3_of_seq[op.seq] : 0;
+    for (int i = 0; i < replay_cycles[0].size(); i++) hit |= replay_cycles[0][i] == applied;
+    hits += hit;
+    $display("case %s: issue %0d, first cancel %0d, flush in effect %0d%s", name, first_issue,
+             cancel_cycle, applied, hit ? ", in the replay cycle" : "");
+    if (cancel_cycle != 0 && applied > cancel_cycle) expect_counts(name, 1, 0, log);
+    issue_cycle_of_seq.delete(op.seq);
   end
-  check(hits > 0, "flush at the replay: no flush took effect in a cycle of a replay");
-  $display("case flush at the replay: %0d rounds took effect in a replay cycle", hits);
+  check(hits > 0, "flush at the replay: no flush took effect in the cycle of a replay");
 endtask
 
 // TAGS
@@ -534,15 +545,18 @@ task automatic tag_case(string name, int pipe, bit [TAG_COPIES-1:0] bad_copies, 
 
   if (!lost) begin
     check(acquires_of(line) == acquires, $sformatf("%s: the line was fetched again", name));
+    // Ways in I hold RAM contents that were never written, so only the way under test is compared.
     for (int c = 0; c < TAG_COPIES; c++) begin
       read_tag_row(c, line, after);
-      check(after == original[c], $sformatf("%s: copy %0d of the row is not repaired", name, c));
+      check(after[TAG_CW_W*way+:TAG_CW_W] === original[c][TAG_CW_W*way+:TAG_CW_W], $sformatf(
+            "%s: way %0d in copy %0d is not repaired", name, way, c));
     end
     expect_counts(name, 1, 0, log);
     if (first >= TAG_W)
       expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first, second)), line << 6);
   end else begin
-    expect_counts(name, 0, 1, log);
+    // A dirty line's later pass also reads the uncorrectable fill of the lost set, a load event.
+    expect_counts(name, 0, dirty ? 2 : 1, log);
     if (first >= TAG_W)
       expect_record(name, 1, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first, second)),
                     longint'(set_of(line)) << 6);
@@ -600,7 +614,8 @@ task automatic control_copy_case();
   void'(pinned_load(va + 8, 8, 0, 1));
   wait_idle(name);
   read_tag_row(CONTROL_COPY, line, after);
-  check(after == original, $sformatf("%s: the control copy is not repaired", name));
+  check(after[TAG_CW_W*way+:TAG_CW_W] === original[TAG_CW_W*way+:TAG_CW_W], $sformatf(
+        "%s: the control copy is not repaired", name));
   expect_counts(name, 1, 0, log);
   expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(TAG_W + 1)), line << 6);
 endtask

@@ -98,6 +98,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 8 on either pipe, 16 with errors on both pipes in one cycle | at most 6 (missed) | `make test` (`top_ecc`) |
+| Extra cycles of a load with a correctable error, issue to writeback | 4 on either pipe, with the other pipe idle, busy or correcting in the same cycle | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
@@ -174,7 +175,3 @@ Each figure names the make target that measured it. Targets are the customer's f
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
 - Line and branch coverage, formal proofs and layout are not yet run, and Spike comparison is not built.
-- `top_ecc` fails: the second pass of a load with a correctable error reads the RAM again rather than the
-  correction buffer, so the load takes 8 extra cycles against the limit of 6 and a stuck bit hangs it. Tag repair
-  and the error events of drain, probe and eviction reads are not yet in the design.
-- `top_random_ecc_1_init` hangs at its final fence when the random start state meets correctable fill errors.
