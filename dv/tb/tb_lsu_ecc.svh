@@ -440,6 +440,32 @@ task automatic ue_data_case(input int word, input int first, input int second, i
         ));
 endtask
 
+// Bytes taken from the SQ or the CSB hide the cache bytes under them. The line is shared, so the
+// store waits for its upgrade while the load forwards, and the grant then replaces the bad word.
+task automatic forward_hides_case();
+  string name = "load covered by a store over an uncorrectable word";
+  longint unsigned va;
+  longint unsigned line;
+  int way;
+  log_state_t log;
+  va = fresh_line();
+  line = line_pa(va);
+  other_sharer[line] = 1;
+  own_line(va, 0);
+  find_way(line, way);
+  clear_log();
+  flip_word(pa_of(va) + 16, way, 33, 34);
+  watching_loads = 1;
+  watched_fault_seen = 0;
+  void'(store(va + 18, 2, 64'h5a5a, 0, 0));
+  void'(load(va + 18, 2, 0, 0, 0));
+  wait_idle(name);
+  watching_loads = 0;
+  check(!watched_fault_seen, $sformatf("%s: the load trapped", name));
+  check(write_acquires_of(line) == 1, $sformatf("%s: the store did not upgrade the line", name));
+  expect_counts(name, 0, 0, log);
+endtask
+
 // Errors on both pipes in one cycle: an uncorrectable one on pipe 0 and a correctable one on
 // pipe 1 each take their own record and count.
 task automatic mixed_same_cycle_case();
@@ -815,6 +841,7 @@ task automatic test_ecc();
     $display("case uncorrectable data");
     ue_data_case(0, 5, 6, 0, '{8'h0, 0}, first_ue);
     ue_data_case(7, 63, 71, 1, first_ue, next_ue);
+    forward_hides_case();
     mixed_same_cycle_case();
   end
   if (ecc_group("flush")) begin
