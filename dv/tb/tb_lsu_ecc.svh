@@ -459,10 +459,17 @@ task automatic forward_hides_case();
   watched_fault_seen = 0;
   void'(store(va + 18, 2, 64'h5a5a, 0, 0));
   void'(load(va + 18, 2, 0, 0, 0));
+  void'(fence(4'b0011, 4'b0011));
   wait_idle(name);
   watching_loads = 0;
   check(!watched_fault_seen, $sformatf("%s: the load trapped", name));
-  check(write_acquires_of(line) == 1, $sformatf("%s: the store did not upgrade the line", name));
+  check(write_acquires_of(line) == 1, $sformatf(
+        "%s: the store acquired the line for writing %0d times, expected once",
+        name,
+        write_acquires_of(
+            line
+        )
+        ));
   expect_counts(name, 0, 0, log);
 endtask
 
