@@ -558,8 +558,12 @@ task automatic tag_case(string name, int pipe, bit [TAG_COPIES-1:0] bad_copies, 
   log_state_t log;
   bit lost = &bad_copies && second >= 0;
   int acquires;
+  longint unsigned kept_va;
+  longint unsigned missed_va;
   cached_line(dirty, va, way);
   line = line_pa(va);
+  kept_va = fresh_in_set(set_of(line));
+  own_line(kept_va, 0);
   for (int c = 0; c < TAG_COPIES; c++) read_tag_row(c, line, original[c]);
   clear_log();
   for (int c = 0; c < TAG_COPIES; c++) if (bad_copies[c]) flip_tag(c, line, way, first, second);
@@ -593,10 +597,23 @@ task automatic tag_case(string name, int pipe, bit [TAG_COPIES-1:0] bad_copies, 
     if (first >= TAG_W)
       expect_record(name, 1, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first, second)),
                     longint'(set_of(line)) << 6);
-    if (dirty)
+    if (dirty) begin
       check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
             "%s: the lost dirty line did not trap", name));
-    else
+      // A line of the set that stayed in the cache is unaffected, and a miss into the set traps.
+      missed_va = fresh_in_set(set_of(line));
+      ue_lines[line_pa(missed_va)] = 0;
+      watching_loads = 1;
+      watched_fault_seen = 0;
+      void'(load(kept_va + 8, 8, 0, 1, 0));
+      wait_idle(name);
+      check(!watched_fault_seen, $sformatf("%s: a line that stayed in the set trapped", name));
+      void'(load(missed_va, 8, 0, 1, 0));
+      wait_idle(name);
+      watching_loads = 0;
+      check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR, $sformatf(
+            "%s: a miss into the lost set did not trap", name));
+    end else
       check(acquires_of(line) == acquires + 1 && !watched_fault_seen, $sformatf(
             "%s: the lost clean line was not fetched again without a fault", name));
   end
