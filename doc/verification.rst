@@ -622,7 +622,8 @@ Not yet covered
   another line of the set).
 - The DR-04 scenario has no test yet.
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
-  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes.
+  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A probe of a line lost in all three tag copies is not sent, because the L2 model
+  then no longer lists the line.
 - Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
   fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
   with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
