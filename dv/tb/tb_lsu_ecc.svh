@@ -626,6 +626,8 @@ task automatic tag_cases();
   tag_case("tag bit in the pipe 0 copy", 0, 3'b001, 13);
   tag_case("tag bit in the pipe 1 copy", 1, 3'b010, 40);
   control_copy_case();
+  control_copy_ue_case(0);
+  control_copy_ue_case(1);
   // Two bits in one, two and three copies
   tag_case("two tag bits in the pipe 0 copy", 0, 3'b001, TAG_W + 1, TAG_W + 6);
   tag_case("two tag bits in the pipe 1 copy", 1, 3'b010, TAG_W, TAG_W + 3);
@@ -668,6 +670,37 @@ task automatic control_copy_case();
         "%s: the control copy is not repaired", name));
   expect_counts(name, 1, 0, log);
   expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(TAG_W + 1)), line << 6);
+endtask
+
+// An uncorrectable way in the control copy alone. The drain check or the probe of that line must
+// wait for the repair, and then find the line: the drain without an ACQ_M, the probe with its data.
+task automatic control_copy_ue_case(bit by_probe);
+  string name = by_probe ? "two tag bits in the control copy, probe" :
+      "two tag bits in the control copy, drain check";
+  longint unsigned va;
+  longint unsigned line;
+  int way;
+  int acquires;
+  log_state_t log;
+  cached_line(1, va, way);
+  line = line_pa(va);
+  clear_log();
+  flip_tag(CONTROL_COPY, line, way, TAG_W + 1, TAG_W + 3);
+  acquires = write_acquires_of(line);
+  if (by_probe) begin
+    link_beat_seen.delete(line);
+    probe_line(line, PRB_TO_I);
+    check(link_beat_seen.exists(line) && link_beat_seen[line][0] && link_beat_seen[line][1],
+          $sformatf("%s: the probe answer carried no data", name));
+  end else begin
+    void'(store(va + 12, 2, 64'h7e57, 1, 0));
+    void'(fence(4'b0011, 4'b0011));
+    wait_idle(name);
+    check(write_acquires_of(line) == acquires, $sformatf(
+          "%s: the drain acquired the line again", name));
+  end
+  expect_counts(name, 1, 0, log);
+  expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(TAG_W + 1, TAG_W + 3)), line << 6);
 endtask
 
 // R2-4: a dirty line with an uncorrectable tag in one copy, and a load of another line of the set
