@@ -94,7 +94,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Lost load slots of 40,000, same run | 4,693: 3,337 SQ full, 1,098 sub-bank conflict, 255 drain priority, 3 LQ full | | `make test` (`top_throughput`) |
 | Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
-| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
+| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 8 on either pipe, 16 with errors on both pipes in one cycle | at most 6 (missed) | `make test` (`top_ecc`) |
@@ -111,8 +111,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   single write slot yields to loads, the SQ fills, and dispatch then holds back the loads: most lost load slots
   are cycles with a full SQ. A 16-slot drain lane met both targets in a trial but missed timing in its slot
   select, so it is not shipped.
-- Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss latency plus about two
-  cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
+- Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss
+  latency plus about two cycles, because the acquire leaves the cycle after allocation, which is itself one cycle
+  after the tag compare.
 - Timing closure is thin. `make synth` meets 2.5 ns by 10.6 ps on the final RTL, but its own layout estimate
   misses by 11 ps, and runs on the RTL one commit earlier missed by up to 119 ps. The paths near zero are the LQ
   free count after a flush, the cache's allocation stage into the LQ replay state and the store-address add from
