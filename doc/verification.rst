@@ -491,7 +491,7 @@ indices. Register contents, masks and indices are random in every round.
        single-bit error in each of the eight word positions and in loads that use only part of two words, the
        correction latency on each pipe with the other pipe idle, busy with hits on other RAMs, or meeting its own
        error in the same cycle, a stuck bit under six loads, double-bit errors on loads with both pipes in one
-       cycle, a flush sent one cycle later each round from the cancel, so one round kills the load in its replay
+       cycle, a flush sent one cycle later each round from the issue, so one round kills the load in its replay
        cycle, single-bit errors in each tag copy, double-bit errors in one, two and three copies of a clean and a
        dirty line, R2-4 with a flushed load of another line of the set, partial and whole-word stores over
        correctable and uncorrectable words, and probes and evictions of dirty lines with either error. It checks
@@ -611,21 +611,8 @@ Not yet covered
   no directed sequence. The LR hold is measured in ``top_amo_lrsc``.
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
-- Correctable-error latency has no test yet.
-- Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
-  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run) and R2-4 (a
-  double-bit error in one tag copy while the line is dirty, with a wrong-path load of another line of the set).
-- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
-  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
-  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
-  and an SC) and R2-4 (a double-bit error in one tag copy while the line is dirty, with a wrong-path load of
-  another line of the set).
-- The DR-04 scenario has no test yet.
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
-  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A probe of a line lost in all three tag copies is not sent, because the L2 model
-  then no longer lists the line.
-- Design review cases waiting for their units, to be written as directed tests when those land: R2-1 (``sd x;
-  fence rw,w`` then a relaxed AMOSWAP or SC to a flag in M, checked through the other hart's view, and the same
-  with an uncached store after the fence), R2-2 (an interrupt flush requested after ``nonspec_gnt_i`` for an AMO
-  and an SC), R2-3 (a vector load that faults at element 5 under renaming, restarted from vstart, compared with an
-  unfaulted run).
+  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
+  probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
+- Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
+  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run).

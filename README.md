@@ -97,9 +97,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
-| Extra cycles of a load with a correctable error, issue to writeback | 8 on either pipe, 16 with errors on both pipes in one cycle | at most 6 (missed) | `make test` (`top_ecc`) |
-| Extra cycles of a load with a correctable error, issue to writeback | 4 on either pipe, with the other pipe idle, busy or correcting in the same cycle | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle | not measured | at least 24 | vector sequencer not built |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -137,18 +134,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
-  load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
-  the issue port. Registering that port made loads miss older store addresses while the ordering check is
-  missing, so it was taken out. No layout has been run.
-- Correctable data and tag errors are taken as hardware errors (cause 19). The correction buffer, the `RP_ECC`
-  replay and scrubs are not built, so `top_random_ecc_1` and `top_random_ecc_2` fail and stay listed.
-- A tag error does not repair the row from another tag copy. The load faults and no way is invalidated.
-- Drain, probe and eviction reads report no array errors to the error log.
-- Line- and page-crossing accesses raise address-misaligned instead of being split into two halves.
-- Store-load and load-load ordering violations are not detected, and `ordrep_*` stays idle. The testbench issues
-  a load only in a cycle after every older store to its bytes has issued its address. Probes and evictions already
-  mark the loads of their line.
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
   `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
   buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
