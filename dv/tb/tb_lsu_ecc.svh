@@ -444,6 +444,7 @@ endtask
 // store waits for its upgrade while the load forwards, and the grant then replaces the bad word.
 task automatic forward_hides_case();
   string name = "load covered by a store over an uncorrectable word";
+  bit hold;
   longint unsigned va;
   longint unsigned line;
   int way;
@@ -455,6 +456,9 @@ task automatic forward_hides_case();
   find_way(line, way);
   clear_log();
   flip_word(pa_of(va) + 16, way, 33, 34);
+  // The load issues only after the store's address, so it forwards rather than replays.
+  hold = hold_loads_for_stores;
+  hold_loads_for_stores = 1;
   watching_loads = 1;
   watched_fault_seen = 0;
   void'(store(va + 18, 2, 64'h5a5a, 0, 0));
@@ -462,6 +466,7 @@ task automatic forward_hides_case();
   void'(fence(4'b0011, 4'b0011));
   wait_idle(name);
   watching_loads = 0;
+  hold_loads_for_stores = hold;
   check(!watched_fault_seen, $sformatf("%s: the load trapped", name));
   check(write_acquires_of(line) == 1, $sformatf(
         "%s: the store acquired the line for writing %0d times, expected once",

@@ -128,6 +128,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   allocation and retried for ever, with no ECC activity in the run. It passed on main and on two intermediate
   commits of the correction path, so it follows the random start values. It looks like the listed random-start
   hangs and is not yet diagnosed. The hang is a known hang.
+- `top_ecc` fails in one case: a load that an older store covers completely traps on the uncorrectable cache
+  word under it, so the store's bytes do not hide the error as the specification says. It passed before the
+  ordering check was merged.
 - Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
   corrected again at its next read.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
