@@ -91,9 +91,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 |---|---|---|---|
 | Loads a cycle, 20,000 cycles of random hit traffic | 1.77 | at least 1.8 (missed) | `make test` (`top_throughput`) |
 | Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.88 | at least 0.9 (missed) | `make test` (`top_throughput`) |
+| Lost load slots of 40,000, same run | 4,693: 3,337 SQ full, 1,098 sub-bank conflict, 255 drain priority, 3 LQ full | | `make test` (`top_throughput`) |
 | Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
-| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.5 with dirty victims | 25.6 B a cycle budgeted (missed) | `make test` (`top_refill`) |
+| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
@@ -103,11 +104,13 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ## Known issues
 
-- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9. The drain lane's single write slot yields to
-  loads. A 16-slot drain lane met both targets in a trial but missed timing in its slot select, so it is not
-  shipped.
-- Refill reaches 20.9 B a cycle against the 25.6 budgeted. The MSHR lifetime is the miss latency plus about two
-  cycles, because the acquire leaves the cycle after allocation, which is itself one cycle after the tag compare.
+- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9, so `top_throughput` fails. The drain lane's
+  single write slot yields to loads, the SQ fills, and dispatch then holds back the loads: most lost load slots
+  are cycles with a full SQ. A 16-slot drain lane met both targets in a trial but missed timing in its slot
+  select, so it is not shipped.
+- Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss
+  latency plus about two cycles, because the acquire leaves the cycle after allocation, which is itself one cycle
+  after the tag compare.
 - Timing closure is thin. `make synth` meets 2.5 ns by 10.6 ps on the final RTL, but its own layout estimate
   misses by 11 ps, and runs on the RTL one commit earlier missed by up to 119 ps. The paths near zero are the LQ
   free count after a flush, the cache's allocation stage into the LQ replay state and the store-address add from
@@ -121,14 +124,15 @@ Each figure names the make target that measured it. Targets are the customer's f
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
   20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
+- `top_ecc` fails in one case: a load that an older store covers completely traps on the uncorrectable cache
+  word under it, so the store's bytes do not hide the error as the specification says. It passed before the
+  ordering check was merged.
 - Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
   corrected again at its next read.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- `top_coh_fast` fails on a testbench assumption: with grants two cycles after the acquire, its P2 check expects a
-  load to share the drain's MSHR, and case M6 is not reached. The trace shows the hold working as specified.
 - Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
   `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
   buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
