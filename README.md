@@ -129,6 +129,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   ordering check was merged.
 - Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
   corrected again at its next read.
+- The correction path, the scrubs and the tag repair have been run on the simulator only. The Verilator runs of
+  the full list have not yet been made on them.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
