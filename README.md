@@ -96,7 +96,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.23 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.41 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | +10.6 ps (383,085 cells, 65,832 flops, 74,016 um2) | 0 or more | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -139,7 +139,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 - An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
   error log.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
-- Unit-stride vector loads stream 1.23 B a cycle against 24 (`top_vec_throughput` fails). The sequencer has one
+- Unit-stride vector loads stream 1.41 B a cycle against 24 (`top_vec_throughput` fails). The sequencer has one
   operation context and issues one element field a cycle, and it reads and writes each register row before the
   next (DR-11 is not met). The 32-byte groups over four banks, the line-crossing window over both pipes and the
   second context are not built.
