@@ -230,8 +230,10 @@ vector operation is the address of the faulting access, with ``vstart`` its elem
 An AMO, an SC, an LR, an uncached access and a vector store change memory or a device when they execute, so they
 must never be flushed afterwards. Before its first such access the operation raises ``nonspec_req_o`` with its ROB index while it
 is the ROB head. The ROB answers with ``nonspec_gnt_i`` in any later cycle. Once it has granted, the ROB must not
-flush that operation, for an interrupt or any other reason, until the LSU reports it done or faulted. The LSU keeps
-the request up until the grant, and drops it if a flush kills the operation first.
+flush that operation, for an interrupt or any other reason, until it commits it or traps on its fault. A done
+operation without a fault therefore commits before any interrupt is taken. A flush after the report but before the
+commit would run the operation a second time (an SC would then fail and its LR/SC loop repeat its update). The LSU
+keeps the request up until the grant, and drops it if a flush kills the operation first.
 
 Flush
 -----
@@ -768,9 +770,8 @@ and leaves no state, since nothing was sent to the cache. Once granted it always
 writes back only after that report. A load with a poisoned base reads no memory and writes back at once, also
 behind a fence or an ``aq`` atomic. Without ``aq`` younger loads run as usual, except that a load overlapping the
 bytes of an older SC or AMO whose address is known is not forwarded from it and waits until the atomic has left the
-SQ after its commit. LR never holds a load. As for stores, younger loads are not checked against an atomic whose
-address comes later (no ordering check yet), so the testbench issues a load only after every older atomic to its
-bytes has issued its address. Younger stores commit after the atomic and so reach memory after it.
+SQ after its commit. LR never holds a load. SC and AMO addresses take part in the store-load check of the
+ordering replay as store addresses do. Younger stores commit after the atomic and so reach memory after it.
 
 Cache access and holds
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -28,16 +28,16 @@ module lcr_dc_mshr
     input logic                   miss_way_free_i, // way neither reserved nor taken since C2
 
     // VICTIMS, one port per load pipe and one for the control pipe
-    input  logic      [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,     // L2 and C2 choice
-    output logic      [VICTIM_PORTS-1:0][ WAYS-1:0] reserved_o,
-    input  logic      [ LINE_ADDR_W-1:0]            upgrade_line_i,  // C2 line of the control pipe
-    output logic      [        WAYS-1:0]            upgrade_reserved_o,
-    input  logic      [VICTIM_PORTS-1:0][ WAYS-1:0] alloc_block_i,   // L3 and C3 recheck
-    input  logic      [VICTIM_PORTS-1:0]            victim_valid_i,
-    input  logic      [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_i,
-    input  lcr_mesi_e [VICTIM_PORTS-1:0]            victim_state_i,
-    input  logic      [VICTIM_PORTS-1:0][TAG_W-1:0] victim_tag_i,
-    input  logic      [VICTIM_PORTS-1:0]            release_hit_i,   // line waits for release-ack
+    input logic [VICTIM_PORTS-1:0][SET_W-1:0] query_set_i,  // L2 and C2 choice
+    output logic [VICTIM_PORTS-1:0][WAYS-1:0] reserved_o,
+    input logic [LINE_ADDR_W-1:0] upgrade_line_i,  // C2 line of the control pipe
+    output logic [WAYS-1:0] upgrade_reserved_o,
+    input logic [VICTIM_PORTS-1:0][WAYS-1:0] alloc_block_i,  // L3 and C3 recheck
+    input logic [VICTIM_PORTS-1:0] victim_valid_i,
+    input logic [VICTIM_PORTS-1:0][WAY_W-1:0] victim_way_i,
+    input lcr_mesi_e [VICTIM_PORTS-1:0] victim_state_i,
+    input logic [VICTIM_PORTS-1:0][TAG_W-1:0] victim_tag_i,
+    input logic [VICTIM_PORTS-1:0] release_hit_i,  // line waits for release-ack
 
     // EVICTIONS, two allocation slots
     input  logic      [1:0]                  evict_slot_ok_i,

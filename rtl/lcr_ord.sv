@@ -94,6 +94,7 @@ module lcr_ord
   // are, and the others are checked against their completion in the next cycle.
   logic [LQ_DEPTH-1:0] in_l2;
   logic [LQ_DEPTH-1:0] may_have_data;
+  logic [LQ_DEPTH-1:0] store_candidate;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] store_hit;
   rob_idx_t [SEARCHES-1:0] search_age;
 
@@ -105,6 +106,9 @@ module lcr_ord
       end
     end
     may_have_data = valid_i & pa_valid_i & ((done_i & ~faulted_i) | inflight_i);
+    // A load that faulted on a word an older store now turns out to cover must not trap on it, so faulted
+    // loads are checked too. A refetch of a real fault faults again.
+    store_candidate = valid_i & pa_valid_i & (done_i | inflight_i);
   end
 
   always_comb begin
@@ -119,7 +123,7 @@ module lcr_ord
         word = pa_i[i][LINE_OFF_W-1:3];
         next_word = (word == 3'(WORDS - 1)) ? 8'h00 : store_words[word+3'd1];
         overlap = |(store_words[word] & load_bytes[i][7:0]) | |(next_word & load_bytes[i][15:8]);
-        store_hit[k][i] = may_have_data[i] && overlap &&
+        store_hit[k][i] = store_candidate[i] && overlap &&
             pa_i[i][PA_W-1:LINE_OFF_W] == search_i[k].line &&
             rob_age[i] > search_age[k];
       end
@@ -164,7 +168,7 @@ module lcr_ord
             (src_i[i][1] &&
              sq_distance(sq_tail_i[i], fwd_idx_i[i]) > sq_distance(sq_tail_i[i], store_idx_q[k]));
         if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
-            (in_l2_q[i] || (done_i[i] && !faulted_i[i] && older_source))) begin
+            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source)))) begin
           store_violator[i] = 1'b1;
         end
       end
@@ -251,6 +255,7 @@ module lcr_ord
   `LCR_COVER(two_searches, &search_valid_q)
   `LCR_COVER(violations_meet, candidate_valid[0] && |candidate_valid[CANDIDATES-1:1])
   `LCR_COVER(violator_from_l2, |(store_violator & in_l2_q))
+  `LCR_COVER(faulted_violator, |(store_violator & faulted_i))
   `LCR_COVER(forward_from_younger_store,
              |(store_hit_q[0] & done_i & ~store_violator & ~in_l2_q) && search_valid_q[0])
   `LCR_ASSERT_KNOWN(report_known, ordrep_valid_o)
