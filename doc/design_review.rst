@@ -132,3 +132,84 @@ yet built.
      - The log synchronizes ``rst_ni`` in its own domain and stages events for two cycles, dropping those whose
        window sees the reset.
      - ``errlog_unit`` (``rst_ni`` pulses while events flow, no count or record partly updated)
+
+Review of later changes
+-----------------------
+
+A third review covered the changes made after the first release plan: split loads at the ROB head, the store-load
+and load-load checks, uncached stores at the head, atomics, the age limit of the post-grant hold and the upgrade
+past its own line's hold, vector memory operations and the ECC correction path. It was made from the documents by
+a reviewer who had no part in these changes, after their RTL was written rather than before. It found no fault in
+the split or in the hold changes. Its cases are below, with the ones still open listed in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - ``lr.w`` of x, then a younger ``lw`` of x that hits early. A probe marks the ``lw``, another hart writes x,
+       and the LR reads the new value. The LR never passes L3, so the load-load check never runs for it, and the
+       ``lw`` commits the older value.
+     - data corruption
+     - Not fixed. The LR's read should run the load-load check of its line, and the vector start rule should wait
+       for an older LR.
+     - not covered
+   * - R3-2
+     - A younger load reads an uncorrectable word before an older store that covers its bytes writes its address.
+       The load faults, is not counted as a violator because it faulted, and traps although its bytes come from
+       the store.
+     - wrong trap
+     - Loads that completed with a fault are checked too. The refetch forwards, and a refetch of a real fault
+       faults again.
+     - ``top_ecc`` (load covered by a store over an uncorrectable word, with the load issued one cycle after the
+       store's address)
+   * - R3-3
+     - An SC reports ``op_done`` and the ROB takes an interrupt before committing it. The SC runs again and fails,
+       and its LR/SC loop applies the update twice. An AMO, an I/O store or a vector store run twice the same way.
+     - data corruption
+     - The ROB must not flush a granted operation until it commits it or traps on its fault (interface.rst).
+     - ``top_amo_interrupt`` (the ROB model holds an interrupt after the grant until the commit)
+   * - R3-4
+     - A vector load starts once an older store has been issued, or once a line-crossing store has written only
+       its low half. It reads bytes of the high half's line that no ordering search later checks.
+     - data corruption
+     - A vector load starts only once every older store, SC and AMO has its whole address written. The low half
+       of a crossing store that does not fault no longer counts.
+     - no directed test yet. ``top_vec_random`` and ``top_split`` pass with the change.
+   * - R3-5
+     - A probe marks a younger load in L2. Its L3 finds a correctable word, the ``RP_ECC`` pick clears the mark, and
+       the correction buffer serves the value read before the probe. An older load of the line then reads the new
+       value and the younger one is not reported.
+     - data corruption
+     - An ``RP_ECC`` pick keeps the load's mark.
+     - no directed test yet. ``top_ecc`` and ``top_ll_probe`` pass with the change.
+   * - R3-6
+     - A line in M is lost because all three tag copies fail. The L2 still records this port as its owner, the
+       probe for it is answered with ``had`` I and no data, and another hart is granted the L2's stale copy.
+     - data corruption, other harts
+     - Not fixed. A probe that finds its line absent in a set marked as having lost an M way should answer with
+       data marked ``corrupt``.
+     - not covered
+   * - R3-7
+     - The atomics section said younger loads are not checked against an atomic whose address comes later, while
+       the ordering section checks SC and AMO addresses. Tests written from the first never issue the load that
+       would check it.
+     - test gap
+     - The atomics section now points to the ordering rule.
+     - ``top_amo_sc_ordrep``, ``top_order_random`` (loads issue ahead of older SC and AMO addresses)
+
+The review also left five questions that the documents do not settle. They are open:
+
+- whether the high half of a split store can wait for its own CSB entry when the low half filled the last free one;
+- when a split store raises its SQ-leave wake, since a load waiting on the high half could miss a wake sent at the
+  low half's move;
+- what a grant and a flush of the same operation in one cycle do;
+- whether ``lr.aq`` holds younger loads, since the atomics section says both that ``aq`` holds them and that an LR
+  never does;
+- whether a probe can pass in the cycle between the end of the LR hold and the start of the next atomic's pin.

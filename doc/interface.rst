@@ -276,8 +276,10 @@ following hold:
   checked, because it never commits),
 - at least one byte of the load (of either half of a split load) has the same physical address as a byte of the
   store,
-- the load has taken its data, which means that in that cycle it had completed without a fault, or it was in L3
-  of a load pipe in a pass that completes it, or it was in L2 of a load pipe,
+- the load has taken its data, which means that in that cycle it had completed (with or without a fault), or it
+  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A load that faulted
+  on an uncorrectable cache word under the store's bytes is refetched and forwards, and a refetch of any other
+  fault faults again. The event of the first read stays in the error log,
 - the data came from a source older than the store. The cache and the CSB are always older. An SQ forward counts
   when the forwarding store is older than the checked store, and does not count when it is younger, because that
   store covers every byte of the load. A load in L2 in the store's cycle counts whatever its source and whatever
@@ -612,8 +614,9 @@ When vector operations run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
-its ``op_done``, every older load has written back, every older store, SC and AMO has been issued on
-``sta_issue``, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
+its ``op_done``, every older load has written back, every older store, SC and AMO has its whole address written
+(both halves of a line-crossing store, or a low half that faulted), which is seen at the ports as its ``st_done`` or
+its fault, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
 no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no

@@ -330,6 +330,7 @@ module lcr_lsu
   logic sq_addr_wr_io;
   logic sq_addr_wr_poison;
   logic sq_addr_wr_split;
+  logic sq_addr_wr_valid_whole;  // the write that completes a store's address
   logic sq_addr_wr_high;
   logic csb_wr_after;
   logic st_fault_valid;
@@ -754,6 +755,11 @@ module lcr_lsu
       .io_denied_idx_o                (io_denied_idx)
   );
 
+  // The low half of a line-crossing store that does not fault leaves the high half to come, so only the
+  // other writes complete a store's address for the vector start rule.
+  assign sq_addr_wr_valid_whole = sq_addr_wr_valid &&
+      !(sq_addr_wr_split && sq_addr_wr_cause == CAUSE_NONE && !sq_addr_wr_poison);
+
   // VECTOR SEQUENCER
   // The SQ holds no committed store while a vector store writes the CSB, so the CSB write port is merged
   // without arbitration.
@@ -785,7 +791,7 @@ module lcr_lsu
       .lq_entry_done_i       (lq_entry_done),
       .sq_uncommitted_valid_i(sq_head_uncommitted_valid),
       .sq_uncommitted_idx_i  (sq_head_uncommitted_idx),
-      .sq_addr_wr_valid_i    (sq_addr_wr_valid),
+      .sq_addr_wr_valid_i    (sq_addr_wr_valid_whole),
       .sq_addr_wr_idx_i      (sq_addr_wr_idx),
       .stores_drained_i      (stores_drained),
       .fence_block_valid_i   (fence_block_valid),

@@ -449,6 +449,7 @@ task automatic forward_hides_case();
   longint unsigned line;
   int way;
   log_state_t log;
+  longint unsigned ordreps_before;
   va = fresh_line();
   line = line_pa(va);
   other_sharer[line] = 1;
@@ -456,8 +457,10 @@ task automatic forward_hides_case();
   find_way(line, way);
   clear_log();
   flip_word(pa_of(va) + 16, way, 33, 34);
-  // The load issues only after the store's address, so it forwards rather than replays.
+  // The load issues only after the store's address issue. It may still read the cache before the
+  // address is written, and then logs the bad word's event and is refetched by an ordering replay.
   hold = hold_loads_for_stores;
+  ordreps_before = u_rob.ordreps;
   hold_loads_for_stores = 1;
   watching_loads = 1;
   watched_fault_seen = 0;
@@ -475,7 +478,8 @@ task automatic forward_hides_case();
             line
         )
         ));
-  expect_counts(name, 0, 0, log);
+  if (u_rob.ordreps != ordreps_before) expect_counts(name, 0, 1, log);
+  else expect_counts(name, 0, 0, log);
 endtask
 
 // Errors on both pipes in one cycle: an uncorrectable one on pipe 0 and a correctable one on

@@ -115,7 +115,12 @@ bit watched_fault_seen;
 lcr_head_fault_t watched_fault;
 bit watching_loads;
 
+// A head fault report can still appear in the cycle of a flush that kills its op and in the next one,
+// and the ROB ignores it there, so the watcher does too.
+bit flush_seen_q;
+
 always @(posedge clk) begin
+  flush_seen_q <= flush_valid;
   if (rst_n && watching_loads) begin
     for (int p = 0; p < LD_PIPES; p++) begin
       if (ld_wb_valid[p]) begin
@@ -123,7 +128,7 @@ always @(posedge clk) begin
         watched_wb = ld_wb[p];
       end
     end
-    if (head_fault_valid && !watched_fault_seen) begin
+    if (head_fault_valid && !flush_valid && !flush_seen_q && !watched_fault_seen) begin
       watched_fault_seen = 1;
       watched_fault = head_fault;
     end

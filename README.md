@@ -124,9 +124,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
   20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
-- `top_ecc` fails in one case: a load that an older store covers completely traps on the uncorrectable cache
-  word under it, so the store's bytes do not hide the error as the specification says. It passed before the
-  ordering check was merged.
 - Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
   corrected again at its next read.
 - The correction path, the scrubs and the tag repair have been run on the simulator only. The Verilator runs of
@@ -135,9 +132,15 @@ Each figure names the make target that measured it. Targets are the customer's f
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- Under Verilator's random start state, `top_coh_cases` sees a line acquired twice under the post-grant hold, and
-  `top_random_fast_1` (grants one cycle after the acquire) hangs at its final fence with stores left in the store
-  buffer. Both pass on the simulator and are not yet diagnosed. The hang is a known hang.
+- An LR does not run the load-load check, so a younger load of its address that took its data before a probe can
+  commit a value older than the one the LR read (design review R3-1). A vector load does not wait for an older LR
+  either.
+- A line lost in M to tag errors in all three copies is answered to a later probe as not present, so the L2 can
+  grant another hart its own stale copy of the line without an error (design review R3-6).
+- Five questions of the last design review are open (split store entry and wake, a grant and a flush of one
+  operation in one cycle, `lr.aq`, the cycle between the LR hold and the next atomic's pin). They are listed in
+  `doc/design_review.rst`.
+- The last design review was made after the RTL of the changes it covered, not before.
 - An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
   error log.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
