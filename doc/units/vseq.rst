@@ -65,7 +65,8 @@ blocks to the load pipes, so every younger scalar load replays with ``RP_FENCE``
 from the dispatch slot when the blocking slot is allocated in the same cycle, because a load already in L1 compares
 against it in the next cycle. This keeps vector
 accesses out of the store-load and load-load searches: no younger load can have executed before a vector access,
-and a vector load runs only after every older store address is known.
+and a vector load runs only after every older store address is known. The low half of a line-crossing store that
+does not fault does not count, so such a store is known only once its high half is written.
 
 Sequence of one operation
 -------------------------
