@@ -15,13 +15,26 @@ if [ "${1:-}" = --job ]; then
     model=$(model_dir "$3" "$4")
     mkdir -p "$model"
     rm -f "$model/built"
-    # The testbench classes dominate the C++ and gain little from optimization, so the slow path is built at
-    # -O0 and the evaluation loop at -O1.
-    if timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --assert --timing -Wno-fatal \
-      --x-assign unique --x-initial unique -j "$BUILD_JOBS" --output-split 5000 +incdir+rtl \
-      -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+    # The slow path is built at -O0 and the evaluation loop at -O1. The testbench's processes, whose tasks
+    # Verilator inlines into single functions of tens of megabytes, are built at -O0 too, because -O1 spends
+    # most of the build on them and they run little code per cycle.
+    start=$SECONDS
+    if timeout -k 10 "$BUILD_TIMEOUT" verilator --cc --exe --main --assert --timing -Wno-fatal \
+      --x-assign unique --x-initial unique --output-split 5000 +incdir+rtl \
       --top-module "$4" -f "$3" --Mdir "$model/obj" </dev/null >"$model/build.log" 2>&1; then
-      touch "$model/built"
+      {
+        echo "OPT_SLOW = -O0"
+        echo "OPT_FAST = -O1"
+        echo "OPT_GLOBAL = -O1"
+        # The precompiled header must match the options, so these files take the slow path's header.
+        find "$model/obj" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f\n' | sed 's/\.cpp$//' |
+          awk '{ print $0 ".o: OPT_FAST = -O0"; print $0 ".o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)" }'
+      } >"$model/obj/opt.mk"
+      remaining=$((BUILD_TIMEOUT - (SECONDS - start)))
+      if [ $remaining -gt 0 ] && timeout -k 10 "$remaining" make -C "$model/obj" -f "V$4.mk" -f opt.mk \
+        -j "$BUILD_JOBS" </dev/null >>"$model/build.log" 2>&1; then
+        touch "$model/built"
+      fi
     fi
     exit 0
   fi
