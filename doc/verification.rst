@@ -574,8 +574,9 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults drawn with ``scripts/mutants_draw.py``, five or six
 per unit and about half in control logic, each with the test that must catch it. The atomics unit, built after
-that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_amo``. ``make mutants`` applies each to
-a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
+that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_amo``, and the vector sequencer adds
+four (m35 to m38), which are not enabled in ``make mutants`` because m38 survives and is not proved equivalent.
+``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
 in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 
 Known failures
@@ -588,25 +589,19 @@ only that run, so a failure on the other simulator still fails the suite. The RE
 Not yet covered
 ---------------
 
-- Vector operations have no tests, since the unit is not built. The VRF model only checks that its ports stay
-  idle.
-- Atomics are not in ``top_random``, the reset tests or the Spike comparison, and ``top_amo_random`` keeps them
-  off the words that other harts write. Wrong-path copies of atomics are issued as loads or stores.
-- The drain check at an atomic's ``op_done`` is necessary but not sufficient, as at a fence. The R2-1 litmus
-  rounds also read x through the other hart. In the SC form the flag is polled only after the SC committed,
-  because a probe of the flag line would clear the reservation.
-- Spike commit logs are not used. The reference model is the only source of expected values.
+- Spike commit logs are not used. The reference model is the only source of expected values, also for vector
+  operations and atomics.
+- Atomics are not in ``top_random`` or the reset tests, and ``top_amo_random`` keeps them off the words that other
+  harts write. Wrong-path copies of atomics are issued as loads or stores.
+- The drain check at a fence or at an atomic's ``op_done`` is necessary but not sufficient: a store to a line
+  already in M may still wait in the CSB. The litmus rounds and final memory cover that case only in part. In the
+  SC form of the R2-1 rounds the flag is polled only after the SC committed, because a probe of the flag line would
+  clear the reservation.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
   R2-1 are in ``top_amo_order``.
-- Atomics (LR, SC, AMO) have no tests, since the unit is not built.
-- Spike commit logs are not used. The reference model is the only source of expected values, also for vector
-  operations.
-- Vector operations never meet injected data errors, a poisoned base or lines that other harts write.
-- The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl is not built.
+- Vector operations never meet injected data errors or lines that other harts write.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
-- The drain check at a fence is necessary but not sufficient: a store to a line already in M may still wait in
-  the CSB. The litmus rounds and final memory cover that case only in part.
 - A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have
   no directed sequence. The LR hold is measured in ``top_amo_lrsc``.
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
@@ -614,5 +609,4 @@ Not yet covered
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
-- Design review cases waiting for their units, to be written as directed tests when those land: R2-3 (a vector
-  load that faults at element 5 under renaming, restarted from vstart, compared with an unfaulted run).
+- The cases R3-4 and R3-5 of the last design review have no directed test yet, and R3-1 and R3-6 are not fixed.
