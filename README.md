@@ -6,26 +6,28 @@ with every speculative load result, and keeps a 32 KiB write-back L1 data cache 
 written in SystemVerilog for one 400 MHz clock on ASAP7.
 
 ```
-              dispatch   issue (2 load, store address, store data)        CSR, SFENCE.VMA
+              dispatch   issue (2 load, store address, store data, vector)  CSR, SFENCE.VMA
                  |             |                                               |
       +----------v-------------v-----------------------------------------------v---------+
       |  +--------+   +---------------------+   +----------+   +----------------------+  |
-      |  |  LQ    |<->| load pipe 0  L0..L3 |<->|  DTLB    |<->| walker port          |--+--> walker
-      |  |  72    |   | load pipe 1  L0..L3 |   |  48 ent. |   +----------------------+  |
-      |  | replay |   | store pipe   S0..S3 |   | PMP, PMA |                             |
-      |  | faults |   +----^-----------^----+   +----------+                             |
-      |  +--------+        |           |                                               |
-      |  +--------+  fwd   |           |  tags, data   +-----------------------------+ |
-      |  |  SQ 48 |--------+           +-------------->| L1 D-cache 32 KiB, 8 ways   | |
-      |  +---+----+                                    | 4 banks x 4 sub-banks,      | |
-      |      | commit                                  | SECDED, control pipe        | |
-      |  +---v----+   drain                            | MSHRs, write-back buffer    |-+--> L2 link
-      |  | CSB 16 |--------------------------------->  +-----------------------------+ |
-      |  +--------+                                                                    |
+      |  |  LQ 72 |<->| load pipe 0  L0..L3 |<->|  DTLB    |<->| walker port          |--+--> walker
+      |  | replay |   | load pipe 1  L0..L3 |   |  48 ent. |   +----------------------+  |
+      |  | order  |   | store pipe   S0..S3 |   | PMP, PMA |   +----------------------+  |
+      |  | faults |   +----^-----^-----^----+   +----------+   | vector sequencer     |<-+--> VRF
+      |  +--------+        |     |     |                       +----------------------+  |
+      |  +--------+  fwd   |     +-----+-- element accesses from the sequencer           |
+      |  |  SQ 48 |--------+           |  tags, data   +-----------------------------+ |
+      |  +---+----+                    +-------------->| L1 D-cache 32 KiB, 8 ways   | |
+      |      | commit                                  | 4 banks x 4 sub-banks,      | |
+      |  +---v----+   drain                            | SECDED, correction buffers, | |
+      |  | CSB 16 |--------------------------------->  | control pipe, MSHRs, WBB    |-+--> L2 link
+      |  +--------+   +------------------------+       +-------------^---------------+ |
+      |               | atomics at the ROB head|---------------------+                 |
+      |               +------------------------+                                       |
       |  error log (APB4) <------------------- array error events                     |--> APB, irq
       +--------------------------------------------------------------------------------+
                  |             |                    |
-            writeback     completion            head fault
+            writeback     completion            head fault, ordering replay
 ```
 
 ## Features
