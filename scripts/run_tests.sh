@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -uo pipefail
 jobs=${JOBS:-$(nproc)}
-export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
+export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 
 # One Verilator model serves every test with the same file list and top.
 model_dir() {
