@@ -554,11 +554,7 @@ module lcr_lq
         inflight_d[take_idx[p]] = 1'b1;
         ready_d[take_idx[p]]    = 1'b0;
         waiting_d[take_idx[p]]  = 1'b0;
-        // An RP_ECC pass can be served from the correction buffer with the data read before a probe,
-        // so it keeps its mark for the load-load check.
-        if (reason_q[take_idx[p]] != RP_ECC) begin
-          mark_d[take_idx[p]] = 1'b0;
-        end
+        mark_d[take_idx[p]]     = 1'b0;
       end
     end
 

@@ -164,9 +164,7 @@ Probe marks
 
 ``probe_mark_valid_i`` with a line address marks every live entry whose PA is valid and lies in that line. A PA
 written in the same cycle is compared too, so a load in L1 is marked as well as loads in L2, L3 and completed
-loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. An
-``RP_ECC`` pick keeps it, because that pass can be served from the correction buffer with bytes read before the
-probe. The cache drives
+loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The cache drives
 this input for every probe that finds its line and for every eviction, and ``lcr_ord`` reads the marks.
 
 Ordering checks
