@@ -83,7 +83,8 @@ make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # layout (outside CI)
 ```
 
-`.ci/run` installs what the checks need and runs `make ci`.
+`.ci/run` installs what the checks need and runs `make ci`. It takes far longer than the ten minutes aimed at,
+because the top-level Verilator model alone takes over half an hour to build (see the known issues).
 
 ## Measured results
 
@@ -171,3 +172,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
 - Line and branch coverage, formal proofs and layout are not yet run, and Spike comparison is not built.
+- The top-level Verilator model takes over 30 minutes to build on 8 cores: about 12 minutes in Verilator and the
+  rest in one generated C++ file of 82 MB, into which Verilator inlines every test task of the testbench. The last
+  full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
+  reported no model, and the limit is now an hour. Moving the test tasks into classes, which Verilator does not
+  inline, would cut it down.
+- The top-level tests of the ordering check, the split, the atomics, the vector sequencer and the correction path
+  have run on the simulator only. Their Verilator runs (from a random start state) come first in the next full
+  `make test`.
