@@ -177,6 +177,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
   reported no model, and the limit is now an hour. Moving the test tasks into classes, which Verilator does not
   inline, would cut it down.
-- The top-level tests of the ordering check, the split, the atomics, the vector sequencer and the correction path
-  have run on the simulator only. Their Verilator runs (from a random start state) come first in the next full
+- The top-level tests of the ordering check, the split, the vector sequencer and the correction path have run on
+  the simulator only. Of the newer tests only the atomics tests (before the ordering and vector merges) and
+  `top_random_fast_1`, `top_coh_cases`, `top_random_init` and `top_amo_random` (with the hold fix, before the
+  ordering merge) have run under Verilator from a random start state. The rest come first in the next full
   `make test`.
