@@ -44,7 +44,9 @@ A probe is answered from the state the line has when the probe enters the
 control pipe. PACK reports that state (I, S or E). PACK_DATA carries the
 line when it was M. A probe that finds an ACQ_M outstanding from S answers S
 and leaves the MSHR waiting for a GNT_M with data. A probe that finds the
-line absent answers I.
+line absent answers I. In a set that lost an M line to tag errors it
+answers PACK_DATA with I and corrupt beats instead, as the interface
+specification gives under Memory errors.
 
 Victims are released when the miss that evicts them is allocated: REL_DATA
 for M, REL for E and S. The write-back buffer keeps the address until RACK.
@@ -225,7 +227,8 @@ The message model has one line. Lines do not interact in it, because every
 channel holds at most one message per line and carries no order across
 lines. Capacity limits, where lines do interact, are in the pipeline model.
 It leaves out GET and PUT (uncached accesses hold no coherent state), L2
-evictions and back-probes, and the beats of REL_DATA and PACK_DATA, which are
+evictions and back-probes, lines lost to tag errors and the corrupt probe
+answer of a lost set, and the beats of REL_DATA and PACK_DATA, which are
 one message each. Its holds end at any time rather than after a count.
 
 The pipeline model leaves out:

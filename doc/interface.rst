@@ -305,7 +305,9 @@ Load-load order
 
 Two loads of one address must not see the stores of other harts out of order. Every probe (``PRB_TO_S`` or
 ``PRB_TO_I``) that finds the line present, and every eviction, marks each live load whose physical address lies in
-that line, loads in L1 to L3 included. The mark is cleared when the load starts a new pass.
+that line, loads in L1 to L3 included. The mark is cleared when the load starts a new pass, with one exception.
+The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that pass can
+return the corrected bytes of the first pass, which were read before the probe.
 
 When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
 marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a violator, and the oldest one is
@@ -678,7 +680,8 @@ per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
      - downgrade or remove a line.
    * - ``PACK``, ``PACK_DATA``
      - L1 to L2
-     - probe answer. ``had`` is the state before the probe. ``PACK_DATA`` carries the line when it was M.
+     - probe answer. ``had`` is the state before the probe. ``PACK_DATA`` carries the line when it was M, and
+       carries two corrupt beats with ``had`` I for a line that may have been lost (see Memory errors).
    * - ``REL``, ``REL_DATA``
      - L1 to L2
      - release of an evicted line. ``REL_DATA`` carries an M line.
@@ -916,12 +919,29 @@ held them.
 
 Only a way that is uncorrectable in all three copies is lost. Its state is set to I, and its line cannot be
 named, because its address is that tag. When the lost way was in M, its data is gone, and the L2 still records
-this port as the owner. The cache then marks the set as lost, until the next LSU reset. Every line filled into a
-lost set afterwards is stored as uncorrectable, so a later load of any line of that set that misses in the cache
-traps with cause 19 (hardware error) and never returns the stale copy of the L2. Lines of the set that stayed in the
-cache are unaffected. A store to such a line merges over uncorrectable words as above. Probes for the lost line
-are answered with ``had`` I, and it is never released. The L2 must accept both, since the only alternative is to
-return stale data silently. A lost way in E, S or I loses nothing, and the set is not marked.
+this port as the owner. The cache then marks the set as lost. The mark is one bit a set, set by the tag repair that
+loses an M way and cleared only by ``rst_ni``, after which the link reset has dropped every ownership of this port.
+A lost way in E, S or I loses nothing, and the set is not marked. The lost line is never released.
+
+A lost set has two effects:
+
+- Every line filled into it afterwards is stored as uncorrectable, so a later load of any line of that set that
+  misses in the cache traps with cause 19 (hardware error) and never returns the stale copy of the L2. Lines of
+  the set that stayed in the cache are unaffected. A store to such a line merges over uncorrectable words as above.
+- A probe that finds its line absent in a lost set answers with data marked corrupt, so the L2 learns that its
+  copy is stale instead of granting it to another hart.
+
+The second rule applies to ``PRB_TO_S`` and ``PRB_TO_I`` alike when the set is marked at the time the probe looks
+up its line and finds no way holding it, which would otherwise answer ``had`` I. A probe that waited
+for the release-ack of its own line is excluded and answers ``PACK`` with ``had`` I as usual, because that line was
+released and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same
+answer. The answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero
+``data`` and ``ecc``. The probe marks no load, since the line was not present.
+
+The L2 must act on this answer by its own directory entry for the port. When the entry names this port the owner
+(E or M), the L2 keeps the line poisoned, as for a corrupt release beat, so that every later grant of the line
+carries ``corrupt``. When the entry is S, or I because a release of the line was taken during the probe, its copy
+is current and it ignores the data. The entry of this port becomes I in every case.
 
 Error events
 ~~~~~~~~~~~~
@@ -945,9 +965,11 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
      - read of a partial store
      - one event per word read with an error
    * - 2
-     - probe or eviction line read
+     - probe or eviction line read, and a probe answered for a lost set
      - one event per half line (one beat) holding a word in error, uncorrected when any word of it is
-       uncorrectable. Syndrome and address of the lowest word in error of that half.
+       uncorrectable. Syndrome and address of the lowest word in error of that half. A probe answered with
+       corrupt beats for a lost set reads nothing and logs one uncorrected event, with syndrome 0 and the address
+       of the probed line. The event occurs before the first beat of the answer is offered.
    * - 3
      - tag row repair
      - one event per repair of a set. Corrected when every way was repaired, uncorrected when a way was lost.
@@ -1078,6 +1100,12 @@ Where requests meet
      - the probe waits for the release-ack
    * - probe after a grant of the same line
      - the probe waits until the op that missed has used the line once, or for a bounded time
+   * - probe of a line absent from a set that lost an M line to tag errors
+     - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack
+       of its line
+   * - a probe that marks a younger load in a pass that reads a correctable word, then an older load of the line
+       completes
+     - the younger load keeps its mark through its second pass and is reported on ``ordrep``
    * - secondary miss to a line with an MSHR
      - the load joins that MSHR and replays after its fill
    * - AMO, SC or uncached store after a W,W fence barrier in the CSB
