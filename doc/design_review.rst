@@ -187,10 +187,9 @@ issues.
        the correction buffer serves the value read before the probe. An older load of the line then reads the new
        value and the younger one is not reported.
      - data corruption
-     - Not fixed. An ``RP_ECC`` pick should keep the load's mark. A first try keyed the rule on the entry's
-       recorded reason, which is still the previous one when the pick follows the L3 result at once, so it was
-       taken out again.
-     - not covered
+     - The correctable-error pick keeps the load's mark. The rule is keyed on the pick's own reason, because the
+       entry's recorded reason is still the previous one when the pick follows the L3 result at once.
+     - ``lq_unit`` (marks kept by correctable-error picks, checked every cycle). No top-level test yet.
    * - R3-6
      - A line in M is lost because all three tag copies fail. The L2 still records this port as its owner, the
        probe for it is answered with ``had`` I and no data, and another hart is granted the L2's stale copy.

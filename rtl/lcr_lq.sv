@@ -407,6 +407,7 @@ module lcr_lq
   logic [LD_PIPES-1:0] result_ready;
   logic [LD_PIPES-1:0] take_valid;
   lq_idx_t [LD_PIPES-1:0] take_idx;
+  logic [LD_PIPES-1:0] take_ecc;
 
   lcr_replay u_replay (
       .clk_i         (clk_i),
@@ -426,6 +427,7 @@ module lcr_lq
       .result_ready_o(result_ready),
       .take_valid_o  (take_valid),
       .take_idx_o    (take_idx),
+      .take_ecc_o    (take_ecc),
       .replay_pick_o (replay_pick_o)
   );
 
@@ -549,12 +551,16 @@ module lcr_lq
     end
 
     // replay picks, which execute again
+    // A correctable-error pass can be served from the correction buffer with bytes read before a
+    // probe, so its pick keeps the mark. The entry's reason still holds the previous replay here.
     for (int p = 0; p < LD_PIPES; p++) begin
       if (take_valid[p]) begin
         inflight_d[take_idx[p]] = 1'b1;
         ready_d[take_idx[p]]    = 1'b0;
         waiting_d[take_idx[p]]  = 1'b0;
-        mark_d[take_idx[p]]     = 1'b0;
+        if (!take_ecc[p]) begin
+          mark_d[take_idx[p]] = 1'b0;
+        end
       end
     end
 
@@ -760,6 +766,10 @@ module lcr_lq
               !(issue_valid_i[0] && issue_valid_i[1]) || issue_lq_idx_i[0] != issue_lq_idx_i[1])
 
   `LCR_COVER(mark_in_flight, probe_mark_valid_i && |(inflight_q & ~mark_q & mark_d))
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_cover_ecc_mark
+    `LCR_COVER(mark_kept_by_ecc_pick, take_ecc[p] && mark_q[take_idx[p]])
+  end
   `LCR_COVER(queue_full, free_q == '0)
   `LCR_COVER(tail_wraps, alloc_count != '0 && alloc_idx_d[0] < tail && !any_kill)
   `LCR_COVER(commit_four, commit_lq_cnt_i == COMMIT_CNT_W'(COMMIT_LQ_W))

@@ -33,6 +33,7 @@ module lcr_replay
     // SELECTION
     output logic [LD_PIPES-1:0] take_valid_o,  // pick made this cycle, flush not applied
     output lq_idx_t [LD_PIPES-1:0] take_idx_o,
+    output logic [LD_PIPES-1:0] take_ecc_o,  // the pick is this cycle's RP_ECC result
     output lcr_replay_pick_t [LD_PIPES-1:0] replay_pick_o
 );
 
@@ -193,7 +194,8 @@ module lcr_replay
   // stays empty, which keeps the flush off the path into the queue state.
   logic [LQ_SLOTS-1:0] kill_view;  // padded with zeros for reads by index
 
-  assign kill_view = $bits(kill_view)'(kill_i);
+  assign kill_view  = $bits(kill_view)'(kill_i);
+  assign take_ecc_o = ecc_bypass;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -233,6 +235,7 @@ module lcr_replay
                   result_i[p].reason == RP_STORE) ||
                 result_i[p].wake_tag < WAKE_TAG_W'(SQ_DEPTH))
     `LCR_ASSERT_KNOWN(pick_known, pick_q[p].valid)
+    `LCR_ASSERT(take_ecc_is_take, !take_ecc_o[p] || take_valid_o[p])
     `LCR_COVER(ecc_bypass_taken, ecc_bypass[p])
     `LCR_COVER(pick_wraps, pick_d[p].valid && !ecc_bypass[p] && !first_above[p].found)
     `LCR_COVER(result_ready_from_history,

@@ -164,8 +164,12 @@ Probe marks
 
 ``probe_mark_valid_i`` with a line address marks every live entry whose PA is valid and lies in that line. A PA
 written in the same cycle is compared too, so a load in L1 is marked as well as loads in L2, L3 and completed
-loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The cache drives
-this input for every probe that finds its line and for every eviction, and ``lcr_ord`` reads the marks.
+loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The
+correctable-error pick keeps the mark, because its pass can be served from the correction buffer with bytes read
+before the probe. The rule is keyed on the pick itself (``take_ecc_o`` of ``lcr_replay``, the ``RP_ECC`` result
+taking its pipe's slot in the same cycle) and not on the entry's recorded reason, which still holds the previous
+replay's reason in that cycle. The cache drives this input for every probe that finds its line and for every
+eviction, and ``lcr_ord`` reads the marks.
 
 Ordering checks
 ~~~~~~~~~~~~~~~

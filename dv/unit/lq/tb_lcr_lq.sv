@@ -300,6 +300,7 @@ module tb_lcr_lq;
   int unsigned cov_window[4];
   int unsigned cov_window_reason[16];
   int unsigned cov_ecc_pick;
+  int unsigned cov_ecc_mark_kept;  // correctable-error pick of a marked entry
   int unsigned cov_head_wake;
   int unsigned cov_flush;
   int unsigned cov_flush_dispatch;
@@ -1106,8 +1107,10 @@ module tb_lcr_lq;
     // Replay pick, the correctable-error result first
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       lcr_ld_result_t r = ld_result[p];
+      logic ecc_pick;
       next_pick[p] = '0;
-      if (r.valid && r.outcome == LD_REPLAY && r.reason == RP_ECC) begin
+      ecc_pick = r.valid && r.outcome == LD_REPLAY && r.reason == RP_ECC;
+      if (ecc_pick) begin
         next_pick[p] = '{valid: 1'b1, lq_idx: r.lq_idx};
         cov_ecc_pick++;
         if (killed[r.lq_idx]) cov_flush_ecc++;
@@ -1115,10 +1118,12 @@ module tb_lcr_lq;
         next_pick[p] = '{valid: 1'b1, lq_idx: lq_idx_t'(winner[p])};
         if (killed[winner[p]]) cov_flush_pick++;
       end
+      // The correctable-error pick keeps the load-load mark.
       if (next_pick[p].valid) begin
         lq[next_pick[p].lq_idx].inflight = 1'b1;
         lq[next_pick[p].lq_idx].ready = 1'b0;
-        lq[next_pick[p].lq_idx].mark = 1'b0;
+        if (!ecc_pick) lq[next_pick[p].lq_idx].mark = 1'b0;
+        else if (lq[next_pick[p].lq_idx].mark && !killed[next_pick[p].lq_idx]) cov_ecc_mark_kept++;
       end
     end
     if (next_pick[0].valid && next_pick[1].valid) cov_two_picks++;
@@ -1570,7 +1575,7 @@ module tb_lcr_lq;
     {cov_flush_pa, cov_flush_issue, cov_flush_pick, cov_flush_ecc, cov_flush_commit, cov_flush_head} = '0;
     {cov_flush_wrap, cov_flush_event, cov_report_lq, cov_report_sq, cov_report_vec, cov_report_dropped} = '0;
     {cov_full, cov_mark, cov_mark_same_pa, cov_junk_full, cov_two_picks, cov_reset, loads_committed} = '0;
-    {cov_mark_old_pa, cov_oldest} = '0;
+    {cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept} = '0;
     set_random_rates();
     reset_dut(5);
 
@@ -1618,8 +1623,9 @@ module tb_lcr_lq;
         "full %0d, junk while full %0d, commits of 0..4: %0d %0d %0d %0d %0d, marks %0d same-cycle pa %0d",
         cov_full, cov_junk_full, cov_commit[0], cov_commit[1], cov_commit[2], cov_commit[3],
         cov_commit[4], cov_mark, cov_mark_same_pa);
-    $display("marks from the old PA %0d, picks among several ready %0d", cov_mark_old_pa,
-             cov_oldest);
+    $display(
+        "marks from the old PA %0d, picks among several ready %0d, marks kept by ecc picks %0d",
+        cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept);
 
     // Every case of the test plan was reached
     foreach (cov_window[i])
@@ -1633,7 +1639,7 @@ module tb_lcr_lq;
         cov_flush_ecc == 0 || cov_flush_commit == 0 || cov_flush_head == 0 || cov_flush_wrap == 0 ||
         cov_report_lq == 0 || cov_report_sq == 0 || cov_report_vec == 0 || cov_report_dropped == 0 ||
         cov_full == 0 || cov_junk_full == 0 || cov_mark == 0 || cov_mark_same_pa == 0 || cov_mark_old_pa == 0 ||
-        cov_oldest == 0 || cov_reset == 0)
+        cov_oldest == 0 || cov_reset == 0 || cov_ecc_mark_kept == 0)
       fail("a case of the test plan was never reached");
 
     $display("checks: %0d, errors: %0d", checks, errors);

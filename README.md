@@ -140,8 +140,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 - An LR does not run the load-load check, so a younger load of its address that took its data before a probe can
   commit a value older than the one the LR read (design review R3-1). A vector load does not wait for an older LR
   either.
-- An `RP_ECC` replay clears the load's probe mark, and its pass can be served from the correction buffer with
-  bytes read before the probe, so a load-load violation can go unreported (design review R3-5).
 - A line lost in M to tag errors in all three copies is answered to a later probe as not present, so the L2 can
   grant another hart its own stale copy of the line without an error (design review R3-6).
 - Five questions of the last design review are open (split store entry and wake, a grant and a flush of one
