@@ -194,9 +194,10 @@ issues.
      - A line in M is lost because all three tag copies fail. The L2 still records this port as its owner, the
        probe for it is answered with ``had`` I and no data, and another hart is granted the L2's stale copy.
      - data corruption, other harts
-     - Not fixed. A probe that finds its line absent in a set marked as having lost an M way should answer with
-       data marked ``corrupt``.
-     - not covered
+     - A probe that finds its line absent in a set marked as having lost an M way answers ``PACK_DATA`` with
+       ``had`` I and both beats ``corrupt``, and logs one uncorrected event. The L2 poisons the line when it
+       lists this port as owner.
+     - no top-level test yet
    * - R3-7
      - The atomics section said younger loads are not checked against an atomic whose address comes later, while
        the ordering section checks SC and AMO addresses. Tests written from the first never issue the load that

@@ -609,5 +609,5 @@ Not yet covered
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
-- The cases R3-4 and R3-5 of the last design review have no directed top-level test yet, and R3-1 and R3-6 are
-  not fixed.
+- The cases R3-4, R3-5 and R3-6 of the last design review have no directed top-level test yet, and R3-1 is not
+  fixed.

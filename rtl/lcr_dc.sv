@@ -322,6 +322,8 @@ module lcr_dc
   logic [SET_W-1:0] probe_set;
   logic [WAY_W-1:0] probe_way;
   logic probe_read_valid;
+  logic probe_read_lost;
+  logic probe_set_lost;
   logic [SET_W-1:0] probe_read_set;
   logic [WAY_W-1:0] probe_read_way;
   logic probe_read_done;
@@ -632,8 +634,8 @@ module lcr_dc
   );
 
   // LOST SETS
-  // A set that lost an M line without its address stores every later grant as uncorrectable,
-  // because any of them may be that line with stale L2 data.
+  // A set that lost an M line without its address stores every later grant as uncorrectable, and
+  // answers probes of absent lines with corrupt data, because any of them may be that line.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_set_q <= '0;
@@ -1003,6 +1005,7 @@ module lcr_dc
       .lookup_line_i     (lookup_line),
       .lookup_hit_o      (release_hit),
       .probe_read_valid_i(probe_read_valid),
+      .probe_read_lost_i (probe_read_lost),
       .probe_read_set_i  (probe_read_set),
       .probe_read_way_i  (probe_read_way),
       .probe_line_i      (probe_line),
@@ -1033,6 +1036,8 @@ module lcr_dc
   );
 
   // PROBES AND LINK RESET
+  assign probe_set_lost = lost_set_q[probe_line[SET_W-1:0]];
+
   always_comb begin
     probe_pinned = 1'b0;
     for (int slot = 0; slot < DRAIN_SLOTS; slot++) begin
@@ -1063,6 +1068,8 @@ module lcr_dc
       .prb_ready_o     (prb_ready_o),
       .prb_i           (prb_i),
       .release_hit_i   (release_hit[PROBE_LOOKUP] || probe_tag_bad),
+      .release_wait_i  (release_hit[PROBE_LOOKUP]),
+      .lost_set_i      (probe_set_lost),
       .pinned_i        (probe_pinned),
       .held_i          (probe_held),
       .check_busy_i    (probe_check_busy),
@@ -1078,6 +1085,7 @@ module lcr_dc
       .ctrl_set_i      (probe_set),
       .ctrl_way_i      (probe_way),
       .read_valid_o    (probe_read_valid),
+      .read_lost_o     (probe_read_lost),
       .read_set_o      (probe_read_set),
       .read_way_o      (probe_read_way),
       .read_done_i     (probe_read_done),

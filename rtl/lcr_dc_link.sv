@@ -16,10 +16,12 @@ module lcr_dc_link
     input  lcr_prb_t prb_i,
 
     // HOLD RULES, for the waiting probe's line
-    input logic release_hit_i,  // release not yet acknowledged
-    input logic pinned_i,       // drain between tag check and last write
-    input logic held_i,         // post-grant hold
-    input logic check_busy_i,   // drain tag check in C1 or C2
+    input logic release_hit_i,   // release not yet acknowledged, or a bad tag under repair
+    input logic release_wait_i,  // release of the probe's own line not yet acknowledged
+    input logic lost_set_i,      // the probe's set lost an M way to tag errors
+    input logic pinned_i,        // drain between tag check and last write
+    input logic held_i,          // post-grant hold
+    input logic check_busy_i,    // drain tag check in C1 or C2
 
     output logic                   probe_wait_o,
     output logic [LINE_ADDR_W-1:0] probe_line_o,
@@ -37,6 +39,7 @@ module lcr_dc_link
 
     // DATA OF AN M LINE
     output logic                                      read_valid_o,
+    output logic                                      read_lost_o,    // no RAM read, corrupt beats
     output logic [         SET_W-1:0]                 read_set_o,
     output logic [         WAY_W-1:0]                 read_way_o,
     input  logic                                      read_done_i,
@@ -98,7 +101,11 @@ module lcr_dc_link
   logic held;
   logic urgent_q;
   logic answer;
+  logic lost_answer;
   logic data_needed;
+  logic released_q;  // the probe waited for its line's release-ack
+  logic lost_q;
+  logic with_data;
   logic pack_fire;
   logic pack_last;
 
@@ -116,27 +123,38 @@ module lcr_dc_link
   assign ctrl_cancel_o = release_hit_i;
 
   assign answer = state_q == PROBE_PIPE && stage_q == 2'(PIPE_DEPTH) && !release_hit_i;
-  assign data_needed = ctrl_had_i == MESI_M;
+
+  // An absent line in a set that lost an M way may be that way's line, so the answer carries
+  // corrupt data. A line that waited for its own release-ack was released, not lost.
+  assign lost_answer = answer && ctrl_had_i == MESI_I && lost_set_i && !released_q;
+  assign data_needed = ctrl_had_i == MESI_M || lost_answer;
 
   assign read_valid_o = answer && data_needed;
+  assign read_lost_o = lost_answer;
   assign read_set_o = ctrl_set_i;
   assign read_way_o = ctrl_way_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= PROBE_IDLE;
-      probe_q  <= '0;
-      had_q    <= MESI_I;
-      stage_q  <= '0;
-      beat_q   <= 1'b0;
-      urgent_q <= 1'b0;
+      state_q    <= PROBE_IDLE;
+      probe_q    <= '0;
+      had_q      <= MESI_I;
+      stage_q    <= '0;
+      beat_q     <= 1'b0;
+      urgent_q   <= 1'b0;
+      released_q <= 1'b0;
+      lost_q     <= 1'b0;
     end else begin
       urgent_q <= state_q == PROBE_WAIT && pinned_i;
+      if (state_q inside {PROBE_WAIT, PROBE_PIPE} && release_wait_i) begin
+        released_q <= 1'b1;
+      end
       case (state_q)
         PROBE_IDLE: begin
           if (prb_valid_i && prb_ready_o) begin
-            state_q <= PROBE_WAIT;
-            probe_q <= prb_i;
+            state_q    <= PROBE_WAIT;
+            probe_q    <= prb_i;
+            released_q <= 1'b0;
           end
         end
         PROBE_WAIT: begin
@@ -152,6 +170,7 @@ module lcr_dc_link
             state_q <= PROBE_WAIT;
           end else begin
             had_q   <= ctrl_had_i;
+            lost_q  <= lost_answer;
             beat_q  <= 1'b0;
             state_q <= data_needed ? PROBE_READ : PROBE_SEND;
           end
@@ -179,15 +198,16 @@ module lcr_dc_link
   // PROBE-ACK
   assign pack_valid_o = up_q && state_q == PROBE_SEND;
   assign pack_fire = pack_valid_o && pack_ready_i;
-  assign pack_last = pack_fire && (had_q != MESI_M || beat_q);
+  assign with_data = had_q == MESI_M || lost_q;
+  assign pack_last = pack_fire && (!with_data || beat_q);
   assign probe_done_o = pack_last;
 
   always_comb begin
     pack_o = '0;
-    pack_o.op = had_q == MESI_M ? PACK_DATA : PACK;
+    pack_o.op = with_data ? PACK_DATA : PACK;
     pack_o.had = had_q;
     pack_o.line = probe_q.line;
-    if (had_q == MESI_M) begin
+    if (with_data) begin
       pack_o.beat = beat_q;
       pack_o.data = read_data_i[beat_q];
       pack_o.ecc = read_ecc_i[beat_q];
@@ -212,13 +232,18 @@ module lcr_dc_link
   `LCR_ASSERT(a_answered_once, answer |=> state_q inside {PROBE_READ, PROBE_SEND})
   `LCR_ASSERT(a_no_answer_while_held, answer |-> !pinned_i && !held_i)
   `LCR_ASSERT(a_ack_state, pack_fire |-> pack_o.had != MESI_M || pack_o.op == PACK_DATA)
+  `LCR_ASSERT(a_lost_ack, pack_fire && lost_q |-> pack_o.had == MESI_I && pack_o.corrupt)
+  `LCR_ASSERT(a_lost_state, lost_q |-> had_q == MESI_I)
   `LCR_COVER(c_probe_held_by_release, state_q == PROBE_WAIT && release_hit_i)
   `LCR_COVER(c_probe_held_by_pin, state_q == PROBE_WAIT && pinned_i)
   `LCR_COVER(c_probe_held_after_grant, state_q == PROBE_WAIT && held_i)
   `LCR_COVER(c_probe_held_by_check, state_q == PROBE_WAIT && check_busy_i)
   `LCR_COVER(c_probe_bounced, state_q == PROBE_PIPE && stage_q == 2'(PIPE_DEPTH) && release_hit_i)
   `LCR_COVER(c_probe_data, pack_last && had_q == MESI_M)
-  `LCR_COVER(c_probe_absent, pack_last && had_q == MESI_I)
+  `LCR_COVER(c_probe_absent, pack_last && had_q == MESI_I && !lost_q)
+  `LCR_COVER(c_probe_lost, pack_last && lost_q)
+  `LCR_COVER(c_probe_released_in_lost_set,
+             answer && ctrl_had_i == MESI_I && lost_set_i && released_q)
   `LCR_COVER(c_link_reset_wait, link_reset_req_o && !link_reset_ack_i)
 
 endmodule

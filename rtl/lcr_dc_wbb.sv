@@ -27,6 +27,7 @@ module lcr_dc_wbb
 
     // PROBE READ
     input  logic                                      probe_read_valid_i,
+    input  logic                                      probe_read_lost_i,   // answer of a lost set
     input  logic [         SET_W-1:0]                 probe_read_set_i,
     input  logic [         WAY_W-1:0]                 probe_read_way_i,
     input  logic [   LINE_ADDR_W-1:0]                 probe_line_i,        // held until the answer
@@ -159,6 +160,9 @@ module lcr_dc_wbb
   logic [WAY_W-1:0] read_way_q;
   logic [SLOT_W-1:0] read_slot_q;
   logic probe_pending_q;
+  logic probe_lost_q;
+  logic read_lost_q;
+  logic read_step;
   logic [SET_W-1:0] probe_set_q;
   logic [WAY_W-1:0] probe_way_q;
   logic [SLOT_W-1:0] read_head_slot;
@@ -166,10 +170,13 @@ module lcr_dc_wbb
   logic return_valid_q;
   read_kind_e return_kind_q;
   logic return_half_q;
+  logic return_lost_q;
   logic [SLOT_W-1:0] return_slot_q;
 
+  // A lost-set answer takes the engine for its two halves but reads no RAM.
   assign read_head_slot = read_fifo_q[read_head_q];
-  assign line_rd_valid_o = read_kind_q != READ_IDLE;
+  assign line_rd_valid_o = read_kind_q != READ_IDLE && !read_lost_q;
+  assign read_step = read_kind_q != READ_IDLE && (read_lost_q || line_rd_gnt_i);
   assign line_rd_set_o = read_set_q;
   assign line_rd_way_o = read_way_q;
   assign line_rd_half_o = read_half_q;
@@ -178,8 +185,9 @@ module lcr_dc_wbb
   assign victim_read_done_o = line_rd_gnt_i && read_kind_q == READ_EVICT && read_half_q;
   assign victim_read_mshr_o = slot_q[read_slot_q].mshr;
 
-  assign busy_valid_o = probe_pending_q || read_kind_q == READ_PROBE ||
-      (return_valid_q && return_kind_q == READ_PROBE);
+  assign busy_valid_o = (probe_pending_q && !probe_lost_q) ||
+      (read_kind_q == READ_PROBE && !read_lost_q) ||
+      (return_valid_q && return_kind_q == READ_PROBE && !return_lost_q);
   assign busy_set_o = probe_pending_q ? probe_set_q : read_set_q;
   assign busy_way_o = probe_pending_q ? probe_way_q : read_way_q;
 
@@ -191,6 +199,8 @@ module lcr_dc_wbb
       read_way_q      <= '0;
       read_slot_q     <= '0;
       probe_pending_q <= 1'b0;
+      probe_lost_q    <= 1'b0;
+      read_lost_q     <= 1'b0;
       probe_set_q     <= '0;
       probe_way_q     <= '0;
       read_head_q     <= '0;
@@ -202,17 +212,20 @@ module lcr_dc_wbb
     end else begin
       if (probe_read_valid_i) begin
         probe_pending_q <= 1'b1;
+        probe_lost_q    <= probe_read_lost_i;
         probe_set_q     <= probe_read_set_i;
         probe_way_q     <= probe_read_way_i;
       end
 
-      if (read_kind_q != READ_IDLE && line_rd_gnt_i) begin
+      if (read_step) begin
         read_half_q <= !read_half_q;
         if (read_half_q) begin
           read_kind_q <= READ_IDLE;
+          read_lost_q <= 1'b0;
         end
       end else if (read_kind_q == READ_IDLE && probe_pending_q) begin
         read_kind_q     <= READ_PROBE;
+        read_lost_q     <= probe_lost_q;
         read_half_q     <= 1'b0;
         read_set_q      <= probe_set_q;
         read_way_q      <= probe_way_q;
@@ -266,18 +279,24 @@ module lcr_dc_wbb
   end
 
   // ERROR EVENT
-  // One event a half, from the lowest word in error
+  // One event a half, from the lowest word in error. A lost-set answer logs one event for the line.
   always_comb begin
     logic [LINE_ADDR_W-1:0] line;
     line = return_kind_q == READ_PROBE ? probe_line_i : slot_q[return_slot_q].line;
     err_event_o = '0;
     err_event_o.source = ERR_SRC_PROBE_EVICT;
-    err_event_o.uncorrectable = |return_double;
-    for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (return_syndrome[bank] != '0) begin
-        err_event_o.valid = return_valid_q;
-        err_event_o.syndrome = return_syndrome[bank];
-        err_event_o.paddr = {line, return_half_q, 2'(bank), 3'b000};
+    if (return_lost_q) begin
+      err_event_o.valid = return_valid_q && !return_half_q;
+      err_event_o.uncorrectable = 1'b1;
+      err_event_o.paddr = {line, LINE_OFF_W'(0)};
+    end else begin
+      err_event_o.uncorrectable = |return_double;
+      for (int bank = BANKS - 1; bank >= 0; bank--) begin
+        if (return_syndrome[bank] != '0) begin
+          err_event_o.valid = return_valid_q;
+          err_event_o.syndrome = return_syndrome[bank];
+          err_event_o.paddr = {line, return_half_q, 2'(bank), 3'b000};
+        end
       end
     end
   end
@@ -287,11 +306,13 @@ module lcr_dc_wbb
       return_valid_q <= 1'b0;
       return_kind_q  <= READ_IDLE;
       return_half_q  <= 1'b0;
+      return_lost_q  <= 1'b0;
       return_slot_q  <= '0;
     end else begin
-      return_valid_q <= line_rd_valid_o && line_rd_gnt_i;
+      return_valid_q <= read_step;
       return_kind_q  <= read_kind_q;
       return_half_q  <= read_half_q;
+      return_lost_q  <= read_lost_q;
       return_slot_q  <= read_slot_q;
     end
   end
@@ -301,7 +322,11 @@ module lcr_dc_wbb
   // Line data left unreset, the slot and probe state guard it
   always_ff @(posedge clk_i) begin
     if (return_valid_q) begin
-      if (return_kind_q == READ_PROBE) begin
+      if (return_kind_q == READ_PROBE && return_lost_q) begin
+        probe_data_q[return_half_q] <= '0;
+        probe_ecc_q[return_half_q] <= '0;
+        probe_corrupt_q[return_half_q] <= 1'b1;
+      end else if (return_kind_q == READ_PROBE) begin
         probe_data_q[return_half_q] <= return_data;
         probe_ecc_q[return_half_q] <= return_check;
         probe_corrupt_q[return_half_q] <= |return_double;
@@ -457,7 +482,9 @@ module lcr_dc_wbb
   `LCR_ASSERT(a_evict_lines_differ, evict_valid_i == 2'b11 |-> evict_line_i[0] != evict_line_i[1])
   `LCR_ASSERT(a_read_no_overflow,
               32'(read_count_q) + 32'(read_push[0]) + 32'(read_push[1]) <= BUFFERS)
-  `LCR_ASSERT(a_probe_read_single, probe_read_valid_i |-> !busy_valid_o)
+  `LCR_ASSERT(a_probe_read_single, probe_read_valid_i |-> !busy_valid_o && !probe_pending_q)
+  `LCR_ASSERT(a_lost_is_probe, read_lost_q |-> read_kind_q == READ_PROBE)
+  `LCR_ASSERT(a_lost_reads_nothing, read_lost_q |-> !line_rd_valid_o)
   `LCR_ASSERT(a_rel_count, 32'(rel_count_q) <= SLOTS)
   for (genvar a = 0; a < SLOTS; a++) begin : g_unique
     `LCR_ASSERT(a_new_line_absent,
@@ -475,6 +502,8 @@ module lcr_dc_wbb
   `LCR_COVER(c_probe_before_evict,
              read_kind_q == READ_IDLE && probe_pending_q && read_count_q != '0)
   `LCR_COVER(c_buffers_full, buf_busy_q == '1)
+  `LCR_COVER(c_lost_answer_behind_evict,
+             probe_pending_q && probe_lost_q && read_kind_q == READ_EVICT)
   `LCR_COVER(c_two_evictions, evict_valid_i == 2'b11)
 
 endmodule

@@ -235,7 +235,8 @@ back to waiting (as if cancelled) and the drain check answers NEED_M without tak
 C0 ahead of both, and its tag write pulses ``retry_o``.
 
 When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
-grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be.
+grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be. A probe
+that finds its line in no way of a marked set answers with corrupt data (see Probes).
 
 Drain lane
 ~~~~~~~~~~
@@ -470,9 +471,18 @@ While it waits on a pinned line, the drain's RAM accesses rank above loads from 
 at the head of the probe channel.
 
 A probe that finds the line in M answers PACK_DATA with two beats, beat 0 first, once the line read is in. Every
-other probe answers one PACK beat. ``had`` is the state found in C2 (I when the line is absent, also while an ACQ_S
-or ACQ_M for it is outstanding). A probe to a line with an upgrade outstanding answers S, and the MSHR keeps its
-way.
+other probe answers one PACK beat, except the lost-set answer below. ``had`` is the state found in C2 (I when the
+line is absent, also while an ACQ_S or ACQ_M for it is outstanding). A probe to a line with an upgrade outstanding
+answers S, and the MSHR keeps its way.
+
+A probe whose C2 finds no way holding its line, while the lost-set bit of its set is set, may be looking for the
+lost M line. It answers PACK_DATA with ``had`` I and both beats corrupt, with zero data and check bits. The probe
+register notes in C2 that the answer is lost and asks the line read engine for a read as for an M line. The engine
+takes the request in its usual order but makes no RAM access. It spends one cycle on each half, writes zero words
+marked corrupt into the probe buffer, and raises one uncorrected line read event for half 0, with syndrome 0 and
+the line address. The answer therefore shares the line read's event port without a conflict, and its event comes
+before the first beat. A probe that saw its line in a release slot while it waited was released, not lost, and
+answers PACK with ``had`` I as before. The lost-set answer marks no load.
 
 The probe's state write in C2 is what answers it, and the probe-ack message follows later. A miss that sees the
 new state can therefore send its acquire for the same line before that probe-ack leaves (an ACQ_M from S after
@@ -627,7 +637,7 @@ The cache drives three of the five event ports of the error log, each from flops
      - W1 of a partial word whose old word has an error, with the syndrome and the word's address
    * - 3, line read
      - the cycle after a line read grant, when a word of the half has an error. The lowest word in error gives the
-       syndrome and address.
+       syndrome and address. A lost-set probe answer raises one uncorrected event with syndrome 0 for its half 0.
    * - 4, tag
      - C2 of a tag repair that found an error
 

@@ -123,8 +123,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   the drain lane and the CSB wait matrix miss by 300 to 450 ps. None of these has been split yet, and no layout has
   been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
-  line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. The cache cannot
-  name the lost line, so it cannot narrow this down.
+  line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
+  a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
+  as shared, whose data the L2 then ignores. The cache cannot name the lost line, so it cannot narrow this down.
+- The corrupt probe answer of a lost set is not yet reached by a top-level test, because the testbench's L2 model
+  drops the lost line from its directory.
 - A fill into a set whose control copy holds an uncorrectable way repairs that way only from the load copies that
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
@@ -140,8 +143,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 - An LR does not run the load-load check, so a younger load of its address that took its data before a probe can
   commit a value older than the one the LR read (design review R3-1). A vector load does not wait for an older LR
   either.
-- A line lost in M to tag errors in all three copies is answered to a later probe as not present, so the L2 can
-  grant another hart its own stale copy of the line without an error (design review R3-6).
 - Five questions of the last design review are open (split store entry and wake, a grant and a flush of one
   operation in one cycle, `lr.aq`, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
