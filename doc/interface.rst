@@ -888,9 +888,11 @@ from the SQ or the CSB hides the cache byte under it, and a load that the SQ and
 
 After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
 the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
-newer write. The scrub queue holds four words, and a word that finds it full is corrected again at its next read
-instead. A second read of that word after the scrub sees no error unless the bit is stuck. A scrub is not an
-event and is invisible at the ports.
+newer write. When a load uses two words in error, both are scrubbed, the second one or more cycles after the
+first. The scrub queue holds four words, and a word that finds it full is corrected again at its next read
+instead, as is the second word of a load when the same pipe corrects two words of another load before that
+second word has entered the queue. A second read of a word after its scrub sees no error unless the bit is stuck.
+A scrub is not an event and is invisible at the ports.
 
 A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
 The scrub of the word still happens.

@@ -306,10 +306,32 @@ module lcr_dc_cbuf
   scrub_t head;
   logic head_live;
 
+  // SECOND WORDS
+  // When both words of a load were corrected, the second waits here and is pushed in a later cycle
+  // in which its pipe pushes nothing. A newer second word replaces it, and a write to it drops it.
+  scrub_t [LD_PIPES-1:0] second_q;
+  logic [LD_PIPES-1:0] second_valid_q;
+  logic [LD_PIPES-1:0] second_new;
+  logic [LD_PIPES-1:0] second_push;
+  logic [LD_PIPES-1:0] second_live;
+
   always_comb begin
     push = '0;
     push_entry = '0;
+    second_push = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      second_new[pipe] = l4_keep[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]);
+      second_live[pipe] = second_valid_q[pipe] && !written(
+        second_q[pipe].place,
+        fill_wr_valid_i,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        drain_wr_valid_i,
+        drain_wr_set_i,
+        drain_wr_way_i,
+        drain_wr_word_i
+      );
       for (int half = 1; half >= 0; half--) begin
         if (l4_keep[pipe] && corrected_error[pipe][half] && (half == 0 || l4_access_q[pipe].two)) begin
           push[pipe] = 1'b1;
@@ -317,6 +339,11 @@ module lcr_dc_cbuf
           push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
           push_entry[pipe].data = corrected[pipe][half];
         end
+      end
+      if (!push[pipe] && second_live[pipe]) begin
+        push[pipe] = 1'b1;
+        second_push[pipe] = 1'b1;
+        push_entry[pipe] = second_q[pipe];
       end
     end
     push_slot[0] = tail_q;
@@ -347,15 +374,21 @@ module lcr_dc_cbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_used_q  <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      in_flight_q   <= 1'b0;
-      write_valid_q <= 1'b0;
+      queue_used_q   <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      in_flight_q    <= 1'b0;
+      write_valid_q  <= 1'b0;
+      second_valid_q <= '0;
     end else begin
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
         if (push_fits[pipe]) begin
           queue_used_q[push_slot[pipe]] <= 1'b1;
+        end
+        if (second_new[pipe]) begin
+          second_valid_q[pipe] <= 1'b1;
+        end else if (!second_live[pipe] || (second_push[pipe] && push_fits[pipe])) begin
+          second_valid_q[pipe] <= 1'b0;
         end
       end
       tail_q <= tail_q + SCRUB_PTR_W'(push_fits[0]) + SCRUB_PTR_W'(push_fits[1]);
@@ -396,6 +429,11 @@ module lcr_dc_cbuf
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       if (push_fits[pipe]) begin
         queue_q[push_slot[pipe]] <= push_entry[pipe];
+      end
+      if (second_new[pipe]) begin
+        second_q[pipe].live  <= 1'b1;
+        second_q[pipe].place <= place_of(l4_access_q[pipe], 1'b1);
+        second_q[pipe].data  <= corrected[pipe][1];
       end
     end
     if (in_flight_q && scrub_done_i) begin
@@ -461,6 +499,10 @@ module lcr_dc_cbuf
   `LCR_COVER(c_scrub_full, push != push_fits)
   `LCR_COVER(c_scrub_dropped, write_valid_q && !write_q.live)
   `LCR_COVER(c_scrub_written, scrub_wr_valid_o && scrub_wr_gnt_i)
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_second_cover
+    `LCR_COVER(c_second_word_pushed, second_push[pipe] && push_fits[pipe])
+    `LCR_COVER(c_second_word_replaced, second_new[pipe] && second_live[pipe] && !second_push[pipe])
+  end
   `LCR_COVER(c_repair, repair_valid_o && repair_ready_i)
 
 endmodule

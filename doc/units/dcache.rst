@@ -209,11 +209,13 @@ new capture on the same pipe within two cycles replaces the held words.
 A fill beat or drain write to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
 the RAM as usual. A scrub write leaves it, because it writes the same word.
 
-The scrub queue has four entries and takes the first corrected word of each pipe in a cycle, pipe 0 first. A word
-that finds the queue full, and the second word of a load whose two words both had an error, are not scrubbed. A
-later read corrects such a word again. The oldest entry enters the control pipe as a data scrub.
-Entries are dropped by a fill beat or drain write to their word, in the queue, in the control pipe and while the
-write waits for its RAM.
+The scrub queue has four entries and takes one corrected word of each pipe in a cycle, pipe 0 first. When both
+words of a load had an error, the first is pushed in L4 and the second waits in a register of its pipe. It is
+pushed in the first later cycle in which that pipe pushes nothing else, and it is replaced by the second word of a
+newer load on the pipe. A word that finds the queue full, or whose waiting second word is replaced, is not
+scrubbed, and a later read corrects it again. The oldest entry enters the control pipe as a data scrub.
+Entries are dropped by a fill beat or drain write to their word, in the waiting register, in the queue, in the
+control pipe and while the write waits for its RAM.
 
 Tag repair
 ~~~~~~~~~~

@@ -132,8 +132,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
   20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
-- Of a load whose two words both hold a correctable error, only the first word is scrubbed. The second is
-  corrected again at its next read.
 - The correction path, the scrubs and the tag repair have been run on the simulator only. The Verilator runs of
   the full list have not yet been made on them.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
