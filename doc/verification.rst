@@ -488,7 +488,8 @@ indices. Register contents, masks and indices are random in every round.
        ``PERF`` line and fails below 24.
    * - ``top_ecc``
      - DR-09, R2-4. Directed array errors, made through the RAM model's test access (``lsu_ram_access``): a
-       single-bit error in each of the eight word positions and in loads that use only part of two words, the
+       single-bit error in each of the eight word positions and in loads that use only part of two words, errors
+       in both words of a load followed by loads of each word alone (both words scrubbed, one event), the
        correction latency on each pipe with the other pipe idle, busy with hits on other RAMs, or meeting its own
        error in the same cycle, a stuck bit under six loads, double-bit errors on loads with both pipes in one
        cycle, a flush sent one cycle later each round from the issue, so one round kills the load in its replay

@@ -359,6 +359,28 @@ task automatic ce_word_positions();
     expect_counts(name, 1, 0, log);
     expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(word * 9), pa_of(va) + 8 * (word + 1));
   end
+  for (int word = 0; word < WORDS_PER_LINE - 1; word += 3) ce_both_words_case(word, word % 2);
+endtask
+
+// A load that uses two words in error logs one event, and both words are scrubbed, so later loads of
+// either word alone see no error.
+task automatic ce_both_words_case(int word, int pipe);
+  longint unsigned va;
+  int way;
+  log_state_t log;
+  string name = $sformatf("errors in both words %0d and %0d, pipe %0d", word, word + 1, pipe);
+  cached_line(0, va, way);
+  clear_log();
+  flip_word(pa_of(va) + 8 * word, way, 7 + word);
+  flip_word(pa_of(va) + 8 * (word + 1), way, 50 + word);
+  void'(pinned_load(va + 8 * word + 4, 8, pipe, 1));
+  wait_idle(name);
+  expect_counts(name, 1, 0, log);
+  expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(7 + word), pa_of(va) + 8 * word);
+  void'(pinned_load(va + 8 * (word + 1), 8, 1 - pipe, 1));
+  void'(pinned_load(va + 8 * word, 8, pipe, 1));
+  wait_idle(name);
+  expect_counts({name, ", both words read again"}, 1, 0, log);
 endtask
 
 task automatic ce_latency_cases();
