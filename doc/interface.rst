@@ -305,7 +305,9 @@ Load-load order
 
 Two loads of one address must not see the stores of other harts out of order. Every probe (``PRB_TO_S`` or
 ``PRB_TO_I``) that finds the line present, and every eviction, marks each live load whose physical address lies in
-that line, loads in L1 to L3 included. The mark is cleared when the load starts a new pass, with one exception.
+that line, loads in L1 to L3 included. A probe that finds its line absent in a set that has lost a way to tag
+errors (see Memory errors) marks the same way, unless it waited for the release-ack of its line, because the lost
+way may have held that line. The mark is cleared when the load starts a new pass, with one exception.
 The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that pass can
 return the corrected bytes of the first pass, which were read before the probe.
 
@@ -923,7 +925,10 @@ Only a way that is uncorrectable in all three copies is lost. Its state is set t
 named, because its address is that tag. When the lost way was in M, its data is gone, and the L2 still records
 this port as the owner. The cache then marks the set as lost. The mark is one bit a set, set by the tag repair that
 loses an M way and cleared only by ``rst_ni``, after which the link reset has dropped every ownership of this port.
-A lost way in E, S or I loses nothing, and the set is not marked. The lost line is never released.
+A lost way in E or S loses no data, and the set is not marked as lost. A lost line is never released. Any lost
+way that held a line, M included, also sets a second bit of its set, which ``rst_ni`` alone clears as well. A
+probe that finds its line absent in a set with that bit marks the line's loads for the load-load check, because
+the loss itself marks nothing.
 
 A lost set has two effects:
 
@@ -938,7 +943,7 @@ up its line and finds no way holding it, which would otherwise answer ``had`` I.
 for the release-ack of its own line is excluded and answers ``PACK`` with ``had`` I as usual, because that line was
 released and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same
 answer. The answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero
-``data`` and ``ecc``. The probe marks no load, since the line was not present.
+``data`` and ``ecc``. Like every probe of an absent line in a set that lost a way, it marks the loads of its line.
 
 The L2 must act on this answer by its own directory entry for the port. When the entry names this port the owner
 (E or M), the L2 keeps the line poisoned, as for a corrupt release beat, so that every later grant of the line

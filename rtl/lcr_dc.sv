@@ -143,6 +143,8 @@ module lcr_dc
   logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome;
   logic [WAYS-1:0][TAG_W-1:0] repair_tag;
   logic lost_dirty;
+  logic lost_any;
+  logic [SETS-1:0] loss_set_q;  // a way that held a line was lost
   logic tag_bad;
   logic probe_tag_bad;
   logic [SETS-1:0] lost_set_q;
@@ -324,6 +326,7 @@ module lcr_dc
   logic probe_read_valid;
   logic probe_read_lost;
   logic probe_set_lost;
+  logic probe_set_loss;
   logic [SET_W-1:0] probe_read_set;
   logic [WAY_W-1:0] probe_read_way;
   logic probe_read_done;
@@ -644,6 +647,16 @@ module lcr_dc
     end
   end
 
+  // A probe of an absent line in a set that lost any way marks the line's loads, because the lost
+  // way may have held it and nothing else tells the load queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_set_q <= '0;
+    end else if (lost_any) begin
+      loss_set_q[c2_set] <= 1'b1;
+    end
+  end
+
   // G1 holds one beat at a time, so the flag of the last accepted beat is the one being written.
   // A corrupt beat already carries the pattern, and a second one would cancel it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -732,6 +745,7 @@ module lcr_dc
       .repair_syndrome_i(repair_syndrome),
       .repair_tag_i     (repair_tag),
       .lost_dirty_o     (lost_dirty),
+      .lost_any_o       (lost_any),
       .tag_bad_o        (tag_bad),
       .probe_tag_bad_o  (probe_tag_bad),
       .tag_event_o      (err_event_o[2]),
@@ -1037,6 +1051,7 @@ module lcr_dc
 
   // PROBES AND LINK RESET
   assign probe_set_lost = lost_set_q[probe_line[SET_W-1:0]];
+  assign probe_set_loss = loss_set_q[probe_line[SET_W-1:0]];
 
   always_comb begin
     probe_pinned = 1'b0;
@@ -1070,6 +1085,7 @@ module lcr_dc
       .release_hit_i   (release_hit[PROBE_LOOKUP] || probe_tag_bad),
       .release_wait_i  (release_hit[PROBE_LOOKUP]),
       .lost_set_i      (probe_set_lost),
+      .loss_set_i      (probe_set_loss),
       .pinned_i        (probe_pinned),
       .held_i          (probe_held),
       .check_busy_i    (probe_check_busy),

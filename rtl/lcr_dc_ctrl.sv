@@ -41,6 +41,7 @@ module lcr_dc_ctrl
     input logic [WAYS-1:0][TAG_ECC_W-1:0] repair_syndrome_i,
     input logic [WAYS-1:0][TAG_W-1:0] repair_tag_i,
     output logic lost_dirty_o,  // C2, an M way was lost
+    output logic lost_any_o,  // C2, a way that held a line was lost
     output logic tag_bad_o,  // C2, a probe or drain check cannot trust its row
     output logic probe_tag_bad_o,
     output lcr_err_event_t tag_event_o,  // C2
@@ -352,6 +353,7 @@ module lcr_dc_ctrl
   end
 
   assign lost_dirty_o = c2_repair && repair_drop && state_i[repair_drop_way] == MESI_M;
+  assign lost_any_o   = c2_repair && repair_drop;
 
   always_comb begin
     tag_event_o = '0;

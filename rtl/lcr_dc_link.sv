@@ -19,6 +19,7 @@ module lcr_dc_link
     input logic release_hit_i,   // release not yet acknowledged, or a bad tag under repair
     input logic release_wait_i,  // release of the probe's own line not yet acknowledged
     input logic lost_set_i,      // the probe's set lost an M way to tag errors
+    input logic loss_set_i,      // the probe's set lost a way in any state to tag errors
     input logic pinned_i,        // drain between tag check and last write
     input logic held_i,          // post-grant hold
     input logic check_busy_i,    // drain tag check in C1 or C2
@@ -217,8 +218,9 @@ module lcr_dc_link
 
   // LOAD-LOAD MARK
   // A probe that removes or downgrades the line marks its loads in the cycle of the state write.
-  assign mark_valid_o = answer && ctrl_had_i != MESI_I &&
-      (probe_q.op == PRB_TO_I || ctrl_had_i != MESI_S);
+  // An absent line of a set that lost a way may have been that way's line, which left unmarked.
+  assign mark_valid_o = answer && (ctrl_had_i == MESI_I ? loss_set_i && !released_q :
+      (probe_q.op == PRB_TO_I || ctrl_had_i != MESI_S));
   assign mark_line_o = probe_q.line;
 
   // ASSERTIONS
@@ -242,6 +244,8 @@ module lcr_dc_link
   `LCR_COVER(c_probe_data, pack_last && had_q == MESI_M)
   `LCR_COVER(c_probe_absent, pack_last && had_q == MESI_I && !lost_q)
   `LCR_COVER(c_probe_lost, pack_last && lost_q)
+  `LCR_COVER(c_probe_marks_absent, mark_valid_o && ctrl_had_i == MESI_I && !lost_set_i)
+  `LCR_ASSERT(a_lost_is_loss, lost_set_i |-> loss_set_i)
   `LCR_COVER(c_probe_released_in_lost_set,
              answer && ctrl_had_i == MESI_I && lost_set_i && released_q)
   `LCR_COVER(c_link_reset_wait, link_reset_req_o && !link_reset_ack_i)

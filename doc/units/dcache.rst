@@ -238,7 +238,9 @@ C0 ahead of both, and its tag write pulses ``retry_o``.
 
 When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
 grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be. A probe
-that finds its line in no way of a marked set answers with corrupt data (see Probes).
+that finds its line in no way of a marked set answers with corrupt data (see Probes). A second 64-bit register
+marks every set that lost a way in any state, also cleared only by ``rst_ni``. A probe that finds its line in no
+way of such a set marks the line for the load queue, since loads of a lost line were never marked.
 
 Drain lane
 ~~~~~~~~~~
@@ -484,7 +486,7 @@ takes the request in its usual order but makes no RAM access. It spends one cycl
 marked corrupt into the probe buffer, and raises one uncorrected line read event for half 0, with syndrome 0 and
 the line address. The answer therefore shares the line read's event port without a conflict, and its event comes
 before the first beat. A probe that saw its line in a release slot while it waited was released, not lost, and
-answers PACK with ``had`` I as before. The lost-set answer marks no load.
+answers PACK with ``had`` I as before. The lost-set answer marks the loads of its line (see Marks and events).
 
 The probe's state write in C2 is what answers it, and the probe-ack message follows later. A miss that sees the
 new state can therefore send its acquire for the same line before that probe-ack leaves (an ACQ_M from S after
@@ -496,8 +498,10 @@ Marks and events
 ^^^^^^^^^^^^^^^^
 
 ``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check. A probe
-that removes or downgrades a present line marks it in its C2, ahead of its probe-ack. An eviction is marked from its
-release slot in a later cycle, before its release leaves. Probe marks take the port first.
+that removes or downgrades a present line marks it in its C2, ahead of its probe-ack, and so does a probe that
+finds its line absent in a set that lost a way to tag errors, unless it waited for its line's release-ack. An
+eviction is marked from its release slot in a later cycle, before its release leaves. Probe marks take the port
+first.
 
 Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: an MSHR freed, a fill tag written, a
 release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
