@@ -927,8 +927,8 @@ this port as the owner. The cache then marks the set as lost. The mark is one bi
 loses an M way and cleared only by ``rst_ni``, after which the link reset has dropped every ownership of this port.
 A lost way in E or S loses no data, and the set is not marked as lost. A lost line is never released. Any lost
 way that held a line, M included, also sets a second bit of its set, which ``rst_ni`` alone clears as well. A
-probe that finds its line absent in a set with that bit marks the line's loads for the load-load check, because
-the loss itself marks nothing.
+probe that finds its line absent in a set with that bit marks the line's loads for the load-load check (see
+Load-load order), because the loss itself marks nothing.
 
 A lost set has two effects:
 
@@ -939,10 +939,9 @@ A lost set has two effects:
   copy is stale instead of granting it to another hart.
 
 The second rule applies to ``PRB_TO_S`` and ``PRB_TO_I`` alike when the set is marked at the time the probe looks
-up its line and finds no way holding it, which would otherwise answer ``had`` I. A probe that waited
-for the release-ack of its own line is excluded and answers ``PACK`` with ``had`` I as usual, because that line was
-released and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same
-answer. The answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero
+up its line and finds no way holding it, which would otherwise answer ``had`` I. A probe that waited for the
+release-ack of its own line is excluded and answers ``PACK`` with ``had`` I as usual, because that line was released
+and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same answer. The answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero
 ``data`` and ``ecc``. Like every probe of an absent line in a set that lost a way, it marks the loads of its line.
 
 The L2 must act on this answer by its own directory entry for the port. When the entry names this port the owner
