@@ -308,7 +308,8 @@ module lcr_dc_cbuf
 
   // SECOND WORDS
   // When both words of a load were corrected, the second waits here and is pushed in a later cycle
-  // in which its pipe pushes nothing. A newer second word replaces it, and a write to it drops it.
+  // with nothing in its pipe's L4. That select comes from a flop, so the decoders stay off it. A
+  // newer second word replaces it, and a write to it drops it.
   scrub_t [LD_PIPES-1:0] second_q;
   logic [LD_PIPES-1:0] second_valid_q;
   logic [LD_PIPES-1:0] second_new;
@@ -340,7 +341,7 @@ module lcr_dc_cbuf
           push_entry[pipe].data = corrected[pipe][half];
         end
       end
-      if (!push[pipe] && second_live[pipe]) begin
+      if (!l4_valid_q[pipe] && second_live[pipe]) begin
         push[pipe] = 1'b1;
         second_push[pipe] = 1'b1;
         push_entry[pipe] = second_q[pipe];
