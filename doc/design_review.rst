@@ -159,7 +159,7 @@ issues.
      - data corruption
      - Not fixed. The LR's read should run the load-load check of its line, and the vector start rule should wait
        for an older LR.
-     - not covered
+     - ``top_lr_load_order``, which fails
    * - R3-2
      - A younger load reads an uncorrectable word before an older store that covers its bytes writes its address.
        The load faults, is not counted as a violator because it faulted, and traps although its bytes come from
@@ -181,7 +181,8 @@ issues.
      - data corruption
      - A vector load starts only once every older store, SC and AMO has its whole address written. The low half
        of a crossing store that does not fault no longer counts.
-     - no directed test yet. ``top_vec_random`` and ``top_split`` pass with the change.
+     - ``top_vec_store_start`` (a store with a slow walk, and a page-crossing store with only its low half
+       written, ahead of a vector load of its bytes through a second mapping), ``top_vec_random``, ``top_split``
    * - R3-5
      - A probe marks a younger load in L2. Its L3 finds a correctable word, the ``RP_ECC`` pick clears the mark, and
        the correction buffer serves the value read before the probe. An older load of the line then reads the new
@@ -189,7 +190,8 @@ issues.
      - data corruption
      - The correctable-error pick keeps the load's mark. The rule is keyed on the pick's own reason, because the
        entry's recorded reason is still the previous one when the pick follows the L3 result at once.
-     - ``lq_unit`` (marks kept by correctable-error picks, checked every cycle). No top-level test yet.
+     - ``lq_unit`` (marks kept by correctable-error picks, checked every cycle), ``top_ecc_mark`` (probe swept
+       across the first pass of a load with a correctable word, and a tag error under its second pass)
    * - R3-6
      - A line in M is lost because all three tag copies fail. The L2 still records this port as its owner, the
        probe for it is answered with ``had`` I and no data, and another hart is granted the L2's stale copy.
@@ -197,7 +199,7 @@ issues.
      - A probe that finds its line absent in a set marked as having lost an M way answers ``PACK_DATA`` with
        ``had`` I and both beats ``corrupt``, and logs one uncorrected event. The L2 poisons the line when it
        lists this port as owner.
-     - no top-level test yet
+     - ``top_lost_probe`` (a dirty line lost by a load of its set and by the probe itself, then probed)
    * - R3-7
      - The atomics section said younger loads are not checked against an atomic whose address comes later, while
        the ordering section checks SC and AMO addresses. Tests written from the first never issue the load that

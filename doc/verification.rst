@@ -234,8 +234,10 @@ Decisions where the specification is silent
   f1, f2, f4 and f8. The testbench has its own encoder.
 - The columns of the (51,44) tag code are not specified. Tag tests predict the syndrome only for flipped check
   bits, where check bit j gives syndrome bit j, and check count, source and address for flipped tag bits.
-- When a way is lost in all three tag copies, the L2 model removes the line from its directory, as the L2 must
-  accept that loss, and a dirty line's bytes leave the final memory compare.
+- When a way is lost in all three tag copies, ``top_ecc`` removes the line from the L2 model's directory, and a
+  dirty line's bytes leave the final memory compare. ``top_lost_probe`` keeps the line listed and probes it. The
+  L2 model takes a ``PACK_DATA`` with ``had`` I and two corrupt beats as the answer of a lost set, poisons the
+  line when it lists this port as E or M, and otherwise ignores the data.
 - For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
 
 Tests
@@ -430,6 +432,33 @@ Tests
        trap with a store access fault and tval at its address, a denied get with a load access fault. The put of a
        store with poisoned data must carry ``corrupt``, and the other puts must not.
 
+   * - ``top_lr_load_order``
+     - R3-1. An LR of a shared word waits at the head behind a store whose data comes 120 cycles late, while a
+       younger load of the word hits. 0 to 15 cycles after that load's writeback another hart takes the line and
+       writes the word, so the LR reads the new value. The younger load must not commit the old one, which the
+       load-load invariant checks. A load-load report is also accepted from an older LR of the load's line
+       between the LR's grant and its ``op_done``. Fails unless some younger load read before the write.
+   * - ``top_ecc_mark``
+     - R3-5. 40 rounds of a pair of loads of a shared word whose younger load issues first, on either pipe, and
+       reads a word with one flipped bit. Once its first pass has read its tags, one check bit of another valid
+       way of the set is flipped in that pipe's tag copy, so the second pass cannot use its tags. A probe to I
+       with another hart's write of the word is swept from 11 cycles before the younger load's issue to 8 after,
+       and the older load issues 60 cycles later and misses. The load-load invariant is checked, and the test
+       fails unless some correction replay met a probe in that window and some pair was reordered.
+   * - ``top_lost_probe``
+     - R3-6. A dirty line is lost in all three tag copies, found by a load of another line of its set or by the
+       probe itself. The probe of the lost line must be answered with ``PACK_DATA``, ``had`` I and two corrupt
+       beats of zero data, and the L2 model must then hold the line poisoned. An LSU reset clears the lost set
+       between the rounds.
+   * - ``top_vec_store_start``
+     - R3-4. A store to a page out of the DTLB, or a page-crossing store whose high page is out of it, with walks
+       of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the
+       high page that the DTLB holds. The vector load must report after the store's ``st_done`` and return the
+       store's bytes. Fails unless the vector load was issued 100 or more cycles before that ``st_done``.
+   * - ``top_vec_flush_retry``
+     - A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds while
+       later accesses are in the lanes. The ROB flushes the load 0 to 11 cycles after its first access and
+       dispatches it again, which must commit with the right group.
 
 Vector tests
 ~~~~~~~~~~~~
@@ -609,5 +638,4 @@ Not yet covered
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
-- The cases R3-4, R3-5 and R3-6 of the last design review have no directed top-level test yet, and R3-1 is not
-  fixed.
+- R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.

@@ -110,6 +110,7 @@ module lsu_l2
   int unsigned releases_in_probe;
   int unsigned answers_overtaken;  // release taken ahead of an answer sent before it
   int unsigned probes_held_by_release;  // release taken ahead of an answer held for its ack
+  int unsigned lost_set_answers;  // corrupt answers of a set that lost an M line
   int unsigned probes_on_grant;
   int unsigned messages_dropped;
   longint unsigned link_up_edge;
@@ -240,6 +241,9 @@ module lsu_l2
     probe_req_t request = probe_sent[line];
     lcr_mesi_e state = dir_state(line);
     bit raced = release_seen_during_probe[line];
+    // A set that lost an M line answers a probe of an absent line with had I and two corrupt beats.
+    bit lost_answer = with_data && first.had == MESI_I && first.corrupt && second.corrupt;
+    bit owner = state inside {MESI_E, MESI_M} && !raced;
     if (raced && first.had == MESI_I) probes_held_by_release++;
     else if (raced) answers_overtaken++;
     // A release that overtook this answer already set the entry to I, so the answer only
@@ -247,25 +251,31 @@ module lsu_l2
     if (raced) state = MESI_M;
     case (state)
       MESI_S:
-      check(first.had == MESI_S, $sformatf(
+      check(first.had == MESI_S || lost_answer, $sformatf(
             "probe answer for line %h had %0d, directory S", line << 6, first.had));
       MESI_E:
-      check(first.had inside {MESI_E, MESI_M}, $sformatf(
+      check(first.had inside {MESI_E, MESI_M} || lost_answer, $sformatf(
             "probe answer for line %h had %0d, directory E", line << 6, first.had));
       MESI_M:
-      check(raced || first.had == MESI_M, $sformatf(
+      check(raced || first.had == MESI_M || lost_answer, $sformatf(
             "probe answer for line %h had %0d, directory M", line << 6, first.had));
       default:
       check(first.had == MESI_I, $sformatf(
             "probe answer for line %h had %0d, directory I", line << 6, first.had));
     endcase
-    check(with_data == (first.had == MESI_M), $sformatf(
+    check(with_data == (first.had == MESI_M) || lost_answer, $sformatf(
           "probe answer for line %h with had %0d %s data",
           line << 6,
           first.had,
           with_data ? "carries" : "lacks"
           ));
-    if (with_data) begin
+    if (lost_answer) begin
+      lost_set_answers++;
+      check(first.data == '0 && first.ecc == '0 && second.data == '0 && second.ecc == '0, $sformatf(
+            "corrupt probe answer for line %h carries nonzero data or check bits", line << 6));
+      // Only an owner's copy is stale. A sharer's copy, or one a release just brought back, is current.
+      if (owner) ue_lines[line] = 1;
+    end else if (with_data) begin
       take_beat(line, 0, first.data, first.ecc, first.corrupt, "probe data");
       take_beat(line, 1, second.data, second.ecc, second.corrupt, "probe data");
     end

@@ -276,6 +276,10 @@ module lsu_rob
         return 1;
       // An SC or AMO completes on op_done instead, so any one whose address issued is accepted.
       if (entry.op.kind inside {K_SC, K_AMO} && entry.sta_issued) return 1;
+      // An LR's read runs the load-load check of its line, between its grant and its op_done.
+      if (entry.op.kind == K_LR && entry.nonspec_granted &&
+          (!entry.op_done || entry.done_edge == cycle))
+        return 1;
       for (int p = 0; p < LD_PIPES; p++)
       if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
     end

@@ -44,6 +44,7 @@ package lsu_tb_pkg;
   int fill_error_forced = -1;  // +fill_errors=N, replaces the test's own rate
   bit fill_double_errors = 0;  // also inject double-bit errors and corrupt beats
   int walk_latency_max = 40;
+  int walk_latency_min = 0;  // least cycles from walk request to response
   bit random_init = 0;  // random inputs in reset
   bit stop_dispatch = 0;
   bit check_drain = 1;  // fences check the directory for drained store lines

@@ -80,8 +80,9 @@ module lsu_walker
       walk.vpn = req_i.vpn;
       walk.read_due = cycle + urange(1, walk_latency_max / 2);
       walk.due = walk.read_due + urange(1, walk_latency_max / 2);
+      if (walk.due < cycle + walk_latency_min) walk.due = cycle + walk_latency_min;
       walk.read_done = 0;
-      walk.probing = 0;
+      walk.probing   = 0;
       walks.push_back(walk);
       requests++;
       if (walks.size() > max_outstanding) max_outstanding = walks.size();

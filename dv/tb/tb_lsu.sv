@@ -1145,6 +1145,7 @@ module tb_lsu;
   `include "tb_lsu_order.svh"
   `include "tb_lsu_perf.svh"
   `include "tb_lsu_ecc.svh"
+  `include "tb_lsu_review.svh"
 
   // MAIN
   initial begin
@@ -1221,6 +1222,11 @@ module tb_lsu;
       "store_poison": test_store_poison(12);
       "io_store": test_io_store(8);
       "ecc": test_ecc();
+      "lr_load_order": test_lr_load_order(16);
+      "ecc_mark": test_ecc_mark(40);
+      "lost_probe": test_lost_probe();
+      "vec_store_start": test_vec_store_start(24);
+      "vec_flush_retry": test_vec_flush_retry(48);
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();

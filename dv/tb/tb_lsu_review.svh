@@ -1,0 +1,374 @@
+// TESTS OF THE LATER DESIGN REVIEW
+localparam longint unsigned ALIAS_VA = 64'h4600_0000;  // second mapping of one vector page
+
+// Port events of single program ops, recorded for the ordering checks below
+longint unsigned st_done_cycle_of_seq[int];
+longint unsigned op_done_cycle_of_seq[int];
+longint unsigned vop_issue_cycle_of_seq[int];
+longint unsigned first_issue_cycle_of_seq[int];
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    for (int s = 0; s < 2; s++) begin
+      if (st_done_valid[s]) begin
+        automatic int seq = seq_of_rob(st_done[s].rob_idx);
+        if (seq >= 0 && !st_done_cycle_of_seq.exists(seq)) st_done_cycle_of_seq[seq] = cycle;
+      end
+    end
+    if (op_done_valid) begin
+      automatic int seq = seq_of_rob(op_done.rob_idx);
+      if (seq >= 0) op_done_cycle_of_seq[seq] = cycle;
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ld_issue_valid[p] && ld_issue_ready[p] && u_rob.ld_offer[p] != null &&
+          u_rob.ld_offer[p].op != null && !first_issue_cycle_of_seq.exists(
+              u_rob.ld_offer[p].op.seq
+          ))
+        first_issue_cycle_of_seq[u_rob.ld_offer[p].op.seq] = cycle;
+    end
+    if (vop_issue_valid && vop_issue_ready && u_rob.vop_offer != null &&
+        u_rob.vop_offer.op != null && !vop_issue_cycle_of_seq.exists(
+            u_rob.vop_offer.op.seq
+        ))
+      vop_issue_cycle_of_seq[u_rob.vop_offer.op.seq] = cycle;
+  end
+end
+
+// Probe answers by line: op, had and the corrupt flag of each beat
+typedef struct {
+  bit seen;
+  lcr_pack_op_e op;
+  lcr_mesi_e had;
+  bit [1:0] corrupt;
+} answer_t;
+
+answer_t answer_of_line[longint unsigned];
+
+always @(posedge clk) begin
+  if (rst_n && pack_valid && pack_ready) begin
+    automatic longint unsigned line = longint'(pack.line);
+    automatic
+    answer_t
+    answer = answer_of_line.exists(
+        line
+    ) ? answer_of_line[line] : '{0, PACK, MESI_I, 2'b00};
+    if (!pack.beat) answer = '{1, pack.op, pack.had, 2'b00};
+    answer.corrupt[pack.beat] = pack.corrupt;
+    answer_of_line[line] = answer;
+  end
+end
+
+// Cycle of the probe handshake of a line after a given cycle, 0 when none came within 400 cycles
+task automatic probe_handshake(input longint unsigned line, output longint unsigned handshake);
+  handshake = 0;
+  for (int n = 0; n < 400 && handshake == 0; n++) begin
+    @(posedge clk);
+    if (prb_valid && prb_ready && prb.line == line) handshake = cycle;
+  end
+endtask
+
+// Another hart writes every byte of a shared word once the probe of its line is answered.
+task automatic other_word_write(longint unsigned pa);
+  while (probe_pending(pa >> 6)) @(posedge clk);
+  for (int b = 0; b < 8; b++) begin
+    byte unsigned value = l2_mem.read(pa + b) ^ 8'h5a ^ 8'(b);
+    model.other_write(pa + b, value);
+    l2_mem.write(pa + b, value);
+  end
+endtask
+
+// R3-1
+// An LR of a shared word waits at the head behind a store whose data is late. A younger load of the
+// word reads it first, then another hart takes the line and writes the word, and the LR reads the new
+// value. The younger load must not commit the older value, so the LR's read has to take part in the
+// load-load check.
+task automatic test_lr_load_order(int rounds);
+  int exposed = 0;
+  map_sv39();
+  share_lines(12);
+  issue_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va = shared_word_va(round % 12);
+    longint unsigned pa = pa_of(va);
+    longint unsigned blocker_va = (va & ~64'h3f) ^ 64'h800;
+    int offset = round % 16;
+    ref_op blocker;
+    ref_op lr_op;
+    ref_op younger;
+    void'(load(va - 8, 8, 0, 0, 0));  // the line is held before the LR
+    wait_idle("bringing the line in");
+    blocker = store(blocker_va, 8, {$urandom, $urandom}, 1, 0);
+    blocker.data_delay = 120;
+    lr_op = lr(va, 8, 0, 0, 1);
+    younger = load(va, 8, 0, 1, 0);
+    fork
+      begin
+        while (!first_wb.exists(younger.seq)) @(posedge clk);
+        repeat (offset) @(posedge clk);
+        probe_queue.push_back('{pa >> 6, PRB_TO_I, 0});
+        other_word_write(pa);
+      end
+      wait_idle("LR and a younger load of its word");
+    join
+    if (first_wb.exists(
+            younger.seq
+        ) && result_of_op(
+            lr_op
+        ) != -1 && first_wb[younger.seq].data != longint'(result_of_op(
+            lr_op
+        )))
+      exposed++;
+  end
+  $display(
+      "R3-1: %0d of %0d younger loads read before the other hart's write, %0d ordering replays",
+      exposed, rounds, u_rob.ordreps);
+  expect_reached("younger load read ahead of the LR across a write", 0, exposed);
+  drain_and_compare();
+endtask
+
+// R3-5
+// A probe to I of a shared line meets the younger of two loads of one word around its first pass,
+// which finds a correctable error in that word. The probe's handshake is swept from 11 cycles before
+// the younger load's issue to 8 after, so that its mark lands before the correction replay is picked.
+// After the first pass has read its tags, one check bit of another valid way of the set is flipped in
+// the tag copy of the load's pipe, so the second pass cannot tell from its tags whether the line is
+// still present and is served by the correction buffer. The older load issues later and misses, so
+// it reads the other hart's write. The younger load's correction replay must keep its probe mark.
+function automatic longint unsigned dispatch_edge_of(ref_op op);
+  for (int i = 0; i < 256; i++)
+  if (u_rob.rob[i] != null && u_rob.rob[i].op == op && !u_rob.rob[i].killed)
+    return u_rob.rob[i].dispatch_edge;
+  return 0;
+endfunction
+
+task automatic test_ecc_mark(int rounds);
+  localparam int YOUNGER_DELAY = 24;
+  int unsigned ecc_start = replay_count(RP_ECC);
+  int unsigned near_issue = 0;
+  ref_op older_loads[$];
+  ref_op younger_loads[$];
+  int exposed;
+  map_sv39();
+  share_lines(12);
+  issue_gap_pct = 0;
+  commit_width_pct = 100;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va = shared_word_va(round % 12);
+    longint unsigned pa = pa_of(va);
+    longint unsigned line = pa >> 6;
+    int lead = round % 20;
+    int way;
+    ref_op older_load;
+    ref_op younger_load;
+    longint unsigned dispatched;
+    longint unsigned issued;
+    longint unsigned handshake;
+    int unsigned ecc_before;
+    int unsigned ordreps_before;
+    int pipe = (round / 20) % 2;
+    longint unsigned other_va = fresh_in_set(set_of(line));
+    int other_way;
+    void'(load(va - 8, 8, 0, 0, 0));
+    void'(load(other_va, 8, 0, 0, 0));
+    wait_idle("bringing the line and another line of its set in");
+    find_way(line_pa(other_va), other_way);
+    ecc_before = replay_count(RP_ECC);
+    ordreps_before = u_rob.ordreps;
+    find_way(line, way);
+    flip_word(pa, way, urange(0, WORD_CW_W - 1));
+    older_load   = load(va, 8, 0, YOUNGER_DELAY + 60);
+    younger_load = pinned_load(va, 8, pipe, YOUNGER_DELAY);
+    older_loads.push_back(older_load);
+    younger_loads.push_back(younger_load);
+    fork
+      begin
+        dispatched = 0;
+        for (int n = 0; n < 400 && dispatched == 0; n++) begin
+          @(posedge clk);
+          dispatched = dispatch_edge_of(younger_load);
+        end
+        while (cycle < dispatched + YOUNGER_DELAY - 12 + lead) @(posedge clk);
+        probe_queue.push_back('{line, PRB_TO_I, 0});
+        probe_handshake(line, handshake);
+        other_word_write(pa);
+      end
+      begin
+        for (int n = 0; n < 400 && !first_issue_cycle_of_seq.exists(younger_load.seq); n++)
+        @(negedge clk);
+        flip_tag(pipe, line_pa(other_va), other_way, TAG_W + 3);
+      end
+      wait_idle("probe against a load pair with a correctable word");
+    join
+    issued = first_issue_cycle_of_seq.exists(younger_load.seq) ?
+        first_issue_cycle_of_seq[younger_load.seq] : 0;
+    $display(
+        "R3-5 round %0d: probe handshake %0d cycles after the younger load's issue, %0d correction replays, %0d ordering replays",
+        round, longint'(handshake) - longint'(issued), replay_count(RP_ECC) - ecc_before,
+        u_rob.ordreps - ordreps_before);
+    if (issued != 0 && handshake + 8 >= issued && handshake <= issued + 7 && replay_count(
+            RP_ECC
+        ) > ecc_before)
+      near_issue++;
+  end
+  exposed = count_exposed(older_loads, younger_loads);
+  $display(
+      "R3-5: %0d correction replays, %0d of them with a probe from 8 cycles before to 7 after the issue, %0d pairs exposed",
+      replay_count(RP_ECC) - ecc_start, near_issue, exposed);
+  expect_reached("probes around the issue of a load that took a correction replay", 0, near_issue);
+  expect_reached("load pairs reordered across the probe", 0, exposed);
+  drain_and_compare();
+endtask
+
+// R3-6
+// A dirty line is lost in all three tag copies, found first by a load of another line of its set or
+// by the probe itself. The probe for the lost line must not be answered as if the line were absent,
+// since the L2 would then give another hart its stale copy. It must be answered with PACK_DATA, had
+// I and two corrupt beats, so that the L2 keeps the line poisoned.
+task automatic test_lost_probe();
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < 2; round++) begin
+    longint unsigned va;
+    longint unsigned line;
+    longint unsigned kept_va;
+    int way;
+    answer_t answer;
+    cached_line(1, va, way);
+    line = line_pa(va);
+    kept_va = fresh_in_set(set_of(line));
+    own_line(kept_va, 0);
+    check(dir_state(line) == MESI_M, $sformatf("line %h is not held in M before the loss", line << 6
+          ));
+    for (int c = 0; c < TAG_COPIES; c++) flip_tag(c, line, way, TAG_W + 1 + round, TAG_W + 5);
+    if (round == 0) begin
+      watching_loads = 1;
+      watched_fault_seen = 0;
+      void'(pinned_load(kept_va + 8, 8, 0, 1));
+      wait_idle("a load of the set finds the lost way");
+      watching_loads = 0;
+      check(!watched_fault_seen, "the load of a line that stayed in the lost set trapped");
+    end
+    answer_of_line.delete(line);
+    probe_line(line, PRB_TO_I);
+    answer = answer_of_line.exists(line) ? answer_of_line[line] : '{0, PACK, MESI_I, 2'b00};
+    check(answer.seen, $sformatf("round %0d: no probe answer for the lost line", round));
+    check(answer.op == PACK_DATA && answer.had == MESI_I && answer.corrupt == 2'b11, $sformatf(
+          "round %0d: the probe of the lost dirty line %h was answered with %s had %0d corrupt %b, expected PACK_DATA had I with both beats corrupt",
+          round,
+          line << 6,
+          answer.op == PACK_DATA ? "PACK_DATA" : "PACK",
+          answer.had,
+          answer.corrupt
+          ));
+    check(ue_lines.exists(line) && ue_lines[line], $sformatf(
+          "round %0d: the L2 does not keep the lost line %h poisoned", round, line << 6));
+    ue_lines[line] = 1;  // its data is gone, so the final compare leaves it out
+    // The set stays marked until an LSU reset.
+    pulse_lsu_reset(4);
+    wait_link_up();
+  end
+  drain_and_compare();
+endtask
+
+// R3-4
+// A store whose address is not yet written, or a page-crossing store of which only the low half is
+// written, is older than a vector load of the same bytes through a second mapping of the store's
+// high page. The store's high page is out of the DTLB and its walk takes at least 150 cycles. The
+// vector load must wait for the store's whole address, then for the store to leave the CSB, and must
+// return the store's bytes.
+task automatic test_vec_store_start(int rounds);
+  int unsigned long_windows = 0;
+  map_vec();
+  for (int round = 0; round < rounds; round++) begin
+    int page = 2 + 2 * (round % 12);
+    longint unsigned high_va = VEC_VA + page * 4096;
+    bit crossing = round % 2 == 0;
+    int bytes = 8;
+    longint unsigned store_va = crossing ? high_va - urange(
+        1, bytes - 1
+    ) : high_va + 8 * urange(
+        0, 3
+    );
+    ref_op st;
+    ref_vop vload;
+    pages.map(ALIAS_VA + page * 4096, 0, VEC_PA + page * 4096, RWAD);
+    void'(sfence_vma(1, 1, 0, 0));
+    wait_idle("clearing the DTLB");
+    // The low page, the alias and the target line are translated and cached, the high page is not.
+    void'(load(high_va - 64, 8, 0, 0, 0));
+    void'(load(ALIAS_VA + page * 4096 + 32, 8, 0, 0, 0));
+    wait_idle("bringing the alias in");
+    walk_latency_min = 150;
+    walk_latency_max = 320;
+    st = store(store_va, bytes, {$urandom, $urandom}, 1, 0);
+    vload = vop(0, VMODE_UNIT, 0, 0, VLENB, ALIAS_VA + page * 4096, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle("a vector load behind a store with a slow walk");
+    walk_latency_min = 0;
+    walk_latency_max = 40;
+    check(vload.committed, $sformatf("round %0d: %s did not commit", round, vload.vtext()));
+    if (st_done_cycle_of_seq.exists(st.seq) && op_done_cycle_of_seq.exists(vload.seq)) begin
+      check(op_done_cycle_of_seq[vload.seq] > st_done_cycle_of_seq[st.seq], $sformatf(
+            "round %0d: %s done in cycle %0d, before the older store's st_done in %0d",
+            round,
+            vload.vtext(),
+            op_done_cycle_of_seq[vload.seq],
+            st_done_cycle_of_seq[st.seq]
+            ));
+      if (vop_issue_cycle_of_seq.exists(
+              vload.seq
+          ) && st_done_cycle_of_seq[st.seq] > vop_issue_cycle_of_seq[vload.seq] + 100)
+        long_windows++;
+    end else fail($sformatf("round %0d: the store or the vector load never reported", round));
+  end
+  expect_reached("vector loads issued 100 cycles or more before the older store's st_done", 0,
+                 long_windows);
+  drain_and_compare();
+endtask
+
+// VECTOR RETRY AND FLUSH
+// A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds
+// while later accesses are still in the lanes. The ROB flushes the load at every offset from that
+// first access and dispatches it again. The refetched load must leave the right group, and no access
+// of the killed run may land in it.
+task automatic test_vec_flush_retry(int rounds);
+  int unsigned flushed = 0;
+  map_vec();
+  for (int round = 0; round < rounds; round++) begin
+    bit tlb_miss = round % 2 == 0;
+    int offset = (round / 2) % 12;
+    int eew = round % 4 == 1 ? 1 : 0;
+    longint unsigned base = VEC_VA + 4096 * (round % VEC_PAGES) + 256 * ((round / VEC_PAGES) % 16) + 8;
+    int flushes_before = u_rob.flushes;
+    longint unsigned first_access;
+    ref_vop vload;
+    randomize_vregs();
+    if (tlb_miss) void'(sfence_vma(1, 1, 0, 0));
+    wait_idle("before a vector load that retries");
+    vload = vop(0, VMODE_UNIT, eew, 0, VLENB >> eew, base, 8 + 2 * (round % 4), 0, 1, 0, 0, 0, 0, 0,
+                1, 0);
+    fork
+      begin
+        while (!vop_issue_cycle_of_seq.exists(vload.seq)) @(posedge clk);
+        first_access = 0;
+        for (int n = 0; n < 400 && first_access == 0; n++) begin
+          @(negedge clk);
+          if (ld_issue_ready != '1) first_access = cycle;
+        end
+        while (cycle < first_access + offset) @(posedge clk);
+        if (!vload.committed) begin
+          flush_request_seq = vload.seq;
+          flush_request = 1;
+        end
+      end
+      wait_idle("a vector load flushed around its retry");
+    join
+    if (flush_request) flush_request = 0;
+    else if (u_rob.flushes > flushes_before) flushed++;
+    vop_issue_cycle_of_seq.delete(vload.seq);
+    check(vload.committed, $sformatf("round %0d: %s did not commit", round, vload.vtext()));
+  end
+  expect_reached("vector loads flushed after their first access", 0, flushed);
+  drain_and_compare();
+endtask
