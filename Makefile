@@ -24,7 +24,7 @@ DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
 MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
-.PHONY: ci lint test elab mutants mutants-all synth pnr model format-check clean check-flow-home
+.PHONY: ci lint test spike-streams elab mutants mutants-all synth pnr model format-check clean check-flow-home
 
 ci: lint test elab mutants
 
@@ -36,8 +36,30 @@ lint:
 	slang -Wextra -Werror -I rtl -DLCR_ASAP7 --top $(TOP) -f $(ASAP7_LIST)
 
 # TESTS
-test:
+test: spike-streams
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test
+
+# SPIKE STREAMS
+# Each program in dv/tests/cases/spike_*.S runs on Spike, and its commit log becomes the stream that
+# the spike tests replay. Zicclsm makes Spike perform misaligned accesses, as the LSU does.
+SPIKE_CC := riscv64-unknown-elf-gcc
+SPIKE := spike
+SPIKE_ISA := rv64gcv_zicclsm
+SPIKE_PROGRAMS := $(basename $(notdir $(wildcard dv/tests/cases/spike_*.S)))
+SPIKE_STREAMS := $(SPIKE_PROGRAMS:%=$(BUILD)/spike/%.stream)
+
+.PRECIOUS: $(BUILD)/spike/%.elf
+
+spike-streams: $(SPIKE_STREAMS)
+
+$(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/crt.S dv/spike/spike.h dv/spike/link.ld
+	@mkdir -p $(@D)
+	$(SPIKE_CC) -march=rv64gcv -mabi=lp64d -nostdlib -nostartfiles -Idv/spike -T dv/spike/link.ld \
+	  dv/spike/crt.S $< -o $@
+
+$(BUILD)/spike/%.stream: $(BUILD)/spike/%.elf dv/spike/log_to_stream.py
+	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) -l --log-commits --log=$(BUILD)/spike/$*.log $<
+	python3 dv/spike/log_to_stream.py $< $(BUILD)/spike/$*.log $@
 
 # MUTANTS
 # Deliberate one-line faults, each run on its own copy of the sources

@@ -169,6 +169,9 @@ module lsu_rob
   longint unsigned ordrep_flushes;
   longint unsigned last_commit_edge;
   longint unsigned load_values[int];  // committed load values by program_ops position
+  bit committed[int];  // program_ops positions that committed
+  int trap_cause[int];  // trap cause and tval by program_ops position
+  longint unsigned trap_tval[int];
 
   // Committed store lines awaiting their drain, with the edge of the last store
   longint unsigned pending_lines[longint unsigned];
@@ -845,6 +848,8 @@ module lsu_rob
               ));
       end
       if (entry.op.is_atomic()) atomic_trapped(entry, expected);
+      trap_cause[entry.op.seq] = head_fault_i.cause;
+      trap_tval[entry.op.seq]  = head_fault_i.tval;
       traps++;
       kill_from(head);
       next_seq = entry.op.seq + 1;
@@ -934,6 +939,7 @@ module lsu_rob
         default: ;
       endcase
       if (entry.op.kind != K_NOP) last_commit_edge = cycle;
+      if (entry.op.seq >= 0) committed[entry.op.seq] = 1;
       refetch = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i) ||
           entry.interrupt_waiting;
       rob[idx] = null;

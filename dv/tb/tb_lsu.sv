@@ -1145,6 +1145,7 @@ module tb_lsu;
   `include "tb_lsu_order.svh"
   `include "tb_lsu_perf.svh"
   `include "tb_lsu_ecc.svh"
+  `include "tb_lsu_spike.svh"
 
   // MAIN
   initial begin
@@ -1221,6 +1222,7 @@ module tb_lsu;
       "store_poison": test_store_poison(12);
       "io_store": test_io_store(8);
       "ecc": test_ecc();
+      "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();

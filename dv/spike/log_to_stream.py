@@ -1,0 +1,434 @@
+#!/usr/bin/env python3
+
+import re
+import struct
+import sys
+
+MASK64 = (1 << 64) - 1
+
+TRACE = re.compile(r"core\s+0: 0x([0-9a-f]{16}) \(0x([0-9a-f]{8})\) .*$")
+COMMIT = re.compile(r"core\s+0: ([0-3]) 0x([0-9a-f]{16}) \(0x([0-9a-f]{8})\)(.*)$")
+LABEL = re.compile(r"core\s+0: >>>>  \S+$")
+EXCEPTION = re.compile(r"core\s+0: exception (\w+), epc 0x([0-9a-f]{16})$")
+TVAL = re.compile(r"core\s+0:\s+tval 0x([0-9a-f]{16})$")
+HEX = re.compile(r"0x[0-9a-f]+$")
+
+CAUSES = {
+    "trap_load_address_misaligned": 4,
+    "trap_load_access_fault": 5,
+    "trap_store_address_misaligned": 6,
+    "trap_store_access_fault": 7,
+    "trap_user_ecall": 8,
+    "trap_supervisor_ecall": 9,
+    "trap_load_page_fault": 13,
+    "trap_store_page_fault": 15,
+}
+
+CSR_MSTATUS = 768
+CSR_SATP = 384
+CSR_MEDELEG = 770
+CSR_PMPCFG0 = 928
+CSR_PMPCFG2 = 930
+CSR_PMPADDR0 = 944
+
+LOAD_SIZES = {0: (1, 0), 1: (2, 0), 2: (4, 0), 3: (8, 0), 4: (1, 1), 5: (2, 1), 6: (4, 1)}
+STORE_SIZES = {0: 1, 1: 2, 2: 4, 3: 8}
+
+
+class StreamError(Exception):
+    pass
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def read_elf(path):
+    """Initial memory image and entry point from the PT_LOAD segments."""
+    with open(path, "rb") as handle:
+        data = handle.read()
+    if data[:4] != b"\x7fELF" or data[4] != 2 or data[5] != 1:
+        raise StreamError(f"{path}: not a 64-bit little-endian ELF file")
+    entry, phoff, shoff = struct.unpack_from("<QQQ", data, 0x18)
+    phentsize, phnum, shentsize, shnum = struct.unpack_from("<HHHH", data, 0x36)
+    image = {}
+    for index in range(phnum):
+        p_type, _, offset, _, paddr, filesz, memsz, _ = struct.unpack_from(
+            "<IIQQQQQQ", data, phoff + index * phentsize)
+        if p_type != 1:
+            continue
+        for byte in range(memsz):
+            image[paddr + byte] = data[offset + byte] if byte < filesz else 0
+    tohost = None
+    sections = [struct.unpack_from("<IIQQQQIIQQ", data, shoff + index * shentsize)
+                for index in range(shnum)]
+    for section in sections:
+        if section[1] != 2:
+            continue
+        strings = sections[section[6]]
+        for symbol in range(section[5] // 24):
+            name_offset, _, _, _, value, _ = struct.unpack_from(
+                "<IBBHQQ", data, section[4] + symbol * 24)
+            start = strings[4] + name_offset
+            if data[start:data.index(b"\0", start)] == b"tohost":
+                tohost = value
+    if tohost is None:
+        raise StreamError(f"{path}: no tohost symbol")
+    return image, entry, tohost
+
+
+class Hart:
+    """Architectural state that the log shows, and the memory that the program sees."""
+
+    def __init__(self, image):
+        self.image = image
+        self.memory = dict(image)
+        self.regs = [0] * 32
+        self.priv = 3
+        self.mstatus = 0
+        self.satp = 0
+        self.pmpcfg = [0, 0]
+        self.pmpaddr = [0] * 16
+        self.touched = set()  # lines that a completed access or a walk read
+        self.table_pages = set()  # pages of the tables found by the last walk
+        self.tables_changed = True
+
+    def read(self, pa, size):
+        return sum(self.memory.get(pa + byte, 0) << (8 * byte) for byte in range(size))
+
+    def data_priv(self):
+        if self.priv == 3 and self.mstatus >> 17 & 1:
+            return self.mstatus >> 11 & 3
+        return self.priv
+
+    def mode(self):
+        return self.satp >> 60 if self.data_priv() != 3 else 0
+
+    def levels(self):
+        return {0: 0, 8: 3, 9: 4}[self.satp >> 60]
+
+    def translate(self, va):
+        """PA of a completed access, following the tables in memory."""
+        if self.mode() == 0:
+            return va & ((1 << 56) - 1)
+        levels = self.levels()
+        table = (self.satp & ((1 << 44) - 1)) << 12
+        for level in range(levels - 1, -1, -1):
+            index = va >> (12 + 9 * level) & 511
+            self.touched.add((table + 8 * index) >> 6)
+            pte = self.read(table + 8 * index, 8)
+            if pte & 0xe:
+                offset = (1 << (12 + 9 * level)) - 1
+                return ((pte >> 10 << 12) & ~offset | va & offset) & ((1 << 56) - 1)
+            table = pte >> 10 << 12
+        raise StreamError(f"completed access at {va:#x} has no leaf")
+
+    def slots(self):
+        """Every non-pointer entry of the tables reachable from satp: VA, level and PTE address."""
+        if self.satp >> 60 == 0:
+            return []
+        levels = self.levels()
+        va_bits = 12 + 9 * levels
+        found = []
+
+        self.table_pages = set()
+        self.tables_changed = False
+
+        def walk(table, level, va_high):
+            self.table_pages.add(table >> 12)
+            for line in range(64):
+                self.touched.add((table >> 6) + line)
+            for index in range(512):
+                pte_pa = table + 8 * index
+                pte = self.read(pte_pa, 8)
+                va = va_high | index << (12 + 9 * level)
+                if pte & 1 and not pte & 0xe and level > 0:
+                    walk(pte >> 10 << 12, level - 1, va)
+                else:
+                    canonical = sext(va, va_bits) & MASK64
+                    found.append((canonical, level, pte_pa))
+
+        walk((self.satp & ((1 << 44) - 1)) << 12, levels - 1, 0)
+        return found
+
+    def csr_record(self):
+        sum_bit = self.mstatus >> 18 & 1
+        mxr = self.mstatus >> 19 & 1
+        mprv = self.mstatus >> 17 & 1
+        mpp = self.mstatus >> 11 & 3
+        asid = self.satp >> 44 & 0xffff
+        fields = [self.priv, mprv, mpp, sum_bit, mxr, self.satp >> 60, asid]
+        return ("csr " + " ".join(str(value) for value in fields) +
+                f" {self.pmpcfg[0]:016x} {self.pmpcfg[1]:016x} " +
+                " ".join(f"{address:014x}" for address in self.pmpaddr))
+
+
+def decode(insn):
+    """Kind and fields of a memory-ordering instruction, None for any other."""
+    opcode = insn & 0x7f
+    funct3 = insn >> 12 & 7
+    rd = insn >> 7 & 31
+    rs1 = insn >> 15 & 31
+    rs2 = insn >> 20 & 31
+    if opcode == 0x03:
+        if funct3 not in LOAD_SIZES:
+            raise StreamError(f"unknown load {insn:08x}")
+        size, unsigned = LOAD_SIZES[funct3]
+        return {"kind": "load", "size": size, "unsigned": unsigned, "rd": rd, "rs1": rs1,
+                "imm": sext(insn >> 20, 12)}
+    if opcode == 0x23:
+        if funct3 not in STORE_SIZES:
+            raise StreamError(f"unknown store {insn:08x}")
+        imm = (insn >> 25) << 5 | (insn >> 7 & 31)
+        return {"kind": "store", "size": STORE_SIZES[funct3], "rs1": rs1, "rs2": rs2,
+                "imm": sext(imm, 12)}
+    if opcode == 0x0f and funct3 == 0:
+        fm = insn >> 28
+        return {"kind": "fence", "pred": insn >> 24 & 15, "succ": insn >> 20 & 15,
+                "tso": int(fm == 8), "fence_i": 0}
+    if opcode == 0x0f and funct3 == 1:
+        return {"kind": "fence", "pred": 0, "succ": 0, "tso": 0, "fence_i": 1}
+    if opcode == 0x73 and funct3 == 0 and insn >> 25 == 0x09:
+        return {"kind": "sfence", "rs1": rs1, "rs2": rs2}
+    if opcode == 0x73 and insn == 0x10200073:
+        raise StreamError("sret is not supported by the stream")
+    if opcode in (0x07, 0x27, 0x2f):
+        raise StreamError(f"memory instruction {insn:08x} (floating point, vector or atomic) "
+                          "is not supported by the stream yet")
+    return None
+
+
+def parse_writes(text, where):
+    """Register, CSR and memory fields of a commit line."""
+    tokens = text.split()
+    writes = {"x": {}, "csr": {}, "mem": []}
+    position = 0
+    while position < len(tokens):
+        name = tokens[position]
+        if name == "mem":
+            if position + 1 >= len(tokens) or not HEX.match(tokens[position + 1]):
+                raise StreamError(f"{where}: mem without an address")
+            address = int(tokens[position + 1], 16)
+            data = None
+            position += 2
+            if position < len(tokens) and HEX.match(tokens[position]):
+                data = int(tokens[position], 16)
+                position += 1
+            writes["mem"].append((address, data))
+            continue
+        if position + 1 >= len(tokens) or not HEX.match(tokens[position + 1]):
+            raise StreamError(f"{where}: field {name} without a value")
+        value = int(tokens[position + 1], 16)
+        position += 2
+        match = re.fullmatch(r"x(\d+)", name)
+        if match:
+            writes["x"][int(match.group(1))] = value
+            continue
+        match = re.fullmatch(r"c(\d+)_\w+", name)
+        if match:
+            writes["csr"][int(match.group(1))] = value
+            continue
+        raise StreamError(f"{where}: unknown field {name}")
+    return writes
+
+
+def convert(elf_path, log_path):
+    image, entry, tohost = read_elf(elf_path)
+    hart = Hart(image)
+    records = []
+    last_csr = None
+    last_slots = None
+    started = False
+    pending = None  # traced instruction waiting for its commit or exception
+    trap = None  # exception waiting for its tval line
+    ops = 0
+    finished = False
+
+    def sync_state():
+        nonlocal last_csr, last_slots
+        record = hart.csr_record()
+        if record != last_csr:
+            records.append(record)
+            last_csr = record
+        if hart.mode() == 0 or not hart.tables_changed:
+            return
+        slots = hart.slots()
+        if slots != last_slots:
+            records.append("pages")
+            records.extend(f"leaf {va:016x} {level} {pte_pa:014x}" for va, level, pte_pa in slots)
+            last_slots = slots
+
+    def emit_op(fields, pc, value, cause, tval, where):
+        nonlocal ops
+        if fields["kind"] in ("load", "store"):
+            va = (hart.regs[fields["rs1"]] + fields["imm"]) & MASK64
+            sync_state()
+            kind = "L" if fields["kind"] == "load" else "S"
+            unsigned = fields.get("unsigned", 0)
+            records.append(f"op {kind} {va:016x} {fields['size']} {unsigned} {value:016x} "
+                           f"{cause} {tval:016x}")
+            ops += 1
+            return va
+        if fields["kind"] == "fence":
+            if cause:
+                raise StreamError(f"{where}: fence at {pc:#x} trapped")
+            records.append(f"fence {fields['pred']} {fields['succ']} {fields['tso']} "
+                           f"{fields['fence_i']}")
+            ops += 1
+            return None
+        if cause:
+            raise StreamError(f"{where}: sfence.vma at {pc:#x} trapped")
+        sync_state()
+        rs1_value = hart.regs[fields["rs1"]]
+        rs2_value = hart.regs[fields["rs2"]]
+        records.append(f"sfence {int(fields['rs1'] == 0)} {int(fields['rs2'] == 0)} "
+                       f"{rs1_value:016x} {rs2_value & 0xffff:04x}")
+        ops += 1
+        return None
+
+    with open(log_path, encoding="ascii", errors="strict") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            where = f"{log_path}:{number}"
+            if trap is not None:
+                match = TVAL.fullmatch(line)
+                if not match:
+                    raise StreamError(f"{where}: expected the tval of {trap[0]}")
+                name, fields, pc = trap
+                trap = None
+                tval = int(match.group(1), 16)
+                if fields is None:
+                    raise StreamError(f"{where}: {name} at {pc:#x} is not a data access trap")
+                cause = CAUSES[name]
+                data = 0
+                if fields["kind"] == "store":
+                    data = hart.regs[fields["rs2"]] & ((1 << (8 * fields["size"])) - 1)
+                emit_op(fields, pc, data, cause, tval, where)
+                hart.priv = 3
+                continue
+            if TRACE.fullmatch(line):
+                match = TRACE.fullmatch(line)
+                pending = (int(match.group(1), 16), int(match.group(2), 16))
+                continue
+            if LABEL.fullmatch(line):
+                continue
+            match = EXCEPTION.fullmatch(line)
+            if match:
+                name, epc = match.group(1), int(match.group(2), 16)
+                if not started:
+                    raise StreamError(f"{where}: {name} before the program started")
+                if name not in CAUSES:
+                    raise StreamError(f"{where}: unexpected {name} at {epc:#x}")
+                if pending is None or pending[0] != epc:
+                    raise StreamError(f"{where}: {name} at {epc:#x} without its instruction")
+                fields = decode(pending[1])
+                pending = None
+                if CAUSES[name] in (8, 9):
+                    hart.priv = 3
+                    continue
+                trap = (name, fields, epc)
+                continue
+            match = COMMIT.fullmatch(line)
+            if not match:
+                raise StreamError(f"{where}: cannot parse '{line}'")
+            priv, pc, insn = int(match.group(1)), int(match.group(2), 16), int(match.group(3), 16)
+            if pending is None or pending != (pc, insn):
+                raise StreamError(f"{where}: commit at {pc:#x} without its trace line")
+            pending = None
+            writes = parse_writes(match.group(4), where)
+            if not started:
+                if pc != entry:
+                    # Boot code ahead of the program only sets registers.
+                    for register, value in writes["x"].items():
+                        hart.regs[register] = value
+                    continue
+                started = True
+            if priv != hart.priv:
+                raise StreamError(f"{where}: log says privilege {priv}, tracked {hart.priv}")
+            fields = decode(insn)
+            if fields is not None:
+                if fields["kind"] == "load":
+                    if fields["rd"] == 0 or fields["rd"] not in writes["x"]:
+                        raise StreamError(f"{where}: load without a logged destination value")
+                    if len(writes["mem"]) != 1 or writes["mem"][0][1] is not None:
+                        raise StreamError(f"{where}: load without exactly one read address")
+                    va = emit_op(fields, pc, writes["x"][fields["rd"]], 0, 0, where)
+                    if va != writes["mem"][0][0]:
+                        raise StreamError(f"{where}: load address {va:#x} differs from the log")
+                    pa = hart.translate(va)
+                    for byte in range(fields["size"]):
+                        hart.touched.add((pa + byte) >> 6)
+                elif fields["kind"] == "store":
+                    if len(writes["mem"]) != 1 or writes["mem"][0][1] is None:
+                        raise StreamError(f"{where}: store without exactly one write")
+                    data = writes["mem"][0][1]
+                    mask = (1 << (8 * fields["size"])) - 1
+                    if data != hart.regs[fields["rs2"]] & mask:
+                        raise StreamError(f"{where}: store data differs from the register")
+                    va = emit_op(fields, pc, data, 0, 0, where)
+                    if va != writes["mem"][0][0]:
+                        raise StreamError(f"{where}: store address {va:#x} differs from the log")
+                    pa = hart.translate(va)
+                    for byte in range(fields["size"]):
+                        hart.memory[pa + byte] = data >> (8 * byte) & 0xff
+                        hart.touched.add((pa + byte) >> 6)
+                        if (pa + byte) >> 12 in hart.table_pages:
+                            hart.tables_changed = True
+                    if pa == tohost:
+                        finished = True
+                        break
+                else:
+                    emit_op(fields, pc, 0, 0, 0, where)
+            elif writes["mem"]:
+                raise StreamError(f"{where}: memory access by an instruction the stream does not know")
+            for register, value in writes["x"].items():
+                if register != 0:
+                    hart.regs[register] = value
+            mret = insn == 0x30200073
+            if mret:
+                hart.priv = hart.mstatus >> 11 & 3
+            for csr, value in writes["csr"].items():
+                if csr == CSR_MSTATUS:
+                    hart.mstatus = value
+                elif csr == CSR_SATP:
+                    hart.satp = value
+                    hart.tables_changed = True
+                elif csr == CSR_MEDELEG and value != 0:
+                    raise StreamError(f"{where}: traps must not be delegated")
+                elif csr == CSR_PMPCFG0:
+                    hart.pmpcfg[0] = value
+                elif csr == CSR_PMPCFG2:
+                    hart.pmpcfg[1] = value
+                elif CSR_PMPADDR0 <= csr < CSR_PMPADDR0 + 16:
+                    hart.pmpaddr[csr - CSR_PMPADDR0] = value
+    if not finished:
+        raise StreamError(f"{log_path}: the program never wrote tohost")
+    if not started or ops == 0:
+        raise StreamError(f"{log_path}: no memory operation of the program was found")
+
+    lines = [f"stream {ops}"]
+    for line in sorted(hart.touched):
+        data = bytes(image.get((line << 6) + byte, 0) for byte in range(64))
+        lines.append(f"image {line << 6:014x} {data[::-1].hex()}")
+    lines.extend(records)
+    lines.append("end")
+    return lines
+
+
+def main():
+    if len(sys.argv) != 4:
+        print("usage: log_to_stream.py PROGRAM.elf SPIKE.log OUT.stream", file=sys.stderr)
+        return 2
+    try:
+        lines = convert(sys.argv[1], sys.argv[2])
+    except (StreamError, OSError, UnicodeDecodeError) as error:
+        print(f"log_to_stream: {error}", file=sys.stderr)
+        return 1
+    with open(sys.argv[3], "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,218 @@
+// SPIKE STREAMS
+// Expected outcome of each stream op by program position, from the Spike commit log
+typedef struct {
+  bit is_load;
+  longint unsigned value;
+  int cause;
+  longint unsigned tval;
+} spike_expect_t;
+
+spike_expect_t spike_expect[int];
+int spike_checked;  // program positions below this have been compared
+
+function automatic lcr_csr_t spike_csr(string line, output bit ok);
+  lcr_csr_t value = '0;
+  int priv, mprv, mpp, sum, mxr, mode, asid;
+  longint unsigned cfg[2];
+  longint unsigned address[PMP_NUM];
+  ok = $sscanf(
+      line,
+      "csr %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+      priv,
+      mprv,
+      mpp,
+      sum,
+      mxr,
+      mode,
+      asid,
+      cfg[0],
+      cfg[1],
+      address[0],
+      address[1],
+      address[2],
+      address[3],
+      address[4],
+      address[5],
+      address[6],
+      address[7],
+      address[8],
+      address[9],
+      address[10],
+      address[11],
+      address[12],
+      address[13],
+      address[14],
+      address[15]
+  ) == 25;
+  value.priv = lcr_priv_e'(priv);
+  value.mprv = mprv[0];
+  value.mpp = lcr_priv_e'(mpp);
+  value.sum = sum[0];
+  value.mxr = mxr[0];
+  value.satp_mode = lcr_satp_mode_e'(mode);
+  value.asid = asid[ASID_W-1:0];
+  for (int i = 0; i < PMP_NUM; i++) begin
+    value.pmpcfg[i]  = cfg[i/8][8*(i%8)+:8];
+    value.pmpaddr[i] = address[i][PMP_ADDR_W-1:0];
+  end
+  return value;
+endfunction
+
+// Compares the committed and trapped ops in program order up to the ROB model's next op, and
+// stops the run at the first difference from Spike.
+task automatic spike_compare();
+  while (spike_checked < program_ops.size()) begin
+    int seq = spike_checked;
+    ref_op op = program_ops[seq];
+    bit trapped = u_rob.trap_cause.exists(seq);
+    string text = op.text();
+    if (!u_rob.committed.exists(seq) && !trapped) break;
+    spike_checked++;
+    if (!spike_expect.exists(seq)) continue;
+    checks++;
+    if (spike_expect[seq].cause != 0) begin
+      if (!trapped)
+        fail($sformatf(
+             "%s committed, Spike traps with cause %0d tval %h",
+             text,
+             spike_expect[seq].cause,
+             spike_expect[seq].tval
+             ));
+      else if (u_rob.trap_cause[seq] != spike_expect[seq].cause ||
+                 u_rob.trap_tval[seq] != spike_expect[seq].tval)
+        fail($sformatf(
+             "%s trapped with cause %0d tval %h, Spike with cause %0d tval %h",
+             text,
+             u_rob.trap_cause[seq],
+             u_rob.trap_tval[seq],
+             spike_expect[seq].cause,
+             spike_expect[seq].tval
+             ));
+    end else if (trapped) begin
+      fail($sformatf(
+           "%s trapped with cause %0d tval %h, Spike does not trap",
+           text,
+           u_rob.trap_cause[seq],
+           u_rob.trap_tval[seq]
+           ));
+    end else if (spike_expect[seq].is_load && u_rob.load_values[seq] != spike_expect[seq].value) begin
+      fail($sformatf(
+           "%s returned %h, Spike %h", text, u_rob.load_values[seq], spike_expect[seq].value));
+    end
+    if (errors > 0) begin
+      $display("spike: first difference at stream op %0d, see the errors above", seq);
+      finish();
+    end
+  end
+endtask
+
+task automatic spike_idle(string what);
+  wait_idle(what);
+  spike_compare();
+endtask
+
+// Replays a stream file made from a Spike commit log.
+task automatic test_spike();
+  string path;
+  string line;
+  string word;
+  int fd;
+  int line_number = 0;
+  int declared = -1;
+  int ops = 0;
+  bit ended = 0;
+  logic [511:0] image;
+  longint unsigned pa;
+  longint unsigned va;
+  longint unsigned value;
+  longint unsigned tval;
+  int size;
+  int unsigned_load;
+  int cause;
+  int level;
+  int fields[4];
+  bit ok;
+
+  if (!$value$plusargs("stream=%s", path)) begin
+    fail("test spike needs +stream=FILE");
+    return;
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open stream %s; make test builds it", path));
+    return;
+  end
+  mispredict_pct = 8;
+  flush_real_pct = 1;
+  probe_pct = 3;
+  grant_jitter = 16;
+
+  while (!ended && $fgets(
+      line, fd
+  ) > 0) begin
+    line_number++;
+    ok = $sscanf(line, "%s", word) == 1;
+    case (word)
+      "stream": ok = $sscanf(line, "stream %d", declared) == 1;
+      "image": begin
+        ok = $sscanf(line, "image %h %h", pa, image) == 2;
+        for (int b = 0; b < 64; b++) begin
+          l2_mem.write(pa + b, image[8*b+:8]);
+          ref_memory.write(pa + b, image[8*b+:8]);
+        end
+        probe_lines.push_back(pa >> 6);
+      end
+      "csr": begin
+        lcr_csr_t value_csr = spike_csr(line, ok);
+        spike_idle("before a CSR change");
+        set_csr(value_csr);
+      end
+      "pages": begin
+        spike_idle("before a page table change");
+        pages.leaves.delete();
+      end
+      "leaf": begin
+        ref_leaf_t leaf = '{pte: 0, pte_pa: 0, walk_page_fault: 0, walk_access_fault: 0};
+        ok = $sscanf(line, "leaf %h %d %h", va, level, leaf.pte_pa) == 3;
+        pages.leaves[pages.key(level, va[47:12])] = leaf;
+      end
+      "op": begin
+        string kind;
+        ref_op op;
+        ok = $sscanf(line, "op %s %h %d %d %h %d %h", kind, va, size, unsigned_load, value, cause,
+                     tval) == 7 && (kind == "L" || kind == "S") && size inside {1, 2, 4, 8};
+        if (ok && kind == "L") op = load(va, size, unsigned_load[0]);
+        else if (ok) op = store(va, size, value);
+        if (ok) spike_expect[op.seq] = '{kind == "L", value, cause, tval};
+        ops++;
+      end
+      "fence": begin
+        ok = $sscanf(line, "fence %d %d %d %d", fields[0], fields[1], fields[2], fields[3]) == 4;
+        void'(fence(4'(fields[0]), 4'(fields[1]), fields[2][0], fields[3][0]));
+        ops++;
+      end
+      "sfence": begin
+        ok = $sscanf(line, "sfence %d %d %h %h", fields[0], fields[1], va, value) == 4;
+        void'(sfence_vma(fields[0][0], fields[1][0], va, value[15:0]));
+        ops++;
+      end
+      "end": ended = 1;
+      default: ok = 0;
+    endcase
+    if (!ok) begin
+      fail($sformatf("%s:%0d: cannot read '%s'", path, line_number, line));
+      finish();
+    end
+  end
+  $fclose(fd);
+  check(ended, $sformatf("%s has no end line", path));
+  check(ops == declared, $sformatf("%s holds %0d ops, its header says %0d", path, ops, declared));
+  spike_idle("running the stream");
+  mispredict_pct = 0;
+  flush_real_pct = 0;
+  check(spike_checked == program_ops.size(), $sformatf(
+        "%0d of %0d stream ops compared", spike_checked, program_ops.size()));
+  $display("spike: %0d ops, %0d compared with Spike, %0d traps", ops, spike_expect.size(),
+           u_rob.trap_cause.size());
+  drain_and_compare();
+endtask
