@@ -267,7 +267,22 @@ module lsu_rob
     longint unsigned a_last = (a.va() + a.bytes() - 1) >> 6;
     longint unsigned b_first = b.va() >> 6;
     longint unsigned b_last = (b.va() + b.bytes() - 1) >> 6;
-    return a_first <= b_last && b_first <= a_last;
+    return (a_first <= b_last && b_first <= a_last) || pa_lines_meet(a, b);
+  endfunction
+
+  // Two VAs can name one physical line, so the lines are also compared as the model translates them.
+  function automatic bit pa_lines_meet(ref_op a, ref_op b);
+    ref_result_t a_result = model.evaluate(a);
+    ref_result_t b_result = model.evaluate(b);
+    longint unsigned a_lines[2];
+    longint unsigned b_lines[2];
+    if (a_result.fault || b_result.fault) return 0;
+    a_lines[0] = a_result.pa >> 6;
+    a_lines[1] = (a_result.split_at != 0) ? a_result.pa_high >> 6 : a_lines[0];
+    b_lines[0] = b_result.pa >> 6;
+    b_lines[1] = (b_result.split_at != 0) ? b_result.pa_high >> 6 : b_lines[0];
+    foreach (a_lines[i]) foreach (b_lines[j]) if (a_lines[i] == b_lines[j]) return 1;
+    return 0;
   endfunction
 
   function automatic bit ordrep_explained(rob_idx_t idx);
