@@ -41,10 +41,12 @@ test: spike-streams
 
 # SPIKE STREAMS
 # Each program in dv/tests/cases/spike_*.S runs on Spike, and its commit log becomes the stream that
-# the spike tests replay. Zicclsm makes Spike perform misaligned accesses, as the LSU does.
+# the spike tests replay. Zicclsm makes Spike perform misaligned accesses, as the LSU does, and its
+# memory is given the two main memory regions of the default PMA table.
 SPIKE_CC := riscv64-unknown-elf-gcc
 SPIKE := spike
 SPIKE_ISA := rv64gcv_zicclsm
+SPIKE_MEMORY := 0x80000000:0x80000000,0x1000000000:0x1000000000
 SPIKE_PROGRAMS := $(basename $(notdir $(wildcard dv/tests/cases/spike_*.S)))
 SPIKE_STREAMS := $(SPIKE_PROGRAMS:%=$(BUILD)/spike/%.stream)
 
@@ -58,7 +60,7 @@ $(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/crt.S dv/spike/spike.h dv/spik
 	  dv/spike/crt.S $< -o $@
 
 $(BUILD)/spike/%.stream: $(BUILD)/spike/%.elf dv/spike/log_to_stream.py
-	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) -l --log-commits --log=$(BUILD)/spike/$*.log $<
+	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) -m$(SPIKE_MEMORY) -l --log-commits --log=$(BUILD)/spike/$*.log $<
 	python3 dv/spike/log_to_stream.py $< $(BUILD)/spike/$*.log $@
 
 # MUTANTS

@@ -152,6 +152,11 @@ class Hart:
         walk((self.satp & ((1 << 44) - 1)) << 12, levels - 1, 0)
         return found
 
+    def trap(self):
+        """Every trap goes to M-mode, which keeps the old privilege in MPP."""
+        self.mstatus = self.mstatus & ~(3 << 11) | self.priv << 11
+        self.priv = 3
+
     def csr_record(self):
         sum_bit = self.mstatus >> 18 & 1
         mxr = self.mstatus >> 19 & 1
@@ -305,7 +310,7 @@ def convert(elf_path, log_path):
                 if fields["kind"] == "store":
                     data = hart.regs[fields["rs2"]] & ((1 << (8 * fields["size"])) - 1)
                 emit_op(fields, pc, data, cause, tval, where)
-                hart.priv = 3
+                hart.trap()
                 continue
             if TRACE.fullmatch(line):
                 match = TRACE.fullmatch(line)
@@ -325,7 +330,7 @@ def convert(elf_path, log_path):
                 fields = decode(pending[1])
                 pending = None
                 if CAUSES[name] in (8, 9):
-                    hart.priv = 3
+                    hart.trap()
                     continue
                 trap = (name, fields, epc)
                 continue
@@ -356,9 +361,8 @@ def convert(elf_path, log_path):
                     va = emit_op(fields, pc, writes["x"][fields["rd"]], 0, 0, where)
                     if va != writes["mem"][0][0]:
                         raise StreamError(f"{where}: load address {va:#x} differs from the log")
-                    pa = hart.translate(va)
                     for byte in range(fields["size"]):
-                        hart.touched.add((pa + byte) >> 6)
+                        hart.touched.add(hart.translate(va + byte) >> 6)
                 elif fields["kind"] == "store":
                     if len(writes["mem"]) != 1 or writes["mem"][0][1] is None:
                         raise StreamError(f"{where}: store without exactly one write")
@@ -369,13 +373,13 @@ def convert(elf_path, log_path):
                     va = emit_op(fields, pc, data, 0, 0, where)
                     if va != writes["mem"][0][0]:
                         raise StreamError(f"{where}: store address {va:#x} differs from the log")
-                    pa = hart.translate(va)
                     for byte in range(fields["size"]):
-                        hart.memory[pa + byte] = data >> (8 * byte) & 0xff
-                        hart.touched.add((pa + byte) >> 6)
-                        if (pa + byte) >> 12 in hart.table_pages:
+                        pa = hart.translate(va + byte)
+                        hart.memory[pa] = data >> (8 * byte) & 0xff
+                        hart.touched.add(pa >> 6)
+                        if pa >> 12 in hart.table_pages:
                             hart.tables_changed = True
-                    if pa == tohost:
+                    if hart.translate(va) == tohost:
                         finished = True
                         break
                 else:

@@ -59,8 +59,12 @@ function automatic lcr_csr_t spike_csr(string line, output bit ok);
 endfunction
 
 // Compares the committed and trapped ops in program order up to the ROB model's next op, and
-// stops the run at the first difference from Spike.
+// stops the run at the first difference from Spike or after any other failed check.
 task automatic spike_compare();
+  if (errors > 0) begin
+    $display("spike: stopped before stream op %0d after the errors above", spike_checked);
+    finish();
+  end
   while (spike_checked < program_ops.size()) begin
     int seq = spike_checked;
     ref_op op = program_ops[seq];
@@ -100,7 +104,7 @@ task automatic spike_compare();
            "%s returned %h, Spike %h", text, u_rob.load_values[seq], spike_expect[seq].value));
     end
     if (errors > 0) begin
-      $display("spike: first difference at stream op %0d, see the errors above", seq);
+      $display("spike: first difference from Spike at stream op %0d", seq);
       finish();
     end
   end
