@@ -540,6 +540,113 @@ to a full LQ or SQ when dispatch was refused for want of entries in the last thr
 operand delay or empty window otherwise. It binds a probe into the LSU (``dv/perf``) that reads internal signals
 for this report only (replay reasons and store buffer occupancy) and checks nothing.
 
+Spike comparison
+----------------
+
+Spike is the second source of expected values. We write single-hart programs in assembly
+(``dv/tests/cases/spike_*.S``), build them with the RISC-V GCC, run them on Spike with a commit log, and turn each
+log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +stream=FILE``. The ROB model runs the
+stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
+fills, and the reference model checks every commit and trap as usual. The test compares each committed load value
+and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
+failed check. An op that never commits or traps stops the run through the stall check, and the test also fails
+unless every op of the stream was compared. A Spike difference without a reference-model error beside it means that
+the model and Spike disagree, which the specification settles.
+
+Programs
+~~~~~~~~
+
+Every program starts from ``dv/spike/crt.S`` and is linked by ``dv/spike/link.ld``, with the memory map and macros
+of ``dv/spike/spike.h``. The start code sets the trap vector, clears the delegation registers and lets PMP entry 15
+give S and U every address. The program then runs in M-mode. It writes page tables with M-mode stores, writes
+``satp`` followed by ``SFENCE.VMA``, and enters S- or U-mode code with ``mret``. That code ends with ``ecall``, which
+returns to the M-mode program. Every other data fault is skipped by the handler, which steps ``mepc`` by four
+(the programs are assembled without compressed instructions), and any other trap ends the run with the cause as exit
+code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1 to ``tohost``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Program
+   * - ``spike_ldst``
+     - Loads of every size, signed and unsigned, aligned, misaligned within a line, across lines and across pages.
+       Stores of every size, aligned and misaligned, with loads that cover them whole, in part and around them.
+       Each fence kind (``rw,rw``, ``w,w``, ``r,r``, ``w,r``, ``r,w``, ``rw,w``, ``r,rw``, ``w,rw``,
+       ``iorw,iorw``, FENCE.TSO, FENCE.I) between a store and loads of its bytes and of another line. It runs in
+       M-mode without translation, in S-mode on Sv39 4 KiB pages whose frames are apart and on a 2 MiB page, and
+       in U-mode on the same pages made user pages.
+   * - ``spike_sv39``
+     - Sv39 with 1 GiB, 2 MiB and 4 KiB leaves. Load and store page faults from read-only, D clear, A clear,
+       invalid, reserved (W without R) and misaligned superpage PTEs, user pages in S-mode, execute-only pages,
+       non-canonical addresses, and crossing accesses whose high half faults. Access faults from leaves with no
+       memory behind them. SUM and MXR in S-mode. PTE stores from S-mode followed by SFENCE.VMA for all, by
+       address, by ASID and by both. U-mode on user pages with S pages faulting, also with SUM set. M-mode with
+       MPRV, whose handler return leaves MPP at U.
+   * - ``spike_sv48``
+     - Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves, faults from read-only, D clear, invalid and user pages, a
+       misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. A PTE store that
+       makes a page valid, and two 1 GiB pieces of one 512 GiB leaf that must both fault after its A bit is
+       cleared and an address fence names one of them.
+   * - ``spike_pmp``
+     - NAPOT, TOR and NA4 entries that deny stores or every access, a region below a larger one and then above it,
+       accesses that cross a region boundary at a page, and partial matches within a line, each run in M-, S- and
+       U-mode. Then M-mode with MPRV and a locked entry that holds M-mode.
+   * - ``spike_sv39_2``
+     - The ``spike_sv39`` stream on another seed, whose wrong paths meet a store to the same line through another
+       VA.
+
+Flow
+~~~~
+
+``make test`` builds every stream into ``build/spike/`` before the runs start (``make spike-streams`` alone builds
+them). A missing compiler, a missing Spike, a program that fails on Spike or a log line that the conversion cannot
+read fails the make step. Spike runs with ``--isa=rv64gcv_zicclsm``, so that it performs misaligned accesses as the
+LSU does instead of trapping, and with memory at the two main memory regions of ``PMA_REGIONS_DEFAULT``.
+
+``dv/spike/log_to_stream.py`` reads the program's ELF image and the log (``-l --log-commits``). It follows the
+registers, ``mstatus``, ``satp``, PMP and the privilege through the log, checks the privilege of every commit and
+the address and data of every load and store against the registers, and rejects any line or memory instruction it
+does not know (floating-point, vector and atomic accesses among them). The stream holds, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Record
+     - Meaning
+   * - ``stream N``
+     - Number of ops in the stream.
+   * - ``image PA DATA``
+     - Initial 64 bytes of a line that an access or a page walk touches, from the ELF image or zero. The L2 and
+       reference memories take them.
+   * - ``csr ...``
+     - Privilege, MPRV, MPP, SUM, MXR, satp mode and ASID, ``pmpcfg0``, ``pmpcfg2`` and the 16 ``pmpaddr``, written
+       before the next op whenever one of them changed. The testbench applies it once the ROB is idle.
+   * - ``pages``, ``leaf VA LEVEL PTE_PA``
+     - The page map, rebuilt once the ROB is idle whenever ``satp`` or a table changed. Every entry of a reachable
+       table that does not point to a further table is a leaf whose PTE the walker and the model read from memory,
+       so PTE stores take effect.
+   * - ``op KIND VA SIZE UNSIGNED DATA CAUSE TVAL``
+     - A load (``L``) with Spike's value, or a store (``S``) with its data, and Spike's trap cause and tval, or
+       cause 0.
+   * - ``fence PRED SUCC TSO I``, ``sfence RS1_ZERO RS2_ZERO VA ASID``
+     - Fences and SFENCE.VMA in program order.
+   * - ``end``
+     - End of the stream.
+
+Where Spike and the specification differ
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both of these are legal RISC-V behavior, and the programs keep clear of the first.
+
+- A misaligned access that crosses a line inside one page is checked by Spike against PMP as one access, while
+  the LSU checks each line half on its own bytes. An access whose halves lie in two PMP regions faults on Spike and
+  completes on the LSU.
+- Spike performs misaligned accesses only with Zicclsm in its ISA string. Without it, it raises address-misaligned
+  where the LSU splits the access.
+
 Unit tests
 ----------
 
@@ -589,8 +696,8 @@ only that run, so a failure on the other simulator still fails the suite. The RE
 Not yet covered
 ---------------
 
-- Spike commit logs are not used. The reference model is the only source of expected values, also for vector
-  operations and atomics.
+- The Spike programs cover scalar loads, stores, fences and SFENCE.VMA only. Vector operations and atomics take
+  their expected values from the reference model alone, and the stream conversion rejects their instructions.
 - Atomics are not in ``top_random`` or the reset tests, and ``top_amo_random`` keeps them off the words that other
   harts write. Wrong-path copies of atomics are issued as loads or stores.
 - The drain check at a fence or at an atomic's ``op_done`` is necessary but not sufficient: a store to a line

@@ -83,7 +83,10 @@ make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # layout (outside CI)
 ```
 
-`.ci/run` installs what the checks need and runs `make ci`. It takes far longer than the ten minutes aimed at,
+`make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
+(`riscv64-unknown-elf-gcc`), the device tree compiler (`dtc`) and Spike. Debian does not package Spike, so we take
+the PyPI package `spike==0.0.5.dev20`, whose executable writes commit logs with `--log-commits`. A missing tool
+fails the step. `.ci/run` installs what the checks need and runs `make ci`. It takes far longer than the ten minutes aimed at,
 because the top-level Verilator model alone takes over half an hour to build (see the known issues).
 
 ## Measured results
@@ -170,7 +173,12 @@ Each figure names the make target that measured it. Targets are the customer's f
 - The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
-- Line and branch coverage, formal proofs and layout are not yet run, and Spike comparison is not built.
+- Line and branch coverage, formal proofs and layout are not yet run.
+- The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
+  written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
+- A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
+  but completes on the LSU, which checks each half on its own bytes as the specification says. The Spike programs
+  keep clear of it.
 - The top-level Verilator model takes over 30 minutes to build on 8 cores: about 12 minutes in Verilator and the
   rest in one generated C++ file of 82 MB, into which Verilator inlines every test task of the testbench. The last
   full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
