@@ -1146,6 +1146,7 @@ module tb_lsu;
   `include "tb_lsu_perf.svh"
   `include "tb_lsu_ecc.svh"
   `include "tb_lsu_review.svh"
+  `include "tb_lsu_spike.svh"
 
   // MAIN
   initial begin
@@ -1227,6 +1228,7 @@ module tb_lsu;
       "lost_probe": test_lost_probe();
       "vec_store_start": test_vec_store_start(24);
       "vec_flush_retry": test_vec_flush_retry(48);
+      "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish();
