@@ -261,7 +261,8 @@ reports pending it flushes from the oldest live one. A report for a load that a 
 ignored, as are reports in cycles t and t+1 of a flush in cycle t that kills the load.
 
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
-than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback.
+than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
+completion of one half of an older split load.
 
 Store-load order
 ~~~~~~~~~~~~~~~~
@@ -316,8 +317,9 @@ marked before cycle t, and that lies in the same 64-byte line and has completed 
 reported in cycle t. The granularity is the line, so two loads of different bytes of one line can be replayed
 without need. A marked load that waits for a replay is not a violator, because it reads again.
 
-Either half of a split load takes part with its own line. A load with a poisoned base has no address and takes no
-part in either check.
+Either half of a split load takes part with its own line. A half completes when it has taken its data without a
+fault, so a younger load of that half's line can be reported before the split load writes back. A load with a
+poisoned base has no address and takes no part in either check.
 
 Vector stores
 ~~~~~~~~~~~~~
