@@ -45,8 +45,9 @@ control pipe. PACK reports that state (I, S or E). PACK_DATA carries the
 line when it was M. A probe that finds an ACQ_M outstanding from S answers S
 and leaves the MSHR waiting for a GNT_M with data. A probe that finds the
 line absent answers I. In a set that lost an M line to tag errors it
-answers PACK_DATA with I and corrupt beats instead, as the interface
-specification gives under Memory errors.
+answers PACK_DATA with I and corrupt beats instead, and a lost line can
+be acquired again by a port the L2 still lists as its holder, as the
+interface specification gives under Memory errors.
 
 Victims are released when the miss that evicts them is allocated: REL_DATA
 for M, REL for E and S. The write-back buffer keeps the address until RACK.

@@ -949,6 +949,12 @@ The L2 must act on this answer by its own directory entry for the port. When the
 carries ``corrupt``. When the entry is S, or I because a release of the line was taken during the probe, its copy
 is current and it ignores the data. The entry of this port becomes I in every case.
 
+A lost line can also be acquired again before any probe asks for it, when a load or store of this hart misses on
+it. The L2 must therefore accept ``ACQ_S`` for a line it lists this port as holding in S, E or M, and ``ACQ_M``
+for one it lists in E or M, which only a loss can cause. When the entry names this port the owner (E or M), the L2
+first keeps the line poisoned as above, so that the grant and every later grant of the line carry ``corrupt``.
+From a sharer's entry its copy is current and it grants as usual.
+
 Error events
 ~~~~~~~~~~~~
 
