@@ -974,8 +974,9 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
        word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
        a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
    * - 1
-     - read of a partial store
-     - one event per word read with an error
+     - read of a partial store, and the read of an AMO, LR or SC
+     - one event per word read with an error, uncorrected when it is uncorrectable. An atomic reads its one word
+       once after its grant, so it logs at most one event.
    * - 2
      - probe or eviction line read, and a probe answered for a lost set
      - one event per half line (one beat) holding a word in error, uncorrected when any word of it is
@@ -992,7 +993,7 @@ A scrub, the repair write of a tag row and a load pass that sees a tag error are
 can cause several repairs of its set when errors keep appearing, and each logs an event.
 
 An event reaches the registers three cycles after it occurs (see below). Up to five events can occur in one cycle
-(two load passes, a store read, a line read half and a tag repair), and all of them are counted.
+(two load passes, a store or atomic read, a line read half and a tag repair), and all of them are counted.
 
 APB error log
 -------------

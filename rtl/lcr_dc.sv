@@ -209,6 +209,8 @@ module lcr_dc
   logic [1:0] amo_pin_valid;
   logic [1:0][LINE_ADDR_W-1:0] amo_pin_line;
   logic [1:0][WAY_W-1:0] amo_pin_way;
+  lcr_err_event_t drain_event;
+  lcr_err_event_t amo_event;
 
   logic check_valid;
   logic check_ready;
@@ -837,7 +839,7 @@ module lcr_dc
       .wr_data_o       (lane_wr_data),
       .wr_gnt_i        (lane_wr_gnt),
       .load_hold_i     (load_hold),
-      .err_event_o     (err_event_o[0])
+      .err_event_o     (drain_event)
   );
 
   // ATOMIC PORT
@@ -897,8 +899,12 @@ module lcr_dc
       .wr_gnt_i           (drain_wr_gnt),
       .pin_valid_o        (amo_pin_valid),
       .pin_line_o         (amo_pin_line),
-      .pin_way_o          (amo_pin_way)
+      .pin_way_o          (amo_pin_way),
+      .err_event_o        (amo_event)
   );
+
+  // The drain lane is idle while an atomic runs, so their read events share the drain's port.
+  assign err_event_o[0] = amo_event.valid ? amo_event : drain_event;
 
   // MSHRS
   lcr_dc_mshr u_mshr (
@@ -1146,6 +1152,7 @@ module lcr_dc
   assign retry_o = retry_q;
 
   // ASSERTIONS
+  `LCR_ASSERT(a_amo_event_alone, !(amo_event.valid && drain_event.valid))
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_checks
     `LCR_ASSERT_KNOWN(a_rsp_known, {
                       ld_rsp_o[pipe].hit,

@@ -67,7 +67,10 @@ module lcr_dc_amo
     // PINS, op and LR hold
     output logic [1:0]                  pin_valid_o,
     output logic [1:0][LINE_ADDR_W-1:0] pin_line_o,
-    output logic [1:0][      WAY_W-1:0] pin_way_o
+    output logic [1:0][      WAY_W-1:0] pin_way_o,
+
+    // ERROR EVENT, on the drain's port, which is idle while an atomic runs
+    output lcr_err_event_t err_event_o
 );
 
   `include "lcr_assert.svh"
@@ -300,14 +303,25 @@ module lcr_dc_amo
   assign pin_line_o[1]  = hold_line_q;
   assign pin_way_o[1]   = hold_way_q;
 
+  // ERROR EVENT
+  always_comb begin
+    err_event_o = '0;
+    err_event_o.valid = state_q == AMO_DECODE && old_syndrome != '0;
+    err_event_o.uncorrectable = old_double;
+    err_event_o.source = ERR_SRC_DRAIN;
+    err_event_o.syndrome = old_syndrome;
+    err_event_o.paddr = {op_q.line, op_q.word, 3'b000};
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // The syndrome, corrected check and single-error flag are not needed, as the word is re-encoded.
+  // The corrected check and single-error flag are not needed, as the word is re-encoded.
   logic unused_ecc;
-  assign unused_ecc = ^{old_check, old_syndrome, old_single};
+  assign unused_ecc = ^{old_check, old_single};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LCR_ASSERT(a_lane_idle, state_q != AMO_IDLE |-> !drain_busy_i)
+  `LCR_COVER(c_amo_error_event, err_event_o.valid)
   `LCR_ASSERT(a_no_lane_check, state_q == AMO_CHECK |-> !lane_check_valid_i)
   `LCR_ASSERT(a_no_lane_read, state_q == AMO_READ |-> !lane_rd_valid_i)
   `LCR_ASSERT(a_no_lane_write, state_q == AMO_WRITE |-> !lane_wr_valid_i)

@@ -640,7 +640,8 @@ The cache drives three of the five event ports of the error log, each from flops
    * - Port
      - Event
    * - 2, drain
-     - W1 of a partial word whose old word has an error, with the syndrome and the word's address
+     - W1 of a partial word whose old word has an error, with the syndrome and the word's address, or the decode
+       cycle of an atomic's read with an error. The drain lane is idle while an atomic runs, so the two never meet.
    * - 3, line read
      - the cycle after a line read grant, when a word of the half has an error. The lowest word in error gives the
        syndrome and address. A lost-set probe answer raises one uncorrected event with syndrome 0 for its half 0.

@@ -149,8 +149,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   operation in one cycle, `lr.aq`, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
-- An atomic's read of a word with an uncorrectable error faults the atomic (cause 19) but is not counted in the
-  error log.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
 - Unit-stride vector loads stream 1.41 B a cycle against 24 (`top_vec_throughput` fails). The sequencer has one
   operation context and issues one element field a cycle, and it reads and writes each register row before the
