@@ -524,11 +524,11 @@ indices. Register contents, masks and indices are random in every round.
        cycle, a flush sent one cycle later each round from the issue, so one round kills the load in its replay
        cycle, single-bit errors in each tag copy, double-bit errors in one, two and three copies of a clean and a
        dirty line, R2-4 with a flushed load of another line of the set, partial and whole-word stores over
-       correctable and uncorrectable words, and probes and evictions of dirty lines with either error. It checks
-       values, traps, repaired rows and scrubbed words in the arrays, corrupt flags and data of each link beat,
-       and the error log's counts and records against the interface specification. A load with a correctable
-       error must write back at most 6 cycles later than the same load without it, counted from issue to
-       writeback. ``+ecc_only=GROUP`` runs one group of cases.
+       correctable and uncorrectable words, an AMO and an LR of a correctable word, and probes and evictions of
+       dirty lines with either error. It checks values, traps, repaired rows and scrubbed words in the arrays,
+       corrupt flags and data of each link beat, and the error log's counts and records against the interface
+       specification. A load with a correctable error must write back at most 6 cycles later than the same load
+       without it, counted from issue to writeback. ``+ecc_only=GROUP`` runs one group of cases.
 
 Cover points
 ------------

@@ -786,6 +786,25 @@ end
 
 // A partial store over a word with one or two flipped bits. A correctable word is corrected under
 // the merge. An uncorrectable one stays so, and a load of the new bytes traps.
+// An AMO or LR that reads a correctable word returns the corrected value and logs one corrected event of
+// source 1 for the word.
+task automatic atomic_read_case(bit lr_op);
+  string name = lr_op ? "LR of a correctable word" : "AMO of a correctable word";
+  longint unsigned va;
+  longint unsigned pa;
+  int way;
+  log_state_t log;
+  cached_line(1, va, way);
+  pa = pa_of(va) + 16;
+  clear_log();
+  flip_word(pa, way, 30 + lr_op);
+  if (lr_op) void'(lr(va + 16, 8));
+  else void'(amo(AMO_ADD, va + 16, 8, 5));
+  wait_idle(name);
+  expect_counts(name, 1, 0, log);
+  expect_record(name, 0, log, ERR_SRC_DRAIN, word_syndrome(30 + lr_op), pa);
+endtask
+
 task automatic drain_case(bit uncorrectable);
   string name = uncorrectable ? "partial store over an uncorrectable word" :
       "partial store over a correctable word";
@@ -944,6 +963,8 @@ task automatic test_ecc();
     $display("case drain reads");
     drain_case(0);
     drain_case(1);
+    atomic_read_case(0);
+    atomic_read_case(1);
   end
   if (ecc_group("lines")) begin
     $display("case probe and eviction reads");
