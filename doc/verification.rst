@@ -746,4 +746,6 @@ Not yet covered
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
+  ``top_lost_probe`` sends it for a dirty line only, so the load-load mark of a probe that finds its line absent
+  in a set that lost a way is not checked, and the L2 model refuses an acquire of a line it lists as held.
 - R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.
