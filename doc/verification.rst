@@ -524,11 +524,11 @@ indices. Register contents, masks and indices are random in every round.
        cycle, a flush sent one cycle later each round from the issue, so one round kills the load in its replay
        cycle, single-bit errors in each tag copy, double-bit errors in one, two and three copies of a clean and a
        dirty line, R2-4 with a flushed load of another line of the set, partial and whole-word stores over
-       correctable and uncorrectable words, and probes and evictions of dirty lines with either error. It checks
-       values, traps, repaired rows and scrubbed words in the arrays, corrupt flags and data of each link beat,
-       and the error log's counts and records against the interface specification. A load with a correctable
-       error must write back at most 6 cycles later than the same load without it, counted from issue to
-       writeback. ``+ecc_only=GROUP`` runs one group of cases.
+       correctable and uncorrectable words, an AMO and an LR of a correctable word, and probes and evictions of
+       dirty lines with either error. It checks values, traps, repaired rows and scrubbed words in the arrays,
+       corrupt flags and data of each link beat, and the error log's counts and records against the interface
+       specification. A load with a correctable error must write back at most 6 cycles later than the same load
+       without it, counted from issue to writeback. ``+ecc_only=GROUP`` runs one group of cases.
 
 Cover points
 ------------
@@ -746,4 +746,6 @@ Not yet covered
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
+  ``top_lost_probe`` sends it for a dirty line only, so the load-load mark of a probe that finds its line absent
+  in a set that lost a way is not checked, and the L2 model refuses an acquire of a line it lists as held.
 - R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.
