@@ -623,6 +623,10 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - NAPOT, TOR and NA4 entries that deny stores or every access, a region below a larger one and then above it,
        accesses that cross a region boundary at a page, and partial matches within a line, each run in M-, S- and
        U-mode. Then M-mode with MPRV and a locked entry that holds M-mode.
+   * - ``spike_random``
+     - About 2,000 loads of every size and sign, stores and fences drawn by the assembler from a fixed sequence,
+       within 2 KiB on either side of a page boundary, first in M-mode and then in S-mode with the two pages on
+       frames apart, so that ops alias, forward and cross lines and the page often.
    * - ``spike_sv39_2``
      - The ``spike_sv39`` stream on another seed, whose wrong paths meet a store to the same line through another
        VA.

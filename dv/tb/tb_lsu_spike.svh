@@ -104,7 +104,11 @@ task automatic spike_compare();
            "%s returned %h, Spike %h", text, u_rob.load_values[seq], spike_expect[seq].value));
     end
     if (errors > 0) begin
-      $display("spike: first difference from Spike at stream op %0d", seq);
+      // The reference model checked this op at its commit or trap without an error, so it agrees
+      // with the LSU here and it is the model and Spike that disagree.
+      $display(
+          "spike: first difference from Spike at stream op %0d, where the reference model agrees with the LSU",
+          seq);
       finish();
     end
   end
