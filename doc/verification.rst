@@ -579,7 +579,7 @@ log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +st
 stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
 fills, and the reference model checks every commit and trap as usual. The test compares each committed load value
 and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
-failed check. An op that never commits or traps stops the run through the stall check, and the test also fails
+failed check. After the final drain every line that the program touched must hold what Spike left in it. An op that never commits or traps stops the run through the stall check, and the test also fails
 unless every op of the stream was compared. A Spike difference without a reference-model error beside it means that
 the model and Spike disagree, which the specification settles.
 
@@ -667,6 +667,8 @@ does not know (floating-point, vector and atomic accesses among them). The strea
        cause 0.
    * - ``fence PRED SUCC TSO I``, ``sfence RS1_ZERO RS2_ZERO VA ASID``
      - Fences and SFENCE.VMA in program order.
+   * - ``final PA DATA``
+     - The 64 bytes of each of those lines at the end of the Spike run.
    * - ``end``
      - End of the stream.
 

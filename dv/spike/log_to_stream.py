@@ -416,6 +416,9 @@ def convert(elf_path, log_path):
         data = bytes(image.get((line << 6) + byte, 0) for byte in range(64))
         lines.append(f"image {line << 6:014x} {data[::-1].hex()}")
     lines.extend(records)
+    for line in sorted(hart.touched):
+        data = bytes(hart.memory.get((line << 6) + byte, 0) for byte in range(64))
+        lines.append(f"final {line << 6:014x} {data[::-1].hex()}")
     lines.append("end")
     return lines
 

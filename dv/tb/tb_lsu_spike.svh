@@ -8,6 +8,7 @@ typedef struct {
 } spike_expect_t;
 
 spike_expect_t spike_expect[int];
+logic [511:0] spike_final[longint unsigned];  // memory at the end of the Spike run, by line PA
 int spike_checked;  // program positions below this have been compared
 
 function automatic lcr_csr_t spike_csr(string line, output bit ok);
@@ -204,6 +205,10 @@ task automatic test_spike();
         void'(sfence_vma(fields[0][0], fields[1][0], va, value[15:0]));
         ops++;
       end
+      "final": begin
+        ok = $sscanf(line, "final %h %h", pa, image) == 2;
+        spike_final[pa] = image;
+      end
       "end": ended = 1;
       default: ok = 0;
     endcase
@@ -223,4 +228,29 @@ task automatic test_spike();
   $display("spike: %0d ops, %0d compared with Spike, %0d traps", ops, spike_expect.size(),
            u_rob.trap_cause.size());
   drain_and_compare();
+  spike_compare_memory();
+endtask
+
+// After the drain every line that the program touched must hold what Spike left in it.
+task automatic spike_compare_memory();
+  int differ = 0;
+  check(spike_final.size() > 0, "the stream holds no final memory");
+  foreach (spike_final[pa]) begin
+    for (int b = 0; b < 64; b++) begin
+      checks++;
+      if (l2_mem.read(pa + b) != spike_final[pa][8*b+:8]) begin
+        differ++;
+        fail_quiet($sformatf(
+                   "final memory at %h holds %h, Spike %h",
+                   pa + b,
+                   l2_mem.read(
+                       pa + b
+                   ),
+                   spike_final[pa][8*b+:8]
+                   ));
+      end
+    end
+  end
+  $display("spike: final memory of %0d lines compared with Spike, %0d bytes differ",
+           spike_final.size(), differ);
 endtask
