@@ -296,6 +296,12 @@ def convert(elf_path, log_path):
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
             where = f"{log_path}:{number}"
+            if finished:
+                # Spike runs on for a while after the write to tohost, in the final loop.
+                match = COMMIT.fullmatch(line)
+                if not (TRACE.fullmatch(line) or LABEL.fullmatch(line) or match and not match.group(4)):
+                    raise StreamError(f"{where}: cannot parse '{line}' after the end of the program")
+                continue
             if trap is not None:
                 match = TVAL.fullmatch(line)
                 if not match:
@@ -381,7 +387,6 @@ def convert(elf_path, log_path):
                             hart.tables_changed = True
                     if hart.translate(va) == tohost:
                         finished = True
-                        break
                 else:
                     emit_op(fields, pc, 0, 0, 0, where)
             elif writes["mem"]:
