@@ -4,7 +4,7 @@
   .text
 
 // SV48 MAP OF THE S-MODE RUNS
-// Root entry 0 leads to the code and data 1 GiB pages and to 2 MiB and 4 KiB pages at VA
+// Root entry 0 leads to the data and code 1 GiB pages and to 2 MiB and 4 KiB pages at VA
 // 0x4000_0000. Root entries 1 to 3 are 512 GiB pages.
 #define PAGE(n) (0x40000000 + (n) * 0x1000)
 #define MEGA_VA 0x40200000
@@ -30,6 +30,7 @@ main:
   pte TABLE(3), 2, DATA_PA + 0x4000, PTE_RWAD | PTE_U
   // Entry 3 stays invalid until a PTE store.
   pte TABLE(3), 4, DATA_PA + 0x2000, PTE_V | PTE_R | PTE_A  // read-only
+  pte TABLE(3), 5, NO_REGION_PA, PTE_RWAD  // no memory behind it
 
   set_satp SATP_SV48, TABLE(0), 7
   run_in MODE_S, s_code
@@ -65,6 +66,11 @@ s_code:
   lwu a2, 20(a0)
   li a0, HUGE_VA + 0x1000000000 + DATA_PA + 0x208
   ld a3, 0(a0)
+  li a0, DATA_PA - CODE_PA + 0x500
+  ld a4, 0(a0)
+  sd a4, 0x3e(a0)
+  ld a5, 0x38(a0)
+  lw a6, 0x40(a0)
 
   // Faults: read-only, D clear, invalid, user page, misaligned and read-only 512 GiB pages
   li a0, PAGE(4)
@@ -83,9 +89,12 @@ s_code:
   ld a6, 0(a0)
   sd a6, 0(a0)
 
-  // No memory behind a 512 GiB page, and addresses that are not canonical in Sv48
+  // No memory behind a 512 GiB or a 4 KiB page, and addresses that are not canonical in Sv48
   li a0, HUGE_VA + NO_REGION_PA
   ld a1, 0(a0)
+  li a0, PAGE(5)
+  lw a2, 4(a0)
+  sh a2, 6(a0)
   li a0, 0x0000800000000000
   ld a2, 0(a0)
   li a0, 0xfff0000000000000
