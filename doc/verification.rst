@@ -616,7 +616,8 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
        MPRV, whose handler return leaves MPP at U.
    * - ``spike_sv48``
      - Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves, faults from read-only, D clear, invalid and user pages, a
-       misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. A PTE store that
+       misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. Access faults from a
+       4 KiB and a 512 GiB leaf with no memory behind them. A PTE store that
        makes a page valid, and two 1 GiB pieces of one 512 GiB leaf that must both fault after its A bit is
        cleared and an address fence names one of them.
    * - ``spike_pmp``
