@@ -579,7 +579,7 @@ log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +st
 stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
 fills, and the reference model checks every commit and trap as usual. The test compares each committed load value
 and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
-failed check. An op that never commits or traps stops the run through the stall check, and the test also fails
+failed check. After the final drain every line that the program touched must hold what Spike left in it. An op that never commits or traps stops the run through the stall check, and the test also fails
 unless every op of the stream was compared. A Spike difference without a reference-model error beside it means that
 the model and Spike disagree, which the specification settles.
 
@@ -616,13 +616,18 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
        MPRV, whose handler return leaves MPP at U.
    * - ``spike_sv48``
      - Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves, faults from read-only, D clear, invalid and user pages, a
-       misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. A PTE store that
+       misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. Access faults from a
+       4 KiB and a 512 GiB leaf with no memory behind them. A PTE store that
        makes a page valid, and two 1 GiB pieces of one 512 GiB leaf that must both fault after its A bit is
        cleared and an address fence names one of them.
    * - ``spike_pmp``
      - NAPOT, TOR and NA4 entries that deny stores or every access, a region below a larger one and then above it,
        accesses that cross a region boundary at a page, and partial matches within a line, each run in M-, S- and
        U-mode. Then M-mode with MPRV and a locked entry that holds M-mode.
+   * - ``spike_random``
+     - About 2,000 loads of every size and sign, stores and fences drawn by the assembler from a fixed sequence,
+       within 2 KiB on either side of a page boundary, first in M-mode and then in S-mode with the two pages on
+       frames apart, so that ops alias, forward and cross lines and the page often.
    * - ``spike_sv39_2``
      - The ``spike_sv39`` stream on another seed, whose wrong paths meet a store to the same line through another
        VA.
@@ -663,6 +668,8 @@ does not know (floating-point, vector and atomic accesses among them). The strea
        cause 0.
    * - ``fence PRED SUCC TSO I``, ``sfence RS1_ZERO RS2_ZERO VA ASID``
      - Fences and SFENCE.VMA in program order.
+   * - ``final PA DATA``
+     - The 64 bytes of each of those lines at the end of the Spike run.
    * - ``end``
      - End of the stream.
 
