@@ -700,6 +700,10 @@ contract, reading only the module's ports.
    * - ``lq_unit``
      - LQ, replay and fault tracker: allocation, read ports, every wake condition with its event before and after
        the pass, picks cycle by cycle, commit, flush with rollback, fault records and the head report.
+   * - ``pmp_unit``
+     - PMP decode and check against a byte-wise model of the privileged spec: random entries of every mode
+       clustered so that they overlap, meet and cross, TOR ranges that are empty or inverted, locked entries,
+       every privilege with MPRV, accesses of every size on and beside the boundaries, for each access kind.
    * - ``errlog_unit``
      - Error log: register map, APB errors, saturation rules, first records, same-edge orders, both resets.
    * - ``ecc_codec``, ``sram_1p``, ``sram_1p_asap7``

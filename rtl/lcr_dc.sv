@@ -19,6 +19,7 @@ module lcr_dc
     output logic            [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
     output mshr_idx_t       [LD_PIPES-1:0] ld_mshr_id_o,
     output logic            [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
+    input  logic            [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
 
     // ERROR EVENTS, drain, line read and tag repair
     output lcr_err_event_t [2:0] err_event_o,
@@ -246,6 +247,8 @@ module lcr_dc
   lcr_acq_t mshr_acq;
   logic mshr_gnt_valid;
   logic [LD_PIPES-1:0] ld_miss;
+  logic [LD_PIPES-1:0] ld_alloc;
+  logic [LD_PIPES-1:0] load_hit;
   logic [LD_PIPES-1:0] ld_wait;
   mshr_idx_t [LD_PIPES-1:0] ld_mshr;
   logic [LD_PIPES-1:0] ld_full;
@@ -901,11 +904,15 @@ module lcr_dc
   );
 
   // MSHRS
+  // A load that PMP denies reads the tags and data like any other, but never allocates.
+  assign ld_alloc = cand_valid_q[LD_PIPES-1:0] & ~ld_deny_i;
+  assign load_hit = l3_hit & ~ld_deny_i;
+
   lcr_dc_mshr u_mshr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .link_up_i         (link_up),
-      .ld_miss_i         (cand_valid_q[LD_PIPES-1:0]),
+      .ld_miss_i         (ld_alloc),
       .ld_line_i         (cand_line_q[LD_PIPES-1:0]),
       .ld_wait_o         (ld_wait),
       .ld_mshr_o         (ld_mshr),
@@ -955,7 +962,7 @@ module lcr_dc
       .fill_way_o        (fill_way),
       .fill_state_o      (fill_state),
       .fill_done_i       (fill_done),
-      .load_hit_i        (l3_hit),
+      .load_hit_i        (load_hit),
       .load_hit_set_i    (l3_set),
       .load_hit_way_i    (l3_way),
       .drain_hit_i       (result_valid && result_hit),
@@ -1158,9 +1165,9 @@ module lcr_dc
                 ld_tag_busy_o[pipe] |-> !ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_ASSERT(a_hit_state, ld_rsp_o[pipe].hit |-> ld_rsp_o[pipe].state != MESI_I)
     `LCR_ASSERT(a_miss_outcome,
-                cand_valid_q[pipe] |-> $onehot({ld_wait[pipe], ld_full[pipe], ld_slot_busy[pipe]}))
-    `LCR_ASSERT(a_outcome_for_miss, !cand_valid_q[pipe] |-> !ld_wait[pipe] && !ld_slot_busy[pipe])
-    `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && cand_valid_q[pipe] |-> ld_full[pipe])
+                ld_alloc[pipe] |-> $onehot({ld_wait[pipe], ld_full[pipe], ld_slot_busy[pipe]}))
+    `LCR_ASSERT(a_outcome_for_miss, !ld_alloc[pipe] |-> !ld_wait[pipe] && !ld_slot_busy[pipe])
+    `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && ld_alloc[pipe] |-> ld_full[pipe])
     `LCR_COVER(c_hit_granted, ld_rsp_o[pipe].granted)
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])

@@ -36,7 +36,7 @@ module lcr_ldpipe
     input  lcr_tlb_rsp_t tlb_rsp_i,
 
     // CHECKS, L2
-    input lcr_csr_t csr_i,
+    input lcr_pmp_cfg_t pmp_cfg_i,
 
     // CACHE
     output lcr_dc_tag_req_t dc_tag_req_o,    // L0
@@ -49,6 +49,7 @@ module lcr_ldpipe
     input  logic            dc_mshr_wait_i,  // L3 miss outcome
     input  mshr_idx_t       dc_mshr_id_i,
     input  logic            dc_mshr_busy_i,
+    output logic            dc_deny_o,       // L3, the cache request of L2 failed PMP
 
     // FORWARDING, L2
     output lcr_fwd_req_t fwd_req_o,
@@ -258,6 +259,8 @@ module lcr_ldpipe
   // grain. The low half keeps the load's page, so only its PA offset changes in L1. The high half
   // comes only from a replay, so its line increment starts from the LQ VA, off the address add.
   logic                        l0_split_high;
+  logic       [  LINE_OFF_W:0] l0_replay_end;  // last byte of the LQ VA, counted from the line
+  logic                        l0_replay_cross;
   logic       [LINE_OFF_W-1:0] l0_offset;
   logic       [  LINE_OFF_W:0] l0_end;  // one past the last byte, counted from the line
   va_t                         l0_high_va;
@@ -267,11 +270,17 @@ module lcr_ldpipe
 
   logic                        l0_split;
 
+  // The high half is told from the LQ VA alone, so that the address add of a new issue stays
+  // off the VA and set selects.
   assign l0_split = l0_line_cross && lq_rd_rob_idx_i == rob_head_i;
-  assign l0_split_high = l0_split && l0_replay && lq_rd_split_high_i;
+  assign l0_replay_end = {1'b0, lq_rd_va_i[LINE_OFF_W-1:0]} +
+      (LINE_OFF_W + 1)'((1 << lq_rd_size_i) - 1);
+  assign l0_replay_cross = l0_replay_end[LINE_OFF_W];
+  assign l0_split_high = l0_replay && lq_rd_split_high_i && l0_replay_cross &&
+      lq_rd_rob_idx_i == rob_head_i;
   assign l0_offset = l0_va[LINE_OFF_W-1:0];
   assign l0_end = {1'b0, l0_offset} + (LINE_OFF_W + 1)'(1 << lq_rd_size_i);
-  assign l0_high_va = {lq_rd_va_i[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+  assign l0_high_va = next_line_va(lq_rd_va_i[VA_W-1:LINE_OFF_W]);
 
   always_comb begin
     l0_access_size = lq_rd_size_i;
@@ -305,7 +314,7 @@ module lcr_ldpipe
     l1_d.sq_tail     = lq_rd_sq_tail_i;
     l1_d.va          = l0_split_high ? l0_high_va : l0_va;
     l1_d.pa          = lq_rd_pa_i;
-    l1_d.pa_valid    = l0_replay && lq_rd_pa_valid_i && !l0_line_cross;
+    l1_d.pa_valid    = l0_replay && lq_rd_pa_valid_i && !l0_replay_cross;
     l1_d.byte_mask   = l0_access_mask;
     l1_d.misaligned  = l0_misaligned;
     l1_d.line_cross  = l0_line_cross && !l0_split;
@@ -435,7 +444,7 @@ module lcr_ldpipe
       .paddr_i(l2_q.pa),
       .size_i (l2_q.access_size),
       .acc_i  (ACC_LOAD),
-      .csr_i  (csr_i),
+      .cfg_i  (pmp_cfg_i),
       .fault_o(pmp_fault)
   );
 
@@ -457,9 +466,12 @@ module lcr_ldpipe
   assign io_start = io_access && !io_response && io_take_ok_i && l2_q.rob_idx == rob_head_i;
 
   // CACHE AND FORWARDING REQUESTS
-  // PMP gates the cache request, so no miss can ever be sent for a denied address. This
-  // is the longest path of L2: PMP compare, request valid, then the sub-bank arbitration.
-  assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io && !pmp_fault;
+  // PMP does not gate the cache request, because its compares and the sub-bank arbitration
+  // behind the request do not fit in one cycle. The registered PMP result stops the miss
+  // allocation in L3 instead, so no miss is ever sent for a denied address.
+  logic dc_deny_q;
+
+  assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io;
   assign dc_ld_req_o.paddr = l2_q.pa;
   assign dc_ld_req_o.size = l2_q.access_size;
 
@@ -530,10 +542,14 @@ module lcr_ldpipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l3_valid_q <= 1'b0;
+      dc_deny_q  <= 1'b0;
     end else begin
       l3_valid_q <= l2_valid_q && !l2_kill;
+      dc_deny_q  <= dc_ld_req_o.valid && pmp_fault;
     end
   end
+
+  assign dc_deny_o = dc_deny_q;
 
   always_ff @(posedge clk_i) begin
     if (l2_valid_q) begin
@@ -769,6 +785,7 @@ module lcr_ldpipe
   `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
   `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> ld_result_o.reason != RP_NONE)
   `LCR_ASSERT(a_cache_after_checks, dc_ld_req_o.valid |-> fwd_req_o.valid)
+  `LCR_ASSERT(a_denied_faults, dc_deny_o && l3_live |-> fault_wr_valid_o)
 
   // Partner contracts
   `LCR_ASSERT(

@@ -5,6 +5,7 @@ rtl/lcr_ecc_dec.sv
 rtl/lcr_sram_1p.sv
 rtl/lcr_agu.sv
 rtl/lcr_issue.sv
+rtl/lcr_pmp_cfg.sv
 rtl/lcr_pmp.sv
 rtl/lcr_pma.sv
 rtl/lcr_ldpipe.sv

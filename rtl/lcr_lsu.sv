@@ -155,6 +155,16 @@ module lcr_lsu
     end
   end
 
+  // The PMP entries are decoded one cycle later, off the access paths.
+  lcr_pmp_cfg_t pmp_cfg;
+
+  lcr_pmp_cfg u_pmp_cfg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .csr_i (csr_q),
+      .cfg_o (pmp_cfg)
+  );
+
   // ROB SIDE
   // Head, commit and flush are registered before any unit sees them, so the age compares and the queue
   // pointer updates start from flops. The LSU acts on them one cycle after the ROB, and refuses dispatch in
@@ -300,6 +310,7 @@ module lcr_lsu
   logic [LD_PIPES-1:0] dc_mshr_wait;
   mshr_idx_t [LD_PIPES-1:0] dc_mshr_id;
   logic [LD_PIPES-1:0] dc_mshr_busy;
+  logic [LD_PIPES-1:0] dc_deny;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
@@ -557,7 +568,7 @@ module lcr_lsu
         .lq_addr_wr_pa_valid_o(lq_addr_wr_pa_valid[pipe]),
         .tlb_req_o            (pipe_tlb_req[pipe]),
         .tlb_rsp_i            (tlb_rsp[pipe]),
-        .csr_i                (csr_q),
+        .pmp_cfg_i            (pmp_cfg),
         .dc_tag_req_o         (pipe_tag_req[pipe]),
         .dc_ld_req_o          (pipe_ld_req[pipe]),
         .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
@@ -565,6 +576,7 @@ module lcr_lsu
         .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
         .dc_mshr_id_i         (dc_mshr_id[pipe]),
         .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
+        .dc_deny_o            (dc_deny[pipe]),
         .fwd_req_o            (pipe_fwd_req[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
@@ -628,7 +640,7 @@ module lcr_lsu
       .sq_rd_size_i       (sq_info_size),
       .tlb_req_o          (tlb_req[LD_PIPES]),
       .tlb_rsp_i          (tlb_rsp[LD_PIPES]),
-      .csr_i              (csr_q),
+      .pmp_cfg_i          (pmp_cfg),
       .sq_addr_wr_valid_o (sq_addr_wr_valid),
       .sq_addr_wr_idx_o   (sq_addr_wr_idx),
       .sq_addr_wr_va_o    (),
@@ -804,7 +816,7 @@ module lcr_lsu
       .dc_tag_req_o          (vec_tag_req),
       .tlb_req_o             (vec_tlb_req),
       .tlb_rsp_i             (tlb_rsp[LD_PIPES-1:0]),
-      .csr_i                 (csr_q),
+      .pmp_cfg_i             (pmp_cfg),
       .dc_ld_req_o           (vec_ld_req),
       .dc_ld_rsp_i           (dc_ld_rsp_busy),
       .dc_ld_data_i          (dc_ld_data),
@@ -899,6 +911,7 @@ module lcr_lsu
       .ld_mshr_wait_o   (dc_mshr_wait),
       .ld_mshr_id_o     (dc_mshr_id),
       .ld_mshr_busy_o   (dc_mshr_busy),
+      .ld_deny_i        (dc_deny),
       .drain_req_valid_i(drain_valid),
       .drain_req_ready_o(drain_ready),
       .drain_req_i      (drain_req),

@@ -88,6 +88,17 @@ package lcr_pkg;
     return (a - head) >= (ref_idx - head);
   endfunction
 
+  // First byte of the next line. The carry is found by a log-depth prefix AND, because a plain
+  // increment synthesizes into a ripple chain across the whole VA.
+  function automatic va_t next_line_va(logic [VA_W-1:LINE_OFF_W] line);
+    logic [VA_W-1:LINE_OFF_W] ones;
+    ones = line;
+    for (int unsigned shift = 1; shift < VA_W - LINE_OFF_W; shift <<= 1) begin
+      ones &= (ones << shift) | (((VA_W - LINE_OFF_W)'(1) << shift) - (VA_W - LINE_OFF_W)'(1));
+    end
+    return {line ^ {ones[VA_W-2:LINE_OFF_W], 1'b1}, LINE_OFF_W'(0)};
+  endfunction
+
   // OPERATIONS
   typedef enum logic [3:0] {
     OP_LOAD   = 4'd0,
@@ -307,6 +318,20 @@ package lcr_pkg;
     PMP_NA4   = 2'd2,
     PMP_NAPOT = 2'd3
   } lcr_pmp_mode_e;
+
+  // PMP entries decoded from the CSR state, one cycle after it
+  typedef struct packed {
+    logic [PMP_NUM-1:0]                 tor;
+    logic [PMP_NUM-1:0]                 natural;       // NA4 or NAPOT
+    logic [PMP_NUM-1:0]                 na4;
+    logic [PMP_NUM-1:0]                 ordered;       // TOR range above the entry below
+    logic [PMP_NUM-1:0][PMP_ADDR_W-1:0] addr;
+    logic [PMP_NUM-1:0][PMP_ADDR_W-1:0] care;          // bits a natural region compares
+    logic [PMP_NUM-1:0]                 load_ok;       // lock and M-mode applied
+    logic [PMP_NUM-1:0]                 store_ok;
+    logic [PMP_NUM-1:0]                 amo_ok;
+    logic                               unmatched_ok;
+  } lcr_pmp_cfg_t;
 
   typedef struct packed {
     logic              rs1_zero;

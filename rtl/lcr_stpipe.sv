@@ -23,7 +23,7 @@ module lcr_stpipe
     input  lcr_tlb_rsp_t tlb_rsp_i,
 
     // CHECKS, S2
-    input lcr_csr_t csr_i,
+    input lcr_pmp_cfg_t pmp_cfg_i,
 
     // SQ ADDRESS WRITE, S2
     output logic       sq_addr_wr_valid_o,
@@ -280,14 +280,14 @@ module lcr_stpipe
   always_comb begin
     high_op            = s2_q.op;
     high_op.split_high = 1'b1;
-    high_op.va         = {s2_q.op.va[VA_W-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+    high_op.va         = next_line_va(s2_q.op.va[VA_W-1:LINE_OFF_W]);
   end
 
   lcr_pmp u_pmp (
       .paddr_i(s2_check_pa),
       .size_i (s2_check_size),
       .acc_i  (s2_acc),
-      .csr_i  (csr_i),
+      .cfg_i  (pmp_cfg_i),
       .fault_o(pmp_fault)
   );
 

@@ -17,7 +17,7 @@ module lcr_vseq_lane
     output lcr_dc_tag_req_t dc_tag_req_o,    // V0
     output lcr_tlb_req_t    tlb_req_o,       // V1
     input  lcr_tlb_rsp_t    tlb_rsp_i,
-    input  lcr_csr_t        csr_i,           // V2
+    input  lcr_pmp_cfg_t    pmp_cfg_i,       // V2
     output lcr_dc_ld_req_t  dc_ld_req_o,     // V2
     /* verilator lint_off UNUSEDSIGNAL */
     // The miss outcome fields are taken in V3 from their own ports.
@@ -144,7 +144,7 @@ module lcr_vseq_lane
       .paddr_i(v2_tlb_q.paddr),
       .size_i (v2_q.size),
       .acc_i  (v2_q.is_store ? ACC_STORE : ACC_LOAD),
-      .csr_i  (csr_i),
+      .cfg_i  (pmp_cfg_i),
       .fault_o(pmp_fault)
   );
 

@@ -138,7 +138,7 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
 A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it.
 
 ``load_hold`` covers every load pipe that made a tag read two cycles before, whether or not its request is valid,
-because the request valid comes late through the PMP. A load loses its RAM to any drain access granted on it, which
+because the request valid comes late through the PMA check. A load loses its RAM to any drain access granted on it, which
 happens only for an urgent or refused drain access.
 
 A drain slot that was refused in one cycle goes ahead of loads in the next. A refused read stalls W0 and a refused
@@ -576,6 +576,10 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - out
      - L3, the miss lost its allocation slot or victim, replay with RP_TAG. A miss with neither this nor
        ``ld_mshr_wait_o`` is refused (RP_MSHR_FULL).
+   * - ``ld_deny_i[2]``
+     - in
+     - L3, PMP denied the request of the previous cycle. Its miss allocates nothing, and its hit does not end a
+       post-grant probe hold.
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle

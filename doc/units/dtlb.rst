@@ -6,7 +6,7 @@ store-address pipe. It holds 48 fully associative entries in flops and answers t
 cycle, combinationally from the registered requests of L1 and S1. Misses are handed to the walk
 tracker (``lcr_dtlb_walk``), which keeps up to four page-table walks in flight. The physical
 checks (``lcr_pmp`` and ``lcr_pma``) are combinational and are instantiated by each pipe in L2
-and S2 on the translated address.
+and S2 on the translated address. ``lcr_pmp`` reads the entries decoded by ``lcr_pmp_cfg``.
 
 Entries
 -------
@@ -217,10 +217,19 @@ single instruction and a finished walk is useful to younger accesses.
 PMP
 ---
 
-``lcr_pmp`` checks an access of ``size_i`` bytes from ``paddr_i`` against the 16 entries of
-``csr_i``. The access must lie in one 64-byte line, so both ends share PA[55:6] and the compares
-are split into a line compare and a 4-bit word compare. The entries follow the privileged
-specification with a 4-byte grain:
+``lcr_pmp_cfg`` decodes the 16 entries of the registered CSR state into ``lcr_pmp_cfg_t`` one cycle
+later: the mode of each entry, whether a TOR range lies above the entry beneath it, the address
+bits that a NAPOT region compares, and the permission for each access kind with the lock and
+M-mode already applied. The CSR state changes only while no memory operation is in flight, and
+the first check of an operation comes at least two cycles after its issue, so the extra cycle is
+never seen. One decoded copy serves both load pipes, the store-address pipe and the vector lanes.
+
+``lcr_pmp`` checks an access of ``size_i`` bytes from ``paddr_i`` against the decoded entries.
+The access must lie in one 64-byte line, so both ends share PA[55:6] and the compares are split
+into a line compare and a 4-bit word compare. The line compare is a tree of less and equal
+pairs, and the lowest matching entry is picked as a one-hot mask, so that the check has log
+depth in the address width and the entry count. The entries follow the privileged specification
+with a 4-byte grain:
 
 - OFF matches nothing. TOR covers [pmpaddr[i-1], pmpaddr[i]), from 0 for entry 0, and matches
   nothing when the bottom is not below the top. NA4 covers one word and NAPOT the aligned
@@ -310,10 +319,10 @@ Ports
      - in
      - ``lcr_acc_e``
      - load, store or AMO
-   * - ``csr_i``
+   * - ``cfg_i``
      - in
-     - ``lcr_csr_t``
-     - pmpcfg, pmpaddr and the privilege fields
+     - ``lcr_pmp_cfg_t``
+     - decoded entries from ``lcr_pmp_cfg``
    * - ``fault_o``
      - out
      - logic
@@ -348,5 +357,6 @@ entries, the hit OR, the walk pick and the ``walk_id`` select into the pipe regi
 compares against the four walk slots and between the ports run beside the CAM. The fill cycle
 holds one more CAM compare (the overlap check) and the victim pick, from registers. In L2 the PMP
 is the deeper of the two checks, with 16 line compares of 50 bits followed by a 16-way priority
-select. The NAPOT masks and TOR order compares depend only on the CSRs, and can be moved into
-registers updated at CSR writes if L2 runs short.
+select. The NAPOT masks, TOR order compares and permissions depend only on the CSRs and come from
+the registers of ``lcr_pmp_cfg``. The load pipes keep the PMP result off the cache request, whose
+sub-bank arbitration follows it in L2 (see the load pipes' note).

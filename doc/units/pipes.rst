@@ -54,9 +54,14 @@ Every live load that accesses memory writes its LQ entry at the end of L1 (``lq_
 PA is valid (DTLB hit without fault, or a reused PA). The VA is needed by later replays of the entry.
 
 In L2 the PA from the L1/L2 register goes through ``lcr_pmp`` (``ACC_LOAD``) and ``lcr_pma``. The cache request is
-valid only for a translated load that passed both checks and is not in an I/O region, so no miss can ever be
-requested for a denied or uncached address. The forwarding request goes to the SQ and the CSB for each translated
-load. The responses of both are registered at the L2/L3 edge with the checks so far.
+valid for a translated load that passed the PMA check and is not in an I/O region. PMP does not gate it, because
+the PMP compares and the sub-bank arbitration behind the request do not fit in one cycle. Instead the pipe
+registers whether PMP denied a load that made a request and drives it to the cache in L3 (``dc_deny_o``), where it
+stops the miss allocation of that load and its hit from ending a post-grant probe hold. So no miss is ever
+requested for a denied or uncached address. A denied load may still read the tags and a sub-bank, and a correctable
+error it meets is corrected and scrubbed like any other, but its outcome is the access fault of row 8. The
+forwarding request goes to the SQ and the CSB for each translated load. The responses of both are registered at the
+L2/L3 edge with the checks so far.
 
 In L3 the result bytes are merged as follows: the cache bytes, then the CSB bytes over them, then the SQ bytes over
 those. A load that the SQ and CSB cover completely completes without the cache, even when the cache missed or the
@@ -276,14 +281,13 @@ We synthesized both pipes alone at 2.5 ns with 750 ps of input and output delay 
 came close are these:
 
 - L0, the issue port through the address add into the L0/L1 register. The offset is added to the low 12 bits
-  only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. This
-  path met by the layout estimate of synthesis with 17 ps to spare, and the pre-layout timing report showed it
-  59 ps short. It is the first path to watch at the top level. The store pipe's S0 add showed 9 ps short in the
-  same report, and it now starts from the issue register. The split select adds a 2-to-1 mux on the load's VA and
-  tag set after the add, which has not been synthesized yet.
-- L2, PMP on the registered PA to the cache request valid, and from there the cache's RAM arbitration. With CSR
-  inputs counted as late, PMP to the request output met with 88 ps. If the whole path fails, PMP can leave the
-  request valid and gate only the MSHR allocation, from the registered PMP result.
+  only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. The
+  store pipe's S0 add starts from the issue register.
+- L0, the issue port's ``lq_idx`` through the LQ read into the VA and tag set selects. The high half of a split
+  load is told from the LQ VA and size alone, not from the add, and its next line is found by a log-depth prefix
+  rather than an increment, which synthesized into a ripple chain across the VA.
+- L2, PMP on the registered PA. The CSR side of every compare comes from ``lcr_pmp_cfg``, and PMP stays off the
+  cache request valid, so the cache's RAM arbitration starts after the PMA check only.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
 - L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).
@@ -332,10 +336,14 @@ Load pipe ports
      - out/in
      - L1
      - DTLB lookup, answer combinational in the same cycle
-   * - ``csr_i``
+   * - ``pmp_cfg_i``
      - in
      - L2
-     - CSR state for PMP
+     - decoded PMP entries
+   * - ``dc_deny_o``
+     - out
+     - L3
+     - the cache request made in L2 failed PMP, so the cache allocates no MSHR for it
    * - ``dc_tag_req_o``
      - out
      - L0
@@ -404,10 +412,10 @@ Store-address pipe ports
      - out/in
      - S1
      - DTLB port 2
-   * - ``csr_i``
+   * - ``pmp_cfg_i``
      - in
      - S2
-     - CSR state for PMP
+     - decoded PMP entries
    * - ``sq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_size_o``, ``_cause_o``, ``_io_o``,
        ``_poison_o``, ``_split_o``, ``_high_o``
      - out
