@@ -288,7 +288,38 @@ module lcr_dc_cbuf
   end
 
   // SCRUB QUEUE
-  // Each pipe pushes its first corrected word, pipe 0 ahead of pipe 1.
+  // Each pipe pushes its first corrected word, pipe 0 ahead of pipe 1. The queue drops a word one
+  // cycle after a write reaches it, from registered copies of the writes, because the drain's write
+  // grant comes late. The head's last check before its scrub write also looks at the writes of this
+  // cycle and the last, so no write can slip between them.
+  logic              last_fill_valid_q;
+  logic [ SET_W-1:0] last_fill_set_q;
+  logic [ WAY_W-1:0] last_fill_way_q;
+  logic              last_fill_beat_q;
+  logic              last_drain_valid_q;
+  logic [ SET_W-1:0] last_drain_set_q;
+  logic [ WAY_W-1:0] last_drain_way_q;
+  logic [WORD_W-1:0] last_drain_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_fill_valid_q  <= 1'b0;
+      last_drain_valid_q <= 1'b0;
+    end else begin
+      last_fill_valid_q  <= fill_wr_valid_i;
+      last_drain_valid_q <= drain_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_fill_set_q   <= fill_wr_set_i;
+    last_fill_way_q   <= fill_wr_way_i;
+    last_fill_beat_q  <= fill_wr_beat_i;
+    last_drain_set_q  <= drain_wr_set_i;
+    last_drain_way_q  <= drain_wr_way_i;
+    last_drain_word_q <= drain_wr_word_i;
+  end
+
   scrub_t [SCRUB_DEPTH-1:0] queue_q;
   logic [SCRUB_DEPTH-1:0] queue_used_q;
   logic [SCRUB_PTR_W-1:0] head_q;
@@ -309,11 +340,13 @@ module lcr_dc_cbuf
   // SECOND WORDS
   // When both words of a load were corrected, the second waits here and is pushed in a later cycle
   // with nothing in its pipe's L4. That select comes from a flop, so the decoders stay off it. A
-  // newer second word replaces it, and a write to it drops it.
+  // newer second word replaces it, and a write to it drops it. As in the queue, the push looks only
+  // at the writes of the cycle before, and a write in the push cycle drops the queued word next.
   scrub_t [LD_PIPES-1:0] second_q;
   logic [LD_PIPES-1:0] second_valid_q;
   logic [LD_PIPES-1:0] second_new;
   logic [LD_PIPES-1:0] second_push;
+  logic [LD_PIPES-1:0] second_old;  // no write reached it before this cycle
   logic [LD_PIPES-1:0] second_live;
 
   always_comb begin
@@ -321,8 +354,19 @@ module lcr_dc_cbuf
     push_entry = '0;
     second_push = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      second_new[pipe] = l4_keep[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]);
-      second_live[pipe] = second_valid_q[pipe] && !written(
+      second_new[pipe] = l4_valid_q[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]);
+      second_old[pipe] = second_valid_q[pipe] && !written(
+        second_q[pipe].place,
+        last_fill_valid_q,
+        last_fill_set_q,
+        last_fill_way_q,
+        last_fill_beat_q,
+        last_drain_valid_q,
+        last_drain_set_q,
+        last_drain_way_q,
+        last_drain_word_q
+      );
+      second_live[pipe] = second_old[pipe] && !written(
         second_q[pipe].place,
         fill_wr_valid_i,
         fill_wr_set_i,
@@ -334,14 +378,15 @@ module lcr_dc_cbuf
         drain_wr_word_i
       );
       for (int half = 1; half >= 0; half--) begin
-        if (l4_keep[pipe] && corrected_error[pipe][half] && (half == 0 || l4_access_q[pipe].two)) begin
+        if (l4_valid_q[pipe] && corrected_error[pipe][half] &&
+            (half == 0 || l4_access_q[pipe].two)) begin
           push[pipe] = 1'b1;
           push_entry[pipe].live = 1'b1;
           push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
           push_entry[pipe].data = corrected[pipe][half];
         end
       end
-      if (!l4_valid_q[pipe] && second_live[pipe]) begin
+      if (!l4_valid_q[pipe] && second_old[pipe]) begin
         push[pipe] = 1'b1;
         second_push[pipe] = 1'b1;
         push_entry[pipe] = second_q[pipe];
@@ -364,6 +409,16 @@ module lcr_dc_cbuf
       drain_wr_set_i,
       drain_wr_way_i,
       drain_wr_word_i
+  ) && !written(
+      head.place,
+      last_fill_valid_q,
+      last_fill_set_q,
+      last_fill_way_q,
+      last_fill_beat_q,
+      last_drain_valid_q,
+      last_drain_set_q,
+      last_drain_way_q,
+      last_drain_word_q
   );
 
   // The head waits in the queue while it passes the control pipe. A dead head leaves at once.
@@ -415,14 +470,14 @@ module lcr_dc_cbuf
     for (int entry = 0; entry < SCRUB_DEPTH; entry++) begin
       if (written(
               queue_q[entry].place,
-              fill_wr_valid_i,
-              fill_wr_set_i,
-              fill_wr_way_i,
-              fill_wr_beat_i,
-              drain_wr_valid_i,
-              drain_wr_set_i,
-              drain_wr_way_i,
-              drain_wr_word_i
+              last_fill_valid_q,
+              last_fill_set_q,
+              last_fill_way_q,
+              last_fill_beat_q,
+              last_drain_valid_q,
+              last_drain_set_q,
+              last_drain_way_q,
+              last_drain_word_q
           )) begin
         queue_q[entry].live <= 1'b0;
       end
