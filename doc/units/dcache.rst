@@ -138,7 +138,7 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
 A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it.
 
 ``load_hold`` covers every load pipe that made a tag read two cycles before, whether or not its request is valid,
-because the request valid comes late through the PMP. A load loses its RAM to any drain access granted on it, which
+because the request valid comes late through the PMA check. A load loses its RAM to any drain access granted on it, which
 happens only for an urgent or refused drain access.
 
 A drain slot that was refused in one cycle goes ahead of loads in the next. A refused read stalls W0 and a refused
@@ -212,10 +212,15 @@ the RAM as usual. A scrub write leaves it, because it writes the same word.
 The scrub queue has four entries and takes one corrected word of each pipe in a cycle, pipe 0 first. When both
 words of a load had an error, the first is pushed in L4 and the second waits in a register of its pipe. It is
 pushed in the first later cycle in which the pipe has no word in L4, which keeps the decoders off the push select,
-and it is replaced by the second word of a newer load on the pipe. A word that finds the queue full, or whose waiting second word is replaced, is not
-scrubbed, and a later read corrects it again. The oldest entry enters the control pipe as a data scrub.
-Entries are dropped by a fill beat or drain write to their word, in the waiting register, in the queue, in the
-control pipe and while the write waits for its RAM.
+and it is replaced by the second word of a newer load on the pipe. A word that finds the queue full, or whose
+waiting second word is replaced, is not scrubbed, and a later read corrects it again. The oldest entry enters the
+control pipe as a data scrub. Entries are dropped by a fill beat or drain write to their word, in the waiting
+register, in the queue, in the control pipe and while the write waits for its RAM. The queue and the waiting
+registers compare their words with registered copies of the writes, one cycle late, because the drain's write grant
+arrives late in its cycle. A word is therefore pushed even when a write reaches it in the cycle of its push, and is
+dropped in the next. A head that enters the control pipe in the cycle after a write to it is still caught, because
+the check that hands the word to the scrub write compares the writes of that cycle and of the one before, and by
+then the queue has dropped the entry.
 
 Tag repair
 ~~~~~~~~~~
@@ -576,6 +581,10 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - out
      - L3, the miss lost its allocation slot or victim, replay with RP_TAG. A miss with neither this nor
        ``ld_mshr_wait_o`` is refused (RP_MSHR_FULL).
+   * - ``ld_deny_i[2]``
+     - in
+     - L3, PMP denied the request of the previous cycle. Its miss allocates nothing, and its hit does not end a
+       post-grant probe hold.
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
