@@ -211,16 +211,16 @@ the RAM as usual. A scrub write leaves it, because it writes the same word.
 
 The scrub queue has four entries and takes one corrected word of each pipe in a cycle, pipe 0 first. When both
 words of a load had an error, the first is pushed in L4 and the second waits in a register of its pipe. It is
-pushed in the first later cycle in which the pipe has no word in L4, which keeps the decoders off the push select,
-and it is replaced by the second word of a newer load on the pipe. A word that finds the queue full, or whose
-waiting second word is replaced, is not scrubbed, and a later read corrects it again. The oldest entry enters the
-control pipe as a data scrub. Entries are dropped by a fill beat or drain write to their word, in the waiting
-register, in the queue, in the control pipe and while the write waits for its RAM. The queue and the waiting
-registers compare their words with registered copies of the writes, one cycle late, because the drain's write grant
-arrives late in its cycle. A word is therefore pushed even when a write reaches it in the cycle of its push, and is
-dropped in the next. A head that enters the control pipe in the cycle after a write to it is still caught, because
-the check that hands the word to the scrub write compares the writes of that cycle and of the one before, and by
-then the queue has dropped the entry.
+pushed in the first later cycle in which the pipe has no word in L4, which keeps the decoders off the push select.
+The second word of a newer load on the pipe replaces it. A word that finds the queue full, and a waiting word that
+is replaced, are not scrubbed, and a later read corrects them again. The oldest entry enters the control pipe as a
+data scrub. Entries are dropped by a fill beat or drain write to their word, in the waiting register, in the queue,
+in the control pipe and while the write waits for its RAM. The queue and the waiting registers compare their words
+with registered copies of the writes, one cycle late, because the drain's write grant arrives late in its cycle. A
+word is therefore pushed even when a write reaches it in the cycle of its push, and is dropped in the next. A head
+that enters the control pipe in the cycle after a write to it is still caught, because the check that hands the
+word to the scrub write compares the writes of that cycle and of the one before, and by then the queue has dropped
+the entry.
 
 Tag repair
 ~~~~~~~~~~

@@ -168,8 +168,8 @@ loads. The mark is cleared when the load is issued or picked again, and a mark i
 correctable-error pick keeps the mark, because its pass can be served from the correction buffer with bytes read
 before the probe. The rule is keyed on the pick itself (``take_ecc_o`` of ``lcr_replay``, the ``RP_ECC`` result
 taking its pipe's slot in the same cycle) and not on the entry's recorded reason, which still holds the previous
-replay's reason in that cycle. The cache drives this input for every probe that finds its line and for every
-eviction, and ``lcr_ord`` reads the marks.
+replay's reason in that cycle. The cache drives this input for every probe that finds its line, for a probe that
+finds its line absent in a set that lost a way to tag errors, and for every eviction. ``lcr_ord`` reads the marks.
 
 Ordering checks
 ~~~~~~~~~~~~~~~
