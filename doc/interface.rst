@@ -307,9 +307,9 @@ Load-load order
 Two loads of one address must not see the stores of other harts out of order. Every probe (``PRB_TO_S`` or
 ``PRB_TO_I``) that finds the line present, and every eviction, marks each live load whose physical address lies in
 that line, loads in L1 to L3 included. A probe that finds its line absent in a set that has lost a way to tag
-errors (see Memory errors) marks the same way, unless it waited for the release-ack of its line, because the lost
-way may have held that line. The mark is cleared when the load starts a new pass, with one exception.
-The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that pass can
+errors (see Memory errors) marks the loads of its line as well, unless it waited for the release-ack of its line,
+because the lost way may have held that line. The mark is cleared when the load starts a new pass, with one
+exception. The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that pass can
 return the corrected bytes of the first pass, which were read before the probe.
 
 When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
@@ -943,8 +943,9 @@ A lost set has two effects:
 The second rule applies to ``PRB_TO_S`` and ``PRB_TO_I`` alike when the set is marked at the time the probe looks
 up its line and finds no way holding it, which would otherwise answer ``had`` I. A probe that waited for the
 release-ack of its own line is excluded and answers ``PACK`` with ``had`` I as usual, because that line was released
-and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same answer. The answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero
-``data`` and ``ecc``. Like every probe of an absent line in a set that lost a way, it marks the loads of its line.
+and not lost. Any other absent line of the set can be the lost one, so every such probe gets the same answer. The
+answer is ``PACK_DATA`` with ``had`` I, beat 0 and then beat 1, each with ``corrupt`` set and zero ``data`` and
+``ecc``. Like every probe of an absent line in a set that lost a way, it marks the loads of its line.
 
 The L2 must act on this answer by its own directory entry for the port. When the entry names this port the owner
 (E or M), the L2 keeps the line poisoned, as for a corrupt release beat, so that every later grant of the line
