@@ -309,8 +309,8 @@ Two loads of one address must not see the stores of other harts out of order. Ev
 that line, loads in L1 to L3 included. A probe that finds its line absent in a set that has lost a way to tag
 errors (see Memory errors) marks the loads of its line as well, unless it waited for the release-ack of its line,
 because the lost way may have held that line. The mark is cleared when the load starts a new pass, with one
-exception. The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that pass can
-return the corrected bytes of the first pass, which were read before the probe.
+exception. The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that
+pass can return the corrected bytes of the first pass, which were read before the probe.
 
 When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
 marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a violator, and the oldest one is
@@ -1059,7 +1059,7 @@ they stand in the access phase. ``prdata_o`` is zero on an error response, on a 
 and unused bits read as zero. A record keeps its old contents after its valid bit is cleared, until the next event
 replaces it, and reads zero after ``presetn_i``. An event is logged three edges after it is sampled.
 
-Sources are 0 load data, 1 drain read, 2 probe or eviction read, 3 tag, as under Error events. ``err_irq_o`` is
+Sources are 0 load data, 1 drain or atomic read, 2 probe or eviction read, 3 tag, as under Error events. ``err_irq_o`` is
 high while ``STATUS.bit2`` and ``CTRL.bit0`` are set. An uncorrected event sets ``STATUS.bit2``, also when the
 record is already taken. Several events in one cycle are counted in full, each count growing by the number of its
 kind. When the record of a kind is free, it takes the event of that kind with the lowest source number, and pipe 0
