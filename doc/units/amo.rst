@@ -62,7 +62,8 @@ when a probe waits. The word is read on the drain read slot and written on the d
    * - ``DATA``
      - word out of the RAM, registered
    * - ``DECODE``
-     - SECDED decode, old value and uncorrectable flag registered
+     - SECDED decode, old value and uncorrectable flag registered. A word in error raises an error-log event
+       (source 1) on the drain's event port, which is free because the drain lane is idle.
    * - ``HELD``
      - old value to ``lcr_amo``, which registers the new word (AMO ALU, SC operand) or a skip. The new word is
        encoded and registered.
