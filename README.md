@@ -154,7 +154,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   operation context and issues one element field a cycle, and it reads and writes each register row before the
   next (DR-11 is not met). The 32-byte groups over four banks, the line-crossing window over both pipes and the
   second context are not built.
-- Correctable errors in words that vector accesses read are taken as hardware errors (cause 19).
+- Correctable errors in words that vector accesses read, and tag errors in the sets they read, are taken as
+  hardware errors (cause 19), although a scalar load corrects the first and repairs the second without a trap.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
