@@ -111,6 +111,7 @@ module lsu_l2
   int unsigned answers_overtaken;  // release taken ahead of an answer sent before it
   int unsigned probes_held_by_release;  // release taken ahead of an answer held for its ack
   int unsigned lost_set_answers;  // corrupt answers of a set that lost an M line
+  int unsigned lost_reacquires;  // acquires of a lost line from an owner entry, granted corrupt
   int unsigned probes_on_grant;
   int unsigned messages_dropped;
   longint unsigned link_up_edge;
@@ -370,12 +371,19 @@ module lsu_l2
         check(!acquire_open.exists(line), $sformatf("second acquire for line %h", line << 6));
         check(!release_open.exists(line), $sformatf(
               "acquire for line %h before its release-ack", line << 6));
+        // Only a line lost to tag errors is acquired again while this port still holds it.
         if (acquire.op == ACQ_S)
-          check(dir_state(line) == MESI_I, $sformatf(
+          check(dir_state(line) == MESI_I || lost_lines.exists(line), $sformatf(
                 "ACQ_S for line %h held in state %0d", line << 6, dir_state(line)));
         else
-          check(dir_state(line) inside {MESI_I, MESI_S}, $sformatf(
+          check(dir_state(line) inside {MESI_I, MESI_S} || (lost_lines.exists(line) &&
+                dir_state(line) inside {MESI_E, MESI_M}), $sformatf(
                 "ACQ_M for line %h held in state %0d", line << 6, dir_state(line)));
+        if (lost_lines.exists(line) && dir_state(line) inside {MESI_E, MESI_M}) begin
+          ue_lines[line] = 1;
+          lost_reacquires++;
+        end
+        lost_lines.delete(line);
         if (acquire.op == ACQ_M) begin
           response.op = GNT_M;
           other_sharer.delete(line);

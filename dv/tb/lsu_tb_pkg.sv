@@ -71,6 +71,7 @@ package lsu_tb_pkg;
   longint unsigned probe_lines[$];
   // Lines where a load may meet an uncorrectable error: 0 injected on a fill, 1 also corrupt in memory
   bit ue_lines[longint unsigned];
+  bit lost_lines[longint unsigned];  // lines a test lost to tag errors in all three copies
 
   // L2 DIRECTORY OF THIS PORT
   lcr_mesi_e dir[longint unsigned];

@@ -223,7 +223,8 @@ endtask
 // A dirty line is lost in all three tag copies, found first by a load of another line of its set or
 // by the probe itself. The probe for the lost line must not be answered as if the line were absent,
 // since the L2 would then give another hart its stale copy. It must be answered with PACK_DATA, had
-// I and two corrupt beats, so that the L2 keeps the line poisoned.
+// I and two corrupt beats, so that the L2 keeps the line poisoned. A lost line that a load of this
+// hart acquires again before any probe is granted corrupt and traps.
 task automatic test_lost_probe();
   map_sv39();
   commit_width_pct = 100;
@@ -266,6 +267,35 @@ task automatic test_lost_probe();
           "round %0d: the L2 does not keep the lost line %h poisoned", round, line << 6));
     ue_lines[line] = 1;  // its data is gone, so the final compare leaves it out
     // The set stays marked until an LSU reset.
+    pulse_lsu_reset(4);
+    wait_link_up();
+  end
+  // The lost line is acquired again by a load of its own before any probe. The L2 lists this port as
+  // owner, so it grants the line corrupt, and the load traps with hardware error.
+  begin
+    longint unsigned va;
+    longint unsigned line;
+    longint unsigned kept_va;
+    int way;
+    int unsigned reacquires_start = u_l2.lost_reacquires;
+    cached_line(1, va, way);
+    line = line_pa(va);
+    kept_va = fresh_in_set(set_of(line));
+    own_line(kept_va, 0);
+    for (int c = 0; c < TAG_COPIES; c++) flip_tag(c, line, way, TAG_W, TAG_W + 6);
+    lost_lines[line] = 1;
+    void'(pinned_load(kept_va + 8, 8, 1, 1));
+    wait_idle("a load of the set finds the lost way");
+    watching_loads = 1;
+    watched_fault_seen = 0;
+    void'(pinned_load(va + 24, 8, 0, 1));
+    wait_idle("a load of the lost line");
+    watching_loads = 0;
+    check(u_l2.lost_reacquires == reacquires_start + 1, $sformatf(
+          "the lost line %h was not acquired again from its owner entry", line << 6));
+    check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR,
+          "the load of the lost dirty line did not trap with hardware error");
+    ue_lines[line] = 1;
     pulse_lsu_reset(4);
     wait_link_up();
   end
