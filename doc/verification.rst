@@ -237,7 +237,9 @@ Decisions where the specification is silent
 - When a way is lost in all three tag copies, ``top_ecc`` removes the line from the L2 model's directory, and a
   dirty line's bytes leave the final memory compare. ``top_lost_probe`` keeps the line listed and probes it. The
   L2 model takes a ``PACK_DATA`` with ``had`` I and two corrupt beats as the answer of a lost set, poisons the
-  line when it lists this port as E or M, and otherwise ignores the data.
+  line when it lists this port as E or M, and otherwise ignores the data. It accepts an acquire of a line that it
+  lists this port as holding only for lines a test has lost, and poisons the line first when it lists the port as
+  owner.
 - For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
 
 Tests
@@ -448,8 +450,9 @@ Tests
    * - ``top_lost_probe``
      - R3-6. A dirty line is lost in all three tag copies, found by a load of another line of its set or by the
        probe itself. The probe of the lost line must be answered with ``PACK_DATA``, ``had`` I and two corrupt
-       beats of zero data, and the L2 model must then hold the line poisoned. An LSU reset clears the lost set
-       between the rounds.
+       beats of zero data, and the L2 model must then hold the line poisoned. Then a lost dirty line is loaded
+       again before any probe, and its acquire must be granted corrupt and the load must trap with hardware error.
+       An LSU reset clears the lost set between the rounds.
    * - ``top_vec_store_start``
      - R3-4. A store to a page out of the DTLB, or a page-crossing store whose high page is out of it, with walks
        of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the
