@@ -458,6 +458,12 @@ Tests
        of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the
        high page that the DTLB holds. The vector load must report after the store's ``st_done`` and return the
        store's bytes. Fails unless the vector load was issued 100 or more cycles before that ``st_done``.
+   * - ``top_drain_ecc``
+     - 32 rounds of a word with one flipped bit read by a load, which queues its scrub and fills the correction
+       buffer, while a full-word store of another line and a store to that word commit together 1 to 16 cycles
+       later, so that both drain slots can write in one cycle over a word whose scrub waits. Then 32 pairs of a
+       full word of one line and a partial word of another committing together, half of them with hits on the
+       other pipe. Values at commit, the word read back, final memory, and at least one correction replay.
    * - ``top_vec_flush_retry``
      - A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds while
        later accesses are in the lanes. The ROB flushes the load 0 to 11 cycles after its first access and

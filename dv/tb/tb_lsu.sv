@@ -1228,6 +1228,7 @@ module tb_lsu;
       "lost_probe": test_lost_probe();
       "vec_store_start": test_vec_store_start(24);
       "vec_flush_retry": test_vec_flush_retry(48);
+      "drain_ecc": test_drain_ecc(32);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -402,3 +402,53 @@ task automatic test_vec_flush_retry(int rounds);
   expect_reached("vector loads flushed after their first access", 0, flushed);
   drain_and_compare();
 endtask
+
+// DRAIN SLOTS AGAINST SCRUBS AND THE WORD WINDOW
+// A word with one flipped bit is read by a load, which queues its scrub and fills its pipe's
+// correction buffer. Stores to that word and to another line commit together 0 to 15 cycles later,
+// so that both drain slots can write in one cycle, one of them over the word whose scrub waits. The
+// scrub must never undo the store. Then pairs of a full word of one line and a partial word of another
+// commit together, with and without loads on the same RAMs, so that a read and a write are picked in
+// one cycle while older words leave the window. Values at commit and final memory.
+task automatic test_drain_ecc(int rounds);
+  int unsigned ecc_start = replay_count(RP_ECC);
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va;
+    longint unsigned other_va;
+    int way;
+    int word = round % 8;
+    int bytes = (round % 3 == 0) ? 8 : 1 << urange(0, 2);
+    int offset = bytes * urange(0, 8 / bytes - 1);
+    cached_line(round % 2, va, way);
+    other_va = fresh_line();
+    own_line(other_va, 1);
+    flip_word(pa_of(va) + 8 * word, way, urange(0, WORD_CW_W - 1));
+    void'(pinned_load(va + 8 * word, 8, round % 2, 1));
+    void'(store(other_va + 8 * ((word + 3) % 8), 8, {$urandom, $urandom}, 1 + round % 16, 0));
+    void'(store(va + 8 * word + offset, bytes, {$urandom, $urandom}, 1 + round % 16, 0));
+    void'(load(va + 8 * word, 8, 0, 30 + round % 8, 0));
+    wait_idle("stores over a word with a scrub queued");
+    void'(load(va + 8 * word, 8, 0, 1, 0));
+    void'(fence(4'b0011, 4'b0011));
+    wait_idle("reading the word back");
+  end
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned x = lines[urange(0, lines.size()-1)];
+    longint unsigned y = lines[urange(0, lines.size()-1)];
+    int bytes = 1 << urange(0, 2);
+    int word = urange(0, 7);
+    if (y == x) y = lines[(urange(0, lines.size()-1)+1)%lines.size()];
+    if (round % 2 == 1) busy_stream(round % 4 / 2, y, y + 8 * word, 12);
+    void'(store(x + 8 * urange(0, 7), 8, {$urandom, $urandom}, 1, 0));
+    void'(store(
+        y + 8 * word + bytes * urange(0, 8 / bytes - 1), bytes, {$urandom, $urandom}, 1, 0
+    ));
+    void'(load(y + 8 * word, 8, 0, 20, 0));
+    wait_idle("a full and a partial word of two lines");
+  end
+  expect_reached("correction replays of the word under the stores", ecc_start, replay_count(RP_ECC));
+  drain_and_compare();
+endtask
