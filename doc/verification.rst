@@ -237,7 +237,9 @@ Decisions where the specification is silent
 - When a way is lost in all three tag copies, ``top_ecc`` removes the line from the L2 model's directory, and a
   dirty line's bytes leave the final memory compare. ``top_lost_probe`` keeps the line listed and probes it. The
   L2 model takes a ``PACK_DATA`` with ``had`` I and two corrupt beats as the answer of a lost set, poisons the
-  line when it lists this port as E or M, and otherwise ignores the data.
+  line when it lists this port as E or M, and otherwise ignores the data. It accepts an acquire of a line that it
+  lists this port as holding only for lines a test has lost, and poisons the line first when it lists the port as
+  owner.
 - For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
 
 Tests
@@ -448,13 +450,20 @@ Tests
    * - ``top_lost_probe``
      - R3-6. A dirty line is lost in all three tag copies, found by a load of another line of its set or by the
        probe itself. The probe of the lost line must be answered with ``PACK_DATA``, ``had`` I and two corrupt
-       beats of zero data, and the L2 model must then hold the line poisoned. An LSU reset clears the lost set
-       between the rounds.
+       beats of zero data, and the L2 model must then hold the line poisoned. Then a lost dirty line is loaded
+       again before any probe, and its acquire must be granted corrupt and the load must trap with hardware error.
+       An LSU reset clears the lost set between the rounds.
    * - ``top_vec_store_start``
      - R3-4. A store to a page out of the DTLB, or a page-crossing store whose high page is out of it, with walks
        of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the
        high page that the DTLB holds. The vector load must report after the store's ``st_done`` and return the
        store's bytes. Fails unless the vector load was issued 100 or more cycles before that ``st_done``.
+   * - ``top_drain_ecc``
+     - 32 rounds of a word with one flipped bit read by a load, which queues its scrub and fills the correction
+       buffer, while a full-word store of another line and a store to that word commit together 1 to 16 cycles
+       later, so that both drain slots can write in one cycle over a word whose scrub waits. Then 32 pairs of a
+       full word of one line and a partial word of another committing together, half of them with hits on the
+       other pipe. Values at commit, the word read back, final memory, and at least one correction replay.
    * - ``top_vec_flush_retry``
      - A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds while
        later accesses are in the lanes. The ROB flushes the load 0 to 11 cycles after its first access and
@@ -724,6 +733,8 @@ Mutants
 per unit and about half in control logic, each with the test that must catch it. The atomics unit, built after
 that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_amo``, and the vector sequencer adds
 four (m35 to m38), which are not enabled in ``make mutants`` because m38 survives and is not proved equivalent.
+m35 to m37 are killed by ``top_vec_random``. m38 survives it and ``top_vec_flush_retry``, and eqy does not prove it,
+because the changed next-epoch logic is not equivalent on its own and the outcomes agree only over sequences.
 ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
 in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 

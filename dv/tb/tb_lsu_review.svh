@@ -223,7 +223,8 @@ endtask
 // A dirty line is lost in all three tag copies, found first by a load of another line of its set or
 // by the probe itself. The probe for the lost line must not be answered as if the line were absent,
 // since the L2 would then give another hart its stale copy. It must be answered with PACK_DATA, had
-// I and two corrupt beats, so that the L2 keeps the line poisoned.
+// I and two corrupt beats, so that the L2 keeps the line poisoned. A lost line that a load of this
+// hart acquires again before any probe is granted corrupt and traps.
 task automatic test_lost_probe();
   map_sv39();
   commit_width_pct = 100;
@@ -266,6 +267,35 @@ task automatic test_lost_probe();
           "round %0d: the L2 does not keep the lost line %h poisoned", round, line << 6));
     ue_lines[line] = 1;  // its data is gone, so the final compare leaves it out
     // The set stays marked until an LSU reset.
+    pulse_lsu_reset(4);
+    wait_link_up();
+  end
+  // The lost line is acquired again by a load of its own before any probe. The L2 lists this port as
+  // owner, so it grants the line corrupt, and the load traps with hardware error.
+  begin
+    longint unsigned va;
+    longint unsigned line;
+    longint unsigned kept_va;
+    int way;
+    int unsigned reacquires_start = u_l2.lost_reacquires;
+    cached_line(1, va, way);
+    line = line_pa(va);
+    kept_va = fresh_in_set(set_of(line));
+    own_line(kept_va, 0);
+    for (int c = 0; c < TAG_COPIES; c++) flip_tag(c, line, way, TAG_W, TAG_W + 6);
+    lost_lines[line] = 1;
+    void'(pinned_load(kept_va + 8, 8, 1, 1));
+    wait_idle("a load of the set finds the lost way");
+    watching_loads = 1;
+    watched_fault_seen = 0;
+    void'(pinned_load(va + 24, 8, 0, 1));
+    wait_idle("a load of the lost line");
+    watching_loads = 0;
+    check(u_l2.lost_reacquires == reacquires_start + 1, $sformatf(
+          "the lost line %h was not acquired again from its owner entry", line << 6));
+    check(watched_fault_seen && watched_fault.cause == CAUSE_HW_ERROR,
+          "the load of the lost dirty line did not trap with hardware error");
+    ue_lines[line] = 1;
     pulse_lsu_reset(4);
     wait_link_up();
   end
@@ -370,5 +400,55 @@ task automatic test_vec_flush_retry(int rounds);
     check(vload.committed, $sformatf("round %0d: %s did not commit", round, vload.vtext()));
   end
   expect_reached("vector loads flushed after their first access", 0, flushed);
+  drain_and_compare();
+endtask
+
+// DRAIN SLOTS AGAINST SCRUBS AND THE WORD WINDOW
+// A word with one flipped bit is read by a load, which queues its scrub and fills its pipe's
+// correction buffer. Stores to that word and to another line commit together 0 to 15 cycles later,
+// so that both drain slots can write in one cycle, one of them over the word whose scrub waits. The
+// scrub must never undo the store. Then pairs of a full word of one line and a partial word of another
+// commit together, with and without loads on the same RAMs, so that a read and a write are picked in
+// one cycle while older words leave the window. Values at commit and final memory.
+task automatic test_drain_ecc(int rounds);
+  int unsigned ecc_start = replay_count(RP_ECC);
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va;
+    longint unsigned other_va;
+    int way;
+    int word = round % 8;
+    int bytes = (round % 3 == 0) ? 8 : 1 << urange(0, 2);
+    int offset = bytes * urange(0, 8 / bytes - 1);
+    cached_line(round % 2, va, way);
+    other_va = fresh_line();
+    own_line(other_va, 1);
+    flip_word(pa_of(va) + 8 * word, way, urange(0, WORD_CW_W - 1));
+    void'(pinned_load(va + 8 * word, 8, round % 2, 1));
+    void'(store(other_va + 8 * ((word + 3) % 8), 8, {$urandom, $urandom}, 1 + round % 16, 0));
+    void'(store(va + 8 * word + offset, bytes, {$urandom, $urandom}, 1 + round % 16, 0));
+    void'(load(va + 8 * word, 8, 0, 30 + round % 8, 0));
+    wait_idle("stores over a word with a scrub queued");
+    void'(load(va + 8 * word, 8, 0, 1, 0));
+    void'(fence(4'b0011, 4'b0011));
+    wait_idle("reading the word back");
+  end
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned x = lines[urange(0, lines.size()-1)];
+    longint unsigned y = lines[urange(0, lines.size()-1)];
+    int bytes = 1 << urange(0, 2);
+    int word = urange(0, 7);
+    if (y == x) y = lines[(urange(0, lines.size()-1)+1)%lines.size()];
+    if (round % 2 == 1) busy_stream(round % 4 / 2, y, y + 8 * word, 12);
+    void'(store(x + 8 * urange(0, 7), 8, {$urandom, $urandom}, 1, 0));
+    void'(store(
+        y + 8 * word + bytes * urange(0, 8 / bytes - 1), bytes, {$urandom, $urandom}, 1, 0
+    ));
+    void'(load(y + 8 * word, 8, 0, 20, 0));
+    wait_idle("a full and a partial word of two lines");
+  end
+  expect_reached("correction replays of the word under the stores", ecc_start, replay_count(RP_ECC));
   drain_and_compare();
 endtask
