@@ -766,8 +766,9 @@ Not yet covered
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
-  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. A
-  probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
-  ``top_lost_probe`` sends it for a dirty line only, so the load-load mark of a probe that finds its line absent
-  in a set that lost a way is not checked, and the L2 model refuses an acquire of a line it lists as held.
+  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes.
+  ``top_drain_ecc`` sweeps stores against a queued scrub, but the ports do not show whether the scrub was still
+  queued when the store was written. ``top_ecc`` sends no probe of a line lost in all three tag copies, because it
+  takes the line out of the L2 model's directory. ``top_lost_probe`` sends it for a dirty line only, so the
+  load-load mark of a probe that finds its line absent in a set that lost a way is not checked.
 - R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.
