@@ -237,7 +237,8 @@ Decisions where the specification is silent
 - When a way is lost in all three tag copies, ``top_ecc`` removes the line from the L2 model's directory, and a
   dirty line's bytes leave the final memory compare. ``top_lost_probe`` keeps the line listed and probes it. The
   L2 model takes a ``PACK_DATA`` with ``had`` I and two corrupt beats as the answer of a lost set, poisons the
-  line when it lists this port as E or M, and otherwise ignores the data. It accepts an acquire of a line that it
+  line when it lists this port as E or M, and otherwise ignores the data. For a clean line that a test has lost
+  it also takes ``PACK`` with ``had`` I. It accepts an acquire of a line that it
   lists this port as holding only for lines a test has lost, and poisons the line first when it lists the port as
   owner.
 - For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
@@ -453,6 +454,12 @@ Tests
        beats of zero data, and the L2 model must then hold the line poisoned. Then a lost dirty line is loaded
        again before any probe, and its acquire must be granted corrupt and the load must trap with hardware error.
        An LSU reset clears the lost set between the rounds.
+   * - ``top_lost_mark``
+     - 12 rounds of a pair of loads of a shared word whose younger load reads a clean line first. Its way is then
+       lost in all three tag copies through a load of another line of the set, and another hart probes the now
+       absent line and writes the word. The older load misses later. The probe must mark the younger load, which
+       the load-load invariant checks, and the test fails unless some pair was reordered. The L2 model takes the
+       answer ``had`` I for such a line.
    * - ``top_vec_store_start``
      - R3-4. A store to a page out of the DTLB, or a page-crossing store whose high page is out of it, with walks
        of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the
@@ -769,6 +776,6 @@ Not yet covered
   scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes.
   ``top_drain_ecc`` sweeps stores against a queued scrub, but the ports do not show whether the scrub was still
   queued when the store was written. ``top_ecc`` sends no probe of a line lost in all three tag copies, because it
-  takes the line out of the L2 model's directory. ``top_lost_probe`` sends it for a dirty line only, so the
-  load-load mark of a probe that finds its line absent in a set that lost a way is not checked.
+  takes the line out of the L2 model's directory. ``top_lost_probe`` and ``top_lost_mark`` send it, for a dirty
+  and for a clean line.
 - R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.

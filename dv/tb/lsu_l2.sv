@@ -245,6 +245,8 @@ module lsu_l2
     // A set that lost an M line answers a probe of an absent line with had I and two corrupt beats.
     bit lost_answer = with_data && first.had == MESI_I && first.corrupt && second.corrupt;
     bit owner = state inside {MESI_E, MESI_M} && !raced;
+    // A clean line that a test lost to tag errors is answered as absent, which the L2 must accept.
+    bit lost_clean = lost_lines.exists(line) && !with_data && first.had == MESI_I;
     if (raced && first.had == MESI_I) probes_held_by_release++;
     else if (raced) answers_overtaken++;
     // A release that overtook this answer already set the entry to I, so the answer only
@@ -252,10 +254,10 @@ module lsu_l2
     if (raced) state = MESI_M;
     case (state)
       MESI_S:
-      check(first.had == MESI_S || lost_answer, $sformatf(
+      check(first.had == MESI_S || lost_answer || lost_clean, $sformatf(
             "probe answer for line %h had %0d, directory S", line << 6, first.had));
       MESI_E:
-      check(first.had inside {MESI_E, MESI_M} || lost_answer, $sformatf(
+      check(first.had inside {MESI_E, MESI_M} || lost_answer || lost_clean, $sformatf(
             "probe answer for line %h had %0d, directory E", line << 6, first.had));
       MESI_M:
       check(raced || first.had == MESI_M || lost_answer, $sformatf(
@@ -280,7 +282,8 @@ module lsu_l2
       take_beat(line, 0, first.data, first.ecc, first.corrupt, "probe data");
       take_beat(line, 1, second.data, second.ecc, second.corrupt, "probe data");
     end
-    if (request.op == PRB_TO_I || state == MESI_I || raced) dir.delete(line);
+    lost_lines.delete(line);
+    if (request.op == PRB_TO_I || state == MESI_I || raced || lost_clean) dir.delete(line);
     else dir[line] = MESI_S;
     line_left_edge[line] = cycle;
     probe_sent.delete(line);
@@ -376,8 +379,8 @@ module lsu_l2
           check(dir_state(line) == MESI_I || lost_lines.exists(line), $sformatf(
                 "ACQ_S for line %h held in state %0d", line << 6, dir_state(line)));
         else
-          check(dir_state(line) inside {MESI_I, MESI_S} || (lost_lines.exists(line) &&
-                dir_state(line) inside {MESI_E, MESI_M}), $sformatf(
+          check(dir_state(line) inside {MESI_I, MESI_S} || (lost_lines.exists(line) && dir_state(
+                line) inside {MESI_E, MESI_M}), $sformatf(
                 "ACQ_M for line %h held in state %0d", line << 6, dir_state(line)));
         if (lost_lines.exists(line) && dir_state(line) inside {MESI_E, MESI_M}) begin
           ue_lines[line] = 1;

@@ -1229,6 +1229,7 @@ module tb_lsu;
       "vec_store_start": test_vec_store_start(24);
       "vec_flush_retry": test_vec_flush_retry(48);
       "drain_ecc": test_drain_ecc(32);
+      "lost_mark": test_lost_mark(12);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

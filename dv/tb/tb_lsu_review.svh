@@ -449,6 +449,63 @@ task automatic test_drain_ecc(int rounds);
     void'(load(y + 8 * word, 8, 0, 20, 0));
     wait_idle("a full and a partial word of two lines");
   end
-  expect_reached("correction replays of the word under the stores", ecc_start, replay_count(RP_ECC));
+  expect_reached("correction replays of the word under the stores", ecc_start, replay_count(RP_ECC
+                 ));
+  drain_and_compare();
+endtask
+
+// MARK OF A PROBE OF A LOST LINE
+// The younger of two loads of a shared word reads it from a clean line, whose way is then lost in all
+// three tag copies through a load of another line of the set. Another hart probes the line, which is
+// absent now, and writes the word, and the older load misses and reads the new value. The probe must
+// still mark the younger load, since the lost way held its line, so that the load is refetched.
+task automatic test_lost_mark(int rounds);
+  ref_op older_loads[$];
+  ref_op younger_loads[$];
+  int exposed;
+  map_sv39();
+  share_lines(12);
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va = shared_word_va(round % 12);
+    longint unsigned pa = pa_of(va);
+    longint unsigned line = pa >> 6;
+    longint unsigned other_va = fresh_in_set(set_of(line));
+    int way;
+    ref_op older_load;
+    ref_op younger_load;
+    void'(load(va - 8, 8, 0, 0, 0));
+    void'(load(other_va, 8, 0, 0, 0));
+    wait_idle("bringing the line and another line of its set in");
+    check(dir_state(line) inside {MESI_E, MESI_S}, $sformatf(
+          "line %h is not held clean before the loss", line << 6));
+    find_way(line, way);
+    older_load   = load(va, 8, 0, 120);
+    younger_load = pinned_load(va, 8, round % 2, 1);
+    older_loads.push_back(older_load);
+    younger_loads.push_back(younger_load);
+    fork
+      begin
+        while (!first_wb.exists(younger_load.seq)) @(posedge clk);
+        for (int c = 0; c < TAG_COPIES; c++) flip_tag(c, line, way, TAG_W + 1, TAG_W + 4);
+        lost_lines[line] = 1;
+        void'(pinned_load(other_va + 8, 8, round % 2, 1));
+        repeat (20) @(posedge clk);
+        probe_queue.push_back('{line, PRB_TO_I, 0});
+        other_word_write(pa);
+      end
+      wait_idle("a probe of a line lost after a load read it");
+    join
+    lost_lines.delete(line);
+    // The set keeps its mark of a lost way until an LSU reset.
+    pulse_lsu_reset(4);
+    wait_link_up();
+  end
+  exposed = count_exposed(older_loads, younger_loads);
+  $display("lost mark: %0d of %0d pairs read across the write, %0d ordering replays", exposed,
+           rounds, u_rob.ordreps);
+  expect_reached("load pairs reordered across the probe of a lost line", 0, exposed);
   drain_and_compare();
 endtask
