@@ -682,6 +682,11 @@ does not know (floating-point, vector and atomic accesses among them). The strea
    * - ``end``
      - End of the stream.
 
+A new program is a file ``dv/tests/cases/spike_NAME.S`` with a ``main`` label and a line in ``dv/tests.list``
+that names ``+stream=build/spike/spike_NAME.stream``. Vector and atomic programs need new records in the
+conversion and in ``tb_lsu_spike.svh``, and where the log does not show a state (``vstart``, a trimmed ``vl``) the
+handler must copy it into a register that the log shows.
+
 Where Spike and the specification differ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
