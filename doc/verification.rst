@@ -637,6 +637,9 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - About 2,000 loads of every size and sign, stores and fences drawn by the assembler from a fixed sequence,
        within 2 KiB on either side of a page boundary, first in M-mode and then in S-mode with the two pages on
        frames apart, so that ops alias, forward and cross lines and the page often.
+   * - ``spike_dense``
+     - The same kind of traffic, about 2,500 ops within 128 bytes on either side of the page boundary, in M-mode,
+       in S-mode with SUM on user pages and in U-mode, so nearly every op overlaps an older one in flight.
    * - ``spike_random_init``
      - The ``spike_random`` stream from a random start state (``+random_init``).
    * - ``spike_sv39_2``
