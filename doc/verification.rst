@@ -640,6 +640,10 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
    * - ``spike_dense``
      - The same kind of traffic, about 2,500 ops within 128 bytes on either side of the page boundary, in M-mode,
        in S-mode with SUM on user pages and in U-mode, so nearly every op overlaps an older one in flight.
+   * - ``spike_dense_fault``
+     - ``spike_dense`` with the page above the boundary read-only in S-mode and a supervisor page in U-mode, so
+       about 700 stores and loads trap there, also as the high half of crossing loads, among the forwarding
+       traffic. A store that would cross into that page becomes a load (see below).
    * - ``spike_random_init``
      - The ``spike_random`` stream from a random start state (``+random_init``).
    * - ``spike_sv39_2``
@@ -695,11 +699,14 @@ handler must copy it into a register that the log shows.
 Where Spike and the specification differ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both of these are legal RISC-V behavior, and the programs keep clear of the first.
+All of these are legal RISC-V behavior, and the programs keep clear of the first two.
 
 - A misaligned access that crosses a line inside one page is checked by Spike against PMP as one access, while
   the LSU checks each line half on its own bytes. An access whose halves lie in two PMP regions faults on Spike and
   completes on the LSU.
+- Spike writes the first page of a page-crossing store whose second page faults, while the LSU writes neither half
+  of a faulting store. The conversion rejects a log where such a store changes a byte of its first page, so a
+  program may only let it write back the bytes that are already there.
 - Spike performs misaligned accesses only with Zicclsm in its ISA string. Without it, it raises address-misaligned
   where the LSU splits the access.
 

@@ -204,6 +204,19 @@ def decode(insn):
     return None
 
 
+def check_partial_store(hart, fields, data, tval, where):
+    """Spike writes the first page of a page-crossing store whose second page faults, and the LSU
+    writes nothing, so a program may only do this where the first page already holds those bytes."""
+    va = (hart.regs[fields["rs1"]] + fields["imm"]) & MASK64
+    first_bytes = 4096 - va % 4096
+    if first_bytes >= fields["size"] or tval == va:
+        return
+    for byte in range(first_bytes):
+        if hart.memory.get(hart.translate(va + byte), 0) != data >> (8 * byte) & 0xff:
+            raise StreamError(f"{where}: the store at {va:#x} faults in its second page after Spike "
+                              "wrote new bytes into its first page, which the LSU never does")
+
+
 def parse_writes(text, where):
     """Register, CSR and memory fields of a commit line."""
     tokens = text.split()
@@ -315,6 +328,7 @@ def convert(elf_path, log_path):
                 data = 0
                 if fields["kind"] == "store":
                     data = hart.regs[fields["rs2"]] & ((1 << (8 * fields["size"])) - 1)
+                    check_partial_store(hart, fields, data, tval, where)
                 emit_op(fields, pc, data, cause, tval, where)
                 hart.trap()
                 continue

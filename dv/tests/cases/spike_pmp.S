@@ -108,7 +108,9 @@ main:
   ld a1, 0(a0)
   sd a1, 8(a0)
   lw a2, 12(a0)
+  // The store writes back what it read, because Spike writes its first page before the fault.
   li a0, LOCKED_PA - 4
+  ld a1, 0(a0)
   sd a1, 0(a0)
   pass
 

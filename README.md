@@ -181,8 +181,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   as the interface specification says for whole loads. The specification does not yet say which holds for split
   loads.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
-  but completes on the LSU, which checks each half on its own bytes as the specification says. The Spike programs
-  keep clear of it.
+  but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
+  the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
+  programs keep clear of both, and the stream conversion rejects a log with the second.
 - The top-level Verilator model takes over 30 minutes to build on 8 cores: about 12 minutes in Verilator and the
   rest in one generated C++ file of 82 MB, into which Verilator inlines every test task of the testbench. The last
   full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
