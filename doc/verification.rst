@@ -644,6 +644,10 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - ``spike_dense`` with the page above the boundary read-only in S-mode and a supervisor page in U-mode, so
        about 700 stores and loads trap there, also as the high half of crossing loads, among the forwarding
        traffic. A store that would cross into that page becomes a load (see below).
+   * - ``spike_remap``, ``spike_remap_2``
+     - S-mode PTE stores that move four pages among eight frames, some read-only or with A clear, each followed
+       by SFENCE.VMA by address, by ASID, by both or for all, in 60 rounds of 12 random loads and stores over the
+       four pages. Two pages can share a frame. ``spike_remap_2`` runs it on another seed.
    * - ``spike_random_init``
      - The ``spike_random`` stream from a random start state (``+random_init``).
    * - ``spike_sv39_2``

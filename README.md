@@ -180,6 +180,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   before that load writes back, and the ROB model accepts a load-load report only with the older load's writeback,
   as the interface specification says for whole loads. The specification does not yet say which holds for split
   loads.
+- `spike_remap_2` fails: the ROB model explains an ordering replay by the VA lines of the two ops, or by their PA
+  lines under the translation of the moment, but the LSU may still use a translation from before the next
+  SFENCE.VMA when the program has just remapped a page, so the model rejects a report that can be right.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
