@@ -644,6 +644,10 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - ``spike_dense`` with the page above the boundary read-only in S-mode and a supervisor page in U-mode, so
        about 700 stores and loads trap there, also as the high half of crossing loads, among the forwarding
        traffic. A store that would cross into that page becomes a load (see below).
+   * - ``spike_offsets``, ``spike_offsets_2``
+     - Loads of 2, 4 and 8 bytes at every byte offset of a line and of the last line before a page boundary, then
+       stores at every offset, each followed by a load of its bytes and of the doublewords under it, in M-mode and
+       in S-mode with the two pages on frames apart. ``spike_offsets_2`` runs it on another seed.
    * - ``spike_remap``, ``spike_remap_2``
      - S-mode PTE stores that move four pages among eight frames, some read-only or with A clear, each followed
        by SFENCE.VMA by address, by ASID, by both or for all, in 60 rounds of 12 random loads and stores over the

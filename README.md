@@ -176,7 +176,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Line and branch coverage, formal proofs and layout are not yet run.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
-- `spike_ldst` fails: the LSU reports a load-load violation when the first half of an older split load completes,
+- `spike_ldst` and `spike_offsets_2` fail: the LSU reports a load-load violation when the first half of an older split load completes,
   before that load writes back, and the ROB model accepts a load-load report only with the older load's writeback,
   as the interface specification says for whole loads. The specification does not yet say which holds for split
   loads.
