@@ -644,6 +644,23 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - About 2,000 loads of every size and sign, stores and fences drawn by the assembler from a fixed sequence,
        within 2 KiB on either side of a page boundary, first in M-mode and then in S-mode with the two pages on
        frames apart, so that ops alias, forward and cross lines and the page often.
+   * - ``spike_dense``
+     - The same kind of traffic, about 2,500 ops within 128 bytes on either side of the page boundary, in M-mode,
+       in S-mode with SUM on user pages and in U-mode, so nearly every op overlaps an older one in flight.
+   * - ``spike_dense_fault``
+     - ``spike_dense`` with the page above the boundary read-only in S-mode and a supervisor page in U-mode, so
+       about 700 stores and loads trap there, also as the high half of crossing loads, among the forwarding
+       traffic. A store that would cross into that page becomes a load (see below).
+   * - ``spike_offsets``, ``spike_offsets_2``
+     - Loads of 2, 4 and 8 bytes at every byte offset of a line and of the last line before a page boundary, then
+       stores at every offset, each followed by a load of its bytes and of the doublewords under it, in M-mode and
+       in S-mode with the two pages on frames apart. ``spike_offsets_2`` runs it on another seed.
+   * - ``spike_remap``, ``spike_remap_2``
+     - S-mode PTE stores that move four pages among eight frames, some read-only or with A clear, each followed
+       by SFENCE.VMA by address, by ASID, by both or for all, in 60 rounds of 12 random loads and stores over the
+       four pages. Two pages can share a frame. ``spike_remap_2`` runs it on another seed.
+   * - ``spike_random_init``
+     - The ``spike_random`` stream from a random start state (``+random_init``).
    * - ``spike_sv39_2``
      - The ``spike_sv39`` stream on another seed, whose wrong paths meet a store to the same line through another
        VA.
@@ -689,14 +706,22 @@ does not know (floating-point, vector and atomic accesses among them). The strea
    * - ``end``
      - End of the stream.
 
+A new program is a file ``dv/tests/cases/spike_NAME.S`` with a ``main`` label and a line in ``dv/tests.list``
+that names ``+stream=build/spike/spike_NAME.stream``. Vector and atomic programs need new records in the
+conversion and in ``tb_lsu_spike.svh``, and where the log does not show a state (``vstart``, a trimmed ``vl``) the
+handler must copy it into a register that the log shows.
+
 Where Spike and the specification differ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both of these are legal RISC-V behavior, and the programs keep clear of the first.
+All of these are legal RISC-V behavior, and the programs keep clear of the first two.
 
 - A misaligned access that crosses a line inside one page is checked by Spike against PMP as one access, while
   the LSU checks each line half on its own bytes. An access whose halves lie in two PMP regions faults on Spike and
   completes on the LSU.
+- Spike writes the first page of a page-crossing store whose second page faults, while the LSU writes neither half
+  of a faulting store. The conversion rejects a log where such a store changes a byte of its first page, so a
+  program may only let it write back the bytes that are already there.
 - Spike performs misaligned accesses only with Zicclsm in its ISA string. Without it, it raises address-misaligned
   where the LSU splits the access.
 

@@ -176,13 +176,17 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Line and branch coverage, formal proofs and layout are not yet run.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
-- `spike_ldst` fails: the LSU reports a load-load violation when the first half of an older split load completes,
+- `spike_ldst` and `spike_offsets_2` fail: the LSU reports a load-load violation when the first half of an older split load completes,
   before that load writes back, and the ROB model accepts a load-load report only with the older load's writeback,
   as the interface specification says for whole loads. The specification does not yet say which holds for split
   loads.
+- `spike_remap_2` fails: the ROB model explains an ordering replay by the VA lines of the two ops, or by their PA
+  lines under the translation of the moment, but the LSU may still use a translation from before the next
+  SFENCE.VMA when the program has just remapped a page, so the model rejects a report that can be right.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
-  but completes on the LSU, which checks each half on its own bytes as the specification says. The Spike programs
-  keep clear of it.
+  but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
+  the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
+  programs keep clear of both, and the stream conversion rejects a log with the second.
 - The top-level Verilator model takes over 30 minutes to build on 8 cores: about 12 minutes in Verilator and the
   rest in one generated C++ file of 82 MB, into which Verilator inlines every test task of the testbench. The last
   full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
