@@ -43,6 +43,7 @@ module lcr_amo
     input  logic                           line_mark_valid_i,
     input  logic         [LINE_ADDR_W-1:0] line_mark_i,
 
+
     // COMPLETION AND FAULT
     output logic         op_done_valid_o,
     output lcr_op_done_t op_done_o,
@@ -74,10 +75,16 @@ module lcr_amo
   // Result registers
   xword_t result_q;
   logic fault_q;
-  logic computed_q;
+  logic computed_q;  // first ALU cycle done, the new word follows from flops
   logic skip_q;
-  xword_t new_q;
   logic ue_q;
+
+  // First ALU cycle
+  xword_t old_ext_q;  // old value extended as the compare and the min and max see it
+  xword_t src_ext_q;
+  xword_t sum_q;
+  logic less_signed_q;
+  logic less_unsigned_q;
 
   // Reservation
   logic res_valid_q;
@@ -165,40 +172,45 @@ module lcr_amo
   end
 
   // AMO ALU
-  // Words are extended both ways so that one 64-bit add and compare serve both widths.
+  // The ALU takes two cycles. The first extends both operands, adds and compares into flops, and the
+  // second picks the result and merges it into the old word, which the cache port holds, ahead of the
+  // port's own encode. So the hold keeps its length. Words are sign-extended so that one 64-bit add
+  // and signed compare serve both widths.
   xword_t old_sel;
-  xword_t src_sel;
   xword_t old_signed;
   xword_t src_signed;
-  xword_t old_unsigned;
-  xword_t src_unsigned;
-  xword_t alu;
-  xword_t merged;
   logic   less_signed;
   logic   less_unsigned;
 
   always_comb begin
     old_sel = (word_q && pa_q[2]) ? {32'b0, dc_old_data_i[63:32]} : dc_old_data_i;
-    src_sel = src_q;
     old_signed = word_q ? {{32{old_sel[31]}}, old_sel[31:0]} : old_sel;
-    src_signed = word_q ? {{32{src_sel[31]}}, src_sel[31:0]} : src_sel;
-    old_unsigned = word_q ? {32'b0, old_sel[31:0]} : old_sel;
-    src_unsigned = word_q ? {32'b0, src_sel[31:0]} : src_sel;
+    src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
     less_signed = $signed(old_signed) < $signed(src_signed);
-    less_unsigned = old_unsigned < src_unsigned;
+    less_unsigned = word_q ? old_sel[31:0] < src_q[31:0] : old_sel < src_q;
+  end
+
+  xword_t old_zero;
+  xword_t src_zero;
+  xword_t alu;
+  xword_t merged;
+
+  always_comb begin
+    old_zero = word_q ? {32'b0, old_ext_q[31:0]} : old_ext_q;
+    src_zero = word_q ? {32'b0, src_ext_q[31:0]} : src_ext_q;
     case (amo_q)
-      AMO_ADD:  alu = old_signed + src_signed;
-      AMO_XOR:  alu = old_signed ^ src_signed;
-      AMO_AND:  alu = old_signed & src_signed;
-      AMO_OR:   alu = old_signed | src_signed;
-      AMO_MIN:  alu = less_signed ? old_signed : src_signed;
-      AMO_MAX:  alu = less_signed ? src_signed : old_signed;
-      AMO_MINU: alu = less_unsigned ? old_unsigned : src_unsigned;
-      AMO_MAXU: alu = less_unsigned ? src_unsigned : old_unsigned;
-      default:  alu = src_signed;  // swap
+      AMO_ADD:  alu = sum_q;
+      AMO_XOR:  alu = old_ext_q ^ src_ext_q;
+      AMO_AND:  alu = old_ext_q & src_ext_q;
+      AMO_OR:   alu = old_ext_q | src_ext_q;
+      AMO_MIN:  alu = less_signed_q ? old_ext_q : src_ext_q;
+      AMO_MAX:  alu = less_signed_q ? src_ext_q : old_ext_q;
+      AMO_MINU: alu = less_unsigned_q ? old_zero : src_zero;
+      AMO_MAXU: alu = less_unsigned_q ? src_zero : old_zero;
+      default:  alu = src_ext_q;  // swap
     endcase
     if (op_q == OP_SC) begin
-      alu = src_signed;
+      alu = src_ext_q;
     end
     merged = alu;
     if (word_q) begin
@@ -206,7 +218,10 @@ module lcr_amo
     end
   end
 
-  // The new word and the result are registered before the write goes out.
+  logic first_alu_cycle;
+
+  assign first_alu_cycle = state_q == SEQ_CACHE && dc_old_valid_i && !computed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       computed_q <= 1'b0;
@@ -218,8 +233,17 @@ module lcr_amo
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == SEQ_CACHE && dc_old_valid_i && !computed_q) begin
-      new_q  <= merged;
+    if (first_alu_cycle) begin
+      old_ext_q       <= old_signed;
+      src_ext_q       <= src_signed;
+      sum_q           <= old_signed + src_signed;
+      less_signed_q   <= less_signed;
+      less_unsigned_q <= less_unsigned;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_alu_cycle) begin
       ue_q   <= dc_old_ue_i;
       skip_q <= dc_old_ue_i || op_q == OP_LR || (op_q == OP_SC && !res_match);
       if (op_q == OP_SC) begin
@@ -242,7 +266,7 @@ module lcr_amo
   assign dc_req_o.sc = op_q == OP_SC;
   assign dc_new_valid_o = state_q == SEQ_CACHE && computed_q;
   assign dc_new_skip_o = skip_q;
-  assign dc_new_data_o = new_q;
+  assign dc_new_data_o = merged;
 
   // RESERVATION
   // Every granted SC clears it, an LR that read cleanly sets it, and probes and evictions of the line
@@ -323,6 +347,7 @@ module lcr_amo
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
+  `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
   `LCR_COVER(c_sc_success, finish && op_q == OP_SC && !skip_q)
   `LCR_COVER(c_sc_fail_at_grant, granted && op_q == OP_SC && !res_match)
   `LCR_COVER(c_sc_lost, finish && dc_lost_i)

@@ -64,8 +64,9 @@ when a probe waits. The word is read on the drain read slot and written on the d
    * - ``DECODE``
      - SECDED decode, old value and uncorrectable flag registered
    * - ``HELD``
-     - old value to ``lcr_amo``, which registers the new word (AMO ALU, SC operand) or a skip. The new word is
-       encoded and registered.
+     - old value to ``lcr_amo``, two cycles. In the first the unit registers the extended operands, their sum and
+       both compares, and a skip. In the second it picks the result (AMO ALU, SC operand) and merges it into the
+       old word, and the port encodes it and registers it.
    * - ``WRITE``
      - write request on the drain write slot until granted. The pin drops with the grant.
 
