@@ -157,9 +157,10 @@ issues.
        and the LR reads the new value. The LR never passes L3, so the load-load check never runs for it, and the
        ``lw`` commits the older value.
      - data corruption
-     - Not fixed. The LR's read should run the load-load check of its line, and the vector start rule should wait
-       for an older LR.
-     - ``top_lr_load_order``, which fails
+     - The LR's read runs the load-load check of its line in the next cycle, and the oldest marked younger load of
+       the line that has taken its data is reported before the LR's ``op_done``. A vector load starts only once no
+       older LR is left uncommitted.
+     - ``top_lr_load_order``
    * - R3-2
      - A younger load reads an uncorrectable word before an older store that covers its bytes writes its address.
        The load faults, is not counted as a violator because it faulted, and traps although its bytes come from
@@ -208,12 +209,12 @@ issues.
      - The atomics section now points to the ordering rule.
      - ``top_amo_sc_ordrep``, ``top_order_random`` (loads issue ahead of older SC and AMO addresses)
 
-The review also left five questions that the documents do not settle. They are open:
+The review also left five questions that the documents did not settle. The one on ``lr.aq`` is answered in the
+atomics section of the interface specification: ``aq`` holds younger loads for an LR as for the other atomics, and
+an LR without ``aq`` holds none. The other four are open:
 
 - whether the high half of a split store can wait for its own CSB entry when the low half filled the last free one;
 - when a split store raises its SQ-leave wake, since a load waiting on the high half could miss a wake sent at the
   low half's move;
 - what a grant and a flush of the same operation in one cycle do;
-- whether ``lr.aq`` holds younger loads, since the atomics section says both that ``aq`` holds them and that an LR
-  never does;
 - whether a probe can pass in the cycle between the end of the LR hold and the start of the next atomic's pin.

@@ -262,7 +262,7 @@ ignored, as are reports in cycles t and t+1 of a flush in cycle t that kills the
 
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
 than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
-completion of one half of an older split load.
+completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``.
 
 Store-load order
 ~~~~~~~~~~~~~~~~
@@ -320,6 +320,12 @@ without need. A marked load that waits for a replay is not a violator, because i
 Either half of a split load takes part with its own line. A half completes when it has taken its data without a
 fault, so a younger load of that half's line can be reported before the split load writes back. A load with a
 poisoned base has no address and takes no part in either check.
+
+An LR counts as an older load of its line. It reads its word at the ROB head after its non-speculative grant, and in
+the cycle after that read every live load that a probe or eviction marked before then, and that lies in the LR's
+line and has completed or is in flight in a pipe, is a violator. The oldest one is reported in that cycle, which
+comes before the LR's ``op_done``. The line is held from the LR's tag check to the end of its hold, so no probe of it
+falls between the read and the check. An LR that reads an uncorrectable word checks nothing, because it traps.
 
 Vector stores
 ~~~~~~~~~~~~~
@@ -622,7 +628,7 @@ When vector operations run
 A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
 its ``op_done``, every older load has written back, every older store, SC and AMO has its whole address written
 (both halves of a line-crossing store, or a low half that faulted), which is seen at the ports as its ``st_done`` or
-its fault, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
+its fault, no older LR is left uncommitted, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
 no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no
@@ -777,11 +783,13 @@ every SC clears the reservation. A flush that kills the atomic before the grant 
 and leaves no state, since nothing was sent to the cache. Once granted it always finishes and reports.
 
 ``aq`` holds every younger load until the atomic's ``op_done``, as a fence with successor R does, so such a load
-writes back only after that report. A load with a poisoned base reads no memory and writes back at once, also
-behind a fence or an ``aq`` atomic. Without ``aq`` younger loads run as usual, except that a load overlapping the
-bytes of an older SC or AMO whose address is known is not forwarded from it and waits until the atomic has left the
-SQ after its commit. LR never holds a load. SC and AMO addresses take part in the store-load check of the
-ordering replay as store addresses do. Younger stores commit after the atomic and so reach memory after it.
+writes back only after that report. This applies to ``lr.aq`` as to ``sc.aq`` and the AMOs. A load with a poisoned
+base reads no memory and writes back at once, also behind a fence or an ``aq`` atomic. Without ``aq`` younger loads
+run as usual, except that a load overlapping the bytes of an older SC or AMO whose address is known is not forwarded
+from it and waits until the atomic has left the SQ after its commit. An LR without ``aq`` holds no load, and its
+read takes part in the load-load check of the ordering replay instead. SC and AMO addresses take part in the
+store-load check of the ordering replay as store addresses do. Younger stores commit after the atomic and so reach
+memory after it.
 
 Cache access and holds
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1152,7 +1160,7 @@ Where requests meet
    * - a store address and a younger load in L1 or earlier
      - the load sees the store in its SQ search
    * - a probe or eviction and a younger load of its line that has taken its data, then an older load of the line
-       completes
+       completes or an older LR of the line reads its word
      - the younger load is reported on ``ordrep``
    * - two ordering violations in one cycle
      - the oldest violator is reported

@@ -43,6 +43,10 @@ module lcr_amo
     input  logic                           line_mark_valid_i,
     input  logic         [LINE_ADDR_W-1:0] line_mark_i,
 
+    // LOAD-LOAD CHECK OF AN LR READ
+    output logic                       lr_check_valid_o,
+    output logic     [LINE_ADDR_W-1:0] lr_check_line_o,
+    output rob_idx_t                   lr_check_rob_idx_o,
 
     // COMPLETION AND FAULT
     output logic         op_done_valid_o,
@@ -268,6 +272,23 @@ module lcr_amo
   assign dc_new_skip_o = skip_q;
   assign dc_new_data_o = merged;
 
+  // LR LOAD-LOAD CHECK
+  // Raised the cycle after an LR has read a clean word. Its line is held until the LR ends, so no
+  // probe of it comes between the read and the check.
+  logic lr_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_check_q <= 1'b0;
+    end else begin
+      lr_check_q <= first_alu_cycle && op_q == OP_LR && !dc_old_ue_i;
+    end
+  end
+
+  assign lr_check_valid_o   = lr_check_q;
+  assign lr_check_line_o    = pa_q[PA_W-1:LINE_OFF_W];
+  assign lr_check_rob_idx_o = rob_q;
+
   // RESERVATION
   // Every granted SC clears it, an LR that read cleanly sets it, and probes and evictions of the line
   // clear it through their marks.
@@ -348,6 +369,7 @@ module lcr_amo
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
   `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
+  `LCR_ASSERT(a_lr_check_in_cache, lr_check_valid_o |-> state_q == SEQ_CACHE && op_q == OP_LR)
   `LCR_COVER(c_sc_success, finish && op_q == OP_SC && !skip_q)
   `LCR_COVER(c_sc_fail_at_grant, granted && op_q == OP_SC && !res_match)
   `LCR_COVER(c_sc_lost, finish && dc_lost_i)

@@ -375,6 +375,9 @@ module lcr_lsu
   logic dc_retry;
   logic line_mark_valid;
   logic [LINE_ADDR_W-1:0] line_mark;
+  logic lr_check_valid;
+  logic [LINE_ADDR_W-1:0] lr_check_line;
+  rob_idx_t lr_check_rob_idx;
 
   // Atomic nets
   logic atomic_valid;
@@ -513,6 +516,9 @@ module lcr_lsu
       .l2_lq_idx_i        (ld_l2_lq_idx),
       .ord_st_search_i    (st_ord_search),
       .ord_vec_search_i   ('0),
+      .lr_check_valid_i   (lr_check_valid),
+      .lr_check_line_i    (lr_check_line),
+      .lr_check_rob_idx_i (lr_check_rob_idx),
       .ordrep_valid_o     (ordrep_valid_o),
       .ordrep_rob_idx_o   (ordrep_rob_idx_o),
       .wake_i             (wake),
@@ -1043,6 +1049,9 @@ module lcr_lsu
       .dc_lost_i          (amo_lost),
       .line_mark_valid_i  (line_mark_valid),
       .line_mark_i        (line_mark),
+      .lr_check_valid_o   (lr_check_valid),
+      .lr_check_line_o    (lr_check_line),
+      .lr_check_rob_idx_o (lr_check_rob_idx),
       .op_done_valid_o    (amo_op_done_valid),
       .op_done_o          (amo_op_done),
       .fault_valid_o      (amo_fault_valid),
@@ -1143,6 +1152,15 @@ module lcr_lsu
   `LCR_ASSERT(a_one_op_done, $onehot0({sq_op_done_valid, amo_op_done_valid, vec_op_done_valid}))
   `LCR_ASSERT(a_one_nonspec_req, $onehot0({io_nonspec_req, amo_nonspec_req, vec_nonspec_req}))
   `LCR_ASSERT(a_one_csb_writer, !(sq_csb_wr_valid && vec_csb_wr_valid))
+  // The load-load check looks the completing load up while it is in L2.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3_after_l2
+    `LCR_ASSERT(a_l3_after_l2,
+                ld_result[pipe].valid |-> $past(
+                    ld_l2_valid[pipe]
+                ) && ld_result[pipe].lq_idx == $past(
+                    ld_l2_lq_idx[pipe]
+                ))
+  end
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_assert_vec
     `LCR_ASSERT(a_vec_tag_alone, !(vec_tag_req[pipe].valid && pipe_tag_req[pipe].valid))
     `LCR_ASSERT(a_vec_tlb_alone, !(vec_tlb_req[pipe].valid && pipe_tlb_req[pipe].valid))

@@ -35,6 +35,11 @@ module lcr_ord
     // STORE LINES
     input lcr_ord_search_t [SEARCHES-1:0] search_i,
 
+    // LR READ, from flops
+    input logic                       lr_check_valid_i,
+    input logic     [LINE_ADDR_W-1:0] lr_check_line_i,
+    input rob_idx_t                   lr_check_rob_idx_i,
+
     // REPORT
     output logic     ordrep_valid_o,
     output rob_idx_t ordrep_rob_idx_o
@@ -43,11 +48,13 @@ module lcr_ord
   `include "lcr_assert.svh"
 
   localparam int unsigned WORDS = LINE_BYTES / 8;
-  localparam int unsigned POS_W = LQ_IDX_W;
-  localparam int unsigned CANDIDATES = LD_PIPES + 1;
+  localparam int unsigned KEY_W = LQ_IDX_W + 1;  // {below the head, index}, lower is older
+  localparam int unsigned LR_CAND = LD_PIPES + 1;
+  localparam int unsigned CANDIDATES = LD_PIPES + 2;  // store-load, load-load per pipe, LR
 
-  // Oldest set entry, counted from the head: the lowest at or above the head, else the lowest.
-  function automatic logic [LQ_IDX_W:0] oldest(logic [LQ_DEPTH-1:0] hits, lq_idx_t head);
+  // Oldest set entry, counted from the head: the lowest at or above the head, else the lowest. The
+  // result is {found, at or above the head, index}.
+  function automatic logic [LQ_IDX_W+1:0] oldest(logic [LQ_DEPTH-1:0] hits, lq_idx_t head);
     logic found_upper;
     logic found_any;
     lq_idx_t upper;
@@ -66,7 +73,7 @@ module lcr_ord
         end
       end
     end
-    return {found_any, found_upper ? upper : lowest};
+    return {found_any, found_upper, found_upper ? upper : lowest};
   endfunction
 
   // Distance back from a load's SQ tail, 1 for the youngest older store
@@ -105,7 +112,7 @@ module lcr_ord
         in_l2[l2_lq_idx_i[p]] = 1'b1;
       end
     end
-    may_have_data = valid_i & pa_valid_i & ((done_i & ~faulted_i) | inflight_i);
+    may_have_data   = valid_i & pa_valid_i & ((done_i & ~faulted_i) | inflight_i);
     // A load that faulted on a word an older store now turns out to cover must not trap on it, so faulted
     // loads are checked too. A refetch of a real fault faults again.
     store_candidate = valid_i & pa_valid_i & (done_i | inflight_i);
@@ -175,85 +182,158 @@ module lcr_ord
     end
   end
 
-  // LOAD-LOAD
-  // The low half of a split load counts as a completion of its own line.
-  // A load completing in L3 finds the younger marked loads of its line that have taken data. The
-  // search runs on registered state, and only the completion gates its result.
-  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
-  logic [LD_PIPES-1:0] older_translated;  // a load with a poisoned base completes with no address
+  // LOAD-LOAD, L2
+  // The older load's line and ROB index are looked up while it is in L2, so that the search in L3
+  // starts from flops. Its PA was written at the end of L1 and does not change before L3.
+  logic [LD_PIPES-1:0] older_seen_q;  // load in L2 last cycle
+  logic [LD_PIPES-1:0] older_translated_q;  // a load with a poisoned base completes with no address
+  lq_idx_t [LD_PIPES-1:0] older_idx_q;
+  rob_idx_t [LD_PIPES-1:0] older_rob_q;
+  logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_seen_q <= '0;
+    end else begin
+      older_seen_q <= l2_valid_i;
+    end
+  end
+
+  logic [LD_PIPES-1:0] older_translated;
+  rob_idx_t [LD_PIPES-1:0] older_rob;
+  logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      lq_idx_t older_idx;
-      rob_idx_t older_age;
-      logic [LINE_ADDR_W-1:0] older_line;
-      older_idx = ld_result_i[p].lq_idx;
-      older_age = '0;
-      older_line = '0;
       older_translated[p] = 1'b0;
+      older_rob[p] = '0;
+      older_line[p] = '0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (older_idx == lq_idx_t'(i)) begin
-          older_age = rob_age[i];
-          older_line = pa_i[i][PA_W-1:LINE_OFF_W];
+        if (l2_lq_idx_i[p] == lq_idx_t'(i)) begin
           older_translated[p] = pa_valid_i[i];
+          older_rob[p] = rob_idx_i[i];
+          older_line[p] = pa_i[i][PA_W-1:LINE_OFF_W];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    older_idx_q        <= l2_lq_idx_i;
+    older_translated_q <= older_translated;
+    older_rob_q        <= older_rob;
+    older_line_q       <= older_line;
+  end
+
+  // LOAD-LOAD, L3
+  // A load completing in L3 finds the younger marked loads of its line that have taken data. The
+  // low half of a split load counts as a completion of its own line. Only the late outcome gates the
+  // search result.
+  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      rob_idx_t older_age;
+      older_age = older_rob_q[p] - rob_head_i;
       for (int i = 0; i < LQ_DEPTH; i++) begin
         load_violator[p][i] = mark_i[i] && may_have_data[i] &&
-            pa_i[i][PA_W-1:LINE_OFF_W] == older_line && rob_age[i] > older_age;
+            pa_i[i][PA_W-1:LINE_OFF_W] == older_line_q[p] && rob_age[i] > older_age;
       end
+    end
+  end
+
+  // LR READ
+  // An LR reads at the ROB head, so it counts as an older load of its line for every marked load.
+  logic [LQ_DEPTH-1:0] lr_violator;
+  rob_idx_t lr_age;
+
+  always_comb begin
+    lr_age = lr_check_rob_idx_i - rob_head_i;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      lr_violator[i] = mark_i[i] && may_have_data[i] &&
+          pa_i[i][PA_W-1:LINE_OFF_W] == lr_check_line_i && rob_age[i] > lr_age;
     end
   end
 
   // OLDEST VIOLATOR
+  // Each candidate's age key and ROB index are found before its valid, which comes late from L3.
+  logic [CANDIDATES-1:0] candidate_found;
+  logic [CANDIDATES-1:0] candidate_upper;
   logic [CANDIDATES-1:0] candidate_valid;
   lq_idx_t [CANDIDATES-1:0] candidate_idx;
-  logic [CANDIDATES-1:0][POS_W-1:0] candidate_pos;
+  logic [CANDIDATES-1:0][KEY_W-1:0] candidate_key;
+  rob_idx_t [CANDIDATES-1:0] candidate_rob;
 
   always_comb begin
-    {candidate_valid[0], candidate_idx[0]} = oldest(store_violator, head_i);
+    {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, head_i);
     for (int p = 0; p < LD_PIPES; p++) begin
-      logic found;
-      {found, candidate_idx[p+1]} = oldest(load_violator[p], head_i);
-      candidate_valid[p+1] = found && older_translated[p] && ld_result_i[p].valid &&
-          (ld_result_i[p].outcome == LD_DONE ||
-           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
+      {candidate_found[p+1], candidate_upper[p+1], candidate_idx[p+1]} =
+          oldest(load_violator[p], head_i);
     end
+    {candidate_found[LR_CAND], candidate_upper[LR_CAND], candidate_idx[LR_CAND]} =
+        oldest(lr_violator, head_i);
     for (int c = 0; c < CANDIDATES; c++) begin
-      candidate_pos[c] = (candidate_idx[c] >= head_i) ? POS_W'(candidate_idx[c] - head_i) :
-          POS_W'(LQ_DEPTH) - POS_W'(head_i - candidate_idx[c]);
+      candidate_key[c] = {!candidate_upper[c], candidate_idx[c]};
+      candidate_rob[c] = '0;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (candidate_idx[c] == lq_idx_t'(i)) begin
+          candidate_rob[c] = rob_idx_i[i];
+        end
+      end
     end
   end
 
+  always_comb begin
+    candidate_valid[0] = candidate_found[0];
+    for (int p = 0; p < LD_PIPES; p++) begin
+      candidate_valid[p+1] = candidate_found[p+1] && older_seen_q[p] && older_translated_q[p] &&
+          ld_result_i[p].valid && ld_result_i[p].lq_idx == older_idx_q[p] &&
+          (ld_result_i[p].outcome == LD_DONE ||
+           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
+    end
+    candidate_valid[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
+  end
+
+  // Candidate c goes ahead of d when it is older, or the same entry with the lower number.
+  logic [CANDIDATES-1:0][CANDIDATES-1:0] ahead;
+  logic [CANDIDATES-1:0] wins;
   lq_idx_t report_idx;
 
   always_comb begin
-    logic [POS_W-1:0] best_pos;
-    ordrep_valid_o = 1'b0;
-    report_idx = '0;
-    best_pos = '0;
     for (int c = 0; c < CANDIDATES; c++) begin
-      if (candidate_valid[c] && (!ordrep_valid_o || candidate_pos[c] < best_pos)) begin
-        ordrep_valid_o = 1'b1;
-        report_idx = candidate_idx[c];
-        best_pos = candidate_pos[c];
+      for (int d = 0; d < CANDIDATES; d++) begin
+        ahead[c][d] = c < d ? candidate_key[c] <= candidate_key[d] : candidate_key[c] < candidate_key[d];
       end
     end
+    for (int c = 0; c < CANDIDATES; c++) begin
+      wins[c] = candidate_valid[c];
+      for (int d = 0; d < CANDIDATES; d++) begin
+        if (d != c && candidate_valid[d] && !ahead[c][d]) begin
+          wins[c] = 1'b0;
+        end
+      end
+    end
+    ordrep_valid_o = |candidate_valid;
     ordrep_rob_idx_o = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (report_idx == lq_idx_t'(i)) begin
-        ordrep_rob_idx_o = rob_idx_i[i];
+    report_idx = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (wins[c]) begin
+        ordrep_rob_idx_o = ordrep_rob_idx_o | candidate_rob[c];
+        report_idx = report_idx | candidate_idx[c];
       end
     end
   end
 
   // ASSERTIONS
   `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
+  `LCR_ASSERT_ONEHOT0(one_winner, wins)
+  `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |wins)
   `LCR_ASSERT(head_in_range, head_i < LQ_IDX_W'(LQ_DEPTH))
   `LCR_COVER(store_load_violation, candidate_valid[0])
-  `LCR_COVER(load_load_violation, |candidate_valid[CANDIDATES-1:1])
+  `LCR_COVER(load_load_violation, |candidate_valid[LD_PIPES:1])
+  `LCR_COVER(lr_violation, candidate_valid[LR_CAND])
   `LCR_COVER(two_searches, &search_valid_q)
-  `LCR_COVER(violations_meet, candidate_valid[0] && |candidate_valid[CANDIDATES-1:1])
+  `LCR_COVER(violations_meet, candidate_valid[0] && |candidate_valid[LD_PIPES:1])
   `LCR_COVER(violator_from_l2, |(store_violator & in_l2_q))
   `LCR_COVER(faulted_violator, |(store_violator & faulted_i))
   `LCR_COVER(forward_from_younger_store,

@@ -164,12 +164,14 @@ module lcr_vseq
   // OLDER STORE ADDRESSES AND LOADS
   logic [SQ_DEPTH-1:0] sq_needs_q;
   logic [SQ_DEPTH-1:0] sq_known_q;
+  logic [SQ_DEPTH-1:0] sq_lr_q;  // an LR reads at the ROB head, so younger vector loads wait for it
   logic [LQ_DEPTH-1:0] lq_vec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_needs_q <= '0;
       sq_known_q <= '0;
+      sq_lr_q    <= '0;
       lq_vec_q   <= '0;
     end else begin
       if (sq_addr_wr_valid_i) begin
@@ -181,6 +183,7 @@ module lcr_vseq
             lq_vec_q[slot_lq_idx[k]] <= disp_i[k].op == OP_VLOAD;
           end else begin
             sq_needs_q[slot_sq_idx[k]] <= disp_i[k].op inside {OP_STORE, OP_LR, OP_SC, OP_AMO};
+            sq_lr_q[slot_sq_idx[k]]    <= disp_i[k].op == OP_LR;
             sq_known_q[slot_sq_idx[k]] <= 1'b0;
           end
         end
@@ -232,7 +235,7 @@ module lcr_vseq
   end
 
   assign load_ok = lq_head_valid_i && (lq_older & ~lq_entry_done_i & ~lq_vec_q) == '0 &&
-      (sq_older & sq_needs_q & ~sq_known_q) == '0 && !(fence_block_valid_i &&
+      (sq_older & sq_needs_q & ~sq_known_q) == '0 && (sq_older & sq_lr_q) == '0 && !(fence_block_valid_i &&
       rob_q[head_q] != fence_block_rob_i && rob_at_or_younger(
       rob_q[head_q], fence_block_rob_i, rob_head_i
   ));

@@ -78,6 +78,9 @@ write goes out only if the reservation is still valid and matches.
 Reservation
 -----------
 
+In the cycle after an LR has read a clean word, the unit raises ``lr_check_valid_o`` with the LR's line and ROB
+index, and the LQ runs the load-load check of that line (``units/lq.rst``).
+
 The reservation is a valid bit, the line address, the offset and the size. Line marks from the cache (probes that
 downgrade or remove a line, and evictions) clear it when their line matches. A granted SC clears it in its last
 cycle, as does an SC whose check finds the line gone. The LR hold is a counter that the cache port reads as a pin.

@@ -188,13 +188,19 @@ Ordering checks
   forwarding store lies further back from the load's SQ tail than the checked store. Loads that were in L3 at t
   have written their result at the end of t, so the registered queue state gives their outcome and source.
 
-The load-load check runs in L3 of the older load. Its line and ROB age are read from the queue by the L3 result's
-index, which is registered, and every marked entry of that line that is younger and done or in flight hits. Only
-the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split load's low half) gates the found flag.
+The load-load check runs in L3 of the older load. Its line, ROB index and translated bit are read from the queue
+while it is in L2, by the L2 index of its pipe, and registered. In L3 every marked entry of that line that is
+younger and done or in flight hits. Only the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split
+load's low half) gates the found flag, together with a check that the L3 result carries the index seen in L2.
 
-Each of the three hit vectors (store-load, load-load per pipe) goes through an oldest-first search from the LQ
-head, and the oldest of the three candidates by LQ position is reported. The flush is kept out of the select. A
-violator killed in the cycle of its report is reported anyway, which the ROB ignores.
+An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
+has read a clean word, with its line and ROB index, and every marked entry of that line that is younger than the LR
+and done or in flight hits.
+
+Each of the four hit vectors (store-load, load-load per pipe, LR) goes through an oldest-first search from the LQ
+head. Each candidate's LQ position and ROB index are found before its valid, which comes late from L3, and the
+oldest valid candidate by LQ position is reported. The flush is kept out of the select. A violator killed in the
+cycle of its report is reported anyway, which the ROB ignores.
 
 Commit and flush
 ~~~~~~~~~~~~~~~~
@@ -324,6 +330,9 @@ Ports of lcr_lq
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
      - store lines to check (``lcr_ord_search_t``), from S2 and from vector store groups
+   * - ``lr_check_valid_i``, ``lr_check_line_i``, ``lr_check_rob_idx_i``
+     - in
+     - an LR has read its line, from flops
    * - ``ordrep_valid_o``, ``ordrep_rob_idx_o``
      - out
      - oldest violator of this cycle

@@ -47,10 +47,12 @@ Only the oldest slot runs. A load starts when all of the following hold:
   since they ran first);
 - every SQ entry from the oldest uncommitted one up to its SQ tail either has its address or carries none (fences,
   vector stores);
+- no SQ entry in that range is an LR;
 - no older fence holds younger loads, which the SQ's fence block tells.
 
-We keep our own bit per SQ entry for "needs an address" (store, LR, SC, AMO), set at dispatch, and for "address
-written", set by the store-address pipe's S2 write. Both are flops, so the start check is a range mask and an AND
+We keep our own bit per SQ entry for "needs an address" (store, LR, SC, AMO) and for "is an LR", set at dispatch,
+and for "address written", set by the store-address pipe's S2 write. An LR reads only at the ROB head, so the
+vector load waits until it has committed rather than read a line that the LR then sees changed. Both are flops, so the start check is a range mask and an AND
 over 48 and 72 bits.
 
 A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative

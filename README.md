@@ -142,11 +142,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- An LR does not run the load-load check, so a younger load of its address that took its data before a probe can
-  commit a value older than the one the LR read (design review R3-1), and `top_lr_load_order` fails. A vector load
-  does not wait for an older LR either.
-- Five questions of the last design review are open (split store entry and wake, a grant and a flush of one
-  operation in one cycle, `lr.aq`, the cycle between the LR hold and the next atomic's pin). They are listed in
+- Four questions of the last design review are open (split store entry and wake, a grant and a flush of one
+  operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
