@@ -44,9 +44,8 @@ module lcr_amo
     input  logic         [LINE_ADDR_W-1:0] line_mark_i,
 
     // LOAD-LOAD CHECK OF AN LR READ
-    output logic                       lr_check_valid_o,
-    output logic     [LINE_ADDR_W-1:0] lr_check_line_o,
-    output rob_idx_t                   lr_check_rob_idx_o,
+    output logic                   lr_check_valid_o,
+    output logic [LINE_ADDR_W-1:0] lr_check_line_o,
 
     // COMPLETION AND FAULT
     output logic         op_done_valid_o,
@@ -285,9 +284,8 @@ module lcr_amo
     end
   end
 
-  assign lr_check_valid_o   = lr_check_q;
-  assign lr_check_line_o    = pa_q[PA_W-1:LINE_OFF_W];
-  assign lr_check_rob_idx_o = rob_q;
+  assign lr_check_valid_o = lr_check_q;
+  assign lr_check_line_o  = pa_q[PA_W-1:LINE_OFF_W];
 
   // RESERVATION
   // Every granted SC clears it, an LR that read cleanly sets it, and probes and evictions of the line
@@ -321,15 +319,27 @@ module lcr_amo
 
   // FAULT RECORD
   // Kept until a flush removes the atomic, so the head report stays up while the ROB traps.
+  logic fault_start;
+
+  assign fault_start = state_d == SEQ_FAULT && state_q != SEQ_FAULT;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_rec_q <= 1'b0;
-      fault_rob_q <= '0;
-    end else if (state_d == SEQ_FAULT && state_q != SEQ_FAULT) begin
+    end else if (fault_start) begin
       fault_rec_q <= 1'b1;
-      fault_rob_q <= state_q == SEQ_IDLE ? atomic_rob_idx_i : rob_q;
     end else if (flush_valid_i && rob_at_or_younger(fault_rob_q, flush_rob_idx_i, rob_head_i)) begin
       fault_rec_q <= 1'b0;
+    end
+  end
+
+  // The ROB index follows the sequence while no record is kept, so the late start of a fault does not
+  // enable eight flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_rob_q <= '0;
+    end else if (!fault_rec_q) begin
+      fault_rob_q <= state_q == SEQ_IDLE ? atomic_rob_idx_i : rob_q;
     end
   end
 
@@ -368,8 +378,10 @@ module lcr_amo
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
+  `LCR_ASSERT(a_one_fault_record, fault_start |-> !fault_rec_q)
   `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
-  `LCR_ASSERT(a_lr_check_in_cache, lr_check_valid_o |-> state_q == SEQ_CACHE && op_q == OP_LR)
+  `LCR_ASSERT(a_lr_check_at_head,
+              lr_check_valid_o |-> state_q == SEQ_CACHE && op_q == OP_LR && rob_q == rob_head_i)
   `LCR_COVER(c_sc_success, finish && op_q == OP_SC && !skip_q)
   `LCR_COVER(c_sc_fail_at_grant, granted && op_q == OP_SC && !res_match)
   `LCR_COVER(c_sc_lost, finish && dc_lost_i)

@@ -88,7 +88,8 @@ module lcr_dc_amo
     AMO_DATA   = 4'd5,
     AMO_DECODE = 4'd6,
     AMO_HELD   = 4'd7,
-    AMO_WRITE  = 4'd8
+    AMO_WRITE  = 4'd8,
+    AMO_LOST   = 4'd9
   } amo_state_e;
 
   amo_state_e state_q, state_d;
@@ -157,8 +158,7 @@ module lcr_dc_amo
           if (result_hit_i) begin
             state_d = AMO_READ;
           end else if (op_q.sc) begin
-            state_d = AMO_IDLE;
-            finish  = 1'b1;
+            state_d = AMO_LOST;
           end else begin
             state_d = AMO_PARK;
           end
@@ -193,6 +193,10 @@ module lcr_dc_amo
           state_d = AMO_IDLE;
           finish  = 1'b1;
         end
+      end
+      AMO_LOST: begin
+        state_d = AMO_IDLE;
+        finish  = 1'b1;
       end
       default: state_d = AMO_IDLE;
     endcase
@@ -233,7 +237,7 @@ module lcr_dc_amo
   end
 
   assign done_o = finish;
-  assign lost_o = finish && state_q == AMO_RESULT;
+  assign lost_o = state_q == AMO_LOST;
 
   // READ AND DECODE
   // The RAM word is registered in DATA and decoded in DECODE, so the old value reaches the ALU from flops.

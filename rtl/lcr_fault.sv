@@ -87,6 +87,29 @@ module lcr_fault
     end
   end
 
+  // Allocations clear their records one cycle late, which keeps dispatch off the record flops. No
+  // write can reach an entry in that cycle, because an operation issues two cycles after dispatch
+  // at the earliest.
+  logic    [DISPATCH_W-1:0] lq_alloc_valid_q;
+  lq_idx_t [DISPATCH_W-1:0] lq_alloc_idx_q;
+  logic    [DISPATCH_W-1:0] sq_alloc_valid_q;
+  sq_idx_t [DISPATCH_W-1:0] sq_alloc_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_alloc_valid_q <= '0;
+      sq_alloc_valid_q <= '0;
+    end else begin
+      lq_alloc_valid_q <= lq_alloc_valid_i;
+      sq_alloc_valid_q <= sq_alloc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lq_alloc_idx_q <= lq_alloc_idx_i;
+    sq_alloc_idx_q <= sq_alloc_idx_i;
+  end
+
   // Allocation and flush clear after the writes, so a write in the flush cycle to a killed entry
   // is lost.
   always_comb begin
@@ -112,11 +135,11 @@ module lcr_fault
 
     // allocation
     for (int k = 0; k < DISPATCH_W; k++) begin
-      if (lq_alloc_valid_i[k]) begin
-        lq_cause_d[lq_alloc_idx_i[k]] = CAUSE_NONE;
+      if (lq_alloc_valid_q[k]) begin
+        lq_cause_d[lq_alloc_idx_q[k]] = CAUSE_NONE;
       end
-      if (sq_alloc_valid_i[k]) begin
-        sq_cause_d[sq_alloc_idx_i[k]] = CAUSE_NONE;
+      if (sq_alloc_valid_q[k]) begin
+        sq_cause_d[sq_alloc_idx_q[k]] = CAUSE_NONE;
       end
     end
 
@@ -236,6 +259,9 @@ module lcr_fault
       `LCR_ASSERT(
           load_write_not_allocated,
           !(ld_fault_write[p] && lq_alloc_valid_i[k]) || ld_result_i[p].lq_idx != lq_alloc_idx_i[k])
+      `LCR_ASSERT(
+          load_write_not_clearing,
+          !(ld_fault_write[p] && lq_alloc_valid_q[k]) || ld_result_i[p].lq_idx != lq_alloc_idx_q[k])
     end
     `LCR_COVER(load_fault_killed, ld_fault_write[p] && lq_kill_i[ld_result_i[p].lq_idx])
   end
@@ -244,6 +270,9 @@ module lcr_fault
     `LCR_ASSERT(
         store_write_not_allocated,
         !(st_fault_valid_i && sq_alloc_valid_i[k]) || st_fault_sq_idx_i != sq_alloc_idx_i[k])
+    `LCR_ASSERT(
+        store_write_not_clearing,
+        !(st_fault_valid_i && sq_alloc_valid_q[k]) || st_fault_sq_idx_i != sq_alloc_idx_q[k])
   end
 
   `LCR_ASSERT(

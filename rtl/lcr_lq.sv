@@ -52,11 +52,10 @@ module lcr_lq
     // ORDERING CHECKS
     input  logic            [   LD_PIPES-1:0] l2_valid_i,
     input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
-    input  lcr_ord_search_t                   ord_st_search_i,     // store-address pipe, S2
-    input  lcr_ord_search_t                   ord_vec_search_i,    // vector store groups
-    input  logic                              lr_check_valid_i,    // LR read its word, from flops
+    input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
+    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store groups
+    input  logic                              lr_check_valid_i,  // LR read its word, from flops
     input  logic            [LINE_ADDR_W-1:0] lr_check_line_i,
-    input  rob_idx_t                          lr_check_rob_idx_i,
     output logic                              ordrep_valid_o,
     output rob_idx_t                          ordrep_rob_idx_o,
 
@@ -661,31 +660,30 @@ module lcr_lq
 
   // ORDERING CHECKS
   lcr_ord u_ord (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .head_i            (head_q),
-      .rob_head_i        (rob_head_i),
-      .valid_i           (valid_q),
-      .pa_valid_i        (pa_valid_q),
-      .done_i            (done_q),
-      .faulted_i         (faulted_q),
-      .inflight_i        (inflight_q),
-      .mark_i            (mark_q),
-      .src_i             (src_q),
-      .pa_i              (pa_q),
-      .size_i            (size_q),
-      .rob_idx_i         (rob_idx_q),
-      .sq_tail_i         (sq_tail_q),
-      .fwd_idx_i         (fwd_idx_q),
-      .l2_valid_i        (l2_valid_i),
-      .l2_lq_idx_i       (l2_lq_idx_i),
-      .ld_result_i       (ld_result_i),
-      .search_i          ({ord_vec_search_i, ord_st_search_i}),
-      .lr_check_valid_i  (lr_check_valid_i),
-      .lr_check_line_i   (lr_check_line_i),
-      .lr_check_rob_idx_i(lr_check_rob_idx_i),
-      .ordrep_valid_o    (ordrep_valid_o),
-      .ordrep_rob_idx_o  (ordrep_rob_idx_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_i          (head_q),
+      .rob_head_i      (rob_head_i),
+      .valid_i         (valid_q),
+      .pa_valid_i      (pa_valid_q),
+      .done_i          (done_q),
+      .faulted_i       (faulted_q),
+      .inflight_i      (inflight_q),
+      .mark_i          (mark_q),
+      .src_i           (src_q),
+      .pa_i            (pa_q),
+      .size_i          (size_q),
+      .rob_idx_i       (rob_idx_q),
+      .sq_tail_i       (sq_tail_q),
+      .fwd_idx_i       (fwd_idx_q),
+      .l2_valid_i      (l2_valid_i),
+      .l2_lq_idx_i     (l2_lq_idx_i),
+      .ld_result_i     (ld_result_i),
+      .search_i        ({ord_vec_search_i, ord_st_search_i}),
+      .lr_check_valid_i(lr_check_valid_i),
+      .lr_check_line_i (lr_check_line_i),
+      .ordrep_valid_o  (ordrep_valid_o),
+      .ordrep_rob_idx_o(ordrep_rob_idx_o)
   );
 
   // OUTPUTS

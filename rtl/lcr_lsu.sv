@@ -377,7 +377,6 @@ module lcr_lsu
   logic [LINE_ADDR_W-1:0] line_mark;
   logic lr_check_valid;
   logic [LINE_ADDR_W-1:0] lr_check_line;
-  rob_idx_t lr_check_rob_idx;
 
   // Atomic nets
   logic atomic_valid;
@@ -518,7 +517,6 @@ module lcr_lsu
       .ord_vec_search_i   ('0),
       .lr_check_valid_i   (lr_check_valid),
       .lr_check_line_i    (lr_check_line),
-      .lr_check_rob_idx_i (lr_check_rob_idx),
       .ordrep_valid_o     (ordrep_valid_o),
       .ordrep_rob_idx_o   (ordrep_rob_idx_o),
       .wake_i             (wake),
@@ -1051,7 +1049,6 @@ module lcr_lsu
       .line_mark_i        (line_mark),
       .lr_check_valid_o   (lr_check_valid),
       .lr_check_line_o    (lr_check_line),
-      .lr_check_rob_idx_o (lr_check_rob_idx),
       .op_done_valid_o    (amo_op_done_valid),
       .op_done_o          (amo_op_done),
       .fault_valid_o      (amo_fault_valid),

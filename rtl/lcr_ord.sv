@@ -36,9 +36,8 @@ module lcr_ord
     input lcr_ord_search_t [SEARCHES-1:0] search_i,
 
     // LR READ, from flops
-    input logic                       lr_check_valid_i,
-    input logic     [LINE_ADDR_W-1:0] lr_check_line_i,
-    input rob_idx_t                   lr_check_rob_idx_i,
+    input logic                   lr_check_valid_i,
+    input logic [LINE_ADDR_W-1:0] lr_check_line_i,
 
     // REPORT
     output logic     ordrep_valid_o,
@@ -49,30 +48,51 @@ module lcr_ord
 
   localparam int unsigned WORDS = LINE_BYTES / 8;
   localparam int unsigned KEY_W = LQ_IDX_W + 1;  // {below the head, index}, lower is older
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned GROUPS = LQ_DEPTH / GROUP_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
   localparam int unsigned LR_CAND = LD_PIPES + 1;
   localparam int unsigned CANDIDATES = LD_PIPES + 2;  // store-load, load-load per pipe, LR
 
+  // Lowest set bit as {found, index}. Each group of eight and then the group are picked one-hot, with
+  // every choice made from an OR of the bits below it, so no step waits for the previous one.
+  function automatic logic [LQ_IDX_W:0] first_set(logic [LQ_DEPTH-1:0] bits);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_first;
+    logic [LQ_IDX_W-1:0] idx;
+    logic below;
+    idx = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |bits[g*GROUP_W+:GROUP_W];
+      group_first[g] = '0;
+      below = 1'b0;
+      for (int b = 0; b < GROUP_W; b++) begin
+        if (bits[g*GROUP_W+b] && !below) begin
+          group_first[g] = group_first[g] | GROUP_IDX_W'(b);
+        end
+        below = below | bits[g*GROUP_W+b];
+      end
+    end
+    below = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_any[g] && !below) begin
+        idx = idx | (LQ_IDX_W'(g * GROUP_W) | LQ_IDX_W'(group_first[g]));
+      end
+      below = below | group_any[g];
+    end
+    return {|group_any, idx};
+  endfunction
+
   // Oldest set entry, counted from the head: the lowest at or above the head, else the lowest. The
   // result is {found, at or above the head, index}.
-  function automatic logic [LQ_IDX_W+1:0] oldest(logic [LQ_DEPTH-1:0] hits, lq_idx_t head);
+  function automatic logic [LQ_IDX_W+1:0] oldest(logic [LQ_DEPTH-1:0] hits,
+                                                 logic [LQ_DEPTH-1:0] upper_half);
     logic found_upper;
     logic found_any;
     lq_idx_t upper;
     lq_idx_t lowest;
-    found_upper = 1'b0;
-    found_any = 1'b0;
-    upper = '0;
-    lowest = '0;
-    for (int i = LQ_DEPTH - 1; i >= 0; i--) begin
-      if (hits[i]) begin
-        found_any = 1'b1;
-        lowest = lq_idx_t'(i);
-        if (lq_idx_t'(i) >= head) begin
-          found_upper = 1'b1;
-          upper = lq_idx_t'(i);
-        end
-      end
-    end
+    {found_upper, upper} = first_set(hits & upper_half);
+    {found_any, lowest}  = first_set(hits);
     return {found_any, found_upper, found_upper ? upper : lowest};
   endfunction
 
@@ -83,6 +103,15 @@ module lcr_ord
     end
     return (SQ_IDX_W + 1)'(SQ_DEPTH) - (SQ_IDX_W + 1)'(idx - tail);
   endfunction
+
+  // ENTRIES AT OR ABOVE THE HEAD
+  logic [LQ_DEPTH-1:0] from_head;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      from_head[i] = lq_idx_t'(i) >= head_i;
+    end
+  end
 
   // LOAD BYTES
   // A load that does not cross a line touches its first word and perhaps the next.
@@ -183,12 +212,14 @@ module lcr_ord
   end
 
   // LOAD-LOAD, L2
-  // The older load's line and ROB index are looked up while it is in L2, so that the search in L3
-  // starts from flops. Its PA was written at the end of L1 and does not change before L3.
+  // The older load's line is looked up while it is in L2, and the younger entries are marked by their
+  // LQ position, so that the search in L3 starts from flops. The PA was written at the end of L1 and
+  // does not change before L3. Entries allocated in the meantime lie past the tail, so they are
+  // younger by position too.
   logic [LD_PIPES-1:0] older_seen_q;  // load in L2 last cycle
   logic [LD_PIPES-1:0] older_translated_q;  // a load with a poisoned base completes with no address
   lq_idx_t [LD_PIPES-1:0] older_idx_q;
-  rob_idx_t [LD_PIPES-1:0] older_rob_q;
+  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] younger_q;
   logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,20 +231,24 @@ module lcr_ord
   end
 
   logic [LD_PIPES-1:0] older_translated;
-  rob_idx_t [LD_PIPES-1:0] older_rob;
+  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] younger;
   logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
+      logic older_from_head;
       older_translated[p] = 1'b0;
-      older_rob[p] = '0;
       older_line[p] = '0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (l2_lq_idx_i[p] == lq_idx_t'(i)) begin
           older_translated[p] = pa_valid_i[i];
-          older_rob[p] = rob_idx_i[i];
           older_line[p] = pa_i[i][PA_W-1:LINE_OFF_W];
         end
+      end
+      older_from_head = l2_lq_idx_i[p] >= head_i;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        younger[p][i] = from_head[i] == older_from_head ? lq_idx_t'(i) > l2_lq_idx_i[p] :
+            older_from_head;
       end
     end
   end
@@ -221,7 +256,7 @@ module lcr_ord
   always_ff @(posedge clk_i) begin
     older_idx_q        <= l2_lq_idx_i;
     older_translated_q <= older_translated;
-    older_rob_q        <= older_rob;
+    younger_q          <= younger;
     older_line_q       <= older_line;
   end
 
@@ -233,25 +268,20 @@ module lcr_ord
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      rob_idx_t older_age;
-      older_age = older_rob_q[p] - rob_head_i;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        load_violator[p][i] = mark_i[i] && may_have_data[i] &&
-            pa_i[i][PA_W-1:LINE_OFF_W] == older_line_q[p] && rob_age[i] > older_age;
+        load_violator[p][i] = mark_i[i] && may_have_data[i] && younger_q[p][i] &&
+            pa_i[i][PA_W-1:LINE_OFF_W] == older_line_q[p];
       end
     end
   end
 
   // LR READ
-  // An LR reads at the ROB head, so it counts as an older load of its line for every marked load.
+  // An LR reads as the ROB head, so every live load is younger and needs no age compare.
   logic [LQ_DEPTH-1:0] lr_violator;
-  rob_idx_t lr_age;
 
   always_comb begin
-    lr_age = lr_check_rob_idx_i - rob_head_i;
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      lr_violator[i] = mark_i[i] && may_have_data[i] &&
-          pa_i[i][PA_W-1:LINE_OFF_W] == lr_check_line_i && rob_age[i] > lr_age;
+      lr_violator[i] = mark_i[i] && may_have_data[i] && pa_i[i][PA_W-1:LINE_OFF_W] == lr_check_line_i;
     end
   end
 
@@ -265,13 +295,13 @@ module lcr_ord
   rob_idx_t [CANDIDATES-1:0] candidate_rob;
 
   always_comb begin
-    {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, head_i);
+    {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, from_head);
     for (int p = 0; p < LD_PIPES; p++) begin
       {candidate_found[p+1], candidate_upper[p+1], candidate_idx[p+1]} =
-          oldest(load_violator[p], head_i);
+          oldest(load_violator[p], from_head);
     end
     {candidate_found[LR_CAND], candidate_upper[LR_CAND], candidate_idx[LR_CAND]} =
-        oldest(lr_violator, head_i);
+        oldest(lr_violator, from_head);
     for (int c = 0; c < CANDIDATES; c++) begin
       candidate_key[c] = {!candidate_upper[c], candidate_idx[c]};
       candidate_rob[c] = '0;

@@ -54,7 +54,8 @@ when a probe waits. The word is read on the drain read slot and written on the d
    * - State
      - Work
    * - ``CHECK``, ``RESULT``
-     - tag check in C0 to C2, E turns into M, miss to the MSHR. An SC whose line is not in E or M ends here.
+     - tag check in C0 to C2, E turns into M, miss to the MSHR. An SC whose line is not in E or M goes to
+       ``LOST``.
    * - ``PARK``
      - wait for a miss-path event or 32 cycles, then ``CHECK``
    * - ``READ``
@@ -69,6 +70,9 @@ when a probe waits. The word is read on the drain read slot and written on the d
        old word, and the port encodes it and registers it.
    * - ``WRITE``
      - write request on the drain write slot until granted. The pin drops with the grant.
+   * - ``LOST``
+     - the SC ends as failed. This takes a cycle of its own, so that the end of every atomic reaches
+       ``lcr_amo`` from a flop and not from the tag compare.
 
 With no waits the pin lasts 6 cycles, from ``READ`` to ``WRITE``. Every atomic reads its word, so that a 4-byte
 SC can be merged and re-encoded, and an uncorrectable word is found before anything is written. An LR skips the
@@ -78,8 +82,8 @@ write goes out only if the reservation is still valid and matches.
 Reservation
 -----------
 
-In the cycle after an LR has read a clean word, the unit raises ``lr_check_valid_o`` with the LR's line and ROB
-index, and the LQ runs the load-load check of that line (``units/lq.rst``).
+In the cycle after an LR has read a clean word, the unit raises ``lr_check_valid_o`` with the LR's line, and the
+LQ runs the load-load check of that line (``units/lq.rst``).
 
 The reservation is a valid bit, the line address, the offset and the size. Line marks from the cache (probes that
 downgrade or remove a line, and evictions) clear it when their line matches. A granted SC clears it in its last

@@ -188,18 +188,20 @@ Ordering checks
   forwarding store lies further back from the load's SQ tail than the checked store. Loads that were in L3 at t
   have written their result at the end of t, so the registered queue state gives their outcome and source.
 
-The load-load check runs in L3 of the older load. Its line, ROB index and translated bit are read from the queue
-while it is in L2, by the L2 index of its pipe, and registered. In L3 every marked entry of that line that is
-younger and done or in flight hits. Only the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split
+The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
+in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
+ring. In L3 every marked entry of that line in the mask that is done or in flight hits. Entries allocated between
+L2 and L3 lie past the tail, so the mask already counts them as younger. Only the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split
 load's low half) gates the found flag, together with a check that the L3 result carries the index seen in L2.
 
 An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
-has read a clean word, with its line and ROB index, and every marked entry of that line that is younger than the LR
-and done or in flight hits.
+has read a clean word, with its line, and every marked entry of that line that is done or in flight hits. The LR is
+the ROB head, so every live entry is younger.
 
 Each of the four hit vectors (store-load, load-load per pipe, LR) goes through an oldest-first search from the LQ
-head. Each candidate's LQ position and ROB index are found before its valid, which comes late from L3, and the
-oldest valid candidate by LQ position is reported. The flush is kept out of the select. A violator killed in the
+head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
+across the groups. Each candidate's age key (whether it lies at or above the head, and its index) and its ROB index
+are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
 cycle of its report is reported anyway, which the ROB ignores.
 
 Commit and flush
@@ -238,9 +240,11 @@ Fault tracker
 
 Each LQ and SQ entry has a record of a 5-bit cause and a 64-bit tval. A record holds a fault when its cause is not
 ``CAUSE_NONE``. It is written by a load ``LD_FAULT`` result (two ports, tval from ``ld_tval_i``) and by the store
-pipe in S2 (``st_fault_*``, one port). It is cleared when its entry is allocated (``lq_alloc_*`` and
-``sq_alloc_*``) and when the flush kills it (``lq_kill_i`` and ``sq_kill_i``). The clears come after the writes, so
-a fault write in the flush cycle to a killed entry leaves nothing.
+pipe in S2 (``st_fault_*``, one port). It is cleared when the flush kills it (``lq_kill_i`` and ``sq_kill_i``) and
+in the cycle after its entry is allocated (``lq_alloc_*`` and ``sq_alloc_*``, registered to keep dispatch off the
+record flops). No write can reach the entry before that clear, because an operation issues two cycles after its
+dispatch at the earliest. The clears come after the writes, so a fault write in the flush cycle to a killed entry
+leaves nothing.
 
 The head report is registered. In cycle t the tracker looks at three candidates:
 
@@ -330,7 +334,7 @@ Ports of lcr_lq
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
      - store lines to check (``lcr_ord_search_t``), from S2 and from vector store groups
-   * - ``lr_check_valid_i``, ``lr_check_line_i``, ``lr_check_rob_idx_i``
+   * - ``lr_check_valid_i``, ``lr_check_line_i``
      - in
      - an LR has read its line, from flops
    * - ``ordrep_valid_o``, ``ordrep_rob_idx_o``

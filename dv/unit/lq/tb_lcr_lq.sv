@@ -124,7 +124,6 @@ module tb_lcr_lq;
       .ord_vec_search_i('0),
       .lr_check_valid_i(1'b0),
       .lr_check_line_i('0),
-      .lr_check_rob_idx_i('0),
       .ordrep_valid_o(),
       .ordrep_rob_idx_o(),
       .wake_i(wake),
