@@ -87,9 +87,9 @@ module lcr_fault
     end
   end
 
-  // Allocations clear their records one cycle late, which keeps dispatch off the record flops. No
-  // write can reach an entry in that cycle, because an operation issues two cycles after dispatch
-  // at the earliest.
+  // Allocations clear their records one cycle late, which keeps dispatch off the record flops. A
+  // write in that cycle goes after the clear, although at the top an operation issues two cycles after
+  // its dispatch at the earliest.
   logic    [DISPATCH_W-1:0] lq_alloc_valid_q;
   lq_idx_t [DISPATCH_W-1:0] lq_alloc_idx_q;
   logic    [DISPATCH_W-1:0] sq_alloc_valid_q;
@@ -110,13 +110,22 @@ module lcr_fault
     sq_alloc_idx_q <= sq_alloc_idx_i;
   end
 
-  // Allocation and flush clear after the writes, so a write in the flush cycle to a killed entry
-  // is lost.
+  // The flush clears after the writes, so a write in the flush cycle to a killed entry is lost.
   always_comb begin
     lq_cause_d = lq_cause_q;
     lq_tval_d  = lq_tval_q;
     sq_cause_d = sq_cause_q;
     sq_tval_d  = sq_tval_q;
+
+    // allocation, one cycle late
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      if (lq_alloc_valid_q[k]) begin
+        lq_cause_d[lq_alloc_idx_q[k]] = CAUSE_NONE;
+      end
+      if (sq_alloc_valid_q[k]) begin
+        sq_cause_d[sq_alloc_idx_q[k]] = CAUSE_NONE;
+      end
+    end
 
     // writes
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -131,16 +140,6 @@ module lcr_fault
     end
     if (st_denied_valid_i) begin
       sq_cause_d[st_denied_sq_idx_i] = CAUSE_ST_ACCESS;
-    end
-
-    // allocation
-    for (int k = 0; k < DISPATCH_W; k++) begin
-      if (lq_alloc_valid_q[k]) begin
-        lq_cause_d[lq_alloc_idx_q[k]] = CAUSE_NONE;
-      end
-      if (sq_alloc_valid_q[k]) begin
-        sq_cause_d[sq_alloc_idx_q[k]] = CAUSE_NONE;
-      end
     end
 
     // flush
@@ -259,9 +258,6 @@ module lcr_fault
       `LCR_ASSERT(
           load_write_not_allocated,
           !(ld_fault_write[p] && lq_alloc_valid_i[k]) || ld_result_i[p].lq_idx != lq_alloc_idx_i[k])
-      `LCR_ASSERT(
-          load_write_not_clearing,
-          !(ld_fault_write[p] && lq_alloc_valid_q[k]) || ld_result_i[p].lq_idx != lq_alloc_idx_q[k])
     end
     `LCR_COVER(load_fault_killed, ld_fault_write[p] && lq_kill_i[ld_result_i[p].lq_idx])
   end
@@ -270,9 +266,6 @@ module lcr_fault
     `LCR_ASSERT(
         store_write_not_allocated,
         !(st_fault_valid_i && sq_alloc_valid_i[k]) || st_fault_sq_idx_i != sq_alloc_idx_i[k])
-    `LCR_ASSERT(
-        store_write_not_clearing,
-        !(st_fault_valid_i && sq_alloc_valid_q[k]) || st_fault_sq_idx_i != sq_alloc_idx_q[k])
   end
 
   `LCR_ASSERT(

@@ -242,9 +242,8 @@ Each LQ and SQ entry has a record of a 5-bit cause and a 64-bit tval. A record h
 ``CAUSE_NONE``. It is written by a load ``LD_FAULT`` result (two ports, tval from ``ld_tval_i``) and by the store
 pipe in S2 (``st_fault_*``, one port). It is cleared when the flush kills it (``lq_kill_i`` and ``sq_kill_i``) and
 in the cycle after its entry is allocated (``lq_alloc_*`` and ``sq_alloc_*``, registered to keep dispatch off the
-record flops). No write can reach the entry before that clear, because an operation issues two cycles after its
-dispatch at the earliest. The clears come after the writes, so a fault write in the flush cycle to a killed entry
-leaves nothing.
+record flops). A write in that cycle is applied after the allocation clear. The flush clears come after the
+writes, so a fault write in the flush cycle to a killed entry leaves nothing.
 
 The head report is registered. In cycle t the tracker looks at three candidates:
 
