@@ -759,4 +759,3 @@ Not yet covered
   probe of a line lost in all three tag copies is not sent, because the L2 model then no longer lists the line.
   ``top_lost_probe`` sends it for a dirty line only, so the load-load mark of a probe that finds its line absent
   in a set that lost a way is not checked, and the L2 model refuses an acquire of a line it lists as held.
-- R3-1 of the last design review is not fixed, so ``top_lr_load_order`` fails.
