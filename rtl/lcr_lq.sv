@@ -282,29 +282,21 @@ module lcr_lq
 
   // FLUSH
   // Every live entry is at or younger than the head entry, so ages are taken from the head entry's
-  // ROB index, which is registered. Only one shared subtract and one compare per entry then wait
-  // for the flush index. A flush at or older than the head entry kills every entry.
+  // ROB index, which is registered. Each entry then needs only compares of its index with that one
+  // and with the flush index. A flush at or older than the head entry kills every entry.
   logic [LQ_DEPTH-1:0] kill;
   logic [LQ_DEPTH-1:0] kill_start;
   logic any_kill;
   rob_idx_t head_rob_q;  // ROB index of the head entry
   rob_idx_t head_rob_d;
-  rob_idx_t [LQ_DEPTH-1:0] entry_age;
-  rob_idx_t flush_age;
   logic flush_kills_all;
 
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      entry_age[i] = rob_idx_q[i] - head_rob_q;
-    end
-  end
-
-  assign flush_age = flush_rob_idx_i - head_rob_q;
   assign flush_kills_all = rob_at_or_younger(head_rob_q, flush_rob_idx_i, rob_head_i);
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      kill[i] = flush_valid_i && valid_q[i] && (flush_kills_all || entry_age[i] >= flush_age);
+      kill[i] = flush_valid_i && valid_q[i] &&
+          (flush_kills_all || rob_at_or_younger(rob_idx_q[i], flush_rob_idx_i, head_rob_q));
     end
   end
 
@@ -318,13 +310,12 @@ module lcr_lq
 
   // The youngest entry is killed whenever any entry is, so its own test gives the flush select
   // without waiting for an OR over the queue.
-  lq_idx_t  youngest;
-  rob_idx_t youngest_age;
+  lq_idx_t youngest;
 
   assign youngest = (tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1;
-  assign youngest_age = rob_idx_view[youngest] - head_rob_q;
-  assign any_kill = flush_valid_i && valid_view[youngest] &&
-      (flush_kills_all || youngest_age >= flush_age);
+  assign any_kill = flush_valid_i && valid_view[youngest] && (flush_kills_all || rob_at_or_younger(
+      rob_idx_view[youngest], flush_rob_idx_i, head_rob_q
+  ));
   assign kill_o = kill;
 
   // POINTER UPDATE

@@ -83,9 +83,15 @@ package lcr_pkg;
   typedef logic [VA_W-1:0] va_t;
   typedef logic [XLEN-1:0] xword_t;
 
-  // Age order relative to the ROB head: a is at or younger than ref
+  // Age order relative to the ROB head: a is at or younger than ref. An index below the head has
+  // wrapped, so it is younger than any that has not. Three compares side by side replace the two
+  // subtracts and the compare of (a - head) >= (ref_idx - head).
   function automatic logic rob_at_or_younger(rob_idx_t a, rob_idx_t ref_idx, rob_idx_t head);
-    return (a - head) >= (ref_idx - head);
+    logic a_wrapped;
+    logic ref_wrapped;
+    a_wrapped   = a < head;
+    ref_wrapped = ref_idx < head;
+    return a_wrapped == ref_wrapped ? a >= ref_idx : a_wrapped;
   endfunction
 
   // First byte of the next line. The carry is found by a log-depth prefix AND, because a plain

@@ -271,14 +271,11 @@ module lcr_sq
   // Committed entries keep their old ROB indices, which the ROB may already reuse, so they are never compared.
   entry_vec_t kill;
   entry_vec_t kill_start;
-  rob_idx_t   flush_age;
-
-  assign flush_age = flush_rob_idx_i - rob_head_i;
 
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       kill[e] = flush_valid_i && valid_q[e] && !committed_q[e] && !commit_now[e] &&
-          rob_q[e] - rob_head_i >= flush_age;
+          rob_at_or_younger(rob_q[e], flush_rob_idx_i, rob_head_i);
     end
     for (int e = 0; e < SQ_DEPTH; e++) begin
       kill_start[e] = kill[e] && !kill[(e+SQ_DEPTH-1)%SQ_DEPTH];

@@ -270,8 +270,10 @@ Timing
 
 The flush, commit and dispatch inputs arrive late in the cycle, so the logic behind them is kept short:
 
-- Ages are measured from the ROB index of the head entry, which is held in its own register. Each entry then needs
-  one 8-bit compare against ``flush_rob_idx_i`` minus that index, instead of its own subtract from ``rob_head_i``.
+- Ages are measured from the ROB index of the head entry, which is held in its own register. Each entry compares
+  its ROB index with that index and with ``flush_rob_idx_i`` side by side, and an index below the head entry's
+  counts as wrapped, so no subtract waits in front of the flush compare. ROB age compares elsewhere take the same
+  form against the registered ``rob_head_i``.
   The youngest entry is killed whenever any entry is, so its compare alone selects the rollback.
 - For every possible start of the killed run, the new tail, its next three positions and the free count after this
   cycle's commits are computed from registered state and ``commit_lq_cnt_i``. The one-hot start selects them. The
