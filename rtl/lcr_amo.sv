@@ -175,22 +175,27 @@ module lcr_amo
   end
 
   // AMO ALU
-  // The ALU takes two cycles. The first extends both operands, adds and compares into flops, and the
-  // second picks the result and merges it into the old word, which the cache port holds, ahead of the
-  // port's own encode. So the hold keeps its length. Words are sign-extended so that one 64-bit add
-  // and signed compare serve both widths.
-  xword_t old_sel;
-  xword_t old_signed;
-  xword_t src_signed;
-  logic   less_signed;
-  logic   less_unsigned;
+  // The ALU takes two cycles. The first adds and compares into flops, and the second picks the result
+  // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
+  // the hold keeps its length. Both widths are added and compared side by side and picked afterwards,
+  // so no operand mux stands in front of the 64-bit adder.
+  logic   [31:0] old_half;
+  xword_t        old_signed;
+  xword_t        src_signed;
+  xword_t        sum_double;
+  logic   [31:0] sum_word;
+  logic          less_signed;
+  logic          less_unsigned;
 
   always_comb begin
-    old_sel = (word_q && pa_q[2]) ? {32'b0, dc_old_data_i[63:32]} : dc_old_data_i;
-    old_signed = word_q ? {{32{old_sel[31]}}, old_sel[31:0]} : old_sel;
+    old_half = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
+    old_signed = word_q ? {{32{old_half[31]}}, old_half} : dc_old_data_i;
     src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
-    less_signed = $signed(old_signed) < $signed(src_signed);
-    less_unsigned = word_q ? old_sel[31:0] < src_q[31:0] : old_sel < src_q;
+    sum_double = dc_old_data_i + src_q;
+    sum_word = old_half + src_q[31:0];
+    less_signed = word_q ? $signed(old_half) < $signed(src_q[31:0]) :
+        $signed(dc_old_data_i) < $signed(src_q);
+    less_unsigned = word_q ? old_half < src_q[31:0] : dc_old_data_i < src_q;
   end
 
   xword_t old_zero;
@@ -239,7 +244,7 @@ module lcr_amo
     if (first_alu_cycle) begin
       old_ext_q       <= old_signed;
       src_ext_q       <= src_signed;
-      sum_q           <= old_signed + src_signed;
+      sum_q           <= word_q ? {{32{sum_word[31]}}, sum_word} : sum_double;
       less_signed_q   <= less_signed;
       less_unsigned_q <= less_unsigned;
     end

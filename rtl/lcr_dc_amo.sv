@@ -281,11 +281,16 @@ module lcr_dc_amo
 
   // LR HOLD
   // The hold starts as the LR ends and stops at the result of the next atomic's check, which then
-  // holds the line itself if it hit.
+  // holds the line itself if it hit. An LR always skips its write, so it ends in HELD, and its end is
+  // taken from flops rather than from the write grant.
+  logic lr_end;
+
+  assign lr_end = state_q == AMO_HELD && new_valid_i && new_skip_i && op_q.lr;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (finish && op_q.lr && state_q == AMO_HELD) begin
+    end else if (lr_end) begin
       hold_q <= HOLD_W'(LR_HOLD_CYCLES);
     end else if (result_mine || hold_active) begin
       hold_q <= result_mine ? '0 : hold_q - HOLD_W'(1);
@@ -293,7 +298,7 @@ module lcr_dc_amo
   end
 
   always_ff @(posedge clk_i) begin
-    if (finish && op_q.lr) begin
+    if (lr_end) begin
       hold_line_q <= op_q.line;
       hold_way_q  <= way_q;
     end
@@ -335,6 +340,7 @@ module lcr_dc_amo
   `LCR_ASSERT(a_new_only_held, new_valid_i |-> state_q inside {AMO_HELD, AMO_WRITE})
   `LCR_ASSERT(a_hold_bounded, hold_q <= HOLD_W'(LR_HOLD_CYCLES))
   `LCR_ASSERT_KNOWN(a_state_known, {state_q, pin_valid_o, done_o})
+  `LCR_ASSERT(a_lr_ends_held, finish && op_q.lr |-> lr_end)
   `LCR_COVER(c_amo_park, state_q == AMO_PARK)
   `LCR_COVER(c_amo_sc_lost, lost_o)
   `LCR_COVER(c_amo_read_wait, state_q == AMO_READ && !rd_gnt_i)

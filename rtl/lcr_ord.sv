@@ -96,12 +96,14 @@ module lcr_ord
     return {found_any, found_upper, found_upper ? upper : lowest};
   endfunction
 
-  // Distance back from a load's SQ tail, 1 for the youngest older store
-  function automatic logic [SQ_IDX_W:0] sq_distance(sq_idx_t tail, sq_idx_t idx);
-    if (tail > idx) begin
-      return (SQ_IDX_W + 1)'(tail - idx);
-    end
-    return (SQ_IDX_W + 1)'(SQ_DEPTH) - (SQ_IDX_W + 1)'(idx - tail);
+  // Store a lies further back from a load's SQ tail than store b. An index at or above the tail has
+  // wrapped and lies further back than any below it, so no distance is subtracted.
+  function automatic logic sq_further_back(sq_idx_t tail, sq_idx_t a, sq_idx_t b);
+    logic a_wrapped;
+    logic b_wrapped;
+    a_wrapped = a >= tail;
+    b_wrapped = b >= tail;
+    return a_wrapped == b_wrapped ? a < b : a_wrapped;
   endfunction
 
   // ENTRIES AT OR ABOVE THE HEAD
@@ -201,8 +203,7 @@ module lcr_ord
       for (int i = 0; i < LQ_DEPTH; i++) begin
         logic older_source;
         older_source = src_i[i][0] || src_i[i][2] ||
-            (src_i[i][1] &&
-             sq_distance(sq_tail_i[i], fwd_idx_i[i]) > sq_distance(sq_tail_i[i], store_idx_q[k]));
+            (src_i[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_i[i], store_idx_q[k]));
         if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
             (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source)))) begin
           store_violator[i] = 1'b1;
