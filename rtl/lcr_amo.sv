@@ -43,6 +43,10 @@ module lcr_amo
     input  logic                           line_mark_valid_i,
     input  logic         [LINE_ADDR_W-1:0] line_mark_i,
 
+    // LOAD-LOAD CHECK OF AN LR READ
+    output logic                   lr_check_valid_o,
+    output logic [LINE_ADDR_W-1:0] lr_check_line_o,
+
     // COMPLETION AND FAULT
     output logic         op_done_valid_o,
     output lcr_op_done_t op_done_o,
@@ -74,10 +78,16 @@ module lcr_amo
   // Result registers
   xword_t result_q;
   logic fault_q;
-  logic computed_q;
+  logic computed_q;  // first ALU cycle done, the new word follows from flops
   logic skip_q;
-  xword_t new_q;
   logic ue_q;
+
+  // First ALU cycle
+  xword_t old_ext_q;  // old value extended as the compare and the min and max see it
+  xword_t src_ext_q;
+  xword_t sum_q;
+  logic less_signed_q;
+  logic less_unsigned_q;
 
   // Reservation
   logic res_valid_q;
@@ -165,40 +175,50 @@ module lcr_amo
   end
 
   // AMO ALU
-  // Words are extended both ways so that one 64-bit add and compare serve both widths.
-  xword_t old_sel;
-  xword_t src_sel;
-  xword_t old_signed;
-  xword_t src_signed;
-  xword_t old_unsigned;
-  xword_t src_unsigned;
-  xword_t alu;
-  xword_t merged;
-  logic   less_signed;
-  logic   less_unsigned;
+  // The ALU takes two cycles. The first adds and compares into flops, and the second picks the result
+  // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
+  // the hold keeps its length. Both widths are added and compared side by side and picked afterwards,
+  // so no operand mux stands in front of the 64-bit adder.
+  logic   [31:0] old_half;
+  xword_t        old_signed;
+  xword_t        src_signed;
+  xword_t        sum_double;
+  logic   [31:0] sum_word;
+  logic          less_signed;
+  logic          less_unsigned;
 
   always_comb begin
-    old_sel = (word_q && pa_q[2]) ? {32'b0, dc_old_data_i[63:32]} : dc_old_data_i;
-    src_sel = src_q;
-    old_signed = word_q ? {{32{old_sel[31]}}, old_sel[31:0]} : old_sel;
-    src_signed = word_q ? {{32{src_sel[31]}}, src_sel[31:0]} : src_sel;
-    old_unsigned = word_q ? {32'b0, old_sel[31:0]} : old_sel;
-    src_unsigned = word_q ? {32'b0, src_sel[31:0]} : src_sel;
-    less_signed = $signed(old_signed) < $signed(src_signed);
-    less_unsigned = old_unsigned < src_unsigned;
+    old_half = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
+    old_signed = word_q ? {{32{old_half[31]}}, old_half} : dc_old_data_i;
+    src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
+    sum_double = dc_old_data_i + src_q;
+    sum_word = old_half + src_q[31:0];
+    less_signed = word_q ? $signed(old_half) < $signed(src_q[31:0]) :
+        $signed(dc_old_data_i) < $signed(src_q);
+    less_unsigned = word_q ? old_half < src_q[31:0] : dc_old_data_i < src_q;
+  end
+
+  xword_t old_zero;
+  xword_t src_zero;
+  xword_t alu;
+  xword_t merged;
+
+  always_comb begin
+    old_zero = word_q ? {32'b0, old_ext_q[31:0]} : old_ext_q;
+    src_zero = word_q ? {32'b0, src_ext_q[31:0]} : src_ext_q;
     case (amo_q)
-      AMO_ADD:  alu = old_signed + src_signed;
-      AMO_XOR:  alu = old_signed ^ src_signed;
-      AMO_AND:  alu = old_signed & src_signed;
-      AMO_OR:   alu = old_signed | src_signed;
-      AMO_MIN:  alu = less_signed ? old_signed : src_signed;
-      AMO_MAX:  alu = less_signed ? src_signed : old_signed;
-      AMO_MINU: alu = less_unsigned ? old_unsigned : src_unsigned;
-      AMO_MAXU: alu = less_unsigned ? src_unsigned : old_unsigned;
-      default:  alu = src_signed;  // swap
+      AMO_ADD:  alu = sum_q;
+      AMO_XOR:  alu = old_ext_q ^ src_ext_q;
+      AMO_AND:  alu = old_ext_q & src_ext_q;
+      AMO_OR:   alu = old_ext_q | src_ext_q;
+      AMO_MIN:  alu = less_signed_q ? old_ext_q : src_ext_q;
+      AMO_MAX:  alu = less_signed_q ? src_ext_q : old_ext_q;
+      AMO_MINU: alu = less_unsigned_q ? old_zero : src_zero;
+      AMO_MAXU: alu = less_unsigned_q ? src_zero : old_zero;
+      default:  alu = src_ext_q;  // swap
     endcase
     if (op_q == OP_SC) begin
-      alu = src_signed;
+      alu = src_ext_q;
     end
     merged = alu;
     if (word_q) begin
@@ -206,7 +226,10 @@ module lcr_amo
     end
   end
 
-  // The new word and the result are registered before the write goes out.
+  logic first_alu_cycle;
+
+  assign first_alu_cycle = state_q == SEQ_CACHE && dc_old_valid_i && !computed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       computed_q <= 1'b0;
@@ -218,8 +241,17 @@ module lcr_amo
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == SEQ_CACHE && dc_old_valid_i && !computed_q) begin
-      new_q  <= merged;
+    if (first_alu_cycle) begin
+      old_ext_q       <= old_signed;
+      src_ext_q       <= src_signed;
+      sum_q           <= word_q ? {{32{sum_word[31]}}, sum_word} : sum_double;
+      less_signed_q   <= less_signed;
+      less_unsigned_q <= less_unsigned;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_alu_cycle) begin
       ue_q   <= dc_old_ue_i;
       skip_q <= dc_old_ue_i || op_q == OP_LR || (op_q == OP_SC && !res_match);
       if (op_q == OP_SC) begin
@@ -242,7 +274,23 @@ module lcr_amo
   assign dc_req_o.sc = op_q == OP_SC;
   assign dc_new_valid_o = state_q == SEQ_CACHE && computed_q;
   assign dc_new_skip_o = skip_q;
-  assign dc_new_data_o = new_q;
+  assign dc_new_data_o = merged;
+
+  // LR LOAD-LOAD CHECK
+  // Raised the cycle after an LR has read a clean word. Its line is held until the LR ends, so no
+  // probe of it comes between the read and the check.
+  logic lr_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_check_q <= 1'b0;
+    end else begin
+      lr_check_q <= first_alu_cycle && op_q == OP_LR && !dc_old_ue_i;
+    end
+  end
+
+  assign lr_check_valid_o = lr_check_q;
+  assign lr_check_line_o  = pa_q[PA_W-1:LINE_OFF_W];
 
   // RESERVATION
   // Every granted SC clears it, an LR that read cleanly sets it, and probes and evictions of the line
@@ -276,15 +324,27 @@ module lcr_amo
 
   // FAULT RECORD
   // Kept until a flush removes the atomic, so the head report stays up while the ROB traps.
+  logic fault_start;
+
+  assign fault_start = state_d == SEQ_FAULT && state_q != SEQ_FAULT;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_rec_q <= 1'b0;
-      fault_rob_q <= '0;
-    end else if (state_d == SEQ_FAULT && state_q != SEQ_FAULT) begin
+    end else if (fault_start) begin
       fault_rec_q <= 1'b1;
-      fault_rob_q <= state_q == SEQ_IDLE ? atomic_rob_idx_i : rob_q;
     end else if (flush_valid_i && rob_at_or_younger(fault_rob_q, flush_rob_idx_i, rob_head_i)) begin
       fault_rec_q <= 1'b0;
+    end
+  end
+
+  // The ROB index follows the sequence while no record is kept, so the late start of a fault does not
+  // enable eight flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_rob_q <= '0;
+    end else if (!fault_rec_q) begin
+      fault_rob_q <= state_q == SEQ_IDLE ? atomic_rob_idx_i : rob_q;
     end
   end
 
@@ -323,6 +383,10 @@ module lcr_amo
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
+  `LCR_ASSERT(a_one_fault_record, fault_start |-> !fault_rec_q)
+  `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
+  `LCR_ASSERT(a_lr_check_at_head,
+              lr_check_valid_o |-> state_q == SEQ_CACHE && op_q == OP_LR && rob_q == rob_head_i)
   `LCR_COVER(c_sc_success, finish && op_q == OP_SC && !skip_q)
   `LCR_COVER(c_sc_fail_at_grant, granted && op_q == OP_SC && !res_match)
   `LCR_COVER(c_sc_lost, finish && dc_lost_i)

@@ -87,13 +87,45 @@ module lcr_fault
     end
   end
 
-  // Allocation and flush clear after the writes, so a write in the flush cycle to a killed entry
-  // is lost.
+  // Allocations clear their records one cycle late, which keeps dispatch off the record flops. A
+  // write in that cycle goes after the clear, although at the top an operation issues two cycles after
+  // its dispatch at the earliest.
+  logic    [DISPATCH_W-1:0] lq_alloc_valid_q;
+  lq_idx_t [DISPATCH_W-1:0] lq_alloc_idx_q;
+  logic    [DISPATCH_W-1:0] sq_alloc_valid_q;
+  sq_idx_t [DISPATCH_W-1:0] sq_alloc_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_alloc_valid_q <= '0;
+      sq_alloc_valid_q <= '0;
+    end else begin
+      lq_alloc_valid_q <= lq_alloc_valid_i;
+      sq_alloc_valid_q <= sq_alloc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lq_alloc_idx_q <= lq_alloc_idx_i;
+    sq_alloc_idx_q <= sq_alloc_idx_i;
+  end
+
+  // The flush clears after the writes, so a write in the flush cycle to a killed entry is lost.
   always_comb begin
     lq_cause_d = lq_cause_q;
     lq_tval_d  = lq_tval_q;
     sq_cause_d = sq_cause_q;
     sq_tval_d  = sq_tval_q;
+
+    // allocation, one cycle late
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      if (lq_alloc_valid_q[k]) begin
+        lq_cause_d[lq_alloc_idx_q[k]] = CAUSE_NONE;
+      end
+      if (sq_alloc_valid_q[k]) begin
+        sq_cause_d[sq_alloc_idx_q[k]] = CAUSE_NONE;
+      end
+    end
 
     // writes
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -108,16 +140,6 @@ module lcr_fault
     end
     if (st_denied_valid_i) begin
       sq_cause_d[st_denied_sq_idx_i] = CAUSE_ST_ACCESS;
-    end
-
-    // allocation
-    for (int k = 0; k < DISPATCH_W; k++) begin
-      if (lq_alloc_valid_i[k]) begin
-        lq_cause_d[lq_alloc_idx_i[k]] = CAUSE_NONE;
-      end
-      if (sq_alloc_valid_i[k]) begin
-        sq_cause_d[sq_alloc_idx_i[k]] = CAUSE_NONE;
-      end
     end
 
     // flush

@@ -50,12 +50,14 @@ module lcr_lq
     input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,  // youngest older store found
 
     // ORDERING CHECKS
-    input  logic            [LD_PIPES-1:0] l2_valid_i,
-    input  lq_idx_t         [LD_PIPES-1:0] l2_lq_idx_i,
-    input  lcr_ord_search_t                ord_st_search_i,   // store-address pipe, S2
-    input  lcr_ord_search_t                ord_vec_search_i,  // vector store groups
-    output logic                           ordrep_valid_o,
-    output rob_idx_t                       ordrep_rob_idx_o,
+    input  logic            [   LD_PIPES-1:0] l2_valid_i,
+    input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
+    input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
+    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store groups
+    input  logic                              lr_check_valid_i,  // LR read its word, from flops
+    input  logic            [LINE_ADDR_W-1:0] lr_check_line_i,
+    output logic                              ordrep_valid_o,
+    output rob_idx_t                          ordrep_rob_idx_o,
 
     // REPLAY
     input  lcr_wake_t                       wake_i,
@@ -280,29 +282,21 @@ module lcr_lq
 
   // FLUSH
   // Every live entry is at or younger than the head entry, so ages are taken from the head entry's
-  // ROB index, which is registered. Only one shared subtract and one compare per entry then wait
-  // for the flush index. A flush at or older than the head entry kills every entry.
+  // ROB index, which is registered. Each entry then needs only compares of its index with that one
+  // and with the flush index. A flush at or older than the head entry kills every entry.
   logic [LQ_DEPTH-1:0] kill;
   logic [LQ_DEPTH-1:0] kill_start;
   logic any_kill;
   rob_idx_t head_rob_q;  // ROB index of the head entry
   rob_idx_t head_rob_d;
-  rob_idx_t [LQ_DEPTH-1:0] entry_age;
-  rob_idx_t flush_age;
   logic flush_kills_all;
 
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      entry_age[i] = rob_idx_q[i] - head_rob_q;
-    end
-  end
-
-  assign flush_age = flush_rob_idx_i - head_rob_q;
   assign flush_kills_all = rob_at_or_younger(head_rob_q, flush_rob_idx_i, rob_head_i);
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      kill[i] = flush_valid_i && valid_q[i] && (flush_kills_all || entry_age[i] >= flush_age);
+      kill[i] = flush_valid_i && valid_q[i] &&
+          (flush_kills_all || rob_at_or_younger(rob_idx_q[i], flush_rob_idx_i, head_rob_q));
     end
   end
 
@@ -316,13 +310,12 @@ module lcr_lq
 
   // The youngest entry is killed whenever any entry is, so its own test gives the flush select
   // without waiting for an OR over the queue.
-  lq_idx_t  youngest;
-  rob_idx_t youngest_age;
+  lq_idx_t youngest;
 
   assign youngest = (tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1;
-  assign youngest_age = rob_idx_view[youngest] - head_rob_q;
-  assign any_kill = flush_valid_i && valid_view[youngest] &&
-      (flush_kills_all || youngest_age >= flush_age);
+  assign any_kill = flush_valid_i && valid_view[youngest] && (flush_kills_all || rob_at_or_younger(
+      rob_idx_view[youngest], flush_rob_idx_i, head_rob_q
+  ));
   assign kill_o = kill;
 
   // POINTER UPDATE
@@ -678,6 +671,8 @@ module lcr_lq
       .l2_lq_idx_i     (l2_lq_idx_i),
       .ld_result_i     (ld_result_i),
       .search_i        ({ord_vec_search_i, ord_st_search_i}),
+      .lr_check_valid_i(lr_check_valid_i),
+      .lr_check_line_i (lr_check_line_i),
       .ordrep_valid_o  (ordrep_valid_o),
       .ordrep_rob_idx_o(ordrep_rob_idx_o)
   );
