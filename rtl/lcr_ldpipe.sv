@@ -257,13 +257,15 @@ module lcr_ldpipe
   // A line-crossing load reads its two halves in two passes, low half first. Each half is read as
   // the aligned word or doubleword that holds it, chosen so that PMP sees no byte of another 4-byte
   // grain. The low half keeps the load's page, so only its PA offset changes in L1. The high half
-  // comes only from a replay, so its line increment starts from the LQ VA, off the address add.
+  // comes only from a replay on the same pipe, and takes the next line's VA that the low half left
+  // in the split buffer, which keeps the line increment out of L0.
+  xword_t                      split_data_q;  // split buffer, written by the low half in L3
+  va_t                         split_va_q;
   logic                        l0_split_high;
   logic       [  LINE_OFF_W:0] l0_replay_end;  // last byte of the LQ VA, counted from the line
   logic                        l0_replay_cross;
   logic       [LINE_OFF_W-1:0] l0_offset;
   logic       [  LINE_OFF_W:0] l0_end;  // one past the last byte, counted from the line
-  va_t                         l0_high_va;
   lcr_size_e                   l0_access_size;
   byte_mask_t                  l0_access_mask;
   logic       [     SET_W-1:0] l0_set;
@@ -280,7 +282,6 @@ module lcr_ldpipe
       lq_rd_rob_idx_i == rob_head_i;
   assign l0_offset = l0_va[LINE_OFF_W-1:0];
   assign l0_end = {1'b0, l0_offset} + (LINE_OFF_W + 1)'(1 << lq_rd_size_i);
-  assign l0_high_va = next_line_va(lq_rd_va_i[VA_W-1:LINE_OFF_W]);
 
   always_comb begin
     l0_access_size = lq_rd_size_i;
@@ -295,10 +296,11 @@ module lcr_ldpipe
     end
   end
 
-  assign l0_set = l0_split_high ? l0_high_va[LINE_OFF_W+:SET_W] : l0_va[LINE_OFF_W+:SET_W];
+  assign l0_set = l0_split_high ? split_va_q[LINE_OFF_W+:SET_W] : l0_va[LINE_OFF_W+:SET_W];
 
   // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
-  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison && !(l0_line_cross && !l0_split);
+  // A crossing load that waits for the ROB head reads the tags too, so that the LQ read stays off the enable.
+  assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
   assign dc_tag_req_o.set = l0_set;
 
   // L0/L1 REGISTER
@@ -312,7 +314,7 @@ module lcr_ldpipe
     l1_d.size        = lq_rd_size_i;
     l1_d.zero_ext    = lq_rd_zero_ext_i;
     l1_d.sq_tail     = lq_rd_sq_tail_i;
-    l1_d.va          = l0_split_high ? l0_high_va : l0_va;
+    l1_d.va          = l0_split_high ? split_va_q : l0_va;
     l1_d.pa          = lq_rd_pa_i;
     l1_d.pa_valid    = l0_replay && lq_rd_pa_valid_i && !l0_replay_cross;
     l1_d.byte_mask   = l0_access_mask;
@@ -660,7 +662,6 @@ module lcr_ldpipe
   // which runs on the same pipe and merges them. Only the ROB head splits, so one buffer a pipe is
   // enough. A poisoned half has already faulted, so the buffer holds clean bytes only.
   logic split_low_done;
-  xword_t split_data_q;
   xword_t low_shifted;
   xword_t high_shifted;
   logic [3:0] low_count;
@@ -671,6 +672,7 @@ module lcr_ldpipe
   always_ff @(posedge clk_i) begin
     if (l3_live && split_low_done) begin
       split_data_q <= merged;
+      split_va_q   <= next_line_va(l3_q.va[VA_W-1:LINE_OFF_W]);
     end
   end
 

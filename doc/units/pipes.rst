@@ -180,7 +180,8 @@ doubleword that holds it, so that PMP sees no 4-byte grain the half does not tou
      - the load's VA (same page, the PA offset is rounded down in L1)
    * - high
      - word at offset 0 when at most four bytes spill over, else doubleword
-     - the load's line plus one, from the LQ VA, so the increment stays off the address add
+     - the load's line plus one, computed by the low half in L3 and kept in the split buffer, so the increment
+       stays out of L0
 
 The low half ends with ``RP_SPLIT``, which is ready at once, and leaves its bytes in the pipe's split buffer. The
 LQ sets split_high and the entry's replays stay on the same pipe, so the high half finds the buffer there. It merges
@@ -284,8 +285,8 @@ came close are these:
   only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. The
   store pipe's S0 add starts from the issue register.
 - L0, the issue port's ``lq_idx`` through the LQ read into the VA and tag set selects. The high half of a split
-  load is told from the LQ VA and size alone, not from the add, and its next line is found by a log-depth prefix
-  rather than an increment, which synthesized into a ripple chain across the VA.
+  load is told from the LQ VA and size alone, not from the add, and its VA comes from the split buffer. An
+  increment of the LQ VA in L0 synthesized into a ripple chain across the VA.
 - L2, PMP on the registered PA. The CSR side of every compare comes from ``lcr_pmp_cfg``, and PMP stays off the
   cache request valid, so the cache's RAM arbitration starts after the PMA check only.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
@@ -347,7 +348,8 @@ Load pipe ports
    * - ``dc_tag_req_o``
      - out
      - L0
-     - tag read request
+     - tag read request, for every pass without a poisoned base. A crossing load that waits for the ROB head
+       reads the tags too and makes no cache request, which keeps the LQ read off the RAM enable.
    * - ``dc_ld_req_o``, ``dc_ld_rsp_i``
      - out/in
      - L2
