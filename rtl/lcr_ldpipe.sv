@@ -272,14 +272,14 @@ module lcr_ldpipe
 
   logic                        l0_split;
 
-  // The high half is told from the LQ VA alone, so that the address add of a new issue stays
-  // off the VA and set selects.
+  // The LQ reads the address fields of a replay by the registered pick alone, and the high half is
+  // told from them, so that neither the issue port's LQ index nor its address add reaches the VA and
+  // set selects. Only a crossing load at the ROB head ever has its high half pending.
   assign l0_split = l0_line_cross && lq_rd_rob_idx_i == rob_head_i;
   assign l0_replay_end = {1'b0, lq_rd_va_i[LINE_OFF_W-1:0]} +
       (LINE_OFF_W + 1)'((1 << lq_rd_size_i) - 1);
   assign l0_replay_cross = l0_replay_end[LINE_OFF_W];
-  assign l0_split_high = l0_replay && lq_rd_split_high_i && l0_replay_cross &&
-      lq_rd_rob_idx_i == rob_head_i;
+  assign l0_split_high = l0_replay && lq_rd_split_high_i;
   assign l0_offset = l0_va[LINE_OFF_W-1:0];
   assign l0_end = {1'b0, l0_offset} + (LINE_OFF_W + 1)'(1 << lq_rd_size_i);
 
@@ -427,6 +427,18 @@ module lcr_ldpipe
     end
   end
 
+  // Copies of the PA for the cache and for the SQ and CSB searches. Each PA bit fans out to some
+  // 150 compares, so every consumer gets its own register, and keep stops synthesis from merging them.
+  (* keep *)pa_t l2_cache_pa_q;
+  (* keep *)pa_t l2_fwd_pa_q;
+
+  always_ff @(posedge clk_i) begin
+    if (l1_valid_q) begin
+      l2_cache_pa_q <= l2_d.pa;
+      l2_fwd_pa_q   <= l2_d.pa;
+    end
+  end
+
   // L2 CHECKS
   logic          l2_kill;
   logic          l2_access;
@@ -474,12 +486,12 @@ module lcr_ldpipe
   logic dc_deny_q;
 
   assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io;
-  assign dc_ld_req_o.paddr = l2_q.pa;
+  assign dc_ld_req_o.paddr = l2_cache_pa_q;
   assign dc_ld_req_o.size = l2_q.access_size;
 
   assign fwd_req_o.valid = l2_access;
   assign fwd_req_o.lq_idx = l2_q.lq_idx;
-  assign fwd_req_o.paddr = l2_q.pa;
+  assign fwd_req_o.paddr = l2_fwd_pa_q;
   assign fwd_req_o.size = l2_q.access_size;
   assign fwd_req_o.sq_tail = l2_q.sq_tail;
 
@@ -787,6 +799,9 @@ module lcr_ldpipe
   `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
   `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> ld_result_o.reason != RP_NONE)
   `LCR_ASSERT(a_cache_after_checks, dc_ld_req_o.valid |-> fwd_req_o.valid)
+  `LCR_ASSERT(a_high_half_at_head,
+              l0_split_high |-> l0_replay_cross && lq_rd_rob_idx_i == rob_head_i && l0_split)
+  `LCR_ASSERT(a_pa_copies, l2_valid_q |-> l2_cache_pa_q == l2_q.pa && l2_fwd_pa_q == l2_q.pa)
   `LCR_ASSERT(a_denied_faults, dc_deny_o && l3_live |-> fault_wr_valid_o)
 
   // Partner contracts

@@ -26,7 +26,9 @@ module lcr_lq
     input lq_idx_t [LD_PIPES-1:0] issue_lq_idx_i,
 
     // READ PORTS (L0)
+    // The address fields serve replays only, and are read by the registered replay pick alone.
     input  lq_idx_t   [LD_PIPES-1:0] rd_idx_i,
+    input  lq_idx_t   [LD_PIPES-1:0] rd_replay_idx_i,
     output rob_idx_t  [LD_PIPES-1:0] rd_rob_idx_o,
     output lcr_op_e   [LD_PIPES-1:0] rd_op_o,
     output lcr_size_e [LD_PIPES-1:0] rd_size_o,
@@ -35,7 +37,7 @@ module lcr_lq
     output va_t       [LD_PIPES-1:0] rd_va_o,
     output pa_t       [LD_PIPES-1:0] rd_pa_o,
     output logic      [LD_PIPES-1:0] rd_pa_valid_o,
-    output logic      [LD_PIPES-1:0] rd_split_high_o, // next pass is the high half of a split load
+    output logic      [LD_PIPES-1:0] rd_split_high_o,  // next pass is the high half of a split load
 
     // ADDRESS WRITE (end of L1)
     input logic    [LD_PIPES-1:0] pa_wr_valid_i,
@@ -688,10 +690,10 @@ module lcr_lq
       rd_size_o[p]       = lcr_size_e'(size_view[rd_idx_i[p]]);
       rd_zero_ext_o[p]   = zero_ext_view[rd_idx_i[p]];
       rd_sq_tail_o[p]    = sq_tail_view[rd_idx_i[p]];
-      rd_va_o[p]         = va_view[rd_idx_i[p]];
-      rd_pa_o[p]         = pa_view[rd_idx_i[p]];
-      rd_pa_valid_o[p]   = pa_valid_view[rd_idx_i[p]];
-      rd_split_high_o[p] = high_half_view[rd_idx_i[p]];
+      rd_va_o[p]         = va_view[rd_replay_idx_i[p]];
+      rd_pa_o[p]         = pa_view[rd_replay_idx_i[p]];
+      rd_pa_valid_o[p]   = pa_valid_view[rd_replay_idx_i[p]];
+      rd_split_high_o[p] = high_half_view[rd_replay_idx_i[p]];
     end
   end
 

@@ -494,6 +494,7 @@ module lcr_lsu
       .issue_valid_i      (lq_issue_valid),
       .issue_lq_idx_i     ({ld_issue_i[1].lq_idx, ld_issue_i[0].lq_idx}),
       .rd_idx_i           (lq_rd_idx),
+      .rd_replay_idx_i    ({replay_pick[1].lq_idx, replay_pick[0].lq_idx}),
       .rd_rob_idx_o       (lq_rd_rob_idx),
       .rd_op_o            (),
       .rd_size_o          (lq_rd_size),

@@ -319,10 +319,15 @@ Ports of lcr_lq
    * - ``rd_idx_i[2]``
      - in
      - read port index (L0)
-   * - ``rd_rob_idx_o``, ``rd_op_o``, ``rd_size_o``, ``rd_zero_ext_o``, ``rd_sq_tail_o``, ``rd_va_o``, ``rd_pa_o``,
-       ``rd_pa_valid_o``, ``rd_split_high_o`` [2]
+   * - ``rd_replay_idx_i[2]``
+     - in
+     - index of the registered replay pick (L0)
+   * - ``rd_rob_idx_o``, ``rd_op_o``, ``rd_size_o``, ``rd_zero_ext_o``, ``rd_sq_tail_o`` [2]
      - out
      - entry fields, combinational from ``rd_idx_i``
+   * - ``rd_va_o``, ``rd_pa_o``, ``rd_pa_valid_o``, ``rd_split_high_o`` [2]
+     - out
+     - address fields, combinational from ``rd_replay_idx_i``, since only replays use them
    * - ``pa_wr_valid_i``, ``pa_wr_lq_idx_i``, ``pa_wr_va_i``, ``pa_wr_pa_i``, ``pa_wr_ok_i`` [2]
      - in
      - address write at the end of L1, ok when translated

@@ -48,7 +48,9 @@ because the scheduler may offer another load in the next cycle.
 The issue port carries only ``lq_idx``, base, offset and base poison. Both sources therefore read the LQ entry in
 L0 for its ROB index, size, zero extension and SQ tail. A replay also takes the VA recorded by its first pass, and
 when that pass translated without a fault it takes the PA as well and leaves the DTLB port idle. Otherwise the
-DTLB is looked up in L1 with ``ACC_LOAD``.
+DTLB is looked up in L1 with ``ACC_LOAD``. The LQ reads these address fields, and whether the high half of a split
+load is next, by the registered replay pick alone, so that the issue port's late ``lq_idx`` never reaches the VA
+and tag set selects.
 
 Every live load that accesses memory writes its LQ entry at the end of L1 (``lq_addr_wr``): VA, PA and whether the
 PA is valid (DTLB hit without fault, or a reused PA). The VA is needed by later replays of the entry.
@@ -289,6 +291,8 @@ came close are these:
   increment of the LQ VA in L0 synthesized into a ripple chain across the VA.
 - L2, PMP on the registered PA. The CSR side of every compare comes from ``lcr_pmp_cfg``, and PMP stays off the
   cache request valid, so the cache's RAM arbitration starts after the PMA check only.
+- L2, the PA bits fan out to the tag compares, the SQ and CSB searches and the checks. The L1/L2 register keeps
+  separate copies of the PA for the cache request and for the forwarding request, marked to be kept apart.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
 - L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).
@@ -324,11 +328,14 @@ Load pipe ports
      - out
      - L0
      - LQ entry read, combinational from the pick or the issue port
-   * - ``lq_rd_rob_idx_i``, ``lq_rd_size_i``, ``lq_rd_zero_ext_i``, ``lq_rd_sq_tail_i``, ``lq_rd_va_i``,
-       ``lq_rd_pa_i``, ``lq_rd_pa_valid_i``, ``lq_rd_split_high_i``
+   * - ``lq_rd_rob_idx_i``, ``lq_rd_size_i``, ``lq_rd_zero_ext_i``, ``lq_rd_sq_tail_i``
      - in
      - L0
      - fields of that entry, combinational
+   * - ``lq_rd_va_i``, ``lq_rd_pa_i``, ``lq_rd_pa_valid_i``, ``lq_rd_split_high_i``
+     - in
+     - L0
+     - fields of the entry of ``replay_pick_i``, combinational, used only on a replay
    * - ``lq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_pa_valid_o``
      - out
      - L1

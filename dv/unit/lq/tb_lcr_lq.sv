@@ -101,6 +101,7 @@ module tb_lcr_lq;
       .issue_valid_i(issue_valid),
       .issue_lq_idx_i(issue_lq_idx),
       .rd_idx_i(rd_idx),
+      .rd_replay_idx_i(rd_idx),
       .rd_rob_idx_o(rd_rob_idx),
       .rd_op_o(rd_op),
       .rd_size_o(rd_size),
