@@ -157,7 +157,6 @@ module lcr_pmp
   always_comb begin
     if (!$isunknown({paddr_i, size_i, acc_i, cfg_i})) begin
       `LCR_ASSERT_I(a_fault_known, !$isunknown(fault_o))
-      `LCR_ASSERT_I(a_all_implies_any, (match_all & ~match_any) == '0)
       `LCR_ASSERT_I(a_lowest_match_onehot, $onehot0(lowest_match))
     end
   end

@@ -68,6 +68,9 @@ module lcr_pmp_cfg
 
   // ASSERTIONS
   `LCR_ASSERT_KNOWN(a_cfg_known, cfg_q)
+  // The check's own invariants hold only for a decode of real CSR state, never for the random
+  // contents before reset, so they are checked here under the reset.
   `LCR_ASSERT(a_mode_onehot, (cfg_q.tor & cfg_q.natural) == '0)
+  `LCR_ASSERT(a_na4_natural, (cfg_q.na4 & ~cfg_q.natural) == '0)
 
 endmodule
