@@ -129,8 +129,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
   as shared, whose data the L2 then ignores. The cache cannot name the lost line, so it cannot narrow this down.
-- The load-load mark of a probe that finds its line absent in a set that lost a way is not yet reached by a
-  top-level test. `top_lost_probe` probes only a lost dirty line.
 - A fill into a set whose control copy holds an uncorrectable way repairs that way only from the load copies that
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
