@@ -44,21 +44,19 @@ typedef struct {
 
 answer_t answer_of_line[longint unsigned];
 
+// Beat 1 of a PACK_DATA always follows its beat 0, so it completes the record that beat 0 opened.
 always @(posedge clk) begin
   if (rst_n && pack_valid && pack_ready) begin
     automatic longint unsigned line = longint'(pack.line);
-    automatic
-    answer_t
-    answer = answer_of_line.exists(
-        line
-    ) ? answer_of_line[line] : '{0, PACK, MESI_I, 2'b00};
-    if (!pack.beat) answer = '{1, pack.op, pack.had, 2'b00};
+    automatic answer_t answer;
+    if (!pack.beat || !answer_of_line.exists(line)) answer = '{1, pack.op, pack.had, 2'b00};
+    else answer = answer_of_line[line];
     answer.corrupt[pack.beat] = pack.corrupt;
     answer_of_line[line] = answer;
   end
 end
 
-// Cycle of the probe handshake of a line after a given cycle, 0 when none came within 400 cycles
+// Cycle of the next probe handshake of a line, 0 when none comes within 400 cycles
 task automatic probe_handshake(input longint unsigned line, output longint unsigned handshake);
   handshake = 0;
   for (int n = 0; n < 400 && handshake == 0; n++) begin
