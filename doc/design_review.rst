@@ -160,7 +160,7 @@ issues.
      - The LR's read runs the load-load check of its line in the next cycle, and the oldest marked younger load of
        the line that has taken its data is reported before the LR's ``op_done``. A vector load starts only once no
        older LR is left uncommitted.
-     - ``top_lr_load_order`` (the LR's check). The vector start rule has no directed test.
+     - ``top_lr_load_order`` (the LR's check), ``top_vec_lr`` (a vector load behind the LR).
    * - R3-2
      - A younger load reads an uncorrectable word before an older store that covers its bytes writes its address.
        The load faults, is not counted as a violator because it faulted, and traps although its bytes come from

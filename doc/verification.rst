@@ -460,6 +460,12 @@ Tests
        absent line and writes the word. The older load misses later. The probe must mark the younger load, which
        the load-load invariant checks, and the test fails unless some pair was reordered. The L2 model takes the
        answer ``had`` I for such a line.
+   * - ``top_vec_lr``
+     - R3-1, vector part. An LR of a shared word waits at the head behind a store whose data comes 120 cycles late,
+       and a younger unit-stride vector load covers the word. 20 to 27 cycles after the vector load's issue another
+       hart takes the line and writes the word, so the LR reads the new value. The vector load must report after
+       the LR and return the new value. Fails unless some vector load was issued 50 or more cycles before the LR
+       was done.
    * - ``top_vec_store_start``
      - R3-4. A store to a page out of the DTLB, or a page-crossing store whose high page is out of it, with walks
        of at least 150 cycles, then a unit-stride vector load of the store's bytes through a second mapping of the

@@ -1230,6 +1230,7 @@ module tb_lsu;
       "vec_flush_retry": test_vec_flush_retry(48);
       "drain_ecc": test_drain_ecc(32);
       "lost_mark": test_lost_mark(12);
+      "vec_lr": test_vec_lr(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

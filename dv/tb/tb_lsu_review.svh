@@ -507,3 +507,55 @@ task automatic test_lost_mark(int rounds);
   expect_reached("load pairs reordered across the probe of a lost line", 0, exposed);
   drain_and_compare();
 endtask
+
+// VECTOR LOAD BEHIND AN LR
+// An LR of a shared word waits at the head behind a store whose data is late, and a younger
+// unit-stride vector load covers the word. Once the vector load has been issued, another hart takes
+// the line and writes the word, and the LR then reads the new value. The vector load must not start
+// while the older LR is uncommitted, so it returns the new value too, which the commit compare checks.
+task automatic test_vec_lr(int rounds);
+  int unsigned early = 0;
+  int unsigned waited = 0;
+  map_vec();
+  share_lines(12);
+  issue_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va = shared_word_va(round % 12);
+    longint unsigned pa = pa_of(va);
+    longint unsigned blocker_va = (va & ~64'h3f) ^ 64'h800;
+    ref_op blocker;
+    ref_op lr_op;
+    ref_vop vload;
+    void'(load(va - 8, 8, 0, 0, 0));
+    wait_idle("bringing the line in");
+    blocker = store(blocker_va, 8, {$urandom, $urandom}, 1, 0);
+    blocker.data_delay = 120;
+    lr_op = lr(va, 8, 0, 0, 1);
+    vload = vop(0, VMODE_UNIT, 0, 0, 16, va - 8 * (round % 2), 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    fork
+      begin
+        while (!vop_issue_cycle_of_seq.exists(vload.seq)) @(posedge clk);
+        repeat (20 + round % 8) @(posedge clk);
+        if (op_done_cycle_of_seq.exists(vload.seq)) early++;
+        probe_queue.push_back('{pa >> 6, PRB_TO_I, 0});
+        other_word_write(pa);
+      end
+      wait_idle("an LR and a younger vector load of its word");
+    join
+    check(vload.committed, $sformatf("round %0d: %s did not commit", round, vload.vtext()));
+    if (op_done_cycle_of_seq.exists(vload.seq) && op_done_cycle_of_seq.exists(lr_op.seq)) begin
+      if (vop_issue_cycle_of_seq[vload.seq] + 50 < op_done_cycle_of_seq[lr_op.seq]) waited++;
+      check(op_done_cycle_of_seq[vload.seq] > op_done_cycle_of_seq[lr_op.seq], $sformatf(
+            "round %0d: %s done in cycle %0d, before the older LR's done in %0d",
+            round,
+            vload.vtext(),
+            op_done_cycle_of_seq[vload.seq],
+            op_done_cycle_of_seq[lr_op.seq]
+            ));
+    end else fail($sformatf("round %0d: the LR or the vector load never reported", round));
+  end
+  $display("vector behind LR: %0d of %0d vector loads done before the other hart's write", early,
+           rounds);
+  expect_reached("vector loads issued 50 or more cycles before the older LR was done", 0, waited);
+  drain_and_compare();
+endtask
