@@ -58,6 +58,7 @@ end
 
 // Cycle of the next probe handshake of a line, 0 when none comes within 400 cycles
 task automatic probe_handshake(input longint unsigned line, output longint unsigned handshake);
+  // verilator no_inline_task
   handshake = 0;
   for (int n = 0; n < 400 && handshake == 0; n++) begin
     @(posedge clk);
@@ -67,6 +68,7 @@ endtask
 
 // Another hart writes every byte of a shared word once the probe of its line is answered.
 task automatic other_word_write(longint unsigned pa);
+  // verilator no_inline_task
   while (probe_pending(pa >> 6)) @(posedge clk);
   for (int b = 0; b < 8; b++) begin
     byte unsigned value = l2_mem.read(pa + b) ^ 8'h5a ^ 8'(b);
@@ -81,6 +83,7 @@ endtask
 // value. The younger load must not commit the older value, so the LR's read has to take part in the
 // load-load check.
 task automatic test_lr_load_order(int rounds);
+  // verilator no_inline_task
   int exposed = 0;
   map_sv39();
   share_lines(12);
@@ -140,6 +143,7 @@ function automatic longint unsigned dispatch_edge_of(ref_op op);
 endfunction
 
 task automatic test_ecc_mark(int rounds);
+  // verilator no_inline_task
   localparam int YOUNGER_DELAY = 24;
   int unsigned ecc_start = replay_count(RP_ECC);
   int unsigned near_issue = 0;
@@ -224,6 +228,7 @@ endtask
 // I and two corrupt beats, so that the L2 keeps the line poisoned. A lost line that a load of this
 // hart acquires again before any probe is granted corrupt and traps.
 task automatic test_lost_probe();
+  // verilator no_inline_task
   map_sv39();
   commit_width_pct = 100;
   issue_gap_pct = 0;
@@ -307,6 +312,7 @@ endtask
 // vector load must wait for the store's whole address, then for the store to leave the CSB, and must
 // return the store's bytes.
 task automatic test_vec_store_start(int rounds);
+  // verilator no_inline_task
   int unsigned long_windows = 0;
   map_vec();
   for (int round = 0; round < rounds; round++) begin
@@ -361,6 +367,7 @@ endtask
 // first access and dispatches it again. The refetched load must leave the right group, and no access
 // of the killed run may land in it.
 task automatic test_vec_flush_retry(int rounds);
+  // verilator no_inline_task
   int unsigned flushed = 0;
   map_vec();
   for (int round = 0; round < rounds; round++) begin
@@ -409,6 +416,7 @@ endtask
 // commit together, with and without loads on the same RAMs, so that a read and a write are picked in
 // one cycle while older words leave the window. Values at commit and final memory.
 task automatic test_drain_ecc(int rounds);
+  // verilator no_inline_task
   int unsigned ecc_start = replay_count(RP_ECC);
   map_sv39();
   commit_width_pct = 100;
@@ -458,6 +466,7 @@ endtask
 // absent now, and writes the word, and the older load misses and reads the new value. The probe must
 // still mark the younger load, since the lost way held its line, so that the load is refetched.
 task automatic test_lost_mark(int rounds);
+  // verilator no_inline_task
   ref_op older_loads[$];
   ref_op younger_loads[$];
   int exposed;
@@ -514,6 +523,7 @@ endtask
 // the line and writes the word, and the LR then reads the new value. The vector load must not start
 // while the older LR is uncommitted, so it returns the new value too, which the commit compare checks.
 task automatic test_vec_lr(int rounds);
+  // verilator no_inline_task
   int unsigned early = 0;
   int unsigned waited = 0;
   map_vec();
