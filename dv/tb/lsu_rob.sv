@@ -300,6 +300,10 @@ module lsu_rob
         return 1;
       for (int p = 0; p < LD_PIPES; p++)
       if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
+      // Each half of an older split load reports when it completes, before the load writes back.
+      if (entry.op.kind == K_LOAD && entry.ld_issued && !entry.wb_done &&
+          (entry.op.va() & 64'h3f) + entry.op.bytes() > 64)
+        return 1;
     end
     return 0;
   endfunction
