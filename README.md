@@ -171,10 +171,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Line and branch coverage, formal proofs and layout are not yet run.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
-- `spike_ldst` and `spike_offsets_2` fail: the LSU reports a load-load violation when the first half of an older split load completes,
-  before that load writes back, and the ROB model accepts a load-load report only with the older load's writeback,
-  as the interface specification says for whole loads. The specification does not yet say which holds for split
-  loads.
 - `spike_remap_2` fails: the ROB model explains an ordering replay by the VA lines of the two ops, or by their PA
   lines under the translation of the moment, but the LSU may still use a translation from before the next
   SFENCE.VMA when the program has just remapped a page, so the model rejects a report that can be right.
