@@ -62,6 +62,7 @@ endfunction
 // Compares the committed and trapped ops in program order up to the ROB model's next op, and
 // stops the run at the first difference from Spike or after any other failed check.
 task automatic spike_compare();
+  // verilator no_inline_task
   if (errors > 0) begin
     $display("spike: stopped before stream op %0d after the errors above", spike_checked);
     finish();
@@ -116,12 +117,14 @@ task automatic spike_compare();
 endtask
 
 task automatic spike_idle(string what);
+  // verilator no_inline_task
   wait_idle(what);
   spike_compare();
 endtask
 
 // Replays a stream file made from a Spike commit log.
 task automatic test_spike();
+  // verilator no_inline_task
   string path;
   string line;
   string word;
@@ -233,6 +236,7 @@ endtask
 
 // After the drain every line that the program touched must hold what Spike left in it.
 task automatic spike_compare_memory();
+  // verilator no_inline_task
   int differ = 0;
   check(spike_final.size() > 0, "the stream holds no final memory");
   foreach (spike_final[pa]) begin
