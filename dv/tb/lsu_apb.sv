@@ -21,6 +21,7 @@ module lsu_apb
 
   bit irq_allowed;  // set by tests that inject uncorrectable errors
   int unsigned transfers;
+  time ended_at = -1;  // time of the last transfer's closing edge
 
   initial begin
     psel_o = 0;
@@ -45,6 +46,10 @@ module lsu_apb
   task automatic transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
                           input logic [APB_DATA_W-1:0] wdata, input logic [2:0] prot,
                           output logic [APB_DATA_W-1:0] rdata, output logic error);
+    // A transfer that follows another at once starts one cycle later. Verilator keeps the first of two
+    // non-blocking writes of one variable in a time step, so the closing psel_o <= 0 would win over the
+    // next setup. The error log's unit bench covers back-to-back transfers.
+    if (ended_at == $time) @(posedge clk_i);
     psel_o <= 1;
     penable_o <= 0;
     pwrite_o <= write;
@@ -59,6 +64,7 @@ module lsu_apb
     error = pslverr_i;
     psel_o <= 0;
     penable_o <= 0;
+    ended_at = $time;
     transfers++;
   endtask
 
