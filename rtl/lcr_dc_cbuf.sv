@@ -144,6 +144,37 @@ module lcr_dc_cbuf
     ));
   endfunction
 
+  // REGISTERED WRITES
+  // Copies of the array writes of the last cycle, for the checks that cannot wait for the drain's late
+  // write grant.
+  logic              last_fill_valid_q;
+  logic [ SET_W-1:0] last_fill_set_q;
+  logic [ WAY_W-1:0] last_fill_way_q;
+  logic              last_fill_beat_q;
+  logic              last_drain_valid_q;
+  logic [ SET_W-1:0] last_drain_set_q;
+  logic [ WAY_W-1:0] last_drain_way_q;
+  logic [WORD_W-1:0] last_drain_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_fill_valid_q  <= 1'b0;
+      last_drain_valid_q <= 1'b0;
+    end else begin
+      last_fill_valid_q  <= fill_wr_valid_i;
+      last_drain_valid_q <= drain_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_fill_set_q   <= fill_wr_set_i;
+    last_fill_way_q   <= fill_wr_way_i;
+    last_fill_beat_q  <= fill_wr_beat_i;
+    last_drain_set_q  <= drain_wr_set_i;
+    last_drain_way_q  <= drain_wr_way_i;
+    last_drain_word_q <= drain_wr_word_i;
+  end
+
   // PER PIPE
   // The pass that reads a correctable word in L3 (cycle t) replays into L0 at t+1 and is in L2 at
   // t+3. The words move along with it: raw in L4 (t+1), corrected and held at t+2 and t+3,
@@ -176,17 +207,30 @@ module lcr_dc_cbuf
 
     // Serve
     // The way must still hold the line, unless the tags cannot say so in this pass. Tags that
-    // are busy or in error would otherwise replay the load past the limit.
+    // are busy or in error would otherwise replay the load past the limit. Drain writes are seen one
+    // cycle late, from L4 on. A drain write in the serving cycle itself is left out, because that pass
+    // takes the written bytes from the CSB, which frees the entry only after its write, and an atomic's
+    // write comes from the ROB head, whose SQ entry replays every younger load of the word.
     assign hold_keep[pipe] = hold_valid_q[pipe] && !hit_word(
         hold_access_q[pipe],
         fill_wr_valid_i,
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        drain_wr_valid_i,
+        1'b0,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i
+    ) && !hit_word(
+        hold_access_q[pipe],
+        1'b0,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        last_drain_valid_q,
+        last_drain_set_q,
+        last_drain_way_q,
+        last_drain_word_q
     );
 
     assign ld_serve_o[pipe] = ld_req_i[pipe].valid && hold_keep[pipe] &&
@@ -202,7 +246,7 @@ module lcr_dc_cbuf
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        drain_wr_valid_i,
+        1'b0,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i
@@ -214,10 +258,20 @@ module lcr_dc_cbuf
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        drain_wr_valid_i,
+        1'b0,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i
+    ) && !hit_word(
+        l4_access_q[pipe],
+        1'b0,
+        fill_wr_set_i,
+        fill_wr_way_i,
+        fill_wr_beat_i,
+        last_drain_valid_q,
+        last_drain_set_q,
+        last_drain_way_q,
+        last_drain_word_q
     );
 
     // Correct
@@ -289,36 +343,9 @@ module lcr_dc_cbuf
 
   // SCRUB QUEUE
   // Each pipe pushes its first corrected word, pipe 0 ahead of pipe 1. The queue drops a word one
-  // cycle after a write reaches it, from registered copies of the writes, because the drain's write
-  // grant comes late. The head's last check before its scrub write also looks at the writes of this
-  // cycle and the last, so no write can slip between them.
-  logic              last_fill_valid_q;
-  logic [ SET_W-1:0] last_fill_set_q;
-  logic [ WAY_W-1:0] last_fill_way_q;
-  logic              last_fill_beat_q;
-  logic              last_drain_valid_q;
-  logic [ SET_W-1:0] last_drain_set_q;
-  logic [ WAY_W-1:0] last_drain_way_q;
-  logic [WORD_W-1:0] last_drain_word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_fill_valid_q  <= 1'b0;
-      last_drain_valid_q <= 1'b0;
-    end else begin
-      last_fill_valid_q  <= fill_wr_valid_i;
-      last_drain_valid_q <= drain_wr_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    last_fill_set_q   <= fill_wr_set_i;
-    last_fill_way_q   <= fill_wr_way_i;
-    last_fill_beat_q  <= fill_wr_beat_i;
-    last_drain_set_q  <= drain_wr_set_i;
-    last_drain_way_q  <= drain_wr_way_i;
-    last_drain_word_q <= drain_wr_word_i;
-  end
+  // cycle after a write reaches it, from the registered writes, because the drain's write grant comes
+  // late. The head's last check before its scrub write also looks at the writes of this cycle and
+  // the last, so no write can slip between them.
 
   scrub_t [SCRUB_DEPTH-1:0] queue_q;
   logic [SCRUB_DEPTH-1:0] queue_used_q;

@@ -207,7 +207,12 @@ left the cache. A second pass that misses the entry reads the RAM, finds the err
 new capture on the same pipe within two cycles replaces the held words.
 
 A fill beat or drain write to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
-the RAM as usual. A scrub write leaves it, because it writes the same word.
+the RAM as usual. A scrub write leaves it, because it writes the same word. Fill beats are compared in their own
+cycle. Drain writes, whose grant arrives late in the cycle, are compared one cycle later from a registered copy, in
+L4 and in the two hold cycles. A drain write in the cycle in which the entry serves a pass is therefore not seen,
+and needs not be: the CSB frees a drained entry only at the edge after its last write, so that pass finds the
+written bytes in its CSB search and merges them over the buffer's. The atomics' writes share the drain's port, and
+come only from the ROB head, whose SQ entry makes every younger load of the word replay.
 
 The scrub queue has four entries and takes one corrected word of each pipe in a cycle, pipe 0 first. When both
 words of a load had an error, the first is pushed in L4 and the second waits in a register of its pipe. It is
@@ -536,10 +541,9 @@ We expect these paths to be the tightest:
   ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
 - the drain's write pick, which starts from the L2 request flops through ``load_hold`` and ends at the RAM address.
-- the correction buffer's serve decision in L2, a 50-bit line compare beside the fill and drain write grants of
-  the same cycle, which enters the response and the miss registers. If it fails, dropping the write check of the L2
-  cycle is the first candidate. The CSB still forwards the bytes of a drain write in that cycle, but the grant of
-  an upgrade in place would have to be checked first.
+- the correction buffer's serve decision in L2, a 50-bit line compare beside the fill write of the same cycle,
+  which enters the response and the miss registers. The drain writes are compared a cycle late, as described
+  under Correction buffer, to keep the drain's write grant off this path.
 
 Reset
 ~~~~~
