@@ -806,7 +806,9 @@ Not yet covered
 - A load whose replay comes after the post-grant hold has ended acquires its line again. The interface allows
   this after the bound, so ``top_coh_cases`` and ``top_probe_on_grant`` only count such lines.
 - ``top_ecc`` does not time a store or fill to a word between a correctable load's two passes or against its
-  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes.
+  scrub, and meets at most two error events in one cycle (both load pipes), not the five that the log takes. So
+  the correction buffer's one-cycle-late compare of drain writes, and the serving pass's use of the CSB for a drain
+  write in its own L2 cycle, are not exercised by a directed case.
   ``top_drain_ecc`` sweeps stores against a queued scrub, but the ports do not show whether the scrub was still
   queued when the store was written. ``top_ecc`` sends no probe of a line lost in all three tag copies, because it
   takes the line out of the L2 model's directory. ``top_lost_probe`` and ``top_lost_mark`` send it, for a dirty
