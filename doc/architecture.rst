@@ -21,8 +21,8 @@ Units
      - L0 source select (replay before new issue), address add, misalignment detection
    * - ``lcr_ldpipe``, ``lcr_stpipe``
      - the load pipes L0 to L3 and the store-address pipe S0 to S3
-   * - ``lcr_dtlb``, ``lcr_pmp``, ``lcr_pma``
-     - 48-entry DTLB with four walks and SFENCE.VMA, PMP and PMA checks
+   * - ``lcr_dtlb``, ``lcr_pmp_cfg``, ``lcr_pmp``, ``lcr_pma``
+     - 48-entry DTLB with four walks and SFENCE.VMA, registered PMP decode, PMP and PMA checks
    * - ``lcr_lq``, ``lcr_replay``, ``lcr_fault``
      - load queue, replay wake and selection, cause and tval per entry and the head report
    * - ``lcr_sq``, ``lcr_csb``
@@ -87,7 +87,8 @@ The coherence protocol and the rules its model check settled are in ``coherence.
 
 The top registers the ROB head, the commit counts, the flush, the CSR state and each accepted dispatch group before
 any unit sees them. Every unit therefore acts on the ROB one cycle late, consistently, and the age compares, queue
-pointer updates and PMP checks start from flops.
+pointer updates and PMP checks start from flops. The PMP entries are decoded into a second register one cycle
+later, which no operation can see, because the CSR state changes only with no memory operation in flight.
 
 Budgets
 -------
