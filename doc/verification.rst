@@ -603,9 +603,10 @@ log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +st
 stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
 fills, and the reference model checks every commit and trap as usual. The test compares each committed load value
 and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
-failed check. After the final drain every line that the program touched must hold what Spike left in it. An op that never commits or traps stops the run through the stall check, and the test also fails
-unless every op of the stream was compared. A Spike difference without a reference-model error beside it means that
-the model and Spike disagree, which the specification settles.
+failed check. After the final drain every line that the program touched must hold what Spike left in it. An op
+that never commits or traps stops the run through the stall check, and the test also fails unless every op of the
+stream was compared. A Spike difference without a reference-model error beside it means that the model and Spike
+disagree, which the specification settles.
 
 Programs
 ~~~~~~~~
@@ -641,9 +642,9 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
    * - ``spike_sv48``
      - Sv48 with 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves, faults from read-only, D clear, invalid and user pages, a
        misaligned and a read-only 512 GiB leaf, and addresses that are not canonical in Sv48. Access faults from a
-       4 KiB and a 512 GiB leaf with no memory behind them. A PTE store that
-       makes a page valid, and two 1 GiB pieces of one 512 GiB leaf that must both fault after its A bit is
-       cleared and an address fence names one of them.
+       4 KiB and a 512 GiB leaf with no memory behind them. A PTE store that makes a page valid, and two 1 GiB
+       pieces of one 512 GiB leaf that must both fault after its A bit is cleared and an address fence names one of
+       them.
    * - ``spike_pmp``
      - NAPOT, TOR and NA4 entries that deny stores or every access, a region below a larger one and then above it,
        accesses that cross a region boundary at a page, and partial matches within a line, each run in M-, S- and
