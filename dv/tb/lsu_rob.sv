@@ -170,6 +170,8 @@ module lsu_rob
   longint unsigned last_commit_edge;
   longint unsigned load_values[int];  // committed load values by program_ops position
   bit committed[int];  // program_ops positions that committed
+  bit pte_words[longint unsigned];  // PTE doublewords by PA/8 whose stores remap a page
+  bit remapped;  // such a store committed after the last SFENCE.VMA
   int trap_cause[int];  // trap cause and tval by program_ops position
   longint unsigned trap_tval[int];
 
@@ -285,10 +287,16 @@ module lsu_rob
     return 0;
   endfunction
 
+  // Until SFENCE.VMA commits after a PTE store, the LSU may still translate with the old mapping, so
+  // two ops then count as meeting when their lines have the same offset in a page.
+  function automatic bit ops_meet(ref_op a, ref_op b);
+    return lines_meet(a, b) || (remapped && ((a.va() ^ b.va()) & 64'hfc0) == 0);
+  endfunction
+
   function automatic bit ordrep_explained(rob_idx_t idx);
     for (rob_idx_t i = head; i != idx; i++) begin
       rob_entry entry = rob[i];
-      if (entry == null || entry.killed || !lines_meet(entry.op, rob[idx].op)) continue;
+      if (entry == null || entry.killed || !ops_meet(entry.op, rob[idx].op)) continue;
       if (entry.op.kind == K_STORE && entry.sta_issued &&
           (!entry.st_done || entry.st_done_edge >= rob[idx].issue_edge + 3))
         return 1;
@@ -572,6 +580,7 @@ module lsu_rob
     checks++;
     model.apply(entry.op, expected, entry.poison_data);
     if (!expected.io) pending_lines[expected.pa>>6] = cycle;
+    if (pte_words.exists(expected.pa >> 3)) remapped = 1;
   endfunction
 
   // Older committed stores must have left the SQ and the CSB when a W-to-R fence, FENCE.I or SFENCE.VMA
@@ -963,6 +972,7 @@ module lsu_rob
       endcase
       if (entry.op.kind != K_NOP) last_commit_edge = cycle;
       if (entry.op.seq >= 0) committed[entry.op.seq] = 1;
+      if (entry.op.kind == K_SFENCE) remapped = 0;
       refetch = entry.op.kind == K_SFENCE || (entry.op.kind == K_FENCE && entry.op.fence_i) ||
           entry.interrupt_waiting;
       rob[idx] = null;

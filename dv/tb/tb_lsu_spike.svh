@@ -187,6 +187,7 @@ task automatic test_spike();
         ref_leaf_t leaf = '{pte: 0, pte_pa: 0, walk_page_fault: 0, walk_access_fault: 0};
         ok = $sscanf(line, "leaf %h %d %h", va, level, leaf.pte_pa) == 3;
         pages.leaves[pages.key(level, va[47:12])] = leaf;
+        u_rob.pte_words[leaf.pte_pa>>3] = 1;
       end
       "op": begin
         string kind;
