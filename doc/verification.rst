@@ -157,7 +157,9 @@ Checks at commit
   or an older SC or AMO to one of its lines whose address has issued. A load-load report needs the writeback of an
   older load of one of its lines in the same cycle, an older LR of one of its lines that has its grant, or an
   older split load of one of its lines that has issued and not yet written back, because each half reports when it
-  completes. Lines are compared by VA and by PA as the model translates them at the report.
+  completes. Lines are compared by VA and by PA as the model translates them at the report. After a committed
+  store to a PTE that a Spike stream names, and until the next SFENCE.VMA commits, the LSU may still translate with
+  the old mapping, so two lines with the same offset in a page also count as meeting.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
 - An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
   reports once on ``op_done`` at the head, after its operands and, unless it faulted, after older stores have

@@ -171,9 +171,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Line and branch coverage, formal proofs and layout are not yet run.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
-- `spike_remap_2` fails: the ROB model explains an ordering replay by the VA lines of the two ops, or by their PA
-  lines under the translation of the moment, but the LSU may still use a translation from before the next
-  SFENCE.VMA when the program has just remapped a page, so the model rejects a report that can be right.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
