@@ -5,6 +5,11 @@ module tb_lsu;
   import lsu_tb_pkg::*;
   import lsu_vec_pkg::*;
 
+  // Each test task carries no_inline_task, so that Verilator makes it a function of its own, which
+  // the C++ build can compile beside the others. Verilator flags such a task as IMPURE because it
+  // touches testbench variables, which is intended here.
+  // verilator lint_off IMPURE
+
   localparam int unsigned STALL_CYCLES = 20_000;
 
   logic                               clk;
@@ -752,6 +757,7 @@ module tb_lsu;
   // TESTS
   // Loads and stores in M-mode without translation, some forwarded and some from memory.
   task automatic test_smoke();
+    // verilator no_inline_task
     set_csr(default_csr(PRIV_M, SATP_BARE));
     void'(store(64'h8000_1000, 8, 64'h0123_4567_89ab_cdef));
     void'(load(64'h8000_1000, 8, 0, 20));
@@ -772,6 +778,7 @@ module tb_lsu;
 
   // Full cover, partial overlap, missing data, and CSB bytes under SQ bytes.
   task automatic test_forward();
+    // verilator no_inline_task
     longint unsigned base;
     map_sv39();
     for (int round = 0; round < 8; round++) begin
@@ -802,6 +809,7 @@ module tb_lsu;
   // Each fence kind behind two stores that commit in the fence's cycle, fences without stores,
   // and store-buffering litmus rounds against another hart.
   task automatic test_fence();
+    // verilator no_inline_task
     bit [3:0] preds[7] = '{4'b0011, 4'b0001, 4'b0010, 4'b0011, 4'b0000, 4'b0001, 4'b0010};
     bit [3:0] succs[7] = '{4'b0011, 4'b0001, 4'b0010, 4'b0011, 4'b0000, 4'b0010, 4'b0001};
     bit tsos[7] = '{0, 0, 0, 1, 0, 0, 0};
@@ -886,6 +894,7 @@ module tb_lsu;
   // Trap and mispredict flushes while committed stores wait in the SQ behind a full CSB,
   // before and after the ROB index wraps.
   task automatic test_flush_committed();
+    // verilator no_inline_task
     map_sv39();
     grant_latency = 300;
     commit_width_pct = 100;
@@ -907,6 +916,7 @@ module tb_lsu;
   // SFENCE.VMA with four walks in flight, a PTE store ahead of the fence, and both 1 GiB
   // pieces of one Sv48 512 GiB leaf removed by an address fence at one of them.
   task automatic test_sfence();
+    // verilator no_inline_task
     longint unsigned pte_addr = PTE_PA + 8 * 5;
     longint unsigned target_va = DATA_VA + 'h8000;
     longint unsigned new_pa = DATA_PA + 'h3_0000;
@@ -959,6 +969,7 @@ module tb_lsu;
   // Page, access and misaligned faults, poison on writeback, faults only at the head and
   // faulting ops that are flushed.
   task automatic test_faults();
+    // verilator no_inline_task
     lcr_csr_t value;
     map_sv39();
     mispredict_pct = 15;
@@ -1008,6 +1019,7 @@ module tb_lsu;
 
   // Random mixed traffic with flushes, backpressure, probes and reordered fills.
   task automatic test_random(int count);
+    // verilator no_inline_task
     map_sv39();
     share_lines(6);
     mispredict_pct = 8;
@@ -1024,6 +1036,7 @@ module tb_lsu;
 
   // An LSU reset in mid-traffic, then an APB reset in mid-traffic, each alone.
   task automatic test_reset();
+    // verilator no_inline_task
     map_sv39();
     probe_pct = 4;
     mispredict_pct = 5;
@@ -1064,6 +1077,7 @@ module tb_lsu;
 
   // Register reads of the error log right after each reset.
   task automatic test_reset_apb();
+    // verilator no_inline_task
     map_sv39();
     u_apb.read_expect(12'h000, 32'h4c43_5201, 0);
     pulse_apb_reset(5);
@@ -1079,6 +1093,7 @@ module tb_lsu;
 
   // 20,000 cycles of random hits without aliasing after a warm-up that brings the lines in.
   task automatic test_throughput();
+    // verilator no_inline_task
     localparam int WINDOW = 20_000;
     longint unsigned loads_before;
     longint unsigned stores_before;

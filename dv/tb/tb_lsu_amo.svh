@@ -113,6 +113,7 @@ endtask
 
 // Each AMO function and width over signed and unsigned extremes, with the word read back.
 task automatic test_amo_alu();
+  // verilator no_inline_task
   longint unsigned doubles[8] = '{
       64'h0,
       64'h1,
@@ -166,6 +167,7 @@ endtask
 // LR and SC outcomes from the reservation rules, a probe and an eviction of the reserved line, and the
 // LR hold against a probe.
 task automatic test_amo_lrsc();
+  // verilator no_inline_task
   longint unsigned x = DATA_VA + 'h1100;
   longint unsigned y = DATA_VA + 'h2140;
   longint unsigned x_line;
@@ -290,6 +292,7 @@ endtask
 // Atomics among random traffic with probes, wrong paths, flushes and interrupts. The atomics use words of
 // lines that other harts never write, so every old value is exact.
 task automatic test_amo_random();
+  // verilator no_inline_task
   longint unsigned words[$];
   map_sv39();
   share_lines(6);
@@ -329,6 +332,7 @@ endtask
 
 // Atomics that fault: each row of the fault table, with no memory change and no reservation change.
 task automatic test_amo_faults();
+  // verilator no_inline_task
   longint unsigned ue_va = DATA_VA + 'h3200;
   longint unsigned x = DATA_VA + 'h4100;
   ref_op faulting[$];
@@ -393,6 +397,7 @@ endtask
 // aq holds younger loads, and every atomic waits for older stores and barriers (R2-1). Another hart
 // watches the flag and reads x when it sees the new flag.
 task automatic test_amo_order();
+  // verilator no_inline_task
   localparam int ROUNDS = 6;
   map_sv39();
   commit_width_pct = 100;
@@ -497,6 +502,7 @@ endtask
 
 // R2-2: interrupts while an atomic waits at the head, before and after its grant.
 task automatic test_amo_interrupt();
+  // verilator no_inline_task
   map_sv39();
   u_rob.interrupt_pct = 25;
   u_rob.nonspec_delay_max = 12;
@@ -547,6 +553,7 @@ task automatic check_chain(longint unsigned olds[$], longint unsigned initial_va
 endtask
 
 task automatic test_amo_counter();
+  // verilator no_inline_task
   localparam int THIS_HART = 60;
   localparam int OTHER_HARTS = 60;
   longint unsigned counter_va = DATA_VA + 4096 * 5 + 'h1c0;
@@ -610,6 +617,7 @@ endtask
 // A spin lock taken with LR.aq and SC.aq against another hart, with a counter updated under the lock
 // by plain loads and stores. A lost update shows a broken lock. Each acquisition has a cycle watchdog.
 task automatic test_amo_spinlock();
+  // verilator no_inline_task
   localparam int THIS_HART = 12;
   localparam int OTHER_HARTS = 12;
   localparam int ACQUIRE_CYCLES = 40_000;
@@ -693,6 +701,7 @@ endtask
 // An SC at the head loses its reservation to a probe while a younger load is flushed for an ordering
 // violation. The SC's result and a refetched load of its bytes must agree, and the SC reports once.
 task automatic test_amo_sc_ordrep();
+  // verilator no_inline_task
   longint unsigned x = DATA_VA + 4096 * 9 + 'h3c0;
   longint unsigned y = DATA_VA + 4096 * 10 + 'h3c0;
   int close = 0;

@@ -926,6 +926,7 @@ function automatic bit ecc_group(string group);
 endfunction
 
 task automatic test_ecc();
+  // verilator no_inline_task
   ue_record_t first_ue;
   ue_record_t next_ue;
   map_sv39();

@@ -336,6 +336,7 @@ task automatic case_hold_covers_waiters(int rounds, bit new_misses, string name)
 endtask
 
 task automatic test_coh_cases();
+  // verilator no_inline_task
   map_sv39();
   commit_width_pct = 100;
   $display("case M1");
@@ -410,6 +411,7 @@ function automatic longint unsigned stores_so_far();
 endfunction
 
 task automatic test_drain_probe();
+  // verilator no_inline_task
   map_sv39();
   issue_gap_pct = 0;
   issue_delay_max = 2;
@@ -426,6 +428,7 @@ endtask
 // Each line is used once first, so a second acquire shows a lost line. Then two ops per line
 // contend as the two harts of the livelock do, where only progress is checked.
 task automatic test_probe_on_grant();
+  // verilator no_inline_task
   map_sv39();
   commit_width_pct = 100;
   probe_every_grant(200, "probe after every grant");
@@ -483,6 +486,7 @@ task automatic reset_when(string what, int kind);
 endtask
 
 task automatic test_link_reset();
+  // verilator no_inline_task
   int unsigned start_count;
   map_sv39();
   share_lines(6);
@@ -517,6 +521,7 @@ endtask
 
 // The target holds without dirty victims. The run with them is reported only.
 task automatic test_refill();
+  // verilator no_inline_task
   localparam real TARGET = 25.0;
   longint unsigned dirty_first;
   real clean_rate;
@@ -638,6 +643,7 @@ task automatic litmus_mp_reader(int rounds);
 endtask
 
 task automatic test_litmus();
+  // verilator no_inline_task
   map_sv39();
   share_lines(8);
   commit_width_pct = 100;

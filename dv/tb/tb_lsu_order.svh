@@ -77,6 +77,7 @@ endfunction
 
 // Random traffic where loads issue ahead of older store addresses that alias them.
 task automatic test_order_random(int count);
+  // verilator no_inline_task
   longint unsigned hot[$];
   map_sv39();
   share_lines(6);
@@ -125,6 +126,7 @@ endfunction
 
 // Random traffic on lines that other harts write, with each shared word read twice out of order.
 task automatic test_load_load(int rounds);
+  // verilator no_inline_task
   ref_op older_loads[$];
   ref_op younger_loads[$];
   int exposed;
@@ -159,6 +161,7 @@ endtask
 int unsigned probe_stage_hits[4];
 
 task automatic test_ll_probe(int rounds);
+  // verilator no_inline_task
   ref_op older_loads[$];
   ref_op younger_loads[$];
   int exposed;
@@ -278,6 +281,7 @@ task automatic replay_partial_forward(int rounds);
 endtask
 
 task automatic test_replay(string which);
+  // verilator no_inline_task
   map_sv39();
   case (which)
     "bank":  replay_bank(24);
@@ -590,6 +594,7 @@ cover property (@(posedge clk) disable iff (!rst_n)
 ));
 
 task automatic test_flush_fill(int rounds);
+  // verilator no_inline_task
   set_csr(default_csr(PRIV_M, SATP_BARE));
   issue_gap_pct = 0;
   for (int round = 0; round < rounds; round++) begin
@@ -640,6 +645,7 @@ endtask
 // A store with poisoned data and clean stores beside it wait in one CSB entry while loads read
 // the clean bytes. The poisoned bytes end up in an uncorrectable word.
 task automatic test_store_poison(int rounds);
+  // verilator no_inline_task
   longint unsigned poisoned_lines[$];
   ref_op poisoned_loads[$];
   map_sv39();
@@ -678,6 +684,7 @@ endtask
 // Uncached stores at the head: a denied put traps with a store access fault, a denied get with a
 // load access fault, the others complete, and a put of poisoned data is marked corrupt on the link.
 task automatic test_io_store(int rounds);
+  // verilator no_inline_task
   set_csr(default_csr(PRIV_M, SATP_BARE));
   for (int round = 0; round < rounds; round++) begin
     longint unsigned pa = IO_PA + 'h100 + 64 * round;

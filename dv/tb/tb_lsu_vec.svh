@@ -331,6 +331,7 @@ endtask
 
 // Unit-stride loads and stores for every EEW and EMUL, masked and unmasked, with vstart.
 task automatic test_vec_unit();
+  // verilator no_inline_task
   map_vec();
   // Directed: each EEW at each legal EMUL, vl = VLMAX, misaligned to the group
   randomize_vregs();
@@ -373,6 +374,7 @@ endtask
 
 // Strided, stride 0 and negative strides included
 task automatic test_vec_strided();
+  // verilator no_inline_task
   map_vec();
   randomize_vregs();
   void'(vop(0, VMODE_STRIDED, 3, 0, 4, VEC_VA + 'h800, 8, 0, 1, 0, 0));
@@ -385,6 +387,7 @@ endtask
 
 // Indexed ordered and unordered with index EEW 8 to 64
 task automatic test_vec_indexed();
+  // verilator no_inline_task
   map_vec();
   for (int round = 0; round < 4; round++) begin
     vec_class_rounds(VMODE_IDX_ORD, 1);
@@ -394,6 +397,7 @@ endtask
 
 // Segment forms of unit-stride, strided and indexed, nf 2 to 8
 task automatic test_vec_segment();
+  // verilator no_inline_task
   map_vec();
   vec_class_rounds(VMODE_UNIT, 4, 1);
   vec_class_rounds(VMODE_STRIDED, 4, 1);
@@ -403,6 +407,7 @@ endtask
 
 // Whole-register loads and stores of 1, 2, 4 and 8 registers, and mask loads and stores
 task automatic test_vec_whole_mask();
+  // verilator no_inline_task
   map_vec();
   vec_class_rounds(VMODE_WHOLE, 4);
   vec_class_rounds(VMODE_MASK, 4);
@@ -528,6 +533,7 @@ task automatic fault_and_restart(lcr_vmode_e mode, bit is_store, int target, bit
 endtask
 
 task automatic test_vec_faults();
+  // verilator no_inline_task
   lcr_vmode_e modes[6] = '{
       VMODE_UNIT,
       VMODE_STRIDED,
@@ -578,6 +584,7 @@ endtask
 
 // FAULT-ONLY-FIRST
 task automatic test_vec_ff();
+  // verilator no_inline_task
   map_vec();
   for (int round = 0; round < 6; round++) begin
     int eew = urange(0, 3);
@@ -610,6 +617,7 @@ endtask
 
 // CORNER CASES
 task automatic test_vec_corner();
+  // verilator no_inline_task
   int forwards_before_trap = 0;
   map_vec();
   // The ROB waits up to 60 cycles before it takes a head fault, so a load held behind the faulted vector op
@@ -711,6 +719,7 @@ endtask
 
 // RANDOM MIX
 task automatic test_vec_random();
+  // verilator no_inline_task
   lcr_vmode_e modes[6] = '{
       VMODE_UNIT,
       VMODE_STRIDED,
@@ -763,6 +772,7 @@ endtask
 // Unit-stride loads that hit, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, random element-aligned bases. Each LMUL
 // has its own destination registers, so every old group stays contiguous.
 task automatic test_vec_throughput();
+  // verilator no_inline_task
   localparam int WINDOW = 8000;
   localparam longint unsigned REGION = 16 * 1024;
   int dest_l1 = 0;
