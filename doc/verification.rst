@@ -104,6 +104,15 @@ control outputs are known out of reset and that the store-data ready is high fro
 L2 model checks that every link channel stays idle from the end of ``rst_ni`` until the acknowledge and that the
 request is raised within 16 cycles.
 
+Under Verilator the test tasks of ``tb_lsu`` (``test_*``) are not inlined. Each carries a ``// verilator
+no_inline_task`` comment at the top of its body. Verilator otherwise inlines every test into the initial block
+that selects it, and the whole testbench then lands in one generated C++ file of 82 MB, which a single compiler
+job builds. Out of line, each test is a function of its own that the build can compile beside the others.
+Verilator reports such a task as IMPURE, because it touches testbench variables, so ``tb_lsu.sv`` turns that
+warning off. A new test task must carry the comment as well. ``test_errlog``, ``test_split`` and
+``test_split_corner`` stay inlined, because they force the grant channel, and Verilator rejects a force in a task
+that is not inlined (BLKANDNBLK).
+
 Reference model
 ---------------
 
