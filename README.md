@@ -129,6 +129,12 @@ Each figure names the make target that measured it. Targets are the customer's f
   (-575 ps), and the drain lane, the CSB wait matrix and the correction buffer's capture, hold and serve, which all
   start from the drain's write grant (-630 to -480 ps). The issue port's path into L1 now meets by 15 ps, and the
   PMP, tag RAM address and scrub queue paths are off the list. No layout has been run.
+- `make synth` on this RTL with the vector group engine, before its last rebase, missed 2.5 ns by 1,246 ps (same
+  worst path). Its vector paths were the lanes' V3 hit and grant flags behind the data RAM grant that starts from the
+  drain (-934 ps), the element sequencer's rewind address and index add (-809 and -636 ps), its descriptor decode
+  at start (-462 ps) and the group engine's start into its next context (-278 ps). The group engine's window, row
+  and rewind paths are off the list, because the outcomes are registered once after V3. None of the remaining
+  vector paths has been split yet.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
