@@ -7,15 +7,16 @@ module lcr_vseq_gen
     input logic rst_ni,
 
     // OPERATION
-    input  logic       start_i,
-    input  lcr_vdesc_t desc_i,
-    input  logic       is_store_i,
-    input  xword_t     base_i,
-    input  xword_t     stride_i,
-    input  logic       poison_i,
-    input  sq_idx_t    sq_tail_i,
-    input  logic       abort_i,
-    output logic       busy_o,
+    input logic start_i,
+    input logic [2:0] start_row_i,  // first destination register row, after a group load's fallback
+    input lcr_vdesc_t desc_i,
+    input logic is_store_i,
+    input xword_t base_i,
+    input xword_t stride_i,
+    input logic poison_i,
+    input sq_idx_t sq_tail_i,
+    input logic abort_i,
+    output logic busy_o,
 
     // VRF
     output logic                       vrf_rd_valid_o,
@@ -35,6 +36,7 @@ module lcr_vseq_gen
     input  lcr_vacc_t res_acc_i,
     input  lcr_vres_t res_i,
     input  logic      wake_i,
+    output logic      rewind_o,     // a retry or a fault bumps the epoch
 
     // CSB WRITE
     output logic                     csb_wr_valid_o,
@@ -290,6 +292,7 @@ module lcr_vseq_gen
       (res_i.outcome == VOUT_DONE && res_acc_i.is_store && !cw_free));
   assign res_fault = res_live && res_i.outcome == VOUT_FAULT;
   assign res_trim = desc_ff_q && res_acc_i.elem != '0;
+  assign rewind_o = res_retry || res_fault;
 
   // Bytes of one access, and the load bytes placed at their row buffer bytes
   xword_t store_word;
@@ -320,11 +323,16 @@ module lcr_vseq_gen
   assign gen_go = state_q == ST_ELEM && !wait_q && !stopped_q && gen_free && !res_retry && !res_fault;
   assign last_field = field_q == nf_q;
 
+  va_t field_offset;
+
+  assign field_offset = va_t'(field_q) << dlog_q;
+
   always_comb begin
     acc_d          = acc_q;
     acc_d.is_store = store_q;
     acc_d.epoch    = epoch_q;
-    acc_d.va       = cur_elem_va + (va_t'(field_q) << dlog_q);
+    // One three-input add for indexed forms, not two in a row
+    acc_d.va       = indexed_q ? base_q + index_value + field_offset : elem_va_q + field_offset;
     acc_d.size     = lcr_size_e'(dlog_q);
     acc_d.sq_tail  = sq_tail_q;
     acc_d.elem     = elem_q;
@@ -332,6 +340,7 @@ module lcr_vseq_gen
     acc_d.elem_va  = cur_elem_va;
     acc_d.vbyte    = elem_vbyte;
     acc_d.st_data  = xword_t'(buf_q[field_q] >> (8 * 32'(elem_vbyte)));
+    acc_d.grp      = '0;
   end
 
   // CONTROL
@@ -478,7 +487,7 @@ module lcr_vseq_gen
       ST_IDLE: begin
         if (start_i) begin
           state_d       = poison_i && is_store_i ? ST_FINISH : desc_i.vm ? ST_PREP : ST_MASK;
-          row_d         = '0;
+          row_d         = start_row_i;
           elem_d        = desc_i.vstart;
           field_d       = '0;
           elem_va_d     = base_i;
@@ -697,7 +706,7 @@ module lcr_vseq_gen
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^res_acc_i.sq_tail;
+  assign unused_bits = ^{res_acc_i.sq_tail, res_acc_i.grp};
 `endif
 
   `LCR_ASSERT_KNOWN(a_state_known, state_q)
@@ -707,7 +716,7 @@ module lcr_vseq_gen
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
   `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> outstanding_q != '0)
-  `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(3))
+  `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(4))
   `LCR_ASSERT(a_result_in_flight, res_valid_i |-> inflight_q != '0)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(fields) * 32'(rows) <= 8)

@@ -12,34 +12,42 @@ module lcr_vseq_lane
     input logic      in_valid_i,
     input lcr_vacc_t in_i,
     input epoch_t    epoch_i,     // current epoch, older accesses have no side effects
+    input epoch_t    grp_epoch_i, // the same for window halves
 
     // CACHE AND TRANSLATION
-    output lcr_dc_tag_req_t dc_tag_req_o,    // V0
-    output lcr_tlb_req_t    tlb_req_o,       // V1
-    input  lcr_tlb_rsp_t    tlb_rsp_i,
-    input  lcr_pmp_cfg_t    pmp_cfg_i,       // V2
-    output lcr_dc_ld_req_t  dc_ld_req_o,     // V2
+    output lcr_dc_tag_req_t  dc_tag_req_o,    // V0
+    output lcr_tlb_req_t     tlb_req_o,       // V1
+    input  lcr_tlb_rsp_t     tlb_rsp_i,
+    input  lcr_pmp_cfg_t     pmp_cfg_i,       // V2
+    output lcr_dc_ld_req_t   dc_ld_req_o,     // V2
+    output logic             dc_deny_o,       // V3, the cache request of V2 failed PMP
     /* verilator lint_off UNUSEDSIGNAL */
     // The miss outcome fields are taken in V3 from their own ports.
-    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,     // V2
+    input  lcr_dc_ld_rsp_t   dc_ld_rsp_i,     // V2
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lcr_dc_ld_data_t dc_ld_data_i,    // V3
-    input  logic            dc_mshr_wait_i,
-    input  logic            dc_mshr_busy_i,
+    input  lcr_dc_ld_data_t  dc_ld_data_i,    // V3
+    output lcr_dc_grp_req_t  dc_grp_req_o,    // V2, window half
+    input  lcr_dc_grp_data_t dc_grp_data_i,   // V3
+    input  logic             dc_mshr_wait_i,
+    input  logic             dc_mshr_busy_i,
 
     // STORE SEARCH, V2
-    output lcr_fwd_req_t fwd_req_o,
+    output lcr_fwd_req_t                  fwd_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Any overlap makes the access wait, so the forwarded bytes are not read.
-    input  lcr_fwd_rsp_t sq_fwd_rsp_i,
-    input  lcr_fwd_rsp_t csb_fwd_rsp_i,
+    input  lcr_fwd_rsp_t                  sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t                  csb_fwd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [LINE_BYTES-1:0] fwd_grp_mask_o,
+    input  logic                          sq_grp_overlap_i,
+    input  logic                          csb_grp_overlap_i,
 
     // OUTCOME, V3
-    output logic           v2_busy_o,    // the V2 requests carry this lane's payload
-    output logic           out_valid_o,
-    output lcr_vacc_t      out_acc_o,
-    output lcr_vres_t      out_res_o,
+    output logic v2_busy_o,  // the V2 requests carry this lane's payload
+    output logic out_valid_o,
+    output lcr_vacc_t out_acc_o,
+    output lcr_vres_t out_res_o,
+    output logic [3:0][XLEN-1:0] out_grp_data_o,  // window half at its window words
     output lcr_err_event_t err_event_o
 );
 
@@ -99,17 +107,41 @@ module lcr_vseq_lane
   // V1 TRANSLATION
   logic v1_live;
 
-  assign v1_live = v1_valid_q && v1_q.epoch == epoch_i;
+  assign v1_live = v1_valid_q && v1_q.epoch == (v1_q.grp.valid ? grp_epoch_i : epoch_i);
 
   assign tlb_req_o.valid = v1_live && !v1_misaligned_q;
   assign tlb_req_o.vaddr = v1_q.va;
   assign tlb_req_o.acc = v1_q.is_store ? ACC_STORE : ACC_LOAD;
 
+  // Window half as banks, line halves and line bytes. The page offset is not translated.
+  logic [3:0] v1_grp_banks;
+  logic [3:0] v1_grp_half;
+  logic [LINE_BYTES-1:0] v1_grp_bytes;
+
+  always_comb begin
+    v1_grp_banks = '0;
+    v1_grp_half  = '0;
+    v1_grp_bytes = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [2:0] word;
+      word = v1_q.va[5:3] + 3'(k);
+      if (v1_q.grp.words[k]) begin
+        v1_grp_banks[word[1:0]] = 1'b1;
+        v1_grp_half[word[1:0]]  = word[2];
+        v1_grp_bytes            = v1_grp_bytes | (LINE_BYTES'(8'hff) << (8 * 32'(word)));
+      end
+    end
+  end
+
+  logic         [           3:0] v2_grp_banks_q;
+  logic         [           3:0] v2_grp_half_q;
+  logic         [LINE_BYTES-1:0] v2_grp_bytes_q;
+
   // V1/V2 REGISTER
-  logic         v2_valid_q;
-  lcr_vacc_t    v2_q;
-  logic         v2_misaligned_q;
-  lcr_tlb_rsp_t v2_tlb_q;
+  logic                          v2_valid_q;
+  lcr_vacc_t                     v2_q;
+  logic                          v2_misaligned_q;
+  lcr_tlb_rsp_t                  v2_tlb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,6 +155,9 @@ module lcr_vseq_lane
     if (v1_valid_q) begin
       v2_q            <= v1_q;
       v2_misaligned_q <= v1_misaligned_q;
+      v2_grp_banks_q  <= v1_grp_banks;
+      v2_grp_half_q   <= v1_grp_half;
+      v2_grp_bytes_q  <= v1_grp_bytes;
       v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
     end
   end
@@ -132,13 +167,12 @@ module lcr_vseq_lane
   logic          pmp_fault;
   lcr_pma_attr_t pma_attr;
   logic          pma_denied;
-  logic          v2_access;
   verdict_t      v2_early;
   lcr_cause_e    page_cause;
   lcr_cause_e    access_cause;
   lcr_cause_e    misaligned_cause;
 
-  assign v2_live = v2_valid_q && v2_q.epoch == epoch_i;
+  assign v2_live = v2_valid_q && v2_q.epoch == (v2_q.grp.valid ? grp_epoch_i : epoch_i);
 
   lcr_pmp u_pmp (
       .paddr_i(v2_tlb_q.paddr),
@@ -154,6 +188,44 @@ module lcr_vseq_lane
       .paddr_i(v2_tlb_q.paddr),
       .attr_o (pma_attr)
   );
+
+  // Later words of a window half, each checked on its own
+  logic [3:1] word_pmp_fault;
+  logic [3:1] word_pma_denied;
+
+  for (genvar k = 1; k < 4; k++) begin : g_word_check
+    pa_t word_pa;
+    lcr_pma_attr_t word_attr;
+
+    assign word_pa = {
+      v2_tlb_q.paddr[PA_W-1:LINE_OFF_W], v2_tlb_q.paddr[LINE_OFF_W-1:3] + 3'(k), 3'b000
+    };
+
+    lcr_pmp u_word_pmp (
+        .paddr_i(word_pa),
+        .size_i (SIZE_D),
+        .acc_i  (ACC_LOAD),
+        .cfg_i  (pmp_cfg_i),
+        .fault_o(word_pmp_fault[k])
+    );
+
+    lcr_pma #(
+        .PMA_REGIONS(PMA_REGIONS)
+    ) u_word_pma (
+        .paddr_i(word_pa),
+        .attr_o (word_attr)
+    );
+
+    assign word_pma_denied[k] = v2_q.grp.valid && v2_q.grp.words[k] &&
+        (!word_attr.hit || word_attr.io || !word_attr.readable);
+  end
+
+  logic grp_denied;
+
+  logic any_pmp_fault;
+
+  assign any_pmp_fault = pmp_fault || (v2_q.grp.valid && |(word_pmp_fault & v2_q.grp.words[3:1]));
+  assign grp_denied = any_pmp_fault || |word_pma_denied;
 
   // Vector accesses to I/O regions are refused.
   assign pma_denied = !pma_attr.hit || pma_attr.io ||
@@ -173,28 +245,36 @@ module lcr_vseq_lane
       v2_early = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (v2_tlb_q.page_fault) begin
       v2_early = verdict(VOUT_FAULT, VWAKE_NOW, page_cause);
-    end else if (v2_tlb_q.access_fault || pmp_fault || pma_denied) begin
+    end else if (v2_tlb_q.access_fault || pmp_fault || pma_denied || grp_denied) begin
       v2_early = verdict(VOUT_FAULT, VWAKE_NOW, access_cause);
     end else if (v2_q.is_store) begin
       v2_early = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
     end
   end
 
-  assign v2_access = v2_live && !v2_early.decided;
-
-  assign dc_ld_req_o.valid = v2_access;
+  // PMP stays off the cache request, as in the load pipes. A denied request reads but never allocates.
+  assign dc_ld_req_o.valid  = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit &&
+      !v2_tlb_q.page_fault && !v2_tlb_q.access_fault && !pma_denied && !(|word_pma_denied);
   assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
   assign dc_ld_req_o.size = v2_q.size;
 
   assign v2_busy_o = v2_valid_q;
 
-  assign fwd_req_o.valid = v2_access;
+  // The bank map and the byte mask come from flops. The request valids above gate them.
+  assign dc_grp_req_o.valid = v2_valid_q && v2_q.grp.valid;
+  assign dc_grp_req_o.banks = v2_grp_banks_q;
+  assign dc_grp_req_o.half = v2_grp_half_q;
+  assign fwd_grp_mask_o = v2_q.grp.valid ? v2_grp_bytes_q : '0;
+
+  // The search has no side effects, so it runs before the PMP and PMA verdict is known.
+  assign fwd_req_o.valid = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit;
   assign fwd_req_o.lq_idx = '0;
   assign fwd_req_o.paddr = v2_tlb_q.paddr;
   assign fwd_req_o.size = v2_q.size;
   assign fwd_req_o.sq_tail = v2_q.sq_tail;
 
   // V2/V3 REGISTER
+  logic      dc_deny_q;
   logic      v3_valid_q;
   lcr_vacc_t v3_q;
   verdict_t  v3_early_q;
@@ -208,17 +288,24 @@ module lcr_vseq_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v3_valid_q <= 1'b0;
+      dc_deny_q  <= 1'b0;
     end else begin
       v3_valid_q <= v2_valid_q;
+      dc_deny_q  <= dc_ld_req_o.valid && any_pmp_fault;
     end
   end
+
+  logic v2_overlap;
+
+  assign v2_overlap = sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask ||
+      sq_grp_overlap_i || csb_grp_overlap_i;
 
   always_ff @(posedge clk_i) begin
     if (v2_valid_q) begin
       v3_q           <= v2_q;
       v3_early_q     <= v2_early;
       v3_pa_q        <= v2_tlb_q.paddr;
-      v3_overlap_q   <= sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
+      v3_overlap_q   <= v2_overlap;
       v3_tag_busy_q  <= dc_ld_rsp_i.tag_busy;
       v3_tag_error_q <= dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
       v3_hit_q       <= dc_ld_rsp_i.hit;
@@ -247,14 +334,16 @@ module lcr_vseq_lane
       v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (!v3_granted_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
-    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
+    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce || |dc_grp_data_i.ue || |dc_grp_data_i.ce) begin
       v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
     end
   end
 
-  assign v3_read = v3_valid_q && v3_q.epoch == epoch_i && !v3_early_q.decided && !v3_overlap_q &&
+  assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
+      !v3_early_q.decided && !v3_overlap_q &&
       !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
 
+  assign dc_deny_o = dc_deny_q;
   assign out_valid_o = v3_valid_q;
   assign out_acc_o = v3_q;
   assign out_res_o.outcome = v3_verdict.outcome;
@@ -264,8 +353,18 @@ module lcr_vseq_lane
   assign out_res_o.data = dc_ld_data_i.data;
 
   always_comb begin
+    out_grp_data_o = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (v3_q.grp.words[k]) begin
+        out_grp_data_o[2'(k)+v3_q.grp.pos] = dc_grp_data_i.data[k];
+      end
+    end
+  end
+
+  always_comb begin
     err_event_o               = '0;
-    err_event_o.valid         = v3_read && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+    // A window that meets an error is run again element by element, which logs it.
+    err_event_o.valid         = v3_read && !v3_q.grp.valid && (dc_ld_data_i.ce || dc_ld_data_i.ue);
     err_event_o.uncorrectable = dc_ld_data_i.ue;
     err_event_o.source        = ERR_SRC_LOAD;
     err_event_o.syndrome      = dc_ld_data_i.syndrome;
@@ -276,7 +375,8 @@ module lcr_vseq_lane
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
   assign unused_bits = ^{dc_mshr_wait_i, dc_ld_data_i.error_word, pma_attr.atomic, v2_tlb_q.hit,
-                         v2_tlb_q.walk_id, v3_verdict.decided};
+                         v2_tlb_q.walk_id, v3_verdict.decided, g_word_check[1].word_attr,
+                         g_word_check[2].word_attr, g_word_check[3].word_attr};
 `endif
 
   `LCR_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
@@ -284,6 +384,9 @@ module lcr_vseq_lane
   `LCR_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `LCR_ASSERT(a_three_stages, out_valid_o |-> $past(in_valid_i, 3))
   `LCR_ASSERT(a_store_no_cache, dc_ld_req_o.valid |-> !v2_q.is_store)
+  `LCR_ASSERT(
+      a_group_is_load,
+      in_valid_i && in_i.grp.valid |-> !in_i.is_store && in_i.size == SIZE_D && in_i.va[2:0] == '0 && in_i.grp.words[0])
   `LCR_ASSERT(
       a_tlb_answer,
       tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
@@ -294,6 +397,8 @@ module lcr_vseq_lane
   `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap_q)
   `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_hit_q)
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
-  `LCR_COVER(c_stale, v3_valid_q && v3_q.epoch != epoch_i)
+  `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
+  `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
+  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap_q)
 
 endmodule
