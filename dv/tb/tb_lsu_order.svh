@@ -534,11 +534,10 @@ task automatic test_split_corner(int rounds);
     read_ue_count(ue_after);
     // The drain's read-modify-write read of word 7 for S's low half logs one uncorrected event (drain
     // source), and the covered load, which forwards, must add none.
-    check(
-        ue_after == ue_before + 1, $sformatf(
-        "corner case: %0d uncorrected errors logged while S drained and the covered load forwarded, expected 1",
-        ue_after - ue_before
-        ));
+    check(ue_after == ue_before + 1, $sformatf(
+          "corner case: %0d uncorrected errors logged while S drained and the covered load forwarded, expected 1",
+          ue_after - ue_before
+          ));
 
     // A load that also needs cache bytes of word 7 waits for S and then faults
     s = store(x + 60, 8, {$urandom, $urandom}, 1, 0);

@@ -13,19 +13,19 @@ module tb_lcr_dtlb;
     forever #5 clk = ~clk;
   end
 
-  lcr_csr_t                      csr;
-  lcr_tlb_req_t [TLB_PORTS-1:0]  req;
-  lcr_tlb_rsp_t [TLB_PORTS-1:0]  rsp;
-  logic                          walk_req_valid;
-  logic                          walk_req_ready;
-  lcr_walk_req_t                 walk_req;
-  logic                          walk_rsp_valid;
-  lcr_walk_rsp_t                 walk_rsp;
-  lcr_walk_done_t                walk_done;
-  logic                          sfence_valid;
-  lcr_sfence_t                   sfence;
-  logic                          stores_drained;
-  logic                          sfence_done;
+  lcr_csr_t                       csr;
+  lcr_tlb_req_t   [TLB_PORTS-1:0] req;
+  lcr_tlb_rsp_t   [TLB_PORTS-1:0] rsp;
+  logic                           walk_req_valid;
+  logic                           walk_req_ready;
+  lcr_walk_req_t                  walk_req;
+  logic                           walk_rsp_valid;
+  lcr_walk_rsp_t                  walk_rsp;
+  lcr_walk_done_t                 walk_done;
+  logic                           sfence_valid;
+  lcr_sfence_t                    sfence;
+  logic                           stores_drained;
+  logic                           sfence_done;
 
   lcr_dtlb u_dtlb (
       .clk_i           (clk),
@@ -54,7 +54,7 @@ module tb_lcr_dtlb;
   } leaf_t;
 
   int unsigned table_salt;
-  logic [8:0]  huge_region;  // VA[47:39] of the Sv48 512 GiB leaf
+  logic [8:0] huge_region;  // VA[47:39] of the Sv48 512 GiB leaf
 
   // Region rewritten over the hashed tables, mapped linearly by leaves of leaf.level
   typedef struct {
@@ -79,16 +79,17 @@ module tb_lcr_dtlb;
     int unsigned h;
     logic [PPN_W-1:0] ppn;
     logic global_page;
-    leaf.page_fault = 1'b0;
+    leaf.page_fault   = 1'b0;
     leaf.access_fault = 1'b0;
 
     // Latest remap wins
     for (int i = remaps.size() - 1; i >= 0; i--)
-      if ((vpn & level_mask(remaps[i].span)) == remaps[i].vpn) begin
-        leaf = remaps[i].leaf;
-        leaf.pte[53:10] = leaf.pte[53:10] | PPN_W'(offset_in(vpn, remaps[i].span) & level_mask(leaf.level));
-        return leaf;
-      end
+    if ((vpn & level_mask(remaps[i].span)) == remaps[i].vpn) begin
+      leaf = remaps[i].leaf;
+      leaf.pte[53:10] = leaf.pte[53:10] |
+          PPN_W'(offset_in(vpn, remaps[i].span) & level_mask(leaf.level));
+      return leaf;
+    end
 
     if (c.satp_mode == SATP_SV48 && vpn[35:27] == huge_region) begin
       leaf.level = LEVEL_512G;
@@ -105,8 +106,8 @@ module tb_lcr_dtlb;
     end
     ppn = {12'h000, h[31:0]};
     case (leaf.level)
-      LEVEL_2M:   ppn[8:0] = h[24] ? 9'h0 : 9'h4;
-      LEVEL_1G:   ppn[17:0] = h[24] ? 18'h0 : 18'h200;
+      LEVEL_2M: ppn[8:0] = h[24] ? 9'h0 : 9'h4;
+      LEVEL_1G: ppn[17:0] = h[24] ? 18'h0 : 18'h200;
       LEVEL_512G: ppn[26:0] = '0;
       default: ;
     endcase
@@ -123,7 +124,7 @@ module tb_lcr_dtlb;
     leaf.pte[PTE_D] = h[26:25] != 0;
     leaf.pte[53:10] = ppn;
     if (h[30:27] == 0) leaf.pte[60] = 1'b1;  // reserved bits set
-    leaf.page_fault = h[31:29] == 3'd5;
+    leaf.page_fault   = h[31:29] == 3'd5;
     leaf.access_fault = h[31:28] == 4'd9;
     return leaf;
   endfunction
@@ -149,8 +150,8 @@ module tb_lcr_dtlb;
       return r;
     end
     leaf = leaf_of(va[47:12], c);
-    pte = leaf.pte;
-    ppn = pte[53:10];
+    pte  = leaf.pte;
+    ppn  = pte[53:10];
     if (leaf.access_fault) begin
       r.access_fault = 1'b1;
       return r;
@@ -173,10 +174,10 @@ module tb_lcr_dtlb;
       return r;
     end
     case (leaf.level)
-      LEVEL_4K:   r.paddr = {ppn, va[11:0]};
-      LEVEL_2M:   r.paddr = {ppn[43:9], va[20:0]};
-      LEVEL_1G:   r.paddr = {ppn[43:18], va[29:0]};
-      default:    r.paddr = {ppn[43:27], va[38:0]};
+      LEVEL_4K: r.paddr = {ppn, va[11:0]};
+      LEVEL_2M: r.paddr = {ppn[43:9], va[20:0]};
+      LEVEL_1G: r.paddr = {ppn[43:18], va[29:0]};
+      default:  r.paddr = {ppn[43:27], va[38:0]};
     endcase
     return r;
   endfunction
@@ -188,54 +189,54 @@ module tb_lcr_dtlb;
     logic             stale;
     logic [VPN_W-1:0] vpn;
     int               alloc_cycle;
-    int               rsp_cycle;  // -1 until the walker answers
-    int               due;        // walker answer cycle
+    int               rsp_cycle;    // -1 until the walker answers
+    int               due;          // walker answer cycle
   } walk_t;
 
-  walk_t       walks[WALKS];
-  int          alloc_order[$];
-  int          done_due[WALKS];
+  walk_t       walks      [WALKS];
+  int          alloc_order[    $];
+  int          done_due   [WALKS];
   int          cycle;
   int unsigned checks;
   int unsigned errors;
 
   // Pages known to be in the TLB: VA page base and fill cycle
   typedef struct {
-    logic [VPN_W-1:0] vpn;
-    lcr_level_e       level;
-    logic             global_page;
+    logic [VPN_W-1:0]  vpn;
+    lcr_level_e        level;
+    logic              global_page;
     logic [ASID_W-1:0] asid;
-    int               cycle;
+    int                cycle;
   } page_t;
-  page_t       installed[$];
-  int          installs;
+  page_t                        installed                                              [    $];
+  int                           installs;
 
-  logic [VPN_W-1:0] pool[PAGES];
-  int          pool_size;
-  int          p_ready;
-  int          p_req;
-  logic        sfence_pending;
-  int          sfence_cycle;
-  int          drained_from;
-  lcr_sfence_t sfence_q;
+  logic         [    VPN_W-1:0] pool                                                   [PAGES];
+  int                           pool_size;
+  int                           p_ready;
+  int                           p_req;
+  logic                         sfence_pending;
+  int                           sfence_cycle;
+  int                           drained_from;
+  lcr_sfence_t                  sfence_q;
 
-  int unsigned cov_hit;
-  int unsigned cov_bypass;
-  int unsigned cov_pf;
-  int unsigned cov_af;
-  int unsigned cov_merge;
-  int unsigned cov_retry;
-  int unsigned cov_full;
-  int unsigned cov_ooo;
-  int unsigned cov_stale;
-  int unsigned cov_levels[4];
-  int unsigned cov_fence[4];
-  int unsigned cov_global_kept;
-  int unsigned cov_evict;
-  int unsigned cov_overlap;
+  int unsigned                  cov_hit;
+  int unsigned                  cov_bypass;
+  int unsigned                  cov_pf;
+  int unsigned                  cov_af;
+  int unsigned                  cov_merge;
+  int unsigned                  cov_retry;
+  int unsigned                  cov_full;
+  int unsigned                  cov_ooo;
+  int unsigned                  cov_stale;
+  int unsigned                  cov_levels                                             [    4];
+  int unsigned                  cov_fence                                              [    4];
+  int unsigned                  cov_global_kept;
+  int unsigned                  cov_evict;
+  int unsigned                  cov_overlap;
 
   logic                         directed_req;  // lookups driven by a directed case
-  logic [WALKS-1:0]             walk_held;     // walks the walker model leaves unanswered
+  logic         [    WALKS-1:0] walk_held;  // walks the walker model leaves unanswered
   lcr_tlb_rsp_t [TLB_PORTS-1:0] seen;
 
   task automatic fail(string what);
@@ -249,10 +250,10 @@ module tb_lcr_dtlb;
 
   function automatic logic [VPN_W-1:0] level_mask(lcr_level_e level);
     case (level)
-      LEVEL_4K:   return '1;
-      LEVEL_2M:   return {{(VPN_W - 9) {1'b1}}, 9'h0};
-      LEVEL_1G:   return {{(VPN_W - 18) {1'b1}}, 18'h0};
-      default:    return {{(VPN_W - 27) {1'b1}}, 27'h0};
+      LEVEL_4K: return '1;
+      LEVEL_2M: return {{(VPN_W - 9) {1'b1}}, 9'h0};
+      LEVEL_1G: return {{(VPN_W - 18) {1'b1}}, 18'h0};
+      default:  return {{(VPN_W - 27) {1'b1}}, 27'h0};
     endcase
   endfunction
 
@@ -272,17 +273,23 @@ module tb_lcr_dtlb;
 
   function automatic int find_installed(logic [VPN_W-1:0] vpn, lcr_csr_t c);
     foreach (installed[i])
-      if ((installed[i].vpn & level_mask(installed[i].level)) == (vpn & level_mask(installed[i].level)) &&
-          (installed[i].global_page || installed[i].asid == c.asid))
-        return i;
+    if ((installed[i].vpn & level_mask(
+            installed[i].level
+        )) == (vpn & level_mask(
+            installed[i].level
+        )) && (installed[i].global_page || installed[i].asid == c.asid))
+      return i;
     return -1;
   endfunction
 
   // Overlap at the larger page size, in address spaces that can hit both
   function automatic logic overlaps(page_t a, page_t b);
     lcr_level_e larger = a.level > b.level ? a.level : b.level;
-    return (a.vpn & level_mask(larger)) == (b.vpn & level_mask(larger)) &&
-        (a.global_page || b.global_page || a.asid == b.asid);
+    return (a.vpn & level_mask(
+        larger
+    )) == (b.vpn & level_mask(
+        larger
+    )) && (a.global_page || b.global_page || a.asid == b.asid);
   endfunction
 
   // Fence match on a stored page
@@ -313,7 +320,7 @@ module tb_lcr_dtlb;
       req[p] = '0;
       if (!chance(p_req)) continue;
       req[p].valid = 1'b1;
-      req[p].vaddr = make_va(pool[$urandom_range(pool_size - 1)]);
+      req[p].vaddr = make_va(pool[$urandom_range(pool_size-1)]);
       if (p == 2) req[p].acc = chance(20) ? ACC_AMO : ACC_STORE;
       else req[p].acc = ACC_LOAD;
     end
@@ -355,19 +362,33 @@ module tb_lcr_dtlb;
         continue;
       end
       exp = translate(req[p].vaddr, req[p].acc, csr);
-      if (!translated(csr) || exp.page_fault && !(csr.satp_mode == SATP_SV39 ? (&req[p].vaddr[63:38] || ~|req[p].vaddr[63:38]) : (&req[p].vaddr[63:47] || ~|req[p].vaddr[63:47]))) begin
+      if (!translated(
+              csr
+          ) || exp.page_fault &&
+              !(csr.satp_mode == SATP_SV39 ? (&req[p].vaddr[63:38] || ~|req[p].vaddr[63:38]) :
+                (&req[p].vaddr[63:47] || ~|req[p].vaddr[63:47]))) begin
         // Bypass and non-canonical answer at once
         if (!rsp[p].hit || rsp[p].miss || (!exp.page_fault && !exp.access_fault && rsp[p].paddr != exp.paddr) ||
             rsp[p].page_fault != exp.page_fault ||
             rsp[p].access_fault != exp.access_fault)
-          fail($sformatf("port %0d va %h: hit %0b pa %h pf %0b af %0b, expected hit pa %h pf %0b af %0b", p,
-                         req[p].vaddr, rsp[p].hit, rsp[p].paddr, rsp[p].page_fault, rsp[p].access_fault,
-                         exp.paddr, exp.page_fault, exp.access_fault));
+          fail($sformatf(
+               "port %0d va %h: hit %0b pa %h pf %0b af %0b, expected hit pa %h pf %0b af %0b",
+               p,
+               req[p].vaddr,
+               rsp[p].hit,
+               rsp[p].paddr,
+               rsp[p].page_fault,
+               rsp[p].access_fault,
+               exp.paddr,
+               exp.page_fault,
+               exp.access_fault
+               ));
         if (!translated(csr)) cov_bypass++;
         continue;
       end
       if (rsp[p].hit == rsp[p].miss) begin
-        fail($sformatf("port %0d va %h: hit %0b miss %0b", p, req[p].vaddr, rsp[p].hit, rsp[p].miss));
+        fail($sformatf("port %0d va %h: hit %0b miss %0b", p, req[p].vaddr, rsp[p].hit, rsp[p].miss
+             ));
         continue;
       end
       if (rsp[p].hit) begin
@@ -378,10 +399,25 @@ module tb_lcr_dtlb;
         if (exp.access_fault) cov_af++;
         if (rsp[p].page_fault != exp.page_fault || rsp[p].access_fault != exp.access_fault ||
             (!exp.page_fault && !exp.access_fault && rsp[p].paddr != exp.paddr))
-          fail($sformatf("port %0d va %h acc %0d priv %0d sum %0b mxr %0b pte %h level %0d: pa %h pf %0b af %0b, expected pa %h pf %0b af %0b",
-                         p, req[p].vaddr, req[p].acc, data_priv(csr), csr.sum, csr.mxr, leaf.pte, leaf.level,
-                         rsp[p].paddr, rsp[p].page_fault, rsp[p].access_fault, exp.paddr, exp.page_fault,
-                         exp.access_fault));
+          fail($sformatf(
+               "port %0d va %h acc %0d priv %0d sum %0b mxr %0b pte %h level %0d: pa %h pf %0b af %0b, expected pa %h pf %0b af %0b",
+               p,
+               req[p].vaddr,
+               req[p].acc,
+               data_priv(
+                   csr
+               ),
+               csr.sum,
+               csr.mxr,
+               leaf.pte,
+               leaf.level,
+               rsp[p].paddr,
+               rsp[p].page_fault,
+               rsp[p].access_fault,
+               exp.paddr,
+               exp.page_fault,
+               exp.access_fault
+               ));
         continue;
       end
 
@@ -389,7 +425,12 @@ module tb_lcr_dtlb;
       begin
         int i = find_installed(vpn, csr);
         if (i >= 0 && installed[i].cycle < cycle && installs <= int'(DTLB_ENTRIES))
-          fail($sformatf("port %0d va %h misses a page filled in cycle %0d", p, req[p].vaddr, installed[i].cycle));
+          fail($sformatf(
+               "port %0d va %h misses a page filled in cycle %0d",
+               p,
+               req[p].vaddr,
+               installed[i].cycle
+               ));
       end
       if (rsp[p].walk_full) begin
         int busy = 0;
@@ -402,14 +443,25 @@ module tb_lcr_dtlb;
         int w = int'(rsp[p].walk_id);
         if (walks[w].busy) begin
           if (walks[w].vpn != vpn || walks[w].stale)
-            fail($sformatf("port %0d vpn %h merged into walk %0d of vpn %h stale %0b", p, vpn, w, walks[w].vpn,
-                           walks[w].stale));
+            fail($sformatf(
+                 "port %0d vpn %h merged into walk %0d of vpn %h stale %0b",
+                 p,
+                 vpn,
+                 w,
+                 walks[w].vpn,
+                 walks[w].stale
+                 ));
           else cov_merge++;
         end else if (new_alloc >= 0 && (new_alloc != w || new_vpn != vpn)) begin
-          fail($sformatf("port %0d allocated walk %0d in a cycle that already allocated walk %0d", p, w, new_alloc));
+          fail($sformatf(
+               "port %0d allocated walk %0d in a cycle that already allocated walk %0d",
+               p,
+               w,
+               new_alloc
+               ));
         end else begin
           new_alloc = w;
-          new_vpn = vpn;
+          new_vpn   = vpn;
         end
       end
     end
@@ -424,8 +476,9 @@ module tb_lcr_dtlb;
     // Two live walks never share a VPN
     if (new_alloc >= 0) begin
       foreach (walks[w])
-        if (walks[w].busy && !walks[w].stale && walks[w].vpn == new_vpn)
-          fail($sformatf("walk %0d allocated for vpn %h already walked by %0d", new_alloc, new_vpn, w));
+      if (walks[w].busy && !walks[w].stale && walks[w].vpn == new_vpn)
+        fail($sformatf("walk %0d allocated for vpn %h already walked by %0d", new_alloc, new_vpn, w
+             ));
       walks[new_alloc].busy = 1'b1;
       walks[new_alloc].requested = 1'b0;
       walks[new_alloc].stale = 1'b0;
@@ -454,7 +507,8 @@ module tb_lcr_dtlb;
       int w = int'(walk_done.id);
       checks++;
       if (done_due[w] < 0) fail($sformatf("walk_done for id %0d with no response", w));
-      else if (cycle != done_due[w]) fail($sformatf("walk_done id %0d at cycle %0d, expected %0d", w, cycle, done_due[w]));
+      else if (cycle != done_due[w])
+        fail($sformatf("walk_done id %0d at cycle %0d, expected %0d", w, cycle, done_due[w]));
       done_due[w] = -1;
     end
     foreach (done_due[w])
@@ -482,12 +536,14 @@ module tb_lcr_dtlb;
         continue;
       end
       if (fence_hits(installed[i], sfence_q, piece)) installed.delete(i);
-      else if (sfence_q.rs1_zero && !sfence_q.rs2_zero && installed[i].global_page) cov_global_kept++;
+      else if (sfence_q.rs1_zero && !sfence_q.rs2_zero && installed[i].global_page)
+        cov_global_kept++;
     end
-    foreach (walks[w]) if (walks[w].busy && walks[w].alloc_cycle < cycle - 1) begin
-      walks[w].stale = 1'b1;
-      cov_stale++;
-    end
+    foreach (walks[w])
+      if (walks[w].busy && walks[w].alloc_cycle < cycle - 1) begin
+        walks[w].stale = 1'b1;
+        cov_stale++;
+      end
     cov_fence[{sfence_q.rs1_zero, sfence_q.rs2_zero}]++;
   endtask
 
@@ -520,10 +576,10 @@ module tb_lcr_dtlb;
 
           // A failed-walk entry removes overlapping pages too, but is not tracked here
           for (int i = installed.size() - 1; i >= 0; i--)
-            if (overlaps(installed[i], pg)) begin
-              installed.delete(i);
-              removed++;
-            end
+          if (overlaps(installed[i], pg)) begin
+            installed.delete(i);
+            removed++;
+          end
           if (!fault_entry) begin
             installed.push_back(pg);
             if (removed == 0) installs++;
@@ -594,7 +650,8 @@ module tb_lcr_dtlb;
     csr.asid = asid;
   endtask
 
-  task automatic fence(logic rs1_zero, logic rs2_zero, va_t va, logic [ASID_W-1:0] asid, int drain_delay);
+  task automatic fence(logic rs1_zero, logic rs2_zero, va_t va, logic [ASID_W-1:0] asid,
+                       int drain_delay);
     sfence.rs1_zero = rs1_zero;
     sfence.rs2_zero = rs2_zero;
     sfence.vaddr = va;
@@ -619,7 +676,8 @@ module tb_lcr_dtlb;
     return {ppn | PPN_W'(offset_in(va[47:12], level)), va[11:0]};
   endfunction
 
-  task automatic remap(va_t va, lcr_level_e span, lcr_level_e level, logic [PPN_W-1:0] ppn, logic global_page);
+  task automatic remap(va_t va, lcr_level_e span, lcr_level_e level, logic [PPN_W-1:0] ppn,
+                       logic global_page);
     remap_t m;
     m.vpn = va[47:12] & level_mask(span);
     m.span = span;
@@ -643,7 +701,7 @@ module tb_lcr_dtlb;
     for (int p = 0; p < TLB_PORTS; p++) begin
       req[p].valid = 1'b1;
       req[p].vaddr = p == 2 ? store_va : load_va + 64'(8 * p);
-      req[p].acc = p == 2 ? ACC_STORE : ACC_LOAD;
+      req[p].acc   = p == 2 ? ACC_STORE : ACC_LOAD;
     end
     step();
   endtask
@@ -652,16 +710,32 @@ module tb_lcr_dtlb;
     checks++;
     if (!seen[port].hit || seen[port].miss || seen[port].page_fault || seen[port].access_fault ||
         seen[port].paddr != pa)
-      fail($sformatf("%s: port %0d va %h hit %0b miss %0b pa %h pf %0b af %0b, expected hit pa %h", what, port,
-                     req[port].vaddr, seen[port].hit, seen[port].miss, seen[port].paddr, seen[port].page_fault,
-                     seen[port].access_fault, pa));
+      fail($sformatf(
+           "%s: port %0d va %h hit %0b miss %0b pa %h pf %0b af %0b, expected hit pa %h",
+           what,
+           port,
+           req[port].vaddr,
+           seen[port].hit,
+           seen[port].miss,
+           seen[port].paddr,
+           seen[port].page_fault,
+           seen[port].access_fault,
+           pa
+           ));
   endtask
 
   task automatic expect_miss(int port, string what);
     checks++;
     if (seen[port].hit || !seen[port].miss)
-      fail($sformatf("%s: port %0d va %h hit %0b miss %0b pa %h, expected miss", what, port, req[port].vaddr,
-                     seen[port].hit, seen[port].miss, seen[port].paddr));
+      fail($sformatf(
+           "%s: port %0d va %h hit %0b miss %0b pa %h, expected miss",
+           what,
+           port,
+           req[port].vaddr,
+           seen[port].hit,
+           seen[port].miss,
+           seen[port].paddr
+           ));
   endtask
 
   // Miss on port 0 that allocated a walk, whose ID is returned
@@ -692,16 +766,19 @@ module tb_lcr_dtlb;
   endtask
 
   // Larger leaf filled over a cached smaller page after the tables changed without a fence
-  task automatic overlap_grow(va_t cached_va, va_t walk_va, lcr_level_e small_level, lcr_level_e large_level,
-                              logic small_global, logic [ASID_W-1:0] walk_asid, logic [PPN_W-1:0] small_ppn,
+  task automatic overlap_grow(va_t cached_va, va_t walk_va, lcr_level_e small_level,
+                              lcr_level_e large_level, logic small_global,
+                              logic [ASID_W-1:0] walk_asid, logic [PPN_W-1:0] small_ppn,
                               logic [PPN_W-1:0] large_ppn);
     int id;
-    $display("overlap: level %0d over cached level %0d at va %h", large_level, small_level, cached_va);
+    $display("overlap: level %0d over cached level %0d at va %h", large_level, small_level,
+             cached_va);
 
     remap(cached_va, small_level, small_level, small_ppn, small_global);
     touch(cached_va);
     probe(cached_va, cached_va + 16);
-    for (int p = 0; p < TLB_PORTS; p++) expect_hit(p, page_pa(small_ppn, small_level, req[p].vaddr), "cached page");
+    for (int p = 0; p < TLB_PORTS; p++)
+      expect_hit(p, page_pa(small_ppn, small_level, req[p].vaddr), "cached page");
 
     remap(cached_va, large_level, large_level, large_ppn, 1'b0);
     csr.asid = walk_asid;
@@ -718,8 +795,8 @@ module tb_lcr_dtlb;
   endtask
 
   // 4 KiB piece filled inside a cached larger page by a walk that was in flight when the tables changed
-  task automatic overlap_shrink(va_t cached_va, va_t walk_va, lcr_level_e large_level, logic [PPN_W-1:0] large_ppn,
-                                logic [PPN_W-1:0] small_ppn);
+  task automatic overlap_shrink(va_t cached_va, va_t walk_va, lcr_level_e large_level,
+                                logic [PPN_W-1:0] large_ppn, logic [PPN_W-1:0] small_ppn);
     int parked;
     int id;
     logic [PPN_W-1:0] piece_ppn;
@@ -737,7 +814,8 @@ module tb_lcr_dtlb;
     walk_held[id] = 1'b0;
     wait_fill(id);
     probe(cached_va, cached_va + 16);
-    for (int p = 0; p < TLB_PORTS; p++) expect_hit(p, page_pa(large_ppn, large_level, req[p].vaddr), "cached page");
+    for (int p = 0; p < TLB_PORTS; p++)
+      expect_hit(p, page_pa(large_ppn, large_level, req[p].vaddr), "cached page");
 
     // Remap to 4 KiB pages and answer the parked walk
     remap(cached_va, large_level, LEVEL_4K, small_ppn, 1'b0);
@@ -762,6 +840,7 @@ module tb_lcr_dtlb;
   endtask
 
   initial begin
+    leaf_t huge_leaf;
     checks = 0;
     errors = 0;
     cycle = 0;
@@ -772,7 +851,16 @@ module tb_lcr_dtlb;
     p_req = 0;
     sfence_pending = 1'b0;
     drained_from = -1;
-    foreach (walks[w]) walks[w] = '{busy: 0, requested: 0, stale: 0, vpn: '0, alloc_cycle: 0, rsp_cycle: -1, due: 0};
+    foreach (walks[w])
+    walks[w] = '{
+        busy: 0,
+        requested: 0,
+        stale: 0,
+        vpn: '0,
+        alloc_cycle: 0,
+        rsp_cycle: -1,
+        due: 0
+    };
     foreach (done_due[w]) done_due[w] = -1;
     {cov_hit, cov_bypass, cov_pf, cov_af, cov_merge, cov_retry, cov_full, cov_ooo, cov_stale} = '0;
     {cov_global_kept, cov_evict, cov_overlap} = '0;
@@ -801,7 +889,7 @@ module tb_lcr_dtlb;
     set_csr(PRIV_M, SATP_SV39, 16'h5);
     traffic(200);
     csr.mprv = 1'b1;
-    csr.mpp = PRIV_M;
+    csr.mpp  = PRIV_M;
     traffic(200);
 
     // MPRV with MPP = S translates
@@ -824,11 +912,11 @@ module tb_lcr_dtlb;
       installed.delete();
       traffic(2000);
       // Fence by address, by ASID, by both, with walks in flight
-      fence(1'b0, 1'b1, make_va(pool[$urandom_range(pool_size - 1)]), csr.asid, $urandom_range(6));
+      fence(1'b0, 1'b1, make_va(pool[$urandom_range(pool_size-1)]), csr.asid, $urandom_range(6));
       traffic(300);
       fence(1'b1, 1'b0, '0, csr.asid, $urandom_range(6));
       traffic(300);
-      fence(1'b0, 1'b0, make_va(pool[$urandom_range(pool_size - 1)]), csr.asid, $urandom_range(6));
+      fence(1'b0, 1'b0, make_va(pool[$urandom_range(pool_size-1)]), csr.asid, $urandom_range(6));
       traffic(300);
       quiesce();
       fence(1'b1, 1'b1, '0, '0, $urandom_range(6));
@@ -840,16 +928,20 @@ module tb_lcr_dtlb;
     $display("directed: 512 GiB leaf");
     set_csr(PRIV_S, SATP_SV48, 16'h9);
     table_salt = 77;
-    while (translate({16'h0, huge_region, 39'h0}, ACC_LOAD, csr).page_fault ||
-           translate({16'h0, huge_region, 39'h0}, ACC_LOAD, csr).access_fault)
-      table_salt++;
+    while (translate(
+        {16'h0, huge_region, 39'h0}, ACC_LOAD, csr
+    ).page_fault || translate(
+        {16'h0, huge_region, 39'h0}, ACC_LOAD, csr
+    ).access_fault)
+    table_salt++;
     pool_size = 2;
-    pool[0] = {huge_region, 27'h0001234};
-    pool[1] = {huge_region, 27'h4005678};
+    pool[0]   = {huge_region, 27'h0001234};
+    pool[1]   = {huge_region, 27'h4005678};
     traffic(400);
     quiesce();
     checks++;
-    if (installed.size() < 2 && leaf_of(pool[0], csr).pte[PTE_V]) fail("512 GiB pieces not both installed");
+    huge_leaf = leaf_of(pool[0], csr);
+    if (installed.size() < 2 && huge_leaf.pte[PTE_V]) fail("512 GiB pieces not both installed");
     fence(1'b0, 1'b1, make_va(pool[0]), 16'h9, 2);
     checks++;
     if (installed.size() != 0) fail("address fence left a 512 GiB piece in the model");
@@ -859,8 +951,9 @@ module tb_lcr_dtlb;
     step();
     for (int p = 0; p < TLB_PORTS; p++) begin
       checks++;
-      if (req[p].valid && rsp[p].hit && translate(req[p].vaddr, req[p].acc, csr).page_fault == 1'b0 &&
-          !rsp[p].page_fault)
+      if (req[p].valid && rsp[p].hit && translate(
+              req[p].vaddr, req[p].acc, csr
+          ).page_fault == 1'b0 && !rsp[p].page_fault)
         fail("the second 512 GiB piece still hits after an address fence at the first");
     end
     quiesce();
@@ -872,9 +965,12 @@ module tb_lcr_dtlb;
     installs = 0;
     set_csr(PRIV_S, SATP_SV39, 16'h21);
     directed_req = 1'b1;
-    overlap_grow(64'h1_4345_6128, 64'h1_6100_0040, LEVEL_4K, LEVEL_1G, 1'b0, 16'h21, 44'h00C35A7B, 44'h0AB40000);
-    overlap_grow(64'h2_0A12_3208, 64'h2_0A0F_F010, LEVEL_4K, LEVEL_2M, 1'b1, 16'h22, 44'h0005E1D3, 44'h00073E00);
-    overlap_grow(64'h3_0123_4560, 64'h3_3FE0_1000, LEVEL_2M, LEVEL_1G, 1'b0, 16'h22, 44'h00123400, 44'h0AC00000);
+    overlap_grow(64'h1_4345_6128, 64'h1_6100_0040, LEVEL_4K, LEVEL_1G, 1'b0, 16'h21, 44'h00C35A7B,
+                 44'h0AB40000);
+    overlap_grow(64'h2_0A12_3208, 64'h2_0A0F_F010, LEVEL_4K, LEVEL_2M, 1'b1, 16'h22, 44'h0005E1D3,
+                 44'h00073E00);
+    overlap_grow(64'h3_0123_4560, 64'h3_3FE0_1000, LEVEL_2M, LEVEL_1G, 1'b0, 16'h22, 44'h00123400,
+                 44'h0AC00000);
     overlap_shrink(64'h5_1234_5670, 64'h5_2ABC_D018, LEVEL_1G, 44'h0BC40000, 44'h07F00000);
     overlap_shrink(64'h6_0040_1238, 64'h6_005F_F100, LEVEL_2M, 44'h00316200, 44'h00ABCE00);
     directed_req = 1'b0;
@@ -882,11 +978,15 @@ module tb_lcr_dtlb;
     remaps.delete();
     installed.delete();
 
-    $display("hits %0d bypass %0d page faults %0d access faults %0d", cov_hit, cov_bypass, cov_pf, cov_af);
-    $display("levels 4K %0d 2M %0d 1G %0d 512G %0d", cov_levels[0], cov_levels[1], cov_levels[2], cov_levels[3]);
-    $display("merge %0d retry %0d walk_full %0d out-of-order %0d stale %0d evict %0d global kept %0d", cov_merge,
-             cov_retry, cov_full, cov_ooo, cov_stale, cov_evict, cov_global_kept);
-    $display("fences all %0d asid %0d addr %0d both %0d", cov_fence[3], cov_fence[2], cov_fence[1], cov_fence[0]);
+    $display("hits %0d bypass %0d page faults %0d access faults %0d", cov_hit, cov_bypass, cov_pf,
+             cov_af);
+    $display("levels 4K %0d 2M %0d 1G %0d 512G %0d", cov_levels[0], cov_levels[1], cov_levels[2],
+             cov_levels[3]);
+    $display(
+        "merge %0d retry %0d walk_full %0d out-of-order %0d stale %0d evict %0d global kept %0d",
+        cov_merge, cov_retry, cov_full, cov_ooo, cov_stale, cov_evict, cov_global_kept);
+    $display("fences all %0d asid %0d addr %0d both %0d", cov_fence[3], cov_fence[2], cov_fence[1],
+             cov_fence[0]);
     $display("page-size overlap %0d", cov_overlap);
     if (cov_hit == 0 || cov_bypass == 0 || cov_pf == 0 || cov_af == 0 || cov_merge == 0 || cov_retry == 0 ||
         cov_full == 0 || cov_ooo == 0 || cov_stale == 0 || cov_evict == 0 || cov_levels[0] == 0 ||
