@@ -475,8 +475,9 @@ A vector load or store is dispatched once with its descriptor in ``disp_i[k].vec
 or one SQ entry (stores). Its scalar operands arrive once on ``vop_issue`` by LQ or SQ index, two or more cycles
 after dispatch. ``vop_issue_ready_o`` is registered and high whenever the LSU is out of reset. The LSU reads the
 vector sources (mask, indices, store data and the old destination) on the VRF read port, writes the new destination
-on the VRF write port, and reports the operation once on ``op_done`` with ``DONE_VECTOR``. Vector operations are
-executed one at a time in program order.
+on the VRF write port, and reports the operation once on ``op_done`` with ``DONE_VECTOR``. Vector operations
+start in program order and send their ``op_done`` in program order. A group load (below) can start while older
+group loads are still in flight.
 
 Descriptor
 ~~~~~~~~~~
@@ -626,7 +627,7 @@ When vector operations run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
-its ``op_done``, every older load has written back, every older store, SC and AMO has its whole address written
+its ``op_done`` or is a group load that has started, every older load has written back, every older store, SC and AMO has its whole address written
 (both halves of a line-crossing store, or a low half that faulted), which is seen at the ports as its ``st_done`` or
 its fault, no older LR is left uncommitted, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
 no forwarding into vector loads.
@@ -637,9 +638,27 @@ first memory write only after ``nonspec_gnt_i``.
 
 A load younger than a vector operation that has not sent its ``op_done`` is held as behind a fence, so it writes
 back only after that ``op_done``. This keeps store-load and load-load order without a search by vector accesses.
-A vector operation never touches a VRF register before every older vector operation has sent its ``op_done``, and
-reads its sources after its ``vop_issue``. The ROB issues it only once every source written outside the LSU holds
+A vector operation reads a VRF register only after every older vector operation has sent its ``op_done``, and
+reads its sources after its ``vop_issue``. A group load reads no register, and it may write its destination group
+before an older group load has sent its ``op_done``. The accesses of vector loads take their data in program
+order, so two vector loads of one address never see the stores of other harts out of order. The ROB issues it only once every source written outside the LSU holds
 its final value.
+
+Group loads
+~~~~~~~~~~~
+
+A vector load whose loaded bytes cover its whole destination group runs as a group load. These are the loads with
+``vstart`` = 0, no poison on the base, a base that is a multiple of ``dbytes``, ``vm`` = 1 and ``evl x dbytes =
+R x 32``, of the unit-stride form with ``nf`` = 0 (fault-only-first included), of ``VMODE_WHOLE``, and of
+``VMODE_MASK`` with ``vl`` above 248. A group load reads memory in windows of four aligned 8-byte words, from the
+word that holds its first byte up to the word that holds its last, and reads no VRF register. The words read
+outside the operation's bytes share an 8-byte word with one of them, so they lie in the same page and region.
+Every other vector load, and every vector store, runs one element at a time.
+
+When a window of a group load meets a fault or an uncorrectable error, the load drops the window and every later
+one, and runs again one element at a time from the first element of the first destination register that it has
+not written. The outcome at the ports (the stop element, its cause and ``tval``, the trimmed ``vl``, and each
+destination register written exactly once) is the same as for a load run one element at a time from the start.
 
 Flush
 ~~~~~

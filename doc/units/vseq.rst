@@ -2,9 +2,10 @@ Vector memory sequencer
 =======================
 
 ``lcr_vseq`` runs RVV 1.0 loads and stores for VLEN 256. It keeps the descriptors of the vector operations in
-flight, picks the oldest, and turns it into element accesses that it feeds into free slots of the two load pipes.
-Loaded bytes are assembled into whole registers before they are written to the VRF, so every destination register
-is written once. The operation-level rules (active elements, fault causes, the fill from ``vd_old``, when an
+flight and feeds their accesses into free slots of the two load pipes. Group loads (whole destination loaded, see
+``interface.rst``) stream 32-byte windows through a group engine with two operation contexts. Every other operation
+runs one element access a cycle through the element sequencer. Loaded bytes are assembled into whole registers
+before they are written to the VRF, so every destination register is written once. The operation-level rules (active elements, fault causes, the fill from ``vd_old``, when an
 operation may run) are in ``interface.rst``. This note covers how we meet them.
 
 The unit is split into four modules:
@@ -18,12 +19,14 @@ The unit is split into four modules:
    * - ``lcr_vseq``
      - operation slots, start conditions, younger-load hold, ``op_done`` and the fault record
    * - ``lcr_vseq_gen``
-     - per-operation sequence: register rows, VRF reads, element and address generation, rewind, VRF writes
+     - element sequencer: register rows, VRF reads, element and address generation, rewind, VRF writes
+   * - ``lcr_vseq_grp``
+     - group engine: issue and next contexts, windows, rewind, carry register and row writes
    * - ``lcr_vseq_lane``
      - one per load pipe. Carries an access through V1 to V3 beside the pipe's own L1 to L3 and returns its
        outcome.
    * - ``lcr_vseq_pkg``
-     - access and outcome structs shared by the three
+     - access and outcome structs shared by the four
 
 Operation slots
 ---------------
@@ -40,7 +43,10 @@ that a faulted operation keeps its slot, and its fault record, until the trap fl
 Start conditions
 ----------------
 
-Only the oldest slot runs. A load starts when all of the following hold:
+Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
+bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. A group load
+starts as the candidate when every older slot runs in the group engine and the engine's next context is free, so
+several group loads can be in flight behind each other. A load starts when all of the following hold:
 
 - its ``vop_issue`` has arrived;
 - every LQ entry from the LQ head up to its own is done or is a vector load (older vector loads have finished,
@@ -50,9 +56,10 @@ Only the oldest slot runs. A load starts when all of the following hold:
 - no SQ entry in that range is an LR;
 - no older fence holds younger loads, which the SQ's fence block tells.
 
-We keep our own bit per SQ entry for "needs an address" (store, LR, SC, AMO) and for "is an LR", set at dispatch,
-and for "address written", set by the store-address pipe's S2 write. An LR reads only at the ROB head, so the
-vector load waits until it has committed rather than read a line that the LR then sees changed. Both are flops, so the start check is a range mask and an AND
+The LQ and SQ ranges are taken from the candidate's own LQ index and SQ tail. We keep our own bit per SQ entry for
+"needs an address" (store, LR, SC, AMO) and for "is an LR", set at dispatch, and for "address written", set by the
+store-address pipe's S2 write. An LR reads only at the ROB head, so the vector load waits until it has committed
+rather than read a line that the LR then sees changed. Both are flops, so the start check is a range mask and an AND
 over 48 and 72 bits.
 
 A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative
@@ -70,8 +77,44 @@ accesses out of the store-load and load-load searches: no younger load can have 
 and a vector load runs only after every older store address is known. The low half of a line-crossing store that
 does not fault does not count, so such a store is known only once its high half is written.
 
-Sequence of one operation
--------------------------
+Group engine
+------------
+
+The engine holds two contexts. The issue context sends one window a cycle, and the next context holds the decoded
+following group load, which moves into the issue context in the cycle its predecessor sends its last window. The
+next operation's first window therefore leaves in the cycle after the last window of the current one.
+
+A window is four 8-byte words from a word-aligned address A. The first window starts at the base rounded down to 8
+bytes, and each later one 32 bytes further. Only words up to the one that holds the last byte are read, so the last
+window of a base that is not a multiple of 8 reads one word. A window that stays in its line goes down pipe 0, or
+pipe 1 when a replay holds pipe 0, and reads its words from the four banks of one sub-bank in one pass. A window
+that crosses a line is split: pipe 0 takes the words in the first line and pipe 1 those in the second, in the same
+cycle, so the window needs both pipes free. Each half is translated, checked against PMP and PMA word by word, and
+searched in the SQ and the CSB with its byte mask. Any overlap makes the window retry.
+
+Outcomes come back in issue order, three cycles after issue. A window that must retry rewinds the issue context to
+itself from the context copy that it carries, bumps the epoch so that every later window is dropped, and clears the
+start of every younger group load, which starts again from its first window. It then waits for its wake as an
+element access does.
+
+With ``o`` = base mod 8, window w holds the memory bytes of destination bytes 32w - o to 32w - o + 31. Each window
+is rotated right by ``o`` bytes. With ``o`` = 0 the rotated window is register w. Otherwise register w - 1 takes its
+bytes 0 to 31 - o from the carry register, which holds the previous rotated window, and the rest from the new one,
+and window 0 only fills the carry. Each register is written once, in the cycle after its last window returns, so
+the engine writes at most one register a cycle. The operation is done in the cycle after its last register write.
+
+A window that comes back with a fault or an uncorrectable error (cause irrelevant) stops the engine. The epoch is
+bumped, every younger group load loses its start, and the operation is marked to run again in the element
+sequencer from the first destination register that the engine has not written (register w for ``o`` = 0,
+register w - 1 otherwise). The element sequencer then starts at that register's first element and finds the
+stop element, its cause and the trimmed ``vl`` as it would from the start. No error event is raised for a window.
+The element access that reads the word again raises it.
+
+A flush clears the contexts of killed slots. Windows of a killed slot still in a lane are dropped at V3 because
+their slot is no longer live in the engine.
+
+Element sequence of one operation
+---------------------------------
 
 ``lcr_vseq_gen`` walks the destination (or store data) group one register row at a time. Row k holds register
 ``vd + f x R + k`` of every field f, which is exactly the set of elements ``k x 32 / dbytes`` up to
@@ -118,7 +161,8 @@ the CSB once.
 Lanes
 -----
 
-A lane takes the L0 slot of its pipe only when no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
+A lane carries either an element access or one half of a window. A lane takes the L0 slot of its pipe only when
+no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
 held low in that cycle. The pipe then has a bubble that travels down with the access, and the top selects the
 lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check, the cache load request and the
 SQ and CSB search (V2), and the error event (V3).
@@ -178,9 +222,9 @@ reset.
 Not built yet
 -------------
 
-- One operation context and one access of one element field a cycle. Unit-stride groups of 32 bytes over the
-  four banks, the line-crossing window over both pipes, two accesses a cycle and the second context are not built,
-  so unit-stride loads stream at about one element a cycle and miss the 24-byte target (DR-11 is not met).
+- Strided and indexed operations issue one element access a cycle, not one per pipe.
+- Masked loads, loads with ``vstart`` above 0 or a tail, segment loads and every vector store run one element a
+  cycle with one operation context.
 - Correctable errors in words read by vector accesses are taken as hardware errors.
 - Younger loads are held until the vector operation's ``op_done``, also when they would take every byte from the
   SQ. A younger load can therefore forward while a fault-only-first load faults at element 0 (a corner case of
