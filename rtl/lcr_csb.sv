@@ -19,8 +19,10 @@ module lcr_csb
     input  logic                     wr_after_i,    // drains after the entry written last
 
     // FORWARDING SEARCH (L2)
-    input  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
+    input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
     output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
+    input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,  // vector window bytes
+    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,
 
     // DRAIN
     output logic           drain_valid_o,
@@ -272,6 +274,14 @@ module lcr_csb
         .req_i   (fwd_req_i[p]),
         .rsp_o   (fwd_rsp_o[p])
     );
+
+    always_comb begin
+      fwd_grp_overlap_o[p] = 1'b0;
+      for (int e = 0; e < CSB_DEPTH; e++) begin
+        fwd_grp_overlap_o[p] = fwd_grp_overlap_o[p] | (fwd_req_i[p].valid && valid_q[e] &&
+            line_q[e] == fwd_req_i[p].paddr[PA_W-1:LINE_OFF_W] && |(mask_q[e] & fwd_grp_mask_i[p]));
+      end
+    end
   end
 
   // ASSERTIONS

@@ -11,15 +11,17 @@ module lcr_dc
     /* verilator lint_on SYNCASYNCNET */
 
     // LOAD PIPES
-    input  lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,    // L0
-    input  lcr_dc_ld_req_t  [LD_PIPES-1:0] ld_req_i,        // L2
-    output lcr_dc_ld_rsp_t  [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
-    output logic            [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
-    output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,       // L3
-    output logic            [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
-    output mshr_idx_t       [LD_PIPES-1:0] ld_mshr_id_o,
-    output logic            [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
-    input  logic            [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
+    input  lcr_dc_tag_req_t  [LD_PIPES-1:0] ld_tag_req_i,    // L0
+    input  lcr_dc_ld_req_t   [LD_PIPES-1:0] ld_req_i,        // L2
+    input  lcr_dc_grp_req_t  [LD_PIPES-1:0] ld_grp_i,        // L2, vector window half
+    output lcr_dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
+    output logic             [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
+    output lcr_dc_ld_data_t  [LD_PIPES-1:0] ld_data_o,       // L3
+    output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,   // L3
+    output logic             [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
+    output mshr_idx_t        [LD_PIPES-1:0] ld_mshr_id_o,
+    output logic             [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
+    input  logic             [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
 
     // ERROR EVENTS, drain, line read and tag repair
     output lcr_err_event_t [2:0] err_event_o,
@@ -532,7 +534,9 @@ module lcr_dc
       .ld_way_i        (tag_way),
       .ld_granted_o    (granted),
       .ld_early_i      (ld_early_q),
+      .ld_grp_i        (ld_grp_i),
       .ld_data_o       (ld_data_o),
+      .ld_grp_data_o   (ld_grp_data_o),
       .ld_word_o       (ld_word),
       .ld_buf_valid_i  (buf_valid),
       .ld_buf_word_i   (buf_word),

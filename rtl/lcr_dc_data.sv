@@ -8,18 +8,20 @@ module lcr_dc_data
     input logic rst_ni,
 
     // LOADS, L2
-    input  logic      [LD_PIPES-1:0]            ld_valid_i,    // live and tags readable
-    input  pa_t       [LD_PIPES-1:0]            ld_paddr_i,
-    input  lcr_size_e [LD_PIPES-1:0]            ld_size_i,
-    input  logic      [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
-    output logic      [LD_PIPES-1:0]            ld_granted_o,
-    input  logic      [LD_PIPES-1:0]            ld_early_i,    // an op is in L2, from flops
+    input  logic            [LD_PIPES-1:0]            ld_valid_i,    // live and tags readable
+    input  pa_t             [LD_PIPES-1:0]            ld_paddr_i,
+    input  lcr_size_e       [LD_PIPES-1:0]            ld_size_i,
+    input  logic            [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
+    output logic            [LD_PIPES-1:0]            ld_granted_o,
+    input  logic            [LD_PIPES-1:0]            ld_early_i,    // an op is in L2, from flops
+    input  lcr_dc_grp_req_t [LD_PIPES-1:0]            ld_grp_i,      // vector window half
 
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
     output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_o,  // RAM words read
     input logic [LD_PIPES-1:0] ld_buf_valid_i,  // words from the buffer
     input logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_i,
+    output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,
 
     // FILL WRITE, one word per bank
     input logic                            fill_valid_i,
@@ -119,6 +121,8 @@ module lcr_dc_data
   logic [LD_PIPES-1:0][SUB_W-1:0] l3_sub_q;
   logic [LD_PIPES-1:0][BYTE_OFF_W-1:0] l3_offset_q;
   logic [LD_PIPES-1:0] l3_two_q;
+  logic [LD_PIPES-1:0] l3_grp_q;
+  logic [LD_PIPES-1:0][BANKS-1:0] l3_grp_words_q;
 
   // LOAD ACCESSES
   // A load within one line but across a word boundary reads the next bank as well. Bank 3 wraps
@@ -146,12 +150,18 @@ module lcr_dc_data
       localparam logic [SUB_W-1:0] SUB = SUB_W'(ram % SUBBANKS);
       logic first;
       logic second;
+      logic [BANK_W-1:0] grp_pos;  // window word that this bank holds
+      logic [WORD_W-1:0] grp_word;
 
       assign first = first_bank[pipe] == BANK;
       assign second = two_words[pipe] && second_bank[pipe] == BANK;
-      assign may_use_ram[pipe][ram] = sub[pipe] == SUB && (first || second);
+      assign grp_pos = BANK - first_bank[pipe];
+      assign grp_word = ld_paddr_i[pipe][BYTE_OFF_W+:WORD_W] + WORD_W'(grp_pos);
+      assign may_use_ram[pipe][ram] = sub[pipe] == SUB &&
+          (ld_grp_i[pipe].valid ? ld_grp_i[pipe].words[grp_pos] : first || second);
       assign use_ram[pipe][ram] = ld_valid_i[pipe] && may_use_ram[pipe][ram];
-      assign use_half[pipe][ram] = first ? ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] : second_half[pipe];
+      assign use_half[pipe][ram] = ld_grp_i[pipe].valid ? grp_word[WORD_W-1] :
+          first ? ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] : second_half[pipe];
     end
   end
 
@@ -315,13 +325,17 @@ module lcr_dc_data
       l3_sub_q    <= '0;
       l3_offset_q <= '0;
       l3_two_q    <= '0;
+      l3_grp_q    <= '0;
+      l3_grp_words_q <= '0;
     end else begin
       l3_valid_q <= ld_granted_o;
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
         l3_bank_q[pipe]   <= first_bank[pipe];
         l3_sub_q[pipe]    <= sub[pipe];
         l3_offset_q[pipe] <= ld_paddr_i[pipe][BYTE_OFF_W-1:0];
-        l3_two_q[pipe]    <= two_words[pipe];
+        l3_two_q[pipe]    <= two_words[pipe] && !ld_grp_i[pipe].valid;
+        l3_grp_q[pipe]    <= ld_granted_o[pipe] && ld_grp_i[pipe].valid;
+        l3_grp_words_q[pipe] <= ld_grp_i[pipe].words;
       end
     end
   end
@@ -374,6 +388,61 @@ module lcr_dc_data
       end
     end
 
+    // Window words from the bank of the first word on. The first two share the load's decoders.
+    logic [BANKS-1:0][XLEN-1:0] grp_data;
+    logic [BANKS-1:0] grp_single;
+    logic [BANKS-1:0] grp_double;
+
+    for (genvar k = 0; k < BANKS; k++) begin : g_grp_word
+      logic [WORD_CW_W-1:0] raw;
+
+      assign raw = ram_rdata[{l3_bank_q[pipe]+BANK_W'(k), l3_sub_q[pipe]}];
+      assign grp_data[k] = raw[XLEN-1:0];
+
+      if (k < 2) begin : g_shared
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic unused_check;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign unused_check  = ^raw[WORD_CW_W-1:XLEN];
+        assign grp_single[k] = single_error[k];
+        assign grp_double[k] = double_error[k];
+      end else begin : g_own
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [WORD_ECC_W-1:0] grp_syndrome;
+        logic [XLEN-1:0] grp_corrected_data;
+        logic [WORD_ECC_W-1:0] grp_corrected_check;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        lcr_ecc_dec #(
+            .DATA_W(XLEN)
+        ) u_grp_dec (
+            .data_i        (raw[XLEN-1:0]),
+            .check_i       (raw[WORD_CW_W-1:XLEN]),
+            .syndrome_o    (grp_syndrome),
+            .data_o        (grp_corrected_data),
+            .check_o       (grp_corrected_check),
+            .single_error_o(grp_single[k]),
+            .double_error_o(grp_double[k])
+        );
+      end
+    end
+
+    always_comb begin
+      ld_grp_data_o[pipe].data = grp_data;
+      ld_grp_data_o[pipe].ue = {BANKS{l3_grp_q[pipe]}} & l3_grp_words_q[pipe] & grp_double;
+      ld_grp_data_o[pipe].ce = {BANKS{l3_grp_q[pipe]}} & l3_grp_words_q[pipe] & grp_single &
+          ~grp_double;
+    end
+
+    `LCR_ASSERT(a_grp_in_line,
+                ld_valid_i[pipe] && ld_grp_i[pipe].valid |-> ld_grp_i[pipe].words[0] &&
+                (ld_grp_i[pipe].words & (ld_grp_i[pipe].words + 1'b1)) == '0 &&
+                32'(ld_paddr_i[pipe][BYTE_OFF_W+:WORD_W]) + $countones(
+                    ld_grp_i[pipe].words
+                ) <= WORDS_PER_LINE)
+    `LCR_ASSERT(a_grp_no_buffer, l3_grp_q[pipe] |-> !ld_buf_valid_i[pipe])
+    `LCR_COVER(c_grp_read, l3_grp_q[pipe] && l3_grp_words_q[pipe] == '1)
     `LCR_COVER(c_ce, ld_data_o[pipe].ce)
     `LCR_ASSERT(a_within_line,
                 ld_valid_i[pipe] && two_words[pipe] |-> !(ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] && first_bank[pipe] == '1))

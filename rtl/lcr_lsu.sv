@@ -287,6 +287,13 @@ module lcr_lsu
   lcr_fwd_req_t [LD_PIPES-1:0] vec_fwd_req;
   lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
   lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
+  lcr_dc_grp_req_t [LD_PIPES-1:0] vec_grp_req;
+  lcr_dc_grp_req_t [LD_PIPES-1:0] dc_grp_req;
+  lcr_dc_grp_data_t [LD_PIPES-1:0] dc_grp_data;
+  logic [LD_PIPES-1:0][LINE_BYTES-1:0] vec_fwd_grp_mask;
+  logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask;
+  logic [LD_PIPES-1:0] sq_grp_overlap;
+  logic [LD_PIPES-1:0] csb_grp_overlap;
   logic [LQ_DEPTH-1:0] lq_entry_done;
   lq_idx_t [LD_PIPES-1:0] lq_rd_idx;
   rob_idx_t [LD_PIPES-1:0] lq_rd_rob_idx;
@@ -627,6 +634,8 @@ module lcr_lsu
     assign tlb_req[pipe] = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
     assign dc_ld_req[pipe] = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
     assign fwd_req[pipe] = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
+    assign dc_grp_req[pipe] = vec_v2_busy[pipe] ? vec_grp_req[pipe] : '0;
+    assign fwd_grp_mask[pipe] = vec_v2_busy[pipe] ? vec_fwd_grp_mask[pipe] : '0;
     assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
 
@@ -740,6 +749,8 @@ module lcr_lsu
       .atomic_done_i                  (atomic_done),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
+      .fwd_grp_mask_i                 (fwd_grp_mask),
+      .fwd_grp_overlap_o              (sq_grp_overlap),
       .op_done_valid_o                (sq_op_done_valid),
       .op_done_o                      (sq_op_done),
       .fence_block_valid_o            (fence_block_valid),
@@ -825,11 +836,16 @@ module lcr_lsu
       .dc_ld_req_o           (vec_ld_req),
       .dc_ld_rsp_i           (dc_ld_rsp_busy),
       .dc_ld_data_i          (dc_ld_data),
+      .dc_grp_req_o          (vec_grp_req),
+      .dc_grp_data_i         (dc_grp_data),
       .dc_mshr_wait_i        (dc_mshr_wait),
       .dc_mshr_busy_i        (dc_mshr_busy),
       .fwd_req_o             (vec_fwd_req),
       .sq_fwd_rsp_i          (sq_fwd_rsp),
       .csb_fwd_rsp_i         (csb_fwd_rsp),
+      .fwd_grp_mask_o        (vec_fwd_grp_mask),
+      .sq_grp_overlap_i      (sq_grp_overlap),
+      .csb_grp_overlap_i     (csb_grp_overlap),
       .err_event_o           (vec_err_event),
       .v2_busy_o             (vec_v2_busy),
       .wake_i                (vec_wake),
@@ -882,24 +898,26 @@ module lcr_lsu
 
   // COMMITTED STORE BUFFER
   lcr_csb u_csb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wr_valid_i   (csb_wr_valid),
-      .wr_ready_o   (csb_wr_ready),
-      .wr_barrier_i (csb_wr_barrier),
-      .wr_line_i    (csb_wr_line),
-      .wr_mask_i    (csb_wr_mask),
-      .wr_word_i    (csb_wr_word),
-      .wr_poison_i  (csb_wr_poison),
-      .wr_after_i   (csb_wr_after),
-      .fwd_req_i    (fwd_req),
-      .fwd_rsp_o    (csb_fwd_rsp),
-      .drain_valid_o(drain_valid),
-      .drain_ready_i(drain_ready),
-      .drain_o      (drain_req),
-      .drain_rsp_i  (drain_rsp),
-      .retry_i      (dc_retry),
-      .csb_empty_o  (csb_empty)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wr_valid_i       (csb_wr_valid),
+      .wr_ready_o       (csb_wr_ready),
+      .wr_barrier_i     (csb_wr_barrier),
+      .wr_line_i        (csb_wr_line),
+      .wr_mask_i        (csb_wr_mask),
+      .wr_word_i        (csb_wr_word),
+      .wr_poison_i      (csb_wr_poison),
+      .wr_after_i       (csb_wr_after),
+      .fwd_req_i        (fwd_req),
+      .fwd_rsp_o        (csb_fwd_rsp),
+      .fwd_grp_mask_i   (fwd_grp_mask),
+      .fwd_grp_overlap_o(csb_grp_overlap),
+      .drain_valid_o    (drain_valid),
+      .drain_ready_i    (drain_ready),
+      .drain_o          (drain_req),
+      .drain_rsp_i      (drain_rsp),
+      .retry_i          (dc_retry),
+      .csb_empty_o      (csb_empty)
   );
 
   // L1 DATA CACHE
@@ -910,9 +928,11 @@ module lcr_lsu
       .rst_ni           (rst_ni),
       .ld_tag_req_i     (dc_tag_req),
       .ld_req_i         (dc_ld_req),
+      .ld_grp_i         (dc_grp_req),
       .ld_rsp_o         (dc_ld_rsp),
       .ld_tag_busy_o    (dc_tag_busy),
       .ld_data_o        (dc_ld_data),
+      .ld_grp_data_o    (dc_grp_data),
       .ld_mshr_wait_o   (dc_mshr_wait),
       .ld_mshr_id_o     (dc_mshr_id),
       .ld_mshr_busy_o   (dc_mshr_busy),

@@ -655,6 +655,18 @@ package lcr_pkg;
     logic                  error_word;  // the syndrome is the second word's
   } lcr_dc_ld_data_t;
 
+  // Vector window half: up to four consecutive words of one line, from the request's word on
+  typedef struct packed {
+    logic             valid;
+    logic [BANKS-1:0] words;  // bit k reads the k-th word from the request's word
+  } lcr_dc_grp_req_t;
+
+  typedef struct packed {
+    logic [BANKS-1:0][XLEN-1:0] data;  // word k at [k]
+    logic [BANKS-1:0]           ce;
+    logic [BANKS-1:0]           ue;
+  } lcr_dc_grp_data_t;
+
   // INTERNAL: CSB DRAIN
   typedef struct packed {
     csb_idx_t                  csb_idx;

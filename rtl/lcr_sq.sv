@@ -70,8 +70,10 @@ module lcr_sq
     input  logic      atomic_done_i,
 
     // FORWARDING SEARCH (L2)
-    input  lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
+    input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
     output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
+    input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,  // vector window bytes
+    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,
 
     // FENCES
     output logic         op_done_valid_o,
@@ -708,7 +710,9 @@ module lcr_sq
         .poison_i(poison_q),
         .head_i  (head_q),
         .req_i   (fwd_req_i[p]),
-        .rsp_o   (fwd_rsp_o[p])
+        .rsp_o   (fwd_rsp_o[p]),
+        .grp_mask_i(fwd_grp_mask_i[p]),
+        .grp_overlap_o(fwd_grp_overlap_o[p])
     );
   end
 

@@ -23,7 +23,11 @@ module lcr_sq_fwd
     /* verilator lint_off UNUSEDSIGNAL */
     input  lcr_fwd_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lcr_fwd_rsp_t rsp_o
+    output lcr_fwd_rsp_t rsp_o,
+
+    // VECTOR WINDOW, same line and age window as the request
+    input  logic [LINE_BYTES-1:0] grp_mask_i,
+    output logic                  grp_overlap_o
 );
 
   `include "lcr_assert.svh"
@@ -67,6 +71,7 @@ module lcr_sq_fwd
   logic [SQ_DEPTH-1:0] from_head;
   logic [SQ_DEPTH-1:0] in_window;
   logic [SQ_DEPTH-1:0] older;
+  logic [SQ_DEPTH-1:0] grp_hit;
   logic                wrapped;
 
   assign wrapped = req_i.sq_tail < head_i;
@@ -79,6 +84,9 @@ module lcr_sq_fwd
       high_hit      = high_valid_i[e] && high_line_i[e] == load_line &&
           |(LINE_BYTES'(high_mask_i[e]) & load_mask);
       overlap[e] = cand_i[e] && (low_hit || high_hit);
+      grp_hit[e] = cand_i[e] && ((line_i[e] == load_line && |(mask_i[e] & grp_mask_i)) ||
+          (high_valid_i[e] && high_line_i[e] == load_line &&
+           |(LINE_BYTES'(high_mask_i[e]) & grp_mask_i)));
       covered[e]    = low_hit ? ~|(load_mask & ~mask_i[e]) :
           ~|(load_mask & ~LINE_BYTES'(high_mask_i[e]));
       below_tail[e] = SQ_IDX_W'(e) < req_i.sq_tail;
@@ -87,6 +95,8 @@ module lcr_sq_fwd
     end
     older = overlap & in_window;
   end
+
+  assign grp_overlap_o = req_i.valid && |(grp_hit & in_window);
 
   // YOUNGEST OLDER STORE
   // Stores below the tail are younger than those above it when the window wraps.

@@ -52,20 +52,25 @@ module lcr_vseq
 
     // LANES
     output lcr_dc_tag_req_t [LD_PIPES-1:0] dc_tag_req_o,
-    output lcr_tlb_req_t    [LD_PIPES-1:0] tlb_req_o,
-    input  lcr_tlb_rsp_t    [LD_PIPES-1:0] tlb_rsp_i,
-    input  lcr_pmp_cfg_t                   pmp_cfg_i,
-    output lcr_dc_ld_req_t  [LD_PIPES-1:0] dc_ld_req_o,
-    input  lcr_dc_ld_rsp_t  [LD_PIPES-1:0] dc_ld_rsp_i,
-    input  lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data_i,
-    input  logic            [LD_PIPES-1:0] dc_mshr_wait_i,
-    input  logic            [LD_PIPES-1:0] dc_mshr_busy_i,
-    output lcr_fwd_req_t    [LD_PIPES-1:0] fwd_req_o,
-    input  lcr_fwd_rsp_t    [LD_PIPES-1:0] sq_fwd_rsp_i,
-    input  lcr_fwd_rsp_t    [LD_PIPES-1:0] csb_fwd_rsp_i,
-    output lcr_err_event_t  [LD_PIPES-1:0] err_event_o,
-    output logic            [LD_PIPES-1:0] v2_busy_o,
-    input  logic                           wake_i,          // walk, fill, MSHR or SQ leave event
+    output lcr_tlb_req_t [LD_PIPES-1:0] tlb_req_o,
+    input lcr_tlb_rsp_t [LD_PIPES-1:0] tlb_rsp_i,
+    input lcr_pmp_cfg_t pmp_cfg_i,
+    output lcr_dc_ld_req_t [LD_PIPES-1:0] dc_ld_req_o,
+    input lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp_i,
+    input lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data_i,
+    output lcr_dc_grp_req_t [LD_PIPES-1:0] dc_grp_req_o,
+    input lcr_dc_grp_data_t [LD_PIPES-1:0] dc_grp_data_i,
+    input logic [LD_PIPES-1:0] dc_mshr_wait_i,
+    input logic [LD_PIPES-1:0] dc_mshr_busy_i,
+    output lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_o,
+    input lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp_i,
+    input lcr_fwd_rsp_t [LD_PIPES-1:0] csb_fwd_rsp_i,
+    output logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_o,
+    input logic [LD_PIPES-1:0] sq_grp_overlap_i,
+    input logic [LD_PIPES-1:0] csb_grp_overlap_i,
+    output lcr_err_event_t [LD_PIPES-1:0] err_event_o,
+    output logic [LD_PIPES-1:0] v2_busy_o,
+    input logic wake_i,  // walk, fill, MSHR or SQ leave event
 
     // VRF
     output logic                       vrf_rd_valid_o,
@@ -117,6 +122,10 @@ module lcr_vseq
   xword_t [VSLOTS-1:0] base_q;
   xword_t [VSLOTS-1:0] stride_q;
   slot_vec_t poison_q;
+  slot_vec_t grp_q, grp_d;  // started in the group engine
+  slot_vec_t slow_q, slow_d;  // runs again element by element after a window fault
+  slot_vec_t grp_done_q, grp_done_d;  // every register written by the group engine
+  logic [VSLOTS-1:0][2:0] resume_row_q;
 
   slot_idx_t head_q, head_d;
   slot_idx_t tail_q, tail_d;
@@ -212,33 +221,89 @@ module lcr_vseq
   logic store_ok;
   logic [LQ_DEPTH-1:0] lq_older;
   logic [SQ_DEPTH-1:0] sq_older;
-  lq_idx_t head_lq;
   sq_idx_t head_sq_tail;
 
   assign head_valid = valid_q[head_q];
   assign head_store = is_store_q[head_q];
   assign head_desc = desc_q[head_q];
-  assign head_lq = lq_idx_q[head_q];
   assign head_sq_tail = sq_tail_q[head_q];
+
+  // The candidate is the oldest slot not started, since started slots are a prefix.
+  slot_idx_t cand;
+  lq_idx_t   cand_lq;
+  sq_idx_t   cand_sq_tail;
+
+  assign cand = head_q + slot_idx_t'($countones(started_q));
+  assign cand_lq = lq_idx_q[cand];
+  assign cand_sq_tail = sq_tail_q[cand];
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      lq_older[e] = lq_head_idx_i <= head_lq ?
-          (LQ_IDX_W'(e) >= lq_head_idx_i && LQ_IDX_W'(e) < head_lq) :
-          (LQ_IDX_W'(e) >= lq_head_idx_i || LQ_IDX_W'(e) < head_lq);
+      lq_older[e] = lq_head_idx_i <= cand_lq ?
+          (LQ_IDX_W'(e) >= lq_head_idx_i && LQ_IDX_W'(e) < cand_lq) :
+          (LQ_IDX_W'(e) >= lq_head_idx_i || LQ_IDX_W'(e) < cand_lq);
     end
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      sq_older[e] = sq_uncommitted_valid_i && (sq_uncommitted_idx_i <= head_sq_tail ?
-          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i && SQ_IDX_W'(e) < head_sq_tail) :
-          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i || SQ_IDX_W'(e) < head_sq_tail));
+      sq_older[e] = sq_uncommitted_valid_i && (sq_uncommitted_idx_i <= cand_sq_tail ?
+          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i && SQ_IDX_W'(e) < cand_sq_tail) :
+          (SQ_IDX_W'(e) >= sq_uncommitted_idx_i || SQ_IDX_W'(e) < cand_sq_tail));
     end
   end
 
   assign load_ok = lq_head_valid_i && (lq_older & ~lq_entry_done_i & ~lq_vec_q) == '0 &&
       (sq_older & sq_needs_q & ~sq_known_q) == '0 && (sq_older & sq_lr_q) == '0 && !(fence_block_valid_i &&
-      rob_q[head_q] != fence_block_rob_i && rob_at_or_younger(
-      rob_q[head_q], fence_block_rob_i, rob_head_i
+      rob_q[cand] != fence_block_rob_i && rob_at_or_younger(
+      rob_q[cand], fence_block_rob_i, rob_head_i
   ));
+
+  // GROUP LOADS
+  // The loaded bytes must cover the whole destination group, so no register is read.
+  lcr_vdesc_t cand_desc;
+  xword_t cand_base;
+  logic signed [3:0] cand_emul_log;
+  logic [3:0] cand_rows;
+  logic [1:0] cand_dlog;
+  logic cand_group;
+
+  assign cand_desc = desc_q[cand];
+  assign cand_base = base_q[cand];
+
+  always_comb begin
+    logic signed [3:0] lmul_log;
+    logic [VL_W+2:0] bytes;
+    lmul_log = cand_desc.lmul[2] ? $signed({1'b1, cand_desc.lmul}) :
+        $signed({1'b0, cand_desc.lmul});
+    cand_emul_log = $signed({2'b00, cand_desc.eew}) - $signed({2'b00, cand_desc.sew}) + lmul_log;
+    cand_dlog = cand_desc.eew;
+    cand_rows = '0;
+    cand_group = 1'b0;
+    case (cand_desc.mode)
+      VMODE_UNIT: begin
+        cand_rows  = cand_emul_log >= 0 ? 4'd1 << cand_emul_log[1:0] : 4'd0;
+        cand_group = cand_desc.nf == '0 && cand_desc.vm && cand_emul_log >= 0;
+      end
+      VMODE_WHOLE: begin
+        cand_rows  = 4'(cand_desc.nf) + 4'd1;
+        cand_group = 1'b1;
+      end
+      VMODE_MASK: begin
+        cand_dlog  = 2'd0;
+        cand_rows  = 4'd1;
+        cand_group = 1'b1;
+      end
+      default: ;
+    endcase
+    bytes = (VL_W + 3)'(cand_desc.vl) << cand_dlog;
+    if (cand_desc.mode == VMODE_MASK) begin
+      bytes = ((VL_W + 3)'(cand_desc.vl) + (VL_W + 3)'(7)) >> 3;
+    end
+    if (cand_desc.mode == VMODE_WHOLE) begin
+      bytes = (VL_W + 3)'({cand_rows, 5'd0});
+    end
+    cand_group = cand_group && bytes == (VL_W + 3)'({cand_rows, 5'd0}) && cand_desc.vstart == '0 &&
+        (cand_base[2:0] & ((3'd1 << cand_dlog) - 3'd1)) == '0 && !poison_q[cand] && !is_store_q[cand] &&
+        !slow_q[cand];
+  end
   assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
 
   // Start
@@ -258,9 +323,23 @@ module lcr_vseq
   logic granted;
 
   assign granted = granted_q || (nonspec_q && nonspec_gnt_i);
+  logic grp_busy;
+  logic grp_can_start;
+  logic grp_start;
+  logic grp_finish;
+  logic grp_rewind;
+  slot_idx_t grp_rewind_slot;
+  logic grp_fallback;
+  logic [2:0] grp_fallback_row;
+  logic grp_done;
+  slot_idx_t grp_done_slot;
+
+  // Element operations run alone as the oldest slot. Group loads follow each other.
   assign ready_to_start = head_valid && issued_q[head_q] && !started_q[head_q] && !gen_busy &&
-      !head_killed;
+      !grp_busy && !head_killed && !(cand_group && !head_store);
   assign gen_start = ready_to_start && (head_store ? (poison_q[head_q] || granted) : load_ok);
+  assign grp_start = valid_q[cand] && issued_q[cand] && !started_q[cand] && !kill[cand] && cand_group &&
+      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,6 +367,8 @@ module lcr_vseq
 
   assign trim = gen_fault && head_desc.ff && head_desc.mode == VMODE_UNIT && !head_store &&
       gen_elem != '0;
+  assign grp_finish = head_valid && grp_q[head_q] && grp_done_q[head_q] && !pend_q && !gen_done &&
+      !head_killed;
   assign send = pend_q && !port_busy_i && !head_killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,9 +381,9 @@ module lcr_vseq
         pend_q     <= 1'b0;
         fault_q    <= 1'b0;
         finished_q <= 1'b0;
-      end else if (gen_done) begin
+      end else if (gen_done || grp_finish) begin
         pend_q     <= 1'b1;
-        fault_q    <= gen_fault && !trim;
+        fault_q    <= gen_done && gen_fault && !trim;
         finished_q <= 1'b0;
       end else if (send) begin
         pend_q     <= 1'b0;
@@ -312,14 +393,14 @@ module lcr_vseq
   end
 
   always_ff @(posedge clk_i) begin
-    if (gen_done) begin
+    if (gen_done || grp_finish) begin
       pend_done_q         <= '0;
       pend_done_q.kind    <= DONE_VECTOR;
       pend_done_q.rob_idx <= rob_q[head_q];
-      pend_done_q.poison  <= poison_q[head_q] || (gen_fault && !trim);
-      pend_done_q.fault   <= gen_fault && !trim;
-      pend_done_q.vl_trim <= trim;
-      pend_done_q.vl      <= trim ? gen_elem : head_desc.vl;
+      pend_done_q.poison  <= poison_q[head_q] || (gen_done && gen_fault && !trim);
+      pend_done_q.fault   <= gen_done && gen_fault && !trim;
+      pend_done_q.vl_trim <= gen_done && trim;
+      pend_done_q.vl      <= gen_done && trim ? gen_elem : head_desc.vl;
       fault_cause_q       <= gen_cause;
       fault_tval_q        <= gen_tval;
       fault_vstart_q      <= gen_elem;
@@ -368,21 +449,52 @@ module lcr_vseq
   rob_idx_t [VSLOTS-1:0] rob_d;  // for the load block, which may name a slot allocated this cycle
 
   always_comb begin
-    survivors = '0;
-    rob_d     = rob_q;
-    valid_d   = valid_q & ~kill;
-    issued_d  = issued_q | vop_match;
-    started_d = started_q;
-    head_d    = head_q;
-    tail_d    = tail_q;
-    count_d   = count_q;
+    survivors  = '0;
+    rob_d      = rob_q;
+    valid_d    = valid_q & ~kill;
+    issued_d   = issued_q | vop_match;
+    started_d  = started_q & ~kill;
+    grp_d      = grp_q & ~kill;
+    slow_d     = slow_q;
+    grp_done_d = grp_done_q & ~kill;
+    head_d     = head_q;
+    tail_d     = tail_q;
+    count_d    = count_q;
     if (gen_start) begin
       started_d[head_q] = 1'b1;
     end
+    if (grp_start) begin
+      started_d[cand] = 1'b1;
+      grp_d[cand]     = 1'b1;
+    end
+    if (grp_done) begin
+      grp_done_d[grp_done_slot] = 1'b1;
+    end
+    if (grp_finish) begin
+      grp_done_d[head_q] = 1'b0;
+    end
+
+    // A window retry or fault takes the start back from every younger group load, and a fault
+    // also from its own.
+    if (grp_rewind) begin
+      for (int s = 0; s < VSLOTS; s++) begin
+        if ((slot_idx_t'(s) - head_q) > (grp_rewind_slot - head_q) ||
+            (grp_fallback && slot_idx_t'(s) == grp_rewind_slot)) begin
+          started_d[s] = 1'b0;
+          grp_d[s]     = 1'b0;
+        end
+      end
+    end
+    if (grp_fallback) begin
+      slow_d[grp_rewind_slot] = 1'b1;
+    end
     if (pop) begin
-      valid_d[head_q] = 1'b0;
-      head_d          = head_q + 1'b1;
-      count_d         = count_q - 1'b1;
+      valid_d[head_q]    = 1'b0;
+      started_d[head_q]  = 1'b0;
+      grp_d[head_q]      = 1'b0;
+      grp_done_d[head_q] = 1'b0;
+      head_d             = head_q + 1'b1;
+      count_d            = count_q - 1'b1;
     end
     if (flush_valid_i) begin
       for (int s = 0; s < VSLOTS; s++) begin
@@ -393,10 +505,13 @@ module lcr_vseq
     end else if (disp_take) begin
       for (int k = 0; k < DISPATCH_W; k++) begin
         if (slot_vec[k]) begin
-          valid_d[tail_q+slot_idx_t'(slot_rank[k])]   = 1'b1;
-          issued_d[tail_q+slot_idx_t'(slot_rank[k])]  = 1'b0;
-          started_d[tail_q+slot_idx_t'(slot_rank[k])] = 1'b0;
-          rob_d[tail_q+slot_idx_t'(slot_rank[k])]     = disp_i[k].rob_idx;
+          valid_d[tail_q+slot_idx_t'(slot_rank[k])]    = 1'b1;
+          issued_d[tail_q+slot_idx_t'(slot_rank[k])]   = 1'b0;
+          started_d[tail_q+slot_idx_t'(slot_rank[k])]  = 1'b0;
+          grp_d[tail_q+slot_idx_t'(slot_rank[k])]      = 1'b0;
+          slow_d[tail_q+slot_idx_t'(slot_rank[k])]     = 1'b0;
+          grp_done_d[tail_q+slot_idx_t'(slot_rank[k])] = 1'b0;
+          rob_d[tail_q+slot_idx_t'(slot_rank[k])]      = disp_i[k].rob_idx;
         end
       end
       tail_d  = tail_q + slot_idx_t'(vec_count);
@@ -406,19 +521,25 @@ module lcr_vseq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      issued_q  <= '0;
-      started_q <= '0;
-      head_q    <= '0;
-      tail_q    <= '0;
-      count_q   <= '0;
+      valid_q    <= '0;
+      issued_q   <= '0;
+      started_q  <= '0;
+      grp_q      <= '0;
+      slow_q     <= '0;
+      grp_done_q <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      count_q    <= '0;
     end else begin
-      valid_q   <= valid_d;
-      issued_q  <= issued_d;
-      started_q <= started_d;
-      head_q    <= head_d;
-      tail_q    <= tail_d;
-      count_q   <= count_d;
+      valid_q    <= valid_d;
+      issued_q   <= issued_d;
+      started_q  <= started_d;
+      grp_q      <= grp_d;
+      slow_q     <= slow_d;
+      grp_done_q <= grp_done_d;
+      head_q     <= head_d;
+      tail_q     <= tail_d;
+      count_q    <= count_d;
     end
   end
 
@@ -432,6 +553,9 @@ module lcr_vseq
         sq_tail_q[tail_q+slot_idx_t'(slot_rank[k])]  <= sq_tail_at_slot_i[k];
         desc_q[tail_q+slot_idx_t'(slot_rank[k])]     <= disp_i[k].vec;
       end
+    end
+    if (grp_fallback) begin
+      resume_row_q[grp_rewind_slot] <= grp_fallback_row;
     end
     for (int s = 0; s < VSLOTS; s++) begin
       if (vop_match[s]) begin
@@ -482,19 +606,48 @@ module lcr_vseq
   logic acc_valid;
   logic acc_take;
   epoch_t epoch;
+  epoch_t grp_epoch;
+  logic [LD_PIPES-1:0] gen_take;
+  logic [LD_PIPES-1:0] grp_take;
+  lcr_vacc_t [LD_PIPES-1:0] grp_acc;
   logic [LD_PIPES-1:0] lane_valid;
+  logic [LD_PIPES-1:0] lane_grp;
   lcr_vacc_t [LD_PIPES-1:0] lane_acc;
   lcr_vres_t [LD_PIPES-1:0] lane_res;
+  logic [LD_PIPES-1:0][3:0][XLEN-1:0] lane_grp_data;
+  logic gen_wr_valid;
+  lcr_vrf_wr_t gen_wr;
+  logic grp_wr_valid;
+  lcr_vrf_wr_t grp_wr;
 
-  assign pipe_take_o[0] = acc_valid && !pipe_busy_i[0];
-  assign pipe_take_o[1] = acc_valid && pipe_busy_i[0] && !pipe_busy_i[1];
-  assign acc_take = |pipe_take_o;
+  assign gen_take[0] = acc_valid && !pipe_busy_i[0];
+  assign gen_take[1] = acc_valid && pipe_busy_i[0] && !pipe_busy_i[1];
+  assign acc_take = |gen_take;
+  assign pipe_take_o = gen_take | grp_take;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane_grp
+    assign lane_grp[pipe] = lane_acc[pipe].grp.valid;
+  end
+
+  // A group load that fell back resumes at its first register not yet written.
+  lcr_vdesc_t gen_desc;
+  logic [2:0] gen_row;
+
+  always_comb begin
+    gen_desc = head_desc;
+    gen_row  = '0;
+    if (slow_q[head_q]) begin
+      gen_row = resume_row_q[head_q];
+      gen_desc.vstart = VL_W'({gen_row, 5'd0} >> (head_desc.mode == VMODE_MASK ? 2'd0 : head_desc.eew));
+    end
+  end
 
   lcr_vseq_gen u_gen (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (gen_start),
-      .desc_i            (head_desc),
+      .start_row_i       (gen_row),
+      .desc_i            (gen_desc),
       .is_store_i        (head_store),
       .base_i            (base_q[head_q]),
       .stride_i          (stride_q[head_q]),
@@ -507,15 +660,15 @@ module lcr_vseq
       .vrf_rd_o          (vrf_rd_o),
       .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
       .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
-      .vrf_wr_valid_o    (vrf_wr_valid_o),
-      .vrf_wr_o          (vrf_wr_o),
+      .vrf_wr_valid_o    (gen_wr_valid),
+      .vrf_wr_o          (gen_wr),
       .acc_valid_o       (acc_valid),
       .acc_o             (acc),
       .acc_take_i        (acc_take),
       .epoch_o           (epoch),
-      .res_valid_i       (|lane_valid),
-      .res_acc_i         (lane_valid[0] ? lane_acc[0] : lane_acc[1]),
-      .res_i             (lane_valid[0] ? lane_res[0] : lane_res[1]),
+      .res_valid_i       (|(lane_valid & ~lane_grp)),
+      .res_acc_i         (lane_valid[0] && !lane_grp[0] ? lane_acc[0] : lane_acc[1]),
+      .res_i             (lane_valid[0] && !lane_grp[0] ? lane_res[0] : lane_res[1]),
       .wake_i            (wake_i),
       .csb_wr_valid_o    (csb_wr_valid_o),
       .csb_wr_ready_i    (csb_wr_ready_i),
@@ -529,49 +682,95 @@ module lcr_vseq
       .done_tval_o       (gen_tval)
   );
 
+  lcr_vseq_grp u_grp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (grp_start),
+      .start_slot_i   (cand),
+      .start_vd_i     (cand_desc.vd),
+      .start_base_i   (cand_base),
+      .start_rows_i   (cand_rows),
+      .start_sq_tail_i(cand_sq_tail),
+      .can_start_o    (grp_can_start),
+      .head_i         (head_q),
+      .kill_i         (kill),
+      .pipe_busy_i    (pipe_busy_i),
+      .take_o         (grp_take),
+      .acc_o          (grp_acc),
+      .epoch_o        (grp_epoch),
+      .res_valid_i    (lane_valid),
+      .res_acc_i      (lane_acc),
+      .res_i          (lane_res),
+      .res_data_i     (lane_grp_data),
+      .wake_i         (wake_i),
+      .vrf_wr_valid_o (grp_wr_valid),
+      .vrf_wr_o       (grp_wr),
+      .done_o         (grp_done),
+      .done_slot_o    (grp_done_slot),
+      .rewind_o       (grp_rewind),
+      .rewind_slot_o  (grp_rewind_slot),
+      .fallback_o     (grp_fallback),
+      .fallback_row_o (grp_fallback_row),
+      .busy_o         (grp_busy)
+  );
+
+  assign vrf_wr_valid_o = gen_wr_valid || grp_wr_valid;
+  assign vrf_wr_o = grp_wr_valid ? grp_wr : gen_wr;
+
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane
     lcr_vseq_lane #(
         .PMA_REGIONS(PMA_REGIONS)
     ) u_lane (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .in_valid_i    (pipe_take_o[pipe]),
-        .in_i          (acc),
-        .epoch_i       (epoch),
-        .dc_tag_req_o  (dc_tag_req_o[pipe]),
-        .tlb_req_o     (tlb_req_o[pipe]),
-        .tlb_rsp_i     (tlb_rsp_i[pipe]),
-        .pmp_cfg_i     (pmp_cfg_i),
-        .dc_ld_req_o   (dc_ld_req_o[pipe]),
-        .dc_ld_rsp_i   (dc_ld_rsp_i[pipe]),
-        .dc_ld_data_i  (dc_ld_data_i[pipe]),
-        .dc_mshr_wait_i(dc_mshr_wait_i[pipe]),
-        .dc_mshr_busy_i(dc_mshr_busy_i[pipe]),
-        .fwd_req_o     (fwd_req_o[pipe]),
-        .sq_fwd_rsp_i  (sq_fwd_rsp_i[pipe]),
-        .csb_fwd_rsp_i (csb_fwd_rsp_i[pipe]),
-        .v2_busy_o     (v2_busy_o[pipe]),
-        .out_valid_o   (lane_valid[pipe]),
-        .out_acc_o     (lane_acc[pipe]),
-        .out_res_o     (lane_res[pipe]),
-        .err_event_o   (err_event_o[pipe])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .in_valid_i       (pipe_take_o[pipe]),
+        .in_i             (grp_take[pipe] ? grp_acc[pipe] : acc),
+        .epoch_i          (epoch),
+        .grp_epoch_i      (grp_epoch),
+        .dc_tag_req_o     (dc_tag_req_o[pipe]),
+        .tlb_req_o        (tlb_req_o[pipe]),
+        .tlb_rsp_i        (tlb_rsp_i[pipe]),
+        .pmp_cfg_i        (pmp_cfg_i),
+        .dc_ld_req_o      (dc_ld_req_o[pipe]),
+        .dc_ld_rsp_i      (dc_ld_rsp_i[pipe]),
+        .dc_ld_data_i     (dc_ld_data_i[pipe]),
+        .dc_grp_req_o     (dc_grp_req_o[pipe]),
+        .dc_grp_data_i    (dc_grp_data_i[pipe]),
+        .dc_mshr_wait_i   (dc_mshr_wait_i[pipe]),
+        .dc_mshr_busy_i   (dc_mshr_busy_i[pipe]),
+        .fwd_req_o        (fwd_req_o[pipe]),
+        .sq_fwd_rsp_i     (sq_fwd_rsp_i[pipe]),
+        .csb_fwd_rsp_i    (csb_fwd_rsp_i[pipe]),
+        .fwd_grp_mask_o   (fwd_grp_mask_o[pipe]),
+        .sq_grp_overlap_i (sq_grp_overlap_i[pipe]),
+        .csb_grp_overlap_i(csb_grp_overlap_i[pipe]),
+        .v2_busy_o        (v2_busy_o[pipe]),
+        .out_valid_o      (lane_valid[pipe]),
+        .out_acc_o        (lane_acc[pipe]),
+        .out_res_o        (lane_res[pipe]),
+        .out_grp_data_o   (lane_grp_data[pipe]),
+        .err_event_o      (err_event_o[pipe])
     );
   end
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{vop_match_any, sq_idx_q[head_q]};
+  assign unused_bits = ^{vop_match_any, sq_idx_q[head_q], cand_desc};
 `endif
 
   `LCR_ASSERT(a_count_matches, count_q == (VSLOT_W + 1)'($countones(valid_q)))
   `LCR_ASSERT(a_no_overflow, disp_take |-> 32'(count_q) + 32'(vec_count) <= VSLOTS)
-  `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid))
-  `LCR_ASSERT(a_one_take, $onehot0(pipe_take_o))
+  `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid & ~lane_grp))
+  `LCR_ASSERT(a_one_take, $onehot0(gen_take))
+  `LCR_ASSERT(a_one_engine, !(acc_valid && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
+  `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)
+  `LCR_ASSERT(a_group_after_group, grp_start |-> (started_q & ~grp_q) == '0)
   `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot
                                (vop_match))
   `LCR_ASSERT(a_start_in_order, gen_start |-> head_valid && !started_q[head_q])
   `LCR_ASSERT(a_done_has_op, gen_done |-> head_valid && started_q[head_q])
+  `LCR_ASSERT(a_group_done_started, grp_done |-> grp_q[grp_done_slot])
   `LCR_ASSERT(a_grant_asked,
               gen_start && head_store && !poison_q[head_q] |-> nonspec_q || granted_q)
   `LCR_ASSERT(a_grant_for_head, granted_q |-> head_valid && head_store && !started_q[head_q])
@@ -584,6 +783,8 @@ module lcr_vseq
   `LCR_COVER(c_load_waits_older, ready_to_start && !head_store && !load_ok)
   `LCR_COVER(c_done_waits_port, pend_q && port_busy_i)
   `LCR_COVER(c_flush_running, head_killed && gen_busy)
+  `LCR_COVER(c_group_start_behind, grp_start && cand != head_q)
+  `LCR_COVER(c_group_fallback_start, gen_start && slow_q[head_q])
   `LCR_COVER(c_fault_report, fault_valid_o && rob_q[head_q] == rob_head_i)
 
 endmodule

@@ -7,15 +7,16 @@ module lcr_vseq_gen
     input logic rst_ni,
 
     // OPERATION
-    input  logic       start_i,
-    input  lcr_vdesc_t desc_i,
-    input  logic       is_store_i,
-    input  xword_t     base_i,
-    input  xword_t     stride_i,
-    input  logic       poison_i,
-    input  sq_idx_t    sq_tail_i,
-    input  logic       abort_i,
-    output logic       busy_o,
+    input logic start_i,
+    input logic [2:0] start_row_i,  // first destination register row, after a group load's fallback
+    input lcr_vdesc_t desc_i,
+    input logic is_store_i,
+    input xword_t base_i,
+    input xword_t stride_i,
+    input logic poison_i,
+    input sq_idx_t sq_tail_i,
+    input logic abort_i,
+    output logic busy_o,
 
     // VRF
     output logic                       vrf_rd_valid_o,
@@ -332,6 +333,7 @@ module lcr_vseq_gen
     acc_d.elem_va  = cur_elem_va;
     acc_d.vbyte    = elem_vbyte;
     acc_d.st_data  = xword_t'(buf_q[field_q] >> (8 * 32'(elem_vbyte)));
+    acc_d.grp      = '0;
   end
 
   // CONTROL
@@ -478,7 +480,7 @@ module lcr_vseq_gen
       ST_IDLE: begin
         if (start_i) begin
           state_d       = poison_i && is_store_i ? ST_FINISH : desc_i.vm ? ST_PREP : ST_MASK;
-          row_d         = '0;
+          row_d         = start_row_i;
           elem_d        = desc_i.vstart;
           field_d       = '0;
           elem_va_d     = base_i;
@@ -697,7 +699,7 @@ module lcr_vseq_gen
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^res_acc_i.sq_tail;
+  assign unused_bits = ^{res_acc_i.sq_tail, res_acc_i.grp};
 `endif
 
   `LCR_ASSERT_KNOWN(a_state_known, state_q)

@@ -12,34 +12,41 @@ module lcr_vseq_lane
     input logic      in_valid_i,
     input lcr_vacc_t in_i,
     input epoch_t    epoch_i,     // current epoch, older accesses have no side effects
+    input epoch_t    grp_epoch_i, // the same for window halves
 
     // CACHE AND TRANSLATION
-    output lcr_dc_tag_req_t dc_tag_req_o,    // V0
-    output lcr_tlb_req_t    tlb_req_o,       // V1
-    input  lcr_tlb_rsp_t    tlb_rsp_i,
-    input  lcr_pmp_cfg_t    pmp_cfg_i,       // V2
-    output lcr_dc_ld_req_t  dc_ld_req_o,     // V2
+    output lcr_dc_tag_req_t  dc_tag_req_o,    // V0
+    output lcr_tlb_req_t     tlb_req_o,       // V1
+    input  lcr_tlb_rsp_t     tlb_rsp_i,
+    input  lcr_pmp_cfg_t     pmp_cfg_i,       // V2
+    output lcr_dc_ld_req_t   dc_ld_req_o,     // V2
     /* verilator lint_off UNUSEDSIGNAL */
     // The miss outcome fields are taken in V3 from their own ports.
-    input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,     // V2
+    input  lcr_dc_ld_rsp_t   dc_ld_rsp_i,     // V2
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lcr_dc_ld_data_t dc_ld_data_i,    // V3
-    input  logic            dc_mshr_wait_i,
-    input  logic            dc_mshr_busy_i,
+    input  lcr_dc_ld_data_t  dc_ld_data_i,    // V3
+    output lcr_dc_grp_req_t  dc_grp_req_o,    // V2, window half
+    input  lcr_dc_grp_data_t dc_grp_data_i,   // V3
+    input  logic             dc_mshr_wait_i,
+    input  logic             dc_mshr_busy_i,
 
     // STORE SEARCH, V2
-    output lcr_fwd_req_t fwd_req_o,
+    output lcr_fwd_req_t                  fwd_req_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Any overlap makes the access wait, so the forwarded bytes are not read.
-    input  lcr_fwd_rsp_t sq_fwd_rsp_i,
-    input  lcr_fwd_rsp_t csb_fwd_rsp_i,
+    input  lcr_fwd_rsp_t                  sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t                  csb_fwd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [LINE_BYTES-1:0] fwd_grp_mask_o,
+    input  logic                          sq_grp_overlap_i,
+    input  logic                          csb_grp_overlap_i,
 
     // OUTCOME, V3
-    output logic           v2_busy_o,    // the V2 requests carry this lane's payload
-    output logic           out_valid_o,
-    output lcr_vacc_t      out_acc_o,
-    output lcr_vres_t      out_res_o,
+    output logic v2_busy_o,  // the V2 requests carry this lane's payload
+    output logic out_valid_o,
+    output lcr_vacc_t out_acc_o,
+    output lcr_vres_t out_res_o,
+    output logic [3:0][XLEN-1:0] out_grp_data_o,  // window half at its window words
     output lcr_err_event_t err_event_o
 );
 
@@ -99,7 +106,7 @@ module lcr_vseq_lane
   // V1 TRANSLATION
   logic v1_live;
 
-  assign v1_live = v1_valid_q && v1_q.epoch == epoch_i;
+  assign v1_live = v1_valid_q && v1_q.epoch == (v1_q.grp.valid ? grp_epoch_i : epoch_i);
 
   assign tlb_req_o.valid = v1_live && !v1_misaligned_q;
   assign tlb_req_o.vaddr = v1_q.va;
@@ -138,7 +145,7 @@ module lcr_vseq_lane
   lcr_cause_e    access_cause;
   lcr_cause_e    misaligned_cause;
 
-  assign v2_live = v2_valid_q && v2_q.epoch == epoch_i;
+  assign v2_live = v2_valid_q && v2_q.epoch == (v2_q.grp.valid ? grp_epoch_i : epoch_i);
 
   lcr_pmp u_pmp (
       .paddr_i(v2_tlb_q.paddr),
@@ -154,6 +161,41 @@ module lcr_vseq_lane
       .paddr_i(v2_tlb_q.paddr),
       .attr_o (pma_attr)
   );
+
+  // Later words of a window half, each checked on its own
+  logic [3:1] word_pmp_fault;
+  logic [3:1] word_pma_denied;
+
+  for (genvar k = 1; k < 4; k++) begin : g_word_check
+    pa_t word_pa;
+    lcr_pma_attr_t word_attr;
+
+    assign word_pa = {
+      v2_tlb_q.paddr[PA_W-1:LINE_OFF_W], v2_tlb_q.paddr[LINE_OFF_W-1:3] + 3'(k), 3'b000
+    };
+
+    lcr_pmp u_word_pmp (
+        .paddr_i(word_pa),
+        .size_i (SIZE_D),
+        .acc_i  (ACC_LOAD),
+        .cfg_i  (pmp_cfg_i),
+        .fault_o(word_pmp_fault[k])
+    );
+
+    lcr_pma #(
+        .PMA_REGIONS(PMA_REGIONS)
+    ) u_word_pma (
+        .paddr_i(word_pa),
+        .attr_o (word_attr)
+    );
+
+    assign word_pma_denied[k] = v2_q.grp.valid && v2_q.grp.words[k] &&
+        (!word_attr.hit || word_attr.io || !word_attr.readable);
+  end
+
+  logic grp_denied;
+
+  assign grp_denied = v2_q.grp.valid && |((word_pmp_fault & v2_q.grp.words[3:1]) | word_pma_denied);
 
   // Vector accesses to I/O regions are refused.
   assign pma_denied = !pma_attr.hit || pma_attr.io ||
@@ -173,7 +215,7 @@ module lcr_vseq_lane
       v2_early = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (v2_tlb_q.page_fault) begin
       v2_early = verdict(VOUT_FAULT, VWAKE_NOW, page_cause);
-    end else if (v2_tlb_q.access_fault || pmp_fault || pma_denied) begin
+    end else if (v2_tlb_q.access_fault || pmp_fault || pma_denied || grp_denied) begin
       v2_early = verdict(VOUT_FAULT, VWAKE_NOW, access_cause);
     end else if (v2_q.is_store) begin
       v2_early = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
@@ -187,6 +229,21 @@ module lcr_vseq_lane
   assign dc_ld_req_o.size = v2_q.size;
 
   assign v2_busy_o = v2_valid_q;
+
+  // The bank map and the byte mask come from flops. The request valids above gate them.
+  assign dc_grp_req_o.valid = v2_valid_q && v2_q.grp.valid;
+  assign dc_grp_req_o.words = v2_q.grp.words;
+
+  always_comb begin
+    fwd_grp_mask_o = '0;
+    if (v2_q.grp.valid) begin
+      for (int k = 0; k < 4; k++) begin
+        if (v2_q.grp.words[k]) begin
+          fwd_grp_mask_o = fwd_grp_mask_o | (LINE_BYTES'(8'hff) << (8 * (32'(v2_tlb_q.paddr[LINE_OFF_W-1:3]) + k)));
+        end
+      end
+    end
+  end
 
   assign fwd_req_o.valid = v2_access;
   assign fwd_req_o.lq_idx = '0;
@@ -213,12 +270,17 @@ module lcr_vseq_lane
     end
   end
 
+  logic v2_overlap;
+
+  assign v2_overlap = sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask ||
+      sq_grp_overlap_i || csb_grp_overlap_i;
+
   always_ff @(posedge clk_i) begin
     if (v2_valid_q) begin
       v3_q           <= v2_q;
       v3_early_q     <= v2_early;
       v3_pa_q        <= v2_tlb_q.paddr;
-      v3_overlap_q   <= sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
+      v3_overlap_q   <= v2_overlap;
       v3_tag_busy_q  <= dc_ld_rsp_i.tag_busy;
       v3_tag_error_q <= dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
       v3_hit_q       <= dc_ld_rsp_i.hit;
@@ -247,12 +309,13 @@ module lcr_vseq_lane
       v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (!v3_granted_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
-    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce) begin
+    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce || |dc_grp_data_i.ue || |dc_grp_data_i.ce) begin
       v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
     end
   end
 
-  assign v3_read = v3_valid_q && v3_q.epoch == epoch_i && !v3_early_q.decided && !v3_overlap_q &&
+  assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
+      !v3_early_q.decided && !v3_overlap_q &&
       !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
 
   assign out_valid_o = v3_valid_q;
@@ -264,8 +327,18 @@ module lcr_vseq_lane
   assign out_res_o.data = dc_ld_data_i.data;
 
   always_comb begin
+    out_grp_data_o = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (v3_q.grp.words[k]) begin
+        out_grp_data_o[2'(k)+v3_q.grp.pos] = dc_grp_data_i.data[k];
+      end
+    end
+  end
+
+  always_comb begin
     err_event_o               = '0;
-    err_event_o.valid         = v3_read && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+    // A window that meets an error is run again element by element, which logs it.
+    err_event_o.valid         = v3_read && !v3_q.grp.valid && (dc_ld_data_i.ce || dc_ld_data_i.ue);
     err_event_o.uncorrectable = dc_ld_data_i.ue;
     err_event_o.source        = ERR_SRC_LOAD;
     err_event_o.syndrome      = dc_ld_data_i.syndrome;
@@ -276,7 +349,8 @@ module lcr_vseq_lane
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
   assign unused_bits = ^{dc_mshr_wait_i, dc_ld_data_i.error_word, pma_attr.atomic, v2_tlb_q.hit,
-                         v2_tlb_q.walk_id, v3_verdict.decided};
+                         v2_tlb_q.walk_id, v3_verdict.decided, g_word_check[1].word_attr,
+                         g_word_check[2].word_attr, g_word_check[3].word_attr};
 `endif
 
   `LCR_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
@@ -284,6 +358,9 @@ module lcr_vseq_lane
   `LCR_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `LCR_ASSERT(a_three_stages, out_valid_o |-> $past(in_valid_i, 3))
   `LCR_ASSERT(a_store_no_cache, dc_ld_req_o.valid |-> !v2_q.is_store)
+  `LCR_ASSERT(
+      a_group_is_load,
+      in_valid_i && in_i.grp.valid |-> !in_i.is_store && in_i.size == SIZE_D && in_i.va[2:0] == '0 && in_i.grp.words[0])
   `LCR_ASSERT(
       a_tlb_answer,
       tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
@@ -294,6 +371,8 @@ module lcr_vseq_lane
   `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap_q)
   `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_hit_q)
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
-  `LCR_COVER(c_stale, v3_valid_q && v3_q.epoch != epoch_i)
+  `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
+  `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
+  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap_q)
 
 endmodule

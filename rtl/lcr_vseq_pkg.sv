@@ -9,7 +9,24 @@ package lcr_vseq_pkg;
   localparam int unsigned FIELD_W = 3;
   localparam int unsigned VBYTE_W = 5;  // byte within a register
 
+  localparam int unsigned GWORDS_W = 6;  // words of a group load, up to 33
+  localparam int unsigned GWIN_W = 4;  // windows of a group load, up to 9
+
   typedef logic [EPOCH_W-1:0] epoch_t;
+
+  // Window half of a group load, with the issue context to rewind to
+  typedef struct packed {
+    logic                valid;
+    logic [3:0]          words;   // words of this half from va on
+    logic [1:0]          pos;     // window word of the first of them
+    logic                split;   // the window is split over both lanes
+    logic [VSLOT_W-1:0]  slot;
+    logic [VREG_W-1:0]   vd;
+    logic [2:0]          rot;     // base mod 8
+    logic [GWORDS_W-1:0] left;    // words from this window to the end of the operation
+    logic [GWIN_W-1:0]   win;
+    va_t                 win_va;
+  } lcr_vgrp_t;
 
   // One element field, from the generator into a lane
   typedef struct packed {
@@ -23,6 +40,7 @@ package lcr_vseq_pkg;
     va_t                elem_va;   // address of field 0, for a rewind
     logic [VBYTE_W-1:0] vbyte;     // first byte in the row buffer
     xword_t             st_data;   // store bytes from lane 0 up
+    lcr_vgrp_t          grp;
   } lcr_vacc_t;
 
   typedef enum logic [1:0] {

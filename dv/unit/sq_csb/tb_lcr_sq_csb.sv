@@ -140,6 +140,8 @@ module tb_lcr_sq_csb;
       .atomic_done_i                  (1'b0),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
+      .fwd_grp_mask_i                 ('0),
+      .fwd_grp_overlap_o              (),
       .op_done_valid_o                (op_done_valid),
       .op_done_o                      (op_done),
       .fence_block_valid_o            (fence_block_valid),
@@ -173,24 +175,26 @@ module tb_lcr_sq_csb;
   );
 
   lcr_csb u_csb (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .wr_valid_i   (move_valid),
-      .wr_ready_o   (move_ready),
-      .wr_barrier_i (move_barrier),
-      .wr_line_i    (move_line),
-      .wr_mask_i    (move_mask),
-      .wr_word_i    (move_word),
-      .wr_poison_i  (move_poison),
-      .wr_after_i   (move_after),
-      .fwd_req_i    (fwd_req),
-      .fwd_rsp_o    (csb_fwd_rsp),
-      .drain_valid_o(drain_valid),
-      .drain_ready_i(drain_ready),
-      .drain_o      (drain_req),
-      .drain_rsp_i  (drain_rsp),
-      .retry_i      (retry),
-      .csb_empty_o  (csb_empty)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .wr_valid_i       (move_valid),
+      .wr_ready_o       (move_ready),
+      .wr_barrier_i     (move_barrier),
+      .wr_line_i        (move_line),
+      .wr_mask_i        (move_mask),
+      .wr_word_i        (move_word),
+      .wr_poison_i      (move_poison),
+      .wr_after_i       (move_after),
+      .fwd_req_i        (fwd_req),
+      .fwd_rsp_o        (csb_fwd_rsp),
+      .fwd_grp_mask_i   ('0),
+      .fwd_grp_overlap_o(),
+      .drain_valid_o    (drain_valid),
+      .drain_ready_i    (drain_ready),
+      .drain_o          (drain_req),
+      .drain_rsp_i      (drain_rsp),
+      .retry_i          (retry),
+      .csb_empty_o      (csb_empty)
   );
 
   // REFERENCE MODEL STATE
