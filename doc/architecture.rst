@@ -35,8 +35,9 @@ Units
    * - ``lcr_amo``, ``lcr_dc_amo``
      - LR, SC and AMOs at the ROB head, reservation and AMO ALU, and their port into the cache on the drain lane's
        check and RAM slots
-   * - ``lcr_vseq``, ``lcr_vseq_gen``, ``lcr_vseq_lane``
-     - vector operation slots and start rules, the element sequence with its VRF reads and register rows, and one
+   * - ``lcr_vseq``, ``lcr_vseq_gen``, ``lcr_vseq_grp``, ``lcr_vseq_lane``
+     - vector operation slots and start rules, the element sequence with its VRF reads and register rows, the
+       group engine for 32-byte windows with two operation contexts, and one
        access lane beside each load pipe
    * - ``lcr_errlog``, ``lcr_sync``
      - error counts and first-error records over APB4, with the LSU reset synchronized into its domain
@@ -106,8 +107,8 @@ produced it.
   latency, so the acquire leaves in the allocation cycle and the MSHR is freed with the last beat.
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
-  is why the plan gives the sequencer two operation contexts. The target is 24. The sequencer as built has one
-  context and one access a cycle (``units/vseq.rst``).
+  is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group
+  loads run one element access a cycle (``units/vseq.rst``).
 - Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
   buffer in L3: about 4 extra cycles against the limit of 6.
 - Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a

@@ -78,15 +78,17 @@ yet built.
    * - DR-11
      - One vector op at a time leaves gaps that drop unit-stride loads below 24 B a cycle.
      - target missed
-     - Two op contexts in the sequencer. Not built: the sequencer has one context and one access a cycle.
-     - ``top_vec_throughput`` (bytes a cycle against 24), which fails at 1.23
+     - Two op contexts in the group engine, so the next group load's first window leaves in the cycle after the
+       last window of the current one. Loads that are not group loads still run one at a time.
+     - ``top_vec_throughput`` (back-to-back group loads, bytes a cycle against 24)
    * - DR-12
      - Misaligned vector groups need two VRF writes.
      - target missed
-     - Loaded bytes are assembled in one 32-byte row buffer per field, which stands in for the carry register, so
-       every destination register is written once whatever the base.
-     - ``top_vec_unit`` (groups that straddle registers, masks and ``vstart``), ``top_vec_segment``;
-       ``top_vec_throughput`` (random element-aligned bases) still misses 24
+     - Group loads rotate each window by the base offset and take the low bytes of a register from a 32-byte
+       carry register. Element operations assemble a 32-byte row buffer per field. Either way every destination
+       register is written once whatever the base.
+     - ``top_vec_throughput`` (random element-aligned bases), ``top_vec_unit`` (groups that straddle registers,
+       masks and ``vstart``), ``top_vec_segment``
    * - DR-13
      - 16 MSHRs at 43 cycles of life cannot cover 25 B a cycle.
      - target missed

@@ -101,7 +101,8 @@ With ``o`` = base mod 8, window w holds the memory bytes of destination bytes 32
 is rotated right by ``o`` bytes. With ``o`` = 0 the rotated window is register w. Otherwise register w - 1 takes its
 bytes 0 to 31 - o from the carry register, which holds the previous rotated window, and the rest from the new one,
 and window 0 only fills the carry. Each register is written once, in the cycle after its last window returns, so
-the engine writes at most one register a cycle. The operation is done in the cycle after its last register write.
+the engine writes at most one register a cycle. The engine marks the slot done with its last register write, and
+``op_done`` follows in a later cycle.
 
 A window that comes back with a fault or an uncorrectable error (cause irrelevant) stops the engine. The epoch is
 bumped, every younger group load loses its start, and the operation is marked to run again in the element

@@ -62,6 +62,9 @@ Built and tested at the top level:
   whole-register, mask and fault-only-first) through a sequencer that feeds element accesses into free load pipe
   slots, fills every byte it does not load from `vd_old`, traps at the first faulting active element with its
   `vstart`, trims `vl` for fault-only-first, and runs stores at the ROB head through the CSB.
+- Group loads (unmasked unit-stride, whole-register and full mask loads from element 0 that load their whole
+  destination) stream 32-byte windows from the four banks, split over both pipes at a line crossing, with two
+  operation contexts and a 32-byte carry register that realigns offset bases.
 
 The known issues below list every missing feature.
 
@@ -102,7 +105,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 1.41 | at least 24 (missed) | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.68 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -274 ps, total negative slack -158 ns, 2,135 failing endpoints (535,028 cells, 84,826 flops, 94,359 um2) | 0 or more (missed) | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -144,10 +147,10 @@ Each figure names the make target that measured it. Targets are the customer's f
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
-- Unit-stride vector loads stream 1.41 B a cycle against 24 (`top_vec_throughput` fails). The sequencer has one
-  operation context and issues one element field a cycle, and it reads and writes each register row before the
-  next (DR-11 is not met). The 32-byte groups over four banks, the line-crossing window over both pipes and the
-  second context are not built.
+- Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
+  or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
+  strided and indexed operations issue one element a cycle rather than one per pipe. A group load that meets a
+  fault or an uncorrectable error runs again element by element from its first unwritten register.
 - Correctable errors in words that vector accesses read, and tag errors in the sets they read, are taken as
   hardware errors (cause 19), although a scalar load corrects the first and repairs the second without a trap.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
