@@ -122,7 +122,7 @@ module lcr_dc_data
   logic [LD_PIPES-1:0][BYTE_OFF_W-1:0] l3_offset_q;
   logic [LD_PIPES-1:0] l3_two_q;
   logic [LD_PIPES-1:0] l3_grp_q;
-  logic [LD_PIPES-1:0][BANKS-1:0] l3_grp_words_q;
+  logic [LD_PIPES-1:0][BANKS-1:0] l3_grp_banks_q;
 
   // LOAD ACCESSES
   // A load within one line but across a word boundary reads the next bank as well. Bank 3 wraps
@@ -150,17 +150,13 @@ module lcr_dc_data
       localparam logic [SUB_W-1:0] SUB = SUB_W'(ram % SUBBANKS);
       logic first;
       logic second;
-      logic [BANK_W-1:0] grp_pos;  // window word that this bank holds
-      logic [WORD_W-1:0] grp_word;
 
       assign first = first_bank[pipe] == BANK;
       assign second = two_words[pipe] && second_bank[pipe] == BANK;
-      assign grp_pos = BANK - first_bank[pipe];
-      assign grp_word = ld_paddr_i[pipe][BYTE_OFF_W+:WORD_W] + WORD_W'(grp_pos);
       assign may_use_ram[pipe][ram] = sub[pipe] == SUB &&
-          (ld_grp_i[pipe].valid ? ld_grp_i[pipe].words[grp_pos] : first || second);
+          (ld_grp_i[pipe].valid ? ld_grp_i[pipe].banks[BANK] : first || second);
       assign use_ram[pipe][ram] = ld_valid_i[pipe] && may_use_ram[pipe][ram];
-      assign use_half[pipe][ram] = ld_grp_i[pipe].valid ? grp_word[WORD_W-1] :
+      assign use_half[pipe][ram] = ld_grp_i[pipe].valid ? ld_grp_i[pipe].half[BANK] :
           first ? ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] : second_half[pipe];
     end
   end
@@ -326,7 +322,7 @@ module lcr_dc_data
       l3_offset_q <= '0;
       l3_two_q    <= '0;
       l3_grp_q    <= '0;
-      l3_grp_words_q <= '0;
+      l3_grp_banks_q <= '0;
     end else begin
       l3_valid_q <= ld_granted_o;
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
@@ -335,7 +331,7 @@ module lcr_dc_data
         l3_offset_q[pipe] <= ld_paddr_i[pipe][BYTE_OFF_W-1:0];
         l3_two_q[pipe]    <= two_words[pipe] && !ld_grp_i[pipe].valid;
         l3_grp_q[pipe]    <= ld_granted_o[pipe] && ld_grp_i[pipe].valid;
-        l3_grp_words_q[pipe] <= ld_grp_i[pipe].words;
+        l3_grp_banks_q[pipe] <= ld_grp_i[pipe].banks;
       end
     end
   end
@@ -392,12 +388,14 @@ module lcr_dc_data
     logic [BANKS-1:0][XLEN-1:0] grp_data;
     logic [BANKS-1:0] grp_single;
     logic [BANKS-1:0] grp_double;
+    logic [BANKS-1:0] grp_used;
 
     for (genvar k = 0; k < BANKS; k++) begin : g_grp_word
       logic [WORD_CW_W-1:0] raw;
 
       assign raw = ram_rdata[{l3_bank_q[pipe]+BANK_W'(k), l3_sub_q[pipe]}];
       assign grp_data[k] = raw[XLEN-1:0];
+      assign grp_used[k] = l3_grp_q[pipe] && l3_grp_banks_q[pipe][l3_bank_q[pipe]+BANK_W'(k)];
 
       if (k < 2) begin : g_shared
         /* verilator lint_off UNUSEDSIGNAL */
@@ -430,19 +428,14 @@ module lcr_dc_data
 
     always_comb begin
       ld_grp_data_o[pipe].data = grp_data;
-      ld_grp_data_o[pipe].ue = {BANKS{l3_grp_q[pipe]}} & l3_grp_words_q[pipe] & grp_double;
-      ld_grp_data_o[pipe].ce = {BANKS{l3_grp_q[pipe]}} & l3_grp_words_q[pipe] & grp_single &
-          ~grp_double;
+      ld_grp_data_o[pipe].ue   = grp_used & grp_double;
+      ld_grp_data_o[pipe].ce   = grp_used & grp_single & ~grp_double;
     end
 
-    `LCR_ASSERT(a_grp_in_line,
-                ld_valid_i[pipe] && ld_grp_i[pipe].valid |-> ld_grp_i[pipe].words[0] &&
-                (ld_grp_i[pipe].words & (ld_grp_i[pipe].words + 1'b1)) == '0 &&
-                32'(ld_paddr_i[pipe][BYTE_OFF_W+:WORD_W]) + $countones(
-                    ld_grp_i[pipe].words
-                ) <= WORDS_PER_LINE)
+    `LCR_ASSERT(a_grp_first_bank,
+                ld_valid_i[pipe] && ld_grp_i[pipe].valid |-> ld_grp_i[pipe].banks[first_bank[pipe]])
     `LCR_ASSERT(a_grp_no_buffer, l3_grp_q[pipe] |-> !ld_buf_valid_i[pipe])
-    `LCR_COVER(c_grp_read, l3_grp_q[pipe] && l3_grp_words_q[pipe] == '1)
+    `LCR_COVER(c_grp_read, l3_grp_q[pipe] && l3_grp_banks_q[pipe] == '1)
     `LCR_COVER(c_ce, ld_data_o[pipe].ce)
     `LCR_ASSERT(a_within_line,
                 ld_valid_i[pipe] && two_words[pipe] |-> !(ld_paddr_i[pipe][BYTE_OFF_W+BANK_W] && first_bank[pipe] == '1))

@@ -658,7 +658,8 @@ package lcr_pkg;
   // Vector window half: up to four consecutive words of one line, from the request's word on
   typedef struct packed {
     logic             valid;
-    logic [BANKS-1:0] words;  // bit k reads the k-th word from the request's word
+    logic [BANKS-1:0] banks;  // banks read
+    logic [BANKS-1:0] half;   // line half of each bank's word
   } lcr_dc_grp_req_t;
 
   typedef struct packed {

@@ -615,6 +615,7 @@ module lcr_vseq
   lcr_vacc_t [LD_PIPES-1:0] lane_acc;
   lcr_vres_t [LD_PIPES-1:0] lane_res;
   logic [LD_PIPES-1:0][3:0][XLEN-1:0] lane_grp_data;
+  lcr_err_event_t [LD_PIPES-1:0] lane_err_event;
   logic gen_wr_valid;
   lcr_vrf_wr_t gen_wr;
   logic grp_wr_valid;
@@ -625,8 +626,42 @@ module lcr_vseq
   assign acc_take = |gen_take;
   assign pipe_take_o = gen_take | grp_take;
 
+  // Outcomes are registered once more before the engines act on them, which keeps the RAM read,
+  // the error check and the verdict out of the rewind and row paths.
+  logic [LD_PIPES-1:0] out_valid_q;
+  lcr_vacc_t [LD_PIPES-1:0] out_acc_q;
+  lcr_vres_t [LD_PIPES-1:0] out_res_q;
+  logic [LD_PIPES-1:0][3:0][XLEN-1:0] out_grp_data_q;
+  logic [LD_PIPES-1:0] out_grp;
+  logic gen_rewind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (lane_valid[pipe]) begin
+        out_acc_q[pipe]      <= lane_acc[pipe];
+        out_res_q[pipe]      <= lane_res[pipe];
+        out_grp_data_q[pipe] <= lane_grp_data[pipe];
+      end
+    end
+  end
+
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane_grp
     assign lane_grp[pipe] = lane_acc[pipe].grp.valid;
+    assign out_grp[pipe]  = out_acc_q[pipe].grp.valid;
+
+    // An access behind a rewind is dropped, and its pass again raises the error event.
+    always_comb begin
+      err_event_o[pipe] = lane_err_event[pipe];
+      err_event_o[pipe].valid = lane_err_event[pipe].valid && !gen_rewind;
+    end
   end
 
   // A group load that fell back resumes at its first register not yet written.
@@ -666,9 +701,10 @@ module lcr_vseq
       .acc_o             (acc),
       .acc_take_i        (acc_take),
       .epoch_o           (epoch),
-      .res_valid_i       (|(lane_valid & ~lane_grp)),
-      .res_acc_i         (lane_valid[0] && !lane_grp[0] ? lane_acc[0] : lane_acc[1]),
-      .res_i             (lane_valid[0] && !lane_grp[0] ? lane_res[0] : lane_res[1]),
+      .res_valid_i       (|(out_valid_q & ~out_grp)),
+      .res_acc_i         (out_valid_q[0] && !out_grp[0] ? out_acc_q[0] : out_acc_q[1]),
+      .res_i             (out_valid_q[0] && !out_grp[0] ? out_res_q[0] : out_res_q[1]),
+      .rewind_o          (gen_rewind),
       .wake_i            (wake_i),
       .csb_wr_valid_o    (csb_wr_valid_o),
       .csb_wr_ready_i    (csb_wr_ready_i),
@@ -698,10 +734,10 @@ module lcr_vseq
       .take_o         (grp_take),
       .acc_o          (grp_acc),
       .epoch_o        (grp_epoch),
-      .res_valid_i    (lane_valid),
-      .res_acc_i      (lane_acc),
-      .res_i          (lane_res),
-      .res_data_i     (lane_grp_data),
+      .res_valid_i    (out_valid_q),
+      .res_acc_i      (out_acc_q),
+      .res_i          (out_res_q),
+      .res_data_i     (out_grp_data_q),
       .wake_i         (wake_i),
       .vrf_wr_valid_o (grp_wr_valid),
       .vrf_wr_o       (grp_wr),
@@ -749,7 +785,7 @@ module lcr_vseq
         .out_acc_o        (lane_acc[pipe]),
         .out_res_o        (lane_res[pipe]),
         .out_grp_data_o   (lane_grp_data[pipe]),
-        .err_event_o      (err_event_o[pipe])
+        .err_event_o      (lane_err_event[pipe])
     );
   end
 
@@ -762,6 +798,7 @@ module lcr_vseq
   `LCR_ASSERT(a_count_matches, count_q == (VSLOT_W + 1)'($countones(valid_q)))
   `LCR_ASSERT(a_no_overflow, disp_take |-> 32'(count_q) + 32'(vec_count) <= VSLOTS)
   `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid & ~lane_grp))
+  `LCR_ASSERT(a_one_element_outcome, $onehot0(out_valid_q & ~out_grp))
   `LCR_ASSERT(a_one_take, $onehot0(gen_take))
   `LCR_ASSERT(a_one_engine, !(acc_valid && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)

@@ -36,6 +36,7 @@ module lcr_vseq_gen
     input  lcr_vacc_t res_acc_i,
     input  lcr_vres_t res_i,
     input  logic      wake_i,
+    output logic      rewind_o,     // a retry or a fault bumps the epoch
 
     // CSB WRITE
     output logic                     csb_wr_valid_o,
@@ -291,6 +292,7 @@ module lcr_vseq_gen
       (res_i.outcome == VOUT_DONE && res_acc_i.is_store && !cw_free));
   assign res_fault = res_live && res_i.outcome == VOUT_FAULT;
   assign res_trim = desc_ff_q && res_acc_i.elem != '0;
+  assign rewind_o = res_retry || res_fault;
 
   // Bytes of one access, and the load bytes placed at their row buffer bytes
   xword_t store_word;
@@ -709,7 +711,7 @@ module lcr_vseq_gen
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
   `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> outstanding_q != '0)
-  `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(3))
+  `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(4))
   `LCR_ASSERT(a_result_in_flight, res_valid_i |-> inflight_q != '0)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(fields) * 32'(rows) <= 8)

@@ -66,7 +66,7 @@ module lcr_vseq_grp
   logic wait_q, wait_d;
   logic [TIMER_W-1:0] timer_q, timer_d;
   logic [VSLOTS-1:0] live_q, live_d;
-  logic [2:0] inflight_q;  // windows in V1 to V3
+  logic [3:0] inflight_q;  // windows in V1 to V3 and the outcome register
 
   // WINDOW OF THE ISSUE CONTEXT
   logic [2:0] first_word;
@@ -346,7 +346,7 @@ module lcr_vseq_grp
       wait_q     <= wait_d;
       timer_q    <= timer_d;
       live_q     <= live_d;
-      inflight_q <= {inflight_q[1:0], fire};
+      inflight_q <= {inflight_q[2:0], fire};
     end
   end
 
@@ -361,7 +361,7 @@ module lcr_vseq_grp
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
   `LCR_ASSERT(a_split_both, fire && split |-> take == 2'b11)
-  `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[2])
+  `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
   `LCR_ASSERT(a_split_together, res_any && res_acc.grp.split |-> res_valid_i == 2'b11)
   `LCR_ASSERT(a_row_in_group, row_write |-> res_acc.grp.left >= GWORDS_W'(1))
   `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, done_o, rewind_o, busy_o})

@@ -112,11 +112,35 @@ module lcr_vseq_lane
   assign tlb_req_o.vaddr = v1_q.va;
   assign tlb_req_o.acc = v1_q.is_store ? ACC_STORE : ACC_LOAD;
 
+  // Window half as banks, line halves and line bytes. The page offset is not translated.
+  logic [3:0] v1_grp_banks;
+  logic [3:0] v1_grp_half;
+  logic [LINE_BYTES-1:0] v1_grp_bytes;
+
+  always_comb begin
+    v1_grp_banks = '0;
+    v1_grp_half  = '0;
+    v1_grp_bytes = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [2:0] word;
+      word = v1_q.va[5:3] + 3'(k);
+      if (v1_q.grp.words[k]) begin
+        v1_grp_banks[word[1:0]] = 1'b1;
+        v1_grp_half[word[1:0]]  = word[2];
+        v1_grp_bytes            = v1_grp_bytes | (LINE_BYTES'(8'hff) << (8 * 32'(word)));
+      end
+    end
+  end
+
+  logic         [           3:0] v2_grp_banks_q;
+  logic         [           3:0] v2_grp_half_q;
+  logic         [LINE_BYTES-1:0] v2_grp_bytes_q;
+
   // V1/V2 REGISTER
-  logic         v2_valid_q;
-  lcr_vacc_t    v2_q;
-  logic         v2_misaligned_q;
-  lcr_tlb_rsp_t v2_tlb_q;
+  logic                          v2_valid_q;
+  lcr_vacc_t                     v2_q;
+  logic                          v2_misaligned_q;
+  lcr_tlb_rsp_t                  v2_tlb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,6 +154,9 @@ module lcr_vseq_lane
     if (v1_valid_q) begin
       v2_q            <= v1_q;
       v2_misaligned_q <= v1_misaligned_q;
+      v2_grp_banks_q  <= v1_grp_banks;
+      v2_grp_half_q   <= v1_grp_half;
+      v2_grp_bytes_q  <= v1_grp_bytes;
       v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
     end
   end
@@ -222,34 +249,26 @@ module lcr_vseq_lane
     end
   end
 
-  assign v2_access = v2_live && !v2_early.decided;
+  assign v2_access          = v2_live && !v2_early.decided;
 
-  assign dc_ld_req_o.valid = v2_access;
-  assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
-  assign dc_ld_req_o.size = v2_q.size;
+  assign dc_ld_req_o.valid  = v2_access;
+  assign dc_ld_req_o.paddr  = v2_tlb_q.paddr;
+  assign dc_ld_req_o.size   = v2_q.size;
 
-  assign v2_busy_o = v2_valid_q;
+  assign v2_busy_o          = v2_valid_q;
 
   // The bank map and the byte mask come from flops. The request valids above gate them.
   assign dc_grp_req_o.valid = v2_valid_q && v2_q.grp.valid;
-  assign dc_grp_req_o.words = v2_q.grp.words;
+  assign dc_grp_req_o.banks = v2_grp_banks_q;
+  assign dc_grp_req_o.half  = v2_grp_half_q;
+  assign fwd_grp_mask_o     = v2_q.grp.valid ? v2_grp_bytes_q : '0;
 
-  always_comb begin
-    fwd_grp_mask_o = '0;
-    if (v2_q.grp.valid) begin
-      for (int k = 0; k < 4; k++) begin
-        if (v2_q.grp.words[k]) begin
-          fwd_grp_mask_o = fwd_grp_mask_o | (LINE_BYTES'(8'hff) << (8 * (32'(v2_tlb_q.paddr[LINE_OFF_W-1:3]) + k)));
-        end
-      end
-    end
-  end
-
-  assign fwd_req_o.valid = v2_access;
-  assign fwd_req_o.lq_idx = '0;
-  assign fwd_req_o.paddr = v2_tlb_q.paddr;
-  assign fwd_req_o.size = v2_q.size;
-  assign fwd_req_o.sq_tail = v2_q.sq_tail;
+  // The search has no side effects, so it runs before the PMP and PMA verdict is known.
+  assign fwd_req_o.valid    = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit;
+  assign fwd_req_o.lq_idx   = '0;
+  assign fwd_req_o.paddr    = v2_tlb_q.paddr;
+  assign fwd_req_o.size     = v2_q.size;
+  assign fwd_req_o.sq_tail  = v2_q.sq_tail;
 
   // V2/V3 REGISTER
   logic      v3_valid_q;

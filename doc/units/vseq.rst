@@ -92,7 +92,7 @@ that crosses a line is split: pipe 0 takes the words in the first line and pipe 
 cycle, so the window needs both pipes free. Each half is translated, checked against PMP and PMA word by word, and
 searched in the SQ and the CSB with its byte mask. Any overlap makes the window retry.
 
-Outcomes come back in issue order, three cycles after issue. A window that must retry rewinds the issue context to
+Outcomes come back in issue order and are registered once after V3, so the engine acts on them four cycles after issue. A window that must retry rewinds the issue context to
 itself from the context copy that it carries, bumps the epoch so that every later window is dropped, and clears the
 start of every younger group load, which starts again from its first window. It then waits for its wake as an
 element access does.
@@ -201,6 +201,10 @@ SQ and CSB search (V2), and the error event (V3).
      - next cycle
 
 Any wake, or 16 cycles with none, restarts the generator, so a missed event costs time and never hangs it.
+
+Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
+out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
+raises no error event, because it is dropped and its next pass raises it.
 
 Faults
 ------
