@@ -323,11 +323,16 @@ module lcr_vseq_gen
   assign gen_go = state_q == ST_ELEM && !wait_q && !stopped_q && gen_free && !res_retry && !res_fault;
   assign last_field = field_q == nf_q;
 
+  va_t field_offset;
+
+  assign field_offset = va_t'(field_q) << dlog_q;
+
   always_comb begin
     acc_d          = acc_q;
     acc_d.is_store = store_q;
     acc_d.epoch    = epoch_q;
-    acc_d.va       = cur_elem_va + (va_t'(field_q) << dlog_q);
+    // One three-input add for indexed forms, not two in a row
+    acc_d.va       = indexed_q ? base_q + index_value + field_offset : elem_va_q + field_offset;
     acc_d.size     = lcr_size_e'(dlog_q);
     acc_d.sq_tail  = sq_tail_q;
     acc_d.elem     = elem_q;
