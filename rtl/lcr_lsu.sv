@@ -318,6 +318,8 @@ module lcr_lsu
   mshr_idx_t [LD_PIPES-1:0] dc_mshr_id;
   logic [LD_PIPES-1:0] dc_mshr_busy;
   logic [LD_PIPES-1:0] dc_deny;
+  logic [LD_PIPES-1:0] pipe_dc_deny;
+  logic [LD_PIPES-1:0] vec_dc_deny;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
@@ -588,7 +590,7 @@ module lcr_lsu
         .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
         .dc_mshr_id_i         (dc_mshr_id[pipe]),
         .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
-        .dc_deny_o            (dc_deny[pipe]),
+        .dc_deny_o            (pipe_dc_deny[pipe]),
         .fwd_req_o            (pipe_fwd_req[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
@@ -635,6 +637,7 @@ module lcr_lsu
     assign dc_ld_req[pipe] = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
     assign fwd_req[pipe] = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
     assign dc_grp_req[pipe] = vec_v2_busy[pipe] ? vec_grp_req[pipe] : '0;
+    assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_v2_busy[pipe] ? vec_fwd_grp_mask[pipe] : '0;
     assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
@@ -834,6 +837,7 @@ module lcr_lsu
       .tlb_rsp_i             (tlb_rsp[LD_PIPES-1:0]),
       .pmp_cfg_i             (pmp_cfg),
       .dc_ld_req_o           (vec_ld_req),
+      .dc_deny_o             (vec_dc_deny),
       .dc_ld_rsp_i           (dc_ld_rsp_busy),
       .dc_ld_data_i          (dc_ld_data),
       .dc_grp_req_o          (vec_grp_req),

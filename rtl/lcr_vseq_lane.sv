@@ -20,6 +20,7 @@ module lcr_vseq_lane
     input  lcr_tlb_rsp_t     tlb_rsp_i,
     input  lcr_pmp_cfg_t     pmp_cfg_i,       // V2
     output lcr_dc_ld_req_t   dc_ld_req_o,     // V2
+    output logic             dc_deny_o,       // V3, the cache request of V2 failed PMP
     /* verilator lint_off UNUSEDSIGNAL */
     // The miss outcome fields are taken in V3 from their own ports.
     input  lcr_dc_ld_rsp_t   dc_ld_rsp_i,     // V2
@@ -166,7 +167,6 @@ module lcr_vseq_lane
   logic          pmp_fault;
   lcr_pma_attr_t pma_attr;
   logic          pma_denied;
-  logic          v2_access;
   verdict_t      v2_early;
   lcr_cause_e    page_cause;
   lcr_cause_e    access_cause;
@@ -222,7 +222,10 @@ module lcr_vseq_lane
 
   logic grp_denied;
 
-  assign grp_denied = v2_q.grp.valid && |((word_pmp_fault & v2_q.grp.words[3:1]) | word_pma_denied);
+  logic any_pmp_fault;
+
+  assign any_pmp_fault = pmp_fault || (v2_q.grp.valid && |(word_pmp_fault & v2_q.grp.words[3:1]));
+  assign grp_denied = any_pmp_fault || |word_pma_denied;
 
   // Vector accesses to I/O regions are refused.
   assign pma_denied = !pma_attr.hit || pma_attr.io ||
@@ -249,28 +252,29 @@ module lcr_vseq_lane
     end
   end
 
-  assign v2_access          = v2_live && !v2_early.decided;
+  // PMP stays off the cache request, as in the load pipes. A denied request reads but never allocates.
+  assign dc_ld_req_o.valid  = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit &&
+      !v2_tlb_q.page_fault && !v2_tlb_q.access_fault && !pma_denied && !(|word_pma_denied);
+  assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
+  assign dc_ld_req_o.size = v2_q.size;
 
-  assign dc_ld_req_o.valid  = v2_access;
-  assign dc_ld_req_o.paddr  = v2_tlb_q.paddr;
-  assign dc_ld_req_o.size   = v2_q.size;
-
-  assign v2_busy_o          = v2_valid_q;
+  assign v2_busy_o = v2_valid_q;
 
   // The bank map and the byte mask come from flops. The request valids above gate them.
   assign dc_grp_req_o.valid = v2_valid_q && v2_q.grp.valid;
   assign dc_grp_req_o.banks = v2_grp_banks_q;
-  assign dc_grp_req_o.half  = v2_grp_half_q;
-  assign fwd_grp_mask_o     = v2_q.grp.valid ? v2_grp_bytes_q : '0;
+  assign dc_grp_req_o.half = v2_grp_half_q;
+  assign fwd_grp_mask_o = v2_q.grp.valid ? v2_grp_bytes_q : '0;
 
   // The search has no side effects, so it runs before the PMP and PMA verdict is known.
-  assign fwd_req_o.valid    = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit;
-  assign fwd_req_o.lq_idx   = '0;
-  assign fwd_req_o.paddr    = v2_tlb_q.paddr;
-  assign fwd_req_o.size     = v2_q.size;
-  assign fwd_req_o.sq_tail  = v2_q.sq_tail;
+  assign fwd_req_o.valid = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit;
+  assign fwd_req_o.lq_idx = '0;
+  assign fwd_req_o.paddr = v2_tlb_q.paddr;
+  assign fwd_req_o.size = v2_q.size;
+  assign fwd_req_o.sq_tail = v2_q.sq_tail;
 
   // V2/V3 REGISTER
+  logic      dc_deny_q;
   logic      v3_valid_q;
   lcr_vacc_t v3_q;
   verdict_t  v3_early_q;
@@ -284,8 +288,10 @@ module lcr_vseq_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v3_valid_q <= 1'b0;
+      dc_deny_q  <= 1'b0;
     end else begin
       v3_valid_q <= v2_valid_q;
+      dc_deny_q  <= dc_ld_req_o.valid && any_pmp_fault;
     end
   end
 
@@ -337,6 +343,7 @@ module lcr_vseq_lane
       !v3_early_q.decided && !v3_overlap_q &&
       !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
 
+  assign dc_deny_o = dc_deny_q;
   assign out_valid_o = v3_valid_q;
   assign out_acc_o = v3_q;
   assign out_res_o.outcome = v3_verdict.outcome;
