@@ -202,6 +202,10 @@ SQ and CSB search (V2), and the error event (V3).
 
 Any wake, or 16 cycles with none, restarts the generator, so a missed event costs time and never hangs it.
 
+The cache load request and the SQ and CSB search of V2 do not wait for the PMP verdict. A request that PMP denies
+still reads the tags and data, and the lane marks it denied to the cache in V3, so it never allocates an MSHR. Its
+outcome is the access fault.
+
 Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
 raises no error event, because it is dropped and its next pass raises it.
