@@ -146,6 +146,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
+- The vector group engine (windows over both pipes, two operation contexts, the carry register and the fallback to
+  the element sequencer) has not been through a design review.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
   or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
