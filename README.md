@@ -106,7 +106,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -274 ps, total negative slack -158 ns, 2,135 failing endpoints (535,028 cells, 84,826 flops, 94,359 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -354 ps, total negative slack -380 ns, 5,962 failing endpoints (553,218 cells, 87,574 flops, 96,759 um2) | 0 or more (missed) | `make synth` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 `make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
@@ -120,14 +120,15 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss
   latency plus about two cycles, because the acquire leaves the cycle after allocation, which is itself one cycle
   after the tag compare.
-- The block does not close at 400 MHz. `make synth` misses 2.5 ns by 274 ps, with 2,135 failing endpoints.
-  Before the ordering check, the split, the atomics, the vector sequencer and the correction path were added, it
-  met 2.5 ns by 10.6 ps. The worst paths run through the vector sequencer's element address generation (-274 ps),
-  from a vector lane's V2 register through its PMP and PMA check and the cache's RAM arbitration into the load
-  pipes' L3 register (-267 ps), through the CSB's line tail and wait matrix and the drain lane, which start from
-  the drain's word pick (-261 to -180 ps), into the LQ's load-load marks from the control pipe (-184 ps), and into
-  the AMO unit's state from the control pipe (-172 ps). The load pipes' own paths, the PMP, the DTLB and the
-  correction buffer meet or miss by at most 34 ps. No layout has been run.
+- The block does not close at 400 MHz. `make synth` on the RTL with the vector group engine misses 2.5 ns by
+  354 ps, with 5,962 failing endpoints. Before the ordering check, the split, the atomics, the vector sequencer and
+  the correction path were added, it met 2.5 ns by 10.6 ps. The worst paths run from the vector lanes' V2 physical
+  address through the cache's request check and RAM arbitration into the drain lane (-354 ps, 1,115 endpoints), from
+  the control pipe into the AMO unit's state and the LQ's load-load marks (-251 to -223 ps), from the SQ head into
+  the CSB's line tail, masks and data (-178 ps and below, 4,212 endpoints), from the element sequencer's epoch
+  through the lanes' liveness into the DTLB request and V2 (-115 ps), and through the element sequencer's address
+  add (-123 ps). The group engine has no failing path. The run before the group engine missed by 274 ps, with the
+  element address add worst. No layout has been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
