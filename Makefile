@@ -24,7 +24,7 @@ DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
 MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
-.PHONY: ci lint test spike-streams elab mutants mutants-all synth pnr model format-check clean check-flow-home
+.PHONY: ci lint test spike-streams elab mutants mutants-all formal synth pnr model format-check clean check-flow-home
 
 ci: lint test elab mutants
 
@@ -72,6 +72,11 @@ mutants:
 
 mutants-all:
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants all
+
+# FORMAL
+# Every task of every proof under formal/, four at a time, each cut off after FORMAL_TIMEOUT seconds
+formal:
+	FORMAL_JOBS=4 scripts/formal_run.sh $(BUILD)/formal
 
 # SYNTHESIS FRONT END
 elab:
