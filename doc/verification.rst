@@ -778,6 +778,74 @@ contract, reading only the module's ports.
      - SECDED codecs and the RAM wrapper, behavioural and mapped to the ASAP7 macro models. These two benches
        were written by the wrappers' designer, with expected values from the testbench's own syndrome and array.
 
+Formal
+------
+
+``make formal`` runs every task of every ``.sby`` file under ``formal/`` with SymbiYosys, four at a time, each
+cut off after 240 seconds (``FORMAL_TIMEOUT``). A task passes only when SymbiYosys reports PASS. A failure, an
+error, a time-out or an undecided proof fails the target. The summary is written to ``build/formal/summary.txt``.
+
+Each proof has a harness module that instantiates the unit with a checker module. The same checker is bound into
+every instance of the unit in the top-level testbench by ``formal/files_sim.f``, which adds it to
+``dv/tb/files.f``. The properties are concurrent assertions of one expression each, sampled on the clock, and
+history lives in registers of the checker, because the proof front end does not take implications or sequences.
+
+The store buffer checker follows one byte of one line. In the proof both are free and taken in the reset cycle,
+and every write of that byte carries its write number as data, so a drained byte names the write it came from.
+In the simulator the checker follows the first byte written after reset and recovers the write number from the
+values written. The cache side is free except that it answers only entries it accepted and has not answered, with
+``DRAIN_DONE`` or ``DRAIN_NEED_M``, and the high half of a split store follows a store at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 14 8 8 16 14
+
+   * - Property
+     - Unit
+     - Size
+     - Mode
+     - Depth
+     - Result
+     - Make target
+   * - ``a_drain_in_order``: a drained version of a byte is newer than the last one drained and no newer than
+       the last one written, so no store reaches the cache twice or out of order
+     - ``lcr_csb``
+     - 16 entries (full size)
+     - BMC
+     - 8
+     - passes
+     - ``make formal``
+   * - ``a_drain_not_lost``: an empty buffer has drained the last version written
+     - ``lcr_csb``
+     - 16 entries
+     - BMC
+     - 8
+     - passes
+     - ``make formal``
+   * - ``a_offer_version_known``: an accepted offer carries a version that was written
+     - ``lcr_csb``
+     - 16 entries
+     - BMC
+     - 8
+     - passes
+     - ``make formal``
+   * - ``a_offer_progress``: with nothing at the cache, nothing parked and no write, a non-empty buffer offers an
+       entry within 2 cycles
+     - ``lcr_csb``
+     - 16 entries
+     - BMC
+     - 8
+     - passes
+     - ``make formal``
+
+A copy of the buffer with one planted fault, in which a ``DRAIN_NEED_M`` answer frees the entry, fails
+``a_drain_not_lost`` at depth 6. Depth counts cycles from the reset cycle. The store buffer has no size parameter, so it is proved at full size,
+and the 16 line entries of 512 data bits each keep the bound short. Depth 9 took about two minutes of solver time
+with Bitwuzla and Yices did not finish depth 9 in three minutes. Induction was not tried to closure.
+
+The checker runs in ``top_random`` (seed 11) through ``formal/files_sim.f`` and passes there. That run tracks a
+single byte, written three times, so it adds little beyond showing that the properties hold in the full block.
+
 Mutants
 -------
 

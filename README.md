@@ -81,6 +81,7 @@ make lint      # Verilator -Wall and slang on both shipped builds
 make test      # unit and top-level tests on the simulator and under Verilator
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults of the units whose tests pass
+make formal    # SymbiYosys proofs under formal/ (outside CI)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # layout (outside CI)
@@ -172,7 +173,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
   load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
   `top_probe_on_grant`). Progress holds.
-- Line and branch coverage, formal proofs and layout are not yet run.
+- Line and branch coverage and layout are not yet run.
+- `make formal` holds one proof, of the committed store buffer, and it is bounded at 8 cycles from reset, because
+  the full-size buffer makes deeper runs too slow. The store queue (order of leaving, commit count against live
+  entries), the MSHRs (one MSHR per line, freeing within a bound) and the error log's APB port have no proof yet.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
