@@ -100,11 +100,17 @@ produced it.
 - Loads. Two pipes, and two random loads meet on one of sixteen sub-banks with probability 1/16, which leaves about
   1.94 loads a cycle before other traffic. The target is 1.8.
 - Stores. The store-address pipe, the store-data port, the SQ-to-CSB move and the drain each take one store a cycle.
-  With random sizes three quarters of the stores are partial words, which need a read and a write, so the drain
-  needs 0.9 x 1.75 = 1.58 RAM accesses a cycle. Loads leave a given sub-bank free about 89% of the time, so the
-  drain's read and write slots give about 1.78. The target is 0.9 stores a cycle.
+  With random sizes three quarters of the stores are partial words, which need a read and a write, so at 0.9 stores
+  a cycle the drain needs 0.9 writes and about 0.68 reads a cycle. Two loads leave a given RAM free about 14 cycles
+  in 16, so a single write slot that waits for its RAM, or a word feed that stalls on each refused read, caps stores
+  near 0.88 a cycle, which the first lane measured. The drain therefore keeps a window of eight words and has two
+  slots a cycle, one that writes and one that reads or writes, picked a cycle ahead against the loads' forecast RAMs
+  so that the pick starts from flops and no word waits for one busy RAM while another word could go. The target is
+  0.9 stores a cycle.
 - Refill. 16 MSHRs x 64 B / 40 cycles = 25.6 B a cycle. That leaves under one cycle of MSHR life beyond the miss
-  latency, so the acquire leaves in the allocation cycle and the MSHR is freed with the last beat.
+  latency, so the acquire leaves the cycle after allocation and the MSHR is freed with the last beat. A miss refused
+  for a full MSHR file replays through the load pipe and reaches its allocation about nine cycles after an MSHR
+  frees, which the budget does not cover (``units/dcache.rst``, MSHR lifetime).
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group

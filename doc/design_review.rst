@@ -72,9 +72,10 @@ yet built.
    * - DR-10
      - The drain budgeted one RAM access a cycle sustains 0.57 stores a cycle with random sizes.
      - target missed
-     - One read and one write slot a cycle with a pipelined merge lane.
-     - ``top_throughput`` (store sizes 1, 2, 4 and 8 bytes). The 0.9 stores a cycle are missed and listed in the
-       README.
+     - A window of eight queued words and two RAM slots a cycle, one that writes and one that reads or writes,
+       picked a cycle ahead against the loads' forecast RAMs, with a pipelined merge lane. The first lane, with one
+       read and one write slot fed one word a cycle, reached 0.88 stores a cycle.
+     - ``top_throughput`` (store sizes 1, 2, 4 and 8 bytes)
    * - DR-11
      - One vector op at a time leaves gaps that drop unit-stride loads below 24 B a cycle.
      - target missed

@@ -1106,7 +1106,8 @@ Where requests meet
    * - two loads on one sub-bank, different rows
      - one proceeds and the other replays. Which one is free.
    * - load and drain on one sub-bank
-     - the load wins, except a pinned drain write while a probe waits for its line
+     - the load wins, except for a drain word that has already waited once for a load and for a pinned drain
+       access while a probe waits for its line
    * - fill, probe, eviction or scrub and a load on one sub-bank
      - the control pipe wins and the load replays
    * - control pipe tag write and a load tag read
@@ -1142,7 +1143,8 @@ Where requests meet
    * - probe and a line with a release outstanding
      - the probe waits for the release-ack
    * - probe after a grant of the same line
-     - the probe waits until the op that missed has used the line once, or for a bounded time
+     - the probe waits until the drain that missed has checked the line and as many loads as waited for it have
+       read it, or for a bounded time
    * - probe of a line absent from a set that lost an M line to tag errors
      - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack
        of its line

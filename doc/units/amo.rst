@@ -45,7 +45,8 @@ through the control pipe's miss output, as a drain miss does, so the port only w
 MSHR freed, retry, probe done) or at most 32 cycles and checks again. The post-grant hold counts the atomic as the
 drain that missed, so its repeated check is let through ahead of a waiting probe. After a hit the port pins the
 line. The pin joins the drain's pins in victim choice and in the probe hold, and it raises the drain's urgent flag
-when a probe waits. The word is read on the drain read slot and written on the drain write slot.
+when a probe waits. The word is read on the drain's slot B and written on its slot A, in place of the drain's picks,
+so like them it yields only to fill beats, line reads and scrubs.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +60,7 @@ when a probe waits. The word is read on the drain read slot and written on the d
    * - ``PARK``
      - wait for a miss-path event or 32 cycles, then ``CHECK``
    * - ``READ``
-     - read request on the drain read slot until granted, line pinned from here
+     - read request on the drain's slot B until granted, line pinned from here
    * - ``DATA``
      - word out of the RAM, registered
    * - ``DECODE``
@@ -70,7 +71,7 @@ when a probe waits. The word is read on the drain read slot and written on the d
        both compares, and a skip. In the second it picks the result (AMO ALU, SC operand) and merges it into the
        old word, and the port encodes it and registers it.
    * - ``WRITE``
-     - write request on the drain write slot until granted. The pin drops with the grant.
+     - write request on the drain's slot A until granted. The pin drops with the grant.
    * - ``LOST``
      - the SC ends as failed. This takes a cycle of its own, so that the end of every atomic reaches
        ``lcr_amo`` from a flop and not from the tag compare.

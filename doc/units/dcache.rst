@@ -121,29 +121,23 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
      - data scrub write
      - writes one word, and waits for a cycle in which no fill or line read uses that RAM
    * - 4
-     - drain, while a probe waits on a pinned line
-     - both drain slots go ahead of loads, because a partial word cannot be written before it is read
+     - drain slots
+     - the two accesses that the drain picked in the previous cycle (see Drain lane). The pick keeps them off the
+       RAMs that loads will request, except for a word passed over once and while a probe waits on a pinned line,
+       so a drain access only takes a RAM from a load in those two cases.
    * - 5
      - loads
      - two loads of the same word share the read. Otherwise one pipe wins and the winner alternates after each
        conflict. A misaligned load is granted only if it wins both its RAMs.
-   * - 6
-     - drain write slot
-     - takes a RAM that no op in L2 may request, or any RAM when it was refused in the previous cycle. The drain
-       is told these RAMs (``load_hold``) and offers a word on a free RAM when it has one.
-   * - 7
-     - drain read slot
-     - as the write slot, and never on the RAM the write slot uses in the same cycle
 
-A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it.
+A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it. A drain access that a rank
+above it takes is refused, and its word is picked again later.
 
-``load_hold`` covers every load pipe that made a tag read two cycles before, whether or not its request is valid,
-because the request valid comes late through the PMA check. A load loses its RAM to any drain access granted on it, which
-happens only for an urgent or refused drain access.
-
-A drain slot that was refused in one cycle goes ahead of loads in the next. A refused read stalls W0 and a refused
-write can fill the write queue, while a load that loses costs one replay. In the random-hit throughput test this
-raises the load replays from about 0.03 to 0.04 per load.
+The drain picks against the load forecast (``load_next``), a flop per RAM that is set when a load pipe made a tag
+read in the previous cycle whose access may use that RAM. It is computed in L1 from the set, the offset within the
+line and the access size that the tag read carries, and it covers every load pipe op that will be in L2 in the next
+cycle, whether or not its request turns out valid, because the request valid comes late through the PMA check. A load
+therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
 
 Control pipe
 ~~~~~~~~~~~~
@@ -255,30 +249,55 @@ way of such a set marks the line for the load queue, since loads of a lost line 
 Drain lane
 ~~~~~~~~~~
 
-The drain accepts a ``lcr_drain_req_t`` on a valid/ready handshake and latches it whole into one of eight slots.
+The drain accepts a ``lcr_drain_req_t`` on a valid/ready handshake and latches it whole into one of twelve slots.
 Slots are used in order as a ring, and the oldest slot is freed in the cycle of its response, so it can take a new
-entry from the next cycle. Eight slots cover the latency of about seven cycles from accept to the last write of a
-one-word entry at one entry a cycle.
+entry from the next cycle. A one-word partial entry stays about ten cycles from accept to its write, so twelve slots
+carry one entry a cycle with room for words that wait on loads.
 
-Each slot passes three steps in arrival order:
+Each slot passes two steps in arrival order, and each of its words then passes the word window:
 
 #. Tag check. The oldest unsent slot is offered to the control pipe, one a cycle.
-#. W0 word select. The oldest checked slot issues one word a cycle, lowest word first. A full word (all eight mask
-   bytes) goes straight on. A partial word first takes the read slot, and it waits until the read is granted.
-#. W1 merge. The old word is decoded and corrected, the new bytes are merged over it, and the word is encoded and
-   pushed into a six-entry write queue. The write slot takes one word of the queue a cycle (see below).
+#. W0 word feed. The oldest checked slot that hit moves one word a cycle into the word window, lowest word first,
+   while the window has a free entry. A full word (all eight mask bytes) is encoded on the way and enters ready to
+   write. A partial word enters with its bytes and mask and needs a read.
 
-The read data is valid in W1 only, so W1 never stalls. W0 issues a word only when the queue has room for it
-counting the word in W1.
+The word window holds eight words in arrival order. Each cycle the pick chooses up to two accesses for the next
+cycle from the window, into two slot registers:
 
-The write slot offers the oldest queued word that is neither in ``load_hold`` nor on the RAM that W0 reads in the
-same cycle. Without such a word it offers the oldest word that is not on the read's RAM, and
-when every queued word is on that RAM, it offers the oldest one and the read waits. A write that the loads refuse
-goes ahead of them in the next cycle. A word never passes an older queued word
-of its own line (same set and way), so the words of one entry are written in order, and the entries of one line
-finish in order. Words of different lines may pass each other. Without this choice the read slot lost about one
-cycle in sixteen to the drain's own write. A line of partial words streams at one word a cycle when loads leave the RAMs free, with
-the read of one word and the write of an earlier word in the same cycle on different banks.
+- Slot A writes a ready word.
+- Slot B reads a partial word, or writes a second ready word when no read is picked.
+
+A word may be picked when no access to it is picked or in flight, when its RAM is not in the load forecast
+(``load_next``, see RAM arbitration) and when the following hold:
+
+- a read, when no older word in the window has the same set, way and word, so a partial word always merges over the
+  bytes of an older entry;
+- a write, when no older word in the window belongs to the same line (set and way), so the words of one entry are
+  written in order and the entries of one line finish in order.
+
+The oldest word that may be picked goes first, a read into slot B and a write into slot A. When it is a read, slot A
+takes the oldest write that may be picked. When it is a write, slot B takes the oldest read that may be picked, or
+failing that the oldest second write. The second pick is always on another RAM than the first, and the two picks
+hold at most one last word of an entry, because the response port takes one DONE a cycle. Words of different lines
+may pass each other.
+
+A word at the window head that the forecast alone kept from a pick is passed over. In the next cycle the pick
+ignores the forecast for that word, and the drain access takes the RAM from a load. While a probe waits on a pinned
+line (``drain_urgent``), the pick ignores the forecast for every word. Without these two rules a word could wait
+behind loads without bound, and a pinned word could hold a probe.
+
+The slot registers drive the RAMs in the cycle after the pick. Only a fill beat, a line read or a data scrub can
+refuse them. A refused access returns its word to the window, where it can be picked again from the following
+cycle. A granted write removes its word, and the younger words move up. A granted read returns the old word in the
+next cycle (W1), when it is decoded and corrected, the new bytes are merged over it, and the word is encoded back
+into its window entry, ready to write.
+
+Because both picks are registered, the RAM address and write data of the drain come from flops. The pick itself
+starts from the window flops and the forecast flops, and ends in the slot registers.
+
+A full line of partial words streams at one word a cycle when loads leave the RAMs free, with the read of one word
+and the write of an earlier one in the same cycle. One-word entries of different lines stream at up to one read and
+one write a cycle, or two writes of full words.
 
 A word is written with check bits that always decode as uncorrectable (the ``ECC72_POISON_CHECK`` pattern) when the
 entry is poisoned, or when the word is partial and the old word is uncorrectable. A correctable old word is corrected
@@ -313,12 +332,13 @@ lost, so the drain remembers events per slot and asks for one more retry with su
 Entries meeting on one word or line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Two entries of one line can follow each other through the drain. A partial word is not read while a write to the
-  same word is in W1 or in the write queue, so it always merges over the older entry's bytes.
+- Two entries of one line can follow each other through the drain. A partial word is not read while an older word
+  of the same address is in the window, so it always merges over the older entry's bytes.
 - A line is pinned from its tag check result until its entry is answered. Probes to a pinned line wait, and a
   pinned way is removed from the victim choice.
-- A load and a drain write never meet on one RAM in one cycle. A load that reads a word before the write returns
-  the old bytes, and the store buffer covers them because it frees the entry only after DONE.
+- When a load and a drain write meet on one RAM in one cycle, the write wins and the load replays. A load that reads
+  a word before the write returns the old bytes, and the store buffer covers them because it frees the entry only
+  after DONE.
 
 Victim choice
 ~~~~~~~~~~~~~
@@ -423,24 +443,37 @@ MSHR lifetime
 
 An MSHR lives from its allocation in cycle A to the acceptance of its last beat. The acquire is offered in A+1 and,
 with nothing queued ahead of it and the channel ready, accepted in A+1. With the L2 at 40 cycles from acquire
-accepted to last beat, the MSHR is free again after 41 cycles, which gives 16 x 64 / 41 = 25 bytes a cycle. The fill
-queue, the tag write and the wake take no MSHR time. A dirty victim does not add to it either, because the line read
-takes two cycles soon after allocation and only a first beat arriving before that waits.
+accepted to last beat, an MSHR that is allocated in the cycle it frees would be busy 41 cycles a miss, which gives
+16 x 64 / 41 = 25 bytes a cycle. The fill queue, the tag write and the wake take no MSHR time. A dirty victim does
+not add to it either, because the line read takes two cycles soon after allocation and only a first beat arriving
+before that waits.
+
+A miss that finds every MSHR busy is refused, and its load waits for ``mshr_freed_o`` and replays through L0 to L3
+before it can allocate. That loop adds about nine cycles to the life of each MSHR in a stream of misses. To take one
+cycle off it, the wake is also sent one cycle after the first beat of a grant is accepted, because the last beat
+follows it back to back. The wake at the last beat stays, so a miss refused between the two beats is woken again.
 
 Post-grant hold
 ^^^^^^^^^^^^^^^
 
 When a fill whose MSHR had a waiting load or drain writes its tag, the line enters a 16-entry hold tracker, and
-probes to it wait. The load part ends with the first load hit on that set and way, and the drain part ends with a
-drain tag check hit on it. The hold ends when both parts have ended, or after 32 cycles counted only while a probe
-for the line waits. The coherence note requires at least 19 cycles for 16 MSHRs. A held way is never a victim.
+probes to it wait. The hold ends when both of its parts have ended, or after 32 cycles counted only while a probe for
+the line waits. The coherence note requires at least 19 cycles for 16 MSHRs. A held way is never a victim.
+
+- Load part. Each MSHR counts the load misses that were told to wait for it (its allocation and every join, up to
+  two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and each
+  load pass that reads the line's data (a granted hit on the held set and way in L2) takes one off it. The load part
+  ends at zero. A hit that lost its RAM does not count, because that load replays and has not used the line.
+- Drain part. It ends with a drain tag check hit on the line.
 
 While a probe waits on a held line, no miss is taken at all (no allocation and no join), and no drain check of that
 line starts unless the drain is the op the hold waits for.
 
-Note that the load part ends with any load hit on the line, not with the replay of each waiting load. A waiting
-load that is flushed therefore cannot hold the line against probes for more than the probe bound. When all 16
-tracker entries are in use, a new hold replaces the oldest one, which then ends early.
+Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
+ahead of a waiting one also takes one off the count. The line can then be taken by a probe before the waiting load
+replays, and that load fetches it again. A waiting load that is flushed never reads the line, so its hold lasts
+until the probe bound. When all 16 tracker entries are in use, a new hold replaces the oldest one, which then ends
+early.
 
 A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
 ends 256 cycles after its fill (``HOLD_AGE``), so that its way returns to victim choice. The way of an upgrade
@@ -481,7 +514,7 @@ probe waits in the register while any of these holds for its line:
 - the drain has the line pinned, or a drain check of it is in C1 or C2;
 - the line is in post-grant hold.
 
-While it waits on a pinned line, the drain's RAM accesses rank above loads from the next cycle. A held probe stays
+While it waits on a pinned line, the drain's picks ignore the load forecast from the next cycle. A held probe stays
 at the head of the probe channel.
 
 A probe that finds the line in M answers PACK_DATA with two beats, beat 0 first, once the line read is in. Every
@@ -513,7 +546,8 @@ finds its line absent in a set that lost a way to tag errors, unless it waited f
 eviction is marked from its release slot in a later cycle, before its release leaves. Probe marks take the port
 first.
 
-Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: an MSHR freed, a fill tag written, a
+Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: a first grant beat accepted, an MSHR
+freed, a fill tag written, a
 release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
 C3 or met its line's tag write, and the end of the link reset.
 The events are more than strictly needed, and a load or drain that retries too early is refused again.
@@ -540,7 +574,9 @@ We expect these paths to be the tightest:
   entries, the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and
   ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
-- the drain's write pick, which starts from the L2 request flops through ``load_hold`` and ends at the RAM address.
+- the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
+  oldest-first selects over eight entries, and ends in the slot registers. The RAM side of the drain starts from
+  those registers.
 - the correction buffer's serve decision in L2, a 50-bit line compare beside the fill write of the same cycle,
   which enters the response and the miss registers. The drain writes are compared a cycle late, as described
   under Correction buffer, to keep the drain's write grant off this path.
@@ -548,7 +584,7 @@ We expect these paths to be the tightest:
 Reset
 ~~~~~
 
-Reset sets every state to I and clears the LRU, the drain slots, the write queue, the control pipe, the MSHRs, the
+Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the MSHRs, the
 acquire and fill queues, the hold tracker, the write-back buffer and the probe register. RAM contents are not reset,
 and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
 The link stays idle until the link reset ends.
@@ -567,7 +603,7 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - Meaning and timing
    * - ``ld_tag_req_i[2]``
      - in
-     - L0 tag read (valid, set)
+     - L0 tag read (valid, set, and the offset in the line and size of the access for the load forecast)
    * - ``ld_req_i[2]``
      - in
      - L2 request (valid, PA, size). The set must equal the one requested in L0.

@@ -355,8 +355,9 @@ Load pipe ports
    * - ``dc_tag_req_o``
      - out
      - L0
-     - tag read request, for every pass without a poisoned base. A crossing load that waits for the ROB head
-       reads the tags too and makes no cache request, which keeps the LQ read off the RAM enable.
+     - tag read request, for every pass without a poisoned base, with the offset in the line and the size of the
+       access, from which the cache forecasts the RAMs that the load will request in L2. A crossing load that waits
+       for the ROB head reads the tags too and makes no cache request, which keeps the LQ read off the RAM enable.
    * - ``dc_ld_req_o``, ``dc_ld_rsp_i``
      - out/in
      - L2
