@@ -221,3 +221,76 @@ an LR without ``aq`` holds none. The other four are open:
   low half's move;
 - what a grant and a flush of the same operation in one cycle do;
 - whether a probe can pass in the cycle between the end of the LR hold and the start of the next atomic's pin.
+
+Review of the two-slot drain, the MSHR wake and the counted hold
+----------------------------------------------------------------
+
+The second drain lane, the early MSHR wake and the counted load part of the post-grant hold were reviewed from the
+documents, before their RTL, by a reviewer who had no part in them. Its cases are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - A line of partial words drains. With writes ordered per line, word k is picked only once word k-1 has left
+       the window, which streams one word every two cycles. Letting a same-line write go while the older one is
+       only in flight instead lets a refused older write land after a younger write of the same word.
+     - target missed, or data corruption
+     - A write waits for older words of its own address, and the last word of an entry for every older word of
+       its line. A refused word stays in the window ahead of younger writes of its word.
+     - ``top_throughput``, ``top_random``, ``top_drain_probe``. No directed line stream with a refused write yet.
+   * - R4-2
+     - A partial word's read is granted beside a write of an older word, which leaves the window, so the merge
+       one cycle later finds the word at another index.
+     - data corruption
+     - Every index held in the slot registers and W1 is lowered by the removals below it each cycle. An assertion
+       checks the merge target's address.
+     - assertion ``a_merge_target`` in every top-level run
+   * - R4-3
+     - A store drains on slot B over a word whose scrub is queued, or whose corrected copy sits in the correction
+       buffer.
+     - data corruption
+     - Writes of both slots drop scrubs and clear buffer words.
+     - ``top_ecc``, ``top_random_ecc_1``
+   * - R4-4
+     - Forcing the window head onto a forecast RAM after one blocked cycle takes load slots.
+     - target missed
+     - None. The measured cost is 51 load slots of 40,000.
+     - ``top_throughput``
+   * - R4-5
+     - Acquire the cycle after allocation plus a refused miss's replay loop keeps the refill below 25 B a cycle.
+     - target missed
+     - Early wake at the first grant beat only. A pending-miss allocation is not built.
+     - ``top_refill``, which fails
+   * - R4-6
+     - Slots are freed in order, so one slow entry stops new entries while younger ones are done.
+     - target missed
+     - None. Twelve slots reach the store target.
+     - ``top_throughput``
+   * - R4-7
+     - While a probe waits on a pin, every drain word ignores the forecast, for as long as an LR hold.
+     - throughput
+     - None, because it is bounded by the LR hold.
+     - not covered
+   * - R4-8
+     - A vector lane's tag read without offset and size would leave its RAMs out of the forecast.
+     - throughput
+     - The lane's tag read carries the element's offset and size.
+     - ``top_vec_random`` with ``a_forecast_covers_loads``
+   * - R4-9
+     - The pick is a serial chain of two selects with no timing estimate.
+     - timing
+     - Measured with ``make synth``.
+     - ``make synth``
+   * - R4-10
+     - Open points of the hold count: two pipes in one cycle, a pass over two RAMs, a buffer-served pass, the
+       bound seen by a probe when a waiting load was flushed.
+     - clarity
+     - Stated in the post-grant hold section and the interface's meet table.
+     - ``top_probe_on_grant``, ``top_coh_cases``

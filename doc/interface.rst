@@ -1144,7 +1144,8 @@ Where requests meet
      - the probe waits for the release-ack
    * - probe after a grant of the same line
      - the probe waits until the drain that missed has checked the line and as many loads as waited for it have
-       read it, or for a bounded time
+       read it, or for at most 32 cycles of its own wait. A waiting load that was flushed makes the probe wait the
+       whole bound.
    * - probe of a line absent from a set that lost an M line to tag errors
      - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack
        of its line

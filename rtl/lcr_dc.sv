@@ -2,7 +2,7 @@
 module lcr_dc
   import lcr_pkg::*;
 #(
-    parameter int unsigned DRAIN_SLOTS = 8
+    parameter int unsigned DRAIN_SLOTS = 12
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -239,10 +239,16 @@ module lcr_dc
   logic [WORD_W-1:0] drain_wr_word;
   logic [WORD_CW_W-1:0] drain_wr_data;
   logic drain_wr_gnt;
+  logic drain_wr2_valid;
+  logic [SET_W-1:0] drain_wr2_set;
+  logic [WAY_W-1:0] drain_wr2_way;
+  logic [WORD_W-1:0] drain_wr2_word;
+  logic [WORD_CW_W-1:0] drain_wr2_data;
+  logic drain_wr2_gnt;
+  logic drain_forced;
+  logic drain_may_take;  // a drain or atomic access may take a load's RAM
   logic drain_recheck;
-  logic [BANKS*SUBBANKS-1:0] load_hold;
-  logic [LD_PIPES-1:0] ld_l1_q;  // tag read made, op in L1
-  logic [LD_PIPES-1:0] ld_early_q;  // op in L2
+  logic [BANKS*SUBBANKS-1:0] load_next;
 
   // Miss path
   logic link_up;
@@ -526,66 +532,62 @@ module lcr_dc
   end
 
   lcr_dc_data u_data (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ld_valid_i      (data_valid),
-      .ld_paddr_i      (ld_paddr),
-      .ld_size_i       (ld_size),
-      .ld_way_i        (tag_way),
-      .ld_granted_o    (granted),
-      .ld_early_i      (ld_early_q),
-      .ld_grp_i        (ld_grp_i),
-      .ld_data_o       (ld_data_o),
-      .ld_grp_data_o   (ld_grp_data_o),
-      .ld_word_o       (ld_word),
-      .ld_buf_valid_i  (buf_valid),
-      .ld_buf_word_i   (buf_word),
-      .scrub_wr_valid_i(scrub_wr_valid),
-      .scrub_wr_set_i  (scrub_wr_set),
-      .scrub_wr_way_i  (scrub_wr_way),
-      .scrub_wr_word_i (scrub_wr_word),
-      .scrub_wr_data_i (scrub_wr_data),
-      .scrub_wr_gnt_o  (scrub_wr_gnt),
-      .fill_valid_i    (fill_wr_valid),
-      .fill_set_i      (fill_wr_set),
-      .fill_way_i      (fill_wr_way),
-      .fill_beat_i     (fill_wr_beat),
-      .fill_data_i     (fill_wr_data),
-      .line_rd_valid_i (line_rd_valid),
-      .line_rd_set_i   (line_rd_set),
-      .line_rd_way_i   (line_rd_way),
-      .line_rd_half_i  (line_rd_half),
-      .line_rd_gnt_o   (line_rd_gnt),
-      .line_rd_data_o  (line_rd_data),
-      .drain_urgent_i  (drain_urgent),
-      .drain_rd_valid_i(drain_rd_valid),
-      .drain_rd_set_i  (drain_rd_set),
-      .drain_rd_way_i  (drain_rd_way),
-      .drain_rd_word_i (drain_rd_word),
-      .drain_rd_gnt_o  (drain_rd_gnt),
-      .drain_rd_data_o (drain_rd_data),
-      .drain_wr_valid_i(drain_wr_valid),
-      .drain_wr_set_i  (drain_wr_set),
-      .drain_wr_way_i  (drain_wr_way),
-      .drain_wr_word_i (drain_wr_word),
-      .drain_wr_data_i (drain_wr_data),
-      .drain_wr_gnt_o  (drain_wr_gnt),
-      .load_hold_o     (load_hold)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ld_valid_i       (data_valid),
+      .ld_paddr_i       (ld_paddr),
+      .ld_size_i        (ld_size),
+      .ld_way_i         (tag_way),
+      .ld_granted_o     (granted),
+      .ld_grp_i         (ld_grp_i),
+      .ld_tag_req_i     (ld_tag_req_i),
+      .ld_data_o        (ld_data_o),
+      .ld_grp_data_o    (ld_grp_data_o),
+      .ld_word_o        (ld_word),
+      .ld_buf_valid_i   (buf_valid),
+      .ld_buf_word_i    (buf_word),
+      .scrub_wr_valid_i (scrub_wr_valid),
+      .scrub_wr_set_i   (scrub_wr_set),
+      .scrub_wr_way_i   (scrub_wr_way),
+      .scrub_wr_word_i  (scrub_wr_word),
+      .scrub_wr_data_i  (scrub_wr_data),
+      .scrub_wr_gnt_o   (scrub_wr_gnt),
+      .fill_valid_i     (fill_wr_valid),
+      .fill_set_i       (fill_wr_set),
+      .fill_way_i       (fill_wr_way),
+      .fill_beat_i      (fill_wr_beat),
+      .fill_data_i      (fill_wr_data),
+      .line_rd_valid_i  (line_rd_valid),
+      .line_rd_set_i    (line_rd_set),
+      .line_rd_way_i    (line_rd_way),
+      .line_rd_half_i   (line_rd_half),
+      .line_rd_gnt_o    (line_rd_gnt),
+      .line_rd_data_o   (line_rd_data),
+      .drain_forced_i   (drain_may_take),
+      .drain_rd_valid_i (drain_rd_valid),
+      .drain_rd_set_i   (drain_rd_set),
+      .drain_rd_way_i   (drain_rd_way),
+      .drain_rd_word_i  (drain_rd_word),
+      .drain_rd_gnt_o   (drain_rd_gnt),
+      .drain_rd_data_o  (drain_rd_data),
+      .drain_wr_valid_i (drain_wr_valid),
+      .drain_wr_set_i   (drain_wr_set),
+      .drain_wr_way_i   (drain_wr_way),
+      .drain_wr_word_i  (drain_wr_word),
+      .drain_wr_data_i  (drain_wr_data),
+      .drain_wr_gnt_o   (drain_wr_gnt),
+      .drain_wr2_valid_i(drain_wr2_valid),
+      .drain_wr2_set_i  (drain_wr2_set),
+      .drain_wr2_way_i  (drain_wr2_way),
+      .drain_wr2_word_i (drain_wr2_word),
+      .drain_wr2_data_i (drain_wr2_data),
+      .drain_wr2_gnt_o  (drain_wr2_gnt),
+      .load_next_o      (load_next)
   );
 
-  // The L2 ops are followed from their tag reads, so that the drain learns which RAMs they may
-  // take without waiting for the request valid.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld_l1_q    <= '0;
-      ld_early_q <= '0;
-    end else begin
-      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-        ld_l1_q[pipe] <= ld_tag_req_i[pipe].valid;
-      end
-      ld_early_q <= ld_l1_q;
-    end
-  end
+  // The atomic's accesses go ahead of loads like forced drain accesses.
+  assign drain_may_take = drain_forced || (drain_rd_valid && !lane_rd_valid) ||
+      (drain_wr_valid && !lane_wr_valid);
 
   // CORRECTION BUFFERS AND SCRUBS
   lcr_dc_cbuf u_cbuf (
@@ -607,10 +609,10 @@ module lcr_dc
       .fill_wr_set_i      (fill_wr_set),
       .fill_wr_way_i      (fill_wr_way),
       .fill_wr_beat_i     (fill_wr_beat),
-      .drain_wr_valid_i   (drain_wr_gnt),
-      .drain_wr_set_i     (drain_wr_set),
-      .drain_wr_way_i     (drain_wr_way),
-      .drain_wr_word_i    (drain_wr_word),
+      .drain_wr_valid_i   ({drain_wr2_gnt, drain_wr_gnt}),
+      .drain_wr_set_i     ({drain_wr2_set, drain_wr_set}),
+      .drain_wr_way_i     ({drain_wr2_way, drain_wr_way}),
+      .drain_wr_word_i    ({drain_wr2_word, drain_wr_word}),
       .scrub_valid_o      (scrub_valid),
       .scrub_ready_i      (scrub_ready),
       .scrub_set_o        (scrub_set),
@@ -845,7 +847,15 @@ module lcr_dc
       .wr_word_o       (lane_wr_word),
       .wr_data_o       (lane_wr_data),
       .wr_gnt_i        (lane_wr_gnt),
-      .load_hold_i     (load_hold),
+      .load_next_i     (load_next),
+      .urgent_i        (drain_urgent),
+      .forced_o        (drain_forced),
+      .wr2_valid_o     (drain_wr2_valid),
+      .wr2_set_o       (drain_wr2_set),
+      .wr2_way_o       (drain_wr2_way),
+      .wr2_word_o      (drain_wr2_word),
+      .wr2_data_o      (drain_wr2_data),
+      .wr2_gnt_i       (drain_wr2_gnt),
       .err_event_o     (drain_event)
   );
 

@@ -25,14 +25,14 @@ module lcr_dc_cbuf
     output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_o,
 
     // ARRAY WRITES
-    input logic              fill_wr_valid_i,
-    input logic [ SET_W-1:0] fill_wr_set_i,
-    input logic [ WAY_W-1:0] fill_wr_way_i,
-    input logic              fill_wr_beat_i,
-    input logic              drain_wr_valid_i,  // granted
-    input logic [ SET_W-1:0] drain_wr_set_i,
-    input logic [ WAY_W-1:0] drain_wr_way_i,
-    input logic [WORD_W-1:0] drain_wr_word_i,
+    input logic                         fill_wr_valid_i,
+    input logic [SET_W-1:0]             fill_wr_set_i,
+    input logic [WAY_W-1:0]             fill_wr_way_i,
+    input logic                         fill_wr_beat_i,
+    input logic [      1:0]             drain_wr_valid_i,  // granted, both drain slots
+    input logic [      1:0][ SET_W-1:0] drain_wr_set_i,
+    input logic [      1:0][ WAY_W-1:0] drain_wr_way_i,
+    input logic [      1:0][WORD_W-1:0] drain_wr_word_i,
 
     // DATA SCRUB THROUGH THE CONTROL PIPE
     output logic             scrub_valid_o,
@@ -103,20 +103,24 @@ module lcr_dc_cbuf
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A fill beat or a drain write reaches this word in this cycle.
-  function automatic logic written(place_t place, logic fill_valid, logic [SET_W-1:0] fill_set,
-                                   logic [WAY_W-1:0] fill_way, logic fill_beat, logic drain_valid,
-                                   logic [SET_W-1:0] drain_set, logic [WAY_W-1:0] drain_way,
-                                   logic [WORD_W-1:0] drain_word);
-    return (fill_valid && fill_set == place.set && fill_way == place.way &&
-            fill_beat == place.word[WORD_W-1]) ||
-        (drain_valid && drain_set == place.set && drain_way == place.way &&
-         drain_word == place.word);
+  function automatic logic written(
+      place_t place, logic fill_valid, logic [SET_W-1:0] fill_set, logic [WAY_W-1:0] fill_way,
+      logic fill_beat, logic [1:0] drain_valid, logic [1:0][SET_W-1:0] drain_set,
+      logic [1:0][WAY_W-1:0] drain_way, logic [1:0][WORD_W-1:0] drain_word);
+    logic hit;
+    hit = fill_valid && fill_set == place.set && fill_way == place.way &&
+        fill_beat == place.word[WORD_W-1];
+    for (int slot = 0; slot < 2; slot++) begin
+      hit |= drain_valid[slot] && drain_set[slot] == place.set && drain_way[slot] == place.way &&
+          drain_word[slot] == place.word;
+    end
+    return hit;
   endfunction
 
-  function automatic logic hit_word(access_t access, logic fill_valid, logic [SET_W-1:0] fill_set,
-                                    logic [WAY_W-1:0] fill_way, logic fill_beat, logic drain_valid,
-                                    logic [SET_W-1:0] drain_set, logic [WAY_W-1:0] drain_way,
-                                    logic [WORD_W-1:0] drain_word);
+  function automatic logic hit_word(
+      access_t access, logic fill_valid, logic [SET_W-1:0] fill_set, logic [WAY_W-1:0] fill_way,
+      logic fill_beat, logic [1:0] drain_valid, logic [1:0][SET_W-1:0] drain_set,
+      logic [1:0][WAY_W-1:0] drain_way, logic [1:0][WORD_W-1:0] drain_word);
     return written(
         place_of(
             access, 1'b0
@@ -147,19 +151,19 @@ module lcr_dc_cbuf
   // REGISTERED WRITES
   // Copies of the array writes of the last cycle, for the checks that cannot wait for the drain's late
   // write grant.
-  logic              last_fill_valid_q;
-  logic [ SET_W-1:0] last_fill_set_q;
-  logic [ WAY_W-1:0] last_fill_way_q;
-  logic              last_fill_beat_q;
-  logic              last_drain_valid_q;
-  logic [ SET_W-1:0] last_drain_set_q;
-  logic [ WAY_W-1:0] last_drain_way_q;
-  logic [WORD_W-1:0] last_drain_word_q;
+  logic                         last_fill_valid_q;
+  logic [SET_W-1:0]             last_fill_set_q;
+  logic [WAY_W-1:0]             last_fill_way_q;
+  logic                         last_fill_beat_q;
+  logic [      1:0]             last_drain_valid_q;
+  logic [      1:0][ SET_W-1:0] last_drain_set_q;
+  logic [      1:0][ WAY_W-1:0] last_drain_way_q;
+  logic [      1:0][WORD_W-1:0] last_drain_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_fill_valid_q  <= 1'b0;
-      last_drain_valid_q <= 1'b0;
+      last_drain_valid_q <= '0;
     end else begin
       last_fill_valid_q  <= fill_wr_valid_i;
       last_drain_valid_q <= drain_wr_valid_i;
@@ -217,7 +221,7 @@ module lcr_dc_cbuf
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        1'b0,
+        2'b00,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i
@@ -246,7 +250,7 @@ module lcr_dc_cbuf
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        1'b0,
+        2'b00,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i
@@ -258,7 +262,7 @@ module lcr_dc_cbuf
         fill_wr_set_i,
         fill_wr_way_i,
         fill_wr_beat_i,
-        1'b0,
+        2'b00,
         drain_wr_set_i,
         drain_wr_way_i,
         drain_wr_word_i

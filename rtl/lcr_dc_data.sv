@@ -13,8 +13,10 @@ module lcr_dc_data
     input  lcr_size_e       [LD_PIPES-1:0]            ld_size_i,
     input  logic            [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
     output logic            [LD_PIPES-1:0]            ld_granted_o,
-    input  logic            [LD_PIPES-1:0]            ld_early_i,    // an op is in L2, from flops
     input  lcr_dc_grp_req_t [LD_PIPES-1:0]            ld_grp_i,      // vector window half
+
+    // LOADS, L0 tag reads, for the forecast of their L2 RAMs
+    input lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,
 
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
@@ -46,21 +48,27 @@ module lcr_dc_data
     input  logic [WORD_CW_W-1:0] scrub_wr_data_i,
     output logic                 scrub_wr_gnt_o,
 
-    // DRAIN
-    input  logic                      drain_urgent_i,
-    input  logic                      drain_rd_valid_i,
-    input  logic [         SET_W-1:0] drain_rd_set_i,
-    input  logic [         WAY_W-1:0] drain_rd_way_i,
-    input  logic [        WORD_W-1:0] drain_rd_word_i,
-    output logic                      drain_rd_gnt_o,
-    output logic [     WORD_CW_W-1:0] drain_rd_data_o,   // cycle after the grant
-    input  logic                      drain_wr_valid_i,
-    input  logic [         SET_W-1:0] drain_wr_set_i,
-    input  logic [         WAY_W-1:0] drain_wr_way_i,
-    input  logic [        WORD_W-1:0] drain_wr_word_i,
-    input  logic [     WORD_CW_W-1:0] drain_wr_data_i,
-    output logic                      drain_wr_gnt_o,
-    output logic [BANKS*SUBBANKS-1:0] load_hold_o        // RAMs the L2 ops may request
+    // DRAIN, slot A writes, slot B reads or writes
+    input logic drain_forced_i,  // the drain may take a load's RAM
+    input logic drain_rd_valid_i,
+    input logic [SET_W-1:0] drain_rd_set_i,
+    input logic [WAY_W-1:0] drain_rd_way_i,
+    input logic [WORD_W-1:0] drain_rd_word_i,
+    output logic drain_rd_gnt_o,
+    output logic [WORD_CW_W-1:0] drain_rd_data_o,  // cycle after the grant
+    input logic drain_wr_valid_i,
+    input logic [SET_W-1:0] drain_wr_set_i,
+    input logic [WAY_W-1:0] drain_wr_way_i,
+    input logic [WORD_W-1:0] drain_wr_word_i,
+    input logic [WORD_CW_W-1:0] drain_wr_data_i,
+    output logic drain_wr_gnt_o,
+    input logic drain_wr2_valid_i,
+    input logic [SET_W-1:0] drain_wr2_set_i,
+    input logic [WAY_W-1:0] drain_wr2_way_i,
+    input logic [WORD_W-1:0] drain_wr2_word_i,
+    input logic [WORD_CW_W-1:0] drain_wr2_data_i,
+    output logic drain_wr2_gnt_o,
+    output logic [BANKS*SUBBANKS-1:0] load_next_o  // RAMs the loads request in the next cycle
 );
 
   `include "lcr_assert.svh"
@@ -101,9 +109,12 @@ module lcr_dc_data
 
   logic [RAMS-1:0] drain_rd_req;
   logic [RAMS-1:0] drain_wr_req;
+  logic [RAMS-1:0] drain_wr2_req;
   logic [RAMS-1:0] drain_rd_gnt;
   logic [RAMS-1:0] drain_wr_gnt;
-  logic [RAMS-1:0] load_hold;
+  logic [RAMS-1:0] drain_wr2_gnt;
+  logic [RAMS-1:0] load_next_d;
+  logic [RAMS-1:0] load_next_q;
   logic [RAMS-1:0] drain_take;
   logic [RAMS-1:0] fill_take;
   logic [RAMS-1:0] line_rd_take;
@@ -112,8 +123,6 @@ module lcr_dc_data
   logic [SUB_W-1:0] line_rd_sub_q;
 
   logic load_first_q;
-  logic drain_wr_late_q;  // drain write refused in the last cycle
-  logic drain_rd_late_q;
   logic [RAM_W-1:0] drain_rd_ram_q;
 
   logic [LD_PIPES-1:0] l3_valid_q;
@@ -189,18 +198,15 @@ module lcr_dc_data
         {drain_rd_word_i[BANK_W-1:0], drain_rd_set_i[SUB_W-1:0]} == RAM;
     assign drain_wr_req[ram] = drain_wr_valid_i &&
         {drain_wr_word_i[BANK_W-1:0], drain_wr_set_i[SUB_W-1:0]} == RAM;
-    assign load_hold[ram] = (ld_early_i[0] && may_use_ram[0][ram]) ||
-        (ld_early_i[1] && may_use_ram[1][ram]);
+    assign drain_wr2_req[ram] = drain_wr2_valid_i &&
+        {drain_wr2_word_i[BANK_W-1:0], drain_wr2_set_i[SUB_W-1:0]} == RAM;
 
-    // An urgent drain has a probe waiting on its pinned line and goes ahead of loads. A drain slot
-    // refused in the last cycle also goes ahead, because each refusal stalls the drain lane while a
-    // lost load costs only one replay. The drain yields to every op in L2, valid or not, which
-    // keeps the late request valid off the drain's grants.
-    assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram] &&
-        (drain_urgent_i || drain_wr_late_q || !load_hold[ram]);
-    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !drain_wr_req[ram] && !ctrl_take[ram] &&
-        (drain_urgent_i || drain_rd_late_q || !load_hold[ram]);
-    assign drain_take[ram] = drain_wr_gnt[ram] || drain_rd_gnt[ram];
+    // The drain picked its slots against the load forecast a cycle ago, so only the control pipe
+    // refuses them here.
+    assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram];
+    assign drain_wr2_gnt[ram] = drain_wr2_req[ram] && !ctrl_take[ram];
+    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !ctrl_take[ram];
+    assign drain_take[ram] = drain_wr_gnt[ram] || drain_wr2_gnt[ram] || drain_rd_gnt[ram];
 
     for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
       assign lose[pipe][ram] = use_ram[pipe][ram] &&
@@ -213,10 +219,10 @@ module lcr_dc_data
     assign ld_granted_o[pipe] = ld_valid_i[pipe] && lose[pipe] == '0;
   end
 
-  assign load_hold_o = load_hold;
-  assign drain_rd_gnt_o = |drain_rd_gnt;
-  assign drain_wr_gnt_o = |drain_wr_gnt;
-  assign scrub_wr_gnt_o = |scrub_take;
+  assign drain_rd_gnt_o  = |drain_rd_gnt;
+  assign drain_wr_gnt_o  = |drain_wr_gnt;
+  assign drain_wr2_gnt_o = |drain_wr2_gnt;
+  assign scrub_wr_gnt_o  = |scrub_take;
 
   // The pipe that lost a conflict goes first next time.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,15 +233,45 @@ module lcr_dc_data
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_wr_late_q <= 1'b0;
-      drain_rd_late_q <= 1'b0;
-    end else begin
-      drain_wr_late_q <= drain_wr_valid_i && !drain_wr_gnt_o;
-      drain_rd_late_q <= drain_rd_valid_i && !drain_rd_gnt_o;
+  // LOAD FORECAST
+  // Each L0 tag read names the RAMs its access may use in L2, two cycles later. The forecast is
+  // registered at the end of L0, so the drain picks against it from flops in L1.
+  always_comb begin
+    load_next_d = '0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      logic [BANK_W-1:0] bank;
+      logic wide;
+      bank = ld_tag_req_i[pipe].offset[BYTE_OFF_W+:BANK_W];
+      case (ld_tag_req_i[pipe].size)
+        SIZE_B:  wide = 1'b0;
+        SIZE_H:  wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] == 3'd7;
+        SIZE_W:  wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] > 3'd4;
+        default: wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] != 3'd0;
+      endcase
+      // A vector lane may read a window over all four banks, so its whole sub-bank is forecast.
+      if (ld_tag_req_i[pipe].valid && ld_tag_req_i[pipe].window) begin
+        for (int other = 0; other < BANKS; other++) begin
+          load_next_d[{BANK_W'(other), ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
+        end
+      end
+      if (ld_tag_req_i[pipe].valid) begin
+        load_next_d[{bank, ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
+        if (wide) begin
+          load_next_d[{bank+BANK_W'(1), ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_next_q <= '0;
+    end else begin
+      load_next_q <= load_next_d;
+    end
+  end
+
+  assign load_next_o = load_next_q;
 
   // DATA RAMS
   // Source selects come from the grants. The hit way of a load passes only the last mux level.
@@ -252,9 +288,8 @@ module lcr_dc_data
         ld_paddr_i[1][LINE_OFF_W+SUB_W+:SET_HIGH_W], load_way, use_half[1][ram]
     );
 
-    assign ram_req[ram] = ctrl_take[ram] || drain_wr_gnt[ram] || drain_rd_gnt[ram] ||
-        |{ld_read[0][ram], ld_read[1][ram]};
-    assign ram_we[ram] = fill_take[ram] || scrub_take[ram] || drain_wr_gnt[ram];
+    assign ram_req[ram] = ctrl_take[ram] || drain_take[ram] || |{ld_read[0][ram], ld_read[1][ram]};
+    assign ram_we[ram] = fill_take[ram] || scrub_take[ram] || drain_wr_gnt[ram] || drain_wr2_gnt[ram];
 
     always_comb begin
       if (fill_take[ram]) begin
@@ -267,6 +302,9 @@ module lcr_dc_data
       end else if (drain_wr_gnt[ram]) begin
         ram_addr[ram] =
             make_row(drain_wr_set_i[SET_W-1:SUB_W], drain_wr_way_i, drain_wr_word_i[WORD_W-1]);
+      end else if (drain_wr2_gnt[ram]) begin
+        ram_addr[ram] =
+            make_row(drain_wr2_set_i[SET_W-1:SUB_W], drain_wr2_way_i, drain_wr2_word_i[WORD_W-1]);
       end else if (drain_rd_gnt[ram]) begin
         ram_addr[ram] =
             make_row(drain_rd_set_i[SET_W-1:SUB_W], drain_rd_way_i, drain_rd_word_i[WORD_W-1]);
@@ -284,7 +322,8 @@ module lcr_dc_data
         .we_i(ram_we[ram]),
         .addr_i(ram_addr[ram]),
         .wdata_i(fill_take[ram] ? fill_data_i[ram/SUBBANKS] :
-                 scrub_take[ram] ? scrub_wr_data_i : drain_wr_data_i),
+                 scrub_take[ram] ? scrub_wr_data_i :
+                 drain_wr2_gnt[ram] ? drain_wr2_data_i : drain_wr_data_i),
         .rdata_o(ram_rdata[ram])
     );
   end
@@ -448,6 +487,10 @@ module lcr_dc_data
   // ASSERTIONS
   `LCR_ASSERT_ONEHOT0(a_drain_rd_onehot, drain_rd_req)
   `LCR_ASSERT_ONEHOT0(a_drain_wr_onehot, drain_wr_req)
+  `LCR_ASSERT_ONEHOT0(a_drain_wr2_onehot, drain_wr2_req)
+  `LCR_ASSERT(
+      a_drain_slots_apart,
+      ((drain_rd_req & drain_wr_req) | (drain_rd_req & drain_wr2_req) | (drain_wr_req & drain_wr2_req)) == '0)
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram_checks
     `LCR_ASSERT(a_one_source, $onehot0(
                 {
@@ -455,6 +498,7 @@ module lcr_dc_data
                   line_rd_take[ram],
                   scrub_take[ram],
                   drain_wr_gnt[ram],
+                  drain_wr2_gnt[ram],
                   drain_rd_gnt[ram],
                   ld_read[0][ram] || ld_read[1][ram]
                 }
@@ -464,16 +508,13 @@ module lcr_dc_data
   `LCR_COVER(c_shared_read, ld_granted_o == '1 && (ld_read[0] & ld_read[1]) != '0)
   `LCR_COVER(c_load_conflict, conflict != '0)
   `LCR_COVER(c_drain_both_slots, drain_rd_gnt_o && drain_wr_gnt_o)
-  `LCR_COVER(c_drain_urgent, drain_urgent_i && (drain_take & load_hold) != '0)
-  `LCR_COVER(c_drain_late_wr,
-             drain_wr_late_q && !drain_urgent_i && (drain_wr_gnt & load_hold) != '0)
-  `LCR_COVER(c_drain_late_rd,
-             drain_rd_late_q && !drain_urgent_i && (drain_rd_gnt & load_hold) != '0)
-  `LCR_ASSERT(
-      a_hold_covers_loads,
-      !drain_urgent_i && !drain_wr_late_q && !drain_rd_late_q |-> (drain_take & (use_ram[0] | use_ram[1])) == '0)
-  `LCR_COVER(c_fill_beats_load, (fill_take & load_hold) != '0)
-  `LCR_COVER(c_line_read_beats_load, (line_rd_take & load_hold) != '0)
+  `LCR_COVER(c_drain_two_writes, drain_wr_gnt_o && drain_wr2_gnt_o)
+  `LCR_COVER(c_drain_forced, drain_forced_i && (drain_take & (use_ram[0] | use_ram[1])) != '0)
+  // The forecast covers every load that requests a RAM, so only a forced drain access meets one.
+  `LCR_ASSERT(a_forecast_covers_loads,
+              !drain_forced_i |-> (drain_take & (use_ram[0] | use_ram[1])) == '0)
+  `LCR_COVER(c_fill_beats_load, (fill_take & (use_ram[0] | use_ram[1])) != '0)
+  `LCR_COVER(c_line_read_beats_load, (line_rd_take & (use_ram[0] | use_ram[1])) != '0)
   `LCR_COVER(c_line_read_waits, line_rd_valid_i && !line_rd_gnt_o)
 
 endmodule

@@ -2,9 +2,11 @@
 module lcr_dc_drain
   import lcr_pkg::*;
 #(
-    parameter  int unsigned SLOTS  = 8,
+    parameter  int unsigned SLOTS  = 12,
+    parameter  int unsigned WINDOW = 8,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
-    localparam int unsigned WORD_W = $clog2(WORDS_PER_LINE)
+    localparam int unsigned WORD_W = $clog2(WORDS_PER_LINE),
+    localparam int unsigned RAMS   = BANKS * SUBBANKS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,33 +35,42 @@ module lcr_dc_drain
     input  logic                   result_hit_i,
     input  logic [      WAY_W-1:0] result_way_i,
 
-    // DATA ARRAY
-    output logic                                rd_valid_o,
-    output logic           [         SET_W-1:0] rd_set_o,
-    output logic           [         WAY_W-1:0] rd_way_o,
-    output logic           [        WORD_W-1:0] rd_word_o,
-    input  logic                                rd_gnt_i,
-    input  logic           [     WORD_CW_W-1:0] rd_data_i,
-    output logic                                wr_valid_o,
-    output logic           [         SET_W-1:0] wr_set_o,
-    output logic           [         WAY_W-1:0] wr_way_o,
-    output logic           [        WORD_W-1:0] wr_word_o,
-    output logic           [     WORD_CW_W-1:0] wr_data_o,
-    input  logic                                wr_gnt_i,
-    input  logic           [BANKS*SUBBANKS-1:0] load_hold_i,  // RAMs the L2 ops may request
-    output lcr_err_event_t                      err_event_o   // W1, old word of a partial store
+    // DATA ARRAY, slot A writes, slot B reads or writes
+    input  logic           [     RAMS-1:0] load_next_i,  // RAMs the loads request in the next cycle
+    input  logic                           urgent_i,     // a probe waits on a pinned line
+    output logic                           forced_o,     // an access may take a load's RAM
+    output logic                           wr_valid_o,
+    output logic           [    SET_W-1:0] wr_set_o,
+    output logic           [    WAY_W-1:0] wr_way_o,
+    output logic           [   WORD_W-1:0] wr_word_o,
+    output logic           [WORD_CW_W-1:0] wr_data_o,
+    input  logic                           wr_gnt_i,
+    output logic                           rd_valid_o,
+    output logic           [    SET_W-1:0] rd_set_o,
+    output logic           [    WAY_W-1:0] rd_way_o,
+    output logic           [   WORD_W-1:0] rd_word_o,
+    input  logic                           rd_gnt_i,
+    input  logic           [WORD_CW_W-1:0] rd_data_i,
+    output logic                           wr2_valid_o,
+    output logic           [    SET_W-1:0] wr2_set_o,
+    output logic           [    WAY_W-1:0] wr2_way_o,
+    output logic           [   WORD_W-1:0] wr2_word_o,
+    output logic           [WORD_CW_W-1:0] wr2_data_o,
+    input  logic                           wr2_gnt_i,
+    output lcr_err_event_t                 err_event_o   // W1, old word of a partial store
 );
 
   `include "lcr_assert.svh"
 
   localparam int unsigned WORD_BYTES = XLEN / 8;
-  localparam int unsigned QUEUE_DEPTH = 6;
-  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned WIN_W = $clog2(WINDOW);
+  localparam int unsigned COUNT_W = $clog2(WINDOW + 1);
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned SUB_W = $clog2(SUBBANKS);
+  localparam int unsigned RAM_W = $clog2(RAMS);
 
   typedef logic [WORDS_PER_LINE-1:0] word_set_t;
+  typedef logic [WIN_W-1:0] win_idx_t;
 
   typedef struct packed {
     logic [SET_W-1:0]  set;
@@ -75,6 +86,48 @@ module lcr_dc_drain
     logic              last;
   } word_tag_t;
 
+  // One word of the window. Until it is ready, data holds the new bytes in its low half.
+  typedef struct packed {
+    word_tag_t             tag;
+    logic                  ready;
+    logic                  poison;
+    logic [WORD_BYTES-1:0] mask;
+    logic [WORD_CW_W-1:0]  data;
+  } win_entry_t;
+
+  // A picked access, driven onto the RAMs in the next cycle
+  typedef struct packed {
+    logic                 valid;
+    logic                 write;
+    logic                 forced;
+    win_idx_t             index;
+    word_tag_t            tag;
+    logic [WORD_CW_W-1:0] data;
+  } pick_t;
+
+  function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
+    return (32'(slot) == SLOTS - 1) ? '0 : slot + SLOT_W'(1);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bank and sub-bank bits name the RAM.
+  function automatic logic [RAM_W-1:0] ram_of(word_addr_t addr);
+    return {addr.word[BANK_W-1:0], addr.set[SUB_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Index of a window word after the removals of this cycle below it
+  function automatic win_idx_t shifted(win_idx_t index, logic [WINDOW-1:0] leaving);
+    win_idx_t below;
+    below = '0;
+    for (int older = 0; older < WINDOW; older++) begin
+      if (older < int'(index) && leaving[older]) begin
+        below = below + win_idx_t'(1);
+      end
+    end
+    return index - below;
+  endfunction
+
   logic active_q;
 
   // SLOT STATE
@@ -82,7 +135,7 @@ module lcr_dc_drain
   logic [SLOTS-1:0] sent_q;  // tag check issued
   logic [SLOTS-1:0] checked_q;  // tag check result in
   logic [SLOTS-1:0] hit_q;
-  logic [SLOTS-1:0] passed_q;  // every word issued or response given
+  logic [SLOTS-1:0] passed_q;  // every word fed or response given
   logic [SLOTS-1:0] finished_q;  // response given
   logic [SLOTS-1:0] forced_q;  // an older entry of the line was refused
   logic [SLOTS-1:0] event_q;  // miss path event since accept
@@ -102,52 +155,71 @@ module lcr_dc_drain
   logic [SLOTS-1:0] finish_now;  // response given this cycle
   logic retire;
 
-  // W0 STAGE
+  // W0 FEED
   logic [SLOT_W-1:0] w0_slot;
   logic w0_active;
   logic w0_hit;
   logic w0_stream;
   logic w0_respond;
   logic w0_advance;
-  logic w0_partial;
   logic w0_last;
-  logic w0_room;
-  logic w0_hazard;
   logic [SLOTS-1:0] need_m_now;
   word_set_t w0_todo;
   logic [WORD_W-1:0] w0_word;
   logic [WORD_BYTES-1:0] w0_mask;
-  word_tag_t w0_tag;
+  xword_t w0_data;
+  logic [WORD_ECC_W-1:0] w0_check;
+  win_entry_t w0_entry;
 
-  // W1 STAGE
+  // WORD WINDOW, entry 0 oldest
+  logic [WINDOW-1:0] win_valid_q;
+  logic [WINDOW-1:0] win_busy_q;  // picked, on the RAMs or in W1
+  logic [WINDOW-1:0] win_passed_q;  // passed over for a load once
+  win_entry_t win_q[WINDOW];
+  logic [COUNT_W-1:0] win_count_q;
+
+  logic [WINDOW-1:0] win_valid_d;
+  logic [WINDOW-1:0] win_busy_d;
+  logic [WINDOW-1:0] win_passed_d;
+  win_entry_t win_d[WINDOW];
+  logic [COUNT_W-1:0] win_count_d;
+
+  // PICK
+  logic [WINDOW-1:0][RAM_W-1:0] win_ram;
+  logic [WINDOW-1:0] older_line;
+  logic [WINDOW-1:0] older_word;
+  logic [WINDOW-1:0] free_of_loads;
+  logic [WINDOW-1:0] can_read;
+  logic [WINDOW-1:0] can_write;
+  logic first_valid;
+  win_idx_t first_index;
+  logic second_valid;
+  win_idx_t second_index;
+  logic [WINDOW-1:0] second_mask;
+  logic head_passed;
+  pick_t pick_a_d;
+  pick_t pick_b_d;
+  pick_t pick_a_q;
+  pick_t pick_b_q;
+
+  // ISSUE AND MERGE
+  logic a_fire;
+  logic b_write_fire;
+  logic b_read_fire;
+  logic [WINDOW-1:0] removed;
+  logic done_now;
+  logic [SLOT_W-1:0] done_slot;
+  csb_idx_t done_csb_idx;
+  logic [COUNT_W-1:0] win_kept;
   logic w1_valid_q;
-  word_tag_t w1_tag_q;
-  xword_t w1_data_q;
-  logic [WORD_BYTES-1:0] w1_mask_q;
-  logic w1_partial_q;
-  logic w1_poison_q;
+  win_idx_t w1_index_q;
+  word_addr_t w1_addr_q;  // assertions only
+  win_entry_t w1_entry;
   xword_t old_data;
   logic old_double_error;
   xword_t merged;
   logic [WORD_ECC_W-1:0] merged_check;
   logic w1_bad;
-
-  // WRITE QUEUE
-  word_tag_t queue_tag_q[QUEUE_DEPTH];  // entry 0 oldest
-  word_tag_t queue_tag_d[QUEUE_DEPTH];
-  logic [WORD_CW_W-1:0] queue_data_q[QUEUE_DEPTH];
-  logic [WORD_CW_W-1:0] queue_data_d[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] queue_valid_q, queue_valid_d;  // packed from entry 0
-  logic [COUNT_W-1:0] queue_count_q;
-  logic [COUNT_W-1:0] queue_kept;
-  logic [QUEUE_DEPTH-1:0] queue_line_first;  // no older queued word of the same line
-  logic [QUEUE_DEPTH-1:0] queue_preferred;
-  logic [QUEUE_DEPTH-1:0] queue_free;  // preferred and on a RAM no load requests
-  logic w0_reads;
-  logic [QUEUE_W-1:0] wr_sel;
-  word_tag_t wr_tag;
-  logic wr_fire;
-  logic done_now;
 
   // ACCEPT
   // Ready stays low until the first cycle after reset.
@@ -178,14 +250,15 @@ module lcr_dc_drain
   assign check_line_o = entry_q[check_q].line;
   assign check_fire = check_valid_o && check_ready_i;
 
-  // W0 WORD SELECT
-  // Slots leave W0 in arrival order, one word a cycle, lowest word first. A partial word takes the
-  // read slot here.
+  // W0 WORD FEED
+  // Slots feed the window in arrival order, one word a cycle, lowest word first. A full word is
+  // encoded here and enters ready to write.
   assign w0_slot = word_q;
   assign w0_active = valid_q[w0_slot] && checked_q[w0_slot] && !passed_q[w0_slot];
   assign w0_hit = hit_q[w0_slot] && !forced_q[w0_slot];
   assign w0_todo = todo_q[w0_slot];
   assign w0_stream = w0_active && w0_hit && w0_todo != '0;
+  assign w0_advance = w0_stream && 32'(win_count_q) < WINDOW;
 
   always_comb begin
     w0_word = '0;
@@ -197,43 +270,189 @@ module lcr_dc_drain
   end
 
   assign w0_mask = entry_q[w0_slot].mask[w0_word*WORD_BYTES+:WORD_BYTES];
-  assign w0_partial = w0_mask != '1;
+  assign w0_data = entry_q[w0_slot].data[w0_word*XLEN+:XLEN];
   assign w0_last = (w0_todo & ~(word_set_t'(1) << w0_word)) == '0;
 
+  lcr_ecc_enc #(
+      .DATA_W(XLEN)
+  ) u_full_enc (
+      .data_i (w0_data),
+      .check_o(w0_check)
+  );
+
   always_comb begin
-    w0_tag           = '0;
-    w0_tag.slot      = w0_slot;
-    w0_tag.csb_idx   = entry_q[w0_slot].csb_idx;
-    w0_tag.addr.set  = entry_q[w0_slot].line[SET_W-1:0];
-    w0_tag.addr.way  = way_q[w0_slot];
-    w0_tag.addr.word = w0_word;
-    w0_tag.last      = w0_last;
+    w0_entry = '0;
+    w0_entry.tag.slot = w0_slot;
+    w0_entry.tag.csb_idx = entry_q[w0_slot].csb_idx;
+    w0_entry.tag.addr.set = entry_q[w0_slot].line[SET_W-1:0];
+    w0_entry.tag.addr.way = way_q[w0_slot];
+    w0_entry.tag.addr.word = w0_word;
+    w0_entry.tag.last = w0_last;
+    w0_entry.ready = w0_mask == '1;
+    w0_entry.poison = entry_q[w0_slot].poison[w0_word];
+    w0_entry.mask = w0_mask;
+    w0_entry.data = {w0_check ^ (w0_entry.poison ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), w0_data};
   end
 
-  // A partial word must not be read while an older write to the same word is still queued, which
-  // happens when two entries of one line follow each other.
+  // A refused entry, or one with no bytes, answers from W0. A last write owns the response port
+  // first, so W0 waits for a cycle without one.
+  assign w0_respond = w0_active && !w0_stream && !done_now;
+  assign need_m_now = w0_respond && !w0_hit ? SLOTS'(1) << w0_slot : '0;
+
+  // PICK
+  // Up to two accesses for the next cycle, oldest first, from the window flops and the load
+  // forecast. No access passes an older word of its address, and the last word of an entry
+  // passes no older word of its line, so it is written after all the others.
   always_comb begin
-    w0_hazard = w1_valid_q && w1_tag_q.addr == w0_tag.addr;
-    for (int index = 0; index < QUEUE_DEPTH; index++) begin
-      if (queue_valid_q[index] && queue_tag_q[index].addr == w0_tag.addr) begin
-        w0_hazard = 1'b1;
+    for (int index = 0; index < WINDOW; index++) begin
+      win_ram[index] = ram_of(win_q[index].tag.addr);
+      older_line[index] = 1'b0;
+      older_word[index] = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        if (win_valid_q[older] && win_q[older].tag.addr.set == win_q[index].tag.addr.set &&
+            win_q[older].tag.addr.way == win_q[index].tag.addr.way) begin
+          older_line[index] = 1'b1;
+          if (win_q[older].tag.addr.word == win_q[index].tag.addr.word) begin
+            older_word[index] = 1'b1;
+          end
+        end
+      end
+      free_of_loads[index] = !load_next_i[win_ram[index]] || urgent_i || win_passed_q[index];
+      can_read[index] = win_valid_q[index] && !win_busy_q[index] && !win_q[index].ready &&
+          !older_word[index] && free_of_loads[index];
+      can_write[index] = win_valid_q[index] && !win_busy_q[index] && win_q[index].ready &&
+          !older_word[index] && !(win_q[index].tag.last && older_line[index]) &&
+          free_of_loads[index];
+    end
+  end
+
+  always_comb begin
+    first_valid = 1'b0;
+    first_index = '0;
+    for (int index = WINDOW - 1; index >= 0; index--) begin
+      if (can_read[index] || can_write[index]) begin
+        first_valid = 1'b1;
+        first_index = win_idx_t'(index);
       end
     end
   end
 
-  // W1 never stalls, because the read data is only there for one cycle, so W0 waits for room.
-  assign w0_room = 32'(queue_count_q) + 32'(w1_valid_q) < QUEUE_DEPTH;
+  // The second pick is on another RAM. After a read it is a write. After a write it is a read,
+  // or a second write when no read may go, and then not a second last word.
+  always_comb begin
+    logic first_read;
+    logic any_read;
+    first_read = can_read[first_index];
+    any_read   = 1'b0;
+    for (int index = 0; index < WINDOW; index++) begin
+      if (can_read[index] && win_ram[index] != win_ram[first_index]) begin
+        any_read = 1'b1;
+      end
+    end
+    for (int index = 0; index < WINDOW; index++) begin
+      second_mask[index] = first_valid && win_idx_t'(index) != first_index &&
+          win_ram[index] != win_ram[first_index];
+      if (first_read) begin
+        second_mask[index] = second_mask[index] && can_write[index];
+      end else if (any_read) begin
+        second_mask[index] = second_mask[index] && can_read[index];
+      end else begin
+        second_mask[index] = second_mask[index] && can_write[index] &&
+            !(win_q[index].tag.last && win_q[first_index].tag.last);
+      end
+    end
+    second_valid = 1'b0;
+    second_index = '0;
+    for (int index = WINDOW - 1; index >= 0; index--) begin
+      if (second_mask[index]) begin
+        second_valid = 1'b1;
+        second_index = win_idx_t'(index);
+      end
+    end
+  end
 
-  assign rd_valid_o = w0_stream && w0_partial && w0_room && !w0_hazard;
-  assign rd_set_o = w0_tag.addr.set;
-  assign rd_way_o = w0_tag.addr.way;
-  assign rd_word_o = w0_word;
-  assign w0_advance = w0_stream && w0_room && (!w0_partial || rd_valid_o && rd_gnt_i);
+  // The head is passed over when the forecast alone kept it from the pick.
+  assign head_passed = win_valid_q[0] && !win_busy_q[0] && !free_of_loads[0];
 
-  // A refused entry, or one with no bytes, answers from W0. The write queue owns the response port
-  // first, so W0 waits for a cycle without a last write.
-  assign w0_respond = w0_active && !w0_stream && !done_now;
-  assign need_m_now = w0_respond && !w0_hit ? SLOTS'(1) << w0_slot : '0;
+  always_comb begin
+    pick_a_d = '0;
+    pick_b_d = '0;
+    if (first_valid) begin
+      if (can_read[first_index]) begin
+        pick_b_d.valid = 1'b1;
+        pick_b_d.index = first_index;
+      end else begin
+        pick_a_d.valid = 1'b1;
+        pick_a_d.index = first_index;
+      end
+    end
+    if (second_valid) begin
+      if (pick_a_d.valid) begin
+        pick_b_d.valid = 1'b1;
+        pick_b_d.index = second_index;
+      end else begin
+        pick_a_d.valid = 1'b1;
+        pick_a_d.index = second_index;
+      end
+    end
+    pick_a_d.write  = 1'b1;
+    pick_a_d.tag    = win_q[pick_a_d.index].tag;
+    pick_a_d.data   = win_q[pick_a_d.index].data;
+    pick_a_d.forced = load_next_i[win_ram[pick_a_d.index]];
+    pick_b_d.write  = win_q[pick_b_d.index].ready;
+    pick_b_d.tag    = win_q[pick_b_d.index].tag;
+    pick_b_d.data   = win_q[pick_b_d.index].data;
+    pick_b_d.forced = load_next_i[win_ram[pick_b_d.index]];
+  end
+
+  // ISSUE
+  // The slot registers drive the RAMs. Only the control pipe's fills, line reads and scrubs can
+  // refuse them, and a refused word goes back to the window.
+  assign wr_valid_o = pick_a_q.valid;
+  assign wr_set_o = pick_a_q.tag.addr.set;
+  assign wr_way_o = pick_a_q.tag.addr.way;
+  assign wr_word_o = pick_a_q.tag.addr.word;
+  assign wr_data_o = pick_a_q.data;
+
+  assign rd_valid_o = pick_b_q.valid && !pick_b_q.write;
+  assign rd_set_o = pick_b_q.tag.addr.set;
+  assign rd_way_o = pick_b_q.tag.addr.way;
+  assign rd_word_o = pick_b_q.tag.addr.word;
+
+  assign wr2_valid_o = pick_b_q.valid && pick_b_q.write;
+  assign wr2_set_o = pick_b_q.tag.addr.set;
+  assign wr2_way_o = pick_b_q.tag.addr.way;
+  assign wr2_word_o = pick_b_q.tag.addr.word;
+  assign wr2_data_o = pick_b_q.data;
+
+  assign forced_o = pick_a_q.valid && pick_a_q.forced || pick_b_q.valid && pick_b_q.forced;
+
+  assign a_fire = wr_valid_o && wr_gnt_i;
+  assign b_write_fire = wr2_valid_o && wr2_gnt_i;
+  assign b_read_fire = rd_valid_o && rd_gnt_i;
+
+  always_comb begin
+    removed = '0;
+    if (a_fire) begin
+      removed[pick_a_q.index] = 1'b1;
+    end
+    if (b_write_fire) begin
+      removed[pick_b_q.index] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    done_now = 1'b0;
+    done_slot = pick_a_q.tag.slot;
+    done_csb_idx = pick_a_q.tag.csb_idx;
+    if (a_fire && pick_a_q.tag.last) begin
+      done_now = 1'b1;
+    end else if (b_write_fire && pick_b_q.tag.last) begin
+      done_now = 1'b1;
+      done_slot = pick_b_q.tag.slot;
+      done_csb_idx = pick_b_q.tag.csb_idx;
+    end
+  end
 
   // W1 MERGE
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,6 +461,8 @@ module lcr_dc_drain
   logic old_single_error;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WORD_ECC_W-1:0] old_syndrome;
+
+  assign w1_entry = win_q[w1_index_q];
 
   lcr_ecc_dec #(
       .DATA_W(XLEN)
@@ -257,7 +478,8 @@ module lcr_dc_drain
 
   always_comb begin
     for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
-      merged[byte_index*8+:8] = w1_mask_q[byte_index] ? w1_data_q[byte_index*8+:8] : old_data[byte_index*8+:8];
+      merged[byte_index*8+:8] = w1_entry.mask[byte_index] ?
+          w1_entry.data[byte_index*8+:8] : old_data[byte_index*8+:8];
     end
   end
 
@@ -268,88 +490,119 @@ module lcr_dc_drain
       .check_o(merged_check)
   );
 
+  // Poisoned store data and an uncorrectable old word both leave the word uncorrectable.
+  assign w1_bad = w1_entry.poison || old_double_error;
+
   // Error event of the old word
   always_comb begin
     err_event_o = '0;
-    err_event_o.valid = w1_valid_q && w1_partial_q && old_syndrome != '0;
+    err_event_o.valid = w1_valid_q && old_syndrome != '0;
     err_event_o.uncorrectable = old_double_error;
     err_event_o.source = ERR_SRC_DRAIN;
     err_event_o.syndrome = old_syndrome;
-    err_event_o.paddr = {entry_q[w1_tag_q.slot].line, w1_tag_q.addr.word, 3'b000};
+    err_event_o.paddr = {entry_q[w1_entry.tag.slot].line, w1_entry.tag.addr.word, 3'b000};
   end
 
-  // Poisoned store data and an uncorrectable old word both leave the word uncorrectable.
-  assign w1_bad   = w1_poison_q || (w1_partial_q && old_double_error);
-
-  // WRITE SELECT
-  // The oldest queued word that is neither on a RAM an L2 op may take nor on the RAM W0 wants to
-  // read is written, so the write slot is seldom refused. Without such a word the loads are
-  // ignored, and a refused write goes ahead of them in the next cycle. With every word on the
-  // read's RAM the oldest one is written and the read waits. Words of one line keep their order,
-  // which keeps the last word of a slot last and the responses of one line in order.
-  assign w0_reads = w0_stream && w0_partial;
-
+  // WINDOW UPDATE
+  // State changes land on the current entries first. Then the written words leave, the younger
+  // ones move up, and the word fed by W0 enters behind them.
   always_comb begin
-    for (int index = 0; index < QUEUE_DEPTH; index++) begin
-      queue_line_first[index] = 1'b1;
-      for (int older = 0; older < index; older++) begin
-        if (queue_valid_q[older] && queue_tag_q[older].addr.set == queue_tag_q[index].addr.set &&
-            queue_tag_q[older].addr.way == queue_tag_q[index].addr.way) begin
-          queue_line_first[index] = 1'b0;
-        end
-      end
-      queue_preferred[index] = queue_valid_q[index] && queue_line_first[index] &&
-          !(w0_reads && queue_tag_q[index].addr.word[BANK_W-1:0] == w0_word[BANK_W-1:0] &&
-            queue_tag_q[index].addr.set[SUB_W-1:0] == w0_tag.addr.set[SUB_W-1:0]);
-      queue_free[index] = queue_preferred[index] && !load_hold_i[{
-        queue_tag_q[index].addr.word[BANK_W-1:0], queue_tag_q[index].addr.set[SUB_W-1:0]
-      }];
+    logic [WINDOW-1:0] busy;
+    logic [WINDOW-1:0] passed;
+    win_entry_t entries[WINDOW];
+
+    busy   = win_busy_q;
+    passed = win_passed_q;
+    for (int index = 0; index < WINDOW; index++) begin
+      entries[index] = win_q[index];
     end
-    wr_sel = '0;
-    for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
-      if (queue_preferred[index]) begin
-        wr_sel = QUEUE_W'(index);
+    if (pick_a_q.valid && !a_fire) begin
+      busy[pick_a_q.index] = 1'b0;
+    end
+    if (pick_b_q.valid && !b_write_fire && !b_read_fire) begin
+      busy[pick_b_q.index] = 1'b0;
+    end
+    if (w1_valid_q) begin
+      busy[w1_index_q] = 1'b0;
+      entries[w1_index_q].ready = 1'b1;
+      entries[w1_index_q].data = {
+        merged_check ^ (w1_bad ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), merged
+      };
+    end
+    if (pick_a_d.valid) begin
+      busy[pick_a_d.index] = 1'b1;
+    end
+    if (pick_b_d.valid) begin
+      busy[pick_b_d.index] = 1'b1;
+    end
+    if (head_passed) begin
+      passed[0] = 1'b1;
+    end
+
+    win_valid_d  = '0;
+    win_busy_d   = '0;
+    win_passed_d = '0;
+    for (int index = 0; index < WINDOW; index++) begin
+      win_d[index] = win_q[index];
+    end
+    for (int index = 0; index < WINDOW; index++) begin
+      if (win_valid_q[index] && !removed[index]) begin
+        win_valid_d[shifted(win_idx_t'(index), removed)] = 1'b1;
+        win_busy_d[shifted(win_idx_t'(index), removed)] = busy[index];
+        win_passed_d[shifted(win_idx_t'(index), removed)] = passed[index];
+        win_d[shifted(win_idx_t'(index), removed)] = entries[index];
       end
     end
-    if (queue_free != '0) begin
-      for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
-        if (queue_free[index]) begin
-          wr_sel = QUEUE_W'(index);
-        end
-      end
+    if (w0_advance) begin
+      win_valid_d[win_kept[WIN_W-1:0]] = 1'b1;
+      win_busy_d[win_kept[WIN_W-1:0]] = 1'b0;
+      win_passed_d[win_kept[WIN_W-1:0]] = 1'b0;
+      win_d[win_kept[WIN_W-1:0]] = w0_entry;
     end
   end
 
-  // Views padded to a power of two keep the select inside its array.
-  word_tag_t queue_tag_pad[2**QUEUE_W];
-  logic [WORD_CW_W-1:0] queue_data_pad[2**QUEUE_W];
+  assign win_kept = win_count_q - COUNT_W'($countones(removed));
+  assign win_count_d = win_kept + COUNT_W'(w0_advance);
 
-  always_comb begin
-    for (int index = 0; index < 2 ** QUEUE_W; index++) begin
-      queue_tag_pad[index]  = '0;
-      queue_data_pad[index] = '0;
-      if (index < QUEUE_DEPTH) begin
-        queue_tag_pad[index]  = queue_tag_q[index];
-        queue_data_pad[index] = queue_data_q[index];
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q  <= '0;
+      win_busy_q   <= '0;
+      win_passed_q <= '0;
+      win_count_q  <= '0;
+      pick_a_q     <= '0;
+      pick_b_q     <= '0;
+      w1_valid_q   <= 1'b0;
+      w1_index_q   <= '0;
+      w1_addr_q    <= '0;
+    end else begin
+      win_valid_q    <= win_valid_d;
+      win_busy_q     <= win_busy_d;
+      win_passed_q   <= win_passed_d;
+      win_count_q    <= win_count_d;
+      pick_a_q       <= pick_a_d;
+      pick_a_q.index <= shifted(pick_a_d.index, removed);
+      pick_b_q       <= pick_b_d;
+      pick_b_q.index <= shifted(pick_b_d.index, removed);
+      w1_valid_q     <= b_read_fire;
+      w1_index_q     <= shifted(pick_b_q.index, removed);
+      w1_addr_q      <= pick_b_q.tag.addr;
     end
   end
 
-  assign wr_tag = queue_tag_pad[wr_sel];
-  assign wr_valid_o = queue_valid_q[0];
-  assign wr_set_o = wr_tag.addr.set;
-  assign wr_way_o = wr_tag.addr.way;
-  assign wr_word_o = wr_tag.addr.word;
-  assign wr_data_o = queue_data_pad[wr_sel];
-  assign wr_fire = wr_valid_o && wr_gnt_i;
-  assign done_now = wr_fire && wr_tag.last;
+  // Word payloads left unreset, the valid bits guard them
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < WINDOW; index++) begin
+      win_q[index] <= win_d[index];
+    end
+  end
 
   // RESPONSE
   always_comb begin
     rsp_o = '0;
     if (done_now) begin
       rsp_o.valid   = 1'b1;
-      rsp_o.csb_idx = wr_tag.csb_idx;
+      rsp_o.csb_idx = done_csb_idx;
       rsp_o.status  = DRAIN_DONE;
     end else if (w0_respond) begin
       rsp_o.valid   = 1'b1;
@@ -362,7 +615,7 @@ module lcr_dc_drain
   always_comb begin
     finish_now = '0;
     if (done_now) begin
-      finish_now[wr_tag.slot] = 1'b1;
+      finish_now[done_slot] = 1'b1;
     end
     if (w0_respond) begin
       finish_now[w0_slot] = 1'b1;
@@ -398,7 +651,7 @@ module lcr_dc_drain
 
       if (check_fire) begin
         sent_q[check_q] <= 1'b1;
-        check_q <= check_q + SLOT_W'(1);
+        check_q <= next_slot(check_q);
       end
 
       if (result_valid_i) begin
@@ -411,14 +664,14 @@ module lcr_dc_drain
         todo_q[w0_slot][w0_word] <= 1'b0;
         if (w0_last) begin
           passed_q[w0_slot] <= 1'b1;
-          word_q <= word_q + SLOT_W'(1);
+          word_q <= next_slot(word_q);
         end
       end
 
       if (w0_respond) begin
         passed_q[w0_slot] <= 1'b1;
         finished_q[w0_slot] <= 1'b1;
-        word_q <= word_q + SLOT_W'(1);
+        word_q <= next_slot(word_q);
       end
 
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -428,7 +681,7 @@ module lcr_dc_drain
       end
 
       if (done_now) begin
-        finished_q[wr_tag.slot] <= 1'b1;
+        finished_q[done_slot] <= 1'b1;
       end
 
       if (retire) begin
@@ -436,7 +689,7 @@ module lcr_dc_drain
         for (int slot = 0; slot < SLOTS; slot++) begin
           dep_q[slot][head_q] <= 1'b0;
         end
-        head_q <= head_q + SLOT_W'(1);
+        head_q <= next_slot(head_q);
       end
 
       if (accept) begin
@@ -450,7 +703,7 @@ module lcr_dc_drain
         event_q[tail_q]    <= 1'b0;
         dep_q[tail_q]      <= dep_new;
         todo_q[tail_q]     <= todo_new;
-        tail_q             <= tail_q + SLOT_W'(1);
+        tail_q             <= next_slot(tail_q);
       end
     end
   end
@@ -460,61 +713,6 @@ module lcr_dc_drain
     if (accept) begin
       entry_q[tail_q] <= req_i;
     end
-  end
-
-  // QUEUE UPDATE
-  // The written word leaves, the younger ones close the gap and W1 enters behind them.
-  assign queue_kept = queue_count_q - COUNT_W'(wr_fire);
-
-  always_comb begin
-    for (int index = 0; index < QUEUE_DEPTH - 1; index++) begin
-      if (wr_fire && index >= int'(wr_sel)) begin
-        queue_valid_d[index] = queue_valid_q[index+1];
-        queue_tag_d[index]   = queue_tag_q[index+1];
-        queue_data_d[index]  = queue_data_q[index+1];
-      end else begin
-        queue_valid_d[index] = queue_valid_q[index];
-        queue_tag_d[index]   = queue_tag_q[index];
-        queue_data_d[index]  = queue_data_q[index];
-      end
-    end
-    queue_valid_d[QUEUE_DEPTH-1] = queue_valid_q[QUEUE_DEPTH-1] && !wr_fire;
-    queue_tag_d[QUEUE_DEPTH-1]   = queue_tag_q[QUEUE_DEPTH-1];
-    queue_data_d[QUEUE_DEPTH-1]  = queue_data_q[QUEUE_DEPTH-1];
-    for (int index = 0; index < QUEUE_DEPTH; index++) begin
-      if (w1_valid_q && queue_kept == COUNT_W'(index)) begin
-        queue_valid_d[index] = 1'b1;
-        queue_tag_d[index] = w1_tag_q;
-        queue_data_d[index] = {
-          merged_check ^ (w1_bad ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), merged
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w1_valid_q    <= 1'b0;
-      queue_valid_q <= '0;
-      queue_count_q <= '0;
-    end else begin
-      w1_valid_q    <= w0_advance;
-      queue_valid_q <= queue_valid_d;
-      queue_count_q <= queue_kept + COUNT_W'(w1_valid_q);
-    end
-  end
-
-  // Word payloads left unreset, the valid bits guard them
-  always_ff @(posedge clk_i) begin
-    if (w0_advance) begin
-      w1_tag_q     <= w0_tag;
-      w1_data_q    <= entry_q[w0_slot].data[w0_word*XLEN+:XLEN];
-      w1_mask_q    <= w0_mask;
-      w1_partial_q <= w0_partial;
-      w1_poison_q  <= entry_q[w0_slot].poison[w0_word];
-    end
-    queue_tag_q  <= queue_tag_d;
-    queue_data_q <= queue_data_d;
   end
 
   // PINS AND BUSY
@@ -536,29 +734,54 @@ module lcr_dc_drain
   // ASSERTIONS
   `LCR_ASSERT_HANDSHAKE(a_req, req_valid_i, req_ready_o, req_i)
   `LCR_ASSERT_KNOWN(a_rsp_valid_known, rsp_o.valid)
+  `LCR_ASSERT_KNOWN(a_ram_valid_known, {wr_valid_o, rd_valid_o, wr2_valid_o})
   `LCR_ASSERT(a_no_ready_in_reset, !active_q |-> !req_ready_o)
   `LCR_ASSERT(
       a_result_expected,
       result_valid_i |-> valid_q[result_slot_i] && sent_q[result_slot_i] && !checked_q[result_slot_i])
-  `LCR_ASSERT(a_queue_no_overflow, w1_valid_q |-> 32'(queue_count_q) < QUEUE_DEPTH)
-  `LCR_ASSERT(a_queue_count, 32'(queue_count_q) == $countones(queue_valid_q))
-  `LCR_ASSERT(a_queue_packed, (queue_valid_q & (queue_valid_q + QUEUE_DEPTH'(1))) == '0)
-  `LCR_ASSERT(a_write_line_order, wr_valid_o |-> queue_valid_q[wr_sel] && queue_line_first[wr_sel])
-  `LCR_ASSERT(a_rd_only_partial, rd_valid_o |-> w0_partial)
-  `LCR_ASSERT(a_done_after_all_words,
-              done_now |-> passed_q[wr_tag.slot] && todo_q[wr_tag.slot] == '0)
-  `LCR_ASSERT(a_finish_once, done_now |-> !finished_q[wr_tag.slot])
-  `LCR_ASSERT(a_write_pinned, wr_valid_o |-> valid_q[wr_tag.slot])
-  `LCR_COVER(c_partial_merge, w1_valid_q && w1_partial_q)
-  `LCR_COVER(c_full_word, w1_valid_q && !w1_partial_q)
+  `LCR_ASSERT(a_window_count, 32'(win_count_q) == $countones(win_valid_q))
+  `LCR_ASSERT(a_window_packed, (win_valid_q & (win_valid_q + WINDOW'(1))) == '0)
+  `LCR_ASSERT(a_busy_valid, (win_busy_q & ~win_valid_q) == '0)
+  `LCR_ASSERT(
+      a_pick_a_write,
+      pick_a_q.valid |-> win_valid_q[pick_a_q.index] && win_busy_q[pick_a_q.index] && win_q[pick_a_q.index].ready && !older_word[pick_a_q.index] && !(pick_a_q.tag.last && older_line[pick_a_q.index]))
+  `LCR_ASSERT(a_pick_b_busy,
+              pick_b_q.valid |-> win_valid_q[pick_b_q.index] && win_busy_q[pick_b_q.index])
+  `LCR_ASSERT(a_pick_b_read,
+              rd_valid_o |-> !win_q[pick_b_q.index].ready && !older_word[pick_b_q.index])
+  `LCR_ASSERT(
+      a_pick_b_write,
+      wr2_valid_o |-> win_q[pick_b_q.index].ready && !older_word[pick_b_q.index] && !(pick_b_q.tag.last && older_line[pick_b_q.index]))
+  `LCR_ASSERT(a_picks_differ,
+              pick_a_q.valid && pick_b_q.valid |-> pick_a_q.index != pick_b_q.index && ram_of(
+              pick_a_q.tag.addr) != ram_of(pick_b_q.tag.addr))
+  `LCR_ASSERT(a_one_done, !(a_fire && pick_a_q.tag.last && b_write_fire && pick_b_q.tag.last))
+  `LCR_ASSERT(
+      a_merge_target,
+      w1_valid_q |-> win_valid_q[w1_index_q] && win_busy_q[w1_index_q] && !w1_entry.ready && w1_entry.tag.addr == w1_addr_q)
+  `LCR_ASSERT(a_pick_a_is_write, pick_a_q.valid |-> pick_a_q.write)
+  `LCR_ASSERT(a_done_after_all_words, done_now |-> passed_q[done_slot] && todo_q[done_slot] == '0)
+  `LCR_ASSERT(a_finish_once, done_now |-> !finished_q[done_slot])
+  `LCR_ASSERT(a_write_pinned, done_now |-> valid_q[done_slot])
+  `LCR_COVER(c_partial_merge, w1_valid_q && !w1_entry.poison)
   `LCR_COVER(c_poison, w1_valid_q && w1_bad)
   `LCR_COVER(c_need_m, rsp_o.valid && rsp_o.status == DRAIN_NEED_M)
   `LCR_COVER(c_forced, w0_respond && hit_q[w0_slot] && forced_q[w0_slot])
-  `LCR_COVER(c_hazard, w0_stream && w0_partial && w0_hazard)
-  `LCR_COVER(c_read_and_write, rd_valid_o && rd_gnt_i && wr_valid_o && wr_gnt_i)
-  `LCR_COVER(c_write_passes, wr_fire && wr_sel != '0)
-  `LCR_COVER(c_write_meets_read, wr_valid_o && w0_reads && queue_preferred == '0)
+  `LCR_COVER(c_read_blocked_by_word, win_valid_q[1] && !win_q[1].ready && older_word[1])
+  `LCR_COVER(
+      c_last_waits_for_line,
+      win_valid_q[1] && win_q[1].ready && win_q[1].tag.last && older_line[1] && !older_word[1])
+  `LCR_COVER(
+      c_same_line_writes,
+      a_fire && b_write_fire && pick_a_q.tag.addr.set == pick_b_q.tag.addr.set && pick_a_q.tag.addr.way == pick_b_q.tag.addr.way)
+  `LCR_COVER(c_read_and_write, b_read_fire && a_fire)
+  `LCR_COVER(c_two_writes, a_fire && b_write_fire)
+  `LCR_COVER(c_write_passes, a_fire && pick_a_q.index != '0)
+  `LCR_COVER(c_passed_over, head_passed)
+  `LCR_COVER(c_forced_access, forced_o)
+  `LCR_COVER(c_refused, wr_valid_o && !wr_gnt_i)
   `LCR_COVER(c_respond_waits, w0_active && !w0_stream && done_now)
+  `LCR_COVER(c_window_full, 32'(win_count_q) == WINDOW)
   `LCR_COVER(c_full, valid_q == '1)
   `LCR_COVER(c_empty_mask, accept && req_i.mask == '0)
   `LCR_COVER(c_recheck, recheck_o)

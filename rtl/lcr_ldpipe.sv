@@ -302,6 +302,9 @@ module lcr_ldpipe
   // A crossing load that waits for the ROB head reads the tags too, so that the LQ read stays off the enable.
   assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
   assign dc_tag_req_o.set = l0_set;
+  assign dc_tag_req_o.offset = l0_split_high ? '0 : l0_split ? {l0_offset[LINE_OFF_W-1:2], 2'b00} : l0_offset;
+  assign dc_tag_req_o.size = l0_access_size;
+  assign dc_tag_req_o.window = 1'b0;
 
   // L0/L1 REGISTER
   logic   l1_valid_q;

@@ -131,11 +131,13 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
        conflict. A misaligned load is granted only if it wins both its RAMs.
 
 A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it. A drain access that a rank
-above it takes is refused, and its word is picked again later.
+above it takes is refused, and its word is picked again later. A granted write of either drain slot drops the
+scrubs and clears the correction buffer words that it reaches, as a fill beat does.
 
 The drain picks against the load forecast (``load_next``), a flop per RAM that is set when a load pipe made a tag
-read in the previous cycle whose access may use that RAM. It is computed in L1 from the set, the offset within the
-line and the access size that the tag read carries, and it covers every load pipe op that will be in L2 in the next
+read in the previous cycle whose access may use that RAM. It is computed from the set, the offset within the line
+and the access size that the tag read carries (a vector lane's tag read carries those of its element), for
+accesses of up to two words, and it covers every load pipe op that will be in L2 in the next
 cycle, whether or not its request turns out valid, because the request valid comes late through the PMA check. A load
 therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
 
@@ -172,7 +174,7 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
        with its way when it is present in S.
    * - data scrub
      - hands the corrected word to the scrub write of the data RAMs when its way is not I. The write is dropped if
-       a fill beat or drain write reaches the word before it is granted.
+       a fill beat or a write of either drain slot reaches the word before it is granted.
    * - tag repair
      - writes the repaired row to all three copies, sets a lost way to I, and reports the tag event
 
@@ -200,7 +202,7 @@ The entry serves only the pass that follows its capture, so a value can never be
 left the cache. A second pass that misses the entry reads the RAM, finds the error again and replays once more. A
 new capture on the same pipe within two cycles replaces the held words.
 
-A fill beat or drain write to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
+A fill beat or a write of either drain slot to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
 the RAM as usual. A scrub write leaves it, because it writes the same word. Fill beats are compared in their own
 cycle. Drain writes, whose grant arrives late in the cycle, are compared one cycle later from a registered copy, in
 L4 and in the two hold cycles. A drain write in the cycle in which the entry serves a pass is therefore not seen,
@@ -213,7 +215,7 @@ words of a load had an error, the first is pushed in L4 and the second waits in 
 pushed in the first later cycle in which the pipe has no word in L4, which keeps the decoders off the push select.
 The second word of a newer load on the pipe replaces it. A word that finds the queue full, and a waiting word that
 is replaced, are not scrubbed, and a later read corrects them again. The oldest entry enters the control pipe as a
-data scrub. Entries are dropped by a fill beat or drain write to their word, in the waiting register, in the queue,
+data scrub. Entries are dropped by a fill beat or a write of either drain slot to their word, in the waiting register, in the queue,
 in the control pipe and while the write waits for its RAM. The queue and the waiting registers compare their words
 with registered copies of the writes, one cycle late, because the drain's write grant arrives late in its cycle. A
 word is therefore pushed even when a write reaches it in the cycle of its push, and is dropped in the next. A head
@@ -272,8 +274,10 @@ A word may be picked when no access to it is picked or in flight, when its RAM i
 
 - a read, when no older word in the window has the same set, way and word, so a partial word always merges over the
   bytes of an older entry;
-- a write, when no older word in the window belongs to the same line (set and way), so the words of one entry are
-  written in order and the entries of one line finish in order.
+- a write, when no older word in the window has the same set, way and word, and for the last word of an entry, when
+  no older word of the same line (set and way) is in the window. The words of one entry can then be written back
+  to back in any order, but the last one only after all the others have been granted, and the entries of one line
+  finish in order. A refused write stays in the window and keeps every younger write of its word behind it.
 
 The oldest word that may be picked goes first, a read into slot B and a write into slot A. When it is a read, slot A
 takes the oldest write that may be picked. When it is a write, slot B takes the oldest read that may be picked, or
@@ -290,13 +294,16 @@ The slot registers drive the RAMs in the cycle after the pick. Only a fill beat,
 refuse them. A refused access returns its word to the window, where it can be picked again from the following
 cycle. A granted write removes its word, and the younger words move up. A granted read returns the old word in the
 next cycle (W1), when it is decoded and corrected, the new bytes are merged over it, and the word is encoded back
-into its window entry, ready to write.
+into its window entry, ready to write. The slot registers and W1 keep the window index of their word, and every
+cycle each index is lowered by the number of words removed below it, so it follows the word as the window moves
+up. State changes of a cycle (a refusal, a merge, a new pick) are made on the entries before they move.
 
 Because both picks are registered, the RAM address and write data of the drain come from flops. The pick itself
 starts from the window flops and the forecast flops, and ends in the slot registers.
 
 A full line of partial words streams at one word a cycle when loads leave the RAMs free, with the read of one word
-and the write of an earlier one in the same cycle. One-word entries of different lines stream at up to one read and
+and the write of an earlier one in the same cycle. Its last word waits until the write before it has been granted,
+which costs one cycle an entry. One-word entries of different lines stream at up to one read and
 one write a cycle, or two writes of full words.
 
 A word is written with check bits that always decode as uncorrectable (the ``ECC72_POISON_CHECK`` pattern) when the
@@ -462,8 +469,10 @@ the line waits. The coherence note requires at least 19 cycles for 16 MSHRs. A h
 
 - Load part. Each MSHR counts the load misses that were told to wait for it (its allocation and every join, up to
   two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and each
-  load pass that reads the line's data (a granted hit on the held set and way in L2) takes one off it. The load part
-  ends at zero. A hit that lost its RAM does not count, because that load replays and has not used the line.
+  load pass that reads the line's data (a granted hit on the held set and way in L2, also one served by the
+  correction buffer) takes one off it, so two pipes in one cycle take two and a pass over two RAMs takes one. The
+  load part ends at zero. A hit that lost its RAM does not count, because that load replays and has not used the
+  line.
 - Drain part. It ends with a drain tag check hit on the line.
 
 While a probe waits on a held line, no miss is taken at all (no allocation and no join), and no drain check of that

@@ -99,11 +99,11 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.77 | at least 1.8 (missed) | `make test` (`top_throughput`) |
-| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.88 | at least 0.9 (missed) | `make test` (`top_throughput`) |
-| Lost load slots of 40,000, same run | 4,693: 3,337 SQ full, 1,098 sub-bank conflict, 255 drain priority, 3 LQ full | | `make test` (`top_throughput`) |
-| Cycles with a sub-bank conflict, same run | 6.9% | 1/16 budgeted | `make test` (`top_throughput`) |
-| CSB occupancy, same run | 14.9 of 16 entries, full 12% of cycles | | `make test` (`top_throughput`) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.93 | at least 1.8 | `make test` (`top_throughput`, simulator) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 | at least 0.9 | `make test` (`top_throughput`, simulator) |
+| Lost load slots of 40,000, same run | 1,482: 1,231 sub-bank conflict, 135 LQ full, 65 SQ full, 51 drain priority | | `make test` (`top_throughput`, simulator) |
+| Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
+| CSB occupancy, same run | 14.5 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
@@ -114,10 +114,8 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ## Known issues
 
-- Loads a cycle (1.77) and stores a cycle (0.88) miss 1.8 and 0.9, so `top_throughput` fails. The drain lane's
-  single write slot yields to loads, the SQ fills, and dispatch then holds back the loads: most lost load slots
-  are cycles with a full SQ. A 16-slot drain lane met both targets in a trial but missed timing in its slot
-  select, so it is not shipped.
+- The throughput figures of the two-slot drain lane have been measured on the simulator only. Its Verilator run
+  comes with the next full `make test`.
 - Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss
   latency plus about two cycles, because the acquire leaves the cycle after allocation, which is itself one cycle
   after the tag compare.
