@@ -110,7 +110,7 @@ module lcr_dc
   pa_t [LD_PIPES-1:0] ld_paddr;
   lcr_size_e [LD_PIPES-1:0] ld_size;
   logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag;
-  logic [LD_PIPES-1:0] l3_hit;
+  logic [LD_PIPES-1:0] l3_used_q;  // the pass in L3 read its line's data
   logic [LD_PIPES-1:0][SET_W-1:0] l3_set;
   logic [LD_PIPES-1:0][WAY_W-1:0] l3_way;
 
@@ -377,7 +377,6 @@ module lcr_dc
       .ld_tag_ce_o      (tag_ce),
       .ld_tag_ue_o      (tag_ue),
       .ld_victim_tag_o  (ld_victim_tag),
-      .l3_hit_o         (l3_hit),
       .l3_set_o         (l3_set),
       .l3_way_o         (l3_way),
       .ctrl_rd_valid_i  (ctrl_rd_valid),
@@ -717,6 +716,17 @@ module lcr_dc
     end
   end
 
+  // A waiting load has used its line once its pass is a granted hit, not at a hit that lost its RAM.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_used_q <= '0;
+    end else begin
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        l3_used_q[pipe] <= ld_rsp_o[pipe].granted;
+      end
+    end
+  end
+
   // CONTROL PIPE
   // A drain check does not start on a line that a probe waits for, unless the drain is the op
   // that missed on that line and the probe waits for it.
@@ -926,7 +936,7 @@ module lcr_dc
   // MSHRS
   // A load that PMP denies reads the tags and data like any other, but never allocates.
   assign ld_alloc = cand_valid_q[LD_PIPES-1:0] & ~ld_deny_i;
-  assign load_hit = l3_hit & ~ld_deny_i;
+  assign load_hit = l3_used_q & ~ld_deny_i;
 
   lcr_dc_mshr u_mshr (
       .clk_i             (clk_i),

@@ -77,7 +77,7 @@ module lcr_dc_mshr
     input  logic                        fill_done_i,
 
     // POST-GRANT HOLD
-    input  logic [   LD_PIPES-1:0]            load_hit_i,
+    input  logic [   LD_PIPES-1:0]            load_hit_i,          // L3, a granted hit read the way
     input  logic [   LD_PIPES-1:0][SET_W-1:0] load_hit_set_i,
     input  logic [   LD_PIPES-1:0][WAY_W-1:0] load_hit_way_i,
     input  logic                              drain_hit_i,
@@ -90,7 +90,7 @@ module lcr_dc_mshr
     output logic                              hold_end_o,
 
     // EVENTS
-    output logic      mshr_free_o,
+    output logic      mshr_free_o,       // a grant beat, first or last, was accepted
     output logic      miss_retry_o,      // drain miss lost its victim or way, retry
     output logic      fill_event_o,      // registered, waiting loads replay
     output mshr_idx_t fill_event_mshr_o
@@ -105,6 +105,7 @@ module lcr_dc_mshr
   localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
   localparam int unsigned AGE_W = $clog2(HOLD_AGE);
   localparam int unsigned CTRL_PORT = LD_PIPES;
+  localparam int unsigned LOADS_W = 7;  // loads told to wait for one line, saturating
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
@@ -112,7 +113,7 @@ module lcr_dc_mshr
     logic [WAY_W-1:0]       way;
     logic                   read_pending;  // M victim not yet read out of the way
     logic                   beat;          // first grant beat written
-    logic                   load_waiter;
+    logic [LOADS_W-1:0]     loads;         // loads told to wait for it
     logic                   drain_waiter;
   } mshr_t;
 
@@ -122,18 +123,22 @@ module lcr_dc_mshr
     lcr_mesi_e              state;
     logic [SINK_W-1:0]      sink;
     mshr_idx_t              mshr;
-    logic                   load_waiter;
+    logic [LOADS_W-1:0]     loads;
     logic                   drain_waiter;
   } fill_t;
 
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
     logic [WAY_W-1:0]       way;
-    logic                   load_wait;
+    logic [LOADS_W-1:0]     loads;       // waiting loads that have not read the line yet
     logic                   drain_wait;
     logic [TIMER_W-1:0]     timer;
     logic [AGE_W-1:0]       age;
   } hold_t;
+
+  function automatic logic [LOADS_W-1:0] add_loads(logic [LOADS_W-1:0] count, int unsigned more);
+    return (32'(count) + more > 2 ** LOADS_W - 1) ? '1 : count + LOADS_W'(more);
+  endfunction
 
   function automatic logic victim_ok(logic valid, lcr_mesi_e state, logic slot_ok, logic buf_ok);
     return valid && (state == MESI_I || (slot_ok && (state != MESI_M || buf_ok)));
@@ -420,7 +425,7 @@ module lcr_dc_mshr
       slot_entry[slot].way = (slot_port_ctrl[slot] && ctrl_upgrade) ? miss_way_i : victim_way_i[port];
       slot_entry[slot].read_pending = evict && victim_state_i[port] == MESI_M;
       slot_entry[slot].beat = 1'b0;
-      slot_entry[slot].load_waiter = !slot_port_ctrl[slot];
+      slot_entry[slot].loads = '0;
       slot_entry[slot].drain_waiter = slot_port_ctrl[slot];
 
       evict_valid_o[slot] = slot_alloc[slot] && evict;
@@ -459,6 +464,39 @@ module lcr_dc_mshr
       ld_full_o[pipe] = ld_miss_i[pipe] && !ld_wait_o[pipe] && !ld_busy_o[pipe];
     end
   end
+
+  // WAITING LOADS
+  // Every load told to wait counts for the MSHR or fill entry it waits for, so that the hold can
+  // end once as many loads have read the line.
+  logic [LD_PIPES-1:0] wait_mshr;
+  logic [LD_PIPES-1:0] wait_fill;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_wait
+    assign wait_mshr[pipe] = ld_wait_o[pipe] && !join_fill[pipe];
+    assign wait_fill[pipe] = ld_wait_o[pipe] && join_fill[pipe];
+  end
+
+  function automatic int unsigned waits_on_mshr(mshr_idx_t id);
+    int unsigned count;
+    count = 0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (wait_mshr[pipe] && ld_mshr_o[pipe] == id) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned waits_on_fill(logic [FILL_W-1:0] index);
+    int unsigned count;
+    count = 0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (wait_fill[pipe] && fill_hit_index[pipe] == index) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   // GRANT BEATS
   // A beat waits in G1 while the victim of its MSHR is still being read, so a very fast grant
@@ -520,7 +558,9 @@ module lcr_dc_mshr
     };
   end
 
-  assign mshr_free_o = gnt_last;
+  // The wake goes out at the first beat as well, because the last beat follows it back to back and a
+  // refused miss takes several cycles to come back through the load pipe.
+  assign mshr_free_o = gnt_fire;
 
   // MSHR UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -541,10 +581,8 @@ module lcr_dc_mshr
         end
       end
 
-      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-        if (join_mshr[pipe]) begin
-          entry_q[mshr_hit_id[pipe]].load_waiter <= 1'b1;
-        end
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        entry_q[index].loads <= add_loads(entry_q[index].loads, waits_on_mshr(mshr_idx_t'(index)));
       end
       if (ctrl_join) begin
         entry_q[mshr_hit_id[CTRL_PORT]].drain_waiter <= 1'b1;
@@ -554,9 +592,7 @@ module lcr_dc_mshr
         if (slot_alloc[slot]) begin
           valid_q[slot_id[slot]] <= 1'b1;
           entry_q[slot_id[slot]] <= slot_entry[slot];
-          if (slot_port_ctrl[slot] && (join_ctrl != '0)) begin
-            entry_q[slot_id[slot]].load_waiter <= 1'b1;
-          end
+          entry_q[slot_id[slot]].loads <= add_loads('0, waits_on_mshr(slot_id[slot]));
         end
       end
     end
@@ -618,12 +654,7 @@ module lcr_dc_mshr
     endcase
     fill_new.sink = gnt_i.sink;
     fill_new.mshr = gnt_id;
-    fill_new.load_waiter = entry_q[gnt_id].load_waiter;
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (join_mshr[pipe] && mshr_hit_id[pipe] == gnt_id) begin
-        fill_new.load_waiter = 1'b1;
-      end
-    end
+    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(gnt_id));
     fill_new.drain_waiter = entry_q[gnt_id].drain_waiter;
   end
 
@@ -674,9 +705,9 @@ module lcr_dc_mshr
     if (gnt_last) begin
       fill_q[fill_tail_q] <= fill_new;
     end
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (join_fill[pipe]) begin
-        fill_q[fill_hit_index[pipe]].load_waiter <= 1'b1;
+    for (int index = 0; index < FILL_DEPTH; index++) begin
+      if (waits_on_fill(FILL_W'(index)) != 0) begin
+        fill_q[index].loads <= add_loads(fill_q[index].loads, waits_on_fill(FILL_W'(index)));
       end
     end
   end
@@ -709,28 +740,23 @@ module lcr_dc_mshr
   logic [HOLDS-1:0] hold_aged;
   logic [HOLDS-1:0] hold_finish;
 
-  logic done_load_waiter;
+  logic [LOADS_W-1:0] done_loads;
+  logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
 
-  always_comb begin
-    done_load_waiter = fill_q[fill_done_q].load_waiter;
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (join_fill[pipe] && fill_hit_index[pipe] == fill_done_q) begin
-        done_load_waiter = 1'b1;
-      end
-    end
-  end
+  assign done_loads = add_loads(fill_q[fill_done_q].loads, waits_on_fill(fill_done_q));
+  assign hold_new   = fill_done_i && (done_loads != '0 || fill_q[fill_done_q].drain_waiter);
 
-  assign hold_new = fill_done_i && (done_load_waiter || fill_q[fill_done_q].drain_waiter);
-
+  // Each load pass that read the held way takes one waiting load off the count.
   always_comb begin
     for (int index = 0; index < HOLDS; index++) begin
-      hold_load_wait[index] = hold_q[index].load_wait;
+      hold_loads[index] = hold_q[index].loads;
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
         if (load_hit_i[pipe] && load_hit_set_i[pipe] == hold_q[index].line[SET_W-1:0] &&
-            load_hit_way_i[pipe] == hold_q[index].way) begin
-          hold_load_wait[index] = 1'b0;
+            load_hit_way_i[pipe] == hold_q[index].way && hold_loads[index] != '0) begin
+          hold_loads[index] = hold_loads[index] - LOADS_W'(1);
         end
       end
+      hold_load_wait[index] = hold_loads[index] != '0;
       hold_drain_wait[index] = hold_q[index].drain_wait &&
           !(drain_hit_i && drain_hit_set_i == hold_q[index].line[SET_W-1:0] &&
             drain_hit_way_i == hold_q[index].way);
@@ -752,7 +778,7 @@ module lcr_dc_mshr
       end
     end else begin
       for (int index = 0; index < HOLDS; index++) begin
-        hold_q[index].load_wait  <= hold_load_wait[index];
+        hold_q[index].loads      <= hold_loads[index];
         hold_q[index].drain_wait <= hold_drain_wait[index];
         if (hold_probed[index]) begin
           hold_q[index].timer <= hold_q[index].timer + TIMER_W'(1);
@@ -768,7 +794,7 @@ module lcr_dc_mshr
         hold_valid_q[hold_ptr_q] <= 1'b1;
         hold_q[hold_ptr_q].line <= fill_q[fill_done_q].line;
         hold_q[hold_ptr_q].way <= fill_q[fill_done_q].way;
-        hold_q[hold_ptr_q].load_wait <= done_load_waiter;
+        hold_q[hold_ptr_q].loads <= done_loads;
         hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
         hold_q[hold_ptr_q].timer <= '0;
         hold_q[hold_ptr_q].age <= '0;

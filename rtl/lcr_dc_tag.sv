@@ -18,7 +18,6 @@ module lcr_dc_tag
     output logic [LD_PIPES-1:0] ld_tag_ce_o,
     output logic [LD_PIPES-1:0] ld_tag_ue_o,
     output logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag_o,  // tag of the victim port's way
-    output logic [LD_PIPES-1:0] l3_hit_o,
     output logic [LD_PIPES-1:0][SET_W-1:0] l3_set_o,
     output logic [LD_PIPES-1:0][WAY_W-1:0] l3_way_o,
 
@@ -233,7 +232,6 @@ module lcr_dc_tag
     end
   end
 
-  assign l3_hit_o = l3_hit_q;
   assign l3_set_o = l3_set_q;
   assign l3_way_o = l3_way_q;
 

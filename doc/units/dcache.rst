@@ -479,7 +479,10 @@ While a probe waits on a held line, no miss is taken at all (no allocation and n
 line starts unless the drain is the op the hold waits for.
 
 Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
-ahead of a waiting one also takes one off the count. The line can then be taken by a probe before the waiting load
+ahead of a waiting one also takes one off the count. It cannot tell either when one load is told to wait twice.
+That happens when a load is woken by the fill event of an earlier use of its MSHR, replays before its own fill and
+joins again (in ``top_probe_on_grant`` about one hold in six), and that hold then lasts until its bound or its age
+limit. The line can then be taken by a probe before the waiting load
 replays, and that load fetches it again. A waiting load that is flushed never reads the line, so its hold lasts
 until the probe bound. When all 16 tracker entries are in use, a new hold replaces the oldest one, which then ends
 early.

@@ -104,7 +104,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Lost load slots of 40,000, same run | 1,482: 1,231 sub-bank conflict, 135 LQ full, 65 SQ full, 51 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.5 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
-| Refill, streaming misses, L2 at 40 cycles | 20.9 B a cycle, 18.0 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
+| Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle, 18.6 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`, simulator) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -354 ps, total negative slack -380 ns, 5,962 failing endpoints (553,218 cells, 87,574 flops, 96,759 um2) | 0 or more (missed) | `make synth` |
@@ -116,9 +116,12 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 - The throughput figures of the two-slot drain lane have been measured on the simulator only. Its Verilator run
   comes with the next full `make test`.
-- Refill reaches 20.9 B a cycle against the target of 25, so `top_refill` fails. The MSHR lifetime is the miss
-  latency plus about two cycles, because the acquire leaves the cycle after allocation, which is itself one cycle
-  after the tag compare.
+- Refill reaches 21.1 B a cycle against the target of 25, so `top_refill` fails. An MSHR lives about 48 cycles
+  a miss against the 40-cycle miss latency. The acquire leaves the cycle after allocation, and a miss refused for
+  a full MSHR file comes back through the load pipe about eight cycles after an MSHR frees, while loads that
+  already wait for an MSHR take pipe slots when an event of an earlier use of their MSHR wakes them too soon.
+  Waking the refused misses at the first grant beat took the figure from 20.7 to 21.1. Meeting 25 needs a
+  refused miss to be kept in the miss path and allocated in the cycle an MSHR frees, which is not built.
 - The block does not close at 400 MHz. `make synth` on the RTL with the vector group engine misses 2.5 ns by
   354 ps, with 5,962 failing endpoints. Before the ordering check, the split, the atomics, the vector sequencer and
   the correction path were added, it met 2.5 ns by 10.6 ps. The worst paths run from the vector lanes' V2 physical
@@ -169,9 +172,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   stands in for it.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
-- The post-grant probe hold ends at any load hit on the held way, so a probe can take a line before a waiting
-  load's replay reads it. The load misses again and the line is fetched twice (seen for a few lines per hundred in
-  `top_probe_on_grant`). Progress holds.
+- The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
+  have read it. A load that is woken too soon by an event of an earlier use of its MSHR joins again and is counted
+  twice, so about one hold in six in `top_probe_on_grant` lasts until its 32-cycle bound when a probe comes. A
+  waiting load whose replay comes more than 32 probe-wait cycles after the fill still finds the line taken and
+  fetches it again (1 line of 100 in `top_probe_on_grant`, 2 before the change). Progress holds.
 - Line and branch coverage and layout are not yet run.
 - `make formal` holds one proof, of the committed store buffer, and it is bounded at 8 cycles from reset, because
   the full-size buffer makes deeper runs too slow. The store queue (order of leaving, commit count against live
