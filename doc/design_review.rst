@@ -271,7 +271,7 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
    * - R4-6
      - Slots are freed in order, so one slow entry stops new entries while younger ones are done.
      - target missed
-     - None. Twelve slots reach the store target.
+     - None. Sixteen slots reach the store target.
      - ``top_throughput``
    * - R4-7
      - While a probe waits on a pin, every drain word ignores the forecast, for as long as an LR hold.

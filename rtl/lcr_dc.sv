@@ -2,7 +2,7 @@
 module lcr_dc
   import lcr_pkg::*;
 #(
-    parameter int unsigned DRAIN_SLOTS = 12
+    parameter int unsigned DRAIN_SLOTS = 16
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */

@@ -2,7 +2,7 @@
 module lcr_dc_drain
   import lcr_pkg::*;
 #(
-    parameter  int unsigned SLOTS  = 12,
+    parameter  int unsigned SLOTS  = 16,
     parameter  int unsigned WINDOW = 8,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned WORD_W = $clog2(WORDS_PER_LINE),

@@ -476,27 +476,33 @@ module lcr_dc_mshr
     assign wait_fill[pipe] = ld_wait_o[pipe] && join_fill[pipe];
   end
 
-  function automatic int unsigned waits_on_mshr(mshr_idx_t id);
+  function automatic int unsigned waits_on_mshr(logic [LD_PIPES-1:0] waits,
+                                                mshr_idx_t [LD_PIPES-1:0] ids, mshr_idx_t id);
     int unsigned count;
     count = 0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (wait_mshr[pipe] && ld_mshr_o[pipe] == id) begin
+      if (waits[pipe] && ids[pipe] == id) begin
         count++;
       end
     end
     return count;
   endfunction
 
-  function automatic int unsigned waits_on_fill(logic [FILL_W-1:0] index);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The control port's index is found beside those of the pipes, but only loads are counted.
+  function automatic int unsigned waits_on_fill(logic [LD_PIPES-1:0] waits,
+                                                logic [VICTIM_PORTS-1:0][FILL_W-1:0] indices,
+                                                logic [FILL_W-1:0] index);
     int unsigned count;
     count = 0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (wait_fill[pipe] && fill_hit_index[pipe] == index) begin
+      if (waits[pipe] && indices[pipe] == index) begin
         count++;
       end
     end
     return count;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // GRANT BEATS
   // A beat waits in G1 while the victim of its MSHR is still being read, so a very fast grant
@@ -582,7 +588,8 @@ module lcr_dc_mshr
       end
 
       for (int index = 0; index < MSHR_NUM; index++) begin
-        entry_q[index].loads <= add_loads(entry_q[index].loads, waits_on_mshr(mshr_idx_t'(index)));
+        entry_q[index].loads <= add_loads(entry_q[index].loads,
+                                          waits_on_mshr(wait_mshr, ld_mshr_o, mshr_idx_t'(index)));
       end
       if (ctrl_join) begin
         entry_q[mshr_hit_id[CTRL_PORT]].drain_waiter <= 1'b1;
@@ -592,7 +599,9 @@ module lcr_dc_mshr
         if (slot_alloc[slot]) begin
           valid_q[slot_id[slot]] <= 1'b1;
           entry_q[slot_id[slot]] <= slot_entry[slot];
-          entry_q[slot_id[slot]].loads <= add_loads('0, waits_on_mshr(slot_id[slot]));
+          entry_q[slot_id[slot]].loads <= add_loads(
+              '0, waits_on_mshr(wait_mshr, ld_mshr_o, slot_id[slot])
+          );
         end
       end
     end
@@ -654,7 +663,7 @@ module lcr_dc_mshr
     endcase
     fill_new.sink = gnt_i.sink;
     fill_new.mshr = gnt_id;
-    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(gnt_id));
+    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(wait_mshr, ld_mshr_o, gnt_id));
     fill_new.drain_waiter = entry_q[gnt_id].drain_waiter;
   end
 
@@ -706,8 +715,9 @@ module lcr_dc_mshr
       fill_q[fill_tail_q] <= fill_new;
     end
     for (int index = 0; index < FILL_DEPTH; index++) begin
-      if (waits_on_fill(FILL_W'(index)) != 0) begin
-        fill_q[index].loads <= add_loads(fill_q[index].loads, waits_on_fill(FILL_W'(index)));
+      if (waits_on_fill(wait_fill, fill_hit_index, FILL_W'(index)) != 0) begin
+        fill_q[index].loads <= add_loads(fill_q[index].loads,
+                                         waits_on_fill(wait_fill, fill_hit_index, FILL_W'(index)));
       end
     end
   end
@@ -743,8 +753,10 @@ module lcr_dc_mshr
   logic [LOADS_W-1:0] done_loads;
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
 
-  assign done_loads = add_loads(fill_q[fill_done_q].loads, waits_on_fill(fill_done_q));
-  assign hold_new   = fill_done_i && (done_loads != '0 || fill_q[fill_done_q].drain_waiter);
+  assign done_loads = add_loads(
+      fill_q[fill_done_q].loads, waits_on_fill(wait_fill, fill_hit_index, fill_done_q)
+  );
+  assign hold_new = fill_done_i && (done_loads != '0 || fill_q[fill_done_q].drain_waiter);
 
   // Each load pass that read the held way takes one waiting load off the count.
   always_comb begin

@@ -251,10 +251,11 @@ way of such a set marks the line for the load queue, since loads of a lost line 
 Drain lane
 ~~~~~~~~~~
 
-The drain accepts a ``lcr_drain_req_t`` on a valid/ready handshake and latches it whole into one of twelve slots.
+The drain accepts a ``lcr_drain_req_t`` on a valid/ready handshake and latches it whole into one of sixteen slots.
 Slots are used in order as a ring, and the oldest slot is freed in the cycle of its response, so it can take a new
-entry from the next cycle. A one-word partial entry stays about ten cycles from accept to its write, so twelve slots
-carry one entry a cycle with room for words that wait on loads.
+entry from the next cycle. A one-word partial entry stays about ten cycles from accept to its write, so the ring
+needs more than ten slots to carry one entry a cycle with room for words that wait on loads. We took sixteen, a
+power of two, so that no slot pointer can name an entry outside the ring.
 
 Each slot passes two steps in arrival order, and each of its words then passes the word window:
 
