@@ -191,11 +191,14 @@ module lcr_dc_drain
   logic [WINDOW-1:0] free_of_loads;
   logic [WINDOW-1:0] can_read;
   logic [WINDOW-1:0] can_write;
-  logic first_valid;
-  win_idx_t first_index;
+  logic write_valid;
+  win_idx_t write_index;
   logic second_valid;
   win_idx_t second_index;
-  logic [WINDOW-1:0] second_mask;
+  logic read_valid;
+  win_idx_t read_index;
+  logic read_clash;
+  logic second_fits;
   logic head_passed;
   pick_t pick_a_d;
   pick_t pick_b_d;
@@ -206,7 +209,10 @@ module lcr_dc_drain
   logic a_fire;
   logic b_write_fire;
   logic b_read_fire;
-  logic [WINDOW-1:0] removed;
+  logic [WINDOW-1:0] gone_q;  // written in the last cycle, leaves at this edge
+  logic [WINDOW-1:0] gone_d;
+  logic [1:0] refused_q;  // slot A and B accesses refused in the last cycle
+  win_idx_t [1:0] refused_index_q;
   logic done_now;
   logic [SLOT_W-1:0] done_slot;
   csb_idx_t done_csb_idx;
@@ -326,83 +332,67 @@ module lcr_dc_drain
     end
   end
 
+  // Slot A takes the oldest write and slot B the oldest read, chosen side by side. When both are
+  // on one RAM, the younger of the two waits. Without a read, slot B takes the second oldest write
+  // if it is on another RAM and the two are not both last words.
   always_comb begin
-    first_valid = 1'b0;
-    first_index = '0;
+    int unsigned writes_below;
+    write_valid  = 1'b0;
+    write_index  = '0;
+    second_valid = 1'b0;
+    second_index = '0;
+    read_valid   = 1'b0;
+    read_index   = '0;
+    writes_below = 0;
+    for (int index = 0; index < WINDOW; index++) begin
+      if (can_write[index]) begin
+        if (writes_below == 0) begin
+          write_valid = 1'b1;
+          write_index = win_idx_t'(index);
+        end else if (writes_below == 1) begin
+          second_valid = 1'b1;
+          second_index = win_idx_t'(index);
+        end
+        writes_below++;
+      end
+    end
     for (int index = WINDOW - 1; index >= 0; index--) begin
-      if (can_read[index] || can_write[index]) begin
-        first_valid = 1'b1;
-        first_index = win_idx_t'(index);
+      if (can_read[index]) begin
+        read_valid = 1'b1;
+        read_index = win_idx_t'(index);
       end
     end
   end
 
-  // The second pick is on another RAM. After a read it is a write. After a write it is a read,
-  // or a second write when no read may go, and then not a second last word.
-  always_comb begin
-    logic first_read;
-    logic any_read;
-    first_read = can_read[first_index];
-    any_read   = 1'b0;
-    for (int index = 0; index < WINDOW; index++) begin
-      if (can_read[index] && win_ram[index] != win_ram[first_index]) begin
-        any_read = 1'b1;
-      end
-    end
-    for (int index = 0; index < WINDOW; index++) begin
-      second_mask[index] = first_valid && win_idx_t'(index) != first_index &&
-          win_ram[index] != win_ram[first_index];
-      if (first_read) begin
-        second_mask[index] = second_mask[index] && can_write[index];
-      end else if (any_read) begin
-        second_mask[index] = second_mask[index] && can_read[index];
-      end else begin
-        second_mask[index] = second_mask[index] && can_write[index] &&
-            !(win_q[index].tag.last && win_q[first_index].tag.last);
-      end
-    end
-    second_valid = 1'b0;
-    second_index = '0;
-    for (int index = WINDOW - 1; index >= 0; index--) begin
-      if (second_mask[index]) begin
-        second_valid = 1'b1;
-        second_index = win_idx_t'(index);
-      end
-    end
-  end
+  assign read_clash = write_valid && read_valid && win_ram[read_index] == win_ram[write_index];
+  assign second_fits = second_valid && win_ram[second_index] != win_ram[write_index] &&
+      !(win_q[second_index].tag.last && win_q[write_index].tag.last);
 
   // The head is passed over when the forecast alone kept it from the pick.
   assign head_passed = win_valid_q[0] && !win_busy_q[0] && !free_of_loads[0];
 
   always_comb begin
-    pick_a_d = '0;
-    pick_b_d = '0;
-    if (first_valid) begin
-      if (can_read[first_index]) begin
-        pick_b_d.valid = 1'b1;
-        pick_b_d.index = first_index;
-      end else begin
-        pick_a_d.valid = 1'b1;
-        pick_a_d.index = first_index;
-      end
-    end
-    if (second_valid) begin
-      if (pick_a_d.valid) begin
-        pick_b_d.valid = 1'b1;
-        pick_b_d.index = second_index;
-      end else begin
-        pick_a_d.valid = 1'b1;
-        pick_a_d.index = second_index;
-      end
-    end
+    pick_a_d        = '0;
+    pick_b_d        = '0;
+    pick_a_d.valid  = write_valid && !(read_clash && read_index < write_index);
+    pick_a_d.index  = write_index;
     pick_a_d.write  = 1'b1;
-    pick_a_d.tag    = win_q[pick_a_d.index].tag;
-    pick_a_d.data   = win_q[pick_a_d.index].data;
-    pick_a_d.forced = load_next_i[win_ram[pick_a_d.index]];
-    pick_b_d.write  = win_q[pick_b_d.index].ready;
-    pick_b_d.tag    = win_q[pick_b_d.index].tag;
-    pick_b_d.data   = win_q[pick_b_d.index].data;
-    pick_b_d.forced = load_next_i[win_ram[pick_b_d.index]];
+    pick_a_d.tag    = win_q[write_index].tag;
+    pick_a_d.data   = win_q[write_index].data;
+    pick_a_d.forced = load_next_i[win_ram[write_index]];
+    if (read_valid && !(read_clash && write_index < read_index)) begin
+      pick_b_d.valid  = 1'b1;
+      pick_b_d.index  = read_index;
+      pick_b_d.tag    = win_q[read_index].tag;
+      pick_b_d.forced = load_next_i[win_ram[read_index]];
+    end else if (!read_valid && second_fits) begin
+      pick_b_d.valid  = 1'b1;
+      pick_b_d.write  = 1'b1;
+      pick_b_d.index  = second_index;
+      pick_b_d.tag    = win_q[second_index].tag;
+      pick_b_d.data   = win_q[second_index].data;
+      pick_b_d.forced = load_next_i[win_ram[second_index]];
+    end
   end
 
   // ISSUE
@@ -431,13 +421,15 @@ module lcr_dc_drain
   assign b_write_fire = wr2_valid_o && wr2_gnt_i;
   assign b_read_fire = rd_valid_o && rd_gnt_i;
 
+  // A written word leaves the window at the next edge and a refused one is freed for the pick one
+  // cycle later, so the late grants reach only a few flops and not the window moves.
   always_comb begin
-    removed = '0;
+    gone_d = '0;
     if (a_fire) begin
-      removed[pick_a_q.index] = 1'b1;
+      gone_d[shifted(pick_a_q.index, gone_q)] = 1'b1;
     end
     if (b_write_fire) begin
-      removed[pick_b_q.index] = 1'b1;
+      gone_d[shifted(pick_b_q.index, gone_q)] = 1'b1;
     end
   end
 
@@ -516,11 +508,10 @@ module lcr_dc_drain
     for (int index = 0; index < WINDOW; index++) begin
       entries[index] = win_q[index];
     end
-    if (pick_a_q.valid && !a_fire) begin
-      busy[pick_a_q.index] = 1'b0;
-    end
-    if (pick_b_q.valid && !b_write_fire && !b_read_fire) begin
-      busy[pick_b_q.index] = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (refused_q[slot]) begin
+        busy[refused_index_q[slot]] = 1'b0;
+      end
     end
     if (w1_valid_q) begin
       busy[w1_index_q] = 1'b0;
@@ -546,11 +537,11 @@ module lcr_dc_drain
       win_d[index] = win_q[index];
     end
     for (int index = 0; index < WINDOW; index++) begin
-      if (win_valid_q[index] && !removed[index]) begin
-        win_valid_d[shifted(win_idx_t'(index), removed)] = 1'b1;
-        win_busy_d[shifted(win_idx_t'(index), removed)] = busy[index];
-        win_passed_d[shifted(win_idx_t'(index), removed)] = passed[index];
-        win_d[shifted(win_idx_t'(index), removed)] = entries[index];
+      if (win_valid_q[index] && !gone_q[index]) begin
+        win_valid_d[shifted(win_idx_t'(index), gone_q)] = 1'b1;
+        win_busy_d[shifted(win_idx_t'(index), gone_q)] = busy[index];
+        win_passed_d[shifted(win_idx_t'(index), gone_q)] = passed[index];
+        win_d[shifted(win_idx_t'(index), gone_q)] = entries[index];
       end
     end
     if (w0_advance) begin
@@ -561,32 +552,38 @@ module lcr_dc_drain
     end
   end
 
-  assign win_kept = win_count_q - COUNT_W'($countones(removed));
+  assign win_kept = win_count_q - COUNT_W'($countones(gone_q));
   assign win_count_d = win_kept + COUNT_W'(w0_advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      win_valid_q  <= '0;
-      win_busy_q   <= '0;
-      win_passed_q <= '0;
-      win_count_q  <= '0;
-      pick_a_q     <= '0;
-      pick_b_q     <= '0;
-      w1_valid_q   <= 1'b0;
-      w1_index_q   <= '0;
-      w1_addr_q    <= '0;
+      win_valid_q     <= '0;
+      win_busy_q      <= '0;
+      win_passed_q    <= '0;
+      win_count_q     <= '0;
+      pick_a_q        <= '0;
+      pick_b_q        <= '0;
+      w1_valid_q      <= 1'b0;
+      w1_index_q      <= '0;
+      w1_addr_q       <= '0;
+      gone_q          <= '0;
+      refused_q       <= '0;
+      refused_index_q <= '0;
     end else begin
-      win_valid_q    <= win_valid_d;
-      win_busy_q     <= win_busy_d;
-      win_passed_q   <= win_passed_d;
-      win_count_q    <= win_count_d;
-      pick_a_q       <= pick_a_d;
-      pick_a_q.index <= shifted(pick_a_d.index, removed);
-      pick_b_q       <= pick_b_d;
-      pick_b_q.index <= shifted(pick_b_d.index, removed);
-      w1_valid_q     <= b_read_fire;
-      w1_index_q     <= shifted(pick_b_q.index, removed);
-      w1_addr_q      <= pick_b_q.tag.addr;
+      win_valid_q <= win_valid_d;
+      win_busy_q <= win_busy_d;
+      win_passed_q <= win_passed_d;
+      win_count_q <= win_count_d;
+      pick_a_q <= pick_a_d;
+      pick_a_q.index <= shifted(pick_a_d.index, gone_q);
+      pick_b_q <= pick_b_d;
+      pick_b_q.index <= shifted(pick_b_d.index, gone_q);
+      w1_valid_q <= b_read_fire;
+      w1_index_q <= shifted(pick_b_q.index, gone_q);
+      gone_q <= gone_d;
+      refused_q <= {pick_b_q.valid && !b_write_fire && !b_read_fire, pick_a_q.valid && !a_fire};
+      refused_index_q <= {shifted(pick_b_q.index, gone_q), shifted(pick_a_q.index, gone_q)};
+      w1_addr_q <= pick_b_q.tag.addr;
     end
   end
 
@@ -742,6 +739,7 @@ module lcr_dc_drain
   `LCR_ASSERT(a_window_count, 32'(win_count_q) == $countones(win_valid_q))
   `LCR_ASSERT(a_window_packed, (win_valid_q & (win_valid_q + WINDOW'(1))) == '0)
   `LCR_ASSERT(a_busy_valid, (win_busy_q & ~win_valid_q) == '0)
+  `LCR_ASSERT(a_gone_busy, (gone_q & ~(win_valid_q & win_busy_q)) == '0)
   `LCR_ASSERT(
       a_pick_a_write,
       pick_a_q.valid |-> win_valid_q[pick_a_q.index] && win_busy_q[pick_a_q.index] && win_q[pick_a_q.index].ready && !older_word[pick_a_q.index] && !(pick_a_q.tag.last && older_line[pick_a_q.index]))

@@ -280,11 +280,10 @@ A word may be picked when no access to it is picked or in flight, when its RAM i
   to back in any order, but the last one only after all the others have been granted, and the entries of one line
   finish in order. A refused write stays in the window and keeps every younger write of its word behind it.
 
-The oldest word that may be picked goes first, a read into slot B and a write into slot A. When it is a read, slot A
-takes the oldest write that may be picked. When it is a write, slot B takes the oldest read that may be picked, or
-failing that the oldest second write. The second pick is always on another RAM than the first, and the two picks
-hold at most one last word of an entry, because the response port takes one DONE a cycle. Words of different lines
-may pass each other.
+Slot A takes the oldest write that may be picked and slot B the oldest read, chosen side by side so that neither
+select waits for the other. When the two are on one RAM, the younger of them waits. When no read may be picked,
+slot B takes the second oldest write, if it is on another RAM than slot A's and the two are not both last words
+of their entries, because the response port takes one DONE a cycle. Words of different lines may pass each other.
 
 A word at the window head that the forecast alone kept from a pick is passed over. In the next cycle the pick
 ignores the forecast for that word, and the drain access takes the RAM from a load. While a probe waits on a pinned
