@@ -291,12 +291,13 @@ line (``drain_urgent``), the pick ignores the forecast for every word. Without t
 behind loads without bound, and a pinned word could hold a probe.
 
 The slot registers drive the RAMs in the cycle after the pick. Only a fill beat, a line read or a data scrub can
-refuse them. A refused access returns its word to the window, where it can be picked again from the following
-cycle. A granted write removes its word, and the younger words move up. A granted read returns the old word in the
-next cycle (W1), when it is decoded and corrected, the new bytes are merged over it, and the word is encoded back
-into its window entry, ready to write. The slot registers and W1 keep the window index of their word, and every
-cycle each index is lowered by the number of words removed below it, so it follows the word as the window moves
-up. State changes of a cycle (a refusal, a merge, a new pick) are made on the entries before they move.
+refuse them. The grants come late in the cycle, so they only set flops: a written word leaves the window at the
+next edge, and a refused word is freed for the pick one cycle later. Until then both stay in the window, busy, and
+still hold back younger words of their address or line. A granted read returns the old word in the next cycle
+(W1), when it is decoded and corrected, the new bytes are merged over it, and the word is encoded back into its
+window entry, ready to write. The slot registers and W1 keep the window index of their word, and every cycle each
+index is lowered by the number of words that leave below it, so it follows the word as the window moves up. State
+changes of a cycle (a freed refusal, a merge, a new pick) are made on the entries before they move.
 
 Because both picks are registered, the RAM address and write data of the drain come from flops. The pick itself
 starts from the window flops and the forecast flops, and ends in the slot registers.
@@ -587,8 +588,8 @@ We expect these paths to be the tightest:
   ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
-  oldest-first selects over eight entries, and ends in the slot registers. The RAM side of the drain starts from
-  those registers.
+  oldest-first selects over eight entries side by side, and ends in the slot registers. The RAM side of the drain
+  starts from those registers.
 - the correction buffer's serve decision in L2, a 50-bit line compare beside the fill write of the same cycle,
   which enters the response and the miss registers. The drain writes are compared a cycle late, as described
   under Correction buffer, to keep the drain's write grant off this path.
