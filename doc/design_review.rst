@@ -261,7 +261,7 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
    * - R4-4
      - Forcing the window head onto a forecast RAM after one blocked cycle takes load slots.
      - target missed
-     - None. The measured cost is 51 load slots of 40,000.
+     - None. The measured cost is 11 load slots of 40,000.
      - ``top_throughput``
    * - R4-5
      - Acquire the cycle after allocation plus a refused miss's replay loop keeps the refill below 25 B a cycle.

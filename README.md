@@ -99,11 +99,11 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.93 | at least 1.8 | `make test` (`top_throughput`, simulator) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 | at least 1.8 | `make test` (`top_throughput`, simulator) |
 | Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 | at least 0.9 | `make test` (`top_throughput`, simulator) |
-| Lost load slots of 40,000, same run | 1,482: 1,231 sub-bank conflict, 135 LQ full, 65 SQ full, 51 drain priority | | `make test` (`top_throughput`, simulator) |
+| Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
-| CSB occupancy, same run | 14.5 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
+| CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle, 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`, simulator) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
