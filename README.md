@@ -131,6 +131,13 @@ Each figure names the make target that measured it. Targets are the customer's f
   through the lanes' liveness into the DTLB request and V2 (-115 ps), and through the element sequencer's address
   add (-123 ps). The group engine has no failing path. The run before the group engine missed by 274 ps, with the
   element address add worst. No layout has been run.
+- The synthesis figures above are of the earlier drain lane. `make synth` of the two-slot drain, on the RTL just
+  before the vector group engine was merged, missed 2.5 ns by 273 ps with 532 failing endpoints (558,280 cells,
+  90,915 flops, 98,490 um2), where the same RTL with the earlier drain missed by 274 ps with 2,135. There the
+  drain's worst path was slot B's pick (-35 ps), the move from the SQ head into the CSB missed by 125 ps, and the
+  MSHRs met. The first two-slot drain had missed by 581 ps in its pick and by 494 ps in the window's move from the
+  RAM grants of the same cycle, which the side-by-side pick and the registered grants took off. The two-slot drain
+  has not been synthesized with the vector group engine.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
