@@ -136,10 +136,10 @@ scrubs and clears the correction buffer words that it reaches, as a fill beat do
 
 The drain picks against the load forecast (``load_next``), a flop per RAM that is set when a load pipe made a tag
 read in the previous cycle whose access may use that RAM. It is computed from the set, the offset within the line
-and the access size that the tag read carries (a vector lane's tag read carries those of its element), for
-accesses of up to two words, and it covers every load pipe op that will be in L2 in the next
-cycle, whether or not its request turns out valid, because the request valid comes late through the PMA check. A load
-therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
+and the access size that the tag read carries, for accesses of up to two words. A vector lane's tag read sets
+its window bit, and the forecast then holds all four banks of its sub-bank, because the lane may read a window
+over them. The forecast covers every load pipe op that will be in L2 in the next cycle, whether or not its
+request turns out valid, because the request valid comes late through the PMA check. A load therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
 
 Control pipe
 ~~~~~~~~~~~~
