@@ -177,13 +177,16 @@ module lcr_amo
   // AMO ALU
   // The ALU takes two cycles. The first adds and compares into flops, and the second picks the result
   // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
-  // the hold keeps its length. Both widths are added and compared side by side and picked afterwards,
-  // so no operand mux stands in front of the 64-bit adder.
+  // the hold keeps its length. The double word and both word halves are added and compared side by
+  // side and picked afterwards, so every adder and comparator starts from flops.
   logic   [31:0] old_half;
   xword_t        old_signed;
   xword_t        src_signed;
   xword_t        sum_double;
-  logic   [31:0] sum_word;
+  logic   [31:0] sum_low;
+  logic   [31:0] sum_high;
+  logic   [ 2:0] less_signed_each;  // double, low word, high word
+  logic   [ 2:0] less_unsigned_each;
   logic          less_signed;
   logic          less_unsigned;
 
@@ -192,10 +195,17 @@ module lcr_amo
     old_signed = word_q ? {{32{old_half[31]}}, old_half} : dc_old_data_i;
     src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
     sum_double = dc_old_data_i + src_q;
-    sum_word = old_half + src_q[31:0];
-    less_signed = word_q ? $signed(old_half) < $signed(src_q[31:0]) :
-        $signed(dc_old_data_i) < $signed(src_q);
-    less_unsigned = word_q ? old_half < src_q[31:0] : dc_old_data_i < src_q;
+    sum_low = dc_old_data_i[31:0] + src_q[31:0];
+    sum_high = dc_old_data_i[63:32] + src_q[31:0];
+    less_signed_each[0] = $signed(dc_old_data_i) < $signed(src_q);
+    less_signed_each[1] = $signed(dc_old_data_i[31:0]) < $signed(src_q[31:0]);
+    less_signed_each[2] = $signed(dc_old_data_i[63:32]) < $signed(src_q[31:0]);
+    less_unsigned_each[0] = dc_old_data_i < src_q;
+    less_unsigned_each[1] = dc_old_data_i[31:0] < src_q[31:0];
+    less_unsigned_each[2] = dc_old_data_i[63:32] < src_q[31:0];
+    less_signed = !word_q ? less_signed_each[0] : pa_q[2] ? less_signed_each[2] : less_signed_each[1];
+    less_unsigned = !word_q ? less_unsigned_each[0] :
+        pa_q[2] ? less_unsigned_each[2] : less_unsigned_each[1];
   end
 
   xword_t old_zero;
@@ -244,7 +254,7 @@ module lcr_amo
     if (first_alu_cycle) begin
       old_ext_q       <= old_signed;
       src_ext_q       <= src_signed;
-      sum_q           <= word_q ? {{32{sum_word[31]}}, sum_word} : sum_double;
+      sum_q           <= !word_q ? sum_double : {32'b0, pa_q[2] ? sum_high : sum_low};
       less_signed_q   <= less_signed;
       less_unsigned_q <= less_unsigned;
     end

@@ -314,21 +314,34 @@ module lcr_ord
     end
   end
 
+  // Whether each pipe's load completes comes late from L3, so the report is worked out for each
+  // combination of the two and picked by them at the very end.
+  localparam int unsigned COMBOS = 1 << LD_PIPES;
+
+  logic [CANDIDATES-1:0] candidate_early;  // valid but for the L3 outcome
+  logic [  LD_PIPES-1:0] l3_completes;
+
   always_comb begin
-    candidate_valid[0] = candidate_found[0];
+    candidate_early[0] = candidate_found[0];
     for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_valid[p+1] = candidate_found[p+1] && older_seen_q[p] && older_translated_q[p] &&
-          ld_result_i[p].valid && ld_result_i[p].lq_idx == older_idx_q[p] &&
+      candidate_early[p+1] = candidate_found[p+1] && older_seen_q[p] && older_translated_q[p] &&
+          ld_result_i[p].lq_idx == older_idx_q[p];
+      l3_completes[p] = ld_result_i[p].valid &&
           (ld_result_i[p].outcome == LD_DONE ||
            (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
     end
-    candidate_valid[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
+    candidate_early[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
+    candidate_valid = candidate_early;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      candidate_valid[p+1] = candidate_early[p+1] && l3_completes[p];
+    end
   end
 
   // Candidate c goes ahead of d when it is older, or the same entry with the lower number.
   logic [CANDIDATES-1:0][CANDIDATES-1:0] ahead;
-  logic [CANDIDATES-1:0] wins;
-  lq_idx_t report_idx;
+  logic [COMBOS-1:0][CANDIDATES-1:0] combo_wins;
+  rob_idx_t [COMBOS-1:0] combo_rob;
+  lq_idx_t [COMBOS-1:0] combo_idx;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -336,24 +349,36 @@ module lcr_ord
         ahead[c][d] = c < d ? candidate_key[c] <= candidate_key[d] : candidate_key[c] < candidate_key[d];
       end
     end
-    for (int c = 0; c < CANDIDATES; c++) begin
-      wins[c] = candidate_valid[c];
-      for (int d = 0; d < CANDIDATES; d++) begin
-        if (d != c && candidate_valid[d] && !ahead[c][d]) begin
-          wins[c] = 1'b0;
+    for (int m = 0; m < COMBOS; m++) begin
+      logic [CANDIDATES-1:0] assumed;
+      assumed = candidate_early;
+      for (int p = 0; p < LD_PIPES; p++) begin
+        assumed[p+1] = candidate_early[p+1] && m[p];
+      end
+      combo_rob[m] = '0;
+      combo_idx[m] = '0;
+      for (int c = 0; c < CANDIDATES; c++) begin
+        combo_wins[m][c] = assumed[c];
+        for (int d = 0; d < CANDIDATES; d++) begin
+          if (d != c && assumed[d] && !ahead[c][d]) begin
+            combo_wins[m][c] = 1'b0;
+          end
+        end
+        if (combo_wins[m][c]) begin
+          combo_rob[m] = combo_rob[m] | candidate_rob[c];
+          combo_idx[m] = combo_idx[m] | candidate_idx[c];
         end
       end
     end
-    ordrep_valid_o = |candidate_valid;
-    ordrep_rob_idx_o = '0;
-    report_idx = '0;
-    for (int c = 0; c < CANDIDATES; c++) begin
-      if (wins[c]) begin
-        ordrep_rob_idx_o = ordrep_rob_idx_o | candidate_rob[c];
-        report_idx = report_idx | candidate_idx[c];
-      end
-    end
   end
+
+  logic [CANDIDATES-1:0] wins;
+  lq_idx_t report_idx;
+
+  assign ordrep_valid_o   = |candidate_valid;
+  assign ordrep_rob_idx_o = combo_rob[l3_completes];
+  assign wins             = combo_wins[l3_completes];
+  assign report_idx       = combo_idx[l3_completes];
 
   // ASSERTIONS
   `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
