@@ -85,9 +85,11 @@ module lcr_amo
   // First ALU cycle
   xword_t old_ext_q;  // old value extended as the compare and the min and max see it
   xword_t src_ext_q;
-  xword_t sum_q;
-  logic less_signed_q;
-  logic less_unsigned_q;
+  xword_t sum_double_q;
+  logic [31:0] sum_low_q;
+  logic [31:0] sum_high_q;
+  logic [2:0] less_signed_q;  // double, low word, high word
+  logic [2:0] less_unsigned_q;
 
   // Reservation
   logic res_valid_q;
@@ -178,34 +180,27 @@ module lcr_amo
   // The ALU takes two cycles. The first adds and compares into flops, and the second picks the result
   // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
   // the hold keeps its length. The double word and both word halves are added and compared side by
-  // side and picked afterwards, so every adder and comparator starts from flops.
+  // side into flops of their own, so that synthesis cannot share one adder behind an operand mux.
   logic   [31:0] old_half;
   xword_t        old_signed;
   xword_t        src_signed;
-  xword_t        sum_double;
-  logic   [31:0] sum_low;
-  logic   [31:0] sum_high;
-  logic   [ 2:0] less_signed_each;  // double, low word, high word
-  logic   [ 2:0] less_unsigned_each;
-  logic          less_signed;
-  logic          less_unsigned;
 
   always_comb begin
-    old_half = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
+    old_half   = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
     old_signed = word_q ? {{32{old_half[31]}}, old_half} : dc_old_data_i;
     src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
-    sum_double = dc_old_data_i + src_q;
-    sum_low = dc_old_data_i[31:0] + src_q[31:0];
-    sum_high = dc_old_data_i[63:32] + src_q[31:0];
-    less_signed_each[0] = $signed(dc_old_data_i) < $signed(src_q);
-    less_signed_each[1] = $signed(dc_old_data_i[31:0]) < $signed(src_q[31:0]);
-    less_signed_each[2] = $signed(dc_old_data_i[63:32]) < $signed(src_q[31:0]);
-    less_unsigned_each[0] = dc_old_data_i < src_q;
-    less_unsigned_each[1] = dc_old_data_i[31:0] < src_q[31:0];
-    less_unsigned_each[2] = dc_old_data_i[63:32] < src_q[31:0];
-    less_signed = !word_q ? less_signed_each[0] : pa_q[2] ? less_signed_each[2] : less_signed_each[1];
-    less_unsigned = !word_q ? less_unsigned_each[0] :
-        pa_q[2] ? less_unsigned_each[2] : less_unsigned_each[1];
+  end
+
+  logic   sum_pick_high;
+  xword_t sum;
+  logic   less_signed;
+  logic   less_unsigned;
+
+  always_comb begin
+    sum_pick_high = word_q && pa_q[2];
+    sum = !word_q ? sum_double_q : {32'b0, sum_pick_high ? sum_high_q : sum_low_q};
+    less_signed = !word_q ? less_signed_q[0] : pa_q[2] ? less_signed_q[2] : less_signed_q[1];
+    less_unsigned = !word_q ? less_unsigned_q[0] : pa_q[2] ? less_unsigned_q[2] : less_unsigned_q[1];
   end
 
   xword_t old_zero;
@@ -217,14 +212,14 @@ module lcr_amo
     old_zero = word_q ? {32'b0, old_ext_q[31:0]} : old_ext_q;
     src_zero = word_q ? {32'b0, src_ext_q[31:0]} : src_ext_q;
     case (amo_q)
-      AMO_ADD:  alu = sum_q;
+      AMO_ADD:  alu = sum;
       AMO_XOR:  alu = old_ext_q ^ src_ext_q;
       AMO_AND:  alu = old_ext_q & src_ext_q;
       AMO_OR:   alu = old_ext_q | src_ext_q;
-      AMO_MIN:  alu = less_signed_q ? old_ext_q : src_ext_q;
-      AMO_MAX:  alu = less_signed_q ? src_ext_q : old_ext_q;
-      AMO_MINU: alu = less_unsigned_q ? old_zero : src_zero;
-      AMO_MAXU: alu = less_unsigned_q ? src_zero : old_zero;
+      AMO_MIN:  alu = less_signed ? old_ext_q : src_ext_q;
+      AMO_MAX:  alu = less_signed ? src_ext_q : old_ext_q;
+      AMO_MINU: alu = less_unsigned ? old_zero : src_zero;
+      AMO_MAXU: alu = less_unsigned ? src_zero : old_zero;
       default:  alu = src_ext_q;  // swap
     endcase
     if (op_q == OP_SC) begin
@@ -252,11 +247,17 @@ module lcr_amo
 
   always_ff @(posedge clk_i) begin
     if (first_alu_cycle) begin
-      old_ext_q       <= old_signed;
-      src_ext_q       <= src_signed;
-      sum_q           <= !word_q ? sum_double : {32'b0, pa_q[2] ? sum_high : sum_low};
-      less_signed_q   <= less_signed;
-      less_unsigned_q <= less_unsigned;
+      old_ext_q          <= old_signed;
+      src_ext_q          <= src_signed;
+      sum_double_q       <= dc_old_data_i + src_q;
+      sum_low_q          <= dc_old_data_i[31:0] + src_q[31:0];
+      sum_high_q         <= dc_old_data_i[63:32] + src_q[31:0];
+      less_signed_q[0]   <= $signed(dc_old_data_i) < $signed(src_q);
+      less_signed_q[1]   <= $signed(dc_old_data_i[31:0]) < $signed(src_q[31:0]);
+      less_signed_q[2]   <= $signed(dc_old_data_i[63:32]) < $signed(src_q[31:0]);
+      less_unsigned_q[0] <= dc_old_data_i < src_q;
+      less_unsigned_q[1] <= dc_old_data_i[31:0] < src_q[31:0];
+      less_unsigned_q[2] <= dc_old_data_i[63:32] < src_q[31:0];
     end
   end
 
