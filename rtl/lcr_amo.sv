@@ -310,7 +310,9 @@ module lcr_amo
   logic lr_set;
 
   assign sc_end = op_q == OP_SC && (finish || (granted && !res_match));
-  assign lr_set = op_q == OP_LR && finish && !ue_q;
+  // An LR skips its write, so it ends in the cycle after its first ALU cycle, while the port still
+  // holds the old word. Taking that from flops keeps the write grant off the reservation.
+  assign lr_set = op_q == OP_LR && state_q == SEQ_CACHE && computed_q && dc_old_valid_i && !ue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,6 +396,7 @@ module lcr_amo
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
+  `LCR_ASSERT(a_lr_set_at_end, lr_set == (op_q == OP_LR && finish && !ue_q))
   `LCR_ASSERT(a_one_fault_record, fault_start |-> !fault_rec_q)
   `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
   `LCR_ASSERT(a_lr_check_at_head,
