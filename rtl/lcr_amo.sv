@@ -85,9 +85,11 @@ module lcr_amo
   // First ALU cycle
   xword_t old_ext_q;  // old value extended as the compare and the min and max see it
   xword_t src_ext_q;
-  xword_t sum_q;
-  logic less_signed_q;
-  logic less_unsigned_q;
+  xword_t sum_double_q;
+  logic [31:0] sum_low_q;
+  logic [31:0] sum_high_q;
+  logic [2:0] less_signed_q;  // double, low word, high word
+  logic [2:0] less_unsigned_q;
 
   // Reservation
   logic res_valid_q;
@@ -177,25 +179,28 @@ module lcr_amo
   // AMO ALU
   // The ALU takes two cycles. The first adds and compares into flops, and the second picks the result
   // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
-  // the hold keeps its length. Both widths are added and compared side by side and picked afterwards,
-  // so no operand mux stands in front of the 64-bit adder.
+  // the hold keeps its length. The double word and both word halves are added and compared side by
+  // side into flops of their own, so that synthesis cannot share one adder behind an operand mux.
   logic   [31:0] old_half;
   xword_t        old_signed;
   xword_t        src_signed;
-  xword_t        sum_double;
-  logic   [31:0] sum_word;
-  logic          less_signed;
-  logic          less_unsigned;
 
   always_comb begin
-    old_half = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
+    old_half   = pa_q[2] ? dc_old_data_i[63:32] : dc_old_data_i[31:0];
     old_signed = word_q ? {{32{old_half[31]}}, old_half} : dc_old_data_i;
     src_signed = word_q ? {{32{src_q[31]}}, src_q[31:0]} : src_q;
-    sum_double = dc_old_data_i + src_q;
-    sum_word = old_half + src_q[31:0];
-    less_signed = word_q ? $signed(old_half) < $signed(src_q[31:0]) :
-        $signed(dc_old_data_i) < $signed(src_q);
-    less_unsigned = word_q ? old_half < src_q[31:0] : dc_old_data_i < src_q;
+  end
+
+  logic   sum_pick_high;
+  xword_t sum;
+  logic   less_signed;
+  logic   less_unsigned;
+
+  always_comb begin
+    sum_pick_high = word_q && pa_q[2];
+    sum = !word_q ? sum_double_q : {32'b0, sum_pick_high ? sum_high_q : sum_low_q};
+    less_signed = !word_q ? less_signed_q[0] : pa_q[2] ? less_signed_q[2] : less_signed_q[1];
+    less_unsigned = !word_q ? less_unsigned_q[0] : pa_q[2] ? less_unsigned_q[2] : less_unsigned_q[1];
   end
 
   xword_t old_zero;
@@ -207,14 +212,14 @@ module lcr_amo
     old_zero = word_q ? {32'b0, old_ext_q[31:0]} : old_ext_q;
     src_zero = word_q ? {32'b0, src_ext_q[31:0]} : src_ext_q;
     case (amo_q)
-      AMO_ADD:  alu = sum_q;
+      AMO_ADD:  alu = sum;
       AMO_XOR:  alu = old_ext_q ^ src_ext_q;
       AMO_AND:  alu = old_ext_q & src_ext_q;
       AMO_OR:   alu = old_ext_q | src_ext_q;
-      AMO_MIN:  alu = less_signed_q ? old_ext_q : src_ext_q;
-      AMO_MAX:  alu = less_signed_q ? src_ext_q : old_ext_q;
-      AMO_MINU: alu = less_unsigned_q ? old_zero : src_zero;
-      AMO_MAXU: alu = less_unsigned_q ? src_zero : old_zero;
+      AMO_MIN:  alu = less_signed ? old_ext_q : src_ext_q;
+      AMO_MAX:  alu = less_signed ? src_ext_q : old_ext_q;
+      AMO_MINU: alu = less_unsigned ? old_zero : src_zero;
+      AMO_MAXU: alu = less_unsigned ? src_zero : old_zero;
       default:  alu = src_ext_q;  // swap
     endcase
     if (op_q == OP_SC) begin
@@ -242,11 +247,17 @@ module lcr_amo
 
   always_ff @(posedge clk_i) begin
     if (first_alu_cycle) begin
-      old_ext_q       <= old_signed;
-      src_ext_q       <= src_signed;
-      sum_q           <= word_q ? {{32{sum_word[31]}}, sum_word} : sum_double;
-      less_signed_q   <= less_signed;
-      less_unsigned_q <= less_unsigned;
+      old_ext_q          <= old_signed;
+      src_ext_q          <= src_signed;
+      sum_double_q       <= dc_old_data_i + src_q;
+      sum_low_q          <= dc_old_data_i[31:0] + src_q[31:0];
+      sum_high_q         <= dc_old_data_i[63:32] + src_q[31:0];
+      less_signed_q[0]   <= $signed(dc_old_data_i) < $signed(src_q);
+      less_signed_q[1]   <= $signed(dc_old_data_i[31:0]) < $signed(src_q[31:0]);
+      less_signed_q[2]   <= $signed(dc_old_data_i[63:32]) < $signed(src_q[31:0]);
+      less_unsigned_q[0] <= dc_old_data_i < src_q;
+      less_unsigned_q[1] <= dc_old_data_i[31:0] < src_q[31:0];
+      less_unsigned_q[2] <= dc_old_data_i[63:32] < src_q[31:0];
     end
   end
 
@@ -299,7 +310,9 @@ module lcr_amo
   logic lr_set;
 
   assign sc_end = op_q == OP_SC && (finish || (granted && !res_match));
-  assign lr_set = op_q == OP_LR && finish && !ue_q;
+  // An LR skips its write, so it ends in the cycle after its first ALU cycle, while the port still
+  // holds the old word. Taking that from flops keeps the write grant off the reservation.
+  assign lr_set = op_q == OP_LR && state_q == SEQ_CACHE && computed_q && dc_old_valid_i && !ue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,6 +396,7 @@ module lcr_amo
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
   `LCR_ASSERT_KNOWN(a_outputs_known, {nonspec_req_o, dc_req_valid_o, op_done_valid_o,
                                       fault_valid_o, atomic_done_o})
+  `LCR_ASSERT(a_lr_set_at_end, lr_set == (op_q == OP_LR && finish && !ue_q))
   `LCR_ASSERT(a_one_fault_record, fault_start |-> !fault_rec_q)
   `LCR_ASSERT(a_old_held, computed_q && dc_old_valid_i |-> $stable(dc_old_data_i))
   `LCR_ASSERT(a_lr_check_at_head,
