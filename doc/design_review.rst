@@ -294,3 +294,71 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
      - clarity
      - Stated in the post-grant hold section and the interface's meet table.
      - ``top_probe_on_grant``, ``top_coh_cases``
+
+Review of the vector group engine
+---------------------------------
+
+The group engine of the vector sequencer (32-byte windows, windows split over both pipes at a line crossing, two
+operation contexts, the carry register, the fallback to the element sequencer and the relaxed start of group loads)
+was reviewed from the documents by a reviewer who had no part in it. The review was made after its RTL was
+written, not before, and read no RTL. We worked lost and doubled VRF writes, the fill from ``vd_old``, order
+against older stores and atomics, faults and ``vstart``, flush and retry, ECC and the throughput claim through the
+interface specification and the unit note. We found no fault in the window rotation, the carry register, the
+one-write-per-register rule or the order of two group loads of one address, because every outcome of an older
+group load returns before the first register write of a younger one. The cases below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - ``amoadd.d`` (without ``aq``) to x has its address, then a younger group load of x starts. The start rule
+       lists stores, SCs and AMOs, but the window waits only on an older overlapping store, so it reads x before
+       the AMO. Vector accesses stay out of the store-load search, so nothing replays the load. An SC does the
+       same when it succeeds.
+     - data corruption
+     - Not fixed. The wait rule of vector accesses should name SC and AMO entries, as the scalar rule does.
+     - not tested
+   * - R5-2
+     - A flush in cycle t kills a group load whose window is in V3 in cycle t. The unit note drops killed windows
+       at V3 only, and says nothing of an outcome already in the outcome register or of the register write due a
+       cycle after it. If either goes ahead, the write can fall in t+2, where the flush rule allows no output, and
+       it lands in a physical register that rename has freed.
+     - data corruption
+     - Not fixed in the unit note, which should drop killed slots at the outcome register and the write.
+     - ``top_vec_group`` (the second of two group loads flushed 0 to 11 cycles after the first one's first window)
+   * - R5-3
+     - A window reads a word with an uncorrectable error in a clean line and logs nothing, as the unit note says.
+       A probe to I takes the line before the element access reads the word again, so the refill is clean and the
+       load completes with no event. The error event table asks for one event per load pass that reads a word in
+       error.
+     - lost error event
+     - Not fixed.
+     - not tested
+   * - R5-4
+     - A group load meets a single-bit error in a word of its third window. The specification corrects it and logs
+       one corrected event. With a data bit flipped the load traps with cause 19 at the word's first element, and
+       with a check bit flipped it commits but logs nothing.
+     - wrong trap
+     - Not fixed (README known issues).
+     - ``top_vec_group_ce`` (listed as failing)
+   * - R5-5
+     - ``vle8.v`` with LMUL 8 and ``vl`` one below VLMAX is not a group load and runs one element a cycle, at
+       1 B a cycle against the 24 of the requirements. The same holds for masked loads and ``vstart`` above 0.
+       ``top_vec_throughput`` measures ``vl`` = VLMAX only, so it passes.
+     - target missed
+     - Not fixed (README known issues).
+     - not tested
+   * - R5-6
+     - The interface specification says that the words a group load reads outside its bytes lie in the same
+       region as its bytes. PMP has a 4-byte grain, so ``vle32.v`` at 4 past a word whose low half an NA4 entry
+       denies reads denied bytes. A word-wide check makes the window fall back, which costs time only, and the
+       bytes are dropped.
+     - wrong statement
+     - Not fixed. The sentence should say page and PMA region, and that PMP is checked on the load's bytes.
+     - not tested
