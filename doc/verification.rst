@@ -550,6 +550,23 @@ indices. Register contents, masks and indices are random in every round.
        ``vl`` = VLMAX and random element-aligned bases, with full dispatch and no issue gaps. Each EMUL has its own
        destination registers. Over 8,000 cycles it reports the loaded bytes of committed ops per cycle on a
        ``PERF`` line and fails below 24.
+   * - ``top_vec_group``
+     - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
+       loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
+       trap at the page's first element and restart from ``vstart``, and the same six as fault-only-first loads
+       trim ``vl`` to that element. Retries: 16 pairs of back-to-back group loads whose first one (EEW 8, EMUL 8,
+       base offsets 0, 8, 5 and 27) meets a cold line or an older store in its last window, with ``op_done`` in
+       program order, and fails unless some first load waited for its line. Flush: 24 pairs in which the ROB
+       flushes the second load 0 to 11 cycles after the first one's first window, and fails unless some flush
+       came before the first one's ``op_done``. Splits: whole-register loads of eight registers and ``vlm.v`` with
+       ``vl`` = 256 at bases that are 8-aligned but not 32-aligned, which must take both pipes in one cycle at
+       least once per line crossing (4 and 1). Errors: a double-bit error in a word of the third window traps
+       with cause 19 at that word's first element and logs one uncorrected event with its syndrome and address.
+       Every group is compared with the vector model, which takes words marked uncorrectable as cause 19, and
+       every register is written once.
+   * - ``top_vec_group_ce``
+     - A single-bit error in a word of the third window of a group load. The load must commit with the corrected
+       data and log one corrected event with its syndrome and address.
    * - ``top_ecc``
      - DR-09, R2-4. Directed array errors, made through the RAM model's test access (``lsu_ram_access``): a
        single-bit error in each of the eight word positions and in loads that use only part of two words, errors

@@ -161,6 +161,7 @@ class ref_vmodel;
   ref_model scalar;
   byte unsigned vregs[32][VLENB];
   bit misaligned_traps = 1;  // a misaligned element raises address-misaligned
+  bit ue_words[longint unsigned];  // PA >> 3 of array words with an uncorrectable error
 
   function new(ref_model scalar);
     this.scalar = scalar;
@@ -170,6 +171,7 @@ class ref_vmodel;
     ref_vmodel other = new(scalar);
     other.vregs = vregs;
     other.misaligned_traps = misaligned_traps;
+    other.ue_words = ue_words;
     return other;
   endfunction
 
@@ -219,6 +221,8 @@ class ref_vmodel;
       if (store ? !region.writable : !region.readable) return access_fault;
       if (region.io) return access_fault;
     end
+    if (!store)
+      for (int b = 0; b < bytes; b++) if (ue_words.exists(pa[b] >> 3)) return CAUSE_HW_ERROR;
     return CAUSE_NONE;
   endfunction
 

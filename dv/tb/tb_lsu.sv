@@ -1162,6 +1162,7 @@ module tb_lsu;
   `include "tb_lsu_ecc.svh"
   `include "tb_lsu_review.svh"
   `include "tb_lsu_spike.svh"
+  `include "tb_lsu_vgroup.svh"
 
   // MAIN
   initial begin
@@ -1246,6 +1247,7 @@ module tb_lsu;
       "drain_ecc": test_drain_ecc(32);
       "lost_mark": test_lost_mark(12);
       "vec_lr": test_vec_lr(8);
+      "vec_group": test_vec_group();
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -1,0 +1,350 @@
+// GROUP LOAD CASES
+// Each case keeps to its own pages of the vector region, so that lines a case wants cold have not been
+// touched by an earlier one.
+localparam int GROUP_MISS_PAGE = 4;
+localparam int GROUP_FLUSH_PAGE = 12;
+localparam int GROUP_SPLIT_PAGE = 20;
+localparam int GROUP_ECC_PAGE = 28;
+
+bit group_watch = 0;
+int unsigned both_pipes_taken = 0;
+
+// Cycles in which the vector lanes hold the L0 slots of both load pipes
+always @(negedge clk) begin
+  if (rst_n && group_watch && ld_issue_ready == '0) both_pipes_taken++;
+end
+
+// Back-to-back vector ops with no gaps from the ROB or the VRF
+function automatic void group_pace();
+  vrf_ready_pct = 100;
+  issue_gap_pct = 0;
+  vop_gap_pct = 0;
+  issue_delay_max = 2;
+  gap_max = 0;
+  disp_slot_pct = 100;
+  commit_width_pct = 100;
+endfunction
+
+function automatic void warm_lines(longint unsigned first, longint unsigned last);
+  for (longint unsigned line = first >> 6; line <= last >> 6; line++)
+  void'(load(line << 6, 8, 0, 0, 0));
+endfunction
+
+function automatic void check_done_order(ref_vop older, ref_vop younger, string what);
+  check(op_done_cycle_of_seq.exists(older.seq) && op_done_cycle_of_seq.exists(younger.seq
+        ) && op_done_cycle_of_seq[older.seq] < op_done_cycle_of_seq[younger.seq], $sformatf(
+        "%s: op_done of %s and %s out of program order", what, older.vtext(), younger.vtext()));
+endfunction
+
+// G1 AND G2
+// A group load whose base is not a multiple of 8 runs into an unmapped page. Without fault-only-first it
+// traps at the first element of that page and restarts from vstart once the page is mapped. With it, vl is
+// trimmed to that element.
+task automatic group_page_cross(bit ff);
+  // verilator no_inline_task
+  int shapes[6][3] = '{'{0, 1, 21}, '{0, 0, 13}, '{1, 2, 38}, '{2, 1, 20}, '{0, 3, 3}, '{0, 1, 61}};
+  foreach (shapes[s]) begin
+    int eew = shapes[s][0];
+    int emul = shapes[s][1];
+    int back = shapes[s][2];
+    int element = back >> eew;
+    longint unsigned page = fault_page();
+    ref_vop op;
+    ref_vop again;
+    randomize_vregs();
+    op = vop(0, VMODE_UNIT, eew, emul, vlmax_of(eew, emul), page - back, 8, 0, 1, 0, 0, 0, 0, ff, 1,
+             0);
+    if (ff) begin
+      wait_idle("fault-only-first group load into an unmapped page");
+      check(op.committed && !op.trapped && op.done_vl == element, $sformatf(
+            "%s: committed %b trapped %b vl %0d, expected vl trimmed to %0d",
+            op.vtext(),
+            op.committed,
+            op.trapped,
+            op.done_vl,
+            element
+            ));
+    end else begin
+      add_fix(op, page);
+      void'(sfence_vma(1, 1, 0, 0));
+      again = op.vcopy();
+      again.vstart = element;
+      again.gap = 0;
+      void'(push(again));
+      op.restart = again;
+      wait_idle("group load into an unmapped page, and its restart");
+      check(op.trapped && op.trap_vstart == element, $sformatf(
+            "%s: expected a trap at element %0d, trapped %b at %0d",
+            op.vtext(),
+            element,
+            op.trapped,
+            op.trap_vstart
+            ));
+      check(again.committed, $sformatf("%s: the restart did not commit", again.vtext()));
+    end
+  end
+endtask
+
+// G3
+// The first of two back-to-back group loads meets a cold line, or an older store over its last window,
+// in its last windows, which leave just before the second load's first ones.
+task automatic group_first_retries(int rounds);
+  // verilator no_inline_task
+  int offsets[4] = '{0, 8, 5, 27};
+  int unsigned misses = 0;
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    bit by_store = round % 2 == 1;
+    longint unsigned page_va = VEC_VA + 4096 * (GROUP_MISS_PAGE + round % 8);
+    longint unsigned first_base = page_va + 1024 * ((round / 8) % 2) + offsets[(round/2)%4];
+    longint unsigned last_byte = first_base + 255;
+    int second_eew = urange(0, 3);
+    int second_emul = urange(0, 1);
+    longint unsigned second_base = page_va + 2048 + 1024 * ((round / 8) % 2) + (1 << second_eew) * urange(
+        0, 16
+    );
+    ref_vop first;
+    ref_vop second;
+    randomize_vregs();
+    warm_lines(second_base, second_base + 64 * 2);
+    if (by_store) warm_lines(first_base, last_byte);
+    else if ((last_byte >> 6) > (first_base >> 6)) warm_lines(first_base, last_byte - 64);
+    wait_idle("warming the lines of two group loads");
+    if (by_store) void'(store((first_base + 232) & ~longint'(7), 8, {$urandom, $urandom}, 1, 0));
+    first = vop(0, VMODE_UNIT, 0, 3, 256, first_base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    second = vop(
+        0,
+        VMODE_UNIT,
+        second_eew,
+        second_emul,
+        vlmax_of(
+            second_eew, second_emul
+        ),
+        second_base,
+        24,
+        0,
+        1,
+        0,
+        0,
+        0,
+        0,
+        0,
+        1,
+        0
+    );
+    wait_idle($sformatf("two group loads, the first one %s", by_store ? "behind a store" : "missing"
+              ));
+    check(first.committed && second.committed, $sformatf(
+          "round %0d: committed %b and %b, expected both", round, first.committed, second.committed
+          ));
+    check_done_order(first, second, $sformatf("round %0d", round));
+    if (!by_store && vop_issue_cycle_of_seq.exists(
+            first.seq
+        ) && op_done_cycle_of_seq[first.seq] > vop_issue_cycle_of_seq[first.seq] + 30)
+      misses++;
+    vop_issue_cycle_of_seq.delete(first.seq);
+  end
+  expect_reached("first group load waited for its cold line", 0, misses);
+endtask
+
+// G4
+// A flush kills the second of two group loads at a sweep of cycles from the first one's first window. The
+// first one must commit with its data, and the killed one writes no register two cycles after the flush.
+task automatic group_flush_second(int rounds);
+  // verilator no_inline_task
+  int unsigned killed_early = 0;
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    int offset = round % 12;
+    longint unsigned page_va = VEC_VA + 4096 * (GROUP_FLUSH_PAGE + round % 8);
+    longint unsigned first_base = page_va + 8 * urange(0, 64);
+    int second_eew = urange(0, 3);
+    longint unsigned second_base = page_va + 2048 + (1 << second_eew) * urange(0, 128);
+    longint unsigned flush_cycle = 0;
+    ref_vop first;
+    ref_vop second;
+    randomize_vregs();
+    warm_lines(first_base, first_base + 255);
+    warm_lines(second_base, second_base + 63);
+    wait_idle("warming the lines of two group loads");
+    first = vop(0, VMODE_UNIT, 0, 3, 256, first_base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    second = vop(
+        0,
+        VMODE_UNIT,
+        second_eew,
+        1,
+        vlmax_of(
+            second_eew, 1
+        ),
+        second_base,
+        24,
+        0,
+        1,
+        0,
+        0,
+        0,
+        0,
+        0,
+        1,
+        0
+    );
+    fork
+      begin
+        longint unsigned first_access = 0;
+        while (!vop_issue_cycle_of_seq.exists(first.seq)) @(posedge clk);
+        for (int n = 0; n < 400 && first_access == 0; n++) begin
+          @(negedge clk);
+          if (ld_issue_ready != '1) first_access = cycle;
+        end
+        while (cycle < first_access + offset) @(posedge clk);
+        if (!second.committed) begin
+          flush_request_seq = second.seq;
+          flush_request = 1;
+          while (flush_request && !second.committed) @(posedge clk);
+          if (!flush_request) flush_cycle = cycle;
+        end
+      end
+      wait_idle("a flush of the second of two group loads");
+    join
+    flush_request = 0;
+    check(first.committed && second.committed, $sformatf(
+          "round %0d: committed %b and %b, expected both", round, first.committed, second.committed
+          ));
+    if (flush_cycle != 0 && op_done_cycle_of_seq[first.seq] > flush_cycle) killed_early++;
+    vop_issue_cycle_of_seq.delete(first.seq);
+  end
+  expect_reached("second group load killed before the first one's op_done", 0, killed_early);
+endtask
+
+// G6
+// Whole-register loads of eight registers and vlm.v with vl = 256 at bases that are 8-aligned but not
+// 32-aligned. Every line crossing falls inside a window, which takes both pipes in one cycle.
+task automatic group_split_windows(int rounds);
+  // verilator no_inline_task
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned page_va = VEC_VA + 4096 * (GROUP_SPLIT_PAGE + round % 8);
+    int eew = round % 4;
+    longint unsigned whole_base = page_va + 512 * ((round / 8) % 4) + 64 * urange(
+        0, 2
+    ) + 8 * (1 + 4 * urange(
+        0, 1
+    ) + urange(
+        0, 2
+    ));
+    longint unsigned mask_base = page_va + 3072 + 64 * urange(0, 8) + 40 + 8 * urange(0, 2);
+    ref_vop whole;
+    ref_vop mask;
+    whole_base &= ~longint'((1 << eew) - 1);
+    if (whole_base % 32 == 0) whole_base += 8;
+    randomize_vregs();
+    warm_lines(whole_base, whole_base + 255);
+    warm_lines(mask_base, mask_base + 31);
+    wait_idle("warming the lines of a whole-register and a mask load");
+    both_pipes_taken = 0;
+    group_watch = 1;
+    whole = vop(0, VMODE_WHOLE, eew, 0, 0, whole_base, 8, 7, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle("whole-register load of eight registers");
+    group_watch = 0;
+    check(whole.committed, $sformatf("%s did not commit", whole.vtext()));
+    $display("%s: both pipes taken in %0d cycles", whole.vtext(), both_pipes_taken);
+    check(both_pipes_taken >= 4, $sformatf(
+          "%s: both pipes taken in %0d cycles, expected at least the 4 line crossings",
+          whole.vtext(),
+          both_pipes_taken
+          ));
+    both_pipes_taken = 0;
+    group_watch = 1;
+    mask = vop(0, VMODE_MASK, 0, 0, 256, mask_base, 16, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle("vlm.v across a line");
+    group_watch = 0;
+    check(mask.committed, $sformatf("%s did not commit", mask.vtext()));
+    check(both_pipes_taken >= 1, $sformatf(
+          "%s: both pipes never taken in one cycle, expected a split window", mask.vtext()));
+  end
+endtask
+
+// G5
+// One word of the third window of a group load holds one flipped bit (corrected, no trap, one corrected
+// event) or two (a trap with cause 19 at the word's first element, one uncorrected event).
+task automatic group_window_error(bit uncorrectable, int rounds);
+  // verilator no_inline_task
+  group_pace();
+  if (uncorrectable) u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    int eew = urange(0, 3);
+    int offset = (round % 2 == 0) ? 0 : (1 << eew) * urange(1, 7) & 7;
+    longint unsigned base = VEC_VA + 4096 * (GROUP_ECC_PAGE + uncorrectable) + 1024 * round + 256 + offset;
+    int word = urange(0, 3);
+    longint unsigned word_va = ((base & ~longint'(7)) + 64 + 8 * word);
+    longint unsigned pa = pa_of(word_va);
+    int element = int'(((word_va > base) ? word_va - base : 0) >> eew);
+    int first_bit = urange(0, 71);
+    int second_bit = (first_bit + urange(1, 70)) % 72;
+    int way;
+    string name = $sformatf(
+        "%s error in the third window, round %0d",
+        uncorrectable ? "uncorrectable" : "correctable",
+        round
+    );
+    log_state_t log;
+    ref_vop op;
+    randomize_vregs();
+    warm_lines(base, base + 127);
+    wait_idle("warming the lines of a group load");
+    clear_log();
+    find_way(pa >> 6, way);
+    if (uncorrectable) begin
+      flip_word(pa, way, first_bit, second_bit);
+      ue_lines[pa>>6] = 0;
+      vmodel.ue_words[pa>>3] = 1;
+    end else flip_word(pa, way, first_bit);
+    op = vop(0, VMODE_UNIT, eew, 2, vlmax_of(eew, 2), base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    if (uncorrectable) begin
+      check(op.trapped && op.trap_vstart == element, $sformatf(
+            "%s: trapped %b at %0d, expected a trap at element %0d",
+            name,
+            op.trapped,
+            op.trap_vstart,
+            element
+            ));
+      expect_counts(name, 0, 1, log);
+      expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first_bit, second_bit), pa);
+    end else begin
+      check(op.committed && !op.trapped, $sformatf(
+            "%s: committed %b trapped %b at %0d, expected a commit",
+            name,
+            op.committed,
+            op.trapped,
+            op.trap_vstart
+            ));
+      expect_counts(name, 1, 0, log);
+      expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(first_bit), pa);
+    end
+  end
+endtask
+
+// Cases run in the order given by +group_cases (digits 1 to 6, u for the uncorrectable form of 5).
+task automatic test_vec_group();
+  // verilator no_inline_task
+  string cases = "12346u";
+  void'($value$plusargs("group_cases=%s", cases));
+  map_vec();
+  for (int c = 0; c < cases.len(); c++) begin
+    case (cases[c])
+      "1": group_page_cross(0);
+      "2": group_page_cross(1);
+      "3": group_first_retries(16);
+      "4": group_flush_second(24);
+      "5": group_window_error(0, 4);
+      "6": group_split_windows(8);
+      "u": group_window_error(1, 4);
+      default: fail($sformatf("unknown group case %s", cases.substr(c, c)));
+    endcase
+    $display("group case %s done at cycle %0d", cases.substr(c, c), cycle);
+  end
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask

@@ -156,8 +156,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
-- The vector group engine (windows over both pipes, two operation contexts, the carry register and the fallback to
-  the element sequencer) has not been through a design review.
 - Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
   or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
@@ -165,6 +163,13 @@ Each figure names the make target that measured it. Targets are the customer's f
   fault or an uncorrectable error runs again element by element from its first unwritten register.
 - Correctable errors in words that vector accesses read, and tag errors in the sets they read, are taken as
   hardware errors (cause 19), although a scalar load corrects the first and repairs the second without a trap.
+  `top_vec_group_ce` fails for this reason. A group load with one flipped data bit in a word of its third window
+  traps with cause 19, and one with a flipped check bit commits but logs no corrected event.
+- The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL and left five
+  faults open: no wait of group loads on older SC and AMO bytes, a killed load's register write past the flush
+  rule's two cycles not excluded by the unit note, an uncorrectable word read by a window and then probed away
+  logging nothing, 1 B a cycle for unit-stride loads with a tail, and the region claim for PMP's 4-byte grain.
+  Of these only the flush case is tested, and `top_vec_group` passes it.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
