@@ -305,7 +305,8 @@ written, not before, and read no RTL. We worked lost and doubled VRF writes, the
 against older stores and atomics, faults and ``vstart``, flush and retry, ECC and the throughput claim through the
 interface specification and the unit note. We found no fault in the window rotation, the carry register, the
 one-write-per-register rule or the order of two group loads of one address, because every outcome of an older
-group load returns before the first register write of a younger one. The cases below are open.
+group load returns before the first register write of a younger one. The cases below are open in the documents
+or the design.
 
 .. list-table::
    :header-rows: 1
@@ -318,12 +319,14 @@ group load returns before the first register write of a younger one. The cases b
      - Covered by
    * - R5-1
      - ``amoadd.d`` (without ``aq``) to x has its address, then a younger group load of x starts. The start rule
-       lists stores, SCs and AMOs, but the window waits only on an older overlapping store, so it reads x before
-       the AMO. Vector accesses stay out of the store-load search, so nothing replays the load. An SC does the
-       same when it succeeds.
+       lists stores, SCs and AMOs, but the wait rule of vector accesses names only an older overlapping store, so
+       a design built to it reads x before the AMO. Vector accesses stay out of the store-load search, and
+       nothing replays the load. An SC that succeeds does the same.
      - data corruption
-     - Not fixed. The wait rule of vector accesses should name SC and AMO entries, as the scalar rule does.
-     - not tested
+     - Not fixed in the specification, which should name SC and AMO entries in the wait rule of vector accesses,
+       as the scalar rule does. The test finds that the design waits on them.
+     - ``top_vec_group`` (a relaxed AMO or an SC of a word held 200 cycles before its grant, and a younger group
+       load of the word that reaches memory before the atomic is done)
    * - R5-2
      - A flush in cycle t kills a group load whose window is in V3 in cycle t. The unit note drops killed windows
        at V3 only, and says nothing of an outcome already in the outcome register or of the register write due a

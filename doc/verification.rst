@@ -562,7 +562,9 @@ indices. Register contents, masks and indices are random in every round.
        ``vl`` = 256 at bases that are 8-aligned but not 32-aligned, which must take both pipes in one cycle at
        least once per line crossing (4 and 1). Errors: a double-bit error in a word of the third window traps
        with cause 19 at that word's first element and logs one uncorrected event with its syndrome and address.
-       Every group is compared with the vector model, which takes words marked uncorrectable as cause 19, and
+       Atomics (R5-1): eight relaxed AMOs or SCs of a word wait 200 cycles for their grant ahead of a group load
+       of the word, which must return the atomic's result, and the test fails unless some load reached memory
+       before its atomic was done. Every group is compared with the vector model, which takes words marked uncorrectable as cause 19, and
        every register is written once.
    * - ``top_vec_group_ce``
      - A single-bit error in a word of the third window of a group load. The load must commit with the corrected

@@ -1,6 +1,7 @@
 // GROUP LOAD CASES
 // Each case keeps to its own pages of the vector region, so that lines a case wants cold have not been
 // touched by an earlier one.
+localparam int GROUP_ATOMIC_PAGE = 0;
 localparam int GROUP_MISS_PAGE = 4;
 localparam int GROUP_FLUSH_PAGE = 12;
 localparam int GROUP_SPLIT_PAGE = 20;
@@ -325,10 +326,63 @@ task automatic group_window_error(bit uncorrectable, int rounds);
   end
 endtask
 
-// Cases run in the order given by +group_cases (digits 1 to 6, u for the uncorrectable form of 5).
+// R5-1
+// A relaxed AMO or a successful SC of a word waits for its grant at the head while a younger group load
+// covers the word. The load must return the atomic's result.
+task automatic group_behind_atomic(int rounds);
+  // verilator no_inline_task
+  int saved_latency = grant_latency;
+  int unsigned early = 0;
+  group_pace();
+  grant_latency = 200;
+  for (int round = 0; round < rounds; round++) begin
+    bit by_sc = round % 2 == 1;
+    longint unsigned line_va = VEC_VA + 4096 * (GROUP_ATOMIC_PAGE + round % 4) + 256 * (round / 4);
+    longint unsigned word_va = line_va + 8 * urange(0, 3);
+    int eew = urange(0, 3);
+    longint unsigned base = line_va + (1 << eew) * urange(0, 8 >> eew);
+    ref_op atomic;
+    ref_vop vload;
+    longint unsigned first_access = 0;
+    randomize_vregs();
+    warm_lines(line_va, line_va + 127);
+    wait_idle("warming the line of an atomic");
+    if (by_sc) begin
+      void'(lr(word_va, 8));
+      atomic = sc(word_va, 8, {$urandom, $urandom});
+    end else atomic = amo(AMO_ADD, word_va, 8, {$urandom, $urandom});
+    vload = vop(0, VMODE_UNIT, eew, 0, vlmax_of(eew, 0), base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    fork
+      begin
+        while (!vop_issue_cycle_of_seq.exists(vload.seq)) @(posedge clk);
+        for (int n = 0; n < 400 && first_access == 0; n++) begin
+          @(negedge clk);
+          if (ld_issue_ready != '1) first_access = cycle;
+        end
+      end
+      wait_idle($sformatf("group load behind %s", by_sc ? "an SC" : "an AMO"));
+    join
+    check(vload.committed, $sformatf("%s did not commit", vload.vtext()));
+    if (by_sc)
+      check(result_of_op(atomic) == 0, $sformatf("round %0d: the SC did not succeed", round));
+    else
+      check(u_rob.atomic_values.exists(atomic.seq), $sformatf(
+            "round %0d: the AMO did not commit", round));
+    if (first_access != 0 && op_done_cycle_of_seq.exists(
+            atomic.seq
+        ) && first_access < op_done_cycle_of_seq[atomic.seq])
+      early++;
+    vop_issue_cycle_of_seq.delete(vload.seq);
+  end
+  grant_latency = saved_latency;
+  expect_reached("group load accessed memory before the older atomic was done", 0, early);
+endtask
+
+// Cases run in the order given by +group_cases (digits 1 to 6, u for the uncorrectable form of 5, a for
+// the atomic ahead of a group load).
 task automatic test_vec_group();
   // verilator no_inline_task
-  string cases = "12346u";
+  string cases = "12346ua";
   void'($value$plusargs("group_cases=%s", cases));
   map_vec();
   for (int c = 0; c < cases.len(); c++) begin
@@ -340,6 +394,7 @@ task automatic test_vec_group();
       "5": group_window_error(0, 4);
       "6": group_split_windows(8);
       "u": group_window_error(1, 4);
+      "a": group_behind_atomic(8);
       default: fail($sformatf("unknown group case %s", cases.substr(c, c)));
     endcase
     $display("group case %s done at cycle %0d", cases.substr(c, c), cycle);

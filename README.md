@@ -169,7 +169,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   faults open: no wait of group loads on older SC and AMO bytes, a killed load's register write past the flush
   rule's two cycles not excluded by the unit note, an uncorrectable word read by a window and then probed away
   logging nothing, 1 B a cycle for unit-stride loads with a tail, and the region claim for PMP's 4-byte grain.
-  Of these only the flush case is tested, and `top_vec_group` passes it.
+  `top_vec_group` tests the first two and passes them, so only the documents are wrong there.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
