@@ -17,6 +17,9 @@ module lsu_vrf
 );
 
   logic [VREG_W-1:0] pending[$];
+  bit reset_seen = 0;  // outputs of the LSU mean nothing before its first reset
+
+  always @(negedge rst_ni) reset_seen = 1;
 
   // READ PORT
   // Answers leave in request order with the register as it is at the answer.
@@ -47,7 +50,7 @@ module lsu_vrf
   // Writes are applied half a cycle early, so the ROB model sees a write of the cycle in which the op reports
   // done.
   always @(negedge clk_i) begin
-    if (rst_ni && wr_valid_i) begin
+    if (reset_seen && rst_ni && wr_valid_i) begin
       automatic longint unsigned at_edge = cycle + 1;
       vrf_writes++;
       if ($isunknown(wr_i.vreg) || $isunknown(wr_i.be)) fail("register write with unknown fields");

@@ -227,15 +227,18 @@ function automatic ref_vop random_vop(lcr_vmode_e mode, bit is_store, int index_
   if (mode == VMODE_IDX_ORD || mode == VMODE_IDX_UNORD) begin
     // Index EMUL = index EEW / SEW * LMUL must stay within 1/8 to 8.
     eew = index_eew;
+    // A segment op needs at least two fields of at most eight registers in all.
     do begin
       sew  = urange(0, 3);
       lmul = random_lmul(sew);
     end while (!index_legal(
         lmul, eew, sew
-    ));
+    ) || (segment && regs_of(
+        lmul
+    ) > 4));
     w = 1 << sew;
   end else begin
-    lmul = random_lmul(eew);
+    do lmul = random_lmul(eew); while (segment && regs_of(lmul) > 4);
     w = 1 << eew;
   end
   regs = regs_of(lmul);
