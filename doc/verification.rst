@@ -801,7 +801,7 @@ Formal
 ------
 
 ``make formal`` runs every task of every ``.sby`` file under ``formal/`` with SymbiYosys, four at a time, each
-cut off after 240 seconds (``FORMAL_TIMEOUT``). A task passes only when SymbiYosys reports PASS. A failure, an
+cut off after 280 seconds (``FORMAL_TIMEOUT``). A task passes only when SymbiYosys reports PASS. A failure, an
 error, a time-out or an undecided proof fails the target. The summary is written to ``build/formal/summary.txt``.
 
 Each proof has a harness module that instantiates the unit with a checker module. The same checker is bound into
@@ -856,14 +856,71 @@ values written. The cache side is free except that it answers only entries it ac
      - 8
      - passes
      - ``make formal``
+   * - ``a_leave_in_order``: entries leave the store queue in ring order from index 0 after reset
+     - ``lcr_sq``
+     - 48 entries (full size)
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
+   * - ``a_leave_committed``: only committed entries leave
+     - ``lcr_sq``
+     - 48 entries
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
+   * - ``a_kill_uncommitted``: a flush kills no more entries than are live and uncommitted after the cycle's
+       commits
+     - ``lcr_sq``
+     - 48 entries
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
+   * - ``a_commit_sees_entry``: a commit finds a live uncommitted entry
+     - ``lcr_sq``
+     - 48 entries
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
+   * - ``a_no_alloc_in_flush``, ``a_alloc_consecutive``: nothing is allocated in a flush cycle, and the ranks of
+       one cycle take consecutive entries
+     - ``lcr_sq``
+     - 48 entries
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
+   * - ``a_live_bounded``: the live entries never exceed 48, with one more allowed because a leave is seen a cycle
+       late
+     - ``lcr_sq``
+     - 48 entries
+     - BMC
+     - 7
+     - passes
+     - ``make formal``
 
 A copy of the buffer with one planted fault, in which a ``DRAIN_NEED_M`` answer frees the entry, fails
-``a_drain_not_lost`` at depth 6. Depth counts cycles from the reset cycle. The store buffer has no size parameter, so it is proved at full size,
-and the 16 line entries of 512 data bits each keep the bound short. Depth 9 took about two minutes of solver time
-with Bitwuzla and Yices did not finish depth 9 in three minutes. Induction was not tried to closure.
+``a_drain_not_lost`` at depth 6. The store queue checker counts live uncommitted and committed entries from the allocation, kill, commit and leave
+ports. In the proof the ROB side is constrained: ROB indices are given out in dispatch order from a head that
+stays where reset left it, a flush names an index between the head and the next index to be given out, the ROB
+commits at most two stores and never more than are live and uncommitted, and dispatch waits for four free entries.
+The simulator checks the commit rule as ``a_commit_live`` against the testbench's ROB.
 
-The checker runs in ``top_random`` (seed 11) through ``formal/files_sim.f`` and passes there. That run tracks a
-single byte, written three times, so it adds little beyond showing that the properties hold in the full block.
+Depth counts cycles from the reset cycle. Neither unit has a size parameter, so both are proved at full size, and
+their data fields keep the bounds short. For the store buffer, depth 9 took about two minutes of solver time with
+Bitwuzla, and Yices did not finish it in three. The store queue's last step at depth 8 had not finished after a
+minute. An induction run (ABC's PDR) on the store buffer was stopped unfinished after about a quarter of an hour.
+
+Both checkers run in ``top_random`` (seed 11) through ``formal/files_sim.f`` and pass there. In that run 1,325
+store queue entries left in order, but the store buffer checker tracked a single byte, written three times, so it
+adds little beyond showing that the properties hold in the full block.
+
+A copy of the store queue with one planted fault, in which a flush also kills entries committed in its own cycle,
+fails ``a_kill_uncommitted`` at depth 3. On this machine ``make formal`` took 183 seconds with both proofs run in
+parallel (store buffer 100 seconds, store queue 183 seconds) while other jobs were running.
 
 Mutants
 -------

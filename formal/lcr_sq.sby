@@ -1,0 +1,23 @@
+# Store queue at full size (48 entries), bounded at 7 cycles from reset
+[options]
+mode bmc
+depth 7
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --unroll-limit=100000 -D FORMAL -D LCR_SYNTHESIS -I rtl rtl/lcr_pkg.sv rtl/lcr_sq_fwd.sv rtl/lcr_sq.sv formal/lcr_sq_props.sv formal/lcr_sq_top.sv --top lcr_sq_top
+prep -top lcr_sq_top
+flatten
+async2sync
+opt -full
+opt_clean -purge
+
+[files]
+rtl/lcr_pkg.sv ../rtl/lcr_pkg.sv
+rtl/lcr_assert.svh ../rtl/lcr_assert.svh
+rtl/lcr_sq_fwd.sv ../rtl/lcr_sq_fwd.sv
+rtl/lcr_sq.sv ../rtl/lcr_sq.sv
+formal/lcr_sq_props.sv lcr_sq_props.sv
+formal/lcr_sq_top.sv lcr_sq_top.sv
