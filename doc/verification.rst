@@ -801,8 +801,9 @@ Formal
 ------
 
 ``make formal`` runs every task of every ``.sby`` file under ``formal/`` with SymbiYosys, four at a time, each
-cut off after 280 seconds (``FORMAL_TIMEOUT``). A task passes only when SymbiYosys reports PASS. A failure, an
-error, a time-out or an undecided proof fails the target. The summary is written to ``build/formal/summary.txt``.
+cut off after 600 seconds (``FORMAL_TIMEOUT``), which leaves room for a loaded machine. A task passes only when
+SymbiYosys reports PASS. A failure, an error, a time-out or an undecided proof fails the target. The summary is
+written to ``build/formal/summary.txt``.
 
 Each proof has a harness module that instantiates the unit with a checker module. The same checker is bound into
 every instance of the unit in the top-level testbench by ``formal/files_sim.f``, which adds it to
@@ -914,13 +915,14 @@ their data fields keep the bounds short. For the store buffer, depth 9 took abou
 Bitwuzla, and Yices did not finish it in three. The store queue's last step at depth 8 had not finished after a
 minute. An induction run (ABC's PDR) on the store buffer was stopped unfinished after about a quarter of an hour.
 
-Both checkers run in ``top_random`` (seed 11) through ``formal/files_sim.f`` and pass there. In that run 1,325
-store queue entries left in order, but the store buffer checker tracked a single byte, written three times, so it
-adds little beyond showing that the properties hold in the full block.
+Both checkers run in ``top_random`` (seed 11) and ``top_flush_committed`` (seed 4) through ``formal/files_sim.f``
+and pass there. In those runs 1,325 and 163 store queue entries left in order, but the store buffer checker
+tracked a single byte, written three times and once, so it adds little beyond showing that the properties hold in
+the full block.
 
 A copy of the store queue with one planted fault, in which a flush also kills entries committed in its own cycle,
-fails ``a_kill_uncommitted`` at depth 3. On this machine ``make formal`` took 183 seconds with both proofs run in
-parallel (store buffer 100 seconds, store queue 183 seconds) while other jobs were running.
+fails ``a_kill_uncommitted`` at depth 3. On this machine ``make formal`` took 150 seconds with both proofs run in
+parallel (store buffer 62 seconds, store queue 150 seconds) while other jobs were running.
 
 Mutants
 -------

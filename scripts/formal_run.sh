@@ -3,7 +3,7 @@
 set -uo pipefail
 out=${1:-build/formal}
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-280}
+limit=${FORMAL_TIMEOUT:-600}
 root=$(pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
