@@ -902,6 +902,30 @@ values written. The cache side is free except that it answers only entries it ac
      - 7
      - passes
      - ``make formal``
+   * - ``a_ready_in_reset``, ``a_ready_in_access``: ``pready_o`` is low while ``presetn_i`` is low and high in
+       every access phase
+     - ``lcr_errlog``
+     - full size
+     - BMC
+     - 24
+     - passes
+     - ``make formal``
+   * - ``a_prot_error``, ``a_count_read_ok``, ``a_error_data_zero``: an access without ``pprot_i[0]`` is an error,
+       a count read is not, and error and write responses return zero data
+     - ``lcr_errlog``
+     - full size
+     - BMC
+     - 24
+     - passes
+     - ``make formal``
+   * - ``a_ce_count_monotone``, ``a_ue_count_monotone``: a count read again with no write to it in between is no
+       smaller
+     - ``lcr_errlog``
+     - full size
+     - BMC
+     - 24
+     - passes
+     - ``make formal``
 
 A copy of the buffer with one planted fault, in which a ``DRAIN_NEED_M`` answer frees the entry, fails
 ``a_drain_not_lost`` at depth 6. The store queue checker counts live uncommitted and committed entries from the allocation, kill, commit and leave
@@ -910,19 +934,27 @@ stays where reset left it, a flush names an index between the head and the next 
 commits at most two stores and never more than are live and uncommitted, and dispatch waits for four free entries.
 The simulator checks the commit rule as ``a_commit_live`` against the testbench's ROB.
 
+The error log checker sees only the APB port. In the proof the requester keeps to APB: nothing is selected while
+``presetn_i`` is low, and every setup phase is followed by its access phase with the same request. Events and
+``rst_ni`` are free. Induction with a depth of 6 did not close on the count properties, because the last value
+read is not tied to the count register, so the error log is checked to a bound as well.
+
 Depth counts cycles from the reset cycle. Neither unit has a size parameter, so both are proved at full size, and
 their data fields keep the bounds short. For the store buffer, depth 9 took about two minutes of solver time with
 Bitwuzla, and Yices did not finish it in three. The store queue's last step at depth 8 had not finished after a
 minute. An induction run (ABC's PDR) on the store buffer was stopped unfinished after about a quarter of an hour.
 
-Both checkers run in ``top_random`` (seed 11) and ``top_flush_committed`` (seed 4) through ``formal/files_sim.f``
-and pass there. In those runs 1,325 and 163 store queue entries left in order, but the store buffer checker
+The store buffer and store queue checkers run in ``top_random`` (seed 11) and ``top_flush_committed`` (seed 4)
+through ``formal/files_sim.f`` and pass there. In those runs 1,325 and 163 store queue entries left in order, but the store buffer checker
 tracked a single byte, written three times and once, so it adds little beyond showing that the properties hold in
-the full block.
+the full block. The error log checker runs in ``top_errlog`` (seed 51), which passes with 32 count reads checked.
 
 A copy of the store queue with one planted fault, in which a flush also kills entries committed in its own cycle,
-fails ``a_kill_uncommitted`` at depth 3. On this machine ``make formal`` took 150 seconds with both proofs run in
-parallel (store buffer 62 seconds, store queue 150 seconds) while other jobs were running.
+fails ``a_kill_uncommitted`` at depth 3. A copy of the error log whose corrected count holds only the events of
+the last cycle fails ``a_ce_count_monotone`` at depth 9.
+
+On this machine ``make formal`` took 152 seconds with the three proofs run in parallel (store buffer 80 seconds,
+store queue 152 seconds, error log 36 seconds) while other jobs were running.
 
 Mutants
 -------

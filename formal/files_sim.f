@@ -3,3 +3,5 @@ formal/lcr_csb_props.sv
 formal/lcr_csb_bind.sv
 formal/lcr_sq_props.sv
 formal/lcr_sq_bind.sv
+formal/lcr_errlog_props.sv
+formal/lcr_errlog_bind.sv

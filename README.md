@@ -190,9 +190,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   waiting load whose replay comes more than 32 probe-wait cycles after the fill still finds the line taken and
   fetches it again (1 line of 100 in `top_probe_on_grant`, 2 before the change). Progress holds.
 - Line and branch coverage and layout are not yet run.
-- `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset) and the store queue (7
-  cycles), at full size, because deeper runs are too slow. The MSHRs (one MSHR per line, freeing within a bound)
-  and the error log's APB port have no proof yet.
+- `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
+  cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
+  slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
