@@ -945,9 +945,10 @@ Bitwuzla, and Yices did not finish it in three. The store queue's last step at d
 minute. An induction run (ABC's PDR) on the store buffer was stopped unfinished after about a quarter of an hour.
 
 The store buffer and store queue checkers run in ``top_random`` (seed 11) and ``top_flush_committed`` (seed 4)
-through ``formal/files_sim.f`` and pass there. In those runs 1,325 and 163 store queue entries left in order, but the store buffer checker
-tracked a single byte, written three times and once, so it adds little beyond showing that the properties hold in
-the full block. The error log checker runs in ``top_errlog`` (seed 51), which passes with 32 count reads checked.
+through ``formal/files_sim.f`` and pass there. In those runs 1,319 and 163 store queue entries left in order, but
+the store buffer checker tracked a single byte, written once in each, so it adds little beyond showing that the
+properties hold in the full block. The error log checker runs in ``top_errlog`` (seed 51), which passes with 32
+count reads checked.
 
 A copy of the store queue with one planted fault, in which a flush also kills entries committed in its own cycle,
 fails ``a_kill_uncommitted`` at depth 3. A copy of the error log whose corrected count holds only the events of

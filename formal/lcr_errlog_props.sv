@@ -129,13 +129,12 @@ module lcr_errlog_props
   // REPORT
   int unsigned count_reads_q;
 
-  always_ff @(posedge clk_i) begin
-    if (presetn_i && (ce_read || ue_read)) count_reads_q <= count_reads_q + 1;
+  always_ff @(posedge clk_i or negedge presetn_i) begin
+    if (!presetn_i) count_reads_q <= 0;
+    else if (ce_read || ue_read) count_reads_q <= count_reads_q + 1;
   end
 
-  initial count_reads_q = 0;
-
-  final $display("[%m] %0d count reads checked", count_reads_q);
+  final $display("[%m] %0d count reads checked since the last reset", count_reads_q);
 `endif
 
 endmodule

@@ -156,13 +156,12 @@ module lcr_sq_props
   // REPORT
   int unsigned leaves_q;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && wake_sq_leave_valid_o) leaves_q <= leaves_q + 1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) leaves_q <= 0;
+    else if (wake_sq_leave_valid_o) leaves_q <= leaves_q + 1;
   end
 
-  initial leaves_q = 0;
-
-  final $display("[%m] %0d entries left in order", leaves_q);
+  final $display("[%m] %0d entries left in order since the last reset", leaves_q);
 `endif
 
 endmodule

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs every task of every proof under formal/ and passes only if each one ends in PASS.
 set -uo pipefail
 out=${1:-build/formal}
 jobs=${FORMAL_JOBS:-4}
