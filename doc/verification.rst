@@ -954,8 +954,8 @@ A copy of the store queue with one planted fault, in which a flush also kills en
 fails ``a_kill_uncommitted`` at depth 3. A copy of the error log whose corrected count holds only the events of
 the last cycle fails ``a_ce_count_monotone`` at depth 9.
 
-On this machine ``make formal`` took 152 seconds with the three proofs run in parallel (store buffer 80 seconds,
-store queue 152 seconds, error log 36 seconds) while other jobs were running.
+On this machine ``make formal`` took 79 seconds with the three proofs run in parallel (store buffer 29 seconds,
+store queue 79 seconds, error log 12 seconds), and 152 seconds under a heavier load from other jobs.
 
 Mutants
 -------
