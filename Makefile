@@ -24,7 +24,10 @@ DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
 MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
-.PHONY: ci lint test spike-streams elab mutants mutants-all formal synth pnr model format-check clean check-flow-home
+COVERAGE_LIST ?= $(TEST_LIST)
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
+
+.PHONY: ci lint test coverage spike-streams elab mutants mutants-all formal synth pnr model format-check clean check-flow-home
 
 ci: lint test elab mutants
 
@@ -38,6 +41,13 @@ lint:
 # TESTS
 test: spike-streams
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test
+
+# COVERAGE
+# Line and branch coverage of the RTL and the test plan's cover points, from the test list's Verilator runs.
+# The models are built apart from the test models, with coverage counters in them.
+coverage: spike-streams
+	RTL_LIST=$(RTL_LIST) JOBS=$(JOBS) scripts/coverage_run.sh $(COVERAGE_LIST) $(KNOWN_ISSUES) $(BUILD)/coverage \
+	  $(COVERAGE_EXCLUSIONS)
 
 # SPIKE STREAMS
 # Each program in dv/tests/cases/spike_*.S runs on Spike, and its commit log becomes the stream that

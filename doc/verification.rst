@@ -877,6 +877,29 @@ because the changed next-epoch logic is not equivalent on its own and the outcom
 ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
 in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator. It builds each model of the test
+list again with line coverage and SVA cover properties counted (``--coverage-line --coverage-user``), runs every
+listed test under Verilator with a random start state, as ``make test`` does, and merges the data of the passing
+runs with ``verilator_coverage``. Runs of tests in ``dv/known_failing.list`` may fail and their data is left out.
+Every other failed run, a failed build or merge, and a file of ``rtl/lcr_lsu.f`` without data fail the target.
+The report (``build/coverage/report.txt``) gives lines and branches per file, the total, and the same per bench.
+
+- A line counts when a block that contains it ran in any instance of its module.
+- A branch is one arm of an ``if``, ``case`` or conditional operator, counted over every instance.
+- Only files of ``rtl/lcr_lsu.f`` count. The testbench, the unit benches and the ASAP7 macro models do not.
+- The target is 90% of lines and 90% of branches, each on its own.
+
+Exclusions are kept in ``dv/coverage_exclusions.list``, one per line with its reason, and the report shows how
+many points each one took out. Code under ```ifndef LCR_SYNTHESIS`` (assertions and cover properties) is
+excluded, and so are the macro models in ``rtl/asap7``.
+
+Cover properties are counted too. The test plan's cover points (every ``cover property`` under ``dv/tb``) must
+each be hit at least once, or the target fails. The ``LCR_COVER`` points of the RTL are listed with the ones that
+were never hit, but do not fail the target.
+
 Known failures
 --------------
 

@@ -82,6 +82,7 @@ make test      # unit and top-level tests on the simulator and under Verilator
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults of the units whose tests pass
 make formal    # SymbiYosys proofs under formal/ (outside CI)
+make coverage  # line and branch coverage of the RTL and the test plan's cover points under Verilator (outside CI)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # layout (outside CI)
@@ -189,10 +190,14 @@ Each figure names the make target that measured it. Targets are the customer's f
   twice, so about one hold in six in `top_probe_on_grant` lasts until its 32-cycle bound when a probe comes. A
   waiting load whose replay comes more than 32 probe-wait cycles after the fill still finds the line taken and
   fetches it again (1 line of 100 in `top_probe_on_grant`, 2 before the change). Progress holds.
-- Line and branch coverage and layout are not yet run.
+- Layout is not yet run.
 - `make formal` holds one proof, of the committed store buffer, and it is bounded at 8 cycles from reset, because
   the full-size buffer makes deeper runs too slow. The store queue (order of leaving, commit count against live
   entries), the MSHRs (one MSHR per line, freeing within a bound) and the error log's APB port have no proof yet.
+- `make coverage` has not been run over the whole test list, so the target of 90% of lines and of branches counts
+  as missed. Its top-level model has not been built, because the plain top-level Verilator build
+  alone takes over half an hour of the whole machine. Only the unit benches have been measured (see Measured
+  results), and they hold a part of the RTL only.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
