@@ -896,6 +896,12 @@ Exclusions are kept in ``dv/coverage_exclusions.list``, one per line with its re
 many points each one took out. Code under ```ifndef LCR_SYNTHESIS`` (assertions and cover properties) is
 excluded, and so are the macro models in ``rtl/asap7``.
 
+Verilator places no counter in a declaration or a continuous assignment, so a file made of those alone (such as
+``lcr_ecc_enc`` and ``lcr_ecc_dec``) has no points, and the report says so. It also leaves a ``case`` arm at zero
+when the arm is a ``return`` in a function, although the function runs (seen on a ten-line example). The register
+decode and read functions of ``lcr_errlog`` are such code, so its figures are lower than what the tests reach. We
+do not exclude these arms.
+
 Cover properties are counted too. The test plan's cover points (every ``cover property`` under ``dv/tb``) must
 each be hit at least once, or the target fails. The ``LCR_COVER`` points of the RTL are listed with the ones that
 were never hit, but do not fail the target.

@@ -161,7 +161,9 @@ def read_file_list(path):
     with open(path, encoding="utf-8") as listing:
         for text in listing:
             text = text.split("//", 1)[0].strip()
-            if text and not text.startswith("+") and not text.startswith("-"):
+            if text.startswith("-f ") or text.startswith("-F "):
+                files += read_file_list(text[3:].strip())
+            elif text and not text.startswith("+") and not text.startswith("-"):
                 files.append(text)
     return files
 
@@ -182,7 +184,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan-covers", required=True, help="folder whose cover properties are the plan's")
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--unit", action="append", default=[], help="NAME=DATA of one bench's merged runs")
+    parser.add_argument("--unit", action="append", default=[], help="NAME:FILELIST=DATA of one bench's runs")
     parser.add_argument("merged")
     parser.add_argument("report")
     arguments = parser.parse_args()
@@ -190,6 +192,9 @@ def main():
     rtl_files = set(read_file_list(arguments.rtl_list))
     exclusions = Exclusions(read_exclusions(arguments.exclusions))
     points = read_points(arguments.merged)
+    compiled = set()
+    for unit in arguments.unit:
+        compiled.update(read_file_list(unit.partition("=")[0].partition(":")[2]))
     table, excluded = summarize(points, exclusions, rtl_files)
     failures = []
     out = []
@@ -203,10 +208,12 @@ def main():
             out.append(f"{name:34} {'excluded: ' + exclusions.file_excluded(name)['reason'][:60]}")
             continue
         if name not in table:
-            has_code = any(p.get("f") == name for p in points)
-            out.append(f"{name:34} {'no points' if has_code else 'NOT MEASURED'}")
-            if not has_code and not name.endswith("_pkg.sv"):
-                failures.append(f"{name} has no coverage data")
+            # Verilator counts no line or branch in a declaration or a continuous assignment.
+            if name in compiled:
+                out.append(f"{name:34} no line or branch points (declarations and continuous assignments only)")
+            else:
+                out.append(f"{name:34} NOT MEASURED (in no bench that ran)")
+                failures.append(f"{name} is in no bench that ran")
             continue
         line_hit, line_all, branch_hit, branch_all = table[name]
         totals = [a + b for a, b in zip(totals, table[name])]
