@@ -906,6 +906,41 @@ Cover properties are counted too. The test plan's cover points (every ``cover pr
 each be hit at least once, or the target fails. The ``LCR_COVER`` points of the RTL are listed with the ones that
 were never hit, but do not fail the target.
 
+Only the unit benches have been measured so far, by ``scripts/coverage_run.sh`` over the eight unit lines of the
+test list (``make coverage COVERAGE_LIST=`` a list of those lines). Every run passed. The benches hold 19 of the 43
+files of ``rtl/lcr_lsu.f``, and three of those have no points. The cache, the pipes, the vector sequencer, the
+atomics, the uncached path and the top have not been measured, because the top-level model was not built with
+coverage, so the target is not shown to be met.
+
+================================  ===============  ================  =========================================
+Bench                             Lines            Branches          RTL files
+================================  ===============  ================  =========================================
+``tb_lcr_lq``                     546/552 (98.9%)  130/136 (95.6%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
+                                                                     ``lcr_replay``
+``tb_lcr_sq_csb``                 475/481 (98.8%)  122/129 (94.6%)   ``lcr_sq``, ``lcr_sq_fwd``, ``lcr_csb``,
+                                                                     ``lcr_csb_search``
+``tb_lcr_dtlb``                   196/197 (99.5%)  87/93 (93.5%)     ``lcr_dtlb``, ``lcr_dtlb_walk``
+``tb_lcr_errlog``                 105/129 (81.4%)  45/70 (64.3%)     ``lcr_errlog``, ``lcr_sync``
+``tb_lcr_pmp``                    54/54 (100%)     9/9 (100%)        ``lcr_pmp``, ``lcr_pmp_cfg``
+``tb_lcr_sram_1p``, both lists    10/10 (100%)     6/6 (100%)        ``lcr_sram_1p``
+``tb_lcr_ecc``                    0/2              none              ``lcr_ecc_pkg`` (the codec has no points)
+All benches merged                1386/1425        399/443           19 files
+                                  (97.3%)          (90.1%)
+================================  ===============  ================  =========================================
+
+The largest uncovered areas of what was measured:
+
+- ``lcr_errlog``: the 24 ``return`` arms of its register decode and read functions, which the counting gap above
+  leaves at zero, and the saturated corrected-error count.
+- ``lcr_sq``: the second half of a split store (high line, mask and fault capture, the move out of the
+  split wait) and the sent flag of an I/O store.
+- ``lcr_dtlb``: six branch arms, among them the rotation of the fill pointer past the last entry.
+- ``lcr_lq`` and ``lcr_ord``: a high-half result of a split load, and a load seen in L2 by the ordering check.
+- The ``LCR_COVER`` points of ``lcr_ord`` (no ordering violation is made in the LQ bench), and the split, I/O and
+  rollback covers of ``lcr_sq``.
+
+The test plan's cover points are in the top-level bench only, so this run counted none of them.
+
 Known failures
 --------------
 

@@ -109,6 +109,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -354 ps, total negative slack -380 ns, 5,962 failing endpoints (553,218 cells, 87,574 flops, 96,759 um2) | 0 or more (missed) | `make synth` |
+| Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 `make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
@@ -197,7 +198,8 @@ Each figure names the make target that measured it. Targets are the customer's f
 - `make coverage` has not been run over the whole test list, so the target of 90% of lines and of branches counts
   as missed. Its top-level model has not been built, because the plain top-level Verilator build
   alone takes over half an hour of the whole machine. Only the unit benches have been measured (see Measured
-  results), and they hold a part of the RTL only.
+  results). They hold 19 of the 43 RTL files and none of the test plan's cover points, and the error log's bench
+  reaches 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
   written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
