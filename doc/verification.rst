@@ -910,7 +910,8 @@ Only the unit benches have been measured so far, by ``scripts/coverage_run.sh`` 
 test list (``make coverage COVERAGE_LIST=`` a list of those lines). Every run passed. The benches hold 19 of the 43
 files of ``rtl/lcr_lsu.f``, and three of those have no points. The cache, the pipes, the vector sequencer, the
 atomics, the uncached path and the top have not been measured, because the top-level model was not built with
-coverage, so the target is not shown to be met.
+coverage, so the target is not shown to be met. The LQ bench's figures are of ``lcr_ord`` before its latest
+change. For the other benches the measured files are those of this revision.
 
 ================================  ===============  ================  =========================================
 Bench                             Lines            Branches          RTL files
