@@ -969,6 +969,71 @@ because the changed next-epoch logic is not equivalent on its own and the outcom
 ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
 in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator. It builds each model of the test
+list again with line coverage and SVA cover properties counted (``--coverage-line --coverage-user``), runs every
+listed test under Verilator with a random start state, as ``make test`` does, and merges the data of the passing
+runs with ``verilator_coverage``. Runs of tests in ``dv/known_failing.list`` may fail and their data is left out.
+Every other failed run, a failed build or merge, and a file of ``rtl/lcr_lsu.f`` without data fail the target.
+The report (``build/coverage/report.txt``) gives lines and branches per file, the total, and the same per bench.
+
+- A line counts when a block that contains it ran in any instance of its module.
+- A branch is one arm of an ``if``, ``case`` or conditional operator, counted over every instance.
+- Only files of ``rtl/lcr_lsu.f`` count. The testbench, the unit benches and the ASAP7 macro models do not.
+- The target is 90% of lines and 90% of branches, each on its own.
+
+Exclusions are kept in ``dv/coverage_exclusions.list``, one per line with its reason, and the report shows how
+many points each one took out. Code under ```ifndef LCR_SYNTHESIS`` (assertions and cover properties) is
+excluded, and so are the macro models in ``rtl/asap7``.
+
+Verilator places no counter in a declaration or a continuous assignment, so a file made of those alone (such as
+``lcr_ecc_enc`` and ``lcr_ecc_dec``) has no points, and the report says so. It also leaves a ``case`` arm at zero
+when the arm is a ``return`` in a function, although the function runs (seen on a ten-line example). The register
+decode and read functions of ``lcr_errlog`` are such code, so its figures are lower than what the tests reach. We
+do not exclude these arms.
+
+Cover properties are counted too. The test plan's cover points (every ``cover property`` under ``dv/tb``) must
+each be hit at least once, or the target fails. The ``LCR_COVER`` points of the RTL are listed with the ones that
+were never hit, but do not fail the target.
+
+Only the unit benches have been measured so far, by ``scripts/coverage_run.sh`` over the eight unit lines of the
+test list (``make coverage COVERAGE_LIST=`` a list of those lines). Every run passed. The benches hold 19 of the 43
+files of ``rtl/lcr_lsu.f``, and three of those have no points. The cache, the pipes, the vector sequencer, the
+atomics, the uncached path and the top have not been measured, because the top-level model was not built with
+coverage, so the target is not shown to be met. The LQ bench's figures are of ``lcr_ord`` before its latest
+change. For the other benches the measured files are those of this revision.
+
+================================  ===============  ================  =========================================
+Bench                             Lines            Branches          RTL files
+================================  ===============  ================  =========================================
+``tb_lcr_lq``                     546/552 (98.9%)  130/136 (95.6%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
+                                                                     ``lcr_replay``
+``tb_lcr_sq_csb``                 475/481 (98.8%)  122/129 (94.6%)   ``lcr_sq``, ``lcr_sq_fwd``, ``lcr_csb``,
+                                                                     ``lcr_csb_search``
+``tb_lcr_dtlb``                   196/197 (99.5%)  87/93 (93.5%)     ``lcr_dtlb``, ``lcr_dtlb_walk``
+``tb_lcr_errlog``                 105/129 (81.4%)  45/70 (64.3%)     ``lcr_errlog``, ``lcr_sync``
+``tb_lcr_pmp``                    54/54 (100%)     9/9 (100%)        ``lcr_pmp``, ``lcr_pmp_cfg``
+``tb_lcr_sram_1p``, both lists    10/10 (100%)     6/6 (100%)        ``lcr_sram_1p``
+``tb_lcr_ecc``                    0/2              none              ``lcr_ecc_pkg`` (the codec has no points)
+All benches merged                1386/1425        399/443           19 files
+                                  (97.3%)          (90.1%)
+================================  ===============  ================  =========================================
+
+The largest uncovered areas of what was measured:
+
+- ``lcr_errlog``: the 24 ``return`` arms of its register decode and read functions, which the counting gap above
+  leaves at zero, and the saturated corrected-error count.
+- ``lcr_sq``: the second half of a split store (high line, mask and fault capture, the move out of the
+  split wait) and the sent flag of an I/O store.
+- ``lcr_dtlb``: six branch arms, among them the rotation of the fill pointer past the last entry.
+- ``lcr_lq`` and ``lcr_ord``: a high-half result of a split load, and a load seen in L2 by the ordering check.
+- The ``LCR_COVER`` points of ``lcr_ord`` (no ordering violation is made in the LQ bench), and the split, I/O and
+  rollback covers of ``lcr_sq``.
+
+The test plan's cover points are in the top-level bench only, so this run counted none of them.
+
 Known failures
 --------------
 
