@@ -33,6 +33,9 @@ CSR_PMPADDR0 = 944
 
 LOAD_SIZES = {0: (1, 0), 1: (2, 0), 2: (4, 0), 3: (8, 0), 4: (1, 1), 5: (2, 1), 6: (4, 1)}
 STORE_SIZES = {0: 1, 1: 2, 2: 4, 3: 8}
+ATOMIC_SIZES = {2: 4, 3: 8}
+AMO_FUNCTIONS = {0x01: "AMO_SWAP", 0x00: "AMO_ADD", 0x04: "AMO_XOR", 0x0c: "AMO_AND", 0x08: "AMO_OR",
+                 0x10: "AMO_MIN", 0x14: "AMO_MAX", 0x18: "AMO_MINU", 0x1c: "AMO_MAXU"}
 
 
 class StreamError(Exception):
@@ -169,6 +172,31 @@ class Hart:
                 " ".join(f"{address:014x}" for address in self.pmpaddr))
 
 
+def amo_compute(function, size, old, operand):
+    """New memory value of an AMO over size bytes."""
+    bits = 8 * size
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+    if function == "AMO_SWAP":
+        return operand
+    if function == "AMO_ADD":
+        return (old + operand) & mask
+    if function == "AMO_XOR":
+        return old ^ operand
+    if function == "AMO_AND":
+        return old & operand
+    if function == "AMO_OR":
+        return old | operand
+    if function == "AMO_MIN":
+        return old if sext(old, bits) <= sext(operand, bits) else operand
+    if function == "AMO_MAX":
+        return old if sext(old, bits) >= sext(operand, bits) else operand
+    if function == "AMO_MINU":
+        return min(old, operand)
+    return max(old, operand)
+
+
 def decode(insn):
     """Kind and fields of a memory-ordering instruction, None for any other."""
     opcode = insn & 0x7f
@@ -198,10 +226,40 @@ def decode(insn):
         return {"kind": "sfence", "rs1": rs1, "rs2": rs2}
     if opcode == 0x73 and insn == 0x10200073:
         raise StreamError("sret is not supported by the stream")
-    if opcode in (0x07, 0x27, 0x2f):
-        raise StreamError(f"memory instruction {insn:08x} (floating point, vector or atomic) "
+    if opcode == 0x2f:
+        funct5 = insn >> 27
+        if funct3 not in ATOMIC_SIZES:
+            raise StreamError(f"unknown atomic {insn:08x}")
+        fields = {"kind": "atomic", "size": ATOMIC_SIZES[funct3], "rd": rd, "rs1": rs1, "rs2": rs2,
+                  "imm": 0, "aq": insn >> 26 & 1, "rl": insn >> 25 & 1}
+        if funct5 == 0x02 and rs2 == 0:
+            fields["op"] = "LR"
+            fields["function"] = "AMO_SWAP"
+        elif funct5 == 0x03:
+            fields["op"] = "SC"
+            fields["function"] = "AMO_SWAP"
+        elif funct5 in AMO_FUNCTIONS:
+            fields["op"] = "AMO"
+            fields["function"] = AMO_FUNCTIONS[funct5]
+        else:
+            raise StreamError(f"unknown atomic {insn:08x}")
+        return fields
+    if opcode in (0x07, 0x27):
+        raise StreamError(f"memory instruction {insn:08x} (floating point or vector) "
                           "is not supported by the stream yet")
     return None
+
+
+def misaligned_atomic_cause(hart, fields, cause, tval):
+    """Spike raises an access fault for a misaligned atomic before it translates, where the LSU raises
+    address-misaligned (4 for LR, 6 otherwise). Both are legal, and the stream takes the LSU's cause, so a
+    program may place a misaligned atomic only where the aligned one would complete."""
+    va = hart.regs[fields["rs1"]] & MASK64
+    if va % fields["size"] == 0 or tval != va:
+        return cause
+    if cause not in (5, 7):
+        raise StreamError(f"misaligned atomic at {va:#x} trapped with cause {cause} on Spike")
+    return 4 if fields["op"] == "LR" else 6
 
 
 def check_partial_store(hart, fields, data, tval, where):
@@ -288,6 +346,15 @@ def convert(elf_path, log_path):
                            f"{cause} {tval:016x}")
             ops += 1
             return va
+        if fields["kind"] == "atomic":
+            va = hart.regs[fields["rs1"]] & MASK64
+            sync_state()
+            operand = 0 if fields["op"] == "LR" else hart.regs[fields["rs2"]]
+            records.append(f"atomic {fields['op']} {fields['function']} {va:016x} {fields['size']} "
+                           f"{fields['aq']} {fields['rl']} {operand:016x} {value:016x} {cause} "
+                           f"{tval:016x}")
+            ops += 1
+            return va
         if fields["kind"] == "fence":
             if cause:
                 raise StreamError(f"{where}: fence at {pc:#x} trapped")
@@ -304,6 +371,48 @@ def convert(elf_path, log_path):
                        f"{rs1_value:016x} {rs2_value & 0xffff:04x}")
         ops += 1
         return None
+
+    def atomic_commit(fields, writes, where):
+        """Checks an atomic's logged read, write and rd against the tracked memory and emits it."""
+        nonlocal finished
+        size = fields["size"]
+        va = hart.regs[fields["rs1"]] & MASK64
+        reads = [address for address, data in writes["mem"] if data is None]
+        stores = [(address, data) for address, data in writes["mem"] if data is not None]
+        pa = hart.translate(va)
+        old = sext(hart.read(pa, size), 8 * size) & MASK64
+        if fields["op"] == "SC":
+            if reads or len(stores) > 1:
+                raise StreamError(f"{where}: SC with a logged read or more than one write")
+            value = 0 if stores else 1
+        else:
+            if len(reads) != 1 or reads[0] != va:
+                raise StreamError(f"{where}: {fields['op']} without exactly one read at {va:#x}")
+            value = old
+        if fields["rd"] != 0 and writes["x"].get(fields["rd"]) != value:
+            raise StreamError(f"{where}: {fields['op']} result in the log differs from {value:#x}")
+        if fields["op"] == "LR" and stores:
+            raise StreamError(f"{where}: LR with a logged write")
+        if fields["op"] == "AMO" and len(stores) != 1:
+            raise StreamError(f"{where}: AMO without exactly one write")
+        if stores:
+            address, data = stores[0]
+            operand = hart.regs[fields["rs2"]]
+            expected = (operand if fields["op"] == "SC" else
+                        amo_compute(fields["function"], size, old, operand))
+            if address != va or data != expected & ((1 << (8 * size)) - 1):
+                raise StreamError(f"{where}: {fields['op']} write {data:#x} at {address:#x} differs "
+                                  f"from {expected:#x} at {va:#x}")
+        emit_op(fields, 0, value, 0, 0, where)
+        for byte in range(size):
+            hart.touched.add((pa + byte) >> 6)
+        if stores:
+            for byte in range(size):
+                hart.memory[pa + byte] = stores[0][1] >> (8 * byte) & 0xff
+                if (pa + byte) >> 12 in hart.table_pages:
+                    hart.tables_changed = True
+            if pa == tohost:
+                finished = True
 
     with open(log_path, encoding="ascii", errors="strict") as handle:
         for number, line in enumerate(handle, 1):
@@ -325,6 +434,8 @@ def convert(elf_path, log_path):
                 if fields is None:
                     raise StreamError(f"{where}: {name} at {pc:#x} is not a data access trap")
                 cause = CAUSES[name]
+                if fields is not None and fields["kind"] == "atomic":
+                    cause = misaligned_atomic_cause(hart, fields, cause, tval)
                 data = 0
                 if fields["kind"] == "store":
                     data = hart.regs[fields["rs2"]] & ((1 << (8 * fields["size"])) - 1)
@@ -401,6 +512,8 @@ def convert(elf_path, log_path):
                             hart.tables_changed = True
                     if hart.translate(va) == tohost:
                         finished = True
+                elif fields["kind"] == "atomic":
+                    atomic_commit(fields, writes, where)
                 else:
                     emit_op(fields, pc, 0, 0, 0, where)
             elif writes["mem"]:

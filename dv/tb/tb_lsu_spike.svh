@@ -10,6 +10,8 @@ typedef struct {
 spike_expect_t spike_expect[int];
 logic [511:0] spike_final[longint unsigned];  // memory at the end of the Spike run, by line PA
 int spike_checked;  // program positions below this have been compared
+bit spike_atomic[int];  // program positions of atomics, whose result is compared
+bit spike_reserved_lines[longint unsigned];  // lines that an LR or SC names, kept free of probes
 
 function automatic lcr_csr_t spike_csr(string line, output bit ok);
   lcr_csr_t value = '0;
@@ -104,6 +106,11 @@ task automatic spike_compare();
     end else if (spike_expect[seq].is_load && u_rob.load_values[seq] != spike_expect[seq].value) begin
       fail($sformatf(
            "%s returned %h, Spike %h", text, u_rob.load_values[seq], spike_expect[seq].value));
+    end else if (spike_atomic.exists(seq)) begin
+      if (!u_rob.atomic_values.exists(seq)) fail($sformatf("%s committed without a result", text));
+      else if (u_rob.atomic_values[seq] != spike_expect[seq].value)
+        fail($sformatf(
+             "%s returned %h, Spike %h", text, u_rob.atomic_values[seq], spike_expect[seq].value));
     end
     if (errors > 0) begin
       // The reference model checked this op at its commit or trap without an error, so it agrees
@@ -120,6 +127,40 @@ task automatic spike_idle(string what);
   // verilator no_inline_task
   wait_idle(what);
   spike_compare();
+endtask
+
+// Function of an atomic stream op by its enum name
+function automatic bit spike_amo_function(string name, output lcr_amo_e function_out);
+  lcr_amo_e candidate;
+  function_out = AMO_SWAP;
+  candidate = candidate.first();
+  for (int i = 0; i < candidate.num(); i++) begin
+    if (candidate.name() == name) begin
+      function_out = candidate;
+      return 1;
+    end
+    candidate = candidate.next();
+  end
+  return 0;
+endfunction
+
+// A probe between an LR and its SC makes the SC fail where Spike's succeeds, so the lines that LR and SC
+// name are kept out of the probe list. The programs run their LR/SC pairs on identity-mapped addresses.
+task automatic spike_scan_reservations(string path);
+  // verilator no_inline_task
+  string line;
+  string kind;
+  string name;
+  longint unsigned va;
+  int fd = $fopen(path, "r");
+  if (fd == 0) return;
+  while ($fgets(
+      line, fd
+  ) > 0) begin
+    if ($sscanf(line, "atomic %s %s %h", kind, name, va) == 3 && kind inside {"LR", "SC"})
+      spike_reserved_lines[va>>6] = 1;
+  end
+  $fclose(fd);
 endtask
 
 // Replays a stream file made from a Spike commit log.
@@ -154,6 +195,7 @@ task automatic test_spike();
     fail($sformatf("cannot open stream %s; make test builds it", path));
     return;
   end
+  spike_scan_reservations(path);
   mispredict_pct = 8;
   flush_real_pct = 1;
   probe_pct = 3;
@@ -172,7 +214,7 @@ task automatic test_spike();
           l2_mem.write(pa + b, image[8*b+:8]);
           ref_memory.write(pa + b, image[8*b+:8]);
         end
-        probe_lines.push_back(pa >> 6);
+        if (!spike_reserved_lines.exists(pa >> 6)) probe_lines.push_back(pa >> 6);
       end
       "csr": begin
         lcr_csr_t value_csr = spike_csr(line, ok);
@@ -197,6 +239,38 @@ task automatic test_spike();
         if (ok && kind == "L") op = load(va, size, unsigned_load[0]);
         else if (ok) op = store(va, size, value);
         if (ok) spike_expect[op.seq] = '{kind == "L", value, cause, tval};
+        ops++;
+      end
+      "atomic": begin
+        string kind;
+        string name;
+        int aq, rl;
+        longint unsigned operand;
+        lcr_amo_e function_code;
+        ref_op op;
+        ok = $sscanf(
+            line,
+            "atomic %s %s %h %d %d %d %h %h %d %h",
+            kind,
+            name,
+            va,
+            size,
+            aq,
+            rl,
+            operand,
+            value,
+            cause,
+            tval
+        ) == 10 && kind inside {"LR", "SC", "AMO"} && size inside {4, 8} && spike_amo_function(
+            name, function_code
+        );
+        if (ok && kind == "LR") op = lr(va, size, aq[0], rl[0]);
+        else if (ok && kind == "SC") op = sc(va, size, operand, aq[0], rl[0]);
+        else if (ok) op = amo(function_code, va, size, operand, aq[0], rl[0]);
+        if (ok) begin
+          spike_expect[op.seq] = '{0, value, cause, tval};
+          spike_atomic[op.seq] = 1;
+        end
         ops++;
       end
       "fence": begin
