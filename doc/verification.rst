@@ -698,6 +698,17 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
      - S-mode PTE stores that move four pages among eight frames, some read-only or with A clear, each followed
        by SFENCE.VMA by address, by ASID, by both or for all, in 60 rounds of 12 random loads and stores over the
        four pages. Two pages can share a frame. ``spike_remap_2`` runs it on another seed.
+   * - ``spike_amo``
+     - Every AMO function in .W (on both words of a doubleword) and .D, over old values and operands at the signed
+       and unsigned extremes, each followed by a load of the doubleword. LR/SC pairs that succeed, SCs without a
+       reservation, SCs to another word of the LR's line and to the next line, the ``aq``, ``rl`` and ``aqrl`` forms,
+       atomics between plain stores and loads of the same word and its neighbours, loads and a store to another line
+       between an LR and its SC, atomics with ``rd`` zero, and eight rounds of an LR/SC increment loop. It runs in
+       M-mode without translation.
+   * - ``spike_amo_fault``
+     - LR, SC and AMOs of both widths that are misaligned at every offset, in M-mode and in S-mode under Sv39. In
+       S-mode every kind of atomic on a read-only page, an invalid page, a page with no memory behind it, pages with
+       D or A clear and a user page, beside the same atomics on a good page.
    * - ``spike_random_init``
      - The ``spike_random`` stream from a random start state (``+random_init``).
    * - ``spike_sv39_2``
@@ -715,7 +726,9 @@ LSU does instead of trapping, and with memory at the two main memory regions of 
 ``dv/spike/log_to_stream.py`` reads the program's ELF image and the log (``-l --log-commits``). It follows the
 registers, ``mstatus``, ``satp``, PMP and the privilege through the log, checks the privilege of every commit and
 the address and data of every load and store against the registers, and rejects any line or memory instruction it
-does not know (floating-point, vector and atomic accesses among them). The stream holds, in this order:
+does not know (floating-point and vector accesses among them). For an atomic it computes the old value and the new
+memory value from its own copy of memory, and rejects the log unless Spike's read, write and ``rd`` agree. An SC
+succeeded when Spike logs its write. The stream holds, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -738,6 +751,10 @@ does not know (floating-point, vector and atomic accesses among them). The strea
    * - ``op KIND VA SIZE UNSIGNED DATA CAUSE TVAL``
      - A load (``L``) with Spike's value, or a store (``S``) with its data, and Spike's trap cause and tval, or
        cause 0.
+   * - ``atomic KIND FUNCTION VA SIZE AQ RL OPERAND RESULT CAUSE TVAL``
+     - An ``LR``, ``SC`` or ``AMO`` with its ``lcr_amo_e`` function, ``aq`` and ``rl``, the rs2 operand, and the
+       result that Spike wrote to ``rd`` (the old value, sign-extended for .W, or the SC result), with Spike's
+       trap cause and tval, or cause 0.
    * - ``fence PRED SUCC TSO I``, ``sfence RS1_ZERO RS2_ZERO VA ASID``
      - Fences and SFENCE.VMA in program order.
    * - ``final PA DATA``
@@ -746,7 +763,7 @@ does not know (floating-point, vector and atomic accesses among them). The strea
      - End of the stream.
 
 A new program is a file ``dv/tests/cases/spike_NAME.S`` with a ``main`` label and a line in ``dv/tests.list``
-that names ``+stream=build/spike/spike_NAME.stream``. Vector and atomic programs need new records in the
+that names ``+stream=build/spike/spike_NAME.stream``. Vector programs need new records in the
 conversion and in ``tb_lsu_spike.svh``, and where the log does not show a state (``vstart``, a trimmed ``vl``) the
 handler must copy it into a register that the log shows.
 
@@ -763,6 +780,12 @@ All of these are legal RISC-V behavior, and the programs keep clear of the first
   program may only let it write back the bytes that are already there.
 - Spike performs misaligned accesses only with Zicclsm in its ISA string. Without it, it raises address-misaligned
   where the LSU splits the access.
+- A misaligned LR, SC or AMO raises an access fault on Spike (cause 5 for LR, 7 otherwise) before translation,
+  where the LSU raises address-misaligned (4 or 6). The conversion writes the LSU's cause for a misaligned atomic
+  whose Spike tval is its VA, so a program places misaligned atomics only where the aligned ones complete.
+- A probe of the testbench's other harts between an LR and its SC makes the SC fail, which Spike never sees. The
+  test keeps every line that an LR or SC names by VA out of its probe list, so the programs run LR/SC pairs that
+  must succeed on identity-mapped addresses only. Atomics on other lines still meet probes.
 
 Unit tests
 ----------

@@ -156,7 +156,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
 - The last design review was made after the RTL of the changes it covered, not before.
-- Atomics are not in the Spike comparison, and their random test keeps them off words that other harts write.
+- The random atomics test keeps atomics off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
   or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
   strided and indexed operations issue one element a cycle rather than one per pipe. A group load that meets a
@@ -193,8 +193,11 @@ Each figure names the make target that measured it. Targets are the customer's f
 - `make formal` holds one proof, of the committed store buffer, and it is bounded at 8 cycles from reset, because
   the full-size buffer makes deeper runs too slow. The store queue (order of leaving, commit count against live
   entries), the MSHRs (one MSHR per line, freeing within a bound) and the error log's APB port have no proof yet.
-- The Spike programs cover scalar loads, stores, fences and SFENCE.VMA. Vector and atomic programs are not
-  written, and the stream conversion rejects those instructions. The spike tests have run on the simulator only.
+- The Spike programs cover scalar loads, stores, fences, SFENCE.VMA and atomics. Vector programs are not written,
+  and the stream conversion rejects vector instructions. The spike tests have run on the simulator only.
+- A misaligned atomic faults on Spike with an access fault and on the LSU with address-misaligned, as the
+  specification says. Both are legal, and the stream conversion takes the LSU's cause. The Spike comparison keeps
+  probes off the lines that an LR or SC names, because a probe there makes the SC fail where Spike's succeeds.
 - A misaligned access that crosses a line inside one page and whose halves lie in two PMP regions faults on Spike
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
