@@ -95,6 +95,7 @@ class Hart:
         self.pmpaddr = [0] * 16
         self.touched = set()  # lines that a completed access or a walk read
         self.table_pages = set()  # pages of the tables found by the last walk
+        self.reserved = set()  # lines that a completed LR or SC reached
         self.tables_changed = True
 
     def read(self, pa, size):
@@ -404,6 +405,8 @@ def convert(elf_path, log_path):
                 raise StreamError(f"{where}: {fields['op']} write {data:#x} at {address:#x} differs "
                                   f"from {expected:#x} at {va:#x}")
         emit_op(fields, 0, value, 0, 0, where)
+        if fields["op"] != "AMO":
+            hart.reserved.add(pa >> 6)
         for byte in range(size):
             hart.touched.add((pa + byte) >> 6)
         if stores:
@@ -544,6 +547,7 @@ def convert(elf_path, log_path):
         raise StreamError(f"{log_path}: no memory operation of the program was found")
 
     lines = [f"stream {ops}"]
+    lines.extend(f"reserved {line << 6:014x}" for line in sorted(hart.reserved))
     for line in sorted(hart.touched):
         data = bytes(image.get((line << 6) + byte, 0) for byte in range(64))
         lines.append(f"image {line << 6:014x} {data[::-1].hex()}")

@@ -11,7 +11,7 @@ spike_expect_t spike_expect[int];
 logic [511:0] spike_final[longint unsigned];  // memory at the end of the Spike run, by line PA
 int spike_checked;  // program positions below this have been compared
 bit spike_atomic[int];  // program positions of atomics, whose result is compared
-bit spike_reserved_lines[longint unsigned];  // lines that an LR or SC names, kept free of probes
+bit spike_reserved_lines[longint unsigned];  // lines that an LR or SC reached, kept free of probes
 
 function automatic lcr_csr_t spike_csr(string line, output bit ok);
   lcr_csr_t value = '0;
@@ -144,25 +144,6 @@ function automatic bit spike_amo_function(string name, output lcr_amo_e function
   return 0;
 endfunction
 
-// A probe between an LR and its SC makes the SC fail where Spike's succeeds, so the lines that LR and SC
-// name are kept out of the probe list. The programs run their LR/SC pairs on identity-mapped addresses.
-task automatic spike_scan_reservations(string path);
-  // verilator no_inline_task
-  string line;
-  string kind;
-  string name;
-  longint unsigned va;
-  int fd = $fopen(path, "r");
-  if (fd == 0) return;
-  while ($fgets(
-      line, fd
-  ) > 0) begin
-    if ($sscanf(line, "atomic %s %s %h", kind, name, va) == 3 && kind inside {"LR", "SC"})
-      spike_reserved_lines[va>>6] = 1;
-  end
-  $fclose(fd);
-endtask
-
 // Replays a stream file made from a Spike commit log.
 task automatic test_spike();
   // verilator no_inline_task
@@ -195,7 +176,6 @@ task automatic test_spike();
     fail($sformatf("cannot open stream %s; make test builds it", path));
     return;
   end
-  spike_scan_reservations(path);
   mispredict_pct = 8;
   flush_real_pct = 1;
   probe_pct = 3;
@@ -208,6 +188,12 @@ task automatic test_spike();
     ok = $sscanf(line, "%s", word) == 1;
     case (word)
       "stream": ok = $sscanf(line, "stream %d", declared) == 1;
+      // A probe between an LR and its SC makes the SC fail where Spike's succeeds, so the lines that LR
+      // and SC reached on Spike, which the stream names ahead of the image, are kept out of the probe list.
+      "reserved": begin
+        ok = $sscanf(line, "reserved %h", pa) == 1;
+        spike_reserved_lines[pa>>6] = 1;
+      end
       "image": begin
         ok = $sscanf(line, "image %h %h", pa, image) == 2;
         for (int b = 0; b < 64; b++) begin
