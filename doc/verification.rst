@@ -738,6 +738,8 @@ succeeded when Spike logs its write. The stream holds, in this order:
      - Meaning
    * - ``stream N``
      - Number of ops in the stream.
+   * - ``reserved PA``
+     - A line that a completed LR or SC reached on Spike. The testbench never probes it.
    * - ``image PA DATA``
      - Initial 64 bytes of a line that an access or a page walk touches, from the ELF image or zero. The L2 and
        reference memories take them.
@@ -784,8 +786,8 @@ All of these are legal RISC-V behavior, and the programs keep clear of the first
   where the LSU raises address-misaligned (4 or 6). The conversion writes the LSU's cause for a misaligned atomic
   whose Spike tval is its VA, so a program places misaligned atomics only where the aligned ones complete.
 - A probe of the testbench's other harts between an LR and its SC makes the SC fail, which Spike never sees. The
-  test keeps every line that an LR or SC names by VA out of its probe list, so the programs run LR/SC pairs that
-  must succeed on identity-mapped addresses only. Atomics on other lines still meet probes.
+  test keeps every line that an LR or SC reached on Spike out of its probe list. AMOs on other lines still meet
+  probes.
 
 Unit tests
 ----------

@@ -7,8 +7,8 @@
 // Root entry 1 leads through a second table to 4 KiB pages at VA 0x4000_0000 and entry 2 maps the code.
 #define PAGE(n) (0x40000000 + (n) * 0x1000)
 
-// Every kind of atomic at address a0 with the operand in t1. The SC has no reservation, so it can only
-// fail or fault.
+// Every kind of atomic at address a0 with the operand in t1. The first SC follows an LR of its address and
+// the second has no reservation.
 .macro atomic_block
   lr.w a1, (a0)
   lr.d a2, (a0)
