@@ -631,8 +631,8 @@ Spike is the second source of expected values. We write single-hart programs in 
 (``dv/tests/cases/spike_*.S``), build them with the RISC-V GCC, run them on Spike with a commit log, and turn each
 log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +stream=FILE``. The ROB model runs the
 stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
-fills, and the reference model checks every commit and trap as usual. The test compares each committed load value
-and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
+fills, and the reference model checks every commit and trap as usual. The test compares each committed load value,
+each atomic's result (old value or SC result) and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
 failed check. After the final drain every line that the program touched must hold what Spike left in it. An op
 that never commits or traps stops the run through the stall check, and the test also fails unless every op of the
 stream was compared. A Spike difference without a reference-model error beside it means that the model and Spike
