@@ -275,6 +275,7 @@ module lcr_lsu
 
   // Load pipe nets
   logic [LD_PIPES-1:0] vec_take;
+  logic [LD_PIPES-1:0] vec_v1_busy;
   logic [LD_PIPES-1:0] vec_v2_busy;
   logic [LD_PIPES-1:0] pipe_issue_ready;
   lcr_dc_tag_req_t [LD_PIPES-1:0] pipe_tag_req;
@@ -633,7 +634,7 @@ module lcr_lsu
   // Pipe resources taken by vector accesses in the stages their L0 slot left empty
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_vec_mux
     assign dc_tag_req[pipe] = vec_tag_req[pipe].valid ? vec_tag_req[pipe] : pipe_tag_req[pipe];
-    assign tlb_req[pipe] = vec_tlb_req[pipe].valid ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
+    assign tlb_req[pipe] = vec_v1_busy[pipe] ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
     assign dc_ld_req[pipe] = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
     assign fwd_req[pipe] = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
     assign dc_grp_req[pipe] = vec_v2_busy[pipe] ? vec_grp_req[pipe] : '0;
@@ -851,6 +852,7 @@ module lcr_lsu
       .sq_grp_overlap_i      (sq_grp_overlap),
       .csb_grp_overlap_i     (csb_grp_overlap),
       .err_event_o           (vec_err_event),
+      .v1_busy_o             (vec_v1_busy),
       .v2_busy_o             (vec_v2_busy),
       .wake_i                (vec_wake),
       .vrf_rd_valid_o        (vrf_rd_valid_o),
@@ -1185,7 +1187,7 @@ module lcr_lsu
   end
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_assert_vec
     `LCR_ASSERT(a_vec_tag_alone, !(vec_tag_req[pipe].valid && pipe_tag_req[pipe].valid))
-    `LCR_ASSERT(a_vec_tlb_alone, !(vec_tlb_req[pipe].valid && pipe_tlb_req[pipe].valid))
+    `LCR_ASSERT(a_vec_tlb_alone, !(vec_v1_busy[pipe] && pipe_tlb_req[pipe].valid))
     `LCR_ASSERT(a_vec_ld_alone, !(vec_ld_req[pipe].valid && pipe_ld_req[pipe].valid))
     `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
   end

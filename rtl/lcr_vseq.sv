@@ -70,6 +70,7 @@ module lcr_vseq
     input logic [LD_PIPES-1:0] sq_grp_overlap_i,
     input logic [LD_PIPES-1:0] csb_grp_overlap_i,
     output lcr_err_event_t [LD_PIPES-1:0] err_event_o,
+    output logic [LD_PIPES-1:0] v1_busy_o,
     output logic [LD_PIPES-1:0] v2_busy_o,
     input logic wake_i,  // walk, fill, MSHR or SQ leave event
 
@@ -782,6 +783,7 @@ module lcr_vseq
         .fwd_grp_mask_o   (fwd_grp_mask_o[pipe]),
         .sq_grp_overlap_i (sq_grp_overlap_i[pipe]),
         .csb_grp_overlap_i(csb_grp_overlap_i[pipe]),
+        .v1_busy_o        (v1_busy_o[pipe]),
         .v2_busy_o        (v2_busy_o[pipe]),
         .out_valid_o      (lane_valid[pipe]),
         .out_acc_o        (lane_acc[pipe]),

@@ -20,7 +20,7 @@ module lcr_vseq_lane
     input  lcr_tlb_rsp_t     tlb_rsp_i,
     input  lcr_pmp_cfg_t     pmp_cfg_i,       // V2
     output lcr_dc_ld_req_t   dc_ld_req_o,     // V2
-    output logic             dc_deny_o,       // V3, the cache request of V2 failed PMP
+    output logic             dc_deny_o,       // V3, the cache request of V2 must not allocate
     /* verilator lint_off UNUSEDSIGNAL */
     // The miss outcome fields are taken in V3 from their own ports.
     input  lcr_dc_ld_rsp_t   dc_ld_rsp_i,     // V2
@@ -43,6 +43,7 @@ module lcr_vseq_lane
     input  logic                          csb_grp_overlap_i,
 
     // OUTCOME, V3
+    output logic v1_busy_o,  // the V1 request carries this lane's payload
     output logic v2_busy_o,  // the V2 requests carry this lane's payload
     output logic out_valid_o,
     output lcr_vacc_t out_acc_o,
@@ -145,6 +146,7 @@ module lcr_vseq_lane
   lcr_vacc_t                     v2_q;
   logic                          v2_misaligned_q;
   lcr_tlb_rsp_t                  v2_tlb_q;
+  logic                          v2_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,6 +164,16 @@ module lcr_vseq_lane
       v2_grp_half_q   <= v1_grp_half;
       v2_grp_bytes_q  <= v1_grp_bytes;
       v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
+    end
+  end
+
+  // Cache request of V2, decided here so that the cache's RAM arbitration starts from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v2_req_q <= 1'b0;
+    end else begin
+      v2_req_q <= tlb_req_o.valid && !v1_q.is_store && tlb_rsp_i.hit && !tlb_rsp_i.page_fault &&
+          !tlb_rsp_i.access_fault;
     end
   end
 
@@ -255,12 +267,13 @@ module lcr_vseq_lane
     end
   end
 
-  // PMP stays off the cache request, as in the load pipes. A denied request reads but never allocates.
-  assign dc_ld_req_o.valid  = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit &&
-      !v2_tlb_q.page_fault && !v2_tlb_q.access_fault && !pma_denied && !(|word_pma_denied);
+  // PMP, PMA and the epoch stay off the cache request to keep the RAM arbitration short. A request that
+  // fails one of them reads the tags and data and is denied to the cache in V3, so it never allocates.
+  assign dc_ld_req_o.valid = v2_req_q;
   assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
   assign dc_ld_req_o.size = v2_q.size;
 
+  assign v1_busy_o = v1_valid_q;
   assign v2_busy_o = v2_valid_q;
 
   // The bank map and the byte mask come from flops. The request valids above gate them.
@@ -294,7 +307,7 @@ module lcr_vseq_lane
       dc_deny_q  <= 1'b0;
     end else begin
       v3_valid_q <= v2_valid_q;
-      dc_deny_q  <= dc_ld_req_o.valid && any_pmp_fault;
+      dc_deny_q  <= dc_ld_req_o.valid && (!v2_live || grp_denied || pma_denied);
     end
   end
 
@@ -387,6 +400,12 @@ module lcr_vseq_lane
   `LCR_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `LCR_ASSERT(a_three_stages, out_valid_o |-> $past(in_valid_i, 3))
   `LCR_ASSERT(a_store_no_cache, dc_ld_req_o.valid |-> !v2_q.is_store)
+  `LCR_ASSERT(
+      a_request_checked,
+      dc_ld_req_o.valid |-> v2_valid_q && !v2_misaligned_q && v2_tlb_q.hit && !v2_tlb_q.page_fault && !v2_tlb_q.access_fault)
+  `LCR_ASSERT(
+      a_unchecked_denied,
+      dc_ld_req_o.valid && !(v2_live && !pma_denied && !grp_denied && !pmp_fault) |=> dc_deny_o)
   `LCR_ASSERT(
       a_group_is_load,
       in_valid_i && in_i.grp.valid |-> !in_i.is_store && in_i.size == SIZE_D && in_i.va[2:0] == '0 && in_i.grp.words[0])

@@ -150,7 +150,8 @@ register is still written once.
 
 Elements are generated in order with a running address. Strided and unit-stride forms add the element step
 (``stride``, or ``NF x dbytes``) once per element and ``dbytes`` once per field, so there is no multiply. Indexed
-forms add the zero-extended index to the base. Elements below ``vstart`` and masked-off elements are skipped at one
+forms add the zero-extended index to the base. The index of the next element is picked from the index buffer a
+cycle ahead, so the address add of an indexed access starts from a register. Elements below ``vstart`` and masked-off elements are skipped at one
 element a cycle without an access.
 
 Every access carries its element, field, element address, row buffer byte and an epoch. Outcomes come back from V3
@@ -166,7 +167,8 @@ A lane carries either an element access or one half of a window. A lane takes th
 no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
 held low in that cycle. The pipe then has a bubble that travels down with the access, and the top selects the
 lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check, the cache load request and the
-SQ and CSB search (V2), and the error event (V3).
+SQ and CSB search (V2), and the error event (V3). The DTLB port and the V2 requests are selected by the lane's
+stage valid, not by the request valid, so the epoch check stays out of the DTLB's address path and the cache's.
 
 .. list-table::
    :header-rows: 1
@@ -202,9 +204,11 @@ SQ and CSB search (V2), and the error event (V3).
 
 Any wake, or 16 cycles with none, restarts the generator, so a missed event costs time and never hangs it.
 
-The cache load request and the SQ and CSB search of V2 do not wait for the PMP verdict. A request that PMP denies
-still reads the tags and data, and the lane marks it denied to the cache in V3, so it never allocates an MSHR. Its
-outcome is the access fault.
+The cache load request of V2 is decided at the end of V1 from the DTLB answer alone, so the cache's RAM
+arbitration starts from a flop. It does not wait for the PMP and PMA verdict or for the epoch check of V2. A
+request that fails one of them still reads the tags and data, and the lane marks it denied to the cache in V3, so
+it never allocates an MSHR. Its outcome is the access fault, or nothing for a stale access. The SQ and CSB search
+has no side effects and does not wait for the verdict either.
 
 Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
