@@ -376,10 +376,12 @@ module lcr_dc_data
   end
 
   // The load gets the raw bytes. A correctable error replays it, and the second pass takes the
-  // corrected words from the buffer in place of the RAM outputs.
+  // corrected words from the buffer in place of the RAM outputs. Window words are corrected here,
+  // because a vector retry comes back too late for the buffer.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3
     logic [1:0][WORD_CW_W-1:0] word;
     logic [1:0][WORD_ECC_W-1:0] syndrome;
+    logic [1:0][XLEN-1:0] corrected;
     logic [1:0] single_error;
     logic [1:0] double_error;
     logic [1:0] used;
@@ -391,8 +393,6 @@ module lcr_dc_data
 
     for (genvar half = 0; half < 2; half++) begin : g_word
       /* verilator lint_off UNUSEDSIGNAL */
-      // Correction is not on the load path, see above.
-      logic [XLEN-1:0] corrected_data;
       logic [WORD_ECC_W-1:0] corrected_check;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -402,7 +402,7 @@ module lcr_dc_data
           .data_i        (word[half][XLEN-1:0]),
           .check_i       (word[half][WORD_CW_W-1:XLEN]),
           .syndrome_o    (syndrome[half]),
-          .data_o        (corrected_data),
+          .data_o        (corrected[half]),
           .check_o       (corrected_check),
           .single_error_o(single_error[half]),
           .double_error_o(double_error[half])
@@ -425,6 +425,7 @@ module lcr_dc_data
 
     // Window words from the bank of the first word on. The first two share the load's decoders.
     logic [BANKS-1:0][XLEN-1:0] grp_data;
+    logic [BANKS-1:0][WORD_ECC_W-1:0] grp_syndrome;
     logic [BANKS-1:0] grp_single;
     logic [BANKS-1:0] grp_double;
     logic [BANKS-1:0] grp_used;
@@ -433,7 +434,6 @@ module lcr_dc_data
       logic [WORD_CW_W-1:0] raw;
 
       assign raw = ram_rdata[{l3_bank_q[pipe]+BANK_W'(k), l3_sub_q[pipe]}];
-      assign grp_data[k] = raw[XLEN-1:0];
       assign grp_used[k] = l3_grp_q[pipe] && l3_grp_banks_q[pipe][l3_bank_q[pipe]+BANK_W'(k)];
 
       if (k < 2) begin : g_shared
@@ -441,13 +441,13 @@ module lcr_dc_data
         logic unused_check;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        assign unused_check  = ^raw[WORD_CW_W-1:XLEN];
-        assign grp_single[k] = single_error[k];
-        assign grp_double[k] = double_error[k];
+        assign unused_check    = ^raw;
+        assign grp_data[k]     = corrected[k];
+        assign grp_syndrome[k] = syndrome[k];
+        assign grp_single[k]   = single_error[k];
+        assign grp_double[k]   = double_error[k];
       end else begin : g_own
         /* verilator lint_off UNUSEDSIGNAL */
-        logic [WORD_ECC_W-1:0] grp_syndrome;
-        logic [XLEN-1:0] grp_corrected_data;
         logic [WORD_ECC_W-1:0] grp_corrected_check;
         /* verilator lint_on UNUSEDSIGNAL */
 
@@ -456,8 +456,8 @@ module lcr_dc_data
         ) u_grp_dec (
             .data_i        (raw[XLEN-1:0]),
             .check_i       (raw[WORD_CW_W-1:XLEN]),
-            .syndrome_o    (grp_syndrome),
-            .data_o        (grp_corrected_data),
+            .syndrome_o    (grp_syndrome[k]),
+            .data_o        (grp_data[k]),
             .check_o       (grp_corrected_check),
             .single_error_o(grp_single[k]),
             .double_error_o(grp_double[k])
@@ -467,8 +467,9 @@ module lcr_dc_data
 
     always_comb begin
       ld_grp_data_o[pipe].data = grp_data;
-      ld_grp_data_o[pipe].ue   = grp_used & grp_double;
-      ld_grp_data_o[pipe].ce   = grp_used & grp_single & ~grp_double;
+      ld_grp_data_o[pipe].syndrome = grp_syndrome;
+      ld_grp_data_o[pipe].ue = grp_used & grp_double;
+      ld_grp_data_o[pipe].ce = grp_used & grp_single & ~grp_double;
     end
 
     `LCR_ASSERT(a_grp_first_bank,

@@ -666,9 +666,10 @@ package lcr_pkg;
   } lcr_dc_grp_req_t;
 
   typedef struct packed {
-    logic [BANKS-1:0][XLEN-1:0] data;  // word k at [k]
-    logic [BANKS-1:0]           ce;
-    logic [BANKS-1:0]           ue;
+    logic [BANKS-1:0][XLEN-1:0]       data;      // word k at [k], corrected
+    logic [BANKS-1:0]                 ce;
+    logic [BANKS-1:0]                 ue;
+    logic [BANKS-1:0][WORD_ECC_W-1:0] syndrome;
   } lcr_dc_grp_data_t;
 
   // INTERNAL: CSB DRAIN

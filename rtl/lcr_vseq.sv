@@ -658,10 +658,17 @@ module lcr_vseq
     assign lane_grp[pipe] = lane_acc[pipe].grp.valid;
     assign out_grp[pipe]  = out_acc_q[pipe].grp.valid;
 
-    // An access behind a rewind is dropped, and its pass again raises the error event.
+    // An access behind a rewind is dropped, and its pass again raises the error event. So is a
+    // window half whose other half does not complete.
+    logic other_half_fails;
+
+    assign other_half_fails = lane_valid[1-pipe] && lane_grp[1-pipe] &&
+        lane_res[1-pipe].outcome != VOUT_DONE;
+
     always_comb begin
       err_event_o[pipe] = lane_err_event[pipe];
-      err_event_o[pipe].valid = lane_err_event[pipe].valid && !gen_rewind;
+      err_event_o[pipe].valid = lane_err_event[pipe].valid && !gen_rewind &&
+          !(lane_grp[pipe] && (grp_rewind || other_half_fails));
     end
   end
 

@@ -317,9 +317,11 @@ module lcr_vseq_lane
   end
 
   // V3 OUTCOME
-  // Correctable errors are taken as hardware errors, as in the scalar pipes, until the correction path exists.
+  // A tag error retries after the cache has repaired the row. A correctable word is used corrected,
+  // because a retry would read a stuck bit again, and only an uncorrectable word faults.
   verdict_t v3_verdict;
   logic     v3_read;
+  logic     v3_data_ue;
 
   always_comb begin
     v3_verdict = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
@@ -330,21 +332,35 @@ module lcr_vseq_lane
     end else if (v3_tag_busy_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
     end else if (v3_tag_error_q) begin
-      v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
+      v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
     end else if (!v3_hit_q && dc_mshr_busy_i) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
     end else if (!v3_hit_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (!v3_granted_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
-    end else if (dc_ld_data_i.ue || dc_ld_data_i.ce || |dc_grp_data_i.ue || |dc_grp_data_i.ce) begin
+    end else if (v3_data_ue) begin
       v3_verdict = verdict(VOUT_FAULT, VWAKE_NOW, CAUSE_HW_ERROR);
     end
   end
 
+  assign v3_data_ue = v3_q.grp.valid ? |dc_grp_data_i.ue : dc_ld_data_i.ue;
+
   assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
       !v3_early_q.decided && !v3_overlap_q &&
       !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
+
+  // Element correction
+  // An element lies in one aligned word, so the syndrome is that word's and its flipped bit is moved
+  // down with the element's bytes.
+  logic [XLEN-1:0] element_flip;
+
+  for (genvar bit_index = 0; bit_index < XLEN; bit_index++) begin : g_element_flip
+    localparam lcr_ecc_pkg::ecc_column_t COLUMN = lcr_ecc_pkg::ECC72_COLUMN[bit_index];
+
+    assign element_flip[bit_index] = dc_ld_data_i.ce && !dc_ld_data_i.error_word &&
+        dc_ld_data_i.syndrome == COLUMN[WORD_ECC_W-1:0];
+  end
 
   assign dc_deny_o = dc_deny_q;
   assign out_valid_o = v3_valid_q;
@@ -353,7 +369,7 @@ module lcr_vseq_lane
   assign out_res_o.wake = v3_verdict.wake;
   assign out_res_o.cause = v3_verdict.cause;
   assign out_res_o.pa = v3_pa_q;
-  assign out_res_o.data = dc_ld_data_i.data;
+  assign out_res_o.data = dc_ld_data_i.data ^ (element_flip >> {v3_pa_q[2:0], 3'b000});
 
   always_comb begin
     out_grp_data_o = '0;
@@ -364,20 +380,44 @@ module lcr_vseq_lane
     end
   end
 
+  // ERROR EVENT
+  // A window half that completes logs its first corrected word. A window with an uncorrectable word is
+  // run again element by element, which logs it.
+  logic       grp_ce_valid;
+  logic [1:0] grp_ce_word;
+
   always_comb begin
-    err_event_o               = '0;
-    // A window that meets an error is run again element by element, which logs it.
-    err_event_o.valid         = v3_read && !v3_q.grp.valid && (dc_ld_data_i.ce || dc_ld_data_i.ue);
-    err_event_o.uncorrectable = dc_ld_data_i.ue;
-    err_event_o.source        = ERR_SRC_LOAD;
-    err_event_o.syndrome      = dc_ld_data_i.syndrome;
-    err_event_o.paddr         = {v3_pa_q[PA_W-1:3], 3'b000};
+    grp_ce_valid = 1'b0;
+    grp_ce_word  = '0;
+    for (int k = 3; k >= 0; k--) begin
+      if (dc_grp_data_i.ce[k]) begin
+        grp_ce_valid = 1'b1;
+        grp_ce_word  = 2'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    err_event_o        = '0;
+    err_event_o.source = ERR_SRC_LOAD;
+    if (v3_q.grp.valid) begin
+      err_event_o.valid = v3_read && grp_ce_valid && !v3_data_ue;
+      err_event_o.syndrome = dc_grp_data_i.syndrome[grp_ce_word];
+      err_event_o.paddr = {
+        v3_pa_q[PA_W-1:LINE_OFF_W], v3_pa_q[LINE_OFF_W-1:3] + 3'(grp_ce_word), 3'b000
+      };
+    end else begin
+      err_event_o.valid         = v3_read && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+      err_event_o.uncorrectable = dc_ld_data_i.ue;
+      err_event_o.syndrome      = dc_ld_data_i.syndrome;
+      err_event_o.paddr         = {v3_pa_q[PA_W-1:3], 3'b000};
+    end
   end
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{dc_mshr_wait_i, dc_ld_data_i.error_word, pma_attr.atomic, v2_tlb_q.hit,
+  assign unused_bits = ^{dc_mshr_wait_i, pma_attr.atomic, v2_tlb_q.hit,
                          v2_tlb_q.walk_id, v3_verdict.decided, g_word_check[1].word_attr,
                          g_word_check[2].word_attr, g_word_check[3].word_attr};
 `endif
@@ -402,6 +442,14 @@ module lcr_vseq_lane
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
   `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
   `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
+  `LCR_ASSERT(a_grp_ce_done,
+              err_event_o.valid && v3_q.grp.valid |-> v3_verdict.outcome == VOUT_DONE)
+  `LCR_COVER(c_tag_error_retry,
+             v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_tag_busy_q && v3_tag_error_q)
+  `LCR_COVER(c_element_corrected,
+             v3_read && !v3_q.grp.valid && dc_ld_data_i.ce && v3_verdict.outcome == VOUT_DONE)
+  `LCR_COVER(c_group_corrected,
+             v3_read && v3_q.grp.valid && grp_ce_valid && v3_verdict.outcome == VOUT_DONE)
   `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap_q)
 
 endmodule
