@@ -323,8 +323,8 @@ or the design.
        a design built to it reads x before the AMO. Vector accesses stay out of the store-load search, and
        nothing replays the load. An SC that succeeds does the same.
      - data corruption
-     - Not fixed in the specification, which should name SC and AMO entries in the wait rule of vector accesses,
-       as the scalar rule does. The test finds that the design waits on them.
+     - Fixed in the specification. The wait rule of vector accesses names SC and AMO entries of the SQ, which
+       count until they have written or failed. The test finds that the design waits on them.
      - ``top_vec_group`` (a relaxed AMO or an SC of a word held 200 cycles before its grant, and a younger group
        load of the word that reaches memory before the atomic is done)
    * - R5-2
@@ -333,7 +333,9 @@ or the design.
        cycle after it. If either goes ahead, the write can fall in t+2, where the flush rule allows no output, and
        it lands in a physical register that rename has freed.
      - data corruption
-     - Not fixed in the unit note, which should drop killed slots at the outcome register and the write.
+     - Fixed in the unit note. The engine checks the kill of the cycle beside the slot's live bit at the outcome
+       register, so a killed slot's last register write falls in the flush cycle at the latest. The RTL already
+       did so.
      - ``top_vec_group`` (the second of two group loads flushed 0 to 11 cycles after the first one's first window)
    * - R5-3
      - A window reads a word with an uncorrectable error in a clean line and logs nothing, as the unit note says.
@@ -348,8 +350,10 @@ or the design.
        one corrected event. With a data bit flipped the load traps with cause 19 at the word's first element, and
        with a check bit flipped it commits but logs nothing.
      - wrong trap
-     - Not fixed (README known issues).
-     - ``top_vec_group_ce`` (listed as failing)
+     - Fixed. The cache corrects window words in the reading pass, element accesses correct their word from the
+       syndrome, and a completed window half logs one corrected event. A tag error retries after the repair. The
+       vector rule is stated under Memory errors in the interface specification.
+     - ``top_vec_group_ce``
    * - R5-5
      - ``vle8.v`` with LMUL 8 and ``vl`` one below VLMAX is not a group load and runs one element a cycle, at
        1 B a cycle against the 24 of the requirements. The same holds for masked loads and ``vstart`` above 0.
@@ -363,5 +367,6 @@ or the design.
        denies reads denied bytes. A word-wide check makes the window fall back, which costs time only, and the
        bytes are dropped.
      - wrong statement
-     - Not fixed. The sentence should say page and PMA region, and that PMP is checked on the load's bytes.
+     - Fixed in the specification, which says page and PMA region, and that PMP is decided on the load's own
+       bytes.
      - not tested

@@ -571,11 +571,12 @@ Per access the LSU checks, in this order, and the first check that fails stops t
    * - PMA region with ``io`` set. Vector accesses to I/O regions are not supported.
      - 5
      - 7
-   * - uncorrectable data error, or an uncorrectable tag error, in the word read
+   * - uncorrectable data error in the word read
      - 19
      -
 
-A correctable error is corrected and does not stop the operation. The element at which the operation stops is the
+A correctable error is corrected and does not stop the operation, and a tag error makes the access wait for the
+tag repair (see Memory errors). The element at which the operation stops is the
 stop element, and its index is the stop index.
 
 Load results
@@ -629,7 +630,8 @@ When vector operations run
 A vector load accesses memory only after it has been issued on ``vop_issue``, every older vector operation has sent
 its ``op_done`` or is a group load that has started, every older load has written back, every older store, SC and AMO has its whole address written
 (both halves of a line-crossing store, or a low half that faulted), which is seen at the ports as its ``st_done`` or
-its fault, no older LR is left uncommitted, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store in the SQ, or a store in the CSB, overlaps its bytes. There is
+its fault, no older LR is left uncommitted, and no older fence or atomic holds younger loads (as it holds a scalar load). Each access waits while an older store, SC or AMO in the SQ, or a store in the CSB, overlaps its bytes. An SC
+or an AMO counts until it has written or failed, as it does for the store-load search of scalar loads. There is
 no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no
@@ -652,7 +654,10 @@ A vector load whose loaded bytes cover its whole destination group runs as a gro
 R x 32``, of the unit-stride form with ``nf`` = 0 (fault-only-first included), of ``VMODE_WHOLE``, and of
 ``VMODE_MASK`` with ``vl`` above 248. A group load reads memory in windows of four aligned 8-byte words, from the
 word that holds its first byte up to the word that holds its last, and reads no VRF register. The words read
-outside the operation's bytes share an 8-byte word with one of them, so they lie in the same page and region.
+outside the operation's bytes share an 8-byte word with one of them, so they lie in the same page and PMA region.
+PMP has a 4-byte grain, so a PMP entry can deny bytes of such a word that the load does not use. PMP is therefore
+decided on the load's own bytes, and a window whose words fail a word-wide check runs element by element, which
+costs time only. The bytes read outside the load are dropped.
 Every other vector load, and every vector store, runs one element at a time.
 
 When a window of a group load meets a fault or an uncorrectable error, the load drops the window and every later
@@ -927,6 +932,24 @@ A scrub is not an event and is invisible at the ports.
 
 A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
 The scrub of the word still happens.
+
+Vector accesses
+~~~~~~~~~~~~~~~
+
+Vector loads follow the rules of scalar loads, with these differences:
+
+- A correctable word is corrected in the pass that reads it, and the element or window takes the corrected bytes
+  without a second pass, so a stuck bit never stops a vector load. The pass logs one corrected event (source 0)
+  with the word's syndrome and PA. A window half with more than one correctable word logs the lowest one.
+- A tag error in the set makes the access retry, and the cache repairs the row as for a scalar load. The tag error
+  never traps.
+- An uncorrectable word makes the load stop at its first active element that uses the word, with cause 19 and
+  tval = that element's address. A window with an uncorrectable word logs nothing. The load runs again element
+  by element, and the element access that reads the word logs the uncorrected event.
+- A window that is dropped because it or the other half of the same window retries or faults logs nothing. Its
+  next pass reads the word again and logs it.
+- The bytes of a vector store are written through the CSB, so errors in the old words are handled as for scalar
+  stores.
 
 Stores, probes and evictions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -104,15 +104,23 @@ and window 0 only fills the carry. Each register is written once, in the cycle a
 the engine writes at most one register a cycle. The engine marks the slot done with its last register write, and
 ``op_done`` follows in a later cycle.
 
+A window half that reads a correctable word takes it corrected from the cache's decoder in the same pass and logs
+one corrected event for its lowest correctable word, unless the other half of its window fails or an older window
+rewinds the engine in that cycle, since the window is then read again. A tag error retries the window after the
+tag repair, as any retry does.
+
 A window that comes back with a fault or an uncorrectable error (cause irrelevant) stops the engine. The epoch is
 bumped, every younger group load loses its start, and the operation is marked to run again in the element
 sequencer from the first destination register that the engine has not written (register w for ``o`` = 0,
 register w - 1 otherwise). The element sequencer then starts at that register's first element and finds the
-stop element, its cause and the trimmed ``vl`` as it would from the start. No error event is raised for a window.
-The element access that reads the word again raises it.
+stop element, its cause and the trimmed ``vl`` as it would from the start. A window with an uncorrectable word
+raises no error event. The element access that reads the word again raises it.
 
 A flush clears the contexts of killed slots. Windows of a killed slot still in a lane are dropped at V3 because
-their slot is no longer live in the engine.
+their slot is no longer live in the engine. An outcome of a killed slot that is in the outcome register in the
+flush cycle or later is dropped as well, because the engine checks the kill of that cycle beside the slot's live
+bit. A register write follows its outcome by one cycle, so the last write of a killed group load falls in the
+flush cycle at the latest, as the flush rule allows.
 
 Element sequence of one operation
 ---------------------------------
@@ -234,7 +242,6 @@ Not built yet
 - Strided and indexed operations issue one element access a cycle, not one per pipe.
 - Masked loads, loads with ``vstart`` above 0 or a tail, segment loads and every vector store run one element a
   cycle with one operation context.
-- Correctable errors in words read by vector accesses are taken as hardware errors.
 - Younger loads are held until the vector operation's ``op_done``, also when they would take every byte from the
   SQ. A younger load can therefore forward while a fault-only-first load faults at element 0 (a corner case of
   the requirements) only between that ``op_done`` and the trap.

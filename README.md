@@ -161,15 +161,13 @@ Each figure names the make target that measured it. Targets are the customer's f
   or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
   strided and indexed operations issue one element a cycle rather than one per pipe. A group load that meets a
   fault or an uncorrectable error runs again element by element from its first unwritten register.
-- Correctable errors in words that vector accesses read, and tag errors in the sets they read, are taken as
-  hardware errors (cause 19), although a scalar load corrects the first and repairs the second without a trap.
-  `top_vec_group_ce` fails for this reason. A group load with one flipped data bit in a word of its third window
-  traps with cause 19, and one with a flipped check bit commits but logs no corrected event.
-- The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL and left five
-  faults open: no wait of group loads on older SC and AMO bytes, a killed load's register write past the flush
-  rule's two cycles not excluded by the unit note, an uncorrectable word read by a window and then probed away
-  logging nothing, 1 B a cycle for unit-stride loads with a tail, and the region claim for PMP's 4-byte grain.
-  `top_vec_group` tests the first two and passes them, so only the documents are wrong there.
+- The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. Two of its
+  faults are open: an uncorrectable word read by a window and then probed away logs nothing (R5-3, not tested),
+  and unit-stride loads with a tail run at 1 B a cycle (R5-5). The wording faults R5-1, R5-2 and R5-6 are fixed
+  in the documents, and R5-4 (correctable and tag errors in vector accesses) in the RTL.
+- Vector accesses correct a correctable word in the pass that reads it. This puts the decoder's correction on the
+  window data path in L3 and a syndrome match on the lanes' V3 element data, and neither path has been
+  synthesized yet. A tag error in a vector access retries after the repair, and no directed test injects one.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
