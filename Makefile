@@ -29,7 +29,7 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
 .PHONY: ci lint test coverage spike-streams elab mutants mutants-all formal synth pnr model format-check clean check-flow-home
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # LINT
 lint:

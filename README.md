@@ -76,12 +76,12 @@ layout, simulation and equivalence tools is in `tools/`, whose README gives thei
 ## Build and test
 
 ```
-make ci        # lint, test, elab and mutants: the CI test command
+make ci        # lint, test, elab, mutants and formal: the CI test command
 make lint      # Verilator -Wall and slang on both shipped builds
 make test      # unit and top-level tests on the simulator and under Verilator
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults of the units whose tests pass
-make formal    # SymbiYosys proofs under formal/ (outside CI)
+make formal    # SymbiYosys proofs under formal/
 make coverage  # line and branch coverage of the RTL and the test plan's cover points under Verilator (outside CI)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
