@@ -7,6 +7,10 @@ localparam int ECC_SETTLE = 12;  // event to register update, with margin
 localparam int ECC_EXTRA_LIMIT = 6;
 localparam int HIT_LATENCY = 3;  // issue to writeback of a hit without an error
 
+// Link beats of probe answers and releases, by line: the corrupt flag of each beat.
+bit link_beat_corrupt[longint unsigned][2];
+bit link_beat_seen[longint unsigned][2];
+
 // WORD AND ROW HELPERS
 function automatic int set_of(longint unsigned line);
   return int'(line % SETS);
@@ -769,10 +773,6 @@ task automatic dirty_line_wrong_path_case();
 endtask
 
 // DRAIN, PROBE AND EVICTION READS
-// Link beats of probe answers and releases, by line: the corrupt flag of each beat.
-bit link_beat_corrupt[longint unsigned][2];
-bit link_beat_seen[longint unsigned][2];
-
 always @(negedge clk) begin
   if (rst_n && pack_valid && pack_ready && pack.op == PACK_DATA) begin
     link_beat_corrupt[longint'(pack.line)][pack.beat] = pack.corrupt;
