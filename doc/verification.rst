@@ -1027,13 +1027,12 @@ Only the unit benches have been measured so far, by ``scripts/coverage_run.sh`` 
 test list (``make coverage COVERAGE_LIST=`` a list of those lines). Every run passed. The benches hold 19 of the 43
 files of ``rtl/lcr_lsu.f``, and three of those have no points. The cache, the pipes, the vector sequencer, the
 atomics, the uncached path and the top have not been measured, because the top-level model was not built with
-coverage, so the target is not shown to be met. The LQ bench's figures are of ``lcr_ord`` before its latest
-change. For the other benches the measured files are those of this revision.
+coverage, so the target is not shown to be met.
 
 ================================  ===============  ================  =========================================
 Bench                             Lines            Branches          RTL files
 ================================  ===============  ================  =========================================
-``tb_lcr_lq``                     546/552 (98.9%)  130/136 (95.6%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
+``tb_lcr_lq``                     552/558 (98.9%)  130/136 (95.6%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
                                                                      ``lcr_replay``
 ``tb_lcr_sq_csb``                 475/481 (98.8%)  122/129 (94.6%)   ``lcr_sq``, ``lcr_sq_fwd``, ``lcr_csb``,
                                                                      ``lcr_csb_search``
@@ -1042,7 +1041,7 @@ Bench                             Lines            Branches          RTL files
 ``tb_lcr_pmp``                    54/54 (100%)     9/9 (100%)        ``lcr_pmp``, ``lcr_pmp_cfg``
 ``tb_lcr_sram_1p``, both lists    10/10 (100%)     6/6 (100%)        ``lcr_sram_1p``
 ``tb_lcr_ecc``                    0/2              none              ``lcr_ecc_pkg`` (the codec has no points)
-All benches merged                1386/1425        399/443           19 files
+All benches merged                1392/1431        399/443           19 files
                                   (97.3%)          (90.1%)
 ================================  ===============  ================  =========================================
 
