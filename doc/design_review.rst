@@ -294,6 +294,13 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
      - clarity
      - Stated in the post-grant hold section and the interface's meet table.
      - ``top_probe_on_grant``, ``top_coh_cases``
+   * - R4-11
+     - A drain write reaches a word in the L3 cycle of a load that reads it with a correctable error. The capture
+       leaves drain writes out, and the queue compares the write's registered copy in the cycle before the word is
+       pushed, so the corrected old word is scrubbed back over the store a few cycles later. R4-3 missed this cycle.
+     - data corruption
+     - The push compares the registered writes as well. The word is pushed dead, and a second word is not kept.
+     - ``top_random_ecc_1``, which reaches it at cycle 2496
 
 Review of the vector group engine
 ---------------------------------

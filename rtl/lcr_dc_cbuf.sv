@@ -348,8 +348,10 @@ module lcr_dc_cbuf
   // SCRUB QUEUE
   // Each pipe pushes its first corrected word, pipe 0 ahead of pipe 1. The queue drops a word one
   // cycle after a write reaches it, from the registered writes, because the drain's write grant comes
-  // late. The head's last check before its scrub write also looks at the writes of this cycle and
-  // the last, so no write can slip between them.
+  // late. A word is pushed dead when a drain write reached it in its capture cycle, because the
+  // capture leaves drain writes out and the queue would see that write a cycle before the push.
+  // The head's last check before its scrub write also looks at the writes of this cycle and the
+  // last, so no write can slip between them.
 
   scrub_t [SCRUB_DEPTH-1:0] queue_q;
   logic [SCRUB_DEPTH-1:0] queue_used_q;
@@ -385,7 +387,20 @@ module lcr_dc_cbuf
     push_entry = '0;
     second_push = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      second_new[pipe] = l4_valid_q[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]);
+      second_new[pipe] = l4_valid_q[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]) &&
+          !written(
+        place_of(
+          l4_access_q[pipe], 1'b1
+        ),
+        last_fill_valid_q,
+        last_fill_set_q,
+        last_fill_way_q,
+        last_fill_beat_q,
+        last_drain_valid_q,
+        last_drain_set_q,
+        last_drain_way_q,
+        last_drain_word_q
+      );
       second_old[pipe] = second_valid_q[pipe] && !written(
         second_q[pipe].place,
         last_fill_valid_q,
@@ -412,8 +427,18 @@ module lcr_dc_cbuf
         if (l4_valid_q[pipe] && corrected_error[pipe][half] &&
             (half == 0 || l4_access_q[pipe].two)) begin
           push[pipe] = 1'b1;
-          push_entry[pipe].live = 1'b1;
           push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
+          push_entry[pipe].live = !written(
+            push_entry[pipe].place,
+            last_fill_valid_q,
+            last_fill_set_q,
+            last_fill_way_q,
+            last_fill_beat_q,
+            last_drain_valid_q,
+            last_drain_set_q,
+            last_drain_way_q,
+            last_drain_word_q
+          );
           push_entry[pipe].data = corrected[pipe][half];
         end
       end

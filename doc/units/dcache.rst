@@ -218,7 +218,10 @@ is replaced, are not scrubbed, and a later read corrects them again. The oldest 
 data scrub. Entries are dropped by a fill beat or a write of either drain slot to their word, in the waiting register, in the queue,
 in the control pipe and while the write waits for its RAM. The queue and the waiting registers compare their words
 with registered copies of the writes, one cycle late, because the drain's write grant arrives late in its cycle. A
-word is therefore pushed even when a write reaches it in the cycle of its push, and is dropped in the next. A head
+word is therefore pushed even when a write reaches it in the cycle of its push, and is dropped in the next. A drain
+write in the L3 read cycle is not seen by the capture, and its registered copy is gone from the queue's compare by
+the time the word arrives, so the push compares it. The word is then pushed dead and leaves at once, and a second
+word is not kept. A head
 that enters the control pipe in the cycle after a write to it is still caught, because the check that hands the
 word to the scrub write compares the writes of that cycle and of the one before, and by then the queue has dropped
 the entry.
