@@ -86,7 +86,6 @@ module lcr_vseq_gen
   logic [FIELD_W-1:0] nf_q;  // fields minus one
   logic [1:0] rlog_q;  // log2 of the registers per field
   logic [VL_W-1:0] evl_q;
-  logic [VL_W-1:0] vstart_q;
   logic vm_q;
   logic desc_ff_q;
   vreg_t vd_q;
@@ -104,6 +103,7 @@ module lcr_vseq_gen
   logic [1:0] rlog_d;
   logic [FIELD_W-1:0] nf_d;
   logic [VL_W-1:0] evl_d;
+  xword_t step_d;
 
   always_comb begin
     lmul_log = desc_i.lmul[2] ? $signed({1'b1, desc_i.lmul}) : $signed({1'b0, desc_i.lmul});
@@ -133,6 +133,8 @@ module lcr_vseq_gen
     endcase
   end
 
+  assign step_d = desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+
   // SEQUENCE REGISTERS
   logic [FIELD_W-1:0] row_q, row_d;
   logic [VL_W-1:0] elem_q, elem_d;
@@ -140,6 +142,8 @@ module lcr_vseq_gen
   va_t elem_va_q, elem_va_d;
   epoch_t epoch_q, epoch_d;
   logic [PREP_W-1:0] prep_q, prep_d;
+  logic [VL_W-1:0] prep_rest_q, prep_rest_d;  // vstart bits not yet added
+  xword_t prep_step_q, prep_step_d;  // step times the weight of the next vstart bit
   logic [FIELD_W-1:0] wr_field_q, wr_field_d;
   logic wait_q, wait_d;
   logic [TIMER_W-1:0] timer_q, timer_d;
@@ -363,6 +367,8 @@ module lcr_vseq_gen
     elem_va_d      = elem_va_q;
     epoch_d        = epoch_q;
     prep_d         = prep_q;
+    prep_rest_d    = prep_rest_q;
+    prep_step_d    = prep_step_q;
     wr_field_d     = wr_field_q;
     wait_d         = wait_q;
     timer_d        = timer_q;
@@ -503,6 +509,8 @@ module lcr_vseq_gen
           field_d       = '0;
           elem_va_d     = base_i;
           prep_d        = '0;
+          prep_rest_d   = desc_i.vstart;
+          prep_step_d   = step_d;
           wait_d        = 1'b0;
           stopped_d     = poison_i;
           stop_fault_d  = 1'b0;
@@ -522,12 +530,14 @@ module lcr_vseq_gen
         end
       end
       ST_PREP: begin
-        // base + vstart x step by shift and add, one bit a cycle
-        if (!indexed_q && ((vstart_q >> prep_q) & VL_W'(1)) != '0) begin
-          elem_va_d = elem_va_q + (step_q << prep_q);
+        // base + vstart x step by shift and add, one bit a cycle, the shifted step held in a register
+        if (!indexed_q && prep_rest_q[0]) begin
+          elem_va_d = elem_va_q + prep_step_q;
         end
-        prep_d = prep_q + 1'b1;
-        if (32'(prep_q) == VL_W - 1 || (vstart_q >> prep_q) == '0) begin
+        prep_d      = prep_q + 1'b1;
+        prep_rest_d = prep_rest_q >> 1;
+        prep_step_d = prep_step_q << 1;
+        if (32'(prep_q) == VL_W - 1 || prep_rest_q == '0) begin
           state_d  = ST_READ;
           rd_req_d = '0;
           rd_rsp_d = '0;
@@ -612,6 +622,7 @@ module lcr_vseq_gen
       field_q       <= '0;
       epoch_q       <= '0;
       prep_q        <= '0;
+      prep_rest_q   <= '0;
       wr_field_q    <= '0;
       wait_q        <= 1'b0;
       timer_q       <= '0;
@@ -637,6 +648,7 @@ module lcr_vseq_gen
       field_q       <= field_d;
       epoch_q       <= epoch_d;
       prep_q        <= prep_d;
+      prep_rest_q   <= prep_rest_d;
       wr_field_q    <= wr_field_d;
       wait_q        <= wait_d;
       timer_q       <= timer_d;
@@ -668,7 +680,6 @@ module lcr_vseq_gen
       nf_q <= nf_d;
       rlog_q <= rlog_d;
       evl_q <= evl_d;
-      vstart_q <= desc_i.vstart;
       vm_q <= desc_i.vm || desc_i.mode inside {VMODE_WHOLE, VMODE_MASK};
       desc_ff_q <= desc_i.ff && desc_i.mode == VMODE_UNIT && !is_store_i;
       vd_q <= desc_i.vd;
@@ -676,10 +687,11 @@ module lcr_vseq_gen
       vs2_q <= desc_i.vs2;
       vmask_q <= desc_i.vmask;
       base_q <= base_i;
-      step_q <= desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+      step_q <= step_d;
       sq_tail_q <= sq_tail_i;
     end
     elem_va_q   <= elem_va_d;
+    prep_step_q <= prep_step_d;
     stop_tval_q <= stop_tval_d;
     buf_q       <= buf_d;
     mask_q      <= mask_d;
