@@ -636,8 +636,8 @@ Every output is driven from flops or combinationally from flops and the inputs n
        ``ld_mshr_wait_o`` is refused (RP_MSHR_FULL).
    * - ``ld_deny_i[2]``
      - in
-     - L3, PMP denied the request of the previous cycle. Its miss allocates nothing, and its hit does not end a
-       post-grant probe hold.
+     - L3, the request of the previous cycle was denied (PMP, or for a vector lane also PMA or a stale epoch).
+       Its miss allocates nothing, and its hit does not end a post-grant probe hold.
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
