@@ -147,6 +147,7 @@ module lcr_vseq_lane
   logic                          v2_misaligned_q;
   lcr_tlb_rsp_t                  v2_tlb_q;
   logic                          v2_req_q;
+  pa_t                           v2_dc_paddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,6 +166,12 @@ module lcr_vseq_lane
       v2_grp_bytes_q  <= v1_grp_bytes;
       v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
     end
+  end
+
+  // The cache request takes its address from a copy of its own, because the translated address also fans out
+  // to the PMP, PMA and store searches. The copy loads every cycle, so synthesis cannot merge it with v2_tlb_q.
+  always_ff @(posedge clk_i) begin
+    v2_dc_paddr_q <= tlb_rsp_i.paddr;
   end
 
   // Cache request of V2, decided here so that the cache's RAM arbitration starts from a flop
@@ -270,7 +277,7 @@ module lcr_vseq_lane
   // PMP, PMA and the epoch stay off the cache request to keep the RAM arbitration short. A request that
   // fails one of them reads the tags and data and is denied to the cache in V3, so it never allocates.
   assign dc_ld_req_o.valid = v2_req_q;
-  assign dc_ld_req_o.paddr = v2_tlb_q.paddr;
+  assign dc_ld_req_o.paddr = v2_dc_paddr_q;
   assign dc_ld_req_o.size = v2_q.size;
 
   assign v1_busy_o = v1_valid_q;
@@ -443,6 +450,7 @@ module lcr_vseq_lane
   `LCR_ASSERT(
       a_request_checked,
       dc_ld_req_o.valid |-> v2_valid_q && !v2_misaligned_q && v2_tlb_q.hit && !v2_tlb_q.page_fault && !v2_tlb_q.access_fault)
+  `LCR_ASSERT(a_request_address, dc_ld_req_o.valid |-> v2_dc_paddr_q == v2_tlb_q.paddr)
   `LCR_ASSERT(
       a_unchecked_denied,
       dc_ld_req_o.valid && !(v2_live && !pma_denied && !grp_denied && !pmp_fault) |=> dc_deny_o)
