@@ -192,6 +192,7 @@ module lcr_vseq_gen
   logic [VBYTE_W-1:0] elem_vbyte;
   logic [VL_W+2:0] index_byte_pos;
   vreg_t index_need;
+  logic [VBYTE_W-1:0] index_byte;
   xword_t index_value;
   va_t cur_elem_va;
   logic [FIELD_W:0] fields;
@@ -209,33 +210,21 @@ module lcr_vseq_gen
 
   assign elem_in_row = {1'b0, elem_q} < row_end;
   assign elem_active = vm_q || mask_q[elem_q[VL_W-2:0]];
-  assign elem_vbyte  = VBYTE_W'(elem_q << dlog_q);
-
-  function automatic xword_t index_pick(logic [VLEN-1:0] index, logic [VBYTE_W-1:0] byte_pos,
-                                        logic [1:0] ilog);
-    xword_t raw;
-    xword_t value;
-    raw = xword_t'(index >> (8 * 32'(byte_pos)));
-    case (ilog)
-      2'd0: value = {56'd0, raw[7:0]};
-      2'd1: value = {48'd0, raw[15:0]};
-      2'd2: value = {32'd0, raw[31:0]};
-      2'd3: value = raw;
-    endcase
-    return value;
-  endfunction
+  assign elem_vbyte = VBYTE_W'(elem_q << dlog_q);
 
   assign index_byte_pos = (VL_W + 3)'(elem_q) << ilog_q;
   assign index_need = vs2_q + vreg_t'(index_byte_pos >> VBYTE_W);
+  assign index_byte = VBYTE_W'(index_byte_pos);
 
-  // The index of the next element is picked a cycle early, so the address add starts from a flop. The index
-  // buffer is never written in the cycle before an access is generated from it.
-  xword_t index_value_q;
-
-  assign index_value = index_value_q;
-
-  always_ff @(posedge clk_i) begin
-    index_value_q <= index_pick(index_q, VBYTE_W'(elem_d << ilog_q), ilog_q);
+  always_comb begin
+    xword_t raw;
+    raw = xword_t'(index_q >> (8 * 32'(index_byte)));
+    case (ilog_q)
+      2'd0: index_value = {56'd0, raw[7:0]};
+      2'd1: index_value = {48'd0, raw[15:0]};
+      2'd2: index_value = {32'd0, raw[31:0]};
+      2'd3: index_value = raw;
+    endcase
   end
 
   assign cur_elem_va = indexed_q ? base_q + index_value : elem_va_q;
@@ -742,10 +731,6 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(4))
   `LCR_ASSERT(a_result_in_flight, res_valid_i |-> inflight_q != '0)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
-  `LCR_ASSERT(
-      a_index_picked,
-      gen_go && indexed_q && elem_in_row && elem_active && index_valid_q && index_reg_q == index_need |-> index_value_q == index_pick(
-      index_q, VBYTE_W'(index_byte_pos), ilog_q))
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(fields) * 32'(rows) <= 8)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
 

@@ -158,8 +158,7 @@ register is still written once.
 
 Elements are generated in order with a running address. Strided and unit-stride forms add the element step
 (``stride``, or ``NF x dbytes``) once per element and ``dbytes`` once per field, so there is no multiply. Indexed
-forms add the zero-extended index to the base. The index of the next element is picked from the index buffer a
-cycle ahead, so the address add of an indexed access starts from a register. Elements below ``vstart`` and masked-off elements are skipped at one
+forms add the zero-extended index to the base. Elements below ``vstart`` and masked-off elements are skipped at one
 element a cycle without an access.
 
 Every access carries its element, field, element address, row buffer byte and an epoch. Outcomes come back from V3
