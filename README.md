@@ -108,7 +108,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle, 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`, simulator) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -354 ps, total negative slack -380 ns, 5,962 failing endpoints (553,218 cells, 87,574 flops, 96,759 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -271 ps, total negative slack -115 ns, 1,219 failing endpoints (582,200 cells, 93,891 flops, 101,375 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -124,22 +124,17 @@ Each figure names the make target that measured it. Targets are the customer's f
   already wait for an MSHR take pipe slots when an event of an earlier use of their MSHR wakes them too soon.
   Waking the refused misses at the first grant beat took the figure from 20.7 to 21.1. Meeting 25 needs a
   refused miss to be kept in the miss path and allocated in the cycle an MSHR frees, which is not built.
-- The block does not close at 400 MHz. `make synth` on the RTL with the vector group engine misses 2.5 ns by
-  354 ps, with 5,962 failing endpoints. Before the ordering check, the split, the atomics, the vector sequencer and
-  the correction path were added, it met 2.5 ns by 10.6 ps. The worst paths run from the vector lanes' V2 physical
-  address through the cache's request check and RAM arbitration into the drain lane (-354 ps, 1,115 endpoints), from
-  the control pipe into the AMO unit's state and the LQ's load-load marks (-251 to -223 ps), from the SQ head into
-  the CSB's line tail, masks and data (-178 ps and below, 4,212 endpoints), from the element sequencer's epoch
-  through the lanes' liveness into the DTLB request and V2 (-115 ps), and through the element sequencer's address
-  add (-123 ps). The group engine has no failing path. The run before the group engine missed by 274 ps, with the
-  element address add worst. No layout has been run.
-- The synthesis figures above are of the earlier drain lane. `make synth` of the two-slot drain, on the RTL just
-  before the vector group engine was merged, missed 2.5 ns by 273 ps with 532 failing endpoints (558,280 cells,
-  90,915 flops, 98,490 um2), where the same RTL with the earlier drain missed by 274 ps with 2,135. There the
-  drain's worst path was slot B's pick (-35 ps), the move from the SQ head into the CSB missed by 125 ps, and the
-  MSHRs met. The first two-slot drain had missed by 581 ps in its pick and by 494 ps in the window's move from the
-  RAM grants of the same cycle, which the side-by-side pick and the registered grants took off. The two-slot drain
-  has not been synthesized with the vector group engine.
+- The block does not close at 400 MHz. `make synth` on the RTL with the two-slot drain, the vector group engine
+  and the lanes' registered cache request misses 2.5 ns by 271 ps, with 1,219 failing endpoints. Before the
+  ordering check, the split, the atomics, the vector sequencer and the correction path were added, it met 2.5 ns
+  by 10.6 ps. The failing paths start at the SQ head into the CSB's line tail (-271 ps, 558 endpoints), at the
+  cache's L3 sub-bank register into the LQ's wait and ready state (-257 ps, 104 endpoints), at the cache
+  controller's C2 register (-197 ps, 477 endpoints), at the ordering check's store index into the ordering report
+  (-171 ps) and at the load issue port into L1 (-99 ps). The only failing path from a vector unit runs from a
+  lane's translated address, through its fan-out into the SQ and CSB search, into the load pipe's L3 register
+  (-88 ps, 62 endpoints). The vector units themselves have no failing endpoint. Main's RTL before the lane
+  changes, with the earlier drain lane, missed by 354 ps with 5,962 failing endpoints, the worst from a lane's
+  PMA-gated cache request into the drain lane. No layout has been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
