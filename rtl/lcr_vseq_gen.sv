@@ -86,7 +86,6 @@ module lcr_vseq_gen
   logic [FIELD_W-1:0] nf_q;  // fields minus one
   logic [1:0] rlog_q;  // log2 of the registers per field
   logic [VL_W-1:0] evl_q;
-  logic [VL_W-1:0] vstart_q;
   logic vm_q;
   logic desc_ff_q;
   vreg_t vd_q;
@@ -104,6 +103,7 @@ module lcr_vseq_gen
   logic [1:0] rlog_d;
   logic [FIELD_W-1:0] nf_d;
   logic [VL_W-1:0] evl_d;
+  xword_t step_d;
 
   always_comb begin
     lmul_log = desc_i.lmul[2] ? $signed({1'b1, desc_i.lmul}) : $signed({1'b0, desc_i.lmul});
@@ -133,6 +133,8 @@ module lcr_vseq_gen
     endcase
   end
 
+  assign step_d = desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+
   // SEQUENCE REGISTERS
   logic [FIELD_W-1:0] row_q, row_d;
   logic [VL_W-1:0] elem_q, elem_d;
@@ -140,6 +142,8 @@ module lcr_vseq_gen
   va_t elem_va_q, elem_va_d;
   epoch_t epoch_q, epoch_d;
   logic [PREP_W-1:0] prep_q, prep_d;
+  logic [VL_W-1:0] prep_rest_q, prep_rest_d;  // vstart bits not yet added
+  xword_t prep_step_q, prep_step_d;  // step times the weight of the next vstart bit
   logic [FIELD_W-1:0] wr_field_q, wr_field_d;
   logic wait_q, wait_d;
   logic [TIMER_W-1:0] timer_q, timer_d;
@@ -188,6 +192,7 @@ module lcr_vseq_gen
   logic [VBYTE_W-1:0] elem_vbyte;
   logic [VL_W+2:0] index_byte_pos;
   vreg_t index_need;
+  logic [VBYTE_W-1:0] index_byte;
   xword_t index_value;
   va_t cur_elem_va;
   logic [FIELD_W:0] fields;
@@ -205,33 +210,21 @@ module lcr_vseq_gen
 
   assign elem_in_row = {1'b0, elem_q} < row_end;
   assign elem_active = vm_q || mask_q[elem_q[VL_W-2:0]];
-  assign elem_vbyte  = VBYTE_W'(elem_q << dlog_q);
-
-  function automatic xword_t index_pick(logic [VLEN-1:0] index, logic [VBYTE_W-1:0] byte_pos,
-                                        logic [1:0] ilog);
-    xword_t raw;
-    xword_t value;
-    raw = xword_t'(index >> (8 * 32'(byte_pos)));
-    case (ilog)
-      2'd0: value = {56'd0, raw[7:0]};
-      2'd1: value = {48'd0, raw[15:0]};
-      2'd2: value = {32'd0, raw[31:0]};
-      2'd3: value = raw;
-    endcase
-    return value;
-  endfunction
+  assign elem_vbyte = VBYTE_W'(elem_q << dlog_q);
 
   assign index_byte_pos = (VL_W + 3)'(elem_q) << ilog_q;
   assign index_need = vs2_q + vreg_t'(index_byte_pos >> VBYTE_W);
+  assign index_byte = VBYTE_W'(index_byte_pos);
 
-  // The index of the next element is picked a cycle early, so the address add starts from a flop. The index
-  // buffer is never written in the cycle before an access is generated from it.
-  xword_t index_value_q;
-
-  assign index_value = index_value_q;
-
-  always_ff @(posedge clk_i) begin
-    index_value_q <= index_pick(index_q, VBYTE_W'(elem_d << ilog_q), ilog_q);
+  always_comb begin
+    xword_t raw;
+    raw = xword_t'(index_q >> (8 * 32'(index_byte)));
+    case (ilog_q)
+      2'd0: index_value = {56'd0, raw[7:0]};
+      2'd1: index_value = {48'd0, raw[15:0]};
+      2'd2: index_value = {32'd0, raw[31:0]};
+      2'd3: index_value = raw;
+    endcase
   end
 
   assign cur_elem_va = indexed_q ? base_q + index_value : elem_va_q;
@@ -363,6 +356,8 @@ module lcr_vseq_gen
     elem_va_d      = elem_va_q;
     epoch_d        = epoch_q;
     prep_d         = prep_q;
+    prep_rest_d    = prep_rest_q;
+    prep_step_d    = prep_step_q;
     wr_field_d     = wr_field_q;
     wait_d         = wait_q;
     timer_d        = timer_q;
@@ -503,6 +498,8 @@ module lcr_vseq_gen
           field_d       = '0;
           elem_va_d     = base_i;
           prep_d        = '0;
+          prep_rest_d   = desc_i.vstart;
+          prep_step_d   = step_d;
           wait_d        = 1'b0;
           stopped_d     = poison_i;
           stop_fault_d  = 1'b0;
@@ -522,12 +519,14 @@ module lcr_vseq_gen
         end
       end
       ST_PREP: begin
-        // base + vstart x step by shift and add, one bit a cycle
-        if (!indexed_q && ((vstart_q >> prep_q) & VL_W'(1)) != '0) begin
-          elem_va_d = elem_va_q + (step_q << prep_q);
+        // base + vstart x step by shift and add, one bit a cycle, the shifted step held in a register
+        if (!indexed_q && prep_rest_q[0]) begin
+          elem_va_d = elem_va_q + prep_step_q;
         end
-        prep_d = prep_q + 1'b1;
-        if (32'(prep_q) == VL_W - 1 || (vstart_q >> prep_q) == '0) begin
+        prep_d      = prep_q + 1'b1;
+        prep_rest_d = prep_rest_q >> 1;
+        prep_step_d = prep_step_q << 1;
+        if (32'(prep_q) == VL_W - 1 || prep_rest_q == '0) begin
           state_d  = ST_READ;
           rd_req_d = '0;
           rd_rsp_d = '0;
@@ -612,6 +611,7 @@ module lcr_vseq_gen
       field_q       <= '0;
       epoch_q       <= '0;
       prep_q        <= '0;
+      prep_rest_q   <= '0;
       wr_field_q    <= '0;
       wait_q        <= 1'b0;
       timer_q       <= '0;
@@ -637,6 +637,7 @@ module lcr_vseq_gen
       field_q       <= field_d;
       epoch_q       <= epoch_d;
       prep_q        <= prep_d;
+      prep_rest_q   <= prep_rest_d;
       wr_field_q    <= wr_field_d;
       wait_q        <= wait_d;
       timer_q       <= timer_d;
@@ -668,7 +669,6 @@ module lcr_vseq_gen
       nf_q <= nf_d;
       rlog_q <= rlog_d;
       evl_q <= evl_d;
-      vstart_q <= desc_i.vstart;
       vm_q <= desc_i.vm || desc_i.mode inside {VMODE_WHOLE, VMODE_MASK};
       desc_ff_q <= desc_i.ff && desc_i.mode == VMODE_UNIT && !is_store_i;
       vd_q <= desc_i.vd;
@@ -676,10 +676,11 @@ module lcr_vseq_gen
       vs2_q <= desc_i.vs2;
       vmask_q <= desc_i.vmask;
       base_q <= base_i;
-      step_q <= desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+      step_q <= step_d;
       sq_tail_q <= sq_tail_i;
     end
     elem_va_q   <= elem_va_d;
+    prep_step_q <= prep_step_d;
     stop_tval_q <= stop_tval_d;
     buf_q       <= buf_d;
     mask_q      <= mask_d;
@@ -730,10 +731,6 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(4))
   `LCR_ASSERT(a_result_in_flight, res_valid_i |-> inflight_q != '0)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
-  `LCR_ASSERT(
-      a_index_picked,
-      gen_go && indexed_q && elem_in_row && elem_active && index_valid_q && index_reg_q == index_need |-> index_value_q == index_pick(
-      index_q, VBYTE_W'(index_byte_pos), ilog_q))
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(fields) * 32'(rows) <= 8)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
 
