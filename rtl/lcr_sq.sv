@@ -420,14 +420,98 @@ module lcr_sq
   logic head_split;
   logic head_high;  // the high half of the head entry is moving
 
-  assign head_ready   = view[head_q].valid && view[head_q].committed;
+  // HEAD COPY
+  // The move reads the head entry's readiness, line, bytes and data from copies loaded a cycle ahead, so the
+  // CSB's line compare and entry pick start at flops instead of behind the 48-entry read.
+  sq_idx_t head_next_q;  // head + 1
+  logic head_ready_q, head_ready_d;
+  logic [LINE_ADDR_W-1:0] head_line_q, head_line_d;
+  logic [LINE_ADDR_W-1:0] head_high_line_q, head_high_line_d;
+  logic [LINE_BYTES-1:0] head_mask_q, head_mask_d;
+  logic [XLEN/8-1:0] head_high_mask_q, head_high_mask_d;
+  xword_t head_data_q, head_data_d;
+  logic [2:0] head_rotate_q, head_rotate_d;
+  logic head_poison_q, head_poison_d;
+
+  logic head_stay_addr_low;
+  logic head_stay_addr_high;
+  logic head_stay_data;
+  logic head_next_addr_low;
+  logic head_next_addr_high;
+  logic head_next_data;
+
+  assign head_stay_addr_low  = addr_wr_low && addr_wr_idx_i == head_q;
+  assign head_stay_addr_high = addr_wr_high && addr_wr_idx_i == head_q;
+  assign head_stay_data      = data_wr && data_idx == head_q;
+  assign head_next_addr_low  = addr_wr_low && addr_wr_idx_i == head_next_q;
+  assign head_next_addr_high = addr_wr_high && addr_wr_idx_i == head_next_q;
+  assign head_next_data      = data_wr && data_idx == head_next_q;
+
+  // Stay: the copies with this cycle's writes to the head entry. Leave: the next entry with its writes.
+  always_comb begin
+    if (head_leave) begin
+      head_ready_d = valid_q[head_next_q] && (committed_q[head_next_q] || commit_now[head_next_q]);
+      head_line_d = line_q[head_next_q];
+      head_mask_d = mask_q[head_next_q];
+      head_rotate_d = offset_q[head_next_q][2:0];
+      head_high_line_d = high_line_q[head_next_q];
+      head_high_mask_d = high_mask_q[head_next_q];
+      head_data_d = data_q[head_next_q];
+      head_poison_d = poison_q[head_next_q];
+    end else begin
+      head_ready_d     = valid_q[head_q] && (committed_q[head_q] || commit_now[head_q]);
+      head_line_d      = head_line_q;
+      head_mask_d      = head_mask_q;
+      head_rotate_d    = head_rotate_q;
+      head_high_line_d = head_high_line_q;
+      head_high_mask_d = head_high_mask_q;
+      head_data_d      = head_data_q;
+      head_poison_d    = head_poison_q;
+    end
+
+    if (head_leave ? head_next_addr_low : head_stay_addr_low) begin
+      head_line_d   = addr_wr_pa_i[PA_W-1:LINE_OFF_W];
+      head_mask_d   = addr_wr_mask;
+      head_rotate_d = addr_wr_pa_i[2:0];
+    end
+    if (head_leave ? head_next_addr_high : head_stay_addr_high) begin
+      head_high_line_d = addr_wr_pa_i[PA_W-1:LINE_OFF_W];
+      head_high_mask_d = addr_wr_spill[2*XLEN/8-1:XLEN/8];
+    end
+    if (head_leave ? head_next_data : head_stay_data) begin
+      head_data_d   = std_issue_i.data;
+      head_poison_d = std_issue_i.poison;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_next_q  <= SQ_IDX_W'(1);
+      head_ready_q <= 1'b0;
+    end else begin
+      head_next_q  <= idx_add(head_d, 3'd1);
+      head_ready_q <= head_ready_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_line_q      <= head_line_d;
+    head_mask_q      <= head_mask_d;
+    head_rotate_q    <= head_rotate_d;
+    head_high_line_q <= head_high_line_d;
+    head_high_mask_q <= head_high_mask_d;
+    head_data_q      <= head_data_d;
+    head_poison_q    <= head_poison_d;
+  end
+
+  assign head_ready   = head_ready_q;
   assign head_split   = view[head_q].high_valid;
   assign head_high    = head_split && high_moved_q;
   assign head_store   = view[head_q].is_store;
   assign head_io      = view[head_q].io;
   assign head_barrier = view[head_q].barrier;
-  assign head_data    = view[head_q].data;
-  assign head_rotate  = view[head_q].offset[2:0];
+  assign head_data    = head_data_q;
+  assign head_rotate  = head_rotate_q;
 
   // Rotate the store bytes onto their lanes within an 8-byte word, so the CSB can place them by mask alone.
   always_comb begin
@@ -440,11 +524,11 @@ module lcr_sq
 
   assign csb_wr_valid_o = head_ready && ((head_store && !head_io) || head_barrier);
   assign csb_wr_barrier_o = head_barrier;
-  assign csb_wr_line_o = head_high ? view[head_q].high_line : view[head_q].line;
+  assign csb_wr_line_o = head_high ? head_high_line_q : head_line_q;
   assign csb_wr_mask_o    = !head_store ? '0 :
-      (head_high ? LINE_BYTES'(view[head_q].high_mask) : view[head_q].mask);
+      (head_high ? LINE_BYTES'(head_high_mask_q) : head_mask_q);
   assign csb_wr_word_o = head_word;
-  assign csb_wr_poison_o = view[head_q].poison;
+  assign csb_wr_poison_o = head_poison_q;
   assign csb_wr_after_o = head_high;
 
   // UNCACHED STORE
@@ -836,6 +920,20 @@ module lcr_sq
       SqCommittedStoreComplete,
       head_ready && head_store |-> view[head_q].addr_valid && view[head_q].data_valid && !view[head_q].fault)
   `LCR_ASSERT(SqSplitNotCommitted, head_ready |-> !view[head_q].split_wait)
+  `LCR_ASSERT(SqHeadReadyCopy, head_ready_q == (valid_q[head_q] && committed_q[head_q]))
+  `LCR_ASSERT(SqHeadNextCopy, head_next_q == idx_add(head_q, 3'd1))
+  logic head_copy_low_ok;
+  logic head_copy_high_ok;
+
+  assign head_copy_low_ok = head_line_q == line_q[head_q] && head_mask_q == mask_q[head_q] &&
+      head_rotate_q == offset_q[head_q][2:0] && head_data_q == data_q[head_q] &&
+      head_poison_q == poison_q[head_q];
+  assign head_copy_high_ok = head_high_line_q == high_line_q[head_q] &&
+      head_high_mask_q == high_mask_q[head_q];
+
+  `LCR_ASSERT(SqHeadCopy, head_ready_q && is_store_q[head_q] |-> head_copy_low_ok)
+  `LCR_ASSERT(SqHeadHighCopy,
+              head_ready_q && is_store_q[head_q] && high_valid_q[head_q] |-> head_copy_high_ok)
   `LCR_COVER(SqSplitMove, head_ready && head_high && csb_wr_valid_o && csb_wr_ready_i)
   `LCR_COVER(SqSplitForward, |fwd_rsp_o[0].mask && |(high_valid_q & valid_q))
   `LCR_ASSERT(SqStdReadyStays, $past(std_issue_ready_o) |-> std_issue_ready_o)
