@@ -433,6 +433,7 @@ module lcr_sq
   logic [2:0] head_rotate_q, head_rotate_d;
   logic head_poison_q, head_poison_d;
 
+  logic [SQ_SLOTS-1:0] commit_now_slot;
   logic head_stay_addr_low;
   logic head_stay_addr_high;
   logic head_stay_data;
@@ -440,6 +441,7 @@ module lcr_sq
   logic head_next_addr_high;
   logic head_next_data;
 
+  assign commit_now_slot     = SQ_SLOTS'(commit_now);
   assign head_stay_addr_low  = addr_wr_low && addr_wr_idx_i == head_q;
   assign head_stay_addr_high = addr_wr_high && addr_wr_idx_i == head_q;
   assign head_stay_data      = data_wr && data_idx == head_q;
@@ -450,16 +452,16 @@ module lcr_sq
   // Stay: the copies with this cycle's writes to the head entry. Leave: the next entry with its writes.
   always_comb begin
     if (head_leave) begin
-      head_ready_d = valid_q[head_next_q] && (committed_q[head_next_q] || commit_now[head_next_q]);
-      head_line_d = line_q[head_next_q];
-      head_mask_d = mask_q[head_next_q];
-      head_rotate_d = offset_q[head_next_q][2:0];
-      head_high_line_d = high_line_q[head_next_q];
-      head_high_mask_d = high_mask_q[head_next_q];
-      head_data_d = data_q[head_next_q];
-      head_poison_d = poison_q[head_next_q];
+      head_ready_d = view[head_next_q].valid && (view[head_next_q].committed || commit_now_slot[head_next_q]);
+      head_line_d = view[head_next_q].line;
+      head_mask_d = view[head_next_q].mask;
+      head_rotate_d = view[head_next_q].offset[2:0];
+      head_high_line_d = view[head_next_q].high_line;
+      head_high_mask_d = view[head_next_q].high_mask;
+      head_data_d = view[head_next_q].data;
+      head_poison_d = view[head_next_q].poison;
     end else begin
-      head_ready_d     = valid_q[head_q] && (committed_q[head_q] || commit_now[head_q]);
+      head_ready_d     = view[head_q].valid && (view[head_q].committed || commit_now_slot[head_q]);
       head_line_d      = head_line_q;
       head_mask_d      = head_mask_q;
       head_rotate_d    = head_rotate_q;
