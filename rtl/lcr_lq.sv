@@ -399,31 +399,34 @@ module lcr_lq
 
   // REPLAY CONTROLLER
   logic [LQ_DEPTH-1:0] wake;
-  logic [LD_PIPES-1:0] result_ready;
+  logic [LQ_DEPTH-1:0] late_ready;
+  logic [LQ_DEPTH-1:0] late_wait;
   logic [LD_PIPES-1:0] take_valid;
   lq_idx_t [LD_PIPES-1:0] take_idx;
   logic [LD_PIPES-1:0] take_ecc;
 
   lcr_replay u_replay (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .head_i        (head_q),
-      .waiting_i     (waiting_q),
-      .ready_i       (ready_q),
-      .reason_i      (reason_q),
-      .tag_i         (tag_q),
-      .rob_idx_i     (rob_idx_q),
-      .pipe_i        (pipe_q),
-      .kill_i        (kill),
-      .wake_i        (wake_i),
-      .rob_head_i    (rob_head_i),
-      .result_i      (ld_result_i),
-      .wake_o        (wake),
-      .result_ready_o(result_ready),
-      .take_valid_o  (take_valid),
-      .take_idx_o    (take_idx),
-      .take_ecc_o    (take_ecc),
-      .replay_pick_o (replay_pick_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_i       (head_q),
+      .valid_i      (valid_q),
+      .waiting_i    (waiting_q),
+      .ready_i      (ready_q),
+      .reason_i     (reason_q),
+      .tag_i        (tag_q),
+      .rob_idx_i    (rob_idx_q),
+      .pipe_i       (pipe_q),
+      .kill_i       (kill),
+      .wake_i       (wake_i),
+      .rob_head_i   (rob_head_i),
+      .result_i     (ld_result_i),
+      .wake_o       (wake),
+      .late_ready_o (late_ready),
+      .late_wait_o  (late_wait),
+      .take_valid_o (take_valid),
+      .take_idx_o   (take_idx),
+      .take_ecc_o   (take_ecc),
+      .replay_pick_o(replay_pick_o)
   );
 
   // COMMIT AND FLUSH CLEAR
@@ -524,16 +527,24 @@ module lcr_lq
             poisoned_d[ld_result_i[p].lq_idx] = 1'b1;
           end
           LD_REPLAY: begin
-            waiting_d[ld_result_i[p].lq_idx] = !result_ready[p];
             if (ld_result_i[p].reason == RP_SPLIT) begin
               high_half_d[ld_result_i[p].lq_idx] = 1'b1;
             end
-            ready_d[ld_result_i[p].lq_idx]  = result_ready[p];
             reason_d[ld_result_i[p].lq_idx] = ld_result_i[p].reason;
             tag_d[ld_result_i[p].lq_idx]    = ld_result_i[p].wake_tag;
           end
           default: ;
         endcase
+      end
+    end
+
+    // replay results of the last cycle
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (late_ready[i]) begin
+        ready_d[i] = 1'b1;
+      end
+      if (late_wait[i]) begin
+        waiting_d[i] = 1'b1;
       end
     end
 
@@ -751,7 +762,7 @@ module lcr_lq
                 !(ld_result_i[p].valid && ld_result_i[p].outcome == LD_REPLAY) ||
                 ld_result_i[p].reason != RP_NONE)
     `LCR_ASSERT(take_is_ready,
-                !take_valid[p] || ready_q[take_idx[p]] ||
+                !take_valid[p] || ready_q[take_idx[p]] || late_ready[take_idx[p]] ||
                 (ld_result_i[p].valid && ld_result_i[p].lq_idx == take_idx[p]))
     `LCR_COVER(result_to_killed_entry, ld_result_i[p].valid && kill[ld_result_i[p].lq_idx])
   end

@@ -13,6 +13,7 @@ module lcr_replay
 
     // ENTRY STATE
     input lq_idx_t                                    head_i,
+    input logic        [LQ_DEPTH-1:0]                 valid_i,
     input logic        [LQ_DEPTH-1:0]                 waiting_i,
     input logic        [LQ_DEPTH-1:0]                 ready_i,
     input lcr_replay_e [LQ_DEPTH-1:0]                 reason_i,
@@ -27,8 +28,9 @@ module lcr_replay
     input lcr_ld_result_t [LD_PIPES-1:0] result_i,
 
     // WAKE-UP
-    output logic [LQ_DEPTH-1:0] wake_o,         // waiting entry whose condition holds now
-    output logic [LD_PIPES-1:0] result_ready_o, // replay result that is ready at once
+    output logic [LQ_DEPTH-1:0] wake_o,        // waiting entry whose condition holds now
+    output logic [LQ_DEPTH-1:0] late_ready_o,  // replay result of the last cycle, ready
+    output logic [LQ_DEPTH-1:0] late_wait_o,   // replay result of the last cycle, waiting
 
     // SELECTION
     output logic [LD_PIPES-1:0] take_valid_o,  // pick made this cycle, flush not applied
@@ -60,6 +62,13 @@ module lcr_replay
     logic    found;
     lq_idx_t idx;
   } first_t;
+
+  typedef struct packed {
+    logic                  valid;
+    lq_idx_t               lq_idx;
+    lcr_replay_e           reason;
+    logic [WAKE_TAG_W-1:0] tag;
+  } late_result_t;
 
   // Wake condition of one entry against a set of events
   function automatic logic wake_match(lcr_replay_e reason, logic [WAKE_TAG_W-1:0] tag,
@@ -103,7 +112,7 @@ module lcr_replay
   // EVENTS OF THIS CYCLE
   wake_event_t events_now;
   wake_event_t events_recent;
-  wake_event_t [WAKE_HISTORY-1:0] history_q;
+  wake_event_t [WAKE_HISTORY:0] history_q;  // one cycle deeper for the registered results
 
   always_comb begin
     events_now = '0;
@@ -129,18 +138,11 @@ module lcr_replay
   // EVENT HISTORY
   // A pass looks up its resource in L1 or L2 and reports in L3, so an event of the last three
   // cycles may have come too late for it. A result naming such an event is ready at once.
-  always_comb begin
-    events_recent = events_now;
-    for (int h = 0; h < WAKE_HISTORY; h++) begin
-      events_recent = events_recent | history_q[h];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
     end else begin
-      history_q <= {history_q[WAKE_HISTORY-2:0], events_now};
+      history_q <= {history_q[WAKE_HISTORY-1:0], events_now};
     end
   end
 
@@ -152,10 +154,52 @@ module lcr_replay
     end
   end
 
-  // The head condition is a level, so a result waiting for it is caught by the entry next cycle.
+  // REGISTERED REPLAY RESULTS
+  // The L3 outcome comes late from the data banks, so a replay result is written into the entry one
+  // cycle later. It is checked against the same four cycles of events as in its own cycle, and it
+  // is offered to the search in that cycle, which keeps the pick at t+2. Events of the later cycle,
+  // and the head condition, make it ready at the next edge, as they would wake a waiting entry.
+  late_result_t [LD_PIPES-1:0] late_q;
+  logic [LD_PIPES-1:0] late_now;
+  logic [LD_PIPES-1:0] late_next;
+  logic [LQ_DEPTH-1:0] late_offer;
+
   always_comb begin
+    events_recent = '0;
+    for (int h = 0; h <= WAKE_HISTORY; h++) begin
+      events_recent = events_recent | history_q[h];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        late_q[p].valid <= result_i[p].valid && result_i[p].outcome == LD_REPLAY &&
+            result_i[p].reason != RP_ECC;
+        late_q[p].lq_idx <= result_i[p].lq_idx;
+        late_q[p].reason <= result_i[p].reason;
+        late_q[p].tag <= result_i[p].wake_tag;
+      end
+    end
+  end
+
+  always_comb begin
+    late_ready_o = '0;
+    late_wait_o  = '0;
+    late_offer   = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      result_ready_o[p] = wake_match(result_i[p].reason, result_i[p].wake_tag, 1'b0, events_recent);
+      late_now[p] = wake_match(late_q[p].reason, late_q[p].tag, 1'b0, events_recent);
+      late_next[p] = late_now[p] || wake_match(
+          late_q[p].reason, late_q[p].tag, rob_idx_i[late_q[p].lq_idx] == rob_head_i, events_now);
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (late_q[p].valid && late_q[p].lq_idx == lq_idx_t'(i) && valid_i[i]) begin
+          late_ready_o[i] = late_next[p];
+          late_wait_o[i]  = !late_next[p];
+          late_offer[i]   = late_now[p];
+        end
+      end
     end
   end
 
@@ -181,7 +225,7 @@ module lcr_replay
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        request[p][i] = ready_i[i] && (pipe_i[i] == PIPE_W'(p));
+        request[p][i] = (ready_i[i] || late_offer[i]) && (pipe_i[i] == PIPE_W'(p));
       end
       first_above[p] = first_set(request[p] & above_head);
       first_any[p]   = first_set(request[p]);
@@ -238,11 +282,13 @@ module lcr_replay
     `LCR_ASSERT(take_ecc_is_take, !take_ecc_o[p] || take_valid_o[p])
     `LCR_COVER(ecc_bypass_taken, ecc_bypass[p])
     `LCR_COVER(pick_wraps, pick_d[p].valid && !ecc_bypass[p] && !first_above[p].found)
-    `LCR_COVER(result_ready_from_history,
-               result_i[p].valid && result_i[p].outcome == LD_REPLAY &&
-               result_i[p].reason inside {RP_TLB, RP_MSHR, RP_STORE} &&
-               !wake_match(
-               result_i[p].reason, result_i[p].wake_tag, 1'b0, events_now) && result_ready_o[p])
+    `LCR_COVER(
+        result_ready_from_history,
+        late_q[p].valid && late_q[p].reason inside {RP_TLB, RP_MSHR, RP_STORE} && !wake_match(
+        late_q[p].reason, late_q[p].tag, 1'b0, history_q[0]) && late_now[p])
+    `LCR_COVER(late_result_offered,
+               late_q[p].valid && late_now[p] && take_valid_o[p] &&
+               !ecc_bypass[p] && take_idx_o[p] == late_q[p].lq_idx)
   end
 
   `LCR_ASSERT(picks_differ,
