@@ -112,7 +112,7 @@ module lcr_replay
   // EVENTS OF THIS CYCLE
   wake_event_t events_now;
   wake_event_t events_recent;
-  wake_event_t [WAKE_HISTORY:0] history_q;  // one cycle deeper for the registered results
+  wake_event_t [WAKE_HISTORY-1:0] history_q;
 
   always_comb begin
     events_now = '0;
@@ -142,7 +142,7 @@ module lcr_replay
     if (!rst_ni) begin
       history_q <= '0;
     end else begin
-      history_q <= {history_q[WAKE_HISTORY-1:0], events_now};
+      history_q <= {history_q[WAKE_HISTORY-2:0], events_now};
     end
   end
 
@@ -156,26 +156,28 @@ module lcr_replay
 
   // REGISTERED REPLAY RESULTS
   // The L3 outcome comes late from the data banks, so a replay result is written into the entry one
-  // cycle later. It is checked against the same four cycles of events as in its own cycle, and it
-  // is offered to the search in that cycle, which keeps the pick at t+2. Events of the later cycle,
-  // and the head condition, make it ready at the next edge, as they would wake a waiting entry.
+  // cycle later. Its check against the event window is registered with it, and a result ready at
+  // once is offered to the search in that cycle, which keeps the pick at t+2. Events of the later
+  // cycle, and the head condition, make it ready at the next edge, as they would wake a waiting entry.
   late_result_t [LD_PIPES-1:0] late_q;
-  logic [LD_PIPES-1:0] late_now;
+  logic [LD_PIPES-1:0] late_now_q;  // ready at once by the window of the result's own cycle
   logic [LD_PIPES-1:0] late_next;
   logic [LQ_DEPTH-1:0] late_offer;
 
   always_comb begin
-    events_recent = '0;
-    for (int h = 0; h <= WAKE_HISTORY; h++) begin
+    events_recent = events_now;
+    for (int h = 0; h < WAKE_HISTORY; h++) begin
       events_recent = events_recent | history_q[h];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_q <= '0;
+      late_q     <= '0;
+      late_now_q <= '0;
     end else begin
       for (int p = 0; p < LD_PIPES; p++) begin
+        late_now_q[p] <= wake_match(result_i[p].reason, result_i[p].wake_tag, 1'b0, events_recent);
         late_q[p].valid <= result_i[p].valid && result_i[p].outcome == LD_REPLAY &&
             result_i[p].reason != RP_ECC;
         late_q[p].lq_idx <= result_i[p].lq_idx;
@@ -190,14 +192,13 @@ module lcr_replay
     late_wait_o  = '0;
     late_offer   = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      late_now[p] = wake_match(late_q[p].reason, late_q[p].tag, 1'b0, events_recent);
-      late_next[p] = late_now[p] || wake_match(
+      late_next[p] = late_now_q[p] || wake_match(
           late_q[p].reason, late_q[p].tag, rob_idx_i[late_q[p].lq_idx] == rob_head_i, events_now);
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (late_q[p].valid && late_q[p].lq_idx == lq_idx_t'(i) && valid_i[i]) begin
           late_ready_o[i] = late_next[p];
           late_wait_o[i]  = !late_next[p];
-          late_offer[i]   = late_now[p];
+          late_offer[i]   = late_now_q[p];
         end
       end
     end
@@ -285,9 +286,9 @@ module lcr_replay
     `LCR_COVER(
         result_ready_from_history,
         late_q[p].valid && late_q[p].reason inside {RP_TLB, RP_MSHR, RP_STORE} && !wake_match(
-        late_q[p].reason, late_q[p].tag, 1'b0, history_q[0]) && late_now[p])
+        late_q[p].reason, late_q[p].tag, 1'b0, history_q[0]) && late_now_q[p])
     `LCR_COVER(late_result_offered,
-               late_q[p].valid && late_now[p] && take_valid_o[p] &&
+               late_q[p].valid && late_now_q[p] && take_valid_o[p] &&
                !ecc_bypass[p] && take_idx_o[p] == late_q[p].lq_idx)
   end
 

@@ -143,9 +143,9 @@ in its own cycle or in any of the three before it is ready at once. This can rep
 but a wake is never lost. ``RP_HEAD`` is not checked against this window because its condition is a level.
 
 The outcome of a pass is known late in L3, so ``lcr_replay`` registers each replay result (other than
-``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The history is kept one cycle deeper for
-this, so the window check sees the same four cycles of events as in the result's own cycle. A result that is ready
-at once is also offered to that cycle's search directly, which keeps its pick at t+2. A result that waits becomes
+``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in the result's
+own cycle and registered with it. A result that is ready at once is also offered to the next cycle's search
+directly, which keeps its pick at t+2. A result that waits becomes
 ready at the next edge when its event, or the head condition, holds in that cycle, exactly as a waiting entry
 would. Observed from outside the queue, the timing is the same as writing the entry in the result's cycle.
 
