@@ -133,6 +133,14 @@ Each figure names the make target that measured it. Targets are the customer's f
   through the lanes' liveness into the DTLB request and V2 (-115 ps), and through the element sequencer's address
   add (-123 ps). The group engine has no failing path. The run before the group engine missed by 274 ps, with the
   element address add worst. No layout has been run.
+- The move from the SQ head into the CSB now starts from registered copies of the head entry, and the LQ writes a
+  replay result into its entry one cycle after L3. `make synth` of that RTL misses 2.5 ns by 151 ps (total
+  negative slack -16.4 ns), worst in the element sequencer's index register. It has no failing endpoint from the
+  SQ head into the CSB and none in the LQ's ready or waiting bits. The LQ's load-load marks still miss by 111 ps
+  from the control pipe, the ordering report by 117 ps from the LQ's ordering state, the SQ's fence block by 64 ps
+  from the commit pointer, and the drain's slot B pick by 31 ps. On the RTL before the vector sequencer's last
+  change, the SQ copies alone took that run's worst slack from -286 ps to -195 ps and its total negative slack
+  from -140 ns to -22 ns.
 - The synthesis figures above are of the earlier drain lane. `make synth` of the two-slot drain, on the RTL just
   before the vector group engine was merged, missed 2.5 ns by 273 ps with 532 failing endpoints (558,280 cells,
   90,915 flops, 98,490 um2), where the same RTL with the earlier drain missed by 274 ps with 2,135. There the
