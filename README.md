@@ -44,7 +44,9 @@ Built and tested at the top level:
 - 72-entry load queue with replay wake conditions and per-pipe oldest-first replay.
 - 48-entry store queue with byte-accurate forwarding from the youngest older store, and a committed bit that keeps
   committed stores safe from flushes.
-- 16-line committed store buffer with coalescing, barrier-ordered drain and every FENCE kind.
+- 16-line committed store buffer with coalescing, barrier-ordered drain and every FENCE kind. Its drain lane
+  writes up to two words a cycle, picked a cycle ahead from an eight-word window against a forecast of the RAMs
+  that the loads will use.
 - 48-entry DTLB for 4 KiB, 2 MiB and 1 GiB pages with Sv39 and Sv48, four walks, SFENCE.VMA, and PMP and PMA checks.
 - 32 KiB 8-way L1 with three tag copies, sixteen data sub-banks on ASAP7 SRAM macros and SECDED on data and tags.
 - Non-blocking miss path with 16 MSHRs, a write-back buffer, probes, MESI over the L2 link and the link reset.
@@ -54,8 +56,8 @@ Built and tested at the top level:
   handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
 - Correction of single-bit data errors for loads within 6 extra cycles through a per-pipe correction buffer and
-  the `RP_ECC` replay, data scrubs, correction on store merges and on probe and eviction reads, tag row repair
-  from the three tag copies.
+  the `RP_ECC` replay, correction of vector accesses in the pass that reads the word, data scrubs, correction on
+  store merges and on probe and eviction reads, tag row repair from the three tag copies.
 - Error log with corrected and uncorrected counts over APB4, fed by loads, store merges, probe and eviction reads
   and tag repairs.
 - RVV 1.0 vector loads and stores for VLEN 256 (unit-stride, strided, indexed ordered and unordered, segments,
@@ -100,24 +102,23 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 | at least 1.8 | `make test` (`top_throughput`, simulator) |
-| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 | at least 0.9 | `make test` (`top_throughput`, simulator) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 | at least 1.8 | `make test` (`top_throughput`, both simulators) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 | at least 0.9 | `make test` (`top_throughput`, both simulators) |
 | Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
-| Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle, 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`, simulator) |
+| Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.32 | at least 24 | `make test` (`top_vec_throughput`, on the simulator) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -271 ps, total negative slack -115 ns, 1,219 failing endpoints (582,200 cells, 93,891 flops, 101,375 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
+| Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 `make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
 
 ## Known issues
 
-- The throughput figures of the two-slot drain lane have been measured on the simulator only. Its Verilator run
-  comes with the next full `make test`.
 - Refill reaches 21.1 B a cycle against the target of 25, so `top_refill` fails. An MSHR lives about 48 cycles
   a miss against the 40-cycle miss latency. The acquire leaves the cycle after allocation, and a miss refused for
   a full MSHR file comes back through the load pipe about eight cycles after an MSHR frees, while loads that
@@ -143,8 +144,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
   the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
   20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
-- The correction path, the scrubs and the tag repair have been run on the simulator only. The Verilator runs of
-  the full list have not yet been made on them.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
@@ -152,7 +151,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Four questions of the last design review are open (split store entry and wake, a grant and a flush of one
   operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
-- The last design review was made after the RTL of the changes it covered, not before.
+- The design reviews R3 (ordering, split, atomics, correction) and R5 (vector group engine) in
+  `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot drain) was made before.
+- No directed test places a drain write in the L3 cycle of a load that reads a correctable word (R4-11). Only
+  `top_random_ecc_1` reaches it.
 - The random atomics test keeps atomics off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
   or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
@@ -162,9 +164,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   faults are open: an uncorrectable word read by a window and then probed away logs nothing (R5-3, not tested),
   and unit-stride loads with a tail run at 1 B a cycle (R5-5). The wording faults R5-1, R5-2 and R5-6 are fixed
   in the documents, and R5-4 (correctable and tag errors in vector accesses) in the RTL.
-- Vector accesses correct a correctable word in the pass that reads it. This puts the decoder's correction on the
-  window data path in L3 and a syndrome match on the lanes' V3 element data, and neither path has been
-  synthesized yet. A tag error in a vector access retries after the repair, and no directed test injects one.
+- A tag error in a vector access retries after the repair, and no directed test injects one.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
@@ -202,13 +202,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
   programs keep clear of both, and the stream conversion rejects a log with the second.
-- The top-level Verilator model takes over 30 minutes to build on 8 cores: about 12 minutes in Verilator and the
-  rest in one generated C++ file of 82 MB, into which Verilator inlines every test task of the testbench. The last
-  full `.ci/run` on this machine stopped that build at its former 30-minute limit, so every top-level Verilator run
-  reported no model, and the limit is now an hour. Moving the test tasks into classes, which Verilator does not
-  inline, would cut it down.
-- The top-level tests of the ordering check, the split, the vector sequencer and the correction path have run on
-  the simulator only. Of the newer tests only the atomics tests (before the ordering and vector merges) and
-  `top_random_fast_1`, `top_coh_cases`, `top_random_init` and `top_amo_random` (with the hold fix, before the
-  ordering merge) have run under Verilator from a random start state. The rest come first in the next full
-  `make test`.
+- `make ci` is far above the ten minutes aimed at. The top-level Verilator model took 11.5 minutes to build on
+  this 8-core machine under other load (the test tasks are now kept out of line, so the largest generated C++ file
+  fell from 82 MB to 39 MB), and the simulator and Verilator runs of about 100 tests follow it.
