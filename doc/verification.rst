@@ -569,6 +569,11 @@ indices. Register contents, masks and indices are random in every round.
    * - ``top_vec_group_ce``
      - A single-bit error in a word of the third window of a group load. The load must commit with the corrected
        data and log one corrected event with its syndrome and address.
+   * - ``top_vec_group_tag``
+     - A check bit of a vector load's tag flipped in the copies of both load pipes, under two group loads and
+       two loads with ``vl`` one below VLMAX that run element by element. Each load must commit without a trap
+       or a new fetch, the way must be repaired in all three copies, and one corrected tag event must be logged
+       with its syndrome and line address.
    * - ``top_ecc``
      - DR-09, R2-4. Directed array errors, made through the RAM model's test access (``lsu_ram_access``): a
        single-bit error in each of the eight word positions and in loads that use only part of two words, errors

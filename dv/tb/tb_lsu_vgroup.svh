@@ -6,6 +6,7 @@ localparam int GROUP_MISS_PAGE = 4;
 localparam int GROUP_FLUSH_PAGE = 12;
 localparam int GROUP_SPLIT_PAGE = 20;
 localparam int GROUP_ECC_PAGE = 28;
+localparam int GROUP_TAG_PAGE = 30;
 
 bit group_watch = 0;
 int unsigned both_pipes_taken = 0;
@@ -326,6 +327,59 @@ task automatic group_window_error(bit uncorrectable, int rounds);
   end
 endtask
 
+// Tag errors
+// One check bit of the tag of a vector load's line is flipped in the copies of both load pipes.
+// The load must retry until the row is repaired from the control copy, commit without a trap or a new
+// fetch, and leave one corrected tag event. Even rounds run as group loads, odd ones with vl one below
+// VLMAX, which runs element by element.
+task automatic group_tag_error(int rounds);
+  // verilator no_inline_task
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    int eew = urange(0, 3);
+    int offset = (round % 2 == 0) ? 0 : (1 << eew) * urange(1, 7) & 7;
+    longint unsigned base = VEC_VA + 4096 * GROUP_TAG_PAGE + 1024 * round + 256 + offset;
+    longint unsigned line = pa_of(base + 32) >> 6;
+    int first = TAG_W + urange(0, 6);
+    int vl = vlmax_of(eew, 2) - round % 2;
+    int way;
+    int acquires;
+    logic [TAG_ROW_W-1:0] original[TAG_COPIES];
+    logic [TAG_ROW_W-1:0] after;
+    string name = $sformatf(
+        "tag error under a %s load, round %0d", round % 2 == 0 ? "group" : "element", round
+    );
+    log_state_t log;
+    ref_vop op;
+    randomize_vregs();
+    warm_lines(base, base + 127);
+    wait_idle("warming the lines of a vector load");
+    find_way(line, way);
+    for (int c = 0; c < TAG_COPIES; c++) read_tag_row(c, line, original[c]);
+    clear_log();
+    flip_tag(0, line, way, first);
+    flip_tag(1, line, way, first);
+    acquires = acquires_of(line);
+    op = vop(0, VMODE_UNIT, eew, 2, vl, base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    check(op.committed && !op.trapped, $sformatf(
+          "%s: committed %b trapped %b at %0d, expected a commit",
+          name,
+          op.committed,
+          op.trapped,
+          op.trap_vstart
+          ));
+    check(acquires_of(line) == acquires, $sformatf("%s: the line was fetched again", name));
+    for (int c = 0; c < TAG_COPIES; c++) begin
+      read_tag_row(c, line, after);
+      check(after[TAG_CW_W*way+:TAG_CW_W] === original[c][TAG_CW_W*way+:TAG_CW_W], $sformatf(
+            "%s: way %0d in copy %0d is not repaired", name, way, c));
+    end
+    expect_counts(name, 1, 0, log);
+    expect_record(name, 0, log, ERR_SRC_TAG, 8'(tag_check_syndrome(first)), line << 6);
+  end
+endtask
+
 // R5-1
 // A relaxed AMO or a successful SC of a word waits for its grant at the head while a younger group load
 // covers the word. The load must return the atomic's result.
@@ -394,6 +448,7 @@ task automatic test_vec_group();
       "5": group_window_error(0, 4);
       "6": group_split_windows(8);
       "u": group_window_error(1, 4);
+      "t": group_tag_error(4);
       "a": group_behind_atomic(8);
       default: fail($sformatf("unknown group case %s", cases.substr(c, c)));
     endcase
