@@ -198,7 +198,7 @@ stage valid, not by the request valid, so the epoch check stays out of the DTLB'
 
    * - Retry cause
      - Wake
-   * - sub-bank conflict, tag busy, TLB allocation lost
+   * - sub-bank conflict, tag busy, tag error, TLB allocation lost
      - next cycle
    * - TLB miss or walks full
      - any walk done
@@ -216,6 +216,9 @@ arbitration starts from a flop. It does not wait for the PMP and PMA verdict or 
 request that fails one of them still reads the tags and data, and the lane marks it denied to the cache in V3, so
 it never allocates an MSHR. Its outcome is the access fault, or nothing for a stale access. The SQ and CSB search
 has no side effects and does not wait for the verdict either.
+
+An element access that reads a correctable word flips the bit that the word's syndrome names in V3 and completes,
+because a retry would meet a stuck bit again. Only an uncorrectable word faults.
 
 Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
