@@ -946,7 +946,7 @@ Vector loads follow the rules of scalar loads, with these differences:
 - An uncorrectable word makes the load stop at its first active element that uses the word, with cause 19 and
   tval = that element's address. A window with an uncorrectable word logs nothing. The load runs again element
   by element, and the element access that reads the word logs the uncorrected event.
-- A window that is dropped because it or the other half of the same window retries or faults logs nothing. Its
+- A window half that is dropped, because its other half or an older window retries or faults, logs nothing. Its
   next pass reads the word again and logs it.
 - The bytes of a vector store are written through the CSB, so errors in the old words are handled as for scalar
   stores.
