@@ -574,6 +574,11 @@ indices. Register contents, masks and indices are random in every round.
        two loads with ``vl`` one below VLMAX that run element by element. Each load must commit without a trap
        or a new fetch, the way must be repaired in all three copies, and one corrected tag event must be logged
        with its syndrome and line address.
+   * - ``top_vec_element_ce``
+     - A data bit flipped in a word of a load with ``vl`` one below VLMAX, which runs element by element, at EEW
+       8 to 64 and bases off the word boundary. The load must commit with the corrected bytes, leave no
+       uncorrected event and one to eight corrected ones (every element access of the word may meet the error
+       until the scrub), the first with the word's syndrome and address.
    * - ``top_ecc``
      - DR-09, R2-4. Directed array errors, made through the RAM model's test access (``lsu_ram_access``): a
        single-bit error in each of the eight word positions and in loads that use only part of two words, errors

@@ -327,6 +327,47 @@ task automatic group_window_error(bit uncorrectable, int rounds);
   end
 endtask
 
+// A data bit flipped in a word read by a load with vl one below VLMAX, which runs element by element.
+// Every element access of the word may meet the error until the scrub, so one to eight corrected
+// events are allowed, and the load must commit with the corrected bytes.
+task automatic group_element_ce(int rounds);
+  // verilator no_inline_task
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    int eew = urange(0, 3);
+    int offset = (1 << eew) * urange(0, 7) & 7;
+    longint unsigned base = VEC_VA + 4096 * GROUP_TAG_PAGE + 1024 * round + 512 + offset;
+    longint unsigned word_va = (base & ~longint'(7)) + 8 * urange(1, 6);
+    longint unsigned pa = pa_of(word_va);
+    int first_bit = urange(0, 63);
+    int way;
+    string name = $sformatf("correctable word under an element load, round %0d", round);
+    log_state_t log;
+    ref_vop op;
+    randomize_vregs();
+    warm_lines(base, base + 127);
+    wait_idle("warming the lines of a vector load");
+    clear_log();
+    find_way(pa >> 6, way);
+    flip_word(pa, way, first_bit);
+    op = vop(0, VMODE_UNIT, eew, 2, vlmax_of(eew, 2) - 1, base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    check(op.committed && !op.trapped, $sformatf(
+          "%s: committed %b trapped %b at %0d, expected a commit",
+          name,
+          op.committed,
+          op.trapped,
+          op.trap_vstart
+          ));
+    repeat (ECC_SETTLE) @(posedge clk);
+    read_log(log);
+    check(log.ce_count >= 1 && log.ce_count <= 8 && log.ue_count == 0, $sformatf(
+          "%s: CE_COUNT %0d UE_COUNT %0d, expected 1 to 8 and 0", name, log.ce_count, log.ue_count
+          ));
+    expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(first_bit), pa);
+  end
+endtask
+
 // Tag errors
 // One check bit of the tag of a vector load's line is flipped in the copies of both load pipes.
 // The load must retry until the row is repaired from the control copy, commit without a trap or a new
@@ -449,6 +490,7 @@ task automatic test_vec_group();
       "6": group_split_windows(8);
       "u": group_window_error(1, 4);
       "t": group_tag_error(4);
+      "e": group_element_ce(4);
       "a": group_behind_atomic(8);
       default: fail($sformatf("unknown group case %s", cases.substr(c, c)));
     endcase
