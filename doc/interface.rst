@@ -941,6 +941,9 @@ Vector loads follow the rules of scalar loads, with these differences:
 - A correctable word is corrected in the pass that reads it, and the element or window takes the corrected bytes
   without a second pass, so a stuck bit never stops a vector load. The pass logs one corrected event (source 0)
   with the word's syndrome and PA. A window half with more than one correctable word logs the lowest one.
+- The word of an element access and the first word of a window half are scrubbed as for a scalar load. The
+  other words of a window half are not scrubbed, so they are corrected and logged again at each read until a
+  scalar load scrubs them or a store or a fill rewrites them.
 - A tag error in the set makes the access retry, and the cache repairs the row as for a scalar load. The tag error
   never traps.
 - An uncorrectable word makes the load stop at its first active element that uses the word, with cause 19 and

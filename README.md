@@ -164,7 +164,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   faults are open: an uncorrectable word read by a window and then probed away logs nothing (R5-3, not tested),
   and unit-stride loads with a tail run at 1 B a cycle (R5-5). The wording faults R5-1, R5-2 and R5-6 are fixed
   in the documents, and R5-4 (correctable and tag errors in vector accesses) in the RTL.
-- A tag error in a vector access retries after the repair (`top_vec_group_tag`).
+- A tag error in a vector access retries after the repair (`top_vec_group_tag`). Only the first word of a window
+  half is scrubbed, so a correctable error in words 1 to 3 of a window half is corrected and logged again at every
+  group load that reads it.
 - Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
