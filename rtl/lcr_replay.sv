@@ -187,13 +187,23 @@ module lcr_replay
     end
   end
 
+  // ROB head match of every entry, padded with zeros for reads by index
+  logic [LQ_SLOTS-1:0] at_head_view;
+
+  always_comb begin
+    at_head_view = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      at_head_view[i] = rob_idx_i[i] == rob_head_i;
+    end
+  end
+
   always_comb begin
     late_ready_o = '0;
     late_wait_o  = '0;
     late_offer   = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      late_next[p] = late_now_q[p] || wake_match(
-          late_q[p].reason, late_q[p].tag, rob_idx_i[late_q[p].lq_idx] == rob_head_i, events_now);
+      late_next[p] = late_now_q[p] ||
+          wake_match(late_q[p].reason, late_q[p].tag, at_head_view[late_q[p].lq_idx], events_now);
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (late_q[p].valid && late_q[p].lq_idx == lq_idx_t'(i) && valid_i[i]) begin
           late_ready_o[i] = late_next[p];

@@ -924,6 +924,7 @@ module lcr_sq
   `LCR_ASSERT(SqSplitNotCommitted, head_ready |-> !view[head_q].split_wait)
   `LCR_ASSERT(SqHeadReadyCopy, head_ready_q == (valid_q[head_q] && committed_q[head_q]))
   `LCR_ASSERT(SqHeadNextCopy, head_next_q == idx_add(head_q, 3'd1))
+`ifndef LCR_SYNTHESIS
   logic head_copy_low_ok;
   logic head_copy_high_ok;
 
@@ -936,6 +937,7 @@ module lcr_sq
   `LCR_ASSERT(SqHeadCopy, head_ready_q && is_store_q[head_q] |-> head_copy_low_ok)
   `LCR_ASSERT(SqHeadHighCopy,
               head_ready_q && is_store_q[head_q] && high_valid_q[head_q] |-> head_copy_high_ok)
+`endif
   `LCR_COVER(SqSplitMove, head_ready && head_high && csb_wr_valid_o && csb_wr_ready_i)
   `LCR_COVER(SqSplitForward, |fwd_rsp_o[0].mask && |(high_valid_q & valid_q))
   `LCR_ASSERT(SqStdReadyStays, $past(std_issue_ready_o) |-> std_issue_ready_o)
