@@ -1001,8 +1001,10 @@ that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_a
 four (m35 to m38), which are not enabled in ``make mutants`` because m38 survives and is not proved equivalent.
 m35 to m37 are killed by ``top_vec_random``. m38 survives it and ``top_vec_flush_retry``, and eqy does not prove it,
 because the changed next-epoch logic is not equivalent on its own and the outcomes agree only over sequences.
-``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived
-in ``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
+Two rows of the LQ (m16 and m18, in the flush age compare) left the table because the compare was rewritten
+with wrap bits and their lines are gone. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs
+that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived in
+``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
 
 Coverage
 --------
