@@ -110,7 +110,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -271 ps, total negative slack -115 ns, 1,219 failing endpoints (582,200 cells, 93,891 flops, 101,375 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
@@ -125,17 +125,14 @@ Each figure names the make target that measured it. Targets are the customer's f
   already wait for an MSHR take pipe slots when an event of an earlier use of their MSHR wakes them too soon.
   Waking the refused misses at the first grant beat took the figure from 20.7 to 21.1. Meeting 25 needs a
   refused miss to be kept in the miss path and allocated in the cycle an MSHR frees, which is not built.
-- The block does not close at 400 MHz. `make synth` on the RTL with the two-slot drain, the vector group engine
-  and the lanes' registered cache request misses 2.5 ns by 271 ps, with 1,219 failing endpoints. Before the
-  ordering check, the split, the atomics, the vector sequencer and the correction path were added, it met 2.5 ns
-  by 10.6 ps. The failing paths start at the SQ head into the CSB's line tail (-271 ps, 558 endpoints), at the
-  cache's L3 sub-bank register into the LQ's wait and ready state (-257 ps, 104 endpoints), at the cache
-  controller's C2 register (-197 ps, 477 endpoints), at the ordering check's store index into the ordering report
-  (-171 ps) and at the load issue port into L1 (-99 ps). The only failing path from a vector unit runs from a
-  lane's translated address, through its fan-out into the SQ and CSB search, into the load pipe's L3 register
-  (-88 ps, 62 endpoints). The vector units themselves have no failing endpoint. Main's RTL before the lane
-  changes, with the earlier drain lane, missed by 354 ps with 5,962 failing endpoints, the worst from a lane's
-  PMA-gated cache request into the drain lane. No layout has been run.
+- The block does not close at 400 MHz. `make synth` misses 2.5 ns by 573 ps, with a total negative slack of
+  -157 ns. The worst paths run from a vector lane's V2 valid register through the cache's request arbitration into
+  the load pipes' L3 register (-573 to -510 ps). The same RTL without the last SQ and LQ timing change (registered
+  copies of the SQ head entry, and the LQ's replay result written a cycle after L3) missed by 265 ps with a total
+  of -210 ns, worst from the SQ head into the CSB's poison bits. That change takes most SQ, CSB and LQ endpoints
+  off the list, but synthesis then builds the lane path longer. Runs on the RTL of the last few changes ranged from
+  -142 to -354 ps. Before the ordering check, the split, the atomics, the vector sequencer and the correction path
+  were added, the block met 2.5 ns by 10.6 ps. No layout has been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
@@ -191,9 +188,8 @@ Each figure names the make target that measured it. Targets are the customer's f
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
 - `make coverage` has not been run over the whole test list, so the target of 90% of lines and of branches counts
-  as missed. Its top-level model has not been built, because the plain top-level Verilator build
-  alone takes over half an hour of the whole machine. Only the unit benches have been measured (see Measured
-  results). They hold 19 of the 43 RTL files and none of the test plan's cover points, and the error log's bench
+  as missed. Its top-level model with coverage counters has not been built yet, and `make coverage` is not part
+  of `make ci`. Only the unit benches have been measured (see Measured results). They hold 19 of the 43 RTL files and none of the test plan's cover points, and the error log's bench
   reaches 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA and atomics. Vector programs are not written,
   and the stream conversion rejects vector instructions.
