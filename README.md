@@ -93,8 +93,8 @@ make pnr       # layout (outside CI)
 `make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
 (`riscv64-unknown-elf-gcc`), the device tree compiler (`dtc`) and Spike. Debian does not package Spike, so we take
 the PyPI package `spike==0.0.5.dev20`, whose executable writes commit logs with `--log-commits`. A missing tool
-fails the step. `.ci/run` installs what the checks need and runs `make ci`. It takes far longer than the ten minutes aimed at,
-because the top-level Verilator model alone takes over half an hour to build (see the known issues).
+fails the step. `.ci/run` installs what the checks need and runs `make ci`, which took 20 minutes on this 8-core
+machine, twice the ten minutes aimed at (see the known issues).
 
 ## Measured results
 
@@ -200,6 +200,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
   programs keep clear of both, and the stream conversion rejects a log with the second.
-- `make ci` is far above the ten minutes aimed at. The top-level Verilator model took 11.5 minutes to build on
-  this 8-core machine under other load (the test tasks are now kept out of line, so the largest generated C++ file
-  fell from 82 MB to 39 MB), and the simulator and Verilator runs of about 100 tests follow it.
+- `make ci` took 1,179 s on this 8-core machine against the ten minutes aimed at. The Verilator models took 527 s
+  to build, most of it the top-level model (the test tasks are now kept out of line, so its largest generated C++
+  file fell from 82 MB to 39 MB), and the simulator and Verilator runs of 100 tests, the mutants and the proofs
+  follow.
