@@ -52,10 +52,10 @@ coverage: spike-streams
 # SPIKE STREAMS
 # Each program in dv/tests/cases/spike_*.S runs on Spike, and its commit log becomes the stream that
 # the spike tests replay. Zicclsm makes Spike perform misaligned accesses, as the LSU does, and its
-# memory is given the two main memory regions of the default PMA table.
+# memory is given the two main memory regions of the default PMA table. Zvl256b gives the LSU's VLEN.
 SPIKE_CC := riscv64-unknown-elf-gcc
 SPIKE := spike
-SPIKE_ISA := rv64gcv_zicclsm
+SPIKE_ISA := rv64gcv_zicclsm_zvl256b
 SPIKE_MEMORY := 0x80000000:0x80000000,0x1000000000:0x1000000000
 SPIKE_PROGRAMS := $(basename $(notdir $(wildcard dv/tests/cases/spike_*.S)))
 SPIKE_STREAMS := $(SPIKE_PROGRAMS:%=$(BUILD)/spike/%.stream)

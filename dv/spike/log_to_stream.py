@@ -34,6 +34,12 @@ CSR_PMPADDR0 = 944
 LOAD_SIZES = {0: (1, 0), 1: (2, 0), 2: (4, 0), 3: (8, 0), 4: (1, 1), 5: (2, 1), 6: (4, 1)}
 STORE_SIZES = {0: 1, 1: 2, 2: 4, 3: 8}
 ATOMIC_SIZES = {2: 4, 3: 8}
+VECTOR_WIDTHS = {0: 0, 5: 1, 6: 2, 7: 3}  # width field to log2 of the element bytes
+VLENB = 32
+CSR_VSTART = 8
+CSR_VL = 3104
+CSR_VTYPE = 3105
+VTYPE_PREFIX = re.compile(r"(e\d+|mf?\d|l\d+)$")
 AMO_FUNCTIONS = {0x01: "AMO_SWAP", 0x00: "AMO_ADD", 0x04: "AMO_XOR", 0x0c: "AMO_AND", 0x08: "AMO_OR",
                  0x10: "AMO_MIN", 0x14: "AMO_MAX", 0x18: "AMO_MINU", 0x1c: "AMO_MAXU"}
 
@@ -97,6 +103,11 @@ class Hart:
         self.table_pages = set()  # pages of the tables found by the last walk
         self.reserved = set()  # lines that a completed LR or SC reached
         self.tables_changed = True
+        self.vregs = [0] * 32
+        self.vl = 0
+        self.vtype = 1 << 63
+        self.vstart = 0
+        self.vector_used = False
 
     def read(self, pa, size):
         return sum(self.memory.get(pa + byte, 0) << (8 * byte) for byte in range(size))
@@ -246,9 +257,125 @@ def decode(insn):
             raise StreamError(f"unknown atomic {insn:08x}")
         return fields
     if opcode in (0x07, 0x27):
-        raise StreamError(f"memory instruction {insn:08x} (floating point or vector) "
-                          "is not supported by the stream yet")
+        return decode_vector(insn)
     return None
+
+
+def decode_vector(insn):
+    """Descriptor fields of a vector load or store, in the terms of the LSU's dispatch descriptor."""
+    width = insn >> 12 & 7
+    if width not in VECTOR_WIDTHS:
+        raise StreamError(f"floating-point memory instruction {insn:08x} is not supported by the stream")
+    if insn >> 28 & 1:
+        raise StreamError(f"vector memory instruction {insn:08x} sets mew")
+    store = (insn & 0x7f) == 0x27
+    mop = insn >> 26 & 3
+    umop = insn >> 20 & 31
+    fields = {"kind": "vstore" if store else "vload", "eew": VECTOR_WIDTHS[width], "nf": insn >> 29 & 7,
+              "vm": insn >> 25 & 1, "vd": insn >> 7 & 31, "rs1": insn >> 15 & 31, "rs2": umop,
+              "ff": 0, "mode": None}
+    if mop == 0:
+        if umop == 0:
+            fields["mode"] = "VMODE_UNIT"
+        elif umop == 0x10 and not store:
+            fields["mode"] = "VMODE_UNIT"
+            fields["ff"] = 1
+        elif umop == 0x08:
+            fields["mode"] = "VMODE_WHOLE"
+        elif umop == 0x0b:
+            fields["mode"] = "VMODE_MASK"
+            fields["eew"] = 0
+    else:
+        fields["mode"] = {1: "VMODE_IDX_UNORD", 2: "VMODE_STRIDED", 3: "VMODE_IDX_ORD"}[mop]
+    if fields["mode"] is None:
+        raise StreamError(f"unknown vector memory instruction {insn:08x}")
+    return fields
+
+
+class VectorOp:
+    """Shape and element accesses of one vector load or store, by the rules of the interface note."""
+
+    def __init__(self, fields, hart):
+        self.fields = fields
+        self.mode = fields["mode"]
+        self.store = fields["kind"] == "vstore"
+        self.eew = fields["eew"]
+        self.sew = hart.vtype >> 3 & 7
+        self.lmul = hart.vtype & 7
+        self.vl = hart.vl
+        self.vstart = hart.vstart
+        self.vm = fields["vm"]
+        self.ff = fields["ff"]
+        self.vd = fields["vd"]
+        self.vs2 = fields["rs2"] if self.indexed() else 0
+        self.nf = fields["nf"]
+        self.base = hart.regs[fields["rs1"]] & MASK64
+        self.stride = hart.regs[fields["rs2"]] & MASK64 if self.mode == "VMODE_STRIDED" else 0
+        if self.mode in ("VMODE_WHOLE", "VMODE_MASK") and not self.vm:
+            raise StreamError("masked whole-register or mask memory instruction")
+        if self.mode == "VMODE_WHOLE" and self.nf not in (0, 1, 3, 7):
+            raise StreamError(f"whole-register access of {self.nf + 1} registers")
+
+    def indexed(self):
+        return self.mode in ("VMODE_IDX_UNORD", "VMODE_IDX_ORD")
+
+    def lmul_log2(self):
+        return self.lmul - 8 if self.lmul >= 4 else self.lmul
+
+    def data_bytes(self):
+        if self.mode == "VMODE_MASK":
+            return 1
+        return 1 << (self.sew if self.indexed() else self.eew)
+
+    def field_count(self):
+        return 1 if self.mode in ("VMODE_WHOLE", "VMODE_MASK") else self.nf + 1
+
+    def field_regs(self):
+        if self.mode == "VMODE_WHOLE":
+            return self.nf + 1
+        if self.mode == "VMODE_MASK":
+            return 1
+        emul = self.lmul_log2() if self.indexed() else self.eew - self.sew + self.lmul_log2()
+        return 1 << emul if emul > 0 else 1
+
+    def group_regs(self):
+        return self.field_count() * self.field_regs()
+
+    def evl(self):
+        if self.mode == "VMODE_WHOLE":
+            return self.field_regs() * VLENB // self.data_bytes()
+        if self.mode == "VMODE_MASK":
+            return (self.vl + 7) // 8
+        return self.vl
+
+    def accesses(self, hart, last=None):
+        """Active accesses in order: element, field, VA and the first byte in the register group."""
+        width = self.data_bytes()
+        found = []
+        end = self.evl() if last is None else min(last, self.evl())
+        for i in range(self.vstart, end):
+            if not self.vm and not hart.vregs[0] >> i & 1:
+                continue
+            for f in range(self.field_count()):
+                if self.mode == "VMODE_STRIDED":
+                    va = self.base + i * self.stride + f * width
+                elif self.indexed():
+                    ibytes = 1 << self.eew
+                    offset = i * ibytes
+                    register = hart.vregs[self.vs2 + offset // VLENB]
+                    index = register >> (8 * (offset % VLENB)) & ((1 << (8 * ibytes)) - 1)
+                    va = self.base + index + f * width
+                else:
+                    va = self.base + (i * self.field_count() + f) * width
+                found.append((i, f, va & MASK64, f * self.field_regs() * VLENB + i * width))
+        return found
+
+    def record(self, cause, tval, stop, vl_out):
+        """The stream line of the op."""
+        kind = "S" if self.store else "L"
+        return (f"vop {kind} {self.mode} {self.eew} {self.sew} {self.lmul} {self.nf} {self.vm} {self.ff} "
+                f"{self.vl} {self.vstart} {self.vd} {self.vs2} {self.base:016x} {self.stride:016x} "
+                f"{cause} {tval:016x} {stop} {vl_out}")
 
 
 def misaligned_atomic_cause(hart, fields, cause, tval):
@@ -279,8 +406,11 @@ def check_partial_store(hart, fields, data, tval, where):
 def parse_writes(text, where):
     """Register, CSR and memory fields of a commit line."""
     tokens = text.split()
-    writes = {"x": {}, "csr": {}, "mem": []}
+    writes = {"x": {}, "csr": {}, "mem": [], "v": {}}
     position = 0
+    # A vector instruction's line starts with its SEW, LMUL and vl.
+    while position < min(3, len(tokens)) and VTYPE_PREFIX.match(tokens[position]):
+        position += 1
     while position < len(tokens):
         name = tokens[position]
         if name == "mem":
@@ -306,6 +436,10 @@ def parse_writes(text, where):
         if match:
             writes["csr"][int(match.group(1))] = value
             continue
+        match = re.fullmatch(r"v(\d+)", name)
+        if match:
+            writes["v"][int(match.group(1))] = value
+            continue
         raise StreamError(f"{where}: unknown field {name}")
     return writes
 
@@ -321,6 +455,8 @@ def convert(elf_path, log_path):
     trap = None  # exception waiting for its tval line
     ops = 0
     finished = False
+    deferred = None  # completed vector access, which a trap on the next line may still take back
+    partial = None  # fields that Spike printed for a vector access ahead of its trap
 
     def sync_state():
         nonlocal last_csr, last_slots
@@ -417,10 +553,143 @@ def convert(elf_path, log_path):
             if pa == tohost:
                 finished = True
 
+    def vector_start():
+        """Spike starts with every vector register zero, and the stream says so before the first use."""
+        if not hart.vector_used:
+            hart.vector_used = True
+            records.extend(f"vreg {register} {0:064x}" for register in range(32))
+
+    def group_byte(first, offset):
+        return hart.vregs[first + offset // VLENB] >> (8 * (offset % VLENB)) & 0xff
+
+    def set_group_byte(first, offset, value):
+        register = first + offset // VLENB
+        shift = 8 * (offset % VLENB)
+        hart.vregs[register] = hart.vregs[register] & ~(0xff << shift) | value << shift
+
+    def vector_shape(op, where):
+        # Whole-register accesses ignore vtype and vl.
+        if op.mode != "VMODE_WHOLE" and hart.vtype >> 63:
+            raise StreamError(f"{where}: vector memory instruction with vtype.vill set")
+        if op.mode != "VMODE_WHOLE" and hart.vtype >> 6 & 3:
+            raise StreamError(f"{where}: the stream compares tail- and mask-undisturbed results only, "
+                              "so vtype must have vta and vma clear")
+        if op.vd + op.group_regs() > 32:
+            raise StreamError(f"{where}: register group v{op.vd} of {op.group_regs()} passes v31")
+
+    def vector_perform(op, accesses, where):
+        """Applies accesses to the tracked registers or memory and returns them as (VA, data)."""
+        width = op.data_bytes()
+        done = []
+        for _, _, va, offset in accesses:
+            if va % width:
+                raise StreamError(f"{where}: element at {va:#x} is not aligned, which Spike performs "
+                                  "and the LSU traps")
+            data = 0
+            for byte in range(width):
+                pa = hart.translate(va + byte)
+                hart.touched.add(pa >> 6)
+                if op.store:
+                    value = group_byte(op.vd, offset + byte)
+                    hart.memory[pa] = value
+                    if pa >> 12 in hart.table_pages:
+                        hart.tables_changed = True
+                else:
+                    value = hart.memory.get(pa, 0)
+                    set_group_byte(op.vd, offset + byte, value)
+                data |= value << (8 * byte)
+            done.append((va, data))
+        return done
+
+    def vector_csrs(writes):
+        for csr, value in writes["csr"].items():
+            if csr == CSR_VSTART:
+                hart.vstart = value
+            elif csr == CSR_VL:
+                hart.vl = value
+            elif csr == CSR_VTYPE:
+                hart.vtype = value
+
+    def vector_commit(fields, writes, where):
+        """Runs a completed vector load or store on the tracked state and checks it against the log."""
+        nonlocal ops
+        op = VectorOp(fields, hart)
+        vector_start()
+        sync_state()
+        vector_shape(op, where)
+        last = None
+        vl_out = op.vl
+        if op.ff and CSR_VL in writes["csr"]:
+            vl_out = writes["csr"][CSR_VL]
+            if not 0 < vl_out < op.vl:
+                raise StreamError(f"{where}: fault-only-first load trimmed vl from {op.vl} to {vl_out}")
+            last = vl_out
+        elif CSR_VL in writes["csr"] and writes["csr"][CSR_VL] != op.vl:
+            raise StreamError(f"{where}: vector access changed vl")
+        done = vector_perform(op, op.accesses(hart, last), where)
+        logged = writes["mem"]
+        if [va for va, _ in done] != [address for address, _ in logged]:
+            raise StreamError(f"{where}: {len(logged)} element addresses in the log differ from the "
+                              f"{len(done)} of the descriptor")
+        if op.store and [data for _, data in done] != [data for _, data in logged]:
+            raise StreamError(f"{where}: vector store data in the log differs from the registers")
+        for register, value in writes["v"].items():
+            if not op.vd <= register < op.vd + op.group_regs() or op.store:
+                raise StreamError(f"{where}: vector access wrote v{register} outside its group")
+            if hart.vregs[register] != value:
+                raise StreamError(f"{where}: v{register} in the log is {value:#x}, "
+                                  f"the loaded elements give {hart.vregs[register]:#x}")
+        records.append(op.record(0, 0, 0, vl_out))
+        if not op.store:
+            records.extend(f"vdata {register} {hart.vregs[register]:064x}"
+                           for register in range(op.vd, op.vd + op.group_regs()))
+        ops += 1
+        vector_csrs(writes)
+
+    def vector_trap(fields, partial, cause, tval, where):
+        """A vector access trapped at element vstart. Spike reports vstart on the line it prints ahead of
+        the exception. Elements below vstart are done, and for a store also the fields of the stop element
+        ahead of the faulting one."""
+        nonlocal ops
+        op = VectorOp(fields, hart)
+        vector_start()
+        sync_state()
+        vector_shape(op, where)
+        stop = op.vstart
+        if partial is not None:
+            stop = partial["csr"].get(CSR_VSTART, op.vstart)
+        accesses = op.accesses(hart)
+        position = next((n for n, (element, _, va, _) in enumerate(accesses)
+                         if element == stop and va == tval), None)
+        if position is None:
+            raise StreamError(f"{where}: no active access of element {stop} is at tval {tval:#x}")
+        if op.ff and stop > 0:
+            raise StreamError(f"{where}: fault-only-first load trapped past element 0")
+        if partial is not None and not op.store:
+            if [va for _, _, va, _ in accesses[:position]] != [address for address, _ in partial["mem"]]:
+                raise StreamError(f"{where}: reads ahead of the trap differ from the descriptor")
+        before = accesses[:position] if op.store else [access for access in accesses if access[0] < stop]
+        vector_perform(op, before, where)
+        records.append(op.record(cause, tval, stop, op.vl))
+        ops += 1
+        hart.vstart = stop
+
     with open(log_path, encoding="ascii", errors="strict") as handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
             where = f"{log_path}:{number}"
+            if deferred is not None:
+                # Spike prints a line for a vector access that traps, with vstart set to the stop element.
+                match = EXCEPTION.fullmatch(line)
+                if match and int(match.group(2), 16) == deferred[2]:
+                    if match.group(1) not in CAUSES or CAUSES[match.group(1)] in (8, 9):
+                        raise StreamError(f"{where}: unexpected {match.group(1)} at a vector access")
+                    trap = (match.group(1), deferred[0], deferred[2])
+                    partial = deferred[1]
+                    deferred = None
+                    continue
+                vector_commit(deferred[0], deferred[1], deferred[3])
+                deferred = None
             if finished:
                 # Spike runs on for a while after the write to tohost, in the final loop.
                 match = COMMIT.fullmatch(line)
@@ -437,6 +706,11 @@ def convert(elf_path, log_path):
                 if fields is None:
                     raise StreamError(f"{where}: {name} at {pc:#x} is not a data access trap")
                 cause = CAUSES[name]
+                if fields["kind"] in ("vload", "vstore"):
+                    vector_trap(fields, partial, cause, tval, where)
+                    partial = None
+                    hart.trap()
+                    continue
                 if fields is not None and fields["kind"] == "atomic":
                     cause = misaligned_atomic_cause(hart, fields, cause, tval)
                 data = 0
@@ -486,6 +760,17 @@ def convert(elf_path, log_path):
             if priv != hart.priv:
                 raise StreamError(f"{where}: log says privilege {priv}, tracked {hart.priv}")
             fields = decode(insn)
+            if fields is not None and fields["kind"] in ("vload", "vstore"):
+                if writes["x"]:
+                    raise StreamError(f"{where}: vector access wrote an integer register")
+                deferred = (fields, writes, pc, where)
+                continue
+            if writes["v"]:
+                vector_start()
+                for register, value in writes["v"].items():
+                    hart.vregs[register] = value
+                    records.append(f"vreg {register} {value:064x}")
+            vector_csrs(writes)
             if fields is not None:
                 if fields["kind"] == "load":
                     if fields["rd"] == 0 or fields["rd"] not in writes["x"]:
@@ -541,6 +826,8 @@ def convert(elf_path, log_path):
                     hart.pmpcfg[1] = value
                 elif CSR_PMPADDR0 <= csr < CSR_PMPADDR0 + 16:
                     hart.pmpaddr[csr - CSR_PMPADDR0] = value
+    if deferred is not None:
+        raise StreamError(f"{log_path}: the log ends at a vector access")
     if not finished:
         raise StreamError(f"{log_path}: the program never wrote tohost")
     if not started or ops == 0:

@@ -14,6 +14,7 @@
 #define MODE_M 3
 
 // CSR FIELDS
+#define MSTATUS_VS (3 << 9)
 #define MSTATUS_MPP (3 << 11)
 #define MSTATUS_MPRV (1 << 17)
 #define MSTATUS_SUM (1 << 18)

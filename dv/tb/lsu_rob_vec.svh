@@ -23,6 +23,8 @@ int cmap[32];  // committed mapping
 bit vbusy[VREGS];
 longint unsigned vfree_edge[VREGS];
 rob_entry vop_offer;
+logic [VLEN-1:0] vec_values[int][$];  // committed destination groups by program_ops position
+int vec_done_vls[int];  // vl reported by op_done, by program_ops position
 longint unsigned vrename_stalls;
 longint unsigned vcompactions;
 
@@ -373,6 +375,11 @@ function automatic void vec_commit(rob_entry entry);
     op.done_vl = expected.trimmed ? expected.vl : op.vl;
   end
   op.committed = 1;
+  vec_done_vls[op.seq] = info.done_trim ? info.done_vl : op.vl;
+  if (!op.is_store()) begin
+    vec_values[op.seq] = {};
+    for (int r = 0; r < info.regs; r++) vec_values[op.seq].push_back(vregs[info.new_group+r]);
+  end
   if (op.is_store()) vec_stores_committed++;
   else begin
     vec_loads_committed++;

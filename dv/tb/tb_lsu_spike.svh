@@ -12,6 +12,9 @@ logic [511:0] spike_final[longint unsigned];  // memory at the end of the Spike 
 int spike_checked;  // program positions below this have been compared
 bit spike_atomic[int];  // program positions of atomics, whose result is compared
 bit spike_reserved_lines[longint unsigned];  // lines that an LR or SC reached, kept free of probes
+int spike_vstart[int];  // vstart of a vector trap, by program position
+int spike_vl[int];  // vl after a vector op that Spike completes
+logic [VLEN-1:0] spike_vdata[int][$];  // destination group after a vector load that Spike completes
 
 function automatic lcr_csr_t spike_csr(string line, output bit ok);
   lcr_csr_t value = '0;
@@ -78,7 +81,8 @@ task automatic spike_compare();
     spike_checked++;
     if (!spike_expect.exists(seq)) continue;
     checks++;
-    if (spike_expect[seq].cause != 0) begin
+    if (spike_vl.exists(seq)) spike_compare_vector(seq, trapped);
+    else if (spike_expect[seq].cause != 0) begin
       if (!trapped)
         fail($sformatf(
              "%s committed, Spike traps with cause %0d tval %h",
@@ -123,6 +127,68 @@ task automatic spike_compare();
   end
 endtask
 
+// A vector op traps where Spike traps, with its cause, tval and vstart, or completes with Spike's vl and,
+// for a load, Spike's destination group.
+function automatic void spike_compare_vector(int seq, bit trapped);
+  ref_vop op;
+  void'($cast(op, program_ops[seq]));
+  if (spike_expect[seq].cause != 0) begin
+    if (!trapped)
+      fail($sformatf(
+           "%s committed, Spike traps with cause %0d tval %h vstart %0d",
+           op.vtext(),
+           spike_expect[seq].cause,
+           spike_expect[seq].tval,
+           spike_vstart[seq]
+           ));
+    else if (u_rob.trap_cause[seq] != spike_expect[seq].cause ||
+               u_rob.trap_tval[seq] != spike_expect[seq].tval || op.trap_vstart != spike_vstart[seq])
+      fail($sformatf(
+           "%s trapped with cause %0d tval %h vstart %0d, Spike with cause %0d tval %h vstart %0d",
+           op.vtext(),
+           u_rob.trap_cause[seq],
+           u_rob.trap_tval[seq],
+           op.trap_vstart,
+           spike_expect[seq].cause,
+           spike_expect[seq].tval,
+           spike_vstart[seq]
+           ));
+    return;
+  end
+  if (trapped) begin
+    fail($sformatf(
+         "%s trapped with cause %0d tval %h vstart %0d, Spike does not trap",
+         op.vtext(),
+         u_rob.trap_cause[seq],
+         u_rob.trap_tval[seq],
+         op.trap_vstart
+         ));
+    return;
+  end
+  if (u_rob.vec_done_vls[seq] != spike_vl[seq])
+    fail($sformatf(
+         "%s done with vl %0d, Spike %0d", op.vtext(), u_rob.vec_done_vls[seq], spike_vl[seq]));
+  if (op.is_store()) return;
+  if (u_rob.vec_values[seq].size() != spike_vdata[seq].size()) begin
+    fail($sformatf(
+         "%s wrote %0d registers, Spike %0d",
+         op.vtext(),
+         u_rob.vec_values[seq].size(),
+         spike_vdata[seq].size()
+         ));
+    return;
+  end
+  for (int r = 0; r < spike_vdata[seq].size(); r++)
+  if (u_rob.vec_values[seq][r] !== spike_vdata[seq][r])
+    fail($sformatf(
+         "%s: register %0d of the group holds %h, Spike %h",
+         op.vtext(),
+         r,
+         u_rob.vec_values[seq][r],
+         spike_vdata[seq][r]
+         ));
+endfunction
+
 task automatic spike_idle(string what);
   // verilator no_inline_task
   wait_idle(what);
@@ -137,6 +203,20 @@ function automatic bit spike_amo_function(string name, output lcr_amo_e function
   for (int i = 0; i < candidate.num(); i++) begin
     if (candidate.name() == name) begin
       function_out = candidate;
+      return 1;
+    end
+    candidate = candidate.next();
+  end
+  return 0;
+endfunction
+
+function automatic bit spike_vmode(string name, output lcr_vmode_e mode_out);
+  lcr_vmode_e candidate;
+  mode_out  = VMODE_UNIT;
+  candidate = candidate.first();
+  for (int i = 0; i < candidate.num(); i++) begin
+    if (candidate.name() == name) begin
+      mode_out = candidate;
       return 1;
     end
     candidate = candidate.next();
@@ -166,6 +246,7 @@ task automatic test_spike();
   int level;
   int fields[4];
   bit ok;
+  int last_vload = -1;  // program position of the vector load that vdata lines belong to
 
   if (!$value$plusargs("stream=%s", path)) begin
     fail("test spike needs +stream=FILE");
@@ -176,6 +257,9 @@ task automatic test_spike();
     fail($sformatf("cannot open stream %s; make test builds it", path));
     return;
   end
+  vmodel = new(model);
+  foreach (vmodel.vregs[a])
+    for (int b = 0; b < VLENB; b++) vmodel.vregs[a][b] = vreg_byte(u_rob.cmap[a], b);
   mispredict_pct = 8;
   flush_real_pct = 1;
   probe_pct = 3;
@@ -269,6 +353,80 @@ task automatic test_spike();
         void'(sfence_vma(fields[0][0], fields[1][0], va, value[15:0]));
         ops++;
       end
+      "vreg": begin
+        logic [VLEN-1:0] value_vreg;
+        ok = $sscanf(line, "vreg %d %h", level, value_vreg) == 2 && level inside {[0 : 31]};
+        if (ok) begin
+          spike_idle("before a vector register write");
+          vpoke(level, value_vreg);
+        end
+      end
+      "vop": begin
+        string kind;
+        string mode_name;
+        int shape[13];
+        longint unsigned base;
+        longint unsigned stride;
+        ref_vop op = new();
+        ok = $sscanf(
+            line,
+            "vop %s %s %d %d %d %d %d %d %d %d %d %d %h %h %d %h %d %d",
+            kind,
+            mode_name,
+            shape[0],
+            shape[1],
+            shape[2],
+            shape[3],
+            shape[4],
+            shape[5],
+            shape[6],
+            shape[7],
+            shape[8],
+            shape[9],
+            base,
+            stride,
+            cause,
+            tval,
+            shape[10],
+            shape[11]
+        ) == 18 && kind inside {"L", "S"} && spike_vmode(
+            mode_name, op.mode
+        );
+        if (ok) begin
+          op.kind = kind == "S" ? K_VSTORE : K_VLOAD;
+          op.eew = shape[0];
+          op.sew = shape[1];
+          op.lmul = shape[2];
+          op.nf = shape[3];
+          op.vm = shape[4][0];
+          op.ff = shape[5][0];
+          op.vl = shape[6];
+          op.vstart = shape[7];
+          op.vd = shape[8];
+          op.vs2 = shape[9];
+          op.base = base;
+          op.stride = stride;
+          op.issue_delay = -1;
+          void'(push(op));
+          spike_expect[op.seq] = '{kind == "L", 0, cause, tval};
+          spike_vstart[op.seq] = shape[10];
+          spike_vl[op.seq] = shape[11];
+          spike_vdata[op.seq] = {};
+          last_vload = (kind == "L" && cause == 0) ? op.seq : -1;
+        end
+        ops++;
+      end
+      "vdata": begin
+        logic [VLEN-1:0] value_vreg;
+        ok = $sscanf(line, "vdata %d %h", level, value_vreg) == 2 && last_vload >= 0;
+        // Registers come in group order from the op's vd.
+        if (ok) begin
+          ref_vop op;
+          void'($cast(op, program_ops[last_vload]));
+          ok = level == op.vd + spike_vdata[last_vload].size();
+        end
+        if (ok) spike_vdata[last_vload].push_back(value_vreg);
+      end
       "final": begin
         ok = $sscanf(line, "final %h %h", pa, image) == 2;
         spike_final[pa] = image;
@@ -291,6 +449,11 @@ task automatic test_spike();
         "%0d of %0d stream ops compared", spike_checked, program_ops.size()));
   $display("spike: %0d ops, %0d compared with Spike, %0d traps", ops, spike_expect.size(),
            u_rob.trap_cause.size());
+  if (spike_vl.size() > 0) begin
+    $display("spike: %0d vector ops, %0d vector loads compared register by register",
+             spike_vl.size(), u_rob.vec_values.size());
+    vec_report();
+  end
   drain_and_compare();
   spike_compare_memory();
 endtask
