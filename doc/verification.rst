@@ -642,7 +642,8 @@ Spike is the second source of expected values. We write single-hart programs in 
 log into a stream that ``tb_lsu`` replays through the LSU with ``+test=spike +stream=FILE``. The ROB model runs the
 stream as it runs any program, out of order with wrong paths, random flushes of real ops, probes and reordered
 fills, and the reference model checks every commit and trap as usual. The test compares each committed load value,
-each atomic's result (old value or SC result) and each trap (cause and tval) with Spike's in program order, and stops at the first difference or at any other
+each atomic's result (old value or SC result), each vector op's ``vl`` and each vector load's whole destination
+group, and each trap (cause and tval, and ``vstart`` for a vector op) with Spike's in program order, and stops at the first difference or at any other
 failed check. After the final drain every line that the program touched must hold what Spike left in it. An op
 that never commits or traps stops the run through the stall check, and the test also fails unless every op of the
 stream was compared. A Spike difference without a reference-model error beside it means that the model and Spike
@@ -724,21 +725,45 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
    * - ``spike_sv39_2``
      - The ``spike_sv39`` stream on another seed, whose wrong paths meet a store to the same line through another
        VA.
+   * - ``spike_vec``
+     - About 400 vector loads and stores of every class (unit-stride, strided with zero, negative and overlapping
+       strides, indexed ordered and unordered with index EEW 8 to 64 from tables of offsets, segments of two to
+       five fields, whole-register, mask and fault-only-first) with random masks and now and then a ``vstart``
+       written before the op, in blocks of ten under a random SEW, LMUL (1/8 to 8) and ``vl``. Scalar loads and
+       stores of the same bytes are mixed in. It runs in M-mode and then in S-mode under Sv39 with the data pages
+       on shuffled frames.
+   * - ``spike_vec_fault``
+     - The same vector traffic in S-mode under Sv39, in 32 blocks. Before each block one of the two pages beside
+       the vector base and one or two more are made invalid, and each block starts with ops that cross into the
+       invalid page at a random element (unit-stride, segment, masked, fault-only-first, and strided downwards
+       with a negative stride). The program's own handler maps the faulting page from a shadow table, fences and
+       returns to the same instruction, so the op restarts from ``vstart``, and a fault-only-first load that
+       reaches the page past element 0 trims ``vl``. About 40 vector ops trap, most at an element above 0.
 
 Flow
 ~~~~
 
 ``make test`` builds every stream into ``build/spike/`` before the runs start (``make spike-streams`` alone builds
 them). A missing compiler, a missing Spike, a program that fails on Spike or a log line that the conversion cannot
-read fails the make step. Spike runs with ``--isa=rv64gcv_zicclsm``, so that it performs misaligned accesses as the
-LSU does instead of trapping, and with memory at the two main memory regions of ``PMA_REGIONS_DEFAULT``.
+read fails the make step. Spike runs with ``--isa=rv64gcv_zicclsm_zvl256b``, so that it performs misaligned
+accesses as the LSU does instead of trapping and has the LSU's VLEN, and with memory at the two main memory regions
+of ``PMA_REGIONS_DEFAULT``.
 
 ``dv/spike/log_to_stream.py`` reads the program's ELF image and the log (``-l --log-commits``). It follows the
 registers, ``mstatus``, ``satp``, PMP and the privilege through the log, checks the privilege of every commit and
 the address and data of every load and store against the registers, and rejects any line or memory instruction it
-does not know (floating-point and vector accesses among them). For an atomic it computes the old value and the new
+does not know (floating-point accesses among them). For an atomic it computes the old value and the new
 memory value from its own copy of memory, and rejects the log unless Spike's read, write and ``rd`` agree. An SC
-succeeded when Spike logs its write. The stream holds, in this order:
+succeeded when Spike logs its write.
+
+For vector ops the conversion also follows the 32 vector registers, ``vl``, ``vtype`` and ``vstart``. It runs each
+vector load and store on its own copy of the registers and memory by the rules of the interface specification, and
+rejects the log unless Spike's element addresses (and store data) are the ones it computed in the same order, and
+every register that Spike logs for a load holds what it computed. A vector op that traps is logged by Spike as a
+commit line followed by the exception. That line gives ``vstart`` at the stop element, and the conversion completes
+the elements below it (for a store also the fields of the stop element ahead of the faulting one). A fault-only-first
+load that trims logs its new ``vl``. Every vector register write of another instruction becomes a record, so the
+testbench starts each vector op from Spike's registers. The stream holds, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -767,6 +792,16 @@ succeeded when Spike logs its write. The stream holds, in this order:
      - An ``LR``, ``SC`` or ``AMO`` with its ``lcr_amo_e`` function, ``aq`` and ``rl``, the rs2 operand, and the
        result that Spike wrote to ``rd`` (the old value, sign-extended for .W, or the SC result), with Spike's
        trap cause and tval, or cause 0.
+   * - ``vop KIND MODE EEW SEW LMUL NF VM FF VL VSTART VD VS2 BASE STRIDE CAUSE TVAL STOP VL_OUT``
+     - A vector load (``L``) or store (``S``) with its descriptor fields (``MODE`` an ``lcr_vmode_e`` name,
+       register numbers architectural), Spike's trap cause, tval and ``vstart`` at the trap, or cause 0, and the
+       ``vl`` that ``op_done`` must report.
+   * - ``vdata REG DATA``
+     - After a ``vop`` of a load that Spike completes, one line for each register of its destination group in
+       order, with Spike's contents after the load.
+   * - ``vreg REG DATA``
+     - A vector register written by another instruction (all 32 as zero before the first vector instruction). The
+       testbench writes it once the ROB is idle.
    * - ``fence PRED SUCC TSO I``, ``sfence RS1_ZERO RS2_ZERO VA ASID``
      - Fences and SFENCE.VMA in program order.
    * - ``final PA DATA``
@@ -775,9 +810,8 @@ succeeded when Spike logs its write. The stream holds, in this order:
      - End of the stream.
 
 A new program is a file ``dv/tests/cases/spike_NAME.S`` with a ``main`` label and a line in ``dv/tests.list``
-that names ``+stream=build/spike/spike_NAME.stream``. Vector programs need new records in the
-conversion and in ``tb_lsu_spike.svh``, and where the log does not show a state (``vstart``, a trimmed ``vl``) the
-handler must copy it into a register that the log shows.
+that names ``+stream=build/spike/spike_NAME.stream``. Vector programs draw their ops with the macros of
+``dv/spike/vector_ops.h``.
 
 Where Spike and the specification differ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -795,6 +829,12 @@ All of these are legal RISC-V behavior, and the programs keep clear of the first
 - A misaligned LR, SC or AMO raises an access fault on Spike (cause 5 for LR, 7 otherwise) before translation,
   where the LSU raises address-misaligned (4 or 6). The conversion writes the LSU's cause for a misaligned atomic
   whose Spike tval is its VA, so a program places misaligned atomics only where the aligned ones complete.
+- Spike performs misaligned vector elements with Zicclsm, where the LSU raises address-misaligned. The conversion
+  rejects a misaligned element.
+- Spike leaves the loaded fields of the stop element of a segment load in the destination at a trap, where the LSU
+  writes them from ``vd_old``. A restart loads them again, so the programs restart every trapped vector load.
+- The LSU leaves tail and masked-off elements undisturbed under every policy, so the conversion rejects vector
+  accesses under ``vta`` or ``vma`` set, where Spike may write them.
 - A probe of the testbench's other harts between an LR and its SC makes the SC fail, which Spike never sees. The
   test keeps every line that an LR or SC reached on Spike out of its probe list. AMOs on other lines still meet
   probes.

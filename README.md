@@ -191,8 +191,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   as missed. Its top-level model with coverage counters has not been built yet, and `make coverage` is not part
   of `make ci`. Only the unit benches have been measured (see Measured results). They hold 19 of the 43 RTL files and none of the test plan's cover points, and the error log's bench
   reaches 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
-- The Spike programs cover scalar loads, stores, fences, SFENCE.VMA and atomics. Vector programs are not written,
-  and the stream conversion rejects vector instructions.
+- The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
+  (`spike_vec`, `spike_vec_fault`). Vector ops under a tail- or mask-agnostic `vtype` are not compared, because
+  the LSU leaves those elements undisturbed where Spike may write them.
 - A misaligned atomic faults on Spike with an access fault and on the LSU with address-misaligned, as the
   specification says. Both are legal, and the stream conversion takes the LSU's cause. The Spike comparison keeps
   probes off the lines that an LR or SC names, because a probe there makes the SC fail where Spike's succeeds.
