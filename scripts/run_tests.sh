@@ -14,28 +14,32 @@ if [ "${1:-}" = --job ]; then
   if [ "$kind" = build ]; then
     model=$(model_dir "$3" "$4")
     mkdir -p "$model"
-    rm -f "$model/built"
-    # The slow path is built at -O0 and the evaluation loop at -O1. The testbench's processes, whose tasks
-    # Verilator inlines into single functions of tens of megabytes, are built at -O0 too, because -O1 spends
-    # most of the build on them and they run little code per cycle.
+    rm -f "$model/built" "$model/finished" "$model/seconds"
+    # Every model counts line coverage and the cover properties, so that each Verilator run of a test also
+    # leaves its coverage data for make coverage.
+    # Functions and tasks are kept out of line. Inlined, the testbench's test tasks grew into single C++
+    # functions of up to 38 MB, which took five times the front end's time and over three minutes each to
+    # compile. A task that touches variables of its module then warns IMPURE. Every test kept its verdict.
+    # The slow path is built at -O0 and the evaluation loop at -O1.
     start=$SECONDS
     if timeout -k 10 "$BUILD_TIMEOUT" verilator --cc --exe --main --assert --timing -Wno-fatal \
-      --x-assign unique --x-initial unique --output-split 5000 +incdir+rtl \
-      --top-module "$4" -f "$3" --Mdir "$model/obj" </dev/null >"$model/build.log" 2>&1; then
+      --coverage-line --coverage-user -fno-inline-funcs -Wno-IMPURE --x-assign unique --x-initial unique \
+      --output-split 5000 +incdir+rtl --top-module "$4" -f "$3" --Mdir "$model/obj" </dev/null \
+      >"$model/build.log" 2>&1; then
       {
         echo "OPT_SLOW = -O0"
         echo "OPT_FAST = -O1"
         echo "OPT_GLOBAL = -O1"
-        # The precompiled header must match the options, so these files take the slow path's header.
-        find "$model/obj" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f\n' | sed 's/\.cpp$//' |
-          awk '{ print $0 ".o: OPT_FAST = -O0"; print $0 ".o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)" }'
       } >"$model/obj/opt.mk"
-      remaining=$((BUILD_TIMEOUT - (SECONDS - start)))
+      front_end=$((SECONDS - start))
+      remaining=$((BUILD_TIMEOUT - front_end))
       if [ $remaining -gt 0 ] && timeout -k 10 "$remaining" make -C "$model/obj" -f "V$4.mk" -f opt.mk \
-        -j "$BUILD_JOBS" </dev/null >>"$model/build.log" 2>&1; then
+        ${BUILD_JOBS:+-j "$BUILD_JOBS"} </dev/null >>"$model/build.log" 2>&1; then
         touch "$model/built"
       fi
+      echo "build $4 ($3): front end $front_end s, C++ $((SECONDS - start - front_end)) s" >"$model/seconds"
     fi
+    touch "$model/finished"
     exit 0
   fi
 
@@ -48,13 +52,15 @@ if [ "${1:-}" = --job ]; then
     timeout -k 10 "$TEST_TIMEOUT" "$SIM_RUN" "$filelist" "$top" "$seed" "$@" </dev/null >"$dir/run.log" 2>&1
     status=$?
   else
+    # A Verilator run waits for its model, which builds beside the simulator runs.
     model=$(model_dir "$filelist" "$top")
+    while [ ! -f "$model/finished" ] && kill -0 "$BUILDS" 2>/dev/null; do sleep 1; done
     if [ ! -f "$model/built" ]; then
       echo "no model, see $model/build.log" >"$dir/result"
       exit 0
     fi
-    timeout -k 10 "$TEST_TIMEOUT" "$model/obj/V$top" "+verilator+seed+$seed" +verilator+rand+reset+2 "$@" \
-      </dev/null >"$dir/run.log" 2>&1
+    timeout -k 10 "$TEST_TIMEOUT" "$model/obj/V$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
+      "+verilator+coverage+file+$dir/coverage.dat" "$@" </dev/null >"$dir/run.log" 2>&1
     status=$?
   fi
 
@@ -120,13 +126,14 @@ if [ ${#names[@]} -eq 0 ]; then
 fi
 
 # KNOWN ISSUES
-# An entry is 'name [sim|verilator] reason'. Without a simulator it covers both runs of the test.
+# An entry is 'name [sim|verilator] reason'. Without a simulator it covers both runs of the test. The entry
+# named coverage belongs to make coverage.
 if [ -f "$known" ]; then
   line_number=0
   while IFS= read -r line || [ -n "$line" ]; do
     line_number=$((line_number + 1))
     read -r name text <<<"${line%%#*}"
-    [ -z "$name" ] && continue
+    [ -z "$name" ] || [ "$name" = coverage ] && continue
     simulators="sim verilator"
     read -r first rest <<<"$text"
     if [ "$first" = sim ] || [ "$first" = verilator ]; then
@@ -148,17 +155,47 @@ if [ -f "$known" ]; then
 fi
 
 # RUNS
-# Every Verilator model is built first, each with all cores, so that the large top-level model never competes
-# with simulator runs for its build time limit. The runs of both simulators follow.
-export BUILD_JOBS=$jobs
+# The Verilator models build under one make, which shares its jobs among the front ends and C++ compiles
+# of all models. The model with the most tests is started first, so the top-level model's single-threaded
+# front end runs while the unit benches compile. The simulator runs start beside the builds at a lower
+# priority, so they fill the cores that the builds leave idle and yield them to the compiles. Each
+# Verilator run waits for its model, and the unit benches' runs come first because their models are ready
+# first.
 echo "test: ${#names[@]} tests, ${#models[@]} Verilator models, $jobs jobs"
-build_start=$SECONDS
-for key in "${!models[@]}"; do echo "build $key"; done | xargs -P "$jobs" -L 1 bash "$0" --job
-echo "test: models built in $((SECONDS - build_start)) s"
-{
-  for test in "${tests[@]}"; do echo "sim $test"; done
-  for test in "${tests[@]}"; do echo "verilator $test"; done
-} | xargs -P "$jobs" -L 1 bash "$0" --job
+start=$SECONDS
+mkdir -p "$OUT"
+for key in "${!models[@]}"; do
+  count=0
+  for test in "${tests[@]}"; do
+    read -r _ filelist top _ <<<"$test"
+    [ "$filelist $top" = "$key" ] && count=$((count + 1))
+  done
+  echo "$count $key"
+done | sort -k1,1nr -k2 >"$OUT/models.txt"
+rm -rf "$OUT/verilator/models"/*/finished
+script=$(realpath "$0")
+awk -v script="$script" '
+  { targets = targets " model" NR; recipes = recipes "model" NR ":\n\t+@bash " script " --job build " $2 " " $3 "\n" }
+  END { printf ".PHONY: all%s\nall:%s\n%s", targets, targets, recipes }' "$OUT/models.txt" >"$OUT/models.mk"
+unset BUILD_JOBS MAKEFLAGS MFLAGS
+make -s -f "$OUT/models.mk" -j "$jobs" </dev/null >"$OUT/models.log" 2>&1 &
+export BUILDS=$!
+for test in "${tests[@]}"; do echo "sim $test"; done | xargs -r -P "$jobs" -L 1 nice -n 10 bash "$0" --job &
+simulator_runs=$!
+for key in $(awk '{ print $2 "|" $3 }' "$OUT/models.txt" | tac); do
+  for test in "${tests[@]}"; do
+    read -r _ filelist top _ <<<"$test"
+    [ "$filelist|$top" = "$key" ] && echo "verilator $test"
+  done
+done | xargs -r -P "$jobs" -L 1 bash "$0" --job &
+verilator_runs=$!
+wait "$BUILDS"
+echo "test: models built in $((SECONDS - start)) s"
+cat "$OUT/verilator/models"/*/seconds 2>/dev/null | sed 's/^/test: /'
+wait $verilator_runs
+echo "test: Verilator runs done at $((SECONDS - start)) s"
+wait $simulator_runs
+echo "test: simulator runs done at $((SECONDS - start)) s"
 
 # SUMMARY
 passed=0 failed=0 known_failing=0 known_passing=0
