@@ -24,12 +24,17 @@ DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 MACROS = $(shell sed -n 's|^.*asap7/\(fake[a-z0-9_]*\)\.s\{0,1\}v *$$|\1|p' $(ASAP7_LIST) 2>/dev/null)
 MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
-COVERAGE_LIST ?= $(TEST_LIST)
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage spike-streams elab mutants mutants-all formal synth pnr model format-check clean check-flow-home
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr model \
+  format-check clean check-flow-home
 
-ci: lint test elab mutants formal
+# CI
+# The Verilator build inside test is the longest step, so lint, elab and the proofs run beside it. The
+# mutants then take their unmutated results from the simulator runs of test, which ran the same sources.
+ci:
+	$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) lint elab formal coverage
+	$(MAKE) --no-print-directory mutants MUTANT_BASE=$(BUILD)/test/sim
 
 # LINT
 lint:
@@ -43,10 +48,13 @@ test: spike-streams
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/run_tests.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test
 
 # COVERAGE
-# Line and branch coverage of the RTL and the test plan's cover points, from the test list's Verilator runs.
-# The models are built apart from the test models, with coverage counters in them.
-coverage: spike-streams
-	RTL_LIST=$(RTL_LIST) JOBS=$(JOBS) scripts/coverage_run.sh $(COVERAGE_LIST) $(KNOWN_ISSUES) $(BUILD)/coverage \
+# Line and branch coverage of the RTL and the test plan's cover points, merged from the data that every
+# Verilator run of test writes. coverage-report reads the runs of the last test alone.
+coverage: test
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	RTL_LIST=$(RTL_LIST) scripts/coverage_run.sh $(TEST_LIST) $(KNOWN_ISSUES) $(BUILD)/test $(BUILD)/coverage \
 	  $(COVERAGE_EXCLUSIONS)
 
 # SPIKE STREAMS
@@ -74,11 +82,13 @@ $(BUILD)/spike/%.stream: $(BUILD)/spike/%.elf dv/spike/log_to_stream.py
 	python3 dv/spike/log_to_stream.py $< $(BUILD)/spike/$*.log $@
 
 # MUTANTS
-# Deliberate one-line faults, each run on its own copy of the sources
+# Deliberate one-line faults, each run on its own copy of the sources. MUTANT_BASE may name the simulator
+# runs of a test target on the same sources, whose results then stand for the unmutated runs.
 MUTANTS := dv/mutants
+MUTANT_BASE ?=
 
 mutants:
-	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants $(MUTANTS)/units.enabled
+	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) MUTANT_BASE=$(MUTANT_BASE) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants $(MUTANTS)/units.enabled
 
 mutants-all:
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants all

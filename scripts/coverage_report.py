@@ -196,7 +196,8 @@ def main():
     for unit in arguments.unit:
         compiled.update(read_file_list(unit.partition("=")[0].partition(":")[2]))
     table, excluded = summarize(points, exclusions, rtl_files)
-    failures = []
+    errors = []
+    misses = []
     out = []
 
     # PER FILE
@@ -213,7 +214,7 @@ def main():
                 out.append(f"{name:34} no line or branch points (declarations and continuous assignments only)")
             else:
                 out.append(f"{name:34} NOT MEASURED (in no bench that ran)")
-                failures.append(f"{name} is in no bench that ran")
+                errors.append(f"{name} is in no bench that ran")
             continue
         line_hit, line_all, branch_hit, branch_all = table[name]
         totals = [a + b for a, b in zip(totals, table[name])]
@@ -225,11 +226,11 @@ def main():
     out.append(f"{'total':34} {totals[0]:6}/{totals[1]:<6} {line_total:6.1f} "
                f"{totals[2]:6}/{totals[3]:<6} {branch_total:6.1f}")
     if totals[1] == 0 or totals[3] == 0:
-        failures.append("no line or branch point of the RTL was found")
+        errors.append("no line or branch point of the RTL was found")
     if line_total < arguments.target:
-        failures.append(f"line coverage {line_total:.1f}% is below {arguments.target:g}%")
+        misses.append(f"line coverage {line_total:.1f}% is below {arguments.target:g}%")
     if branch_total < arguments.target:
-        failures.append(f"branch coverage {branch_total:.1f}% is below {arguments.target:g}%")
+        misses.append(f"branch coverage {branch_total:.1f}% is below {arguments.target:g}%")
 
     # PER BENCH
     if arguments.unit:
@@ -267,17 +268,21 @@ def main():
     for file_name, line, comment in design_missed:
         out.append(f"  never hit: {file_name}:{line} {comment}")
     if not plan:
-        failures.append("no test plan cover point was found in the data")
+        errors.append("no test plan cover point was found in the data")
     if plan_missed:
-        failures.append(f"{len(plan_missed)} test plan cover points were never hit")
+        misses.append(f"{len(plan_missed)} test plan cover points were never hit")
 
     out.append("")
-    for failure in failures:
+    for failure in errors + misses:
         out.append(f"FAIL: {failure}")
-    out.append("coverage: " + ("FAIL" if failures else "PASS"))
+    out.append(f"coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
+               f"test plan cover points {len(plan) - len(plan_missed)} of {len(plan)}, "
+               + ("FAIL" if errors or misses else "PASS"))
     with open(arguments.report, "w", encoding="utf-8") as report:
         report.write("\n".join(out) + "\n")
-    return 1 if failures else 0
+    if errors:
+        return 2
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":

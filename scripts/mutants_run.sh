@@ -116,20 +116,25 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 
 # UNMUTATED RUNS
-# A test that fails unmutated would count every mutant as killed, so its mutants do not run.
+# A test that fails unmutated would count every mutant as killed, so its mutants do not run. Where
+# MUTANT_BASE names the simulator runs of the test target on these sources, a test that passed there is
+# not run again.
 start=$SECONDS
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$OUT"
 declare -A base=()
 runnable=()
 for test in $(printf '%s\n' "${tests[@]}" | sort -u); do
-  if [ -n "$(test_line "$test")" ]; then
-    runnable+=("base_$test")
-  else
+  if [ -z "$(test_line "$test")" ]; then
     base[$test]="not run, $test is not in $TEST_LIST"
+  elif [ -n "${MUTANT_BASE:-}" ] && [ "$(cat "$MUTANT_BASE/$test/result" 2>/dev/null)" = PASS ]; then
+    mkdir -p "$OUT/base_$test"
+    echo passed >"$OUT/base_$test/result"
+  else
+    runnable+=("base_$test")
   fi
 done
-printf '%s\n' "${runnable[@]}" | xargs -r -L 1 -P "$jobs" bash "$0" --job
+[ ${#runnable[@]} -eq 0 ] || printf '%s\n' "${runnable[@]}" | xargs -r -L 1 -P "$jobs" bash "$0" --job
 for test in $(printf '%s\n' "${tests[@]}" | sort -u); do
   [ -n "${base[$test]:-}" ] && continue
   result=$(cat "$OUT/base_$test/result")
