@@ -104,14 +104,23 @@ control outputs are known out of reset and that the store-data ready is high fro
 L2 model checks that every link channel stays idle from the end of ``rst_ni`` until the acknowledge and that the
 request is raised within 16 cycles.
 
-Under Verilator the test tasks of ``tb_lsu`` (``test_*``) are not inlined. Each carries a ``// verilator
-no_inline_task`` comment at the top of its body. Verilator otherwise inlines every test into the initial block
-that selects it, and the whole testbench then lands in one generated C++ file of 82 MB, which a single compiler
-job builds. Out of line, each test is a function of its own that the build can compile beside the others.
-Verilator reports such a task as IMPURE, because it touches testbench variables, so ``tb_lsu.sv`` turns that
-warning off. A new test task must carry the comment as well. ``test_errlog``, ``test_split`` and
-``test_split_corner`` stay inlined, because they force the grant channel, and Verilator rejects a force in a task
-that is not inlined (BLKANDNBLK).
+Under Verilator no function or task is inlined (``-fno-inline-funcs``). Inlined, the test tasks of ``tb_lsu``
+and the model tasks they call grew into single C++ functions of up to 38 MB, which took five times as long in the
+front end and over three minutes each to compile. Out of line, every task is a function of its own and no generated
+file exceeds 2 MB. Verilator reports a task that touches variables of its module as IMPURE, and the build turns that
+warning off. The ``// verilator no_inline_task`` comments on the test tasks date from before and change nothing
+now. The tasks that force the grant channel (``test_errlog``, ``test_split`` and ``test_split_corner``) build and
+pass out of line as well.
+
+RTL functions are kept out of line too. Verilator then cannot see through one function in ``lcr_dc_mshr`` and
+evaluates the MSHR allocation logic again until it settles (an UNOPTFLAT warning in the build log). This costs run
+time, and a loop that does not settle stops the run with an error.
+
+Note that a seed does not send the same traffic under every Verilator build. The out-of-line build and the
+coverage counters each change the random values that a seed draws, also with every variable started at zero (we
+have not traced why). ``top_random`` meets 374 flushes inlined without counters, 359 out of line without counters,
+and 404 out of line with them. Every test gave the same verdict in each build that ran it: all pass but
+``top_refill``, which fails as listed (the out-of-line build without counters ran the 92 top-level tests only).
 
 Reference model
 ---------------
@@ -1049,17 +1058,22 @@ that test. A build failure or a wall-clock time-out is no kill. Two survivors ar
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator. It builds each model of the test
-list again with line coverage and SVA cover properties counted (``--coverage-line --coverage-user``), runs every
-listed test under Verilator with a random start state, as ``make test`` does, and merges the data of the passing
-runs with ``verilator_coverage``. Runs of tests in ``dv/known_failing.list`` may fail and their data is left out.
-Every other failed run, a failed build or merge, and a file of ``rtl/lcr_lsu.f`` without data fail the target.
-The report (``build/coverage/report.txt``) gives lines and branches per file, the total, and the same per bench.
+``make coverage`` measures line and branch coverage of the RTL with Verilator. Every Verilator model of ``make
+test`` is built with line coverage and SVA cover properties counted (``--coverage-line --coverage-user``), and
+every Verilator run writes its data beside its log, so no model is built twice. ``make coverage`` runs ``make
+test`` and then ``make coverage-report``, which merges the data of the passing runs with ``verilator_coverage``
+and writes ``build/coverage/report.txt``. ``make ci`` runs both. Runs of tests in ``dv/known_failing.list`` may
+fail under Verilator and their data is left out. Every other failed run, a passing run without data, a failed merge
+and a file of ``rtl/lcr_lsu.f`` in no bench fail the target, as a check that cannot measure.
 
 - A line counts when a block that contains it ran in any instance of its module.
 - A branch is one arm of an ``if``, ``case`` or conditional operator, counted over every instance.
 - Only files of ``rtl/lcr_lsu.f`` count. The testbench, the unit benches and the ASAP7 macro models do not.
-- The target is 90% of lines and 90% of branches, each on its own.
+- The target is 90% of lines and 90% of branches, each on its own, and every test plan cover point hit.
+
+A missed target fails ``make coverage`` unless ``dv/known_failing.list`` has an entry named ``coverage`` that gives
+the reason, in the same way as a known failing test. The report then ends with the figures and the words KNOWN
+ISSUE, and the README lists the miss among its known issues.
 
 Exclusions are kept in ``dv/coverage_exclusions.list``, one per line with its reason, and the report shows how
 many points each one took out. Code under ```ifndef LCR_SYNTHESIS`` (assertions and cover properties) is
@@ -1069,46 +1083,52 @@ Verilator places no counter in a declaration or a continuous assignment, so a fi
 ``lcr_ecc_enc`` and ``lcr_ecc_dec``) has no points, and the report says so. It also leaves a ``case`` arm at zero
 when the arm is a ``return`` in a function, although the function runs (seen on a ten-line example). The register
 decode and read functions of ``lcr_errlog`` are such code, so its figures are lower than what the tests reach. We
-do not exclude these arms.
+do not exclude these arms. Because functions are built out of line, a function that no code calls still has its
+points, and they count as missed.
 
 Cover properties are counted too. The test plan's cover points (every ``cover property`` under ``dv/tb``) must
-each be hit at least once, or the target fails. The ``LCR_COVER`` points of the RTL are listed with the ones that
-were never hit, but do not fail the target.
+each be hit at least once. The ``LCR_COVER`` points of the RTL are listed with the ones that were never hit, but do
+not count toward the target.
 
-Only the unit benches have been measured so far, by ``scripts/coverage_run.sh`` over the eight unit lines of the
-test list (``make coverage COVERAGE_LIST=`` a list of those lines). Every run passed. The benches hold 19 of the 43
-files of ``rtl/lcr_lsu.f``, and three of those have no points. The cache, the pipes, the vector sequencer, the
-atomics, the uncached path and the top have not been measured, because the top-level model was not built with
-coverage, so the target is not shown to be met.
+The last measurement merged the Verilator runs of all 100 tests of the list but ``top_refill``, a known failure
+under both simulators (``make coverage-report`` over those runs). Lines and branches meet the target, and two test
+plan cover points were never hit.
 
 ================================  ===============  ================  =========================================
 Bench                             Lines            Branches          RTL files
 ================================  ===============  ================  =========================================
-``tb_lcr_lq``                     552/558 (98.9%)  130/136 (95.6%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
+``tb_lsu``                        4525/4559        1680/1718         all 43 files of ``rtl/lcr_lsu.f``
+                                  (99.3%)          (97.8%)
+``tb_lcr_lq``                     584/590 (99.0%)  138/144 (95.8%)   ``lcr_lq``, ``lcr_ord``, ``lcr_fault``,
                                                                      ``lcr_replay``
-``tb_lcr_sq_csb``                 475/481 (98.8%)  122/129 (94.6%)   ``lcr_sq``, ``lcr_sq_fwd``, ``lcr_csb``,
+``tb_lcr_sq_csb``                 523/531 (98.5%)  131/139 (94.2%)   ``lcr_sq``, ``lcr_sq_fwd``, ``lcr_csb``,
                                                                      ``lcr_csb_search``
-``tb_lcr_dtlb``                   196/197 (99.5%)  87/93 (93.5%)     ``lcr_dtlb``, ``lcr_dtlb_walk``
+``tb_lcr_dtlb``                   196/203 (96.6%)  87/93 (93.5%)     ``lcr_dtlb``, ``lcr_dtlb_walk``
 ``tb_lcr_errlog``                 105/129 (81.4%)  45/70 (64.3%)     ``lcr_errlog``, ``lcr_sync``
-``tb_lcr_pmp``                    54/54 (100%)     9/9 (100%)        ``lcr_pmp``, ``lcr_pmp_cfg``
+``tb_lcr_pmp``                    54/60 (90.0%)    9/9 (100%)        ``lcr_pmp``, ``lcr_pmp_cfg``
 ``tb_lcr_sram_1p``, both lists    10/10 (100%)     6/6 (100%)        ``lcr_sram_1p``
 ``tb_lcr_ecc``                    0/2              none              ``lcr_ecc_pkg`` (the codec has no points)
-All benches merged                1392/1431        399/443           19 files
-                                  (97.3%)          (90.1%)
+All runs merged                   4528/4564        1682/1720         43 files
+                                  (99.2%)          (97.8%)
 ================================  ===============  ================  =========================================
 
-The largest uncovered areas of what was measured:
+- Test plan cover points: 49 of 51 hit. ``sfence_with_four_walks`` and ``apb_reset_in_traffic`` in ``lsu_cover``
+  were never hit, so the target counts as missed.
+- ``LCR_COVER`` points of the RTL: 258 of 278 hit. Among those never hit are the scrub queue full and dropped in
+  ``lcr_dc_cbuf``, the forced drain and its blocked read in ``lcr_dc_drain``, and the saturated corrected count in
+  ``lcr_errlog``.
+- The largest gaps in lines and branches are in ``lcr_errlog`` (98/122 lines and 43/68 branches, mostly the
+  ``return`` arms above) and ``lcr_dc_cbuf`` (135/141 and 43/49). Every other file is at 97% or more.
 
-- ``lcr_errlog``: the 24 ``return`` arms of its register decode and read functions, which the counting gap above
-  leaves at zero, and the saturated corrected-error count.
-- ``lcr_sq``: the second half of a split store (high line, mask and fault capture, the move out of the
-  split wait) and the sent flag of an I/O store.
-- ``lcr_dtlb``: six branch arms, among them the rotation of the fill pointer past the last entry.
-- ``lcr_lq`` and ``lcr_ord``: a high-half result of a split load, and a load seen in L2 by the ordering check.
-- The ``LCR_COVER`` points of ``lcr_ord`` (no ordering violation is made in the LQ bench), and the split, I/O and
-  rollback covers of ``lcr_sq``.
+Continuous integration
+----------------------
 
-The test plan's cover points are in the top-level bench only, so this run counted none of them.
+``make ci`` runs lint, elab, the proofs and ``make coverage`` (and so ``make test``) side by side, and the mutants
+after them. Inside ``make test`` the Verilator models build under one make that shares its jobs among all models,
+the top-level model first. The simulator runs start at the same time at a lower priority (``nice``), so they take
+the cores that the single-threaded Verilator front end leaves idle and give them up to the C++ compiles. Each
+Verilator run starts as soon as its own model is built. The mutants reuse the unmutated simulator runs of ``make
+test`` instead of running them again. No test, seed, plusarg or check was dropped for this.
 
 Known failures
 --------------

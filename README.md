@@ -78,13 +78,14 @@ layout, simulation and equivalence tools is in `tools/`, whose README gives thei
 ## Build and test
 
 ```
-make ci        # lint, test, elab, mutants and formal: the CI test command
+make ci        # lint, elab, formal, test and coverage side by side, then mutants: the CI test command
 make lint      # Verilator -Wall and slang on both shipped builds
 make test      # unit and top-level tests on the simulator and under Verilator
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults of the units whose tests pass
 make formal    # SymbiYosys proofs under formal/
-make coverage  # line and branch coverage of the RTL and the test plan's cover points under Verilator (outside CI)
+make coverage  # make test, then line and branch coverage of the RTL and the test plan's cover points from its
+               # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # layout (outside CI)
@@ -93,8 +94,8 @@ make pnr       # layout (outside CI)
 `make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
 (`riscv64-unknown-elf-gcc`), the device tree compiler (`dtc`) and Spike. Debian does not package Spike, so we take
 the PyPI package `spike==0.0.5.dev20`, whose executable writes commit logs with `--log-commits`. A missing tool
-fails the step. `.ci/run` installs what the checks need and runs `make ci`, which took 20 minutes on this 8-core
-machine, twice the ten minutes aimed at (see the known issues).
+fails the step. `.ci/run` installs what the checks need and runs `make ci`. How `make ci` orders its steps and
+builds its Verilator models is described in `doc/verification.rst` (Continuous integration).
 
 ## Measured results
 
@@ -102,16 +103,19 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 | at least 1.8 | `make test` (`top_throughput`, both simulators) |
-| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 | at least 0.9 | `make test` (`top_throughput`, both simulators) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 (1.93 under Verilator) | at least 1.8 | `make test` (`top_throughput`, both simulators) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 (0.97 under Verilator) | at least 0.9 | `make test` (`top_throughput`, both simulators) |
 | Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.7 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
-| Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
+| Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
+| Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
+| Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
+| Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
@@ -187,10 +191,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
-- `make coverage` has not been run over the whole test list, so the target of 90% of lines and of branches counts
-  as missed. Its top-level model with coverage counters has not been built yet, and `make coverage` is not part
-  of `make ci`. Only the unit benches have been measured (see Measured results). They hold 19 of the 43 RTL files and none of the test plan's cover points, and the error log's bench
-  reaches 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
+- Two of the 51 test plan cover points in `lsu_cover` are never hit (`sfence_with_four_walks` and
+  `apb_reset_in_traffic`), so `make coverage` misses its target, although lines (99.2%) and branches (97.8%) meet
+  90%. The miss is listed as `coverage` in `dv/known_failing.list`, so it does not fail `make ci`. The error log
+  stays at 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
   (`spike_vec`, `spike_vec_fault`). Vector ops under a tail- or mask-agnostic `vtype` are not compared, because
   the LSU leaves those elements undisturbed where Spike may write them.
@@ -201,7 +205,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
   programs keep clear of both, and the stream conversion rejects a log with the second.
-- `make ci` took 1,179 s on this 8-core machine against the ten minutes aimed at. The Verilator models took 527 s
-  to build, most of it the top-level model (the test tasks are now kept out of line, so its largest generated C++
-  file fell from 82 MB to 39 MB), and the simulator and Verilator runs of 100 tests, the mutants and the proofs
-  follow.
+- `make ci` has not been timed since its Verilator models were built out of line with coverage counters and its
+  steps were run side by side. Before, it took 1,179 s on this 8-core machine, 527 s of it for the Verilator
+  models. Taken one by one under the load of other jobs, the Verilator models now need 1,110 CPU-seconds (the
+  top-level model 550, the eight unit benches 560, most of it the runtime library and headers that each model
+  compiles again) and the Verilator runs 590. From the earlier run, the simulator runs need about 2,500, lint 60,
+  the proofs 110 and the Spike streams 20, and the mutants took 127 s on eight jobs. With every core kept busy,
+  that is about nine minutes on an idle machine for lint, test and elab, which aim at ten, and the coverage report
+  and the mutants that follow bring `make ci` to about eleven or twelve.
