@@ -33,8 +33,11 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 # The Verilator build inside test is the longest step, so lint, elab and the proofs run beside it. The
 # mutants then take their unmutated results from the simulator runs of test, which ran the same sources.
 ci:
-	$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) lint elab formal coverage
-	$(MAKE) --no-print-directory mutants MUTANT_BASE=$(BUILD)/test/sim
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) lint elab formal coverage && \
+	echo "ci: lint, elab, formal, test and coverage took $$(($$(date +%s) - start)) s" && \
+	$(MAKE) --no-print-directory mutants MUTANT_BASE=$(BUILD)/test/sim && \
+	echo "ci: all steps took $$(($$(date +%s) - start)) s"
 
 # LINT
 lint:
