@@ -64,7 +64,8 @@ SPIKE_STREAMS := $(SPIKE_PROGRAMS:%=$(BUILD)/spike/%.stream)
 
 spike-streams: $(SPIKE_STREAMS)
 
-$(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/crt.S dv/spike/spike.h dv/spike/random_ops.h dv/spike/link.ld
+$(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/crt.S dv/spike/spike.h dv/spike/random_ops.h dv/spike/vector_ops.h \
+  dv/spike/link.ld
 	@mkdir -p $(@D)
 	$(SPIKE_CC) -march=rv64gcv -mabi=lp64d -nostdlib -nostartfiles -Idv/spike -T dv/spike/link.ld \
 	  dv/spike/crt.S $< -o $@

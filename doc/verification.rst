@@ -493,7 +493,16 @@ Tests
    * - ``top_vec_flush_retry``
      - A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds while
        later accesses are in the lanes. The ROB flushes the load 0 to 11 cycles after its first access and
-       dispatches it again, which must commit with the right group.
+       dispatches it again, which must commit with the right group. The load is a group load, so this is the
+       group engine's rewind.
+   * - ``top_vec_epoch``
+     - The element sequencer's rewind. A masked load, which runs element by element, meets a DTLB miss, or a
+       DTLB and cache miss, at its first access, and the ROB flushes it 0 to 15 cycles after that access with
+       the next load behind it, or flushes only the next load. Then fault-only-first loads stop at element 1 to
+       31 of an invalid page with the next load starting behind them. Then a masked load whose element 0 misses
+       and whose elements 1 to 7 read uncorrectable words of a cached line is flushed 0 to 15 cycles after its
+       first access and runs again to its trap at element 1. An element access behind a rewind logs no event,
+       so each round must leave exactly one uncorrected event in the log. Catches m38.
 
 Vector tests
 ~~~~~~~~~~~~
@@ -1038,9 +1047,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults drawn with ``scripts/mutants_draw.py``, five or six
 per unit and about half in control logic, each with the test that must catch it. The atomics unit, built after
 that draw, adds two rows (one control, one data) over ``lcr_amo`` and ``lcr_dc_amo``, and the vector sequencer adds
-four (m35 to m38), which are not enabled in ``make mutants`` because m38 survives and is not proved equivalent.
-m35 to m37 are killed by ``top_vec_random``. m38 survives it and ``top_vec_flush_retry``, and eqy does not prove it,
-because the changed next-epoch logic is not equivalent on its own and the outcomes agree only over sequences.
+four (m35 to m38). m35 to m37 are killed by ``top_vec_random``.
+m38 (an epoch step of minus one on the element sequencer's rewind) survives it and ``top_vec_flush_retry``, whose
+load runs in the group engine. ``top_vec_epoch`` kills it: a rewind followed by a flush that kills the load one
+cycle later returns the epoch to its value before the rewind, so an access that was behind the rewind comes alive
+again in V3 and logs a second uncorrected event (flush at offset 3 in every round of seeds 143 and 146).
 Two rows of the LQ (m16 and m18, in the flush age compare) left the table because the compare was rewritten
 with wrap bits and their lines are gone. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs
 that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived in

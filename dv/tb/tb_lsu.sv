@@ -1244,6 +1244,7 @@ module tb_lsu;
       "lost_probe": test_lost_probe();
       "vec_store_start": test_vec_store_start(24);
       "vec_flush_retry": test_vec_flush_retry(48);
+      "vec_epoch": test_vec_epoch(64);
       "drain_ecc": test_drain_ecc(32);
       "lost_mark": test_lost_mark(12);
       "vec_lr": test_vec_lr(8);

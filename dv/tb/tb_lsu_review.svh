@@ -569,3 +569,175 @@ task automatic test_vec_lr(int rounds);
   expect_reached("vector loads issued 50 or more cycles before the older LR was done", 0, waited);
   drain_and_compare();
 endtask
+
+// EPOCH OF THE ELEMENT SEQUENCER AROUND A RETRY
+// Masked loads run element by element, so these reach the element sequencer and never the group engine. An
+// access that was in a lane at a rewind or a stop must stay dead whatever epoch steps follow. The rounds flush a
+// load at every cycle offset after a first access that retries, stop fault-only-first loads with the next load
+// right behind them, and read uncorrectable words behind a retry, where a revived access would log an event.
+task automatic test_vec_epoch(int rounds);
+  // verilator no_inline_task
+  int unsigned flushed_old = 0;
+  int unsigned flushed_young = 0;
+  map_vec();
+  issue_gap_pct = 0;
+  vop_gap_pct = 0;
+  vrf_ready_pct = 100;
+  vrf_rsp_pct = 100;
+  commit_width_pct = 100;
+  for (int round = 0; round < rounds; round++) begin
+    int offset = round % 16;
+    bit kill_old = (round / 16) % 2 == 0;
+    bit tlb_miss = (round / 32) % 2 == 0;
+    int eew = round % 4;
+    int vl = VLENB >> eew;
+    longint unsigned page = VEC_VA + 4096 * (round % VEC_PAGES);
+    longint unsigned base = page + 64 * ((round * 5) % 48);
+    int flushes_before = u_rob.flushes;
+    longint unsigned first_access;
+    logic [VLEN-1:0] mask = '1;
+    ref_vop older;
+    ref_vop younger;
+    randomize_vregs();
+    mask[urange(0, vl-1)] = 0;
+    vpoke(0, mask);
+    // A DTLB miss on a page of the vector region, or a page never touched before, whose lines miss as well
+    if (tlb_miss) void'(sfence_vma(1, 1, 0, 0));
+    else base = fault_page() - 4096 + 64 * ((round * 5) % 48);
+    wait_idle("before an element-run load that retries");
+    older   = vop(0, VMODE_UNIT, eew, 0, vl, base, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    younger = vop(0, VMODE_STRIDED, eew, 0, vl, base + 512, 16, 0, 0, 0, 1 << eew, 0, 0, 0, 1, 0);
+    fork
+      begin
+        while (!vop_issue_cycle_of_seq.exists(older.seq)) @(posedge clk);
+        first_access = 0;
+        for (int n = 0; n < 400 && first_access == 0; n++) begin
+          @(negedge clk);
+          if (ld_issue_ready != '1) first_access = cycle;
+        end
+        while (cycle < first_access + offset) @(posedge clk);
+        if (kill_old && !older.committed) begin
+          flush_request_seq = older.seq;
+          flush_request = 1;
+        end else if (!kill_old && !younger.committed) begin
+          flush_request_seq = younger.seq;
+          flush_request = 1;
+        end
+      end
+      wait_idle("element-run loads flushed around a retry");
+    join
+    if (flush_request) flush_request = 0;
+    else if (u_rob.flushes > flushes_before) begin
+      if (kill_old) flushed_old++;
+      else flushed_young++;
+    end
+    vop_issue_cycle_of_seq.delete(older.seq);
+    check(older.committed && younger.committed, $sformatf(
+          "round %0d: %s or %s did not commit", round, older.vtext(), younger.vtext()));
+  end
+  expect_reached("retrying loads flushed with the next load behind them", 0, flushed_old);
+  expect_reached("younger loads flushed while the older one retries", 0, flushed_young);
+
+  // Element 0 misses in line P and retries, and elements 1 to 7 read uncorrectable words of the cached line Q
+  // behind it. A flush at one offset kills the load, which then runs again and stops at element 1. Only
+  // element passes that are live log an event, so the log must count exactly one uncorrected event, from the
+  // pass that stops. An access that was dead at the rewind and came alive again would log one more.
+  flushed_old = 0;
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    int offset = round % 16;
+    longint unsigned p_va = fresh_line();
+    longint unsigned q_va = fresh_line();
+    int way;
+    int flushes_before = u_rob.flushes;
+    longint unsigned first_access;
+    log_state_t log;
+    string name = $sformatf("uncorrectable words behind a retry, flush at offset %0d", offset);
+    ref_vop op;
+    check(q_va == p_va + 64, "the two fresh lines are not adjacent");
+    randomize_vregs();
+    vpoke(0, '1);
+    own_line(q_va, 0);
+    find_way(line_pa(q_va), way);
+    for (int w = 0; w < 7; w++) begin
+      longint unsigned pa = pa_of(q_va + 8 * w);
+      int first_bit = urange(0, 71);
+      flip_word(pa, way, first_bit, (first_bit + urange(1, 70)) % 72);
+      ue_lines[pa>>6] = 0;
+      vmodel.ue_words[pa>>3] = 1;
+    end
+    clear_log();
+    op = vop(0, VMODE_UNIT, 3, 1, 8, q_va - 8, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    fork
+      begin
+        while (!vop_issue_cycle_of_seq.exists(op.seq)) @(posedge clk);
+        first_access = 0;
+        for (int n = 0; n < 400 && first_access == 0; n++) begin
+          @(negedge clk);
+          if (ld_issue_ready != '1) first_access = cycle;
+        end
+        while (cycle < first_access + offset) @(posedge clk);
+        if (!op.trapped) begin
+          flush_request_seq = op.seq;
+          flush_request = 1;
+        end
+      end
+      wait_idle(name);
+    join
+    if (flush_request) flush_request = 0;
+    else if (u_rob.flushes > flushes_before) flushed_old++;
+    vop_issue_cycle_of_seq.delete(op.seq);
+    check(op.trapped && op.trap_vstart == 1, $sformatf(
+          "%s: %s trapped %b at %0d, expected a trap at element 1",
+          name,
+          op.vtext(),
+          op.trapped,
+          op.trap_vstart
+          ));
+    expect_counts(name, 0, 1, log);
+  end
+  expect_reached("loads over uncorrectable words flushed around a retry", 0, flushed_old);
+
+  // A fault-only-first load stops at element k of an invalid page while the accesses behind k are still in
+  // the lanes, and the next element-run load, issued long before, starts as soon as the first one is done.
+  for (int round = 0; round < rounds; round++) begin
+    int eew = round % 4;
+    int vl = VLENB >> eew;
+    int k = 1 + (round / 4) % (vl - 1);
+    longint unsigned page = fault_page();
+    logic [VLEN-1:0] mask = '1;
+    ref_vop trimmed;
+    ref_vop next;
+    randomize_vregs();
+    mask[urange(0, k-1)] = 0;
+    mask[k] = 1;
+    vpoke(0, mask);
+    trimmed = vop(0, VMODE_UNIT, eew, 0, vl, page - k * (1 << eew), 8, 0, 0, 0, 0, 0, 0, 1, 1, 0);
+    next = vop(
+        0,
+        (round % 2) ? VMODE_STRIDED : VMODE_UNIT,
+        eew,
+        0,
+        vl,
+        vec_addr(
+            8, 512
+        ),
+        16,
+        0,
+        0,
+        0,
+        (round % 2) ? (1 << eew) : 0,
+        0,
+        0,
+        0,
+        1,
+        0
+    );
+    wait_idle("a trimmed load with the next load behind it");
+    check(trimmed.committed && trimmed.done_vl == k, $sformatf(
+          "%s: expected vl trimmed to %0d, done with %0d", trimmed.vtext(), k, trimmed.done_vl));
+    check(next.committed, $sformatf("%s did not commit", next.vtext()));
+  end
+  vec_report();
+  drain_and_compare();
+endtask

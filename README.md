@@ -168,12 +168,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
   is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
   uses.
-- The vector sequencer's mutants (m35 to m38) are drawn but the unit is not enabled for `make mutants`. m35 to m37
-  are killed by `top_vec_random`. m38 (an epoch step of minus one instead of plus one on a retry) survives it and
-  `top_vec_flush_retry`, which flushes a vector load at every cycle around a retry rewind. It looks equivalent,
-  because an epoch only has to differ from those of the at most three accesses in flight, but eqy does not prove
-  it (the next-epoch logic itself differs, so only a proof over sequences through the generator and both lanes
-  could), and both waivers are taken.
 - Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
   stands in for it.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
