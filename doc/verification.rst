@@ -748,6 +748,8 @@ code. The handler owns ``t5``, ``t6`` and ``s11``. A program passes by writing 1
        with a negative stride). The program's own handler maps the faulting page from a shadow table, fences and
        returns to the same instruction, so the op restarts from ``vstart``, and a fault-only-first load that
        reaches the page past element 0 trims ``vl``. About 40 vector ops trap, most at an element above 0.
+   * - ``spike_vec_fault_init``
+     - The ``spike_vec_fault`` stream from a random start state (``+random_init``).
 
 Flow
 ~~~~
