@@ -31,10 +31,15 @@ if [ "${1:-}" = --job ]; then
         echo "OPT_FAST = -O1"
         echo "OPT_GLOBAL = -O1"
       } >"$model/obj/opt.mk"
+      # A model under 4 MB of C++ compiles as one file, which saves its two precompiled headers.
+      single=()
+      if [ "$(cat "$model/obj"/*.cpp | wc -c)" -lt 4000000 ]; then
+        single=(VM_PARALLEL_BUILDS=0)
+      fi
       front_end=$((SECONDS - start))
       remaining=$((BUILD_TIMEOUT - front_end))
       if [ $remaining -gt 0 ] && timeout -k 10 "$remaining" make -C "$model/obj" -f "V$4.mk" -f opt.mk \
-        ${BUILD_JOBS:+-j "$BUILD_JOBS"} </dev/null >>"$model/build.log" 2>&1; then
+        "${single[@]}" ${BUILD_JOBS:+-j "$BUILD_JOBS"} </dev/null >>"$model/build.log" 2>&1; then
         touch "$model/built"
       fi
       echo "build $4 ($3): front end $front_end s, C++ $((SECONDS - start - front_end)) s" >"$model/seconds"
@@ -178,7 +183,7 @@ awk -v script="$script" '
   { targets = targets " model" NR; recipes = recipes "model" NR ":\n\t+@bash " script " --job build " $2 " " $3 "\n" }
   END { printf ".PHONY: all%s\nall:%s\n%s", targets, targets, recipes }' "$OUT/models.txt" >"$OUT/models.mk"
 unset BUILD_JOBS MAKEFLAGS MFLAGS
-make -s -f "$OUT/models.mk" -j "$jobs" </dev/null >"$OUT/models.log" 2>&1 &
+make -f "$OUT/models.mk" -j "$jobs" </dev/null >"$OUT/models.log" 2>&1 &
 export BUILDS=$!
 for test in "${tests[@]}"; do echo "sim $test"; done | xargs -r -P "$jobs" -L 1 nice -n 10 bash "$0" --job &
 simulator_runs=$!
