@@ -1137,11 +1137,18 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs lint, elab, the proofs and ``make coverage`` (and so ``make test``) side by side, and the mutants
-after them. Inside ``make test`` the Verilator models build under one make that shares its jobs among all models,
-the top-level model first. The simulator runs start at the same time at a lower priority (``nice``), so they take
-the cores that the single-threaded Verilator front end leaves idle and give them up to the C++ compiles. Each
-Verilator run starts as soon as its own model is built. The mutants reuse the unmutated simulator runs of ``make
-test`` instead of running them again. No test, seed, plusarg or check was dropped for this.
+after them. It prints the time of both parts.
+
+- Inside ``make test`` the Verilator models build under one make that shares its jobs among all models, the
+  top-level model first.
+- A model of under 4 MB of C++ (most unit benches) compiles as one file without precompiled headers, which saves
+  about 20 CPU-seconds a model.
+- The simulator runs start at the same time at a lower priority (``nice``), so they take the cores that the
+  single-threaded Verilator front end leaves idle and give them up to the C++ compiles.
+- Each Verilator run starts as soon as its own model is built.
+- The mutants take their unmutated results from the simulator runs of ``make test`` instead of running them again.
+
+No test, seed, plusarg or check was dropped for this. The README gives the measured build and run figures.
 
 Known failures
 --------------
