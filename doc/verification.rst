@@ -505,12 +505,12 @@ Tests
        dispatches it again, which must commit with the right group. The load is a group load, so this is the
        group engine's rewind.
    * - ``top_vec_epoch``
-     - The element sequencer's rewind. A masked load, which runs element by element, meets a DTLB miss, or a
-       DTLB and cache miss, at its first access, and the ROB flushes it 0 to 15 cycles after that access with
-       the next load behind it, or flushes only the next load. Then fault-only-first loads stop at element 1 to
-       31 of an invalid page with the next load starting behind them. Then a masked load whose element 0 misses
-       and whose elements 1 to 7 read uncorrectable words of a cached line is flushed 0 to 15 cycles after its
-       first access and runs again to its trap at element 1. An element access behind a rewind logs no event,
+     - The element sequencer's rewind. A masked strided load, which runs element by element, meets a DTLB miss,
+       or a DTLB and cache miss, at its first access, and the ROB flushes it 0 to 15 cycles after that access
+       with the next load behind it, or flushes only the next load. Then fault-only-first loads stop at element 1
+       to 31 of an invalid page with a strided load starting behind them. Then a strided load whose element 0
+       misses and whose elements 1 to 7 read uncorrectable words of a cached line is flushed 0 to 15 cycles after
+       its first access and runs again to its trap at element 1. An element access behind a rewind logs no event,
        so each round must leave exactly one uncorrected event in the log. Catches m38.
 
 Vector tests

@@ -571,7 +571,7 @@ task automatic test_vec_lr(int rounds);
 endtask
 
 // EPOCH OF THE ELEMENT SEQUENCER AROUND A RETRY
-// Masked loads run element by element, so these reach the element sequencer and never the group engine. An
+// Strided loads run element by element, so these reach the element sequencer and never the group engine. An
 // access that was in a lane at a rewind or a stop must stay dead whatever epoch steps follow. The rounds flush a
 // load at every cycle offset after a first access that retries, stop fault-only-first loads with the next load
 // right behind them, and read uncorrectable words behind a retry, where a revived access would log an event.
@@ -605,7 +605,7 @@ task automatic test_vec_epoch(int rounds);
     if (tlb_miss) void'(sfence_vma(1, 1, 0, 0));
     else base = fault_page() - 4096 + 64 * ((round * 5) % 48);
     wait_idle("before an element-run load that retries");
-    older   = vop(0, VMODE_UNIT, eew, 0, vl, base, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    older   = vop(0, VMODE_STRIDED, eew, 0, vl, base, 8, 0, 0, 0, 1 << eew, 0, 0, 0, 1, 0);
     younger = vop(0, VMODE_STRIDED, eew, 0, vl, base + 512, 16, 0, 0, 0, 1 << eew, 0, 0, 0, 1, 0);
     fork
       begin
@@ -667,7 +667,7 @@ task automatic test_vec_epoch(int rounds);
       vmodel.ue_words[pa>>3] = 1;
     end
     clear_log();
-    op = vop(0, VMODE_UNIT, 3, 1, 8, q_va - 8, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    op = vop(0, VMODE_STRIDED, 3, 1, 8, q_va - 8, 8, 0, 0, 0, 8, 0, 0, 0, 1, 0);
     fork
       begin
         while (!vop_issue_cycle_of_seq.exists(op.seq)) @(posedge clk);
@@ -715,7 +715,7 @@ task automatic test_vec_epoch(int rounds);
     trimmed = vop(0, VMODE_UNIT, eew, 0, vl, page - k * (1 << eew), 8, 0, 0, 0, 0, 0, 0, 1, 1, 0);
     next = vop(
         0,
-        (round % 2) ? VMODE_STRIDED : VMODE_UNIT,
+        VMODE_STRIDED,
         eew,
         0,
         vl,
