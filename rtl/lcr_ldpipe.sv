@@ -140,7 +140,6 @@ module lcr_ldpipe
     rob_idx_t   rob_idx;
     lcr_size_e  size;
     logic       zero_ext;
-    sq_idx_t    sq_tail;
     va_t        va;
     pa_t        pa;
     byte_mask_t byte_mask;
@@ -395,7 +394,6 @@ module lcr_ldpipe
     l2_d.rob_idx       = l1_q.rob_idx;
     l2_d.size          = l1_q.size;
     l2_d.zero_ext      = l1_q.zero_ext;
-    l2_d.sq_tail       = l1_q.sq_tail;
     l2_d.va            = l1_q.va;
     l2_d.pa            = l1_access_pa;
     l2_d.byte_mask     = l1_q.byte_mask;
@@ -432,14 +430,20 @@ module lcr_ldpipe
 
   // Copies of the PA for the cache and for the SQ and CSB searches. Each PA bit fans out to some
   // 150 compares, so every consumer gets its own register, and keep stops synthesis from merging them.
-  (* keep *)pa_t l2_cache_pa_q;
-  (* keep *)pa_t l2_fwd_pa_q;
+  // The copies and the request fields are zero while L2 is empty, so the top merges them with a vector
+  // lane's requests by an OR.
+  (* keep *) pa_t l2_cache_pa_q;
+  (* keep *) pa_t l2_fwd_pa_q;
+  lcr_size_e l2_req_size_q;
+  lq_idx_t l2_req_lq_idx_q;
+  sq_idx_t l2_req_sq_tail_q;
 
   always_ff @(posedge clk_i) begin
-    if (l1_valid_q) begin
-      l2_cache_pa_q <= l2_d.pa;
-      l2_fwd_pa_q   <= l2_d.pa;
-    end
+    l2_cache_pa_q    <= l1_valid_q ? l2_d.pa : '0;
+    l2_fwd_pa_q      <= l1_valid_q ? l2_d.pa : '0;
+    l2_req_size_q    <= l1_valid_q ? l2_d.access_size : SIZE_B;
+    l2_req_lq_idx_q  <= l1_valid_q ? l2_d.lq_idx : '0;
+    l2_req_sq_tail_q <= l1_valid_q ? l1_q.sq_tail : '0;
   end
 
   // L2 CHECKS
@@ -490,13 +494,13 @@ module lcr_ldpipe
 
   assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io;
   assign dc_ld_req_o.paddr = l2_cache_pa_q;
-  assign dc_ld_req_o.size = l2_q.access_size;
+  assign dc_ld_req_o.size = l2_req_size_q;
 
   assign fwd_req_o.valid = l2_access;
-  assign fwd_req_o.lq_idx = l2_q.lq_idx;
+  assign fwd_req_o.lq_idx = l2_req_lq_idx_q;
   assign fwd_req_o.paddr = l2_fwd_pa_q;
-  assign fwd_req_o.size = l2_q.access_size;
-  assign fwd_req_o.sq_tail = l2_q.sq_tail;
+  assign fwd_req_o.size = l2_req_size_q;
+  assign fwd_req_o.sq_tail = l2_req_sq_tail_q;
 
   // Verdict before the cache
   always_comb begin

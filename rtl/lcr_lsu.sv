@@ -635,11 +635,12 @@ module lcr_lsu
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_vec_mux
     assign dc_tag_req[pipe] = vec_tag_req[pipe].valid ? vec_tag_req[pipe] : pipe_tag_req[pipe];
     assign tlb_req[pipe] = vec_v1_busy[pipe] ? vec_tlb_req[pipe] : pipe_tlb_req[pipe];
-    assign dc_ld_req[pipe] = vec_v2_busy[pipe] ? vec_ld_req[pipe] : pipe_ld_req[pipe];
-    assign fwd_req[pipe] = vec_v2_busy[pipe] ? vec_fwd_req[pipe] : pipe_fwd_req[pipe];
-    assign dc_grp_req[pipe] = vec_v2_busy[pipe] ? vec_grp_req[pipe] : '0;
+    // The L2 requests of the pipe and of the lane are zero while their stage is empty, so an OR merges them.
+    assign dc_ld_req[pipe] = vec_ld_req[pipe] | pipe_ld_req[pipe];
+    assign fwd_req[pipe] = vec_fwd_req[pipe] | pipe_fwd_req[pipe];
+    assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
-    assign fwd_grp_mask[pipe] = vec_v2_busy[pipe] ? vec_fwd_grp_mask[pipe] : '0;
+    assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
     assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
   end
 
@@ -1190,6 +1191,10 @@ module lcr_lsu
     `LCR_ASSERT(a_vec_tlb_alone, !(vec_v1_busy[pipe] && pipe_tlb_req[pipe].valid))
     `LCR_ASSERT(a_vec_ld_alone, !(vec_ld_req[pipe].valid && pipe_ld_req[pipe].valid))
     `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
+    // The lane's V1 takes the slot of the pipe's L1, which keeps the pipe's L2 requests zero under the lane's.
+    `LCR_ASSERT(a_vec_l1_alone, !(vec_v1_busy[pipe] && ld_wakeup_valid_o[pipe]))
+    `LCR_ASSERT(a_vec_requests_alone,
+                vec_v2_busy[pipe] |-> pipe_ld_req[pipe] == '0 && pipe_fwd_req[pipe] == '0)
   end
   `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
                                     std_issue_ready_o})

@@ -137,17 +137,15 @@ module lcr_vseq_lane
     end
   end
 
-  logic         [           3:0] v2_grp_banks_q;
-  logic         [           3:0] v2_grp_half_q;
-  logic         [LINE_BYTES-1:0] v2_grp_bytes_q;
+  logic         [3:0] v2_grp_banks_q;
+  logic         [3:0] v2_grp_half_q;
 
   // V1/V2 REGISTER
-  logic                          v2_valid_q;
-  lcr_vacc_t                     v2_q;
-  logic                          v2_misaligned_q;
-  lcr_tlb_rsp_t                  v2_tlb_q;
-  logic                          v2_req_q;
-  pa_t                           v2_dc_paddr_q;
+  logic               v2_valid_q;
+  lcr_vacc_t          v2_q;
+  logic               v2_misaligned_q;
+  lcr_tlb_rsp_t       v2_tlb_q;
+  logic               v2_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,15 +161,37 @@ module lcr_vseq_lane
       v2_misaligned_q <= v1_misaligned_q;
       v2_grp_banks_q  <= v1_grp_banks;
       v2_grp_half_q   <= v1_grp_half;
-      v2_grp_bytes_q  <= v1_grp_bytes;
       v2_tlb_q        <= tlb_req_o.valid ? tlb_rsp_i : '0;
     end
   end
 
-  // The cache request takes its address from a copy of its own, because the translated address also fans out
-  // to the PMP, PMA and store searches. The copy loads every cycle, so synthesis cannot merge it with v2_tlb_q.
+  // REQUEST COPIES
+  // The cache request and the store search each take the translated address from a copy of their own,
+  // because the address in v2_tlb_q also fans out to the PMP and PMA checks. The copies and the request
+  // fields load every cycle and are zero while V2 is empty, so the top merges them with the load pipe's
+  // requests by an OR and no stage valid selects them.
+  (* keep *)pa_t                        v2_dc_paddr_q;
+  (* keep *)pa_t                        v2_fwd_paddr_q;
+
+  lcr_size_e                  v2_req_size_q;
+  sq_idx_t                    v2_req_sq_tail_q;
+  logic                       v2_grp_valid_q;
+  logic      [LINE_BYTES-1:0] v2_fwd_grp_mask_q;
+
   always_ff @(posedge clk_i) begin
-    v2_dc_paddr_q <= tlb_rsp_i.paddr;
+    v2_dc_paddr_q     <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_fwd_paddr_q    <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_req_size_q     <= v1_valid_q ? v1_q.size : SIZE_B;
+    v2_req_sq_tail_q  <= v1_valid_q ? v1_q.sq_tail : '0;
+    v2_fwd_grp_mask_q <= v1_valid_q && v1_q.grp.valid ? v1_grp_bytes : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v2_grp_valid_q <= 1'b0;
+    end else begin
+      v2_grp_valid_q <= v1_valid_q && v1_q.grp.valid;
+    end
   end
 
   // Cache request of V2, decided here so that the cache's RAM arbitration starts from a flop
@@ -278,23 +298,23 @@ module lcr_vseq_lane
   // fails one of them reads the tags and data and is denied to the cache in V3, so it never allocates.
   assign dc_ld_req_o.valid = v2_req_q;
   assign dc_ld_req_o.paddr = v2_dc_paddr_q;
-  assign dc_ld_req_o.size = v2_q.size;
+  assign dc_ld_req_o.size = v2_req_size_q;
 
   assign v1_busy_o = v1_valid_q;
   assign v2_busy_o = v2_valid_q;
 
-  // The bank map and the byte mask come from flops. The request valids above gate them.
-  assign dc_grp_req_o.valid = v2_valid_q && v2_q.grp.valid;
+  // The bank map comes from flops, and the request valid gates it.
+  assign dc_grp_req_o.valid = v2_grp_valid_q;
   assign dc_grp_req_o.banks = v2_grp_banks_q;
   assign dc_grp_req_o.half = v2_grp_half_q;
-  assign fwd_grp_mask_o = v2_q.grp.valid ? v2_grp_bytes_q : '0;
+  assign fwd_grp_mask_o = v2_fwd_grp_mask_q;
 
   // The search has no side effects, so it runs before the PMP and PMA verdict is known.
   assign fwd_req_o.valid = v2_live && !v2_q.is_store && !v2_misaligned_q && v2_tlb_q.hit;
   assign fwd_req_o.lq_idx = '0;
-  assign fwd_req_o.paddr = v2_tlb_q.paddr;
-  assign fwd_req_o.size = v2_q.size;
-  assign fwd_req_o.sq_tail = v2_q.sq_tail;
+  assign fwd_req_o.paddr = v2_fwd_paddr_q;
+  assign fwd_req_o.size = v2_req_size_q;
+  assign fwd_req_o.sq_tail = v2_req_sq_tail_q;
 
   // V2/V3 REGISTER
   logic      dc_deny_q;
@@ -451,6 +471,12 @@ module lcr_vseq_lane
       a_request_checked,
       dc_ld_req_o.valid |-> v2_valid_q && !v2_misaligned_q && v2_tlb_q.hit && !v2_tlb_q.page_fault && !v2_tlb_q.access_fault)
   `LCR_ASSERT(a_request_address, dc_ld_req_o.valid |-> v2_dc_paddr_q == v2_tlb_q.paddr)
+  `LCR_ASSERT(a_search_address, fwd_req_o.valid |-> v2_fwd_paddr_q == v2_tlb_q.paddr)
+  `LCR_ASSERT(a_search_fields,
+              v2_valid_q |-> v2_req_size_q == v2_q.size && v2_req_sq_tail_q == v2_q.sq_tail)
+  `LCR_ASSERT(
+      a_idle_requests_zero,
+      !v2_valid_q |-> v2_dc_paddr_q == '0 && v2_fwd_paddr_q == '0 && fwd_grp_mask_o == '0 && !dc_grp_req_o.valid)
   `LCR_ASSERT(
       a_unchecked_denied,
       dc_ld_req_o.valid && !(v2_live && !pma_denied && !grp_denied && !pmp_fault) |=> dc_deny_o)
