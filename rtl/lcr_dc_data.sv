@@ -375,6 +375,58 @@ module lcr_dc_data
     end
   end
 
+  // RAM WORD CHECK
+  // Every RAM output has its own decoder, so the error flags of a load start at the RAM and only a
+  // few bits pass the word select. The select itself is one-hot per word position and registered
+  // in L2, which keeps it beside the decode rather than in front of it.
+  logic [RAMS-1:0][WORD_ECC_W-1:0] ram_syndrome;
+  logic [RAMS-1:0][XLEN-1:0] ram_corrected;
+  logic [RAMS-1:0] ram_single;
+  logic [RAMS-1:0] ram_double;
+
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram_check
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WORD_ECC_W-1:0] corrected_check;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lcr_ecc_dec #(
+        .DATA_W(XLEN)
+    ) u_dec (
+        .data_i        (ram_rdata[ram][XLEN-1:0]),
+        .check_i       (ram_rdata[ram][WORD_CW_W-1:XLEN]),
+        .syndrome_o    (ram_syndrome[ram]),
+        .data_o        (ram_corrected[ram]),
+        .check_o       (corrected_check),
+        .single_error_o(ram_single[ram]),
+        .double_error_o(ram_double[ram])
+    );
+  end
+
+  // Word position k of a pass reads the RAM of bank first + k in its sub-bank.
+  logic [LD_PIPES-1:0][BANKS-1:0][RAMS-1:0] l3_select_d;
+  logic [LD_PIPES-1:0][BANKS-1:0][RAMS-1:0] l3_select_q;
+
+  always_comb begin
+    l3_select_d = '0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        l3_select_d[pipe][k][{first_bank[pipe]+BANK_W'(k), sub[pipe]}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        for (int k = 0; k < BANKS; k++) begin
+          l3_select_q[pipe][k] <= RAMS'(1) << (k * SUBBANKS);
+        end
+      end
+    end else begin
+      l3_select_q <= l3_select_d;
+    end
+  end
+
   // The load gets the raw bytes. A correctable error replays it, and the second pass takes the
   // corrected words from the buffer in place of the RAM outputs. Window words are corrected here,
   // because a vector retry comes back too late for the buffer.
@@ -385,28 +437,57 @@ module lcr_dc_data
     logic [1:0] single_error;
     logic [1:0] double_error;
     logic [1:0] used;
+    logic [BANKS-1:0][WORD_ECC_W-1:0] select_syndrome;
+    logic [BANKS-1:0][XLEN-1:0] select_corrected;
+    logic [BANKS-1:0] select_single;
+    logic [BANKS-1:0] select_double;
 
     assign ld_word_o[pipe][0] = ram_rdata[{l3_bank_q[pipe], l3_sub_q[pipe]}];
     assign ld_word_o[pipe][1] = ram_rdata[{l3_bank_q[pipe]+BANK_W'(1), l3_sub_q[pipe]}];
     assign word = ld_buf_valid_i[pipe] ? ld_buf_word_i[pipe] : ld_word_o[pipe];
     assign used = {2{l3_valid_q[pipe] || ld_buf_valid_i[pipe]}} & {l3_two_q[pipe], 1'b1};
 
+    always_comb begin
+      select_syndrome  = '0;
+      select_corrected = '0;
+      select_single    = '0;
+      select_double    = '0;
+      for (int k = 0; k < BANKS; k++) begin
+        for (int ram = 0; ram < RAMS; ram++) begin
+          select_syndrome[k] |= {WORD_ECC_W{l3_select_q[pipe][k][ram]}} & ram_syndrome[ram];
+          select_corrected[k] |= {XLEN{l3_select_q[pipe][k][ram]}} & ram_corrected[ram];
+          select_single[k] |= l3_select_q[pipe][k][ram] & ram_single[ram];
+          select_double[k] |= l3_select_q[pipe][k][ram] & ram_double[ram];
+        end
+      end
+    end
+
+    // Buffer words are decoded from their own flops, off the RAM path.
     for (genvar half = 0; half < 2; half++) begin : g_word
+      logic [WORD_ECC_W-1:0] buf_syndrome;
+      logic [XLEN-1:0] buf_corrected;
+      logic buf_single;
+      logic buf_double;
       /* verilator lint_off UNUSEDSIGNAL */
       logic [WORD_ECC_W-1:0] corrected_check;
       /* verilator lint_on UNUSEDSIGNAL */
 
       lcr_ecc_dec #(
           .DATA_W(XLEN)
-      ) u_dec (
-          .data_i        (word[half][XLEN-1:0]),
-          .check_i       (word[half][WORD_CW_W-1:XLEN]),
-          .syndrome_o    (syndrome[half]),
-          .data_o        (corrected[half]),
+      ) u_buf_dec (
+          .data_i        (ld_buf_word_i[pipe][half][XLEN-1:0]),
+          .check_i       (ld_buf_word_i[pipe][half][WORD_CW_W-1:XLEN]),
+          .syndrome_o    (buf_syndrome),
+          .data_o        (buf_corrected),
           .check_o       (corrected_check),
-          .single_error_o(single_error[half]),
-          .double_error_o(double_error[half])
+          .single_error_o(buf_single),
+          .double_error_o(buf_double)
       );
+
+      assign syndrome[half] = ld_buf_valid_i[pipe] ? buf_syndrome : select_syndrome[half];
+      assign corrected[half] = ld_buf_valid_i[pipe] ? buf_corrected : select_corrected[half];
+      assign single_error[half] = ld_buf_valid_i[pipe] ? buf_single : select_single[half];
+      assign double_error[half] = ld_buf_valid_i[pipe] ? buf_double : select_double[half];
     end
 
     always_comb begin
@@ -423,7 +504,7 @@ module lcr_dc_data
       end
     end
 
-    // Window words from the bank of the first word on. The first two share the load's decoders.
+    // Window words from the bank of the first word on. The first two share the load's words.
     logic [BANKS-1:0][XLEN-1:0] grp_data;
     logic [BANKS-1:0][WORD_ECC_W-1:0] grp_syndrome;
     logic [BANKS-1:0] grp_single;
@@ -431,37 +512,18 @@ module lcr_dc_data
     logic [BANKS-1:0] grp_used;
 
     for (genvar k = 0; k < BANKS; k++) begin : g_grp_word
-      logic [WORD_CW_W-1:0] raw;
-
-      assign raw = ram_rdata[{l3_bank_q[pipe]+BANK_W'(k), l3_sub_q[pipe]}];
       assign grp_used[k] = l3_grp_q[pipe] && l3_grp_banks_q[pipe][l3_bank_q[pipe]+BANK_W'(k)];
 
       if (k < 2) begin : g_shared
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic unused_check;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        assign unused_check    = ^raw;
         assign grp_data[k]     = corrected[k];
         assign grp_syndrome[k] = syndrome[k];
         assign grp_single[k]   = single_error[k];
         assign grp_double[k]   = double_error[k];
       end else begin : g_own
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [WORD_ECC_W-1:0] grp_corrected_check;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        lcr_ecc_dec #(
-            .DATA_W(XLEN)
-        ) u_grp_dec (
-            .data_i        (raw[XLEN-1:0]),
-            .check_i       (raw[WORD_CW_W-1:XLEN]),
-            .syndrome_o    (grp_syndrome[k]),
-            .data_o        (grp_data[k]),
-            .check_o       (grp_corrected_check),
-            .single_error_o(grp_single[k]),
-            .double_error_o(grp_double[k])
-        );
+        assign grp_data[k]     = select_corrected[k];
+        assign grp_syndrome[k] = select_syndrome[k];
+        assign grp_single[k]   = select_single[k];
+        assign grp_double[k]   = select_double[k];
       end
     end
 
@@ -472,6 +534,11 @@ module lcr_dc_data
       ld_grp_data_o[pipe].ce = grp_used & grp_single & ~grp_double;
     end
 
+    for (genvar k = 0; k < BANKS; k++) begin : g_select_check
+      `LCR_ASSERT(
+          a_select_matches_index,
+          l3_select_q[pipe][k] == RAMS'(1) << {l3_bank_q[pipe] + BANK_W'(k), l3_sub_q[pipe]})
+    end
     `LCR_ASSERT(a_grp_first_bank,
                 ld_valid_i[pipe] && ld_grp_i[pipe].valid |-> ld_grp_i[pipe].banks[first_bank[pipe]])
     `LCR_ASSERT(a_grp_no_buffer, l3_grp_q[pipe] |-> !ld_buf_valid_i[pipe])
