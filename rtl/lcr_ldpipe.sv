@@ -53,6 +53,7 @@ module lcr_ldpipe
 
     // FORWARDING, L2
     output lcr_fwd_req_t fwd_req_o,
+    output pa_t          csb_fwd_paddr_o,  // own copy of the address for the CSB
     input  lcr_fwd_rsp_t sq_fwd_rsp_i,
     input  lcr_fwd_rsp_t csb_fwd_rsp_i,
 
@@ -428,12 +429,13 @@ module lcr_ldpipe
     end
   end
 
-  // Copies of the PA for the cache and for the SQ and CSB searches. Each PA bit fans out to some
-  // 150 compares, so every consumer gets its own register, and keep stops synthesis from merging them.
+  // Copies of the PA for the cache, the SQ search and the CSB search. Each PA bit fans out to some
+  // hundred compares in the SQ alone, so every consumer gets its own register, and keep stops synthesis from merging them.
   // The copies and the request fields are zero while L2 is empty, so the top merges them with a vector
   // lane's requests by an OR.
   (* keep *) pa_t l2_cache_pa_q;
   (* keep *) pa_t l2_fwd_pa_q;
+  (* keep *) pa_t l2_csb_pa_q;
   lcr_size_e l2_req_size_q;
   lq_idx_t l2_req_lq_idx_q;
   sq_idx_t l2_req_sq_tail_q;
@@ -441,6 +443,7 @@ module lcr_ldpipe
   always_ff @(posedge clk_i) begin
     l2_cache_pa_q    <= l1_valid_q ? l2_d.pa : '0;
     l2_fwd_pa_q      <= l1_valid_q ? l2_d.pa : '0;
+    l2_csb_pa_q      <= l1_valid_q ? l2_d.pa : '0;
     l2_req_size_q    <= l1_valid_q ? l2_d.access_size : SIZE_B;
     l2_req_lq_idx_q  <= l1_valid_q ? l2_d.lq_idx : '0;
     l2_req_sq_tail_q <= l1_valid_q ? l1_q.sq_tail : '0;
@@ -501,6 +504,7 @@ module lcr_ldpipe
   assign fwd_req_o.paddr = l2_fwd_pa_q;
   assign fwd_req_o.size = l2_req_size_q;
   assign fwd_req_o.sq_tail = l2_req_sq_tail_q;
+  assign csb_fwd_paddr_o = l2_csb_pa_q;
 
   // Verdict before the cache
   always_comb begin

@@ -286,6 +286,9 @@ module lcr_lsu
   lcr_dc_ld_req_t [LD_PIPES-1:0] vec_ld_req;
   lcr_fwd_req_t [LD_PIPES-1:0] pipe_fwd_req;
   lcr_fwd_req_t [LD_PIPES-1:0] vec_fwd_req;
+  pa_t [LD_PIPES-1:0] pipe_csb_fwd_paddr;
+  pa_t [LD_PIPES-1:0] vec_csb_fwd_paddr;
+  lcr_fwd_req_t [LD_PIPES-1:0] csb_fwd_req;
   lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
   lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
   lcr_dc_grp_req_t [LD_PIPES-1:0] vec_grp_req;
@@ -593,6 +596,7 @@ module lcr_lsu
         .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
         .dc_deny_o            (pipe_dc_deny[pipe]),
         .fwd_req_o            (pipe_fwd_req[pipe]),
+        .csb_fwd_paddr_o      (pipe_csb_fwd_paddr[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
         .fence_block_valid_i  (load_block_valid),
@@ -638,6 +642,10 @@ module lcr_lsu
     // The L2 requests of the pipe and of the lane are zero while their stage is empty, so an OR merges them.
     assign dc_ld_req[pipe] = vec_ld_req[pipe] | pipe_ld_req[pipe];
     assign fwd_req[pipe] = vec_fwd_req[pipe] | pipe_fwd_req[pipe];
+    always_comb begin
+      csb_fwd_req[pipe] = fwd_req[pipe];
+      csb_fwd_req[pipe].paddr = vec_csb_fwd_paddr[pipe] | pipe_csb_fwd_paddr[pipe];
+    end
     assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
@@ -847,6 +855,7 @@ module lcr_lsu
       .dc_mshr_wait_i        (dc_mshr_wait),
       .dc_mshr_busy_i        (dc_mshr_busy),
       .fwd_req_o             (vec_fwd_req),
+      .csb_fwd_paddr_o       (vec_csb_fwd_paddr),
       .sq_fwd_rsp_i          (sq_fwd_rsp),
       .csb_fwd_rsp_i         (csb_fwd_rsp),
       .fwd_grp_mask_o        (vec_fwd_grp_mask),
@@ -915,7 +924,7 @@ module lcr_lsu
       .wr_word_i        (csb_wr_word),
       .wr_poison_i      (csb_wr_poison),
       .wr_after_i       (csb_wr_after),
-      .fwd_req_i        (fwd_req),
+      .fwd_req_i        (csb_fwd_req),
       .fwd_rsp_o        (csb_fwd_rsp),
       .fwd_grp_mask_i   (fwd_grp_mask),
       .fwd_grp_overlap_o(csb_grp_overlap),
@@ -1193,6 +1202,8 @@ module lcr_lsu
     `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
     // The lane's V1 takes the slot of the pipe's L1, which keeps the pipe's L2 requests zero under the lane's.
     `LCR_ASSERT(a_vec_l1_alone, !(vec_v1_busy[pipe] && ld_wakeup_valid_o[pipe]))
+    `LCR_ASSERT(a_csb_address_copy,
+                fwd_req[pipe].valid |-> csb_fwd_req[pipe].paddr == fwd_req[pipe].paddr)
     `LCR_ASSERT(a_vec_requests_alone,
                 vec_v2_busy[pipe] |-> pipe_ld_req[pipe] == '0 && pipe_fwd_req[pipe] == '0)
   end

@@ -33,6 +33,7 @@ module lcr_vseq_lane
 
     // STORE SEARCH, V2
     output lcr_fwd_req_t                  fwd_req_o,
+    output pa_t                           csb_fwd_paddr_o,   // own copy of the address for the CSB
     /* verilator lint_off UNUSEDSIGNAL */
     // Any overlap makes the access wait, so the forwarded bytes are not read.
     input  lcr_fwd_rsp_t                  sq_fwd_rsp_i,
@@ -166,12 +167,13 @@ module lcr_vseq_lane
   end
 
   // REQUEST COPIES
-  // The cache request and the store search each take the translated address from a copy of their own,
-  // because the address in v2_tlb_q also fans out to the PMP and PMA checks. The copies and the request
+  // The cache request, the SQ search and the CSB search each take the translated address from a copy of
+  // their own, because every address bit fans out to some hundred compares. The copies and the request
   // fields load every cycle and are zero while V2 is empty, so the top merges them with the load pipe's
   // requests by an OR and no stage valid selects them.
   (* keep *)pa_t                        v2_dc_paddr_q;
   (* keep *)pa_t                        v2_fwd_paddr_q;
+  (* keep *)pa_t                        v2_csb_paddr_q;
 
   lcr_size_e                  v2_req_size_q;
   sq_idx_t                    v2_req_sq_tail_q;
@@ -181,6 +183,7 @@ module lcr_vseq_lane
   always_ff @(posedge clk_i) begin
     v2_dc_paddr_q     <= v1_valid_q ? tlb_rsp_i.paddr : '0;
     v2_fwd_paddr_q    <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_csb_paddr_q    <= v1_valid_q ? tlb_rsp_i.paddr : '0;
     v2_req_size_q     <= v1_valid_q ? v1_q.size : SIZE_B;
     v2_req_sq_tail_q  <= v1_valid_q ? v1_q.sq_tail : '0;
     v2_fwd_grp_mask_q <= v1_valid_q && v1_q.grp.valid ? v1_grp_bytes : '0;
@@ -315,6 +318,7 @@ module lcr_vseq_lane
   assign fwd_req_o.paddr = v2_fwd_paddr_q;
   assign fwd_req_o.size = v2_req_size_q;
   assign fwd_req_o.sq_tail = v2_req_sq_tail_q;
+  assign csb_fwd_paddr_o = v2_csb_paddr_q;
 
   // V2/V3 REGISTER
   logic      dc_deny_q;
@@ -476,7 +480,7 @@ module lcr_vseq_lane
               v2_valid_q |-> v2_req_size_q == v2_q.size && v2_req_sq_tail_q == v2_q.sq_tail)
   `LCR_ASSERT(
       a_idle_requests_zero,
-      !v2_valid_q |-> v2_dc_paddr_q == '0 && v2_fwd_paddr_q == '0 && fwd_grp_mask_o == '0 && !dc_grp_req_o.valid)
+      !v2_valid_q |-> v2_dc_paddr_q == '0 && v2_fwd_paddr_q == '0 && v2_csb_paddr_q == '0 && fwd_grp_mask_o == '0 && !dc_grp_req_o.valid)
   `LCR_ASSERT(
       a_unchecked_denied,
       dc_ld_req_o.valid && !(v2_live && !pma_denied && !grp_denied && !pmp_fault) |=> dc_deny_o)
