@@ -94,8 +94,10 @@ the RAM address pins. We kept it short as follows:
 - The source select of each RAM address mux is therefore early. The three way bits enter at the last mux level,
   through one AND-OR that merges the ways of a shared read.
 - The tag check does not gate the RAM request. It only clears ``hit`` and ``granted`` in the response.
-- Data correction is not on the L3 path, because a load with a correctable error replays. The buffer word
-  enters the L3 read through one 2:1 mux ahead of the check.
+- Data correction is not on the L3 path, because a load with a correctable error replays. Each of the sixteen
+  RAM outputs has its own SECDED decoder, and a load's syndromes and error flags are picked from them by a one-hot
+  word select registered in L2, so the check runs beside the word select rather than behind it. The correction
+  buffer's words have decoders of their own and enter after the pick through one 2:1 mux.
 
 The cost is that a load that misses still holds its RAMs for one cycle, so the drain can lose a slot to it.
 
@@ -589,7 +591,10 @@ We expect these paths to be the tightest:
 - the allocation stage, from the registered misses through the MSHR, fill queue and release lookups into the MSHR
   entries, the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and
   ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
-- the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops.
+- the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's check bits
+  are encoded in C1 and registered, so the C2 row that C1 takes over starts from flops.
+- the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
+  pipe's outcome and the load queue.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
   oldest-first selects over eight entries side by side, and ends in the slot registers. The RAM side of the drain
   starts from those registers.

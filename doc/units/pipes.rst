@@ -292,7 +292,9 @@ came close are these:
 - L2, PMP on the registered PA. The CSR side of every compare comes from ``lcr_pmp_cfg``, and PMP stays off the
   cache request valid, so the cache's RAM arbitration starts after the PMA check only.
 - L2, the PA bits fan out to the tag compares, the SQ and CSB searches and the checks. The L1/L2 register keeps
-  separate copies of the PA for the cache request and for the forwarding request, marked to be kept apart.
+  separate copies of the PA for the cache request, the SQ search and the CSB search, marked to be kept apart. The
+  copies and the other request fields are zero while L2 is empty, so the top merges them with a vector lane's
+  requests by an OR rather than a select on the lane's stage valid.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
 - L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).

@@ -174,8 +174,11 @@ A lane carries either an element access or one half of a window. A lane takes th
 no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
 held low in that cycle. The pipe then has a bubble that travels down with the access, and the top selects the
 lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check, the cache load request and the
-SQ and CSB search (V2), and the error event (V3). The DTLB port and the V2 requests are selected by the lane's
-stage valid, not by the request valid, so the epoch check stays out of the DTLB's address path and the cache's.
+SQ and CSB search (V2), and the error event (V3). The DTLB port is selected by the lane's stage valid, not by the
+request valid, so the epoch check stays out of the DTLB's address path. The V2 requests are not selected at all.
+The lane and the pipe each drive their cache request, SQ search and CSB search from registers that are loaded
+every cycle and hold zero while the stage is empty, and the top merges the two by an OR. The cache request, the SQ
+search and the CSB search each have their own copy of the translated address.
 
 .. list-table::
    :header-rows: 1
