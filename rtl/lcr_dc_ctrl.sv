@@ -306,14 +306,39 @@ module lcr_dc_ctrl
   assign probe_way_o = way;
 
   // FILL ROW
-  assign fill_tag = c2_q.line[LINE_ADDR_W-1:SET_W];
+  // The check bits of a fill's tag are encoded in C1 and registered, which keeps the encoder off the C2
+  // row that C1 takes over as its bypass.
+  logic [TAG_ECC_W-1:0] c1_fill_check;
+  logic [TAG_ECC_W-1:0] c2_fill_check_q;
 
   lcr_ecc_enc #(
       .DATA_W(TAG_W)
   ) u_enc (
-      .data_i (fill_tag),
-      .check_o(fill_check)
+      .data_i (c1_q.line[LINE_ADDR_W-1:SET_W]),
+      .check_o(c1_fill_check)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (c1_q.valid) begin
+      c2_fill_check_q <= c1_fill_check;
+    end
+  end
+
+  assign fill_tag   = c2_q.line[LINE_ADDR_W-1:SET_W];
+  assign fill_check = c2_fill_check_q;
+
+`ifndef LCR_SYNTHESIS
+  logic [TAG_ECC_W-1:0] fill_check_now;
+
+  lcr_ecc_enc #(
+      .DATA_W(TAG_W)
+  ) u_check_enc (
+      .data_i (fill_tag),
+      .check_o(fill_check_now)
+  );
+
+  `LCR_ASSERT(a_fill_check_registered, c2_fill |-> fill_check == fill_check_now)
+`endif
 
   always_comb begin
     tag_wr_row_o = c2_row_q;
