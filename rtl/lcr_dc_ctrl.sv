@@ -139,8 +139,6 @@ module lcr_dc_ctrl
   logic c2_check;
   logic probe_answer;
   lcr_mesi_e probe_next;
-  logic [TAG_W-1:0] fill_tag;
-  logic [TAG_ECC_W-1:0] fill_check;
 
   // C0 SELECT
   // The control copy has one port, so C0 reads nothing while C2 writes the tag row of a fill.
@@ -257,9 +255,30 @@ module lcr_dc_ctrl
 
   assign c1_repair = c1_q.valid && (c1_q.op == CTRL_REPAIR || c1_q.op == CTRL_FILL);
 
+  // C1 WRITE ROW
+  // A fill's new way is merged into its row here rather than in C2, because the row that C2 writes is
+  // also the bypass into C1 and the repair, and would otherwise put the merge and the tag encoder in
+  // front of their decoders.
+  logic [TAG_ROW_W-1:0] c1_write_row;
+  logic [TAG_ECC_W-1:0] c1_fill_check;
+
+  lcr_ecc_enc #(
+      .DATA_W(TAG_W)
+  ) u_enc (
+      .data_i (c1_line_tag),
+      .check_o(c1_fill_check)
+  );
+
+  always_comb begin
+    c1_write_row = c1_repair ? repair_row_i : c1_row;
+    if (c1_q.op == CTRL_FILL) begin
+      c1_write_row[c1_q.way*TAG_CW_W+:TAG_CW_W] = {c1_fill_check, c1_line_tag};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (c1_q.valid) begin
-      c2_row_q <= c1_repair ? repair_row_i : c1_row;
+      c2_row_q <= c1_write_row;
       c2_double_q <= c1_double;
       c2_tag_q <= c1_tag;
       c2_error_q <= repair_error_i;
@@ -306,46 +325,25 @@ module lcr_dc_ctrl
   assign probe_way_o = way;
 
   // FILL ROW
-  // The check bits of a fill's tag are encoded in C1 and registered, which keeps the encoder off the C2
-  // row that C1 takes over as its bypass.
-  logic [TAG_ECC_W-1:0] c1_fill_check;
-  logic [TAG_ECC_W-1:0] c2_fill_check_q;
-
-  lcr_ecc_enc #(
-      .DATA_W(TAG_W)
-  ) u_enc (
-      .data_i (c1_q.line[LINE_ADDR_W-1:SET_W]),
-      .check_o(c1_fill_check)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (c1_q.valid) begin
-      c2_fill_check_q <= c1_fill_check;
-    end
-  end
-
-  assign fill_tag   = c2_q.line[LINE_ADDR_W-1:SET_W];
-  assign fill_check = c2_fill_check_q;
-
+  // Merged in C1, checked here in simulation
 `ifndef LCR_SYNTHESIS
-  logic [TAG_ECC_W-1:0] fill_check_now;
+  logic [TAG_W-1:0] fill_tag;
+  logic [TAG_ECC_W-1:0] fill_check;
+
+  assign fill_tag = c2_q.line[LINE_ADDR_W-1:SET_W];
 
   lcr_ecc_enc #(
       .DATA_W(TAG_W)
   ) u_check_enc (
       .data_i (fill_tag),
-      .check_o(fill_check_now)
+      .check_o(fill_check)
   );
 
-  `LCR_ASSERT(a_fill_check_registered, c2_fill |-> fill_check == fill_check_now)
+  `LCR_ASSERT(a_fill_row_merged,
+              c2_fill |-> tag_wr_row_o[c2_q.way*TAG_CW_W+:TAG_CW_W] == {fill_check, fill_tag})
 `endif
 
-  always_comb begin
-    tag_wr_row_o = c2_row_q;
-    if (c2_fill) begin
-      tag_wr_row_o[c2_q.way*TAG_CW_W+:TAG_CW_W] = {fill_check, fill_tag};
-    end
-  end
+  assign tag_wr_row_o = c2_row_q;
 
   // REPAIR
   // Only ways that hold a line count, because the RAM contents of invalid ways are never reset.

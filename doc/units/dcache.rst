@@ -591,8 +591,9 @@ We expect these paths to be the tightest:
 - the allocation stage, from the registered misses through the MSHR, fill queue and release lookups into the MSHR
   entries, the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and
   ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
-- the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's check bits
-  are encoded in C1 and registered, so the C2 row that C1 takes over starts from flops.
+- the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's new way is
+  merged into its row in C1, so the row that C2 writes, which C1 and the repair take over as their bypass, comes
+  from flops.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
