@@ -262,14 +262,16 @@ ignored, as are reports in cycles t and t+1 of a flush in cycle t that kills the
 
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
 than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
-completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``.
+completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``. For an older vector
+operation either report comes before its ``op_done``.
 
 Store-load order
 ~~~~~~~~~~~~~~~~
 
 A load takes its bytes from the youngest older store that wrote them, so it goes wrong when an older store's address
 becomes known only after the load has taken its data. The check runs in the cycle in which a store's address is
-written (S2 of the store-address pipe, or a vector store group on the ordering search port). In that cycle the
+written (S2 of the store-address pipe), or in which the CSB accepts the bytes of a vector store access (see Vector
+stores below). In that cycle the
 store's bytes are compared with every live load that is younger in ROB order. A load is a violator when all of the
 following hold:
 
@@ -291,11 +293,11 @@ checked, only in the pass that translates it. A load in L1 or earlier in that cy
 sees the store, so it is not a violator.
 
 In terms of the ports, a load whose first ``ld_issue`` was accepted in cycle u can only be reported for an older
-overlapping store whose ``st_done`` comes in cycle u+3 or later, or for a vector store group. A store that misses
+overlapping store whose ``st_done`` comes in cycle u+3 or later, or for an older vector store. A store that misses
 the DTLB writes its address late, and its ``st_done`` is late with it. A load that commits is never
 left with a value that an older store of this hart should have replaced.
 
-Two searches in one cycle (the store pipe and a vector store group), or several violators of one search, give one
+Two searches in one cycle (the store pipe and a vector store access), or several violators of one search, give one
 report for the oldest violator. The younger ones are killed by the flush that follows. A violation and a flush in
 the same cycle are both acted on. A flush that kills the oldest violator kills every younger one too, and a report
 that still appears for it is ignored as above. A store in S2 that the flush kills is still checked, which is
@@ -321,6 +323,13 @@ Either half of a split load takes part with its own line. A half completes when 
 fault, so a younger load of that half's line can be reported before the split load writes back. A load with a
 poisoned base has no address and takes no part in either check.
 
+A vector load counts as an older load of every line that it reads. When one of its accesses (one field of one
+element, or the part of a group load's window that lies in one line) reads the cache in cycle t, every younger live
+load that a probe or eviction marked before cycle t, and that lies in that line and has completed or is in flight
+in a pipe, is a violator, and the oldest one is reported in cycle t. An access that reads the cache and is then
+retried or faults on an uncorrectable word counts too. A vector load is never a violator itself, because it reads
+only after every older load has written back and no older LR is left.
+
 An LR counts as an older load of its line. It reads its word at the ROB head after its non-speculative grant, and in
 the cycle after that read every live load that a probe or eviction marked before then, and that lies in the LR's
 line and has completed or is in flight in a pipe, is a violator. The oldest one is reported in that cycle, which
@@ -330,8 +339,12 @@ falls between the read and the check. An LR that reads an uncorrectable word che
 Vector stores
 ~~~~~~~~~~~~~
 
-A vector store group is checked by the same rule when its addresses are known, one line and byte mask at a time,
-in the cycle the sequencer presents it. A group that writes two lines is checked as two searches.
+A vector store writes its bytes into the CSB one access at a time, one field of one element, so each access
+lies in one line. In the cycle the CSB accepts an access, its bytes are checked by the store-load rule above, with
+the vector store as the store. It runs at the ROB head, so every live load is younger. A load that took the bytes
+from the CSB counts as having an older source even when the vector store itself wrote them there, because a later
+access of the same store may write the same bytes again. The last report of a vector store comes before its
+``op_done``.
 
 Fences
 ------
@@ -638,8 +651,10 @@ A vector store executes when it is the ROB head, every older vector operation ha
 committed store is left in the SQ or the CSB. It raises ``nonspec_req_o`` as an uncached access does, and makes its
 first memory write only after ``nonspec_gnt_i``.
 
-A load younger than a vector operation that has not sent its ``op_done`` is held as behind a fence, so it writes
-back only after that ``op_done``. This keeps store-load and load-load order without a search by vector accesses.
+A load younger than a vector operation is not held by it. It may forward from older scalar stores and write back
+before the vector operation's ``op_done``. The ordering replay names a younger load that took bytes a vector store
+then writes (store-load order) and one that read a line before a probe that an older vector load's access came
+after (load-load order). A trap or a flush of the vector operation kills the younger loads as any flush does.
 A vector operation reads a VRF register only after every older vector operation has sent its ``op_done``, and
 reads its sources after its ``vop_issue``. A group load reads no register, and it may write its destination group
 before an older group load has sent its ``op_done``. The accesses of vector loads take their data in program
@@ -1199,7 +1214,12 @@ Where requests meet
    * - a vector store at the ROB head and a committed scalar store in the SQ
      - the vector store waits until the scalar store has left the SQ and the CSB
    * - a vector operation and a younger scalar load
-     - the load is held until the vector operation's ``op_done``
+     - the load is not held. It may write back before the vector operation's ``op_done``.
+   * - a vector store access entering the CSB and a younger load that has taken its data, overlapping
+     - the load is reported on ``ordrep`` as under Store-load order
+   * - a probe or eviction and a younger load of its line that has taken its data, then an access of an older
+       vector load reads the line
+     - the younger load is reported on ``ordrep`` as under Load-load order
    * - a vector ``op_done`` and a fence's or an atomic's ``op_done`` in one cycle
      - the fence's or the atomic's goes first
    * - a flush and a vector store waiting for ``nonspec_gnt_i``

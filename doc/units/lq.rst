@@ -184,8 +184,8 @@ Ordering checks
 ``lcr_ord`` reads the entry state and reports at most one load a cycle on ``ordrep_valid_o`` and
 ``ordrep_rob_idx_o``. The rules are those of the interface specification. The store-load check has two stages:
 
-- S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` for vector
-  store groups) is compared with every entry that is valid, translated, and done without a fault or in flight.
+- S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` for each
+  vector store element in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
   pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Hits, search valids, store SQ indices and
@@ -200,6 +200,15 @@ in L2, by the L2 index of its pipe, and registered together with a mask of the e
 ring. In L3 every marked entry of that line in the mask that is done or in flight hits. Entries allocated between
 L2 and L3 lie past the tail, so the mask already counts them as younger. Only the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split
 load's low half) gates the found flag, together with a check that the L3 result carries the index seen in L2.
+
+A vector load takes part as the older load of each line that one of its accesses reads. Its LQ entry is never
+done and has no PA, so it is never a violator itself. A lane that carries a vector load access in V2 of pipe p
+(``vec_l2_valid_i``) gives the LQ index of its operation (``vec_l2_lq_idx_i``), which takes the place of the pipe's
+L2 index in the younger mask. A scalar load never shares that stage with it, because the lane has taken the pipe's
+L0 slot. In V3 the access's line (``vec_l3_line_i``) and its read flag (``vec_l3_read_i``) come from the lane's
+flops, and every marked entry of the line in the mask that is done or in flight hits. The read flag is early, so
+the vector candidate bypasses the late L3 select, and an access that then faults on an uncorrectable word still
+reports, which is harmless because the fault kills every younger load or trims ``vl``.
 
 An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
 has read a clean word, with its line, and every marked entry of that line that is done or in flight hits. The LR is
@@ -346,7 +355,13 @@ Ports of lcr_lq
      - load in L2 of each pipe, for the store-load check
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
-     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store groups
+     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store elements entering the CSB
+   * - ``vec_l2_valid_i[2]``, ``vec_l2_lq_idx_i[2]``
+     - in
+     - vector load access in V2 of each pipe and the LQ index of its operation
+   * - ``vec_l3_read_i[2]``, ``vec_l3_line_i[2]``
+     - in
+     - that access read the cache in V3, and its line, from flops
    * - ``lr_check_valid_i``, ``lr_check_line_i``
      - in
      - an LR has read its line, from flops
@@ -425,8 +440,3 @@ Ports of lcr_fault
    * - ``head_fault_valid_o``, ``head_fault_o``
      - out
      - registered head report
-
-Not built yet
-~~~~~~~~~~~~~
-
-- Completion of vector load entries, which the sequencer will report. Until then a vector load entry is never done.

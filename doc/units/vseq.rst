@@ -17,7 +17,7 @@ The unit is split into four modules:
    * - Module
      - Job
    * - ``lcr_vseq``
-     - operation slots, start conditions, younger-load hold, ``op_done`` and the fault record
+     - operation slots, start conditions, ``op_done``, the fault record and the ordering taps
    * - ``lcr_vseq_gen``
      - element sequencer: register rows, VRF reads, element and address generation, rewind, VRF writes
    * - ``lcr_vseq_grp``
@@ -58,7 +58,8 @@ several group loads can be in flight behind each other. A load starts when all o
 
 The LQ and SQ ranges are taken from the candidate's own LQ index and SQ tail. We keep our own bit per SQ entry for
 "needs an address" (store, LR, SC, AMO) and for "is an LR", set at dispatch, and for "address written", set by the
-store-address pipe's S2 write. An LR reads only at the ROB head, so the vector load waits until it has committed
+store-address pipe's S2 write. The low half of a line-crossing store that does not fault does not count, so such a
+store is known only once its high half is written. An LR reads only at the ROB head, so the vector load waits until it has committed
 rather than read a line that the LR then sees changed. Both are flops, so the start check is a range mask and an AND
 over 48 and 72 bits.
 
@@ -67,15 +68,51 @@ request and runs from the grant. The ROB grants once, so the grant is kept in a 
 Requiring the CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the
 head.
 
-The oldest slot that has not sent its ``op_done`` is offered as a load block in the same form as the SQ's fence
-block. A faulted slot has sent it, so the slot behind it blocks instead. The top passes the older of the two
-blocks to the load pipes, so every younger scalar load replays with ``RP_FENCE`` until the operation's
-``op_done``. A one-cycle wake pulse goes out whenever the block moves or drops. The block's ROB index is taken
-from the dispatch slot when the blocking slot is allocated in the same cycle, because a load already in L1 compares
-against it in the next cycle. This keeps vector
-accesses out of the store-load and load-load searches: no younger load can have executed before a vector access,
-and a vector load runs only after every older store address is known. The low half of a line-crossing store that
-does not fault does not count, so such a store is known only once its high half is written.
+Younger loads
+-------------
+
+Loads younger than a vector operation are not held. They issue, forward from older scalar stores and write back
+while the operation runs, and the LQ's ordering checks find the few that read too early. Each engine therefore
+feeds one of the two checks.
+
+A vector load starts only after every older load has written back and every older store address is known, so it
+can never be the younger load of a violation, nor read a byte that an older store writes later. It can only be
+the older load of a load-load violation: a younger load reads line X, a probe takes X, and the vector load then
+reads X with the new data. Its LQ entry is never done and has no PA, so the checks treat it as an older load that
+has not completed. Every vector load access that reads the cache therefore acts as a completing older load of its
+own line. We keep the LQ index of each access's operation in two flops per lane, taken at V0 from the head slot
+(element accesses) or from the window's slot (group loads). In V2 the index goes to ``lcr_ord`` beside the pipe's
+L2 index, where it selects the younger entries, and in V3 the access's line and its read flag follow. A window that
+crosses a line checks each half on its own pipe. A read that is then dropped (the other half of its window fails,
+an older access rewinds, the access faults on an uncorrectable word) still counts, which can only report a load
+that did not need it. An access whose epoch is stale does not count. A window of a killed group load can still
+count up to its V3, two cycles after the flush, but every entry it could name was killed by the same flush, and a
+load allocated since then has no PA yet.
+
+A vector store runs at the ROB head, so every live load is younger than it, and loads that ran before it may hold
+bytes that it overwrites. Each element access searches the LQ in the cycle its bytes are accepted by the CSB, with
+the store's ROB index and SQ index and the access's line and byte mask, on the second ordering search port of the
+LQ (the first serves S2 of the store-address pipe). The line and mask come from the CSB write register, so the search
+starts from flops. The search follows the scalar rule. A load in L2 in that cycle has not seen the bytes and
+counts. A load in L1 searches the CSB in the next cycle and finds them. The last report of a store comes at least
+one cycle before its ``op_done``, because ``op_done`` waits for the write register to empty and then goes through
+the completion register.
+
+The other cases around a running vector operation need nothing new:
+
+- A fault-only-first load that trims ``vl`` reads nothing from its stop element on, so those elements check
+  nothing. Younger loads keep their results.
+- A vector load that traps sends its fault after its ``op_done``, and the trap flushes every younger load, whatever
+  it read.
+- A flush kills a slot in any state, as described under Flush and reset. A vector store is never flushed once
+  granted, and before the grant it has written and searched nothing.
+- A younger load that forwards from an older scalar store while a vector load runs takes the store's bytes as
+  usual. The vector load waits on such a store only when the store is also older than the vector load.
+- LR, SC, AMOs and I/O loads run at the ROB head, so one that is younger than a vector operation runs after its
+  ``op_done``. An older LR or I/O load keeps a vector load from starting (older LR, older load not written back),
+  and an older SC or AMO counts as an older store. An ``aq`` atomic or a fence with successor R holds younger vector
+  and scalar loads alike through the SQ's fence block.
+- Vector accesses to I/O regions fault, so a vector operation never reads or writes a device.
 
 Group engine
 ------------
@@ -248,7 +285,3 @@ Not built yet
 - Strided and indexed operations issue one element access a cycle, not one per pipe.
 - Masked loads, loads with ``vstart`` above 0 or a tail, segment loads and every vector store run one element a
   cycle with one operation context.
-- Younger loads are held until the vector operation's ``op_done``, also when they would take every byte from the
-  SQ. A younger load can therefore forward while a fault-only-first load faults at element 0 (a corner case of
-  the requirements) only between that ``op_done`` and the trap.
-- Vector stores do not drive the LQ's store-load search. The hold of younger loads makes it unnecessary.
