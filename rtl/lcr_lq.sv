@@ -55,11 +55,17 @@ module lcr_lq
     input  logic            [   LD_PIPES-1:0] l2_valid_i,
     input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
     input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
-    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store groups
+    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store accesses
     input  logic                              lr_check_valid_i,  // LR read its word, from flops
     input  logic            [LINE_ADDR_W-1:0] lr_check_line_i,
     output logic                              ordrep_valid_o,
     output rob_idx_t                          ordrep_rob_idx_o,
+
+    // VECTOR LOAD ACCESSES
+    input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0]                  vec_l2_lq_idx_i,
+    input logic    [LD_PIPES-1:0]                  vec_l3_read_i,
+    input logic    [LD_PIPES-1:0][LINE_ADDR_W-1:0] vec_l3_line_i,
 
     // REPLAY
     input  lcr_wake_t                       wake_i,
@@ -683,6 +689,10 @@ module lcr_lq
       .l2_valid_i      (l2_valid_i),
       .l2_lq_idx_i     (l2_lq_idx_i),
       .ld_result_i     (ld_result_i),
+      .vec_l2_valid_i  (vec_l2_valid_i),
+      .vec_l2_lq_idx_i (vec_l2_lq_idx_i),
+      .vec_l3_read_i   (vec_l3_read_i),
+      .vec_l3_line_i   (vec_l3_line_i),
       .search_i        ({ord_vec_search_i, ord_st_search_i}),
       .lr_check_valid_i(lr_check_valid_i),
       .lr_check_line_i (lr_check_line_i),

@@ -458,11 +458,11 @@ module lcr_lsu
   logic vec_op_done_valid;
   lcr_op_done_t vec_op_done;
   logic sq_wake_fence;
-  logic vec_block_valid;
-  rob_idx_t vec_block_rob;
-  logic vec_block_wake;
-  logic load_block_valid;
-  rob_idx_t load_block_rob;
+  logic [LD_PIPES-1:0] vec_ord_l2_valid;
+  lq_idx_t [LD_PIPES-1:0] vec_ord_l2_lq_idx;
+  logic [LD_PIPES-1:0] vec_ord_l3_read;
+  logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] vec_ord_l3_line;
+  lcr_ord_search_t vec_ord_search;
   logic sq_csb_wr_valid;
   logic sq_csb_wr_barrier;
   logic [LINE_ADDR_W-1:0] sq_csb_wr_line;
@@ -525,11 +525,15 @@ module lcr_lsu
       .l2_valid_i         (ld_l2_valid),
       .l2_lq_idx_i        (ld_l2_lq_idx),
       .ord_st_search_i    (st_ord_search),
-      .ord_vec_search_i   ('0),
+      .ord_vec_search_i   (vec_ord_search),
       .lr_check_valid_i   (lr_check_valid),
       .lr_check_line_i    (lr_check_line),
       .ordrep_valid_o     (ordrep_valid_o),
       .ordrep_rob_idx_o   (ordrep_rob_idx_o),
+      .vec_l2_valid_i     (vec_ord_l2_valid),
+      .vec_l2_lq_idx_i    (vec_ord_l2_lq_idx),
+      .vec_l3_read_i      (vec_ord_l3_read),
+      .vec_l3_line_i      (vec_ord_l3_line),
       .wake_i             (wake),
       .replay_pick_o      (replay_pick),
       .probe_mark_valid_i (line_mark_valid),
@@ -595,8 +599,8 @@ module lcr_lsu
         .fwd_req_o            (pipe_fwd_req[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
-        .fence_block_valid_i  (load_block_valid),
-        .fence_block_rob_i    (load_block_rob),
+        .fence_block_valid_i  (fence_block_valid),
+        .fence_block_rob_i    (fence_block_rob),
         .flush_valid_i        (flush_valid_q),
         .flush_rob_idx_i      (flush_rob_idx_q),
         .rob_head_i           (rob_head_q),
@@ -875,9 +879,11 @@ module lcr_lsu
       .fault_cause_o         (vec_fault_cause),
       .fault_tval_o          (vec_fault_tval),
       .fault_vstart_o        (vec_fault_vstart),
-      .block_valid_o         (vec_block_valid),
-      .block_rob_o           (vec_block_rob),
-      .block_wake_o          (vec_block_wake)
+      .ord_l2_valid_o        (vec_ord_l2_valid),
+      .ord_l2_lq_idx_o       (vec_ord_l2_lq_idx),
+      .ord_l3_read_o         (vec_ord_l3_read),
+      .ord_l3_line_o         (vec_ord_l3_line),
+      .ord_search_o          (vec_ord_search)
   );
 
 
@@ -889,18 +895,7 @@ module lcr_lsu
   assign csb_wr_poison = sq_csb_wr_valid && sq_csb_wr_poison;
   assign csb_wr_after = sq_csb_wr_valid && sq_csb_wr_after;
 
-  // Loads wait behind the older of the fence block and the oldest vector op.
-  always_comb begin
-    load_block_valid = fence_block_valid || vec_block_valid;
-    load_block_rob   = fence_block_rob;
-    if (vec_block_valid && (!fence_block_valid || !rob_at_or_younger(
-            vec_block_rob, fence_block_rob, rob_head_q
-        ))) begin
-      load_block_rob = vec_block_rob;
-    end
-  end
-
-  assign wake.fence_done = sq_wake_fence || vec_block_wake;
+  assign wake.fence_done = sq_wake_fence;
 
   // COMMITTED STORE BUFFER
   lcr_csb u_csb (

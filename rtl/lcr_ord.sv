@@ -32,6 +32,12 @@ module lcr_ord
     input lq_idx_t        [LD_PIPES-1:0] l2_lq_idx_i,
     input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
 
+    // VECTOR LOAD ACCESSES, in place of the pipe's own load
+    input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0]                  vec_l2_lq_idx_i,  // entry of the vector load
+    input logic    [LD_PIPES-1:0]                  vec_l3_read_i,    // from flops
+    input logic    [LD_PIPES-1:0][LINE_ADDR_W-1:0] vec_l3_line_i,
+
     // STORE LINES
     input lcr_ord_search_t [SEARCHES-1:0] search_i,
 
@@ -235,6 +241,26 @@ module lcr_ord
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] younger;
   logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line;
 
+  // VECTOR LOAD, V2
+  // A vector load access has taken the pipe's slot, so its operation's entry stands in for the L2
+  // load when the younger entries are marked. The entry itself has no PA and is never a violator.
+  lq_idx_t [LD_PIPES-1:0] older_l2_idx;
+  logic [LD_PIPES-1:0] older_vec_q;  // vector access in V3
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      older_l2_idx[p] = vec_l2_valid_i[p] ? vec_l2_lq_idx_i[p] : l2_lq_idx_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_vec_q <= '0;
+    end else begin
+      older_vec_q <= vec_l2_valid_i;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       logic older_from_head;
@@ -246,9 +272,9 @@ module lcr_ord
           older_line[p] = pa_i[i][PA_W-1:LINE_OFF_W];
         end
       end
-      older_from_head = l2_lq_idx_i[p] >= head_i;
+      older_from_head = older_l2_idx[p] >= head_i;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        younger[p][i] = from_head[i] == older_from_head ? lq_idx_t'(i) > l2_lq_idx_i[p] :
+        younger[p][i] = from_head[i] == older_from_head ? lq_idx_t'(i) > older_l2_idx[p] :
             older_from_head;
       end
     end
@@ -266,12 +292,22 @@ module lcr_ord
   // low half of a split load counts as a completion of its own line. Only the late outcome gates the
   // search result.
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
+  logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line_l3;
+
+  // VECTOR LOAD, V3
+  // The access's line comes from the lane's flops, and its read flag is early, so a vector candidate
+  // never waits for the late L3 outcome below.
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      older_line_l3[p] = older_vec_q[p] ? vec_l3_line_i[p] : older_line_q[p];
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         load_violator[p][i] = mark_i[i] && may_have_data[i] && younger_q[p][i] &&
-            pa_i[i][PA_W-1:LINE_OFF_W] == older_line_q[p];
+            pa_i[i][PA_W-1:LINE_OFF_W] == older_line_l3[p];
       end
     end
   end
@@ -324,8 +360,8 @@ module lcr_ord
   always_comb begin
     candidate_early[0] = candidate_found[0];
     for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_early[p+1] = candidate_found[p+1] && older_seen_q[p] && older_translated_q[p] &&
-          ld_result_i[p].lq_idx == older_idx_q[p];
+      candidate_early[p+1] = candidate_found[p+1] && (older_vec_q[p] ? vec_l3_read_i[p] :
+          older_seen_q[p] && older_translated_q[p] && ld_result_i[p].lq_idx == older_idx_q[p]);
       l3_completes[p] = ld_result_i[p].valid &&
           (ld_result_i[p].outcome == LD_DONE ||
            (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
@@ -333,7 +369,7 @@ module lcr_ord
     candidate_early[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
     candidate_valid = candidate_early;
     for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_valid[p+1] = candidate_early[p+1] && l3_completes[p];
+      candidate_valid[p+1] = candidate_early[p+1] && (l3_completes[p] || older_vec_q[p]);
     end
   end
 
@@ -353,7 +389,7 @@ module lcr_ord
       logic [CANDIDATES-1:0] assumed;
       assumed = candidate_early;
       for (int p = 0; p < LD_PIPES; p++) begin
-        assumed[p+1] = candidate_early[p+1] && m[p];
+        assumed[p+1] = candidate_early[p+1] && (m[p] || older_vec_q[p]);
       end
       combo_rob[m] = '0;
       combo_idx[m] = '0;
@@ -395,5 +431,10 @@ module lcr_ord
   `LCR_COVER(forward_from_younger_store,
              |(store_hit_q[0] & done_i & ~store_violator & ~in_l2_q) && search_valid_q[0])
   `LCR_ASSERT_KNOWN(report_known, ordrep_valid_o)
+  `LCR_ASSERT(vector_access_alone, (vec_l2_valid_i & l2_valid_i) == '0)
+  `LCR_ASSERT(vector_read_alone, (older_vec_q & older_seen_q) == '0)
+  `LCR_COVER(vector_load_load_violation, |(candidate_valid[LD_PIPES:1] & older_vec_q))
+  `LCR_COVER(vector_store_load_violation,
+             search_valid_q[1] && !search_valid_q[0] && |store_violator)
 
 endmodule

@@ -100,10 +100,12 @@ module lcr_vseq
     output xword_t                  fault_tval_o,
     output logic         [VL_W-1:0] fault_vstart_o,
 
-    // LOAD BLOCK
-    output logic     block_valid_o,
-    output rob_idx_t block_rob_o,
-    output logic     block_wake_o
+    // ORDERING CHECKS
+    output logic [LD_PIPES-1:0] ord_l2_valid_o,  // vector load access in V2
+    output lq_idx_t [LD_PIPES-1:0] ord_l2_lq_idx_o,
+    output logic [LD_PIPES-1:0] ord_l3_read_o,  // it read the cache in V3
+    output logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] ord_l3_line_o,
+    output lcr_ord_search_t ord_search_o  // store access into the CSB
 );
 
   `include "lcr_assert.svh"
@@ -448,11 +450,9 @@ module lcr_vseq
   assign vop_match_any = |vop_match;
 
   logic [VSLOT_W:0] survivors;
-  rob_idx_t [VSLOTS-1:0] rob_d;  // for the load block, which may name a slot allocated this cycle
 
   always_comb begin
     survivors  = '0;
-    rob_d      = rob_q;
     valid_d    = valid_q & ~kill;
     issued_d   = issued_q | vop_match;
     started_d  = started_q & ~kill;
@@ -513,7 +513,6 @@ module lcr_vseq
           grp_d[tail_q+slot_idx_t'(slot_rank[k])]      = 1'b0;
           slow_d[tail_q+slot_idx_t'(slot_rank[k])]     = 1'b0;
           grp_done_d[tail_q+slot_idx_t'(slot_rank[k])] = 1'b0;
-          rob_d[tail_q+slot_idx_t'(slot_rank[k])]      = disp_i[k].rob_idx;
         end
       end
       tail_d  = tail_q + slot_idx_t'(vec_count);
@@ -568,41 +567,6 @@ module lcr_vseq
     end
   end
 
-  // LOAD BLOCK
-  // The oldest slot without its done holds every younger load, and a pulse wakes them when it moves
-  // on. A faulted slot has sent its done and waits only for the trap, so the next slot blocks.
-  logic block_valid_q;
-  rob_idx_t block_rob_q;
-  logic block_wake_q;
-  slot_idx_t block_slot;
-  logic block_valid_d;
-
-  always_comb begin
-    block_slot = head_d;
-    if (valid_d[head_d] && (finished_q || send) && fault_q && !head_killed) begin
-      block_slot = head_d + 1'b1;
-    end
-    block_valid_d = valid_d[block_slot];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_valid_q <= 1'b0;
-      block_wake_q  <= 1'b0;
-    end else begin
-      block_valid_q <= block_valid_d;
-      block_wake_q  <= block_valid_q && (!block_valid_d || rob_d[block_slot] != block_rob_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    block_rob_q <= rob_d[block_slot];
-  end
-
-  assign block_valid_o = block_valid_q;
-  assign block_rob_o   = block_rob_q;
-  assign block_wake_o  = block_wake_q;
-
   // SEQUENCE
   lcr_vacc_t acc;
   logic acc_valid;
@@ -613,6 +577,7 @@ module lcr_vseq
   logic [LD_PIPES-1:0] grp_take;
   lcr_vacc_t [LD_PIPES-1:0] grp_acc;
   logic [LD_PIPES-1:0] lane_valid;
+  logic [LD_PIPES-1:0] lane_read;
   logic [LD_PIPES-1:0] lane_grp;
   lcr_vacc_t [LD_PIPES-1:0] lane_acc;
   lcr_vres_t [LD_PIPES-1:0] lane_res;
@@ -793,6 +758,7 @@ module lcr_vseq
         .v1_busy_o        (v1_busy_o[pipe]),
         .v2_busy_o        (v2_busy_o[pipe]),
         .out_valid_o      (lane_valid[pipe]),
+        .out_read_o       (lane_read[pipe]),
         .out_acc_o        (lane_acc[pipe]),
         .out_res_o        (lane_res[pipe]),
         .out_grp_data_o   (lane_grp_data[pipe]),
@@ -800,10 +766,59 @@ module lcr_vseq
     );
   end
 
+  // ORDERING TAPS
+  // Each lane's load access carries the LQ index of its operation to V2, where the load-load check
+  // takes it in place of the pipe's L2 index. Its line and read flag follow in V3 from the lane's flops.
+  logic [LD_PIPES-1:0] tap_v1_q;
+  logic [LD_PIPES-1:0] tap_v2_q;
+  lq_idx_t [LD_PIPES-1:0] tap_v1_lq_q;
+  lq_idx_t [LD_PIPES-1:0] tap_v2_lq_q;
+  logic [LD_PIPES-1:0] tap_load;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tap
+    assign tap_load[pipe] = pipe_take_o[pipe] && (grp_take[pipe] || !acc.is_store);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_v1_q <= '0;
+      tap_v2_q <= '0;
+    end else begin
+      tap_v1_q <= tap_load;
+      tap_v2_q <= tap_v1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      tap_v1_lq_q[pipe] <= grp_take[pipe] ? lq_idx_q[grp_acc[pipe].grp.slot] : lq_idx_q[head_q];
+    end
+    tap_v2_lq_q <= tap_v1_lq_q;
+  end
+
+  assign ord_l2_valid_o  = tap_v2_q;
+  assign ord_l2_lq_idx_o = tap_v2_lq_q;
+  assign ord_l3_read_o   = lane_read;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tap_line
+    assign ord_l3_line_o[pipe] = lane_res[pipe].pa[PA_W-1:LINE_OFF_W];
+  end
+
+  // A store access searches the LQ in the cycle the CSB takes its bytes. The store is the head slot
+  // until its done, which follows the last write.
+  always_comb begin
+    ord_search_o         = '0;
+    ord_search_o.valid   = csb_wr_valid_o && csb_wr_ready_i;
+    ord_search_o.rob_idx = rob_q[head_q];
+    ord_search_o.sq_idx  = sq_idx_q[head_q];
+    ord_search_o.line    = csb_wr_line_o;
+    ord_search_o.mask    = csb_wr_mask_o;
+  end
+
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{vop_match_any, sq_idx_q[head_q], cand_desc};
+  assign unused_bits = ^{vop_match_any, cand_desc};
 `endif
 
   `LCR_ASSERT(a_count_matches, count_q == (VSLOT_W + 1)'($countones(valid_q)))
@@ -822,8 +837,13 @@ module lcr_vseq
   `LCR_ASSERT(a_grant_asked,
               gen_start && head_store && !poison_q[head_q] |-> nonspec_q || granted_q)
   `LCR_ASSERT(a_grant_for_head, granted_q |-> head_valid && head_store && !started_q[head_q])
-  `LCR_ASSERT_KNOWN(a_outputs_known, {op_done_valid_o, fault_valid_o, block_valid_o, nonspec_req_o,
-                                      pipe_take_o, vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o})
+  `LCR_ASSERT_KNOWN(a_outputs_known, {op_done_valid_o, fault_valid_o, nonspec_req_o, pipe_take_o,
+                                      vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o,
+                                      ord_l2_valid_o, ord_l3_read_o, ord_search_o.valid})
+  `LCR_ASSERT(a_search_by_store,
+              ord_search_o.valid |-> head_valid && head_store && started_q[head_q])
+  `LCR_ASSERT(a_read_follows_tap, (ord_l3_read_o & ~$past(tap_v2_q)) == '0)
+  `LCR_ASSERT(a_tap_lane_valid, (tap_v2_q & ~v2_busy_o) == '0)
 
   `LCR_COVER(c_two_slots, count_q >= 2)
   `LCR_COVER(c_full, count_q == (VSLOT_W + 1)'(VSLOTS))
@@ -834,5 +854,8 @@ module lcr_vseq
   `LCR_COVER(c_group_start_behind, grp_start && cand != head_q)
   `LCR_COVER(c_group_fallback_start, gen_start && slow_q[head_q])
   `LCR_COVER(c_fault_report, fault_valid_o && rob_q[head_q] == rob_head_i)
+  `LCR_COVER(c_store_search, ord_search_o.valid)
+  `LCR_COVER(c_group_read_tap, |(lane_read & lane_grp))
+  `LCR_COVER(c_element_read_tap, |(lane_read & ~lane_grp))
 
 endmodule

@@ -46,6 +46,7 @@ module lcr_vseq_lane
     output logic v1_busy_o,  // the V1 request carries this lane's payload
     output logic v2_busy_o,  // the V2 requests carry this lane's payload
     output logic out_valid_o,
+    output logic out_read_o,  // a live load access read the cache, before its error check
     output lcr_vacc_t out_acc_o,
     output lcr_vres_t out_res_o,
     output logic [3:0][XLEN-1:0] out_grp_data_o,  // window half at its window words
@@ -384,6 +385,7 @@ module lcr_vseq_lane
 
   assign dc_deny_o = dc_deny_q;
   assign out_valid_o = v3_valid_q;
+  assign out_read_o = v3_read;
   assign out_acc_o = v3_q;
   assign out_res_o.outcome = v3_verdict.outcome;
   assign out_res_o.wake = v3_verdict.wake;
