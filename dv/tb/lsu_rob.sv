@@ -296,6 +296,11 @@ module lsu_rob
   function automatic bit ordrep_explained(rob_idx_t idx);
     for (rob_idx_t i = head; i != idx; i++) begin
       rob_entry entry = rob[i];
+      // A vector load reports from its accesses and a granted vector store from its CSB writes, each
+      // before its op_done. Their bytes are not traced here.
+      if (entry != null && !entry.killed && entry.vec != null && entry.vec.issued && !entry.vec.done &&
+          (!entry.is_sq || entry.nonspec_granted))
+        return 1;
       if (entry == null || entry.killed || !ops_meet(entry.op, rob[idx].op)) continue;
       if (entry.op.kind == K_STORE && entry.sta_issued &&
           (!entry.st_done || entry.st_done_edge >= rob[idx].issue_edge + 3))
