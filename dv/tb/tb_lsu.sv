@@ -1163,6 +1163,7 @@ module tb_lsu;
   `include "tb_lsu_review.svh"
   `include "tb_lsu_spike.svh"
   `include "tb_lsu_vgroup.svh"
+  `include "tb_lsu_vorder.svh"
 
   // MAIN
   initial begin
@@ -1248,6 +1249,8 @@ module tb_lsu;
       "lost_mark": test_lost_mark(12);
       "vec_lr": test_vec_lr(8);
       "vec_group": test_vec_group();
+      "vec_store_order": test_vec_store_order(24);
+      "vec_load_pass": test_vec_load_pass(24);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
