@@ -377,3 +377,35 @@ or the design.
      - Fixed in the specification, which says page and PMA region, and that PMP is decided on the load's own
        bytes.
      - not tested
+
+Review of vector operations in the ordering checks
+--------------------------------------------------
+
+Loads younger than a vector operation are no longer held until its ``op_done``. Vector load accesses take part in
+the load-load check as older loads, and vector store accesses search the LQ as they enter the CSB. The change was
+reviewed from the documents by a reviewer who had no part in it, while its RTL was being written, and the review
+read no RTL. The reviewer worked through the store-load cases (a younger load reading from the cache, the CSB or a
+scalar store older or younger than the vector store, and an indexed store writing one byte twice), the load-load
+cases (a probe between a younger load's read and the vector load's read, with the younger load's data from the
+correction buffer, a retried access, a window rewind and a group load falling back to the element sequencer),
+two group loads around a scalar load, a fault-only-first load faulting at element 0 beside a forwarding load,
+killed windows after a flush, and the report deadlines. No fault was found. The row below is a limit that the
+documents did not state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - An element sequencer that issues two vector store accesses a cycle and has the CSB take both would check
+       only one of them, because the vector store has a single search port.
+     - data corruption
+     - Not a fault of the present design, whose CSB takes one write a cycle on a port that the SQ move shares.
+       The unit note now says that every CSB write of a vector store comes with its search, so a second write
+       port needs a second search.
+     - ``top_vec_store_order`` (the search of each write), ``top_vec_random``

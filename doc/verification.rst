@@ -494,6 +494,21 @@ Tests
      - A unit-stride load meets a DTLB miss or a cache miss at its first access, so the sequencer rewinds while
        later accesses are in the lanes. The ROB flushes the load 0 to 11 cycles after its first access and
        dispatches it again, which must commit with the right group.
+   * - ``top_vec_store_order``
+     - 24 unit-stride vector stores of EEW 8 to 64 wait at the head behind a scalar store whose data comes 80
+       cycles late, while a younger load of the store's last element (in odd rounds also of four bytes past it)
+       reads first. In every third round the load reads the bytes of a scalar store older than the vector store.
+       The refetched load must commit the vector store's bytes, which the reference model checks, and an ordering
+       replay must come for every load that wrote back before the vector store's ``op_done``. Fails unless some
+       loads returned other bytes first, and some of them behind the older scalar store.
+   * - ``top_vec_load_pass``
+     - 24 unit-stride vector loads wait for an older store address that comes 100 cycles late, and a younger load
+       issues behind each. It must write back before the vector load's ``op_done`` in every round, and a
+       ``PERF vector_load_pass`` line gives the mean cycles from its issue to its writeback. In odd rounds the
+       younger load reads a shared word of the vector load's line, and another hart then takes the line and
+       writes the word before the vector load reads it. The younger load must commit the value that the other
+       hart wrote, which the test compares itself, because the reference model's load-load order does not count
+       vector loads as observers. Fails unless some younger load read the old value first.
 
 Vector tests
 ~~~~~~~~~~~~
@@ -537,9 +552,9 @@ indices. Register contents, masks and indices are random in every round.
      - The two vector corner cases of the requirements: a masked unit-stride load with nonzero ``vstart`` whose
        last elements lie in an unmapped page and are masked off must complete without a trap, and a
        fault-only-first load faulting at element 0 followed by a younger store and a load of its bytes must trap,
-       after which the store and load run again and commit. The LSU holds the load until the vector op is done,
-       so the ROB model takes this trap up to 60 cycles after the head report. The load must write back ahead of
-       the trap in at least one of four rounds, with the store's data. Then DR-02: a byte store that has committed waits in the SQ behind a full CSB (300-cycle
+       after which the store and load run again and commit. The ROB model takes this trap up to 60 cycles after
+       the head report. The load must write back ahead of the trap in at least one of four rounds, with the
+       store's data. Then DR-02: a byte store that has committed waits in the SQ behind a full CSB (300-cycle
        grants) while a vector store over the same byte reaches the head. Final memory.
    * - ``top_vec_random``, ``top_vec_random_2``
      - Twelve rounds of 60 ops, 45% vector ops of every mode (segments at 20%, 8% into an unmapped page) and the
@@ -1130,7 +1145,9 @@ Not yet covered
   clear the reservation.
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
   R2-1 are in ``top_amo_order``.
-- Vector operations never meet injected data errors or lines that other harts write.
+- Vector operations never meet injected data errors. They meet lines that other harts write only in
+  ``top_vec_lr`` and ``top_vec_load_pass``. The reference model's order of shared bytes counts no vector load as
+  an observer, so ``top_vec_load_pass`` compares the younger load's value itself.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
 - A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have

@@ -93,7 +93,9 @@ A vector store runs at the ROB head, so every live load is younger than it, and 
 bytes that it overwrites. Each element access searches the LQ in the cycle its bytes are accepted by the CSB, with
 the store's ROB index and SQ index and the access's line and byte mask, on the second ordering search port of the
 LQ (the first serves S2 of the store-address pipe). The line and mask come from the CSB write register, so the search
-starts from flops. The search follows the scalar rule. A load in L2 in that cycle has not seen the bytes and
+starts from flops. The CSB takes one write a cycle, on a port that the SQ move shares, so one search port serves
+every store access, and a second CSB write port for vector stores would need a second search. The search follows
+the scalar rule. A load in L2 in that cycle has not seen the bytes and
 counts. A load in L1 searches the CSB in the next cycle and finds them. The last report of a store comes at least
 one cycle before its ``op_done``, because ``op_done`` waits for the write register to empty and then goes through
 the completion register.

@@ -40,6 +40,8 @@ Built and tested at the top level:
   own. Split loads run at the ROB head, and a split store enters the store buffer as two line writes in order.
 - Store-load ordering violations, found when a store address arrives after a younger overlapping load took its
   data, and load-load violations from probe and eviction marks, reported on `ordrep_*` for the oldest load.
+  Vector load accesses take part as older loads and vector store accesses as stores, so younger loads run past
+  vector operations.
 - Store-address pipe and store-data port written separately in either order.
 - 72-entry load queue with replay wake conditions and per-pipe oldest-first replay.
 - 48-entry store queue with byte-accurate forwarding from the youngest older store, and a committed bit that keeps
@@ -164,18 +166,17 @@ Each figure names the make target that measured it. Targets are the customer's f
 - A tag error in a vector access retries after the repair (`top_vec_group_tag`). Only the first word of a window
   half is scrubbed, so a correctable error in words 1 to 3 of a window half is corrected and logged again at every
   group load that reads it.
-- Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
-  The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
-  is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
-  uses.
 - The vector sequencer's mutants (m35 to m38) are drawn but the unit is not enabled for `make mutants`. m35 to m37
   are killed by `top_vec_random`. m38 (an epoch step of minus one instead of plus one on a retry) survives it and
   `top_vec_flush_retry`, which flushes a vector load at every cycle around a retry rewind. It looks equivalent,
   because an epoch only has to differ from those of the at most three accesses in flight, but eqy does not prove
   it (the next-epoch logic itself differs, so only a proof over sequences through the generator and both lanes
   could), and both waivers are taken.
-- Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
-  stands in for it.
+- Loads younger than a vector operation run ahead of it. One that reads bytes before an older vector store writes
+  them is refetched by an ordering flush, because no predictor holds such loads back, so code that writes with
+  vector stores and reads the bytes back at once with scalar loads pays one flush a load (`top_vec_store_order`).
+- The review of vector operations in the ordering checks (R7 in `doc/design_review.rst`) was made from the
+  documents while the RTL was written, and found no fault.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
