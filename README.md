@@ -111,7 +111,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, unit benches only (19 of 43 RTL files) | lines 97.3%, branches 90.1% | 90% each over the whole RTL (not measured) | `make coverage` (unit lines of the test list) |
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
