@@ -40,6 +40,8 @@ Built and tested at the top level:
   own. Split loads run at the ROB head, and a split store enters the store buffer as two line writes in order.
 - Store-load ordering violations, found when a store address arrives after a younger overlapping load took its
   data, and load-load violations from probe and eviction marks, reported on `ordrep_*` for the oldest load.
+  Vector load accesses take part as older loads and vector store accesses as stores, so younger loads run past
+  vector operations.
 - Store-address pipe and store-data port written separately in either order.
 - 72-entry load queue with replay wake conditions and per-pipe oldest-first replay.
 - 48-entry store queue with byte-accurate forwarding from the youngest older store, and a committed bit that keeps
@@ -110,7 +112,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.7 under Verilator) | at least 24 | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
@@ -168,12 +170,11 @@ Each figure names the make target that measured it. Targets are the customer's f
 - A tag error in a vector access retries after the repair (`top_vec_group_tag`). Only the first word of a window
   half is scrubbed, so a correctable error in words 1 to 3 of a window half is corrected and logged again at every
   group load that reads it.
-- Loads younger than a vector operation are held until its `op_done`, even when the SQ could forward every byte.
-  The corner case of a fault-only-first load that faults at element 0 while a younger load forwards from the SQ
-  is reached only because the ROB may take the trap some cycles after the head report, which `top_vec_corner`
-  uses.
-- Vector stores do not drive the LQ's store-load search. Holding younger loads until the vector store's `op_done`
-  stands in for it.
+- Loads younger than a vector operation run ahead of it. One that reads bytes before an older vector store writes
+  them is refetched by an ordering flush, because no predictor holds such loads back, so code that writes with
+  vector stores and reads the bytes back at once with scalar loads pays one flush a load (`top_vec_store_order`).
+- The review of vector operations in the ordering checks (R7 in `doc/design_review.rst`) was made from the
+  documents while the RTL was written, and found no fault.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
