@@ -8,38 +8,79 @@ model_dir() {
   echo "$OUT/verilator/models/$2-$(printf '%s' "$1" | md5sum | cut -c1-8)"
 }
 
+# Runs the Verilator front end into DIR/obj: DIR TOP SOURCES...
+# Every model counts line coverage and the cover properties, so that each Verilator run of a test also leaves
+# its coverage data for make coverage.
+# Functions and tasks are kept out of line. Inlined, the testbench's test tasks grew into single C++ functions
+# of up to 38 MB, which took five times the front end's time and over three minutes each to compile. A task
+# that touches variables of its module then warns IMPURE. Every test kept its verdict.
+# The slow path is built at -O0 and the evaluation loop at -O1.
+verilate() {
+  local dir=$1 top=$2
+  shift 2
+  timeout -k 10 "$BUILD_TIMEOUT" verilator --cc --exe --main --assert --timing -Wno-fatal \
+    --coverage-line --coverage-user -fno-inline-funcs -Wno-IMPURE --x-assign unique --x-initial unique \
+    --output-split 5000 +incdir+rtl --top-module "$top" "$@" --Mdir "$dir/obj" </dev/null >"$dir/build.log" 2>&1 ||
+    return 1
+  cat >"$dir/obj/opt.mk" <<'OPTIONS'
+OPT_SLOW = -O0
+OPT_FAST = -O1
+OPT_GLOBAL = -O1
+.PHONY: runtime-objects
+runtime-objects:
+	@echo $(VK_GLOBAL_OBJS)
+OPTIONS
+}
+
 # ONE JOB
 if [ "${1:-}" = --job ]; then
   kind=$2
+
+  # Verilator's runtime library is the same for every model built with the same options, so it is compiled
+  # once from an empty module, and each model takes a copy of each object whose compile command matches.
+  if [ "$kind" = runtime ]; then
+    runtime=$OUT/verilator/runtime
+    rm -rf "$runtime"
+    mkdir -p "$runtime"
+    printf 'module lcr_runtime;\n  initial begin\n    #1;\n    $finish;\n  end\nendmodule\n' >"$runtime/lcr_runtime.sv"
+    verilate "$runtime" lcr_runtime "$runtime/lcr_runtime.sv" || exit 0
+    objects=$(make -s -C "$runtime/obj" -f Vlcr_runtime.mk -f opt.mk runtime-objects)
+    for object in $objects; do
+      make -s -n -C "$runtime/obj" -f Vlcr_runtime.mk -f opt.mk "$object" >"$runtime/$object.command"
+    done
+    # shellcheck disable=SC2086
+    make -C "$runtime/obj" -f Vlcr_runtime.mk -f opt.mk $objects </dev/null >>"$runtime/build.log" 2>&1 &&
+      touch "$runtime/done"
+    exit 0
+  fi
+
   if [ "$kind" = build ]; then
     model=$(model_dir "$3" "$4")
     mkdir -p "$model"
     rm -f "$model/built" "$model/finished" "$model/seconds"
-    # Every model counts line coverage and the cover properties, so that each Verilator run of a test also
-    # leaves its coverage data for make coverage.
-    # Functions and tasks are kept out of line. Inlined, the testbench's test tasks grew into single C++
-    # functions of up to 38 MB, which took five times the front end's time and over three minutes each to
-    # compile. A task that touches variables of its module then warns IMPURE. Every test kept its verdict.
-    # The slow path is built at -O0 and the evaluation loop at -O1.
     start=$SECONDS
-    if timeout -k 10 "$BUILD_TIMEOUT" verilator --cc --exe --main --assert --timing -Wno-fatal \
-      --coverage-line --coverage-user -fno-inline-funcs -Wno-IMPURE --x-assign unique --x-initial unique \
-      --output-split 5000 +incdir+rtl --top-module "$4" -f "$3" --Mdir "$model/obj" </dev/null \
-      >"$model/build.log" 2>&1; then
-      {
-        echo "OPT_SLOW = -O0"
-        echo "OPT_FAST = -O1"
-        echo "OPT_GLOBAL = -O1"
-      } >"$model/obj/opt.mk"
+    if verilate "$model" "$4" -f "$3"; then
+      make_model=(make -C "$model/obj" -f "V$4.mk" -f opt.mk)
+
       # A model under 4 MB of C++ compiles as one file, which saves its two precompiled headers.
-      single=()
       if [ "$(cat "$model/obj"/*.cpp | wc -c)" -lt 4000000 ]; then
-        single=(VM_PARALLEL_BUILDS=0)
+        make_model+=(VM_PARALLEL_BUILDS=0)
       fi
+
+      runtime=$OUT/verilator/runtime
+      if [ -f "$runtime/done" ]; then
+        for object in $("${make_model[@]}" -s runtime-objects); do
+          if [ -f "$runtime/obj/$object" ] &&
+            [ "$("${make_model[@]}" -s -n "$object")" = "$(cat "$runtime/$object.command")" ]; then
+            cp "$runtime/obj/$object" "$model/obj/$object"
+          fi
+        done
+      fi
+
       front_end=$((SECONDS - start))
       remaining=$((BUILD_TIMEOUT - front_end))
-      if [ $remaining -gt 0 ] && timeout -k 10 "$remaining" make -C "$model/obj" -f "V$4.mk" -f opt.mk \
-        "${single[@]}" ${BUILD_JOBS:+-j "$BUILD_JOBS"} </dev/null >>"$model/build.log" 2>&1; then
+      if [ $remaining -gt 0 ] && timeout -k 10 "$remaining" "${make_model[@]}" ${BUILD_JOBS:+-j "$BUILD_JOBS"} \
+        </dev/null >>"$model/build.log" 2>&1; then
         touch "$model/built"
       fi
       echo "build $4 ($3): front end $front_end s, C++ $((SECONDS - start - front_end)) s" >"$model/seconds"
@@ -180,8 +221,9 @@ done | sort -k1,1nr -k2 >"$OUT/models.txt"
 rm -rf "$OUT/verilator/models"/*/finished
 script=$(realpath "$0")
 awk -v script="$script" '
-  { targets = targets " model" NR; recipes = recipes "model" NR ":\n\t+@bash " script " --job build " $2 " " $3 "\n" }
-  END { printf ".PHONY: all%s\nall:%s\n%s", targets, targets, recipes }' "$OUT/models.txt" >"$OUT/models.mk"
+  { targets = targets " model" NR; recipes = recipes "model" NR ": runtime\n\t+@bash " script " --job build " $2 " " $3 "\n" }
+  END { printf ".PHONY: all runtime%s\nall:%s\nruntime:\n\t+@bash %s --job runtime\n%s", targets, targets, script, recipes }' \
+  "$OUT/models.txt" >"$OUT/models.mk"
 unset BUILD_JOBS MAKEFLAGS MFLAGS
 make -f "$OUT/models.mk" -j "$jobs" </dev/null >"$OUT/models.log" 2>&1 &
 export BUILDS=$!
