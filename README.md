@@ -202,9 +202,10 @@ Each figure names the make target that measured it. Targets are the customer's f
   programs keep clear of both, and the stream conversion rejects a log with the second.
 - `make ci` has not been timed since its Verilator models were built out of line with coverage counters and its
   steps were run side by side. Before, it took 1,179 s on this 8-core machine, 527 s of it for the Verilator
-  models. Taken one by one under the load of other jobs, the Verilator models now need about 1,000 CPU-seconds
-  (the top-level model 550, the eight unit benches about 440, much of it the runtime library that each model
-  compiles again) and the Verilator runs 590. From the earlier run, the simulator runs need about 2,500, lint 60,
-  the proofs 110 and the Spike streams 20, and the mutants took 127 s on eight jobs. With every core kept busy,
-  that is about nine minutes on an idle machine for lint, test and elab, which aim at ten, and the coverage report
-  and the mutants that follow bring `make ci` to about eleven or twelve.
+  models. Taken one by one under the load of other jobs, the Verilator models now need about 830 CPU-seconds
+  (the top-level model 550, less the 24 of the runtime library that it now copies, and the eight unit benches
+  with the shared runtime library about 300) and the Verilator
+  runs 590. From the earlier run, the simulator runs need about 2,500, lint 60, the proofs 110 and the Spike
+  streams 20, and the mutants took 127 s on eight jobs. With every core kept busy, that is about eight and a half
+  minutes on an idle machine for lint, test and elab, which aim at ten, and the coverage report and the mutants
+  that follow bring `make ci` to about ten and a half or eleven.
