@@ -1146,7 +1146,8 @@ All runs merged                   4528/4564        1682/1720         43 files
   ``lcr_dc_cbuf``, the forced drain and its blocked read in ``lcr_dc_drain``, and the saturated corrected count in
   ``lcr_errlog``.
 - The largest gaps in lines and branches are in ``lcr_errlog`` (98/122 lines and 43/68 branches, mostly the
-  ``return`` arms above) and ``lcr_dc_cbuf`` (135/141 and 43/49). Every other file is at 97% or more.
+  ``return`` arms above), ``lcr_dc_cbuf`` (135/141 and 43/49) and ``lcr_dc_link`` (60/61 and 31/33). The two line
+  points of ``lcr_ecc_pkg`` are never hit. Every other file reaches 97% of its lines and of its branches.
 
 Continuous integration
 ----------------------
