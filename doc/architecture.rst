@@ -108,9 +108,10 @@ produced it.
   so that the pick starts from flops and no word waits for one busy RAM while another word could go. The target is
   0.9 stores a cycle.
 - Refill. 16 MSHRs x 64 B / 40 cycles = 25.6 B a cycle. That leaves under one cycle of MSHR life beyond the miss
-  latency, so the acquire leaves the cycle after allocation and the MSHR is freed with the last beat. A miss refused
-  for a full MSHR file replays through the load pipe and reaches its allocation about nine cycles after an MSHR
-  frees, which the budget does not cover (``units/dcache.rst``, MSHR lifetime).
+  latency. A miss that finds every MSHR busy is therefore still allocated a miss entry (20 in all), with its way
+  reserved and its victim evicted, and its acquire waits in the acquire queue. The acquire leaves in the cycle after
+  a last beat frees an MSHR, so an MSHR in a stream of misses is busy only for the 40 cycles of the L2
+  (``units/dcache.rst``, MSHR lifetime).
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group

@@ -105,7 +105,9 @@ Control pipe rules:
   waits. It must cover every control-pipe slot that can come first: the
   other MSHRs' fills, an AMO read and write, and the drain tag check. The
   model has 2 MSHRs and needs 5 cycles (case P1). By the same count the
-  design with 16 MSHRs needs at least 19.
+  design with 16 MSHRs needs at least 19, and at least 23 with its 20
+  miss entries, because an entry that waits for an MSHR can still send
+  its acquire under the hold.
 - While a probe waits on a held line, no new miss allocates an MSHR, so no
   further fill can enter ahead of the waiting ops (case P2).
 - While a probe waits for a line, no new drain tag check, AMO, LR or SC
@@ -245,6 +247,9 @@ The pipeline model leaves out:
 - more than one load, CSB entry or atomic op, flushes other than of a
   waiting load, ECC errors and the replay arbiter, which can delay a load's
   replay;
+- miss entries that wait for a free MSHR. Their effect on the post-grant
+  hold, more fills ahead of the waiting op, is counted by hand in the
+  rule above;
 - the write-back buffer beyond one entry, and the GACK and PACK channels
   (the L2 takes both in the cycle they are sent);
 - fairness. Murphi liveness shows that all ops can complete from every

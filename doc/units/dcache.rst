@@ -22,7 +22,8 @@ coherent link of the interface specification. Nine modules make it up:
    * - ``lcr_dc_drain``
      - drain lane from the committed store buffer to the data RAMs
    * - ``lcr_dc_mshr``
-     - MSHRs, allocation, acquire queue, grant beats, fill queue, grant-ack and the post-grant hold
+     - miss entries, allocation, acquire queue and MSHRs, grant beats, fill queue, grant-ack and the post-grant
+       hold
    * - ``lcr_dc_wbb``
      - write-back buffer, line reads of evictions and probes, release channel and eviction marks
    * - ``lcr_dc_link``
@@ -362,7 +363,7 @@ Each names a way outside its block mask. An allowed way in state I is taken firs
 LRU tree is walked, and at each node the walk turns to the other child when the preferred subtree holds no allowed
 way. A port is invalid when every way is blocked. A way is blocked when it is:
 
-- reserved by an MSHR or by a fill whose tag is not yet written;
+- reserved by a miss entry (also one that waits for an MSHR) or by a fill whose tag is not yet written;
 - in post-grant hold;
 - pinned by the drain;
 - matched by the op in C2 (so an eviction never meets a probe or drain check on one way);
@@ -375,18 +376,22 @@ cycle, the allocation stage refuses the second one.
 Miss path
 ~~~~~~~~~
 
-The miss path has 16 MSHRs of one line each. An MSHR records the line, whether it acquires M, the way it fills,
-whether its victim's data is still being read, whether its first beat is in, and whether a load or the drain waits
-for it. We keep one MSHR per line, and a line in the fill queue counts as in flight until its tag is written.
+The miss path has 20 miss entries of one line each and 16 MSHRs. A miss entry records the line, whether it
+acquires M, the way it fills, whether its victim's data is still being read, whether its first beat is in, and
+whether a load or the drain waits for it. An MSHR is one of the 16 ``source`` values of the link, and it belongs to
+the entry whose acquire is outstanding under it. An entry therefore takes an MSHR when its acquire leaves and gives
+it back with its last grant beat. Up to four entries can wait for an MSHR in the acquire queue, with their way
+reserved and their victim already evicted. We keep one entry per line, and a line in the fill queue counts as in
+flight until its tag is written.
 
 Allocation
 ^^^^^^^^^^
 
 Misses are found in the load pipes' L2 and in the drain's tag check in C2. A load that hits in no way, is not tag
 busy and has no tag error is a miss. Each miss is registered with its line and victim and decided one cycle later,
-in the allocation stage (L3 for a load, C3 for the drain). The MSHR, fill queue and write-back buffer lookups are
+in the allocation stage (L3 for a load, C3 for the drain). The entry, fill queue and write-back buffer lookups are
 made there from the registered line, so a second miss to a line in the cycle after the first one finds the new
-MSHR and joins it. Each miss has one outcome:
+entry and joins it. Each miss has one outcome:
 
 .. list-table::
    :header-rows: 1
@@ -394,8 +399,8 @@ MSHR and joins it. Each miss has one outcome:
 
    * - Case
      - Outcome
-   * - line in an MSHR, or in the fill queue before its tag write
-     - load joins, ``mshr_wait`` with that MSHR's id. A drain joins an M acquire and is refused by an S one.
+   * - line in a miss entry (with or without an MSHR), or in the fill queue before its tag write
+     - load joins, ``mshr_wait`` with that entry's wake id. A drain joins an M acquire and is refused by an S one.
    * - line allocated in this cycle by another source
      - joins that allocation
    * - line in the fill queue with its tag written since the compare
@@ -404,12 +409,15 @@ MSHR and joins it. Each miss has one outcome:
      - refused
    * - link in reset, or a probe waits on a line in post-grant hold
      - refused, joins included
-   * - no free MSHR, no allowed victim, or no write-back slot or buffer for the victim
+   * - no free miss entry, no allowed victim, or no write-back slot or buffer for the victim
      - refused
    * - victim way blocked since it was chosen, or taken by pipe 0 in this cycle
      - load replays at once (``busy``), the drain does not allocate
    * - otherwise
-     - allocated, ``mshr_wait`` with the new id
+     - allocated, ``mshr_wait`` with the new entry's wake id
+
+A miss is allocated whether or not an MSHR is free. Every MSHR busy only means that its acquire waits in the
+queue.
 
 The allocation stage checks the registered victim again against the blocks of its own cycle: the reserved and
 held ways, the pins, the way read for a probe, and every way whose tag the op in C2 matched (only for a victim
@@ -419,61 +427,111 @@ write or tag write of the compare cycle touches was blocked when the victim was 
 A refused load reports ``mshr_full``. A load that loses its slot or its victim reports ``busy`` and replays with
 RP_TAG. The drain gets NEED_M on any miss and waits for ``retry_o``.
 
-Two MSHRs can be allocated a cycle. Slot 0 belongs to pipe 0 and takes the lowest free MSHR. Slot 1 takes the
-highest free MSHR and belongs to the drain when the drain allocates, otherwise to pipe 1. A pipe 1 miss that needs
-slot 1 in a cycle in which the drain takes it reports ``busy`` and replays at once (RP_TAG). The drain needs two free
-MSHRs to allocate, so pipe 0 never loses one to it.
+Two entries can be allocated a cycle. Slot 0 belongs to pipe 0 and takes the lowest free entry. Slot 1 takes the
+highest free entry and belongs to the drain when the drain allocates, otherwise to pipe 1. A pipe 1 miss that needs
+slot 1 in a cycle in which the drain takes it reports ``busy`` and replays at once (RP_TAG). The drain needs two
+free entries to allocate, so pipe 0 never loses one to it.
 
-A load acquires S and a drain acquires M. A drain miss on a line present in S upgrades in place: the MSHR takes
+A load acquires S and a drain acquires M. A drain miss on a line present in S upgrades in place: the entry takes
 the line's own way, nothing is evicted, and loads keep hitting the S copy until the probe or the grant changes it.
 The upgrade is refused while that way is reserved or held.
 
-The victim is evicted at allocation. Its state is written I in that cycle, the way stays reserved by the MSHR, and
-a write-back slot takes the line: REL for an E or S victim, REL_DATA for an M victim, which also takes a data buffer
-and queues a line read. The victim's tag comes from the pipe's registered row (a load with any tag error does not
-allocate, so the raw tag is right) or from the corrected C2 row.
+The victim is evicted at allocation, also when the entry has to wait for an MSHR. Its state is written I in that
+cycle, the way stays reserved by the entry, and a write-back slot takes the line: REL for an E or S victim,
+REL_DATA for an M victim, which also takes a data buffer and queues a line read. The victim's tag comes from the
+pipe's registered row (a load with any tag error does not allocate, so the raw tag is right) or from the corrected
+C2 row.
+
+Wake ids
+^^^^^^^^
+
+A load that is told to wait gets the wake id of its entry in ``ld_mshr_id_o``, and ``fill_mshr_o`` carries the
+same id when the entry's fill has written its tag. The wake id is the entry number (5 bits) under a generation bit
+that the entry flips at each allocation. A fill event of the entry's previous miss therefore never wakes a load of
+the next one, although the two can come a few cycles apart (the fill event follows the last beat by about four
+cycles, and the entry can be allocated again from the cycle after that beat). Without the generation bit such a
+load would replay before its own fill and join again, which costs a pipe slot and counts the load twice for the
+post-grant hold.
+
+The generation bit does not cover an entry that is allocated twice more before the fill event of its first use,
+which needs two full misses inside the fill queue's wait. A load woken that way replays early and joins again. It
+is never lost, because a fill event is never missed.
 
 Acquire, grant and fill
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The allocation pushes the MSHR id into a 16-entry acquire queue, and ``acq_o`` shows the head from the next cycle.
-``source`` is the MSHR id, ``addr`` the line address with zero offset, ``size`` is ``SIZE_D`` and ``data`` is zero.
+The allocation pushes the entry number into the acquire queue, which has a place for every entry. From the next
+cycle the queue head is offered on ``acq_o`` whenever an MSHR is free, with the lowest free MSHR as ``source``. An
+offer that is not accepted keeps its MSHR until it is, so the message is stable on the channel although MSHRs can
+free meanwhile. The acquire takes the MSHR when it is accepted, and a 16-entry table records which entry each MSHR
+serves. ``addr`` is the line address with zero offset, ``size`` is ``SIZE_D`` and ``data`` is zero. The queue is in
+allocation order, so entries that wait for an MSHR get them in the order they were allocated.
 
-Grant beats are accepted into one register (G1) and written from it in the next cycle, straight into the four banks
-of the line's sub-bank. Check bits are stored as received. A beat with ``corrupt`` set is stored with
-``ECC72_POISON_CHECK`` added to its check bits, so every word of it decodes as uncorrectable. A first beat whose
-MSHR still reads its dirty victim waits in G1 and holds ``gnt_ready_o`` low until that read has taken its second
-half. The last beat never waits, because the first one did.
+A grant beat names its MSHR in ``source``, and the table gives its entry. Grant beats are accepted into one
+register (G1) and written from it in the next cycle, straight into the four banks of the line's sub-bank. Check
+bits are stored as received. A beat with ``corrupt`` set is stored with ``ECC72_POISON_CHECK`` added to its check
+bits, so every word of it decodes as uncorrectable. A first beat whose entry still reads its dirty victim waits in
+G1 and holds ``gnt_ready_o`` low until that read has taken its second half. The last beat never waits, because the
+first one did. An entry waits for an MSHR for at least a cycle, so its victim read has normally finished before
+its first beat could arrive.
 
-The MSHR is freed when its last beat is accepted. The beat pushes a four-entry fill queue with the line, way, granted
-state, ``sink`` and MSHR id. Each fill queue entry takes the control pipe once, in order, to write its tag row and
-state. One cycle after that C2, ``fill_valid_o`` and ``fill_mshr_o`` wake the loads that wait for the MSHR, and
-the grant-ack with the entry's ``sink`` is offered from the cycle after C2. The entry leaves with its grant-ack.
-``gnt_ready_o`` is low when the fill queue has no room.
+The entry and its MSHR are freed when the last beat is accepted. The beat pushes a four-entry fill queue with the
+line, way, granted state, ``sink`` and wake id. Each fill queue entry takes the control pipe once, in order, to
+write its tag row and state. One cycle after that C2, ``fill_valid_o`` and ``fill_mshr_o`` wake the loads that wait
+for the entry, and the grant-ack with the entry's ``sink`` is offered from the cycle after C2. The fill queue entry
+leaves with its grant-ack. ``gnt_ready_o`` is low when the fill queue has no room.
 
 MSHR lifetime
 ^^^^^^^^^^^^^
 
-An MSHR lives from its allocation in cycle A to the acceptance of its last beat. The acquire is offered in A+1 and,
-with nothing queued ahead of it and the channel ready, accepted in A+1. With the L2 at 40 cycles from acquire
-accepted to last beat, an MSHR that is allocated in the cycle it frees would be busy 41 cycles a miss, which gives
-16 x 64 / 41 = 25 bytes a cycle. The fill queue, the tag write and the wake take no MSHR time. A dirty victim does
-not add to it either, because the line read takes two cycles soon after allocation and only a first beat arriving
-before that waits.
+With 16 MSHRs of 64 bytes and the L2 at 40 cycles from acquire accepted to last beat, an MSHR that is busy exactly
+those 40 cycles gives 16 x 64 / 40 = 25.6 bytes a cycle. A stream of misses keeps entries waiting in the acquire
+queue. When a last beat frees an MSHR at the end of cycle F, the head's acquire is offered in F+1 and, with the
+channel ready, accepted in F+1. The MSHR is therefore idle for no cycle between two misses, and its life is the 40
+cycles of the L2. The fill queue, the tag write and the wake take no MSHR time. A dirty victim does not add to it
+either, because its line read is queued at allocation and done long before the first beat.
 
-A miss that finds every MSHR busy is refused, and its load waits for ``mshr_freed_o`` and replays through L0 to L3
-before it can allocate. That loop adds about nine cycles to the life of each MSHR in a stream of misses. To take one
-cycle off it, the wake is also sent one cycle after the first beat of a grant is accepted, because the last beat
-follows it back to back. The wake at the last beat stays, so a miss refused between the two beats is woken again.
+The queue keeps the link busy only while it holds an entry at each last beat. It is refilled by the misses of new
+loads and of refused loads. A refused load waits for ``mshr_freed_o`` and comes back through L0 to L3 about seven
+cycles after the event that woke it, and the event of a grant goes out one cycle after its first beat, because
+the entry frees with the last beat right behind it. At 25.6 bytes a cycle an MSHR frees every 2.5 cycles on
+average, so four waiting entries cover that loop.
+
+A miss that finds an MSHR free and the queue empty is allocated in L3 and offered in the next cycle, two cycles
+after its tag compare found it. The acquire is not sent from the allocation stage itself, because ``acq_o`` must come from flops.
+
+Entries that wait for an MSHR
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An entry in the acquire queue is a miss like any other, only its acquire has not left yet:
+
+- Its line is absent from the cache, so a probe for it answers I at once, as it would with the acquire
+  outstanding. A probe for its victim finds the victim in its release slot and waits for the release-ack. An
+  upgrade entry keeps its S way, and a probe of that line answers S and writes I or S as usual. The ACQ_M then
+  finds the L2 with the port in I or S, which it takes in either case.
+- Loads join it and are told to wait with its wake id. A flush never cancels an entry, so an entry whose loads
+  were all flushed still sends its acquire and writes the line.
+- Its victim was chosen against the drain's pins and rechecked at allocation, and its way is reserved for every
+  victim port from allocation on, so the pin rules (DR-03) hold as before. A drain check of its line finds the line
+  absent or in S and joins or is refused as a drain miss. The drain's two RAM slots (DR-10) are not touched.
+- A dirty victim's line read is queued at allocation and corrects its words on the way out, as for any eviction.
+  Fill beats are checked and stored when they arrive, so ECC and the lost-set rule see no difference.
+- While a probe waits on a held line, no new entry is allocated, but queued entries keep sending their acquires
+  (see Post-grant hold).
+- ``rst_ni`` clears the queue with the entries. After it, queued acquires wait for the end of the link reset like
+  every other message.
 
 Post-grant hold
 ^^^^^^^^^^^^^^^
 
-When a fill whose MSHR had a waiting load or drain writes its tag, the line enters a 16-entry hold tracker, and
+When a fill whose entry had a waiting load or drain writes its tag, the line enters a 16-entry hold tracker, and
 probes to it wait. The hold ends when both of its parts have ended, or after 32 cycles counted only while a probe for
-the line waits. The coherence note requires at least 19 cycles for 16 MSHRs. A held way is never a victim.
+the line waits. The coherence note requires at least 19 cycles for 16 MSHRs, because every other fill can take the
+control pipe ahead of the waiting op. No entry is allocated while a probe waits on a held line, but the entries
+that wait for an MSHR can still send their acquires, so up to 19 other fills can come first and the bound must be
+at least 23 cycles. The 32 cycles cover that. A held way is never a victim.
 
-- Load part. Each MSHR counts the load misses that were told to wait for it (its allocation and every join, up to
+- Load part. Each entry counts the load misses that were told to wait for it (its allocation and every join, up to
   two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and each
   load pass that reads the line's data (a granted hit on the held set and way in L2, also one served by the
   correction buffer) takes one off it, so two pipes in one cycle take two and a pass over two RAMs takes one. The
@@ -485,17 +543,14 @@ While a probe waits on a held line, no miss is taken at all (no allocation and n
 line starts unless the drain is the op the hold waits for.
 
 Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
-ahead of a waiting one also takes one off the count. It cannot tell either when one load is told to wait twice.
-That happens when a load is woken by the fill event of an earlier use of its MSHR, replays before its own fill and
-joins again (in ``top_probe_on_grant`` about one hold in six), and that hold then lasts until its bound or its age
-limit. The line can then be taken by a probe before the waiting load
-replays, and that load fetches it again. A waiting load that is flushed never reads the line, so its hold lasts
-until the probe bound. When all 16 tracker entries are in use, a new hold replaces the oldest one, which then ends
-early.
+ahead of a waiting one also takes one off the count. It is told to wait only once per fill, because a stale fill
+event no longer wakes it (see Wake ids), except in the double reuse case described there. A waiting load that is
+flushed never reads the line, so its hold lasts until the probe bound. When all 16 tracker entries are in use, a
+new hold replaces the oldest one, which then ends early.
 
 A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
 ends 256 cycles after its fill (``HOLD_AGE``), so that its way returns to victim choice. The way of an upgrade
-(a drain miss on a line in S) is checked against MSHRs, unwritten fills and the holds of other lines only. A hold on
+(a drain miss on a line in S) is checked against miss entries, unwritten fills and the holds of other lines only. A hold on
 the upgrade's own line does not block it, because the upgrade keeps the line in its way. Before this rule, a drain
 that had to upgrade a line held for flushed loads retried for as long as the hold lasted, and with no probe for the
 line that was forever (``top_random_fast_1`` under the Verilator seed hung at its final fence).
@@ -505,7 +560,8 @@ Write-back buffer
 
 The write-back buffer has 16 release slots and four line buffers. A slot holds the line and the victim's state from
 allocation to release-ack. A line buffer holds M data from the line read until the last REL_DATA beat is accepted.
-Sixteen slots let every MSHR evict while the release-acks of earlier evictions are still on their way.
+Sixteen slots let a stream of misses evict while the release-acks of earlier evictions are still on their way. A
+miss whose victim finds no free slot is refused.
 
 Releases leave in allocation order. A release leaves once the load queue has the eviction's mark and, for REL_DATA,
 once both halves of the line are in the buffer. Line reads correct each word on the way into the buffer, and a
@@ -537,8 +593,8 @@ at the head of the probe channel.
 
 A probe that finds the line in M answers PACK_DATA with two beats, beat 0 first, once the line read is in. Every
 other probe answers one PACK beat, except the lost-set answer below. ``had`` is the state found in C2 (I when the
-line is absent, also while an ACQ_S or ACQ_M for it is outstanding). A probe to a line with an upgrade outstanding
-answers S, and the MSHR keeps its way.
+line is absent, also while its miss entry waits for an MSHR or its ACQ_S or ACQ_M is outstanding). A probe to a
+line with an upgrade in a miss entry answers S, and the entry keeps its way.
 
 A probe whose C2 finds no way holding its line, while the lost-set bit of its set is set, may be looking for the
 lost M line. It answers PACK_DATA with ``had`` I and both beats corrupt, with zero data and check bits. The probe
@@ -564,8 +620,8 @@ finds its line absent in a set that lost a way to tag errors, unless it waited f
 eviction is marked from its release slot in a later cycle, before its release leaves. Probe marks take the port
 first.
 
-Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: a first grant beat accepted, an MSHR
-freed, a fill tag written, a
+Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: a first grant beat accepted, a miss
+entry freed, a fill tag written, a
 release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
 C3 or met its line's tag write, and the end of the link reset.
 The events are more than strictly needed, and a load or drain that retries too early is refused again.
@@ -588,9 +644,10 @@ We expect these paths to be the tightest:
 
 - the victim walks in L2 and C2, from the state and LRU flops of the set through the block masks into the
   allocation stage registers. The C2 walk also starts from the state read of the op's own way.
-- the allocation stage, from the registered misses through the MSHR, fill queue and release lookups into the MSHR
-  entries, the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and
-  ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
+- the allocation stage, from the registered misses through the lookups of the 20 miss entries, the fill queue and
+  the release slots into the entries, the eviction state writes and the write-back slots, and through
+  ``ld_mshr_wait_o`` and ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
+- the grant input, from ``gnt_i.source`` through the MSHR table and the entry's set and way into G1.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's new way is
   merged into its row in C1, so the row that C2 writes, which C1 and the repair take over as their bypass, comes
   from flops.
@@ -606,8 +663,8 @@ We expect these paths to be the tightest:
 Reset
 ~~~~~
 
-Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the MSHRs, the
-acquire and fill queues, the hold tracker, the write-back buffer and the probe register. RAM contents are not reset,
+Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the miss entries
+and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues, the hold tracker, the write-back buffer and the probe register. RAM contents are not reset,
 and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
 The link stays idle until the link reset ends.
 
@@ -638,7 +695,7 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - L2, replay with RP_TAG (tags not readable). Equals ``ld_rsp_o.tag_busy``.
    * - ``ld_mshr_wait_o[2]``, ``ld_mshr_id_o[2]``
      - out
-     - L3, the miss of the previous cycle waits for the fill of that MSHR
+     - L3, the miss of the previous cycle waits for the fill of the miss entry with that wake id
    * - ``ld_mshr_busy_o[2]``
      - out
      - L3, the miss lost its allocation slot or victim, replay with RP_TAG. A miss with neither this nor
@@ -667,7 +724,7 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - registered pulse, parked NEED_M entries retry
    * - ``fill_valid_o``, ``fill_mshr_o``
      - out
-     - registered, the fill of that MSHR has written its tag (RP_MSHR wake)
+     - registered, the fill with that wake id has written its tag (RP_MSHR wake)
    * - ``mshr_freed_o``
      - out
      - registered, a refused miss may now succeed (RP_MSHR_FULL wake)

@@ -109,7 +109,8 @@ L3 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
 Replay
 ~~~~~~
 
-Each reason has one wake condition. Walk, MSHR and SQ indices are taken from the low bits of the wake tag.
+Each reason has one wake condition. Walk and SQ indices are taken from the low bits of the wake tag. An
+``RP_MSHR`` tag is the whole 6-bit wake id of the cache's miss entry, a generation bit over the entry number.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +129,7 @@ Each reason has one wake condition. Walk, MSHR and SQ indices are taken from the
    * - ``RP_MSHR_FULL``
      - ``mshr_freed``
    * - ``RP_MSHR``
-     - ``fill_valid`` with the same MSHR ID
+     - ``fill_valid`` with the same wake id (``fill_mshr``)
    * - ``RP_STORE``
      - a store-data write (either ``sq_data`` slot) or ``sq_leave`` of the same SQ index
    * - ``RP_FENCE``

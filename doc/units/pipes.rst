@@ -124,7 +124,7 @@ some byte of the load comes from the cache.
      - replay ``RP_TAG``
    * - 14
      - miss, and the cache reports ``mshr_wait`` in L3
-     - replay ``RP_MSHR``, wake tag = ``mshr_id``
+     - replay ``RP_MSHR``, wake tag = ``mshr_id`` (the wake id of the miss entry)
    * - 15
      - any other miss
      - replay ``RP_MSHR_FULL``
