@@ -19,7 +19,7 @@ module lcr_dc
     output lcr_dc_ld_data_t  [LD_PIPES-1:0] ld_data_o,       // L3
     output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,   // L3
     output logic             [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
-    output mshr_idx_t        [LD_PIPES-1:0] ld_mshr_id_o,
+    output miss_wake_t       [LD_PIPES-1:0] ld_mshr_id_o,
     output logic             [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
     input  logic             [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
 
@@ -47,11 +47,11 @@ module lcr_dc
     output logic         amo_lost_o,
 
     // WAKE AND LOAD-LOAD MARK
-    output logic                        fill_valid_o,
-    output mshr_idx_t                   fill_mshr_o,
-    output logic                        mshr_freed_o,
-    output logic                        line_mark_valid_o,
-    output logic      [LINE_ADDR_W-1:0] line_mark_o,
+    output logic                         fill_valid_o,
+    output miss_wake_t                   fill_mshr_o,
+    output logic                         mshr_freed_o,
+    output logic                         line_mark_valid_o,
+    output logic       [LINE_ADDR_W-1:0] line_mark_o,
 
     // L2 LINK
     output logic      acq_valid_o,
@@ -260,7 +260,7 @@ module lcr_dc
   logic [LD_PIPES-1:0] ld_alloc;
   logic [LD_PIPES-1:0] load_hit;
   logic [LD_PIPES-1:0] ld_wait;
-  mshr_idx_t [LD_PIPES-1:0] ld_mshr;
+  miss_wake_t [LD_PIPES-1:0] ld_mshr;
   logic [LD_PIPES-1:0] ld_full;
   logic [LD_PIPES-1:0] ld_slot_busy;
 
@@ -286,9 +286,9 @@ module lcr_dc
   logic [1:0][LINE_ADDR_W-1:0] evict_line;
   lcr_mesi_e [1:0] evict_had;
   logic [1:0][WAY_W-1:0] evict_way;
-  mshr_idx_t [1:0] evict_mshr;
+  miss_idx_t [1:0] evict_mshr;
   logic victim_read_done;
-  mshr_idx_t victim_read_mshr;
+  miss_idx_t victim_read_mshr;
   logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line;
   logic [LOOKUPS-1:0] release_hit;
   logic fill_wr_valid;

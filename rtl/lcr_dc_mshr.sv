@@ -3,8 +3,8 @@ module lcr_dc_mshr
   import lcr_pkg::*;
 #(
     parameter  int unsigned FILL_DEPTH   = 4,
-    parameter  int unsigned HOLDS        = 16,
-    parameter  int unsigned HOLD_CYCLES  = 32,
+    parameter  int unsigned HOLDS        = 24,
+    parameter  int unsigned HOLD_CYCLES  = 48,
     parameter  int unsigned HOLD_AGE     = 256,
     localparam int unsigned VICTIM_PORTS = LD_PIPES + 1
 ) (
@@ -16,7 +16,7 @@ module lcr_dc_mshr
     input logic [LD_PIPES-1:0] ld_miss_i,  // live, no hit, tags readable in L2
     input logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] ld_line_i,
     output logic [LD_PIPES-1:0] ld_wait_o,
-    output mshr_idx_t [LD_PIPES-1:0] ld_mshr_o,
+    output miss_wake_t [LD_PIPES-1:0] ld_mshr_o,  // wake id
     output logic [LD_PIPES-1:0] ld_full_o,
     output logic [LD_PIPES-1:0] ld_busy_o,  // slot or victim taken, replay at once
 
@@ -46,9 +46,9 @@ module lcr_dc_mshr
     output logic      [1:0][LINE_ADDR_W-1:0] evict_line_o,
     output lcr_mesi_e [1:0]                  evict_had_o,
     output logic      [1:0][      WAY_W-1:0] evict_way_o,
-    output mshr_idx_t [1:0]                  evict_mshr_o,
+    output miss_idx_t [1:0]                  evict_mshr_o,
     input  logic                             victim_read_done_i,
-    input  mshr_idx_t                        victim_read_mshr_i,
+    input  miss_idx_t                        victim_read_mshr_i,
 
     // ACQUIRE, GRANT AND GRANT-ACK
     output logic      acq_valid_o,
@@ -90,17 +90,19 @@ module lcr_dc_mshr
     output logic                              hold_end_o,
 
     // EVENTS
-    output logic      mshr_free_o,       // a grant beat, first or last, was accepted
-    output logic      miss_retry_o,      // drain miss lost its victim or way, retry
-    output logic      fill_event_o,      // registered, waiting loads replay
-    output mshr_idx_t fill_event_mshr_o
+    output logic       mshr_free_o,       // a grant beat, first or last, was accepted
+    output logic       miss_retry_o,      // drain miss lost its victim or way, retry
+    output logic       fill_event_o,      // registered, waiting loads replay
+    output miss_wake_t fill_event_mshr_o
 );
 
   `include "lcr_assert.svh"
 
   localparam int unsigned FILL_W = $clog2(FILL_DEPTH);
   localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 1);
-  localparam int unsigned ACQ_CNT_W = $clog2(MSHR_NUM + 1);
+  localparam int unsigned ENTRIES = MISS_ENTRIES;
+  localparam int unsigned ACQ_DEPTH = 1 << MISS_IDX_W;  // a place for every entry, pointers wrap
+  localparam int unsigned ACQ_CNT_W = MISS_IDX_W + 1;
   localparam int unsigned HOLD_W = $clog2(HOLDS);
   localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
   localparam int unsigned AGE_W = $clog2(HOLD_AGE);
@@ -122,7 +124,7 @@ module lcr_dc_mshr
     logic [WAY_W-1:0]       way;
     lcr_mesi_e              state;
     logic [SINK_W-1:0]      sink;
-    mshr_idx_t              mshr;
+    miss_wake_t             wake;
     logic [LOADS_W-1:0]     loads;
     logic                   drain_waiter;
   } fill_t;
@@ -145,8 +147,14 @@ module lcr_dc_mshr
   endfunction
 
   // STATE
-  logic [MSHR_NUM-1:0] valid_q;
-  mshr_t entry_q[MSHR_NUM];
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] gen_q;  // flips at each allocation
+  mshr_t entry_q[ENTRIES];
+
+  logic [MSHR_NUM-1:0] source_busy_q;
+  miss_idx_t source_entry_q[MSHR_NUM];
+  logic offer_held_q;  // acquire offered and not accepted last cycle
+  mshr_idx_t offer_source_q;
 
   logic [FILL_DEPTH-1:0] fill_valid_q;
   logic [FILL_DEPTH-1:0] fill_issued_q;
@@ -158,13 +166,13 @@ module lcr_dc_mshr
   logic [FILL_W-1:0] fill_head_q;
   logic [FILL_CNT_W-1:0] fill_count_q;
 
-  mshr_idx_t acq_fifo_q[MSHR_NUM];
-  mshr_idx_t acq_head_q;
-  mshr_idx_t acq_tail_q;
+  miss_idx_t acq_fifo_q[ACQ_DEPTH];
+  miss_idx_t acq_head_q;
+  miss_idx_t acq_tail_q;
   logic [ACQ_CNT_W-1:0] acq_count_q;
 
   typedef struct packed {
-    mshr_idx_t             mshr;
+    miss_idx_t             mshr;
     logic                  beat;
     logic [BEAT_W-1:0]     data;
     logic [BEAT_ECC_W-1:0] ecc;
@@ -181,13 +189,13 @@ module lcr_dc_mshr
   logic [HOLD_W-1:0] hold_ptr_q;
 
   logic fill_event_q;
-  mshr_idx_t fill_event_mshr_q;
+  miss_wake_t fill_event_mshr_q;
 
   // FREE ENTRIES
   // Slot 0 takes the lowest free entry and slot 1 the highest.
-  logic [MSHR_NUM-1:0] free;
-  mshr_idx_t low_id;
-  mshr_idx_t high_id;
+  logic [ENTRIES-1:0] free;
+  miss_idx_t low_id;
+  miss_idx_t high_id;
   logic any_free;
   logic two_free;
 
@@ -196,27 +204,36 @@ module lcr_dc_mshr
   always_comb begin
     low_id  = '0;
     high_id = '0;
-    for (int index = MSHR_NUM - 1; index >= 0; index--) begin
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
       if (free[index]) begin
-        low_id = mshr_idx_t'(index);
+        low_id = miss_idx_t'(index);
       end
     end
-    for (int index = 0; index < MSHR_NUM; index++) begin
+    for (int index = 0; index < ENTRIES; index++) begin
       if (free[index]) begin
-        high_id = mshr_idx_t'(index);
+        high_id = miss_idx_t'(index);
       end
     end
   end
 
   assign any_free = free != '0;
-  assign two_free = (free & ~(MSHR_NUM'(1) << low_id)) != '0;
+  assign two_free = (free & ~(ENTRIES'(1) << low_id)) != '0;
+
+  // The wake id of an entry's next miss, and of its present one
+  function automatic miss_wake_t next_wake(logic [ENTRIES-1:0] gen, miss_idx_t id);
+    return {!gen[id], id};
+  endfunction
+
+  function automatic miss_wake_t this_wake(logic [ENTRIES-1:0] gen, miss_idx_t id);
+    return {gen[id], id};
+  endfunction
 
   // LOOKUP
   // Requests are the two load pipes and the drain miss, in victim port order.
   logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] req_line;
   logic [VICTIM_PORTS-1:0] mshr_hit;
   logic [VICTIM_PORTS-1:0] mshr_hit_own;
-  mshr_idx_t [VICTIM_PORTS-1:0] mshr_hit_id;
+  miss_idx_t [VICTIM_PORTS-1:0] mshr_hit_id;
   logic [VICTIM_PORTS-1:0] fill_hit;
   logic [VICTIM_PORTS-1:0] fill_hit_written;
   logic [VICTIM_PORTS-1:0][FILL_W-1:0] fill_hit_index;
@@ -231,11 +248,11 @@ module lcr_dc_mshr
       fill_hit[port] = 1'b0;
       fill_hit_written[port] = 1'b0;
       fill_hit_index[port] = '0;
-      for (int index = 0; index < MSHR_NUM; index++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
         if (valid_q[index] && entry_q[index].line == req_line[port]) begin
           mshr_hit[port] = 1'b1;
           mshr_hit_own[port] = entry_q[index].own;
-          mshr_hit_id[port] = mshr_idx_t'(index);
+          mshr_hit_id[port] = miss_idx_t'(index);
         end
       end
       for (int index = 0; index < FILL_DEPTH; index++) begin
@@ -262,7 +279,7 @@ module lcr_dc_mshr
     upgrade_alloc_reserved = '0;
     for (int port = 0; port < VICTIM_PORTS; port++) begin
       alloc_reserved[port] = '0;
-      for (int index = 0; index < MSHR_NUM; index++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
         if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
           alloc_reserved[port][entry_q[index].way] = 1'b1;
         end
@@ -285,7 +302,7 @@ module lcr_dc_mshr
             upgrade_alloc_reserved[hold_q[index].way] = 1'b0;
           end
         end
-        for (int index = 0; index < MSHR_NUM; index++) begin
+        for (int index = 0; index < ENTRIES; index++) begin
           if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
             upgrade_alloc_reserved[entry_q[index].way] = 1'b1;
           end
@@ -311,7 +328,7 @@ module lcr_dc_mshr
   always_comb begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
       reserved_o[port] = '0;
-      for (int index = 0; index < MSHR_NUM; index++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
         if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[port]) begin
           reserved_o[port][entry_q[index].way] = 1'b1;
         end
@@ -334,7 +351,7 @@ module lcr_dc_mshr
   // exception a drain that must upgrade a line held for flushed loads would retry until the hold ends.
   always_comb begin
     upgrade_reserved_o = '0;
-    for (int index = 0; index < MSHR_NUM; index++) begin
+    for (int index = 0; index < ENTRIES; index++) begin
       if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT]) begin
         upgrade_reserved_o[entry_q[index].way] = 1'b1;
       end
@@ -369,7 +386,7 @@ module lcr_dc_mshr
   logic pipe1_join_pipe0;
   logic pipe1_room;
   logic [1:0] slot_alloc;
-  mshr_idx_t [1:0] slot_id;
+  miss_idx_t [1:0] slot_id;
   mshr_t [1:0] slot_entry;
   logic [1:0] slot_port_ctrl;
 
@@ -440,20 +457,27 @@ module lcr_dc_mshr
   // A pipe 1 miss that finds the second slot taken by the drain replays at once. So does a miss
   // whose victim was taken in the cycle between its choice and this one, and a miss whose line
   // had its tag written meanwhile.
+  miss_idx_t [LD_PIPES-1:0] ld_entry;  // entry counted for a wait outside the fill queue
+
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_rsp
     always_comb begin
       ld_wait_o[pipe] = 1'b1;
       ld_mshr_o[pipe] = '0;
+      ld_entry[pipe]  = '0;
       if (join_mshr[pipe]) begin
-        ld_mshr_o[pipe] = mshr_hit_id[pipe];
+        ld_entry[pipe]  = mshr_hit_id[pipe];
+        ld_mshr_o[pipe] = this_wake(gen_q, mshr_hit_id[pipe]);
       end else if (join_fill[pipe]) begin
-        ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].mshr;
+        ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].wake;
       end else if (join_ctrl[pipe]) begin
-        ld_mshr_o[pipe] = high_id;
+        ld_entry[pipe]  = high_id;
+        ld_mshr_o[pipe] = next_wake(gen_q, high_id);
       end else if (pipe == 1 && pipe1_join_pipe0) begin
-        ld_mshr_o[pipe] = low_id;
+        ld_entry[pipe]  = low_id;
+        ld_mshr_o[pipe] = next_wake(gen_q, low_id);
       end else if (alloc[pipe]) begin
-        ld_mshr_o[pipe] = slot_id[pipe];
+        ld_entry[pipe]  = slot_id[pipe];
+        ld_mshr_o[pipe] = next_wake(gen_q, slot_id[pipe]);
       end else begin
         ld_wait_o[pipe] = 1'b0;
       end
@@ -477,7 +501,7 @@ module lcr_dc_mshr
   end
 
   function automatic int unsigned waits_on_mshr(logic [LD_PIPES-1:0] waits,
-                                                mshr_idx_t [LD_PIPES-1:0] ids, mshr_idx_t id);
+                                                miss_idx_t [LD_PIPES-1:0] ids, miss_idx_t id);
     int unsigned count;
     count = 0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
@@ -514,10 +538,12 @@ module lcr_dc_mshr
   logic gnt_fire;
   logic gnt_last;
   logic g1_read_pending_q;
-  mshr_idx_t g1_id;
-  mshr_idx_t gnt_id;
+  miss_idx_t g1_id;
+  mshr_idx_t gnt_source;
+  miss_idx_t gnt_id;
 
-  assign gnt_id = gnt_i.source[MSHR_IDX_W-1:0];
+  assign gnt_source = gnt_i.source[MSHR_IDX_W-1:0];
+  assign gnt_id = source_entry_q[gnt_source];
   assign g1_id = g1_q.mshr;
   assign g1_stall = g1_valid_q && g1_read_pending_q;
   assign g1_write = g1_valid_q && !g1_stall;
@@ -568,11 +594,12 @@ module lcr_dc_mshr
   // refused miss takes several cycles to come back through the load pipe.
   assign mshr_free_o = gnt_fire;
 
-  // MSHR UPDATE
+  // ENTRY UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      for (int index = 0; index < MSHR_NUM; index++) begin
+      gen_q   <= '0;
+      for (int index = 0; index < ENTRIES; index++) begin
         entry_q[index] <= '0;
       end
     end else begin
@@ -587,9 +614,9 @@ module lcr_dc_mshr
         end
       end
 
-      for (int index = 0; index < MSHR_NUM; index++) begin
-        entry_q[index].loads <= add_loads(entry_q[index].loads,
-                                          waits_on_mshr(wait_mshr, ld_mshr_o, mshr_idx_t'(index)));
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_q[index].loads <=
+            add_loads(entry_q[index].loads, waits_on_mshr(wait_mshr, ld_entry, miss_idx_t'(index)));
       end
       if (ctrl_join) begin
         entry_q[mshr_hit_id[CTRL_PORT]].drain_waiter <= 1'b1;
@@ -598,9 +625,10 @@ module lcr_dc_mshr
       for (int slot = 0; slot < 2; slot++) begin
         if (slot_alloc[slot]) begin
           valid_q[slot_id[slot]] <= 1'b1;
+          gen_q[slot_id[slot]] <= !gen_q[slot_id[slot]];
           entry_q[slot_id[slot]] <= slot_entry[slot];
           entry_q[slot_id[slot]].loads <= add_loads(
-              '0, waits_on_mshr(wait_mshr, ld_mshr_o, slot_id[slot])
+              '0, waits_on_mshr(wait_mshr, ld_entry, slot_id[slot])
           );
         end
       end
@@ -608,19 +636,45 @@ module lcr_dc_mshr
   end
 
   // ACQUIRE QUEUE
-  // Allocation pushes the MSHR id and never waits for the channel.
+  // Allocation pushes the entry and never waits for an MSHR or the channel. The head is offered
+  // with the lowest free MSHR, and an offer that was not accepted keeps its MSHR, because a lower
+  // one that frees meanwhile would change the message on the channel.
+  // With every MSHR busy, the head is offered on the MSHR whose last beat is accepted in this very
+  // cycle. This path runs from the grant inputs to the acquire outputs, and it is what keeps an
+  // MSHR busy for exactly the L2's 40 cycles a miss rather than 41. While a probe waits on a held
+  // line no new offer is made, so no MSHR is taken that could fill ahead of the waiting ops.
   logic acq_fire;
   logic [1:0] acq_push;
+  logic [MSHR_NUM-1:0] source_free;
+  logic source_reuse;
+  mshr_idx_t low_source;
+  mshr_idx_t acq_source;
+  miss_idx_t acq_entry;
 
-  assign acq_valid_o = link_up_i && acq_count_q != '0;
+  assign source_free = ~source_busy_q;
+
+  always_comb begin
+    low_source = '0;
+    for (int index = MSHR_NUM - 1; index >= 0; index--) begin
+      if (source_free[index]) begin
+        low_source = mshr_idx_t'(index);
+      end
+    end
+  end
+
+  assign source_reuse = source_free == '0 && gnt_last;
+  assign acq_source = offer_held_q ? offer_source_q : source_reuse ? gnt_source : low_source;
+  assign acq_entry = acq_fifo_q[acq_head_q];
+  assign acq_valid_o = link_up_i && acq_count_q != '0 && (source_free != '0 || source_reuse) &&
+      (offer_held_q || open);
   assign acq_fire = acq_valid_o && acq_ready_i;
   assign acq_push = slot_alloc;
 
   always_comb begin
     acq_o = '0;
-    acq_o.op = entry_q[acq_fifo_q[acq_head_q]].own ? ACQ_M : ACQ_S;
-    acq_o.source = SOURCE_W'(acq_fifo_q[acq_head_q]);
-    acq_o.addr = {entry_q[acq_fifo_q[acq_head_q]].line, LINE_OFF_W'(0)};
+    acq_o.op = entry_q[acq_entry].own ? ACQ_M : ACQ_S;
+    acq_o.source = SOURCE_W'(acq_source);
+    acq_o.addr = {entry_q[acq_entry].line, LINE_OFF_W'(0)};
     acq_o.size = SIZE_D;
   end
 
@@ -629,7 +683,7 @@ module lcr_dc_mshr
       acq_head_q  <= '0;
       acq_tail_q  <= '0;
       acq_count_q <= '0;
-      for (int index = 0; index < MSHR_NUM; index++) begin
+      for (int index = 0; index < ACQ_DEPTH; index++) begin
         acq_fifo_q[index] <= '0;
       end
     end else begin
@@ -637,12 +691,35 @@ module lcr_dc_mshr
         acq_fifo_q[acq_tail_q] <= slot_id[0];
       end
       if (acq_push[1]) begin
-        acq_fifo_q[acq_tail_q+mshr_idx_t'(acq_push[0])] <= slot_id[1];
+        acq_fifo_q[acq_tail_q+miss_idx_t'(acq_push[0])] <= slot_id[1];
       end
-      acq_tail_q <= acq_tail_q + mshr_idx_t'(acq_push[0]) + mshr_idx_t'(acq_push[1]);
-      acq_head_q <= acq_head_q + mshr_idx_t'(acq_fire);
+      acq_tail_q <= acq_tail_q + miss_idx_t'(acq_push[0]) + miss_idx_t'(acq_push[1]);
+      acq_head_q <= acq_head_q + miss_idx_t'(acq_fire);
       acq_count_q <= acq_count_q + ACQ_CNT_W'(acq_push[0]) + ACQ_CNT_W'(acq_push[1]) -
           ACQ_CNT_W'(acq_fire);
+    end
+  end
+
+  // MSHRS
+  // An MSHR is taken by an accepted acquire and freed by the last beat of its grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_busy_q  <= '0;
+      offer_held_q   <= 1'b0;
+      offer_source_q <= '0;
+      for (int index = 0; index < MSHR_NUM; index++) begin
+        source_entry_q[index] <= '0;
+      end
+    end else begin
+      offer_held_q   <= acq_valid_o && !acq_ready_i;
+      offer_source_q <= acq_source;
+      if (gnt_last) begin
+        source_busy_q[gnt_source] <= 1'b0;
+      end
+      if (acq_fire) begin
+        source_busy_q[acq_source]  <= 1'b1;
+        source_entry_q[acq_source] <= acq_entry;
+      end
     end
   end
 
@@ -662,8 +739,8 @@ module lcr_dc_mshr
       default: fill_new.state = MESI_S;
     endcase
     fill_new.sink = gnt_i.sink;
-    fill_new.mshr = gnt_id;
-    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(wait_mshr, ld_mshr_o, gnt_id));
+    fill_new.wake = this_wake(gen_q, gnt_id);
+    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(wait_mshr, ld_entry, gnt_id));
     fill_new.drain_waiter = entry_q[gnt_id].drain_waiter;
   end
 
@@ -729,7 +806,7 @@ module lcr_dc_mshr
       fill_event_mshr_q <= '0;
     end else begin
       fill_event_q <= fill_done_i;
-      fill_event_mshr_q <= fill_q[fill_done_q].mshr;
+      fill_event_mshr_q <= fill_q[fill_done_q].wake;
     end
   end
 
@@ -810,7 +887,7 @@ module lcr_dc_mshr
         hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
         hold_q[hold_ptr_q].timer <= '0;
         hold_q[hold_ptr_q].age <= '0;
-        hold_ptr_q <= hold_ptr_q + HOLD_W'(1);
+        hold_ptr_q <= (hold_ptr_q == HOLD_W'(HOLDS - 1)) ? '0 : hold_ptr_q + HOLD_W'(1);
       end
     end
   end
@@ -838,10 +915,9 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_idle_in_link_reset, !link_up_i |-> !acq_valid_o && !gnt_ready_o && !gack_valid_o)
   `LCR_ASSERT(
       a_grant_for_live_mshr,
-      gnt_fire |-> gnt_i.source < SOURCE_W'(MSHR_NUM) && valid_q[gnt_i.source[MSHR_IDX_W-1:0]])
+      gnt_fire |-> gnt_i.source < SOURCE_W'(MSHR_NUM) && source_busy_q[gnt_source] && valid_q[gnt_id])
   `LCR_ASSERT(a_grant_kind, gnt_fire |-> gnt_i.op inside {GNT_S, GNT_E, GNT_M})
-  `LCR_ASSERT(a_grant_own,
-              gnt_fire && entry_q[gnt_i.source[MSHR_IDX_W-1:0]].own |-> gnt_i.op == GNT_M)
+  `LCR_ASSERT(a_grant_own, gnt_fire && entry_q[gnt_id].own |-> gnt_i.op == GNT_M)
   `LCR_ASSERT(a_grant_not_denied, gnt_fire |-> !gnt_i.denied)
   `LCR_ASSERT(a_beat_order, gnt_fire |-> entry_q[gnt_id].beat == gnt_i.beat)
   `LCR_ASSERT(a_last_beat_never_waits, g1_valid_q && g1_q.beat |-> !g1_read_pending_q)
@@ -856,15 +932,29 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_alloc_distinct, slot_alloc == 2'b11 |-> slot_id[0] != slot_id[1])
   `LCR_ASSERT(a_alloc_lines_differ,
               slot_alloc == 2'b11 |-> slot_entry[0].line != slot_entry[1].line)
-  `LCR_ASSERT(a_acq_no_overflow, 32'(acq_count_q) + 32'(acq_push[0]) + 32'(acq_push[1]) <= MSHR_NUM)
+  `LCR_ASSERT(a_acq_no_overflow, 32'(acq_count_q) + 32'(acq_push[0]) + 32'(acq_push[1]) <= ENTRIES)
+  `LCR_ASSERT(a_entries_counted, $countones(valid_q) == $countones(source_busy_q)
+              + 32'(acq_count_q))
+  `LCR_ASSERT(a_acq_head_live, acq_count_q != '0 |-> valid_q[acq_entry])
+  `LCR_ASSERT(
+      a_offer_source_free,
+      acq_valid_o |-> !source_busy_q[acq_source] || source_reuse && acq_source == gnt_source)
+  `LCR_ASSERT(a_held_offer_kept, offer_held_q && acq_valid_o |-> acq_source == offer_source_q)
   `LCR_ASSERT(a_fill_no_overflow, gnt_last |-> !fill_valid_q[fill_tail_q])
   `LCR_ASSERT(
       a_fill_done_in_order,
       fill_done_i |-> fill_valid_q[fill_done_q] && fill_issued_q[fill_done_q] && !fill_written_q[fill_done_q])
   `LCR_ASSERT(a_fill_count, 32'(fill_count_q) == $countones(fill_valid_q))
   `LCR_ASSERT(a_no_wait_and_full, (ld_wait_o & ld_full_o) == '0)
-  for (genvar a = 0; a < MSHR_NUM; a++) begin : g_unique
+  for (genvar a = 0; a < MSHR_NUM; a++) begin : g_source
+    `LCR_ASSERT(a_source_entry_live, source_busy_q[a] |-> valid_q[source_entry_q[a]])
     for (genvar b = a + 1; b < MSHR_NUM; b++) begin : g_pair
+      `LCR_ASSERT(a_one_source_per_entry,
+                  source_busy_q[a] && source_busy_q[b] |-> source_entry_q[a] != source_entry_q[b])
+    end
+  end
+  for (genvar a = 0; a < ENTRIES; a++) begin : g_unique
+    for (genvar b = a + 1; b < ENTRIES; b++) begin : g_pair
       `LCR_ASSERT(a_one_mshr_per_line,
                   valid_q[a] && valid_q[b] |-> entry_q[a].line != entry_q[b].line)
     end
@@ -874,7 +964,15 @@ module lcr_dc_mshr
           valid_q[a] && fill_valid_q[f] && !fill_written_q[f] |-> entry_q[a].line != fill_q[f].line)
     end
   end
+  `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
   `LCR_COVER(c_secondary_miss, ld_miss_i[0] && mshr_hit[0])
+  `LCR_COVER(c_acquire_waits_for_mshr, link_up_i && acq_count_q != '0 && source_free == '0)
+  `LCR_COVER(c_last_mshr_offered, acq_fire && $countones(source_free)
+             == 1 && acq_count_q > ACQ_CNT_W'(1))
+  `LCR_COVER(c_offer_held, offer_held_q && acq_valid_o)
+  `LCR_COVER(c_source_reused_at_last_beat, acq_fire && source_reuse)
+  `LCR_COVER(c_join_waiting_entry,
+             ld_miss_i[0] && join_mshr[0] && !entry_q[mshr_hit_id[0]].beat && source_free == '0)
   `LCR_COVER(c_join_fill_queue, ld_miss_i[0] && !mshr_hit[0] && fill_hit[0])
   `LCR_COVER(c_two_allocations, slot_alloc == 2'b11)
   `LCR_COVER(c_pipe1_joins_pipe0, ld_miss_i[1] && pipe1_join_pipe0)

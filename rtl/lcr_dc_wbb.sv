@@ -17,9 +17,9 @@ module lcr_dc_wbb
     input  logic      [1:0][LINE_ADDR_W-1:0] evict_line_i,
     input  lcr_mesi_e [1:0]                  evict_had_i,
     input  logic      [1:0][      WAY_W-1:0] evict_way_i,
-    input  mshr_idx_t [1:0]                  evict_mshr_i,
+    input  miss_idx_t [1:0]                  evict_mshr_i,
     output logic                             victim_read_done_o,
-    output mshr_idx_t                        victim_read_mshr_o,
+    output miss_idx_t                        victim_read_mshr_o,
 
     // LINES WAITING FOR RELEASE-ACK
     input  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line_i,
@@ -75,7 +75,7 @@ module lcr_dc_wbb
     lcr_mesi_e              had;
     logic [BUF_W-1:0]       buffer;
     logic [WAY_W-1:0]       way;
-    mshr_idx_t              mshr;
+    miss_idx_t              mshr;
     logic                   read_done;  // data complete in the buffer
     logic                   marked;     // load queue told
     logic                   sent;       // release accepted, waiting for release-ack

@@ -47,7 +47,7 @@ module lcr_ldpipe
     /* verilator lint_on UNUSEDSIGNAL */
     input  lcr_dc_ld_data_t dc_ld_data_i,    // L3
     input  logic            dc_mshr_wait_i,  // L3 miss outcome
-    input  mshr_idx_t       dc_mshr_id_i,
+    input  miss_wake_t      dc_mshr_id_i,
     input  logic            dc_mshr_busy_i,
     output logic            dc_deny_o,       // L3, the cache request of L2 failed PMP
 

@@ -319,7 +319,7 @@ module lcr_lsu
   logic [LD_PIPES-1:0] dc_tag_busy;
   lcr_dc_ld_rsp_t [LD_PIPES-1:0] dc_ld_rsp_busy;
   logic [LD_PIPES-1:0] dc_mshr_wait;
-  mshr_idx_t [LD_PIPES-1:0] dc_mshr_id;
+  miss_wake_t [LD_PIPES-1:0] dc_mshr_id;
   logic [LD_PIPES-1:0] dc_mshr_busy;
   logic [LD_PIPES-1:0] dc_deny;
   logic [LD_PIPES-1:0] pipe_dc_deny;

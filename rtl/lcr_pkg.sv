@@ -22,6 +22,9 @@ package lcr_pkg;
   localparam int unsigned CSB_IDX_W = 4;
   localparam int unsigned MSHR_NUM = 16;
   localparam int unsigned MSHR_IDX_W = 4;
+  localparam int unsigned MISS_ENTRIES = 20;  // MSHRs plus entries waiting for one
+  localparam int unsigned MISS_IDX_W = 5;
+  localparam int unsigned MISS_WAKE_W = MISS_IDX_W + 1;  // generation bit over the entry
   localparam int unsigned WBB_NUM = 4;
 
   // Cache geometry
@@ -78,6 +81,8 @@ package lcr_pkg;
   typedef logic [SQ_IDX_W-1:0] sq_idx_t;
   typedef logic [CSB_IDX_W-1:0] csb_idx_t;
   typedef logic [MSHR_IDX_W-1:0] mshr_idx_t;
+  typedef logic [MISS_IDX_W-1:0] miss_idx_t;
+  typedef logic [MISS_WAKE_W-1:0] miss_wake_t;
   typedef logic [WALK_ID_W-1:0] walk_id_t;
   typedef logic [PA_W-1:0] pa_t;
   typedef logic [VA_W-1:0] va_t;
@@ -562,7 +567,7 @@ package lcr_pkg;
     lcr_walk_done_t walk_done;
     logic           mshr_freed;
     logic           fill_valid;
-    mshr_idx_t      fill_mshr;
+    miss_wake_t     fill_mshr;       // wake id
     logic [1:0]     sq_data_valid;   // store-data port, atomics
     sq_idx_t [1:0]  sq_data_idx;
     logic           sq_leave_valid;  // SQ entry moved to the CSB
@@ -644,7 +649,7 @@ package lcr_pkg;
     logic             tag_ue;     // uncorrectable tag error
     logic             granted;    // sub-bank granted, data follows in L3
     logic             mshr_wait;  // miss, wait for fill of mshr_id
-    mshr_idx_t        mshr_id;
+    miss_wake_t       mshr_id;    // wake id of the miss entry
     logic             mshr_full;  // miss, no MSHR or set fully reserved
     logic             tag_busy;   // control pipe writes the tag row, replay
   } lcr_dc_ld_rsp_t;

@@ -44,18 +44,19 @@ module lcr_replay
   localparam int unsigned WAKE_HISTORY = 3;
   localparam int unsigned SQ_DATA_PORTS = 2;  // store-data wake slots of lcr_wake_t
   localparam int unsigned SQ_SLOTS = 1 << SQ_IDX_W;
+  localparam int unsigned MISS_WAKES = 1 << MISS_WAKE_W;
   localparam int unsigned LQ_SLOTS = 1 << LQ_IDX_W;
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned GROUPS = LQ_DEPTH / GROUP_W;
   localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
 
   typedef struct packed {
-    logic [WALKS-1:0]    walk;
-    logic                walk_any;
-    logic                mshr_freed;
-    logic [MSHR_NUM-1:0] fill;
-    logic [SQ_SLOTS-1:0] store;       // data written or entry left
-    logic                fence;
+    logic [WALKS-1:0]      walk;
+    logic                  walk_any;
+    logic                  mshr_freed;
+    logic [MISS_WAKES-1:0] fill;        // by wake id
+    logic [SQ_SLOTS-1:0]   store;       // data written or entry left
+    logic                  fence;
   } wake_event_t;
 
   typedef struct packed {
@@ -78,7 +79,7 @@ module lcr_replay
       RP_TLB:       match = events.walk[tag[WALK_ID_W-1:0]];
       RP_WALK_FULL: match = events.walk_any;
       RP_MSHR_FULL: match = events.mshr_freed;
-      RP_MSHR:      match = events.fill[tag[MSHR_IDX_W-1:0]];
+      RP_MSHR:      match = events.fill[tag[MISS_WAKE_W-1:0]];
       RP_STORE:     match = events.store[tag[SQ_IDX_W-1:0]];
       RP_FENCE:     match = events.fence;
       RP_HEAD:      match = at_head;

@@ -395,7 +395,7 @@ module tb_lcr_lq;
       RP_TLB: return ev.walk_done.valid && ev.walk_done.id == tag[WALK_ID_W-1:0];
       RP_WALK_FULL: return ev.walk_done.valid;
       RP_MSHR_FULL: return ev.mshr_freed;
-      RP_MSHR: return ev.fill_valid && ev.fill_mshr == tag[MSHR_IDX_W-1:0];
+      RP_MSHR: return ev.fill_valid && ev.fill_mshr == tag[MISS_WAKE_W-1:0];
       RP_STORE:
       return (ev.sq_data_valid[0] && ev.sq_data_idx[0] == tag[SQ_IDX_W-1:0]) ||
           (ev.sq_data_valid[1] && ev.sq_data_idx[1] == tag[SQ_IDX_W-1:0]) ||
@@ -498,13 +498,18 @@ module tb_lcr_lq;
     return {line, 6'($urandom)};
   endfunction
 
+  // A wake id is a generation bit over a miss entry number
+  function automatic miss_wake_t random_wake_id();
+    return {1'($urandom), miss_idx_t'($urandom_range(MSHR_POOL - 1))};
+  endfunction
+
   function automatic lcr_wake_t random_wake();
     lcr_wake_t ev;
     ev = lcr_wake_t'($urandom);
     ev.walk_done.valid = chance(p_event);
     ev.mshr_freed = chance(p_event / 2);
     ev.fill_valid = chance(p_event);
-    if (chance(90)) ev.fill_mshr = mshr_idx_t'($urandom_range(MSHR_POOL - 1));
+    if (chance(90)) ev.fill_mshr = random_wake_id();
     ev.sq_data_valid[0] = chance(p_event);
     ev.sq_data_valid[1] = chance(p_event / 2);
     ev.sq_data_idx[0] = sq_idx_t'($urandom_range(WAKE_POOL - 1));
@@ -518,7 +523,7 @@ module tb_lcr_lq;
   function automatic logic [5:0] random_tag(lcr_replay_e reason);
     logic [5:0] tag = 6'($urandom);
     case (reason)
-      RP_MSHR:  tag[MSHR_IDX_W-1:0] = mshr_idx_t'($urandom_range(MSHR_POOL - 1));
+      RP_MSHR:  tag = 6'(random_wake_id());
       RP_STORE: tag = 6'($urandom_range(WAKE_POOL - 1));
       default:  ;
     endcase
@@ -1422,7 +1427,7 @@ module tb_lcr_lq;
       RP_MSHR_FULL: ev.mshr_freed = 1'b1;
       RP_MSHR: begin
         ev.fill_valid = 1'b1;
-        ev.fill_mshr  = tag[3:0];
+        ev.fill_mshr  = tag[MISS_WAKE_W-1:0];
       end
       RP_STORE: begin
         ev.sq_leave_valid = offset[0];
