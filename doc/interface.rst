@@ -741,6 +741,10 @@ per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
      - both
      - ``link_reset_req_o`` and ``link_reset_ack_i`` as under Clock and resets.
 
+At most one acquire is outstanding per ``source`` from 0 to 15. A source is free again from the cycle in which the
+last beat of its grant is accepted, so an acquire accepted in that same cycle may name it, and the L2 must take it.
+The LSU uses this to keep each of its 16 MSHRs busy for no more than the L2's latency from acquire to last beat.
+
 The ordering and race rules of the protocol are settled by the model check in ``doc/coherence.rst``. Check bits
 arrive with the fill data and are stored as received. A beat with ``corrupt`` set is stored with a check pattern
 that always decodes as uncorrectable. Probe and release data are corrected on the way out, or sent with ``corrupt``.
@@ -1185,7 +1189,7 @@ Where requests meet
      - the probe waits for the release-ack
    * - probe after a grant of the same line
      - the probe waits until the drain that missed has checked the line and as many loads as waited for it have
-       read it, or for at most 32 cycles of its own wait. A waiting load that was flushed makes the probe wait the
+       read it, or for at most 48 cycles of its own wait. A waiting load that was flushed makes the probe wait the
        whole bound.
    * - probe of a line absent from a set that lost an M line to tag errors
      - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack

@@ -465,6 +465,12 @@ module lsu_l2
     ack_delay = -1;
     link_reset_ack_o <= 0;
 
+    // An MSHR is free again in the cycle in which the last beat of its grant is accepted, so an
+    // acquire of the same edge may name it.
+    if (gnt_valid_o && gnt_ready_i && beat_offered && current_beat == 1 &&
+        !(current.op inside {GNT_DATA, GNT_PUTACK}))
+      source_busy.delete(current.source);
+
     // Acquire channel
     if (acq_valid_i && acq_ready_o && link_up) begin
       longint unsigned line = acq_i.addr >> 6;
