@@ -105,11 +105,12 @@ Control pipe rules:
   waits. It must cover every control-pipe slot that can come first: the
   other MSHRs' fills, an AMO read and write, and the drain tag check. The
   model has 2 MSHRs and needs 5 cycles (case P1). By the same count the
-  design with 16 MSHRs needs at least 19, and at least 23 with its 20
-  miss entries, because an entry that waits for an MSHR can still send
-  its acquire under the hold.
+  design with 16 MSHRs needs at least 19. The RTL also lets a waiting
+  load's data RAM pass lose to fill beats, and takes 48 cycles
+  (``units/dcache.rst``, Post-grant hold).
 - While a probe waits on a held line, no new miss allocates an MSHR, so no
-  further fill can enter ahead of the waiting ops (case P2).
+  further fill can enter ahead of the waiting ops (case P2). A miss entry
+  that waits for an MSHR sends no acquire during that time either.
 - While a probe waits for a line, no new drain tag check, AMO, LR or SC
   starts on that line, except an op that missed on it and has not used it.
   This keeps every hold from being renewed under a waiting probe.
@@ -247,9 +248,9 @@ The pipeline model leaves out:
 - more than one load, CSB entry or atomic op, flushes other than of a
   waiting load, ECC errors and the replay arbiter, which can delay a load's
   replay;
-- miss entries that wait for a free MSHR. Their effect on the post-grant
-  hold, more fills ahead of the waiting op, is counted by hand in the
-  rule above;
+- miss entries that wait for a free MSHR. They send no acquire while a
+  probe waits on a held line, so they add no fill ahead of the waiting op
+  beyond the one offer that may already be on the channel;
 - the write-back buffer beyond one entry, and the GACK and PACK channels
   (the L2 takes both in the cycle they are sent);
 - fairness. Murphi liveness shows that all ops can complete from every

@@ -461,9 +461,10 @@ Acquire, grant and fill
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The allocation pushes the entry number into the acquire queue, which has a place for every entry. From the next
-cycle the queue head is offered on ``acq_o`` whenever an MSHR is free, with the lowest free MSHR as ``source``. An
-offer that is not accepted keeps its MSHR until it is, so the message is stable on the channel although MSHRs can
-free meanwhile. The acquire takes the MSHR when it is accepted, and a 16-entry table records which entry each MSHR
+cycle the queue head is offered on ``acq_o`` whenever an MSHR is free, with the lowest free MSHR as ``source``.
+When every MSHR is busy, the head is offered in the cycle in which a last grant beat is accepted, on that beat's
+MSHR, as the interface specification allows. An offer that is not accepted keeps its MSHR until it is, so the
+message is stable on the channel although MSHRs can free meanwhile. The acquire takes the MSHR when it is accepted, and a 16-entry table records which entry each MSHR
 serves. ``addr`` is the line address with zero offset, ``size`` is ``SIZE_D`` and ``data`` is zero. The queue is in
 allocation order, so entries that wait for an MSHR get them in the order they were allocated.
 
@@ -486,9 +487,10 @@ MSHR lifetime
 
 With 16 MSHRs of 64 bytes and the L2 at 40 cycles from acquire accepted to last beat, an MSHR that is busy exactly
 those 40 cycles gives 16 x 64 / 40 = 25.6 bytes a cycle. A stream of misses keeps entries waiting in the acquire
-queue. When a last beat frees an MSHR at the end of cycle F, the head's acquire is offered in F+1 and, with the
-channel ready, accepted in F+1. The MSHR is therefore idle for no cycle between two misses, and its life is the 40
-cycles of the L2. The fill queue, the tag write and the wake take no MSHR time. A dirty victim does not add to it
+queue. When a last beat of MSHR s is accepted in cycle F, the head's acquire is offered on s in the same cycle F
+and, with the channel ready, accepted in F. The MSHR is therefore idle for no cycle between two misses, and its life
+is the 40 cycles of the L2. Offering the acquire only in F+1, from flops alone, gives 41 cycles and at most
+16 x 64 / 41 = 24.98 bytes a cycle, below the target before any loss at the start and end of a stream. The fill queue, the tag write and the wake take no MSHR time. A dirty victim does not add to it
 either, because its line read is queued at allocation and done long before the first beat.
 
 The queue keeps the link busy only while it holds an entry at each last beat. It is refilled by the misses of new
@@ -498,7 +500,8 @@ the entry frees with the last beat right behind it. At 25.6 bytes a cycle an MSH
 average, so four waiting entries cover that loop.
 
 A miss that finds an MSHR free and the queue empty is allocated in L3 and offered in the next cycle, two cycles
-after its tag compare found it. The acquire is not sent from the allocation stage itself, because ``acq_o`` must come from flops.
+after its tag compare found it. The acquire is not sent from the allocation stage itself, because that would put
+the entry lookups in front of the link outputs.
 
 Entries that wait for an MSHR
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -516,20 +519,25 @@ An entry in the acquire queue is a miss like any other, only its acquire has not
   absent or in S and joins or is refused as a drain miss. The drain's two RAM slots (DR-10) are not touched.
 - A dirty victim's line read is queued at allocation and corrects its words on the way out, as for any eviction.
   Fill beats are checked and stored when they arrive, so ECC and the lost-set rule see no difference.
-- While a probe waits on a held line, no new entry is allocated, but queued entries keep sending their acquires
-  (see Post-grant hold).
+- While a probe waits on a held line, no new entry is allocated and no new acquire is offered, so a queued entry
+  waits for the probe to be answered (see Post-grant hold).
 - ``rst_ni`` clears the queue with the entries. After it, queued acquires wait for the end of the link reset like
   every other message.
 
 Post-grant hold
 ^^^^^^^^^^^^^^^
 
-When a fill whose entry had a waiting load or drain writes its tag, the line enters a 16-entry hold tracker, and
-probes to it wait. The hold ends when both of its parts have ended, or after 32 cycles counted only while a probe for
-the line waits. The coherence note requires at least 19 cycles for 16 MSHRs, because every other fill can take the
-control pipe ahead of the waiting op. No entry is allocated while a probe waits on a held line, but the entries
-that wait for an MSHR can still send their acquires, so up to 19 other fills can come first and the bound must be
-at least 23 cycles. The 32 cycles cover that. A held way is never a victim.
+When a fill whose entry had a waiting load or drain writes its tag, the line enters a 24-entry hold tracker, and
+probes to it wait. The tracker has a place for each of the 20 miss entries and the four fill queue entries. The hold ends when both of its parts have ended, or after 48 cycles counted only while a probe for
+the line waits. A held way is never a victim.
+
+The bound must outlast every slot that can be taken ahead of the waiting op. While a probe waits on a held line, no
+entry is allocated and no new acquire is offered (an offer already on the channel stays), so at most the 16 MSHRs
+outstanding when the wait began, and the one held offer, can fill during it. Their fills take the control pipe
+ahead of a waiting drain, which the coherence note counts (at least 19 cycles for 16 MSHRs). A waiting load needs
+a data RAM pass instead, and each fill's two beats take its sub-bank ahead of loads. In the worst case every fill is
+for the waiting load's sub-bank, which gives 17 x 2 = 34 beat cycles, plus two cycles for each of the four line
+reads of earlier dirty evictions and the two accesses of an atomic. That is 44 cycles, and we took 48.
 
 - Load part. Each entry counts the load misses that were told to wait for it (its allocation and every join, up to
   two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and each
@@ -545,7 +553,7 @@ line starts unless the drain is the op the hold waits for.
 Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
 ahead of a waiting one also takes one off the count. It is told to wait only once per fill, because a stale fill
 event no longer wakes it (see Wake ids), except in the double reuse case described there. A waiting load that is
-flushed never reads the line, so its hold lasts until the probe bound. When all 16 tracker entries are in use, a
+flushed never reads the line, so its hold lasts until the probe bound. When all 24 tracker entries are in use, a
 new hold replaces the oldest one, which then ends early.
 
 A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
@@ -648,6 +656,8 @@ We expect these paths to be the tightest:
   the release slots into the entries, the eviction state writes and the write-back slots, and through
   ``ld_mshr_wait_o`` and ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
 - the grant input, from ``gnt_i.source`` through the MSHR table and the entry's set and way into G1.
+- the MSHR reuse, from ``gnt_valid_i``, ``gnt_i.beat`` and ``gnt_i.source`` through two mux levels to
+  ``acq_valid_o`` and ``acq_o.source``, in the time that the input and output delays of the link leave.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's new way is
   merged into its row in C1, so the row that C2 writes, which C1 and the repair take over as their bypass, comes
   from flops.
@@ -733,7 +743,8 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - one line a cycle for the load-load mark, from flops and the C2 state
    * - ``acq_valid_o``, ``acq_ready_i``, ``acq_o``
      - out/in
-     - acquire, from flops
+     - acquire, from flops, and from ``gnt_valid_i`` and ``gnt_i`` when every MSHR is busy (MSHR reuse at a last
+       beat)
    * - ``gnt_valid_i``, ``gnt_ready_o``, ``gnt_i``
      - in/out
      - grant beats, ready from flops
