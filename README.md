@@ -51,7 +51,9 @@ Built and tested at the top level:
   that the loads will use.
 - 48-entry DTLB for 4 KiB, 2 MiB and 1 GiB pages with Sv39 and Sv48, four walks, SFENCE.VMA, and PMP and PMA checks.
 - 32 KiB 8-way L1 with three tag copies, sixteen data sub-banks on ASAP7 SRAM macros and SECDED on data and tags.
-- Non-blocking miss path with 16 MSHRs, a write-back buffer, probes, MESI over the L2 link and the link reset.
+- Non-blocking miss path with 16 MSHRs and 20 miss entries, so that a miss that finds every MSHR busy waits with
+  its acquire queued and takes the next MSHR in the cycle of its last grant beat, a write-back buffer, probes, MESI
+  over the L2 link and the link reset.
 - Uncached accesses to I/O regions at the ROB head, with the non-speculative handshake. A denied put traps as the
   store's access fault, and the poison of a store travels on the link.
 - LR/SC and AMOs (.W and .D, with aq and rl) performed in the L1 at the ROB head behind the non-speculative
@@ -110,7 +112,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
-| Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
+| Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (Verilator not measured), 17.9 with dirty victims | at least 25 without dirty victims | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
@@ -125,12 +127,13 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ## Known issues
 
-- Refill reaches 21.1 B a cycle against the target of 25, so `top_refill` fails. An MSHR lives about 48 cycles
-  a miss against the 40-cycle miss latency. The acquire leaves the cycle after allocation, and a miss refused for
-  a full MSHR file comes back through the load pipe about eight cycles after an MSHR frees, while loads that
-  already wait for an MSHR take pipe slots when an event of an earlier use of their MSHR wakes them too soon.
-  Waking the refused misses at the first grant beat took the figure from 20.7 to 21.1. Meeting 25 needs a
-  refused miss to be kept in the miss path and allocated in the cycle an MSHR frees, which is not built.
+- The refill figure under Verilator has not been measured since the miss entries that wait for an MSHR were
+  added, so the Verilator run of `top_refill` stays in `dv/known_failing.list`. The simulator measures 25.21 B a
+  cycle against the target of 25, and the Verilator figure of the design before was 0.4 below the simulator's.
+- With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
+  target, and the cause of the small loss has not been looked into.
+- No directed test sends the grants of every outstanding MSHR for one sub-bank back to back under a held probe,
+  the worst case that the 48-cycle hold bound is counted for (review case R6-1).
 - The block does not close at 400 MHz. `make synth` misses 2.5 ns by 573 ps, with a total negative slack of
   -157 ns. The worst paths run from a vector lane's V2 valid register through the cache's request arbitration into
   the load pipes' L3 register (-573 to -510 ps). The same RTL without the last SQ and LQ timing change (registered
@@ -178,10 +181,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
-  have read it. A load that is woken too soon by an event of an earlier use of its MSHR joins again and is counted
-  twice, so about one hold in six in `top_probe_on_grant` lasts until its 32-cycle bound when a probe comes. A
-  waiting load whose replay comes more than 32 probe-wait cycles after the fill still finds the line taken and
-  fetches it again (1 line of 100 in `top_probe_on_grant`, 2 before the change). Progress holds.
+  have read it. A waiting load whose replay comes more than 48 probe-wait cycles after the fill, or whose hold was
+  replaced in the full tracker, still finds the line taken and fetches it again (1 line of 100 in
+  `top_probe_on_grant`). Progress holds. A load is told to wait twice for one fill only when its miss entry is
+  allocated twice more before the first fill event, which needs two whole misses within the fill queue's wait.
 - Layout is not yet run.
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
