@@ -409,3 +409,37 @@ documents did not state.
        The unit note now says that every CSB write of a vector store comes with its search, so a second write
        port needs a second search.
      - ``top_vec_store_order`` (the search of each write), ``top_vec_random``
+
+Review of the miss entries that wait for an MSHR
+------------------------------------------------
+
+A miss that finds every MSHR busy is kept in one of 20 miss entries with its way reserved and its victim evicted,
+and its acquire waits in the acquire queue. Loads wait on a wake id that carries a generation bit. The change was
+reviewed from the documents, before its RTL, by a reviewer who had no part in it and read no RTL. The reviewer
+worked a probe of a waiting entry's line and of its victim, a waiting upgrade probed to I and then granted M, a miss
+to a victim still in the write-back buffer, a flush of every waiting load, ``rst_ni`` with queued entries, stale fill
+events against reused entries, and refused loads between a first beat and a delayed last beat, and found no fault in
+them. The reviewer also noted that the testbench L2 gives the last beat 40 cycles after the acquire is accepted, so
+an acquire sent only in the cycle after a last beat keeps an MSHR 41 cycles, at most 24.98 B a cycle. The first
+measurement gave 24.66, and the design now reuses an MSHR in the cycle of its last beat, which the interface
+specification allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - A load waits for line X, X is filled and held, and a probe for X waits. The other 15 MSHRs and the queued
+       acquires are granted back to back for lines of X's sub-bank. Fill beats win the data RAMs, so the waiting
+       load loses its pass for 38 cycles, the 32-cycle bound ends the hold first and X is fetched again. Queued
+       acquires that leave under the hold also break rule P2 of the pipeline model.
+     - progress
+     - No new acquire is offered while a probe waits on a held line, so P2 holds. The bound is counted in data RAM
+       cycles (17 fills of two beats, four line reads, an atomic's two accesses) and raised to 48 cycles. The hold
+       tracker has 24 places, one for each miss entry and fill queue entry.
+     - ``top_probe_on_grant``, ``top_coh_cases``. No directed test sends same-sub-bank grants under a held probe.
