@@ -11,7 +11,10 @@ test_line() {
 run_test() {
   local dir=$1 arguments status
   read -r -a arguments <<<"$(test_line "$2")"
-  (cd "$dir" && timeout -k 10 "$TEST_TIMEOUT" "$SIM" "${arguments[@]}" </dev/null >run.log 2>&1)
+  # Held to the core of its job slot, as in the test runner, because the simulator's helper threads spin.
+  read -r -a cpus <<<"$CPUS"
+  (cd "$dir" && taskset -c "${cpus[$((SLOT % ${#cpus[@]}))]}" timeout -k 10 "$TEST_TIMEOUT" "$SIM" \
+    "${arguments[@]}" </dev/null >run.log 2>&1)
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo time-out
@@ -134,7 +137,10 @@ for test in $(printf '%s\n' "${tests[@]}" | sort -u); do
     runnable+=("base_$test")
   fi
 done
-[ ${#runnable[@]} -eq 0 ] || printf '%s\n' "${runnable[@]}" | xargs -r -L 1 -P "$jobs" bash "$0" --job
+CPUS=$(python3 -c 'import os; print(*sorted(os.sched_getaffinity(0)))')
+export CPUS
+[ ${#runnable[@]} -eq 0 ] ||
+  printf '%s\n' "${runnable[@]}" | xargs -r -L 1 -P "$jobs" --process-slot-var=SLOT bash "$0" --job
 for test in $(printf '%s\n' "${tests[@]}" | sort -u); do
   [ -n "${base[$test]:-}" ] && continue
   result=$(cat "$OUT/base_$test/result")
@@ -144,7 +150,7 @@ done
 # MUTANT RUNS
 for id in "${ids[@]}"; do
   [ -z "${base[${tests[$id]}]:-}" ] && echo "$id"
-done | xargs -r -L 1 -P "$jobs" bash "$0" --job
+done | xargs -r -L 1 -P "$jobs" --process-slot-var=SLOT bash "$0" --job
 
 # SUMMARY
 killed=0 survived=0 no_build=0 failing=0

@@ -95,7 +95,12 @@ if [ "${1:-}" = --job ]; then
   rm -rf "$dir"
   mkdir -p "$dir"
   if [ "$kind" = sim ]; then
-    timeout -k 10 "$TEST_TIMEOUT" "$SIM_RUN" "$filelist" "$top" "$seed" "$@" </dev/null >"$dir/run.log" 2>&1
+    # Each simulator run is held to one core, the core of its job slot. The simulator's helper threads spin
+    # while they wait, so with eight runs on eight cores a free run took two to four times the CPU time of a
+    # held one, for the same log.
+    read -r -a cpus <<<"$CPUS"
+    taskset -c "${cpus[$((SLOT % ${#cpus[@]}))]}" timeout -k 10 "$TEST_TIMEOUT" "$SIM_RUN" "$filelist" "$top" \
+      "$seed" "$@" </dev/null >"$dir/run.log" 2>&1
     status=$?
   else
     # A Verilator run waits for its model, which builds beside the simulator runs.
@@ -227,7 +232,10 @@ awk -v script="$script" '
 unset BUILD_JOBS MAKEFLAGS MFLAGS
 make -f "$OUT/models.mk" -j "$jobs" </dev/null >"$OUT/models.log" 2>&1 &
 export BUILDS=$!
-for test in "${tests[@]}"; do echo "sim $test"; done | xargs -r -P "$jobs" -L 1 nice -n 10 bash "$0" --job &
+CPUS=$(python3 -c 'import os; print(*sorted(os.sched_getaffinity(0)))')
+export CPUS
+for test in "${tests[@]}"; do echo "sim $test"; done |
+  xargs -r -P "$jobs" -L 1 --process-slot-var=SLOT nice -n 10 bash "$0" --job &
 simulator_runs=$!
 for key in $(awk '{ print $2 "|" $3 }' "$OUT/models.txt" | tac); do
   for test in "${tests[@]}"; do
