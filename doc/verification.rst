@@ -1164,6 +1164,10 @@ after them. It prints the time of both parts.
 - The simulator runs start at the same time at a lower priority (``nice``), so they take the cores that the
   single-threaded Verilator front end leaves idle and give them up to the C++ compiles.
 - Each Verilator run starts as soon as its own model is built.
+- Each simulator run, of the tests and of the mutants, is held to one core (``taskset``), the core of its job slot.
+  The simulator's helper threads spin while they wait, so a free run among many took two to four times the CPU
+  time of a held one, with the same log (``top_amo_random``: 116 against 36 CPU-seconds, and the seed 70 run of
+  ``top_vec_random``: 127 against 33, with this machine loaded by other jobs).
 - The mutants take their unmutated results from the simulator runs of ``make test`` instead of running them again.
 
 No test, seed, plusarg or check was dropped for this. The README gives the measured build and run figures.
