@@ -297,9 +297,11 @@ module lsu_rob
     for (rob_idx_t i = head; i != idx; i++) begin
       rob_entry entry = rob[i];
       // A vector load reports from its accesses and a granted vector store from its CSB writes, each
-      // before its op_done. Their bytes are not traced here.
+      // before its op_done, and only for a load of a line that one of its active elements reaches.
       if (entry != null && !entry.killed && entry.vec != null && entry.vec.issued && !entry.vec.done &&
-          (!entry.is_sq || entry.nonspec_granted))
+          (!entry.is_sq || entry.nonspec_granted) && vec_meets_load(
+              entry.vec, rob[idx].op
+          ))
         return 1;
       if (entry == null || entry.killed || !ops_meet(entry.op, rob[idx].op)) continue;
       if (entry.op.kind == K_STORE && entry.sta_issued &&

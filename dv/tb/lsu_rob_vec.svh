@@ -254,6 +254,41 @@ function automatic lcr_vop_issue_t vec_issue_fields(rob_entry entry);
   return issue;
 endfunction
 
+// ORDERING REPORTS
+// Element address from the op's own physical sources, which no younger op can overwrite while it lives
+function automatic longint unsigned vec_element_va(rob_vinfo info, int i, int f);
+  ref_vop op = info.op;
+  int w = op.data_bytes();
+  case (op.mode)
+    VMODE_STRIDED: return op.base + longint'(i) * op.stride + f * w;
+    VMODE_IDX_UNORD, VMODE_IDX_ORD: begin
+      int ib = op.index_bytes();
+      int first = i * ib;
+      longint unsigned index = 0;
+      for (int b = 0; b < ib; b++)
+      index[8*b+:8] = vreg_byte(info.index_group + (first + b) / VLENB, (first + b) % VLENB);
+      return op.base + index + f * w;
+    end
+    default: return op.base + (longint'(i) * op.fields() + f) * w;
+  endcase
+endfunction
+
+// Whether an active element of a vector op lies in a line of a load. Lines are compared by their place in the
+// page, which holds under any remapping, so the test can only accept too much.
+function automatic bit vec_meets_load(rob_vinfo info, ref_op load);
+  ref_vop op = info.op;
+  longint unsigned low = load.va() >> 6 & 63;
+  longint unsigned high = (load.va() + load.bytes() - 1) >> 6 & 63;
+  for (int i = op.vstart; i < op.evl(); i++) begin
+    if (op.masked() && !vregs[info.mask_reg][i]) continue;
+    for (int f = 0; f < op.fields(); f++) begin
+      longint unsigned line = vec_element_va(info, i, f) >> 6 & 63;
+      if (line == low || line == high) return 1;
+    end
+  end
+  return 0;
+endfunction
+
 // DONE
 function automatic void vec_done(rob_entry entry, lcr_op_done_t done);
   rob_vinfo info = entry.vec;
