@@ -114,7 +114,7 @@ produced it.
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group
-  loads run one element access a cycle (``units/vseq.rst``).
+  loads run up to two element accesses a cycle, one per load pipe, and stores one (``units/vseq.rst``).
 - Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
   buffer in L3: about 4 extra cycles against the limit of 6.
 - Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a

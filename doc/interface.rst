@@ -561,7 +561,10 @@ names a legal instruction. The LSU derives the following, with byte widths writt
 
 Element i is active when ``vstart <= i < evl`` and either ``vm`` is set or bit i of register ``vmask`` is set.
 Every field of an active element is accessed, as one access of ``dbytes`` bytes, in element order and field order
-within an element, until the operation stops. Inactive elements are never accessed and never fault.
+within an element, until the operation stops. Inactive elements are never accessed and never fault. An access
+takes its data no earlier than the access before it, and two accesses can take it in the same cycle, from the
+same state of memory. Ordered indexed operations follow the same rule as unordered ones, which meets the element
+order of ordered ones on main memory, since I/O regions are refused.
 
 Per access the LSU checks, in this order, and the first check that fails stops the operation at that element:
 

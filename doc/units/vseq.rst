@@ -4,7 +4,7 @@ Vector memory sequencer
 ``lcr_vseq`` runs RVV 1.0 loads and stores for VLEN 256. It keeps the descriptors of the vector operations in
 flight and feeds their accesses into free slots of the two load pipes. Group loads (whole destination loaded, see
 ``interface.rst``) stream 32-byte windows through a group engine with two operation contexts. Every other operation
-runs one element access a cycle through the element sequencer. Loaded bytes are assembled into whole registers
+runs through the element sequencer, which issues up to two element accesses a cycle, one into each lane. Loaded bytes are assembled into whole registers
 before they are written to the VRF, so every destination register is written once. The operation-level rules (active elements, fault causes, the fill from ``vd_old``, when an
 operation may run) are in ``interface.rst``. This note covers how we meet them.
 
@@ -168,6 +168,19 @@ Element sequence of one operation
 ``vd + f x R + k`` of every field f, which is exactly the set of elements ``k x 32 / dbytes`` up to
 ``(k + 1) x 32 / dbytes - 1``. Segment fields of one element therefore always fall in the same row.
 
+The row buffers are eight 32-byte registers. With one row (R = 1) buffer f holds field f. With more rows there are
+at most four fields, because ``NF x R`` is at most 8, so the buffers form two halves of four and row k uses half
+``k mod 2``. The halves let two rows be in flight at once, and the sequencer runs as a row pipeline:
+
+- Read. Row k is read into its half (``vd_old`` for loads, ``vd`` for stores) once row k - 2 has been written.
+- Issue. Elements of row k are issued once row k has been read.
+- Write. A load writes row k to ``vd + f x R + k``, one field a cycle, once the issue has passed the row and every
+  access of the row has its outcome. A store only frees the half.
+
+A long operation therefore issues without a gap at row boundaries. The buffers take the place of the 32-byte carry
+register of the plan: a unit-stride access that straddles two registers lands in one buffer byte by byte, and each
+register is still written once.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 85
@@ -176,40 +189,73 @@ Element sequence of one operation
      - Work
    * - ``MASK``
      - read ``vmask`` once when ``vm`` = 0
-   * - ``READ``
-     - read row k of every field into its row buffer: ``vd_old`` for loads, ``vd`` for stores
-   * - ``ELEM``
-     - issue the accesses of the row, one a cycle, reading an index register whenever the element needs another
-   * - ``DRAIN``
-     - wait until every access of the row has its outcome
-   * - ``WRITE``
-     - loads write the row buffers to ``vd + f x R + k``, one field a cycle
-   * - ``REPAIR``
-     - after a fault at field f > 0 of a load, re-read ``vd_old`` for fields 0 to f - 1 and restore the stop
-       element's bytes
-   * - ``DONE``
-     - send ``op_done`` when the SQ's fence done leaves the port free
+   * - ``PREP``
+     - address of the first element, ``base + vstart x step`` by shift and add, one ``vstart`` bit a cycle. Row
+       reads start here.
+   * - ``RUN``
+     - row reads, element accesses and row writes as above, until every row has been written
+   * - ``FINISH``
+     - wait until the CSB write register is empty, then end the operation
 
-After a stop, the remaining rows of a load still pass through ``READ`` and ``WRITE``, so the whole group is
-written. The row buffers are eight 32-byte registers, one per field. They take the place of the 32-byte carry
-register of the plan: a unit-stride access that straddles two registers lands in one buffer byte by byte, and each
-register is still written once.
+VRF reads
+~~~~~~~~~
 
-Elements are generated in order with a running address. Strided and unit-stride forms add the element step
-(``stride``, or ``NF x dbytes``) once per element and ``dbytes`` once per field, so there is no multiply. Indexed
-forms add the zero-extended index to the base. Elements below ``vstart`` and masked-off elements are skipped at one
-element a cycle without an access.
+Requests come from a register, so the read port is driven by flops and a request is held until it is taken. Each
+request taken pushes a tag into an eight-entry queue (mask, row field, index register or repair field), and each
+response pops the tag that says where its data goes. Requests are made only while the queue has room. In priority
+order they are the mask, the repair reads, the index register that the next element needs, the row reads and the
+index register after it. A flush or a store fault marks every queued tag and the held request dead, so their
+responses are dropped.
 
-Every access carries its element, field, element address, row buffer byte and an epoch. Outcomes come back from V3
-in issue order. When an access must retry, the generator rewinds to it and bumps the epoch, so accesses behind it
-are dropped at V3 without effect, and the generator waits for the wake condition before issuing again. A store
-writes the CSB at V3 from its access, so a rewound store access has not written anything, and each element reaches
-the CSB once.
+Indices are held in two index buffers, one for even and one for odd index registers. When the next element uses
+register n, register n + 1 is read ahead into the other buffer, so the element pair of a cycle finds its indices
+in the buffers even where it crosses a register. The buffers are checked by register number, so a rewind to an
+element whose register has been replaced reads it again.
+
+Element pairs
+~~~~~~~~~~~~~
+
+Each cycle the sequencer looks at the next two positions in sequence order. A position is one field of an active
+element, or a whole inactive (masked-off) element. An inactive element costs no access and no lane, so up to two
+of them are skipped a cycle. The second position is taken in the same cycle as the first when its row has been
+read, its index is in a buffer and the access queue has room. The queue holds two accesses. Stores use one entry,
+because the CSB takes one write a cycle, so vector stores run at one element access a cycle.
+
+Strided and unit-stride forms keep the address of field 0 of the current element and add ``step`` (``stride``, or
+``NF x dbytes``) or twice ``step`` to it, and ``dbytes`` times the field to an access, so there is no multiply.
+Indexed forms add the zero-extended index and the field offset to the base in one three-input add per access.
+Elements below ``vstart`` are not visited.
+
+The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access goes down pipe 0, or pipe 1
+when a replay pick holds pipe 0. With one pipe held only the older access issues. Both lanes take the same number
+of cycles, so two outcomes in one cycle always come from one pair, lane 0 the older.
+
+Every access carries its element, field, row, element address, row buffer byte and an epoch. Outcomes are taken in
+issue order, the older of a pair first. When an access must retry, the generator rewinds to it and bumps the
+epoch, so every access behind it, the younger of its pair included, is dropped without effect, and the generator
+waits for the wake condition before issuing again. An older access that completes beside a younger one that
+retries or faults keeps its result. A store writes the CSB at V3 from its access, so a rewound store access has
+not written anything, and each element reaches the CSB once.
+
+The accesses of an operation take their data in element order, two of them possibly in the same cycle, in which
+they read the same cache state. Ordered and unordered indexed forms therefore run alike on cacheable memory. An
+access never reads memory before an older access of the same operation, and a younger one that read in the same
+cycle is dropped when the older one retries. Vector accesses to I/O regions fault, so no device sees the element
+order.
+
+Faults and stops
+~~~~~~~~~~~~~~~~
+
+An access that faults stops the operation. No access is issued after it, and its row and the rows after it are
+still read and written, so the whole group is written. A load that stops at field f > 0 reads ``vd_old`` of fields
+0 to f - 1 of the stop row again and restores the stop element's bytes before that row is written, because every
+field of the stop element takes ``vd_old``. A store that stops ends at once.
 
 Lanes
 -----
 
-A lane carries either an element access or one half of a window. A lane takes the L0 slot of its pipe only when
+A lane carries either an element access or one half of a window. Element accesses enter the lanes as described
+under Element pairs. A lane takes the L0 slot of its pipe only when
 no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
 held low in that cycle. The pipe then has a bubble that travels down with the access, and the top selects the
 lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check, the cache load request and the
@@ -264,7 +310,8 @@ because a retry would meet a stuck bit again. Only an uncorrectable word faults.
 
 Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
-raises no error event, because it is dropped and its next pass raises it.
+raises no error event, because it is dropped and its next pass raises it. For the same reason the younger access of
+a pair raises none when the older one in lane 0 does not complete.
 
 Faults
 ------
@@ -279,14 +326,15 @@ Flush and reset
 
 A flush that kills the running operation returns the generator to idle and bumps the epoch, so results still in
 the lanes are dropped. A VRF read request that has been offered is held until it is taken, as the port requires,
-even when its state is abandoned. Every read taken but not yet answered at the abort, and every held request taken
-later, is counted, and that many responses are discarded. Every control register
+even when its state is abandoned. Its tag and every tag queued at the abort are marked dead, and their responses
+are dropped. Every control register
 is reset by ``rst_ni``. The row buffers, the mask and index buffers and the access payloads are data and are not
 reset.
 
 Not built yet
 -------------
 
-- Strided and indexed operations issue one element access a cycle, not one per pipe.
-- Masked loads, loads with ``vstart`` above 0 or a tail, segment loads and every vector store run one element a
-  cycle with one operation context.
+- Vector stores issue one element access a cycle, because the CSB takes one write a cycle.
+- The element sequencer has one operation context, so an element operation starts only after the one before it
+  has ended, and costs its mask and first row reads at the start.
+- A pair whose two accesses fall on one sub-bank in different rows is issued anyway, and the younger one retries.
