@@ -569,9 +569,10 @@ module lcr_vseq
   end
 
   // SEQUENCE
-  lcr_vacc_t acc;
-  logic acc_valid;
-  logic acc_take;
+  lcr_vacc_t [LD_PIPES-1:0] acc;
+  logic [LD_PIPES-1:0] acc_valid;
+  logic [LD_PIPES-1:0] acc_take;
+  lcr_vacc_t [LD_PIPES-1:0] gen_acc;
   epoch_t epoch;
   epoch_t grp_epoch;
   logic [LD_PIPES-1:0] gen_take;
@@ -589,9 +590,14 @@ module lcr_vseq
   logic grp_wr_valid;
   lcr_vrf_wr_t grp_wr;
 
-  assign gen_take[0] = acc_valid && !pipe_busy_i[0];
-  assign gen_take[1] = acc_valid && pipe_busy_i[0] && !pipe_busy_i[1];
-  assign acc_take = |gen_take;
+  // The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access takes pipe 0, or
+  // pipe 1 when pipe 0 is held.
+  assign acc_take[0] = acc_valid[0] && pipe_busy_i != '1;
+  assign acc_take[1] = acc_valid[0] && acc_valid[1] && pipe_busy_i == '0;
+  assign gen_take[0] = acc_valid[0] && !pipe_busy_i[0];
+  assign gen_take[1] = acc_take[1] || (acc_valid[0] && pipe_busy_i[0] && !pipe_busy_i[1]);
+  assign gen_acc[0]  = acc[0];
+  assign gen_acc[1]  = pipe_busy_i[0] ? acc[0] : acc[1];
   assign pipe_take_o = gen_take | grp_take;
 
   // Outcomes are registered once more before the engines act on them, which keeps the RAM read,
@@ -626,16 +632,19 @@ module lcr_vseq
     assign out_grp[pipe]  = out_acc_q[pipe].grp.valid;
 
     // An access behind a rewind is dropped, and its pass again raises the error event. So is a
-    // window half whose other half does not complete.
+    // window half whose other half does not complete, and the younger element access of a pair whose
+    // older one in lane 0 does not complete.
     logic other_half_fails;
+    logic older_fails;
 
     assign other_half_fails = lane_valid[1-pipe] && lane_grp[1-pipe] &&
         lane_res[1-pipe].outcome != VOUT_DONE;
+    assign older_fails = pipe == 1 && lane_valid[0] && !lane_grp[0] && lane_res[0].outcome != VOUT_DONE;
 
     always_comb begin
       err_event_o[pipe] = lane_err_event[pipe];
       err_event_o[pipe].valid = lane_err_event[pipe].valid && !gen_rewind &&
-          !(lane_grp[pipe] && (grp_rewind || other_half_fails));
+          !(lane_grp[pipe] && (grp_rewind || other_half_fails)) && !(!lane_grp[pipe] && older_fails);
     end
   end
 
@@ -676,9 +685,9 @@ module lcr_vseq
       .acc_o             (acc),
       .acc_take_i        (acc_take),
       .epoch_o           (epoch),
-      .res_valid_i       (|(out_valid_q & ~out_grp)),
-      .res_acc_i         (out_valid_q[0] && !out_grp[0] ? out_acc_q[0] : out_acc_q[1]),
-      .res_i             (out_valid_q[0] && !out_grp[0] ? out_res_q[0] : out_res_q[1]),
+      .res_valid_i       (out_valid_q & ~out_grp),
+      .res_acc_i         (out_acc_q),
+      .res_i             (out_res_q),
       .rewind_o          (gen_rewind),
       .wake_i            (wake_i),
       .csb_wr_valid_o    (csb_wr_valid_o),
@@ -735,7 +744,7 @@ module lcr_vseq
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .in_valid_i       (pipe_take_o[pipe]),
-        .in_i             (grp_take[pipe] ? grp_acc[pipe] : acc),
+        .in_i             (grp_take[pipe] ? grp_acc[pipe] : gen_acc[pipe]),
         .epoch_i          (epoch),
         .grp_epoch_i      (grp_epoch),
         .dc_tag_req_o     (dc_tag_req_o[pipe]),
@@ -778,7 +787,7 @@ module lcr_vseq
   logic [LD_PIPES-1:0] tap_load;
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tap
-    assign tap_load[pipe] = pipe_take_o[pipe] && (grp_take[pipe] || !acc.is_store);
+    assign tap_load[pipe] = pipe_take_o[pipe] && (grp_take[pipe] || !gen_acc[pipe].is_store);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -825,10 +834,11 @@ module lcr_vseq
 
   `LCR_ASSERT(a_count_matches, count_q == (VSLOT_W + 1)'($countones(valid_q)))
   `LCR_ASSERT(a_no_overflow, disp_take |-> 32'(count_q) + 32'(vec_count) <= VSLOTS)
-  `LCR_ASSERT(a_one_lane_result, $onehot0(lane_valid & ~lane_grp))
-  `LCR_ASSERT(a_one_element_outcome, $onehot0(out_valid_q & ~out_grp))
-  `LCR_ASSERT(a_one_take, $onehot0(gen_take))
-  `LCR_ASSERT(a_one_engine, !(acc_valid && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
+  `LCR_ASSERT(
+      a_pair_in_order,
+      lane_valid == '1 && lane_grp == '0 |-> lane_acc[0].elem < lane_acc[1].elem || (lane_acc[0].elem == lane_acc[1].elem && lane_acc[0].field < lane_acc[1].field))
+  `LCR_ASSERT(a_take_matches, $countones(gen_take) == $countones(acc_take))
+  `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)
   `LCR_ASSERT(a_group_after_group, grp_start |-> (started_q & ~grp_q) == '0)
   `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot

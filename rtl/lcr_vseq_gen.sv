@@ -28,15 +28,15 @@ module lcr_vseq_gen
     output lcr_vrf_wr_t                vrf_wr_o,
 
     // ACCESSES
-    output logic      acc_valid_o,
-    output lcr_vacc_t acc_o,
-    input  logic      acc_take_i,
-    output epoch_t    epoch_o,
-    input  logic      res_valid_i,
-    input  lcr_vacc_t res_acc_i,
-    input  lcr_vres_t res_i,
-    input  logic      wake_i,
-    output logic      rewind_o,     // a retry or a fault bumps the epoch
+    output logic      [LD_PIPES-1:0] acc_valid_o,  // entry 0 is the older
+    output lcr_vacc_t [LD_PIPES-1:0] acc_o,
+    input  logic      [LD_PIPES-1:0] acc_take_i,   // entry 1 only beside entry 0
+    output epoch_t                   epoch_o,
+    input  logic      [LD_PIPES-1:0] res_valid_i,  // lane 0 is the older of two
+    input  lcr_vacc_t [LD_PIPES-1:0] res_acc_i,
+    input  lcr_vres_t [LD_PIPES-1:0] res_i,
+    input  logic                     wake_i,
+    output logic                     rewind_o,     // a retry or a fault bumps the epoch
 
     // CSB WRITE
     output logic                     csb_wr_valid_o,
@@ -55,26 +55,40 @@ module lcr_vseq_gen
 
   `include "lcr_assert.svh"
 
-  localparam int unsigned READ_CNT_W = 4;
-  localparam int unsigned INFLIGHT_W = 3;
+  localparam int unsigned INFLIGHT_W = 4;
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned PREP_W = 4;
+  localparam int unsigned TAGS = 8;
+  localparam int unsigned TAG_PTR_W = 3;
+  localparam int unsigned ROW_W = 4;  // row count, up to 8
 
-  typedef logic [READ_CNT_W-1:0] read_cnt_t;
   typedef logic [VREG_W-1:0] vreg_t;
+  typedef logic [ROW_W-1:0] row_cnt_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
 
-  typedef enum logic [3:0] {
-    ST_IDLE   = 4'd0,
-    ST_MASK   = 4'd1,  // read the mask register
-    ST_PREP   = 4'd2,  // address of the first element
-    ST_READ   = 4'd3,  // row of every field into the buffers
-    ST_ELEM   = 4'd4,  // accesses of the row
-    ST_INDEX  = 4'd5,  // read the index register of the next element
-    ST_DRAIN  = 4'd6,  // wait for the row's outcomes
-    ST_REPAIR = 4'd7,  // restore the stop element's earlier fields
-    ST_WRITE  = 4'd8,  // row buffers into the destination
-    ST_FINISH = 4'd9
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_MASK   = 3'd1,  // read the mask register
+    ST_PREP   = 3'd2,  // address of the first element
+    ST_RUN    = 3'd3,  // row reads, accesses and row writes
+    ST_FINISH = 3'd4
   } state_e;
+
+  typedef enum logic [1:0] {
+    TAG_MASK   = 2'd0,
+    TAG_ROW    = 2'd1,
+    TAG_INDEX  = 2'd2,
+    TAG_REPAIR = 2'd3
+  } tag_kind_e;
+
+  // Where a VRF read response goes
+  typedef struct packed {
+    logic               live;
+    tag_kind_e          kind;
+    logic [FIELD_W-1:0] bsel;  // row buffer
+    logic               last;  // last field of its row
+    vreg_t              ireg;  // index register
+  } tag_t;
 
   state_e state_q, state_d;
 
@@ -92,8 +106,10 @@ module lcr_vseq_gen
   vreg_t vd_old_q;
   vreg_t vs2_q;
   vreg_t vmask_q;
+  vreg_t ilast_q;  // last index register
   xword_t base_q;
   xword_t step_q;
+  xword_t step2_q;
   sq_idx_t sq_tail_q;
 
   // Descriptor decode
@@ -104,6 +120,7 @@ module lcr_vseq_gen
   logic [FIELD_W-1:0] nf_d;
   logic [VL_W-1:0] evl_d;
   xword_t step_d;
+  logic [VL_W+2:0] ilast_pos;
 
   always_comb begin
     lmul_log = desc_i.lmul[2] ? $signed({1'b1, desc_i.lmul}) : $signed({1'b0, desc_i.lmul});
@@ -134,9 +151,9 @@ module lcr_vseq_gen
   end
 
   assign step_d = desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+  assign ilast_pos = ((VL_W + 3)'(desc_i.vl) - (VL_W + 3)'(1)) << desc_i.eew;
 
   // SEQUENCE REGISTERS
-  logic [FIELD_W-1:0] row_q, row_d;
   logic [VL_W-1:0] elem_q, elem_d;
   logic [FIELD_W-1:0] field_q, field_d;
   va_t elem_va_q, elem_va_d;
@@ -144,40 +161,49 @@ module lcr_vseq_gen
   logic [PREP_W-1:0] prep_q, prep_d;
   logic [VL_W-1:0] prep_rest_q, prep_rest_d;  // vstart bits not yet added
   xword_t prep_step_q, prep_step_d;  // step times the weight of the next vstart bit
-  logic [FIELD_W-1:0] wr_field_q, wr_field_d;
   logic wait_q, wait_d;
   logic [TIMER_W-1:0] timer_q, timer_d;
+
+  // Row pipeline
+  row_cnt_t rd_row_q, rd_row_d;  // next row to request
+  logic [FIELD_W-1:0] rd_field_q, rd_field_d;
+  row_cnt_t rd_done_q, rd_done_d;  // rows read in full
+  row_cnt_t wr_row_q, wr_row_d;  // next row to write
+  logic [FIELD_W-1:0] wr_field_q, wr_field_d;
+  inflight_t [1:0] inflight_q, inflight_d;  // accesses in the lanes, by buffer half
 
   // Stop record
   logic stopped_q, stopped_d;
   logic stop_fault_q, stop_fault_d;
   logic [VL_W-1:0] stop_elem_q, stop_elem_d;
   logic [FIELD_W-1:0] stop_field_q, stop_field_d;
+  logic [2:0] stop_row_q, stop_row_d;
   lcr_cause_e stop_cause_q, stop_cause_d;
   xword_t stop_tval_q, stop_tval_d;
+  logic [FIELD_W-1:0] repair_req_q, repair_req_d;
+  logic [FIELD_W-1:0] repair_rsp_q, repair_rsp_d;
 
   // Buffers
   logic [FIELDS-1:0][VLEN-1:0] buf_q, buf_d;
   logic [VLEN-1:0] mask_q, mask_d;
-  logic [VLEN-1:0] index_q, index_d;
-  vreg_t index_reg_q, index_reg_d;
-  vreg_t index_asked_q;  // register of the index read in flight
-  vreg_t index_want_q;  // register that the index state reads
-  logic index_valid_q, index_valid_d;
+  logic mask_asked_q, mask_asked_d;
+  logic [1:0][VLEN-1:0] index_q, index_d;  // even and odd index registers
+  vreg_t [1:0] index_reg_q, index_reg_d;
+  logic [1:0] index_valid_q, index_valid_d;
+  logic [1:0] index_pend_q, index_pend_d;
 
-  // VRF read engine
-  read_cnt_t rd_req_q, rd_req_d;  // requests of the current state
-  read_cnt_t rd_rsp_q, rd_rsp_d;  // responses of the current state
-  read_cnt_t outstanding_q, outstanding_d;
-  read_cnt_t drop_q, drop_d;  // responses of an abandoned state still to come
-  logic rd_pend_q, rd_pend_d;  // request offered and not yet taken
-  logic rd_stale_q, rd_stale_d;  // that request belongs to an abandoned state
-  vreg_t rd_pend_reg_q;
+  // VRF read request and tag queue
+  logic rq_valid_q, rq_valid_d;
+  vreg_t rq_reg_q, rq_reg_d;
+  tag_t rq_tag_q, rq_tag_d;
+  tag_t [TAGS-1:0] tag_q, tag_d;
+  logic [TAG_PTR_W-1:0] tag_wr_q, tag_wr_d;
+  logic [TAG_PTR_W-1:0] tag_rd_q, tag_rd_d;
+  logic [TAG_PTR_W:0] tag_cnt_q, tag_cnt_d;
 
-  // Access slot and lanes
-  logic acc_valid_q, acc_valid_d;
-  lcr_vacc_t acc_q, acc_d;
-  logic [INFLIGHT_W-1:0] inflight_q, inflight_d;
+  // Access queue
+  logic [LD_PIPES-1:0] acc_valid_q, acc_valid_d;
+  lcr_vacc_t [LD_PIPES-1:0] acc_q, acc_d;
 
   // CSB write register
   logic cw_valid_q, cw_valid_d;
@@ -185,172 +211,329 @@ module lcr_vseq_gen
   logic [LINE_BYTES-1:0] cw_mask_q, cw_mask_d;
   xword_t cw_word_q, cw_word_d;
 
-  // ROW AND ELEMENT VIEW
-  logic [VL_W:0] row_end;
-  logic elem_in_row;
-  logic elem_active;
-  logic [VBYTE_W-1:0] elem_vbyte;
-  logic [VL_W+2:0] index_byte_pos;
-  vreg_t index_need;
-  logic [VBYTE_W-1:0] index_byte;
-  xword_t index_value;
-  va_t cur_elem_va;
-  logic [FIELD_W:0] fields;
-  logic [3:0] rows;
+  // HELPERS
+  row_cnt_t rows;
+  logic multi_row;
 
-  assign fields = {1'b0, nf_q} + 1'b1;
-  assign rows   = 4'd1 << rlog_q;
+  assign rows = row_cnt_t'(1) << rlog_q;
+  assign multi_row = rlog_q != '0;
 
-  always_comb begin
-    row_end = ({1'b0, VL_W'(row_q)} + 1'b1) << (VBYTE_W - 32'(dlog_q));
-    if (row_end > {1'b0, evl_q}) begin
-      row_end = {1'b0, evl_q};
-    end
-  end
+  function automatic logic [2:0] row_of(logic [VL_W-1:0] elem, logic [1:0] dlog);
+    return 3'(elem >> (VBYTE_W - 32'(dlog)));
+  endfunction
 
-  assign elem_in_row = {1'b0, elem_q} < row_end;
-  assign elem_active = vm_q || mask_q[elem_q[VL_W-2:0]];
-  assign elem_vbyte = VBYTE_W'(elem_q << dlog_q);
+  // With more than one row there are at most four fields, and odd rows use the upper four buffers.
+  function automatic logic [FIELD_W-1:0] buf_sel(logic multi, logic odd_row,
+                                                 logic [FIELD_W-1:0] field);
+    return multi ? {odd_row, field[1:0]} : field;
+  endfunction
 
-  assign index_byte_pos = (VL_W + 3)'(elem_q) << ilog_q;
-  assign index_need = vs2_q + vreg_t'(index_byte_pos >> VBYTE_W);
-  assign index_byte = VBYTE_W'(index_byte_pos);
+  function automatic vreg_t index_reg_of(vreg_t vs2, logic [VL_W-1:0] elem, logic [1:0] ilog);
+    logic [VL_W+2:0] pos;
+    pos = (VL_W + 3)'(elem) << ilog;
+    return vs2 + vreg_t'(pos >> VBYTE_W);
+  endfunction
 
-  always_comb begin
+  function automatic xword_t index_value(logic [VLEN-1:0] data, logic [VL_W-1:0] elem,
+                                         logic [1:0] ilog);
+    logic [VBYTE_W-1:0] byte_pos;
     xword_t raw;
-    raw = xword_t'(index_q >> (8 * 32'(index_byte)));
-    case (ilog_q)
-      2'd0: index_value = {56'd0, raw[7:0]};
-      2'd1: index_value = {48'd0, raw[15:0]};
-      2'd2: index_value = {32'd0, raw[31:0]};
-      2'd3: index_value = raw;
+    xword_t value;
+    byte_pos = VBYTE_W'(elem << ilog);
+    raw = xword_t'(data >> (8 * 32'(byte_pos)));
+    case (ilog)
+      2'd0: value = {56'd0, raw[7:0]};
+      2'd1: value = {48'd0, raw[15:0]};
+      2'd2: value = {32'd0, raw[31:0]};
+      default: value = raw;
     endcase
-  end
+    return value;
+  endfunction
 
-  assign cur_elem_va = indexed_q ? base_q + index_value : elem_va_q;
+  // THE NEXT TWO POSITIONS
+  // A position is one field of an active element or a whole inactive element.
+  logic [VL_W-1:0] elem1;
+  logic [FIELD_W-1:0] field1;
+  logic [2:0] row0;
+  logic [2:0] row1;
+  logic in0;
+  logic in1;
+  logic active0;
+  logic active1;
+  logic ends0;  // position 0 is the last of its element
+  logic ends1;
+  vreg_t index_need0;
+  vreg_t index_need1;
+  vreg_t index_ahead;
+  logic index_has0;
+  logic index_has1;
+  logic index_has_ahead;
+  logic ready0;
+  logic ready1;
 
-  // VRF READ TARGETS
-  read_cnt_t rd_need;
-  vreg_t rd_reg;
-  logic rd_state;
-  logic rd_fire;
-  logic rsp_take;
-  logic rsp_drop;
+  assign in0 = elem_q < evl_q;
+  assign row0 = row_of(elem_q, dlog_q);
+  assign active0 = vm_q || mask_q[elem_q[VL_W-2:0]];
+  assign ends0 = !active0 || field_q == nf_q;
+
+  assign elem1 = ends0 ? elem_q + 1'b1 : elem_q;
+  assign field1 = ends0 ? '0 : field_q + 1'b1;
+  assign in1 = elem1 < evl_q;
+  assign row1 = row_of(elem1, dlog_q);
+  assign active1 = !ends0 || vm_q || mask_q[elem1[VL_W-2:0]];
+  assign ends1 = !active1 || field1 == nf_q;
+
+  assign index_need0 = index_reg_of(vs2_q, elem_q, ilog_q);
+  assign index_need1 = index_reg_of(vs2_q, elem1, ilog_q);
+  assign index_ahead = index_need0 + 1'b1;
+  assign index_has0 = index_valid_q[index_need0[0]] && index_reg_q[index_need0[0]] == index_need0;
+  assign index_has1 = index_valid_q[index_need1[0]] && index_reg_q[index_need1[0]] == index_need1;
+  assign index_has_ahead = index_valid_q[index_ahead[0]] && index_reg_q[index_ahead[0]] == index_ahead;
+
+  assign ready0 = in0 && {1'b0, row0} < rd_done_q && (!active0 || !indexed_q || index_has0);
+  assign ready1 = in1 && {1'b0, row1} < rd_done_q && (!active1 || !indexed_q || index_has1);
+
+  // Accesses of the two positions
+  xword_t index0;
+  xword_t index1;
+  va_t field_offset0;
+  va_t field_offset1;
+  va_t va_plus1;  // field 0 of the next element
+  va_t va_plus2;
+  lcr_vacc_t access0;
+  lcr_vacc_t access1;
+
+  assign index0 = index_value(index_q[index_need0[0]], elem_q, ilog_q);
+  assign index1 = index_value(index_q[index_need1[0]], elem1, ilog_q);
+  assign field_offset0 = va_t'(field_q) << dlog_q;
+  assign field_offset1 = va_t'(field1) << dlog_q;
+  assign va_plus1 = elem_va_q + step_q;
+  assign va_plus2 = elem_va_q + step2_q;
 
   always_comb begin
-    rd_need  = '0;
-    rd_reg   = vmask_q;
-    rd_state = 1'b0;
-    case (state_q)
-      ST_MASK: begin
-        rd_need  = 4'd1;
-        rd_reg   = vmask_q;
-        rd_state = 1'b1;
-      end
-      ST_READ: begin
-        rd_need  = read_cnt_t'(fields);
-        rd_reg   = (store_q ? vd_q : vd_old_q) + (vreg_t'(rd_req_q) << rlog_q) + vreg_t'(row_q);
-        rd_state = 1'b1;
-      end
-      ST_INDEX: begin
-        rd_need  = 4'd1;
-        rd_reg   = index_want_q;
-        rd_state = 1'b1;
-      end
-      ST_REPAIR: begin
-        rd_need  = read_cnt_t'(stop_field_q);
-        rd_reg   = vd_old_q + (vreg_t'(rd_req_q) << rlog_q) + vreg_t'(row_q);
-        rd_state = 1'b1;
-      end
-      default: ;
-    endcase
+    access0 = '0;
+    access0.is_store = store_q;
+    access0.epoch = epoch_q;
+    access0.size = lcr_size_e'(dlog_q);
+    access0.sq_tail = sq_tail_q;
+    access0.elem = elem_q;
+    access0.field = field_q;
+    access0.row = row0;
+    access0.elem_va = elem_va_q;
+    access0.vbyte = VBYTE_W'(elem_q << dlog_q);
+    access0.st_data =
+        xword_t'(buf_q[buf_sel(multi_row, row0[0], field_q)] >> (8 * 32'(access0.vbyte)));
+    // One three-input add for indexed forms, not two in a row
+    access0.va = indexed_q ? base_q + index0 + field_offset0 : elem_va_q + field_offset0;
+
+    // The second access is a load, so it carries no store bytes.
+    access1 = access0;
+    access1.elem = elem1;
+    access1.field = field1;
+    access1.row = row1;
+    access1.elem_va = ends0 ? va_plus1 : elem_va_q;
+    access1.vbyte = VBYTE_W'(elem1 << dlog_q);
+    access1.st_data = '0;
+    access1.va       = indexed_q ? base_q + index1 + field_offset1 :
+        ends0 ? va_plus1 : elem_va_q + field_offset1;
   end
-
-  // A request once offered is held until taken, even when its state is abandoned. Its response is then
-  // dropped.
-  logic rd_fire_stale;
-  logic rd_fire_live;
-
-  assign vrf_rd_valid_o = rd_pend_q || (rd_state && rd_req_q < rd_need);
-  assign vrf_rd_o.vreg = rd_pend_q ? rd_pend_reg_q : rd_reg;
-  assign rd_fire = vrf_rd_valid_o && vrf_rd_ready_i;
-  assign rd_fire_stale = rd_fire && rd_pend_q && rd_stale_q;
-  assign rd_fire_live = rd_fire && !rd_fire_stale;
-  assign rsp_drop = vrf_rd_rsp_valid_i && drop_q != '0;
-  assign rsp_take = vrf_rd_rsp_valid_i && drop_q == '0;
 
   // RESULTS
-  logic res_live;
-  logic res_done;
-  logic res_store_write;
+  // Two outcomes in one cycle are a pair from lane 0 and lane 1, lane 0 the older.
+  logic cw_free;
+  logic older_lane;
+  logic live_a;
+  logic live_b;
+  logic done_a;
+  logic done_b;
+  logic retry_a;
+  logic retry_b;
+  logic fault_a;
+  logic fault_b;
   logic res_retry;
   logic res_fault;
+  logic res_store_write;
   logic res_trim;
-  logic cw_free;
+  lcr_vacc_t res_a;
+  lcr_vacc_t res_b;
+  lcr_vres_t out_a;
+  lcr_vres_t out_b;
+  lcr_vacc_t rewind_acc;
+  lcr_vres_t rewind_res;
 
   assign cw_free = !cw_valid_q || csb_wr_ready_i;
-  assign res_live = res_valid_i && res_acc_i.epoch == epoch_q && state_q != ST_IDLE && !stopped_q;
-  assign res_done = res_live && res_i.outcome == VOUT_DONE && (!res_acc_i.is_store || cw_free);
-  assign res_store_write = res_done && res_acc_i.is_store;
-  assign res_retry = res_live && (res_i.outcome == VOUT_RETRY ||
-      (res_i.outcome == VOUT_DONE && res_acc_i.is_store && !cw_free));
-  assign res_fault = res_live && res_i.outcome == VOUT_FAULT;
-  assign res_trim = desc_ff_q && res_acc_i.elem != '0;
+  assign older_lane = !res_valid_i[0];
+  assign res_a = res_acc_i[older_lane];
+  assign out_a = res_i[older_lane];
+  assign res_b = res_acc_i[1];
+  assign out_b = res_i[1];
+
+  assign live_a = res_valid_i != '0 && res_a.epoch == epoch_q && state_q != ST_IDLE && !stopped_q;
+  assign done_a = live_a && out_a.outcome == VOUT_DONE && (!res_a.is_store || cw_free);
+  assign retry_a = live_a && (out_a.outcome == VOUT_RETRY ||
+      (out_a.outcome == VOUT_DONE && res_a.is_store && !cw_free));
+  assign fault_a = live_a && out_a.outcome == VOUT_FAULT;
+
+  assign live_b = res_valid_i == '1 && res_b.epoch == epoch_q && state_q != ST_IDLE && !stopped_q &&
+      !retry_a && !fault_a;
+  assign done_b = live_b && out_b.outcome == VOUT_DONE;
+  assign retry_b = live_b && out_b.outcome == VOUT_RETRY;
+  assign fault_b = live_b && out_b.outcome == VOUT_FAULT;
+
+  assign res_retry = retry_a || retry_b;
+  assign res_fault = fault_a || fault_b;
+  assign rewind_acc = retry_a || fault_a ? res_a : res_b;
+  assign rewind_res = retry_a || fault_a ? out_a : out_b;
+  assign res_store_write = done_a && res_a.is_store;
+  assign res_trim = desc_ff_q && rewind_acc.elem != '0;
   assign rewind_o = res_retry || res_fault;
 
-  // Bytes of one access, and the load bytes placed at their row buffer bytes
-  xword_t store_word;
-  logic [7:0] store_bytes;
-  logic [VLEN-1:0] load_placed;
-  logic [VLENB-1:0] load_be;
+  // Load bytes placed at their row buffer bytes
+  logic [VLEN-1:0] placed_a;
+  logic [VLEN-1:0] placed_b;
+  logic [VLENB-1:0] be_a;
+  logic [VLENB-1:0] be_b;
+  logic [7:0] access_bytes;
 
-  assign load_placed = VLEN'(res_i.data) << (8 * 32'(res_acc_i.vbyte));
-  assign load_be = VLENB'(store_bytes) << res_acc_i.vbyte;
+  assign access_bytes = (8'd1 << size_bytes(lcr_size_e'(dlog_q))) - 8'd1;
+  assign placed_a = VLEN'(out_a.data) << (8 * 32'(res_a.vbyte));
+  assign placed_b = VLEN'(out_b.data) << (8 * 32'(res_b.vbyte));
+  assign be_a = VLENB'(access_bytes) << res_a.vbyte;
+  assign be_b = VLENB'(access_bytes) << res_b.vbyte;
 
   // Store bytes rotated onto their lanes within the word
+  xword_t store_word;
 
   always_comb begin
     for (int lane = 0; lane < XLEN / 8; lane++) begin
       logic [2:0] source;
-      source = 3'(lane) - res_i.pa[2:0];
-      store_word[8*lane+:8] = res_acc_i.st_data[8*source+:8];
+      source = 3'(lane) - out_a.pa[2:0];
+      store_word[8*lane+:8] = res_a.st_data[8*source+:8];
     end
-    store_bytes = (8'd1 << size_bytes(res_acc_i.size)) - 8'd1;
   end
 
-  // NEXT ACCESS
-  logic gen_free;
-  logic gen_go;
-  logic last_field;
-
-  assign gen_free = !acc_valid_q || acc_take_i;
-  assign gen_go = state_q == ST_ELEM && !wait_q && !stopped_q && gen_free && !res_retry && !res_fault;
-  assign last_field = field_q == nf_q;
-
-  va_t field_offset;
-
-  assign field_offset = va_t'(field_q) << dlog_q;
+  // ROW WRITE
+  logic [VL_W:0] wr_row_end;
+  logic wr_row_queued;
+  logic wr_row_ready;
+  logic rows_left;
 
   always_comb begin
-    acc_d          = acc_q;
-    acc_d.is_store = store_q;
-    acc_d.epoch    = epoch_q;
-    // One three-input add for indexed forms, not two in a row
-    acc_d.va       = indexed_q ? base_q + index_value + field_offset : elem_va_q + field_offset;
-    acc_d.size     = lcr_size_e'(dlog_q);
-    acc_d.sq_tail  = sq_tail_q;
-    acc_d.elem     = elem_q;
-    acc_d.field    = field_q;
-    acc_d.elem_va  = cur_elem_va;
-    acc_d.vbyte    = elem_vbyte;
-    acc_d.st_data  = xword_t'(buf_q[field_q] >> (8 * 32'(elem_vbyte)));
-    acc_d.grp      = '0;
+    wr_row_end = {1'b0, VL_W'(wr_row_q) + 1'b1} << (VBYTE_W - 32'(dlog_q));
+    if (wr_row_end > {1'b0, evl_q}) begin
+      wr_row_end = {1'b0, evl_q};
+    end
   end
+
+  assign rows_left = wr_row_q < rows;
+  assign wr_row_queued = (acc_valid_q[0] && {1'b0, acc_q[0].row} == wr_row_q) ||
+      (acc_valid_q[1] && {1'b0, acc_q[1].row} == wr_row_q);
+  assign wr_row_ready = state_q == ST_RUN && rows_left && wr_row_q < rd_done_q &&
+      (stopped_q || {1'b0, elem_q} >= wr_row_end) && !wr_row_queued &&
+      inflight_q[wr_row_q[0]] == '0 &&
+      !(stopped_q && {1'b0, stop_row_q} == wr_row_q && repair_rsp_q != stop_field_q);
+
+  // VRF READ REQUESTS
+  // In priority order: mask, repair, the index the next element needs, rows, the index after it.
+  logic  rd_state;
+  vreg_t rd_reg;
+  tag_t  rd_tag;
+  logic  rd_load;
+  logic  rd_fire;
+  logic  reads_dead;
+  logic  want_mask;
+  logic  want_repair;
+  logic  want_index;
+  logic  want_row;
+  logic  want_ahead;
+
+  assign rd_fire = rq_valid_q && vrf_rd_ready_i;
+  assign reads_dead = abort_i || (res_fault && store_q) || (state_q == ST_IDLE && start_i);
+  assign rd_load = (!rq_valid_q || vrf_rd_ready_i) && 32'(tag_cnt_q) + 32'(rq_valid_q) < TAGS &&
+      !reads_dead;
+
+  assign want_mask = state_q == ST_MASK && !mask_asked_q;
+  assign want_repair = state_q == ST_RUN && stopped_q && !store_q && repair_req_q != stop_field_q;
+  assign want_index = state_q == ST_RUN && !stopped_q && indexed_q && in0 && !index_has0 &&
+      !index_pend_q[index_need0[0]];
+  assign want_row = state_q inside {ST_MASK, ST_PREP, ST_RUN} && !want_mask && rd_row_q < rows &&
+      32'(rd_row_q) < 32'(wr_row_q) + 2 && !(store_q && stopped_q);
+  assign want_ahead = state_q == ST_RUN && !stopped_q && indexed_q && in0 && index_ahead <= ilast_q &&
+      index_ahead > index_need0 && !index_has_ahead && !index_pend_q[index_ahead[0]];
+
+  always_comb begin
+    rd_state = 1'b0;
+    rd_reg = vmask_q;
+    rd_tag = '0;
+    rd_tag.live = 1'b1;
+    if (rd_load) begin
+      if (want_mask) begin
+        rd_state = 1'b1;
+        rd_tag.kind = TAG_MASK;
+      end else if (want_repair) begin
+        rd_state = 1'b1;
+        rd_reg = vd_old_q + (vreg_t'(repair_req_q) << rlog_q) + vreg_t'(stop_row_q);
+        rd_tag.kind = TAG_REPAIR;
+        rd_tag.bsel = buf_sel(multi_row, stop_row_q[0], repair_req_q);
+      end else if (want_index) begin
+        rd_state = 1'b1;
+        rd_reg = index_need0;
+        rd_tag.kind = TAG_INDEX;
+        rd_tag.ireg = index_need0;
+      end else if (want_row) begin
+        rd_state = 1'b1;
+        rd_reg = (store_q ? vd_q : vd_old_q) + (vreg_t'(rd_field_q) << rlog_q) + vreg_t'(rd_row_q);
+        rd_tag.kind = TAG_ROW;
+        rd_tag.bsel = buf_sel(multi_row, rd_row_q[0], rd_field_q);
+        rd_tag.last = rd_field_q == nf_q;
+      end else if (want_ahead) begin
+        rd_state = 1'b1;
+        rd_reg = index_ahead;
+        rd_tag.kind = TAG_INDEX;
+        rd_tag.ireg = index_ahead;
+      end
+    end
+  end
+
+  assign vrf_rd_valid_o = rq_valid_q;
+  assign vrf_rd_o.vreg  = rq_reg_q;
+
+  // Response and its tag
+  tag_t rsp_tag;
+  logic rsp_live;
+
+  assign rsp_tag  = tag_q[tag_rd_q];
+  assign rsp_live = vrf_rd_rsp_valid_i && rsp_tag.live && !reads_dead;
+
+  // NEXT ACCESSES
+  logic [1:0] room;  // queue entries free after this cycle's takes
+  logic [LD_PIPES-1:0] rest_valid;
+  lcr_vacc_t rest0;
+  logic gen_go;
+  logic take0;
+  logic take1;
+  logic new0;
+  logic new1;
+
+  always_comb begin
+    rest0 = acc_q[0];
+    rest_valid = acc_valid_q;
+    if (acc_take_i[0]) begin
+      rest0 = acc_q[1];
+      rest_valid = {1'b0, acc_valid_q[1] && !acc_take_i[1]};
+    end
+    room = (store_q ? 2'd1 : 2'd2) - 2'(rest_valid[0]) - 2'(rest_valid[1]);
+  end
+
+  assign gen_go = state_q == ST_RUN && !wait_q && !stopped_q && !res_retry && !res_fault;
+  assign take0  = gen_go && ready0 && (!active0 || room != '0);
+  assign take1  = take0 && ready1 && (!active1 || (!store_q && room > 2'(active0)));
+  assign new0   = take0 && active0;
+  assign new1   = take1 && active1;
 
   // CONTROL
   always_comb begin
     state_d        = state_q;
-    row_d          = row_q;
     elem_d         = elem_q;
     field_d        = field_q;
     elem_va_d      = elem_va_q;
@@ -358,28 +541,39 @@ module lcr_vseq_gen
     prep_d         = prep_q;
     prep_rest_d    = prep_rest_q;
     prep_step_d    = prep_step_q;
-    wr_field_d     = wr_field_q;
     wait_d         = wait_q;
     timer_d        = timer_q;
+    rd_row_d       = rd_row_q;
+    rd_field_d     = rd_field_q;
+    rd_done_d      = rd_done_q;
+    wr_row_d       = wr_row_q;
+    wr_field_d     = wr_field_q;
+    inflight_d     = inflight_q;
     stopped_d      = stopped_q;
     stop_fault_d   = stop_fault_q;
     stop_elem_d    = stop_elem_q;
     stop_field_d   = stop_field_q;
+    stop_row_d     = stop_row_q;
     stop_cause_d   = stop_cause_q;
     stop_tval_d    = stop_tval_q;
+    repair_req_d   = repair_req_q;
+    repair_rsp_d   = repair_rsp_q;
     buf_d          = buf_q;
     mask_d         = mask_q;
+    mask_asked_d   = mask_asked_q;
     index_d        = index_q;
     index_reg_d    = index_reg_q;
     index_valid_d  = index_valid_q;
-    rd_req_d       = rd_req_q + read_cnt_t'(rd_fire_live);
-    rd_rsp_d       = rd_rsp_q + read_cnt_t'(rsp_take);
-    outstanding_d  = outstanding_q + read_cnt_t'(rd_fire) - read_cnt_t'(vrf_rd_rsp_valid_i);
-    drop_d         = drop_q - read_cnt_t'(rsp_drop) + read_cnt_t'(rd_fire_stale);
-    rd_pend_d      = vrf_rd_valid_o && !vrf_rd_ready_i;
-    rd_stale_d     = rd_pend_q && rd_stale_q;
-    acc_valid_d    = acc_valid_q && !acc_take_i;
-    inflight_d     = inflight_q + INFLIGHT_W'(acc_valid_q && acc_take_i) - INFLIGHT_W'(res_valid_i);
+    index_pend_d   = index_pend_q;
+    rq_valid_d     = rq_valid_q && !vrf_rd_ready_i;
+    rq_reg_d       = rq_reg_q;
+    rq_tag_d       = rq_tag_q;
+    tag_d          = tag_q;
+    tag_wr_d       = tag_wr_q;
+    tag_rd_d       = tag_rd_q;
+    tag_cnt_d      = tag_cnt_q;
+    acc_d          = acc_q;
+    acc_valid_d    = acc_valid_q;
     cw_valid_d     = cw_valid_q && !csb_wr_ready_i;
     cw_line_d      = cw_line_q;
     cw_mask_d      = cw_mask_q;
@@ -387,75 +581,123 @@ module lcr_vseq_gen
     done_o         = 1'b0;
     vrf_wr_valid_o = 1'b0;
 
-    // read responses
-    if (rsp_take) begin
-      case (state_q)
-        ST_MASK: mask_d = vrf_rd_rsp_data_i;
-        ST_INDEX: begin
-          index_d       = vrf_rd_rsp_data_i;
-          index_reg_d   = index_asked_q;
-          index_valid_d = 1'b1;
+    // read requests and the tag queue
+    if (rd_fire) begin
+      tag_d[tag_wr_q] = rq_tag_q;
+      tag_d[tag_wr_q].live = rq_tag_q.live && !reads_dead;
+      tag_wr_d = tag_wr_q + 1'b1;
+    end
+    if (vrf_rd_rsp_valid_i) begin
+      tag_rd_d = tag_rd_q + 1'b1;
+    end
+    tag_cnt_d = tag_cnt_q + (TAG_PTR_W + 1)'(rd_fire) - (TAG_PTR_W + 1)'(vrf_rd_rsp_valid_i);
+    if (rd_state) begin
+      rq_valid_d = 1'b1;
+      rq_reg_d   = rd_reg;
+      rq_tag_d   = rd_tag;
+      case (rd_tag.kind)
+        TAG_MASK:   mask_asked_d = 1'b1;
+        TAG_REPAIR: repair_req_d = repair_req_q + 1'b1;
+        TAG_INDEX:  index_pend_d[rd_tag.ireg[0]] = 1'b1;
+        default: begin
+          rd_field_d = rd_field_q + 1'b1;
+          if (rd_tag.last) begin
+            rd_field_d = '0;
+            rd_row_d   = rd_row_q + 1'b1;
+          end
         end
-        ST_READ: buf_d[rd_rsp_q[FIELD_W-1:0]] = vrf_rd_rsp_data_i;
-        ST_REPAIR: begin
+      endcase
+    end
+    if (reads_dead) begin
+      rq_tag_d.live = 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        tag_d[t].live = 1'b0;
+      end
+    end
+
+    // read responses
+    if (rsp_live) begin
+      case (rsp_tag.kind)
+        TAG_MASK: mask_d = vrf_rd_rsp_data_i;
+        TAG_INDEX: begin
+          index_d[rsp_tag.ireg[0]]       = vrf_rd_rsp_data_i;
+          index_reg_d[rsp_tag.ireg[0]]   = rsp_tag.ireg;
+          index_valid_d[rsp_tag.ireg[0]] = 1'b1;
+          index_pend_d[rsp_tag.ireg[0]]  = 1'b0;
+        end
+        TAG_ROW: begin
+          buf_d[rsp_tag.bsel] = vrf_rd_rsp_data_i;
+          if (rsp_tag.last) begin
+            rd_done_d = rd_done_q + 1'b1;
+          end
+        end
+        default: begin
           for (int b = 0; b < VLENB; b++) begin
             if (b >= 32'(VBYTE_W'(stop_elem_q << dlog_q)) &&
                 b < 32'(VBYTE_W'(stop_elem_q << dlog_q)) + (32'd1 << dlog_q)) begin
-              buf_d[rd_rsp_q[FIELD_W-1:0]][8*b+:8] = vrf_rd_rsp_data_i[8*b+:8];
+              buf_d[rsp_tag.bsel][8*b+:8] = vrf_rd_rsp_data_i[8*b+:8];
             end
           end
+          repair_rsp_d = repair_rsp_q + 1'b1;
         end
-        default: ;
       endcase
     end
 
+    // accesses entering the lanes
+    for (int k = 0; k < LD_PIPES; k++) begin
+      if (acc_valid_q[k] && acc_take_i[k]) begin
+        inflight_d[acc_q[k].row[0]] = inflight_d[acc_q[k].row[0]] + 1'b1;
+      end
+      if (res_valid_i[k]) begin
+        inflight_d[res_acc_i[k].row[0]] = inflight_d[res_acc_i[k].row[0]] - 1'b1;
+      end
+    end
+
     // outcomes
-    if (res_done && !res_acc_i.is_store) begin
+    if (done_a && !res_a.is_store) begin
       for (int b = 0; b < VLENB; b++) begin
-        if (load_be[b]) begin
-          buf_d[res_acc_i.field][8*b+:8] = load_placed[8*b+:8];
+        if (be_a[b]) begin
+          buf_d[buf_sel(multi_row, res_a.row[0], res_a.field)][8*b+:8] = placed_a[8*b+:8];
+        end
+      end
+    end
+    if (done_b) begin
+      for (int b = 0; b < VLENB; b++) begin
+        if (be_b[b]) begin
+          buf_d[buf_sel(multi_row, res_b.row[0], res_b.field)][8*b+:8] = placed_b[8*b+:8];
         end
       end
     end
     if (res_store_write) begin
       cw_valid_d = 1'b1;
-      cw_line_d  = res_i.pa[PA_W-1:LINE_OFF_W];
-      cw_mask_d  = LINE_BYTES'(store_bytes) << res_i.pa[LINE_OFF_W-1:0];
+      cw_line_d  = out_a.pa[PA_W-1:LINE_OFF_W];
+      cw_mask_d  = LINE_BYTES'(access_bytes) << out_a.pa[LINE_OFF_W-1:0];
       cw_word_d  = store_word;
     end
     if (res_retry) begin
-      elem_d      = res_acc_i.elem;
-      field_d     = res_acc_i.field;
-      elem_va_d   = res_acc_i.elem_va;
+      elem_d      = rewind_acc.elem;
+      field_d     = rewind_acc.field;
+      elem_va_d   = rewind_acc.elem_va;
       epoch_d     = epoch_q + 1'b1;
-      acc_valid_d = 1'b0;
-      wait_d      = res_i.wake == VWAKE_EVENT && res_i.outcome == VOUT_RETRY;
+      acc_valid_d = '0;
+      wait_d      = rewind_res.wake == VWAKE_EVENT && rewind_res.outcome == VOUT_RETRY;
       timer_d     = '1;
-      if (state_q == ST_DRAIN) begin
-        state_d = ST_ELEM;
-      end
     end
     if (res_fault) begin
       stopped_d    = 1'b1;
       stop_fault_d = 1'b1;
-      stop_elem_d  = res_acc_i.elem;
-      stop_field_d = res_acc_i.field;
-      stop_cause_d = res_i.cause;
-      stop_tval_d  = res_acc_i.va;
+      stop_elem_d  = rewind_acc.elem;
+      stop_field_d = rewind_acc.field;
+      stop_row_d   = rewind_acc.row;
+      stop_cause_d = rewind_res.cause;
+      stop_tval_d  = rewind_acc.va;
+      repair_req_d = '0;
+      repair_rsp_d = '0;
       epoch_d      = epoch_q + 1'b1;
-      acc_valid_d  = 1'b0;
+      acc_valid_d  = '0;
       wait_d       = 1'b0;
-      drop_d       = outstanding_d;
-      rd_stale_d   = 1'b1;
-      rd_req_d     = '0;
-      rd_rsp_d     = '0;
-      wr_field_d   = '0;
       if (store_q) begin
         state_d = ST_FINISH;
-      end else if (res_acc_i.field != '0) begin
-        state_d = ST_REPAIR;
-      end else begin
-        state_d = ST_WRITE;
       end
     end
 
@@ -467,23 +709,42 @@ module lcr_vseq_gen
       end
     end
 
-    // next access
-    if (gen_go) begin
-      if (!elem_in_row) begin
-        state_d = ST_DRAIN;
-      end else if (!elem_active) begin
-        elem_d    = elem_q + 1'b1;
-        elem_va_d = elem_va_q + step_q;
-      end else if (indexed_q && (!index_valid_q || index_reg_q != index_need)) begin
-        state_d  = ST_INDEX;
-        rd_req_d = '0;
-        rd_rsp_d = '0;
+    // next accesses, queued behind those that stay
+    if (!res_retry && !res_fault) begin
+      if (acc_take_i[0]) begin
+        acc_d[0] = rest0;
+      end
+      acc_valid_d = rest_valid;
+      if (!rest_valid[0]) begin
+        acc_d[0]       = new0 ? access0 : access1;
+        acc_d[1]       = access1;
+        acc_valid_d[0] = new0 || new1;
+        acc_valid_d[1] = new0 && new1;
+      end else if (!rest_valid[1]) begin
+        acc_d[1]       = new0 ? access0 : access1;
+        acc_valid_d[1] = new0 || new1;
+      end
+    end
+    if (take1) begin
+      elem_d    = ends1 ? elem1 + 1'b1 : elem1;
+      field_d   = ends1 ? '0 : field1 + 1'b1;
+      elem_va_d = ends0 ? (ends1 ? va_plus2 : va_plus1) : (ends1 ? va_plus1 : elem_va_q);
+    end else if (take0) begin
+      elem_d    = elem1;
+      field_d   = field1;
+      elem_va_d = ends0 ? va_plus1 : elem_va_q;
+    end
+
+    // row writes
+    if (wr_row_ready) begin
+      if (store_q) begin
+        wr_row_d = wr_row_q + 1'b1;
       end else begin
-        acc_valid_d = 1'b1;
-        field_d     = last_field ? '0 : field_q + 1'b1;
-        if (last_field) begin
-          elem_d    = elem_q + 1'b1;
-          elem_va_d = elem_va_q + step_q;
+        vrf_wr_valid_o = 1'b1;
+        wr_field_d     = wr_field_q + 1'b1;
+        if (wr_field_q == nf_q) begin
+          wr_field_d = '0;
+          wr_row_d   = wr_row_q + 1'b1;
         end
       end
     end
@@ -493,7 +754,6 @@ module lcr_vseq_gen
       ST_IDLE: begin
         if (start_i) begin
           state_d       = poison_i && is_store_i ? ST_FINISH : desc_i.vm ? ST_PREP : ST_MASK;
-          row_d         = start_row_i;
           elem_d        = desc_i.vstart;
           field_d       = '0;
           elem_va_d     = base_i;
@@ -501,20 +761,28 @@ module lcr_vseq_gen
           prep_rest_d   = desc_i.vstart;
           prep_step_d   = step_d;
           wait_d        = 1'b0;
+          rd_row_d      = row_cnt_t'(start_row_i);
+          rd_field_d    = '0;
+          rd_done_d     = row_cnt_t'(start_row_i);
+          wr_row_d      = row_cnt_t'(start_row_i);
+          wr_field_d    = '0;
           stopped_d     = poison_i;
           stop_fault_d  = 1'b0;
           stop_elem_d   = '0;
           stop_field_d  = '0;
+          stop_row_d    = '0;
           stop_cause_d  = CAUSE_NONE;
           stop_tval_d   = '0;
-          index_valid_d = 1'b0;
-          rd_req_d      = '0;
-          rd_rsp_d      = '0;
-          wr_field_d    = '0;
+          repair_req_d  = '0;
+          repair_rsp_d  = '0;
+          mask_asked_d  = 1'b0;
+          index_valid_d = '0;
+          index_pend_d  = '0;
+          acc_valid_d   = '0;
         end
       end
       ST_MASK: begin
-        if (rd_rsp_q == rd_need) begin
+        if (rsp_live && rsp_tag.kind == TAG_MASK) begin
           state_d = ST_PREP;
         end
       end
@@ -527,55 +795,12 @@ module lcr_vseq_gen
         prep_rest_d = prep_rest_q >> 1;
         prep_step_d = prep_step_q << 1;
         if (32'(prep_q) == VL_W - 1 || prep_rest_q == '0) begin
-          state_d  = ST_READ;
-          rd_req_d = '0;
-          rd_rsp_d = '0;
+          state_d = ST_RUN;
         end
       end
-      ST_READ: begin
-        if (rd_rsp_q == rd_need) begin
-          state_d = stopped_q ? ST_WRITE : ST_ELEM;
-          wr_field_d = '0;
-        end
-      end
-      ST_INDEX: begin
-        if (rd_rsp_q == rd_need && !res_fault) begin
-          state_d = ST_ELEM;
-        end
-      end
-      ST_DRAIN: begin
-        if (!acc_valid_q && inflight_q == '0 && !res_retry && !wait_q) begin
-          if (!store_q) begin
-            state_d    = ST_WRITE;
-            wr_field_d = '0;
-          end else if (32'(row_q) + 1 < 32'(rows)) begin
-            state_d  = ST_READ;
-            row_d    = row_q + 1'b1;
-            rd_req_d = '0;
-            rd_rsp_d = '0;
-          end else begin
-            state_d = ST_FINISH;
-          end
-        end
-      end
-      ST_REPAIR: begin
-        if (rd_rsp_q == rd_need) begin
-          state_d    = ST_WRITE;
-          wr_field_d = '0;
-        end
-      end
-      ST_WRITE: begin
-        vrf_wr_valid_o = 1'b1;
-        wr_field_d     = wr_field_q + 1'b1;
-        if (wr_field_q == nf_q) begin
-          if (32'(row_q) + 1 < 32'(rows)) begin
-            state_d  = ST_READ;
-            row_d    = row_q + 1'b1;
-            rd_req_d = '0;
-            rd_rsp_d = '0;
-          end else begin
-            state_d = ST_FINISH;
-          end
+      ST_RUN: begin
+        if (!rows_left) begin
+          state_d = ST_FINISH;
         end
       end
       ST_FINISH: begin
@@ -591,70 +816,87 @@ module lcr_vseq_gen
     if (abort_i) begin
       state_d     = ST_IDLE;
       epoch_d     = epoch_q + 1'b1;
-      acc_valid_d = 1'b0;
+      acc_valid_d = '0;
       wait_d      = 1'b0;
-      drop_d      = outstanding_d;
-      rd_stale_d  = 1'b1;
     end
   end
 
-  assign vrf_wr_o.vreg = vd_q + (vreg_t'(wr_field_q) << rlog_q) + vreg_t'(row_q);
+  logic [FIELD_W-1:0] wr_sel;
+
+  assign wr_sel        = buf_sel(multi_row, wr_row_q[0], wr_field_q);
+  assign vrf_wr_o.vreg = vd_q + (vreg_t'(wr_field_q) << rlog_q) + vreg_t'(wr_row_q);
   assign vrf_wr_o.be   = '1;
-  assign vrf_wr_o.data = buf_q[wr_field_q];
+  assign vrf_wr_o.data = buf_q[wr_sel];
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
-      row_q         <= '0;
       elem_q        <= '0;
       field_q       <= '0;
       epoch_q       <= '0;
       prep_q        <= '0;
       prep_rest_q   <= '0;
-      wr_field_q    <= '0;
       wait_q        <= 1'b0;
       timer_q       <= '0;
+      rd_row_q      <= '0;
+      rd_field_q    <= '0;
+      rd_done_q     <= '0;
+      wr_row_q      <= '0;
+      wr_field_q    <= '0;
+      inflight_q    <= '0;
       stopped_q     <= 1'b0;
       stop_fault_q  <= 1'b0;
       stop_elem_q   <= '0;
       stop_field_q  <= '0;
+      stop_row_q    <= '0;
       stop_cause_q  <= CAUSE_NONE;
-      index_valid_q <= 1'b0;
-      rd_req_q      <= '0;
-      rd_rsp_q      <= '0;
-      outstanding_q <= '0;
-      drop_q        <= '0;
-      rd_pend_q     <= 1'b0;
-      rd_stale_q    <= 1'b0;
-      acc_valid_q   <= 1'b0;
-      inflight_q    <= '0;
+      repair_req_q  <= '0;
+      repair_rsp_q  <= '0;
+      mask_asked_q  <= 1'b0;
+      index_valid_q <= '0;
+      index_pend_q  <= '0;
+      rq_valid_q    <= 1'b0;
+      rq_tag_q      <= '0;
+      tag_q         <= '0;
+      tag_wr_q      <= '0;
+      tag_rd_q      <= '0;
+      tag_cnt_q     <= '0;
+      acc_valid_q   <= '0;
       cw_valid_q    <= 1'b0;
     end else begin
       state_q       <= state_d;
-      row_q         <= row_d;
       elem_q        <= elem_d;
       field_q       <= field_d;
       epoch_q       <= epoch_d;
       prep_q        <= prep_d;
       prep_rest_q   <= prep_rest_d;
-      wr_field_q    <= wr_field_d;
       wait_q        <= wait_d;
       timer_q       <= timer_d;
+      rd_row_q      <= rd_row_d;
+      rd_field_q    <= rd_field_d;
+      rd_done_q     <= rd_done_d;
+      wr_row_q      <= wr_row_d;
+      wr_field_q    <= wr_field_d;
+      inflight_q    <= inflight_d;
       stopped_q     <= stopped_d;
       stop_fault_q  <= stop_fault_d;
       stop_elem_q   <= stop_elem_d;
       stop_field_q  <= stop_field_d;
+      stop_row_q    <= stop_row_d;
       stop_cause_q  <= stop_cause_d;
+      repair_req_q  <= repair_req_d;
+      repair_rsp_q  <= repair_rsp_d;
+      mask_asked_q  <= mask_asked_d;
       index_valid_q <= index_valid_d;
-      rd_req_q      <= rd_req_d;
-      rd_rsp_q      <= rd_rsp_d;
-      outstanding_q <= outstanding_d;
-      drop_q        <= drop_d;
-      rd_pend_q     <= rd_pend_d;
-      rd_stale_q    <= rd_stale_d;
+      index_pend_q  <= index_pend_d;
+      rq_valid_q    <= rq_valid_d;
+      rq_tag_q      <= rq_tag_d;
+      tag_q         <= tag_d;
+      tag_wr_q      <= tag_wr_d;
+      tag_rd_q      <= tag_rd_d;
+      tag_cnt_q     <= tag_cnt_d;
       acc_valid_q   <= acc_valid_d;
-      inflight_q    <= inflight_d;
       cw_valid_q    <= cw_valid_d;
     end
   end
@@ -675,8 +917,10 @@ module lcr_vseq_gen
       vd_old_q <= desc_i.vd_old;
       vs2_q <= desc_i.vs2;
       vmask_q <= desc_i.vmask;
+      ilast_q <= desc_i.vs2 + vreg_t'(ilast_pos >> VBYTE_W);
       base_q <= base_i;
       step_q <= step_d;
+      step2_q <= step_d << 1;
       sq_tail_q <= sq_tail_i;
     end
     elem_va_q   <= elem_va_d;
@@ -686,39 +930,42 @@ module lcr_vseq_gen
     mask_q      <= mask_d;
     index_q     <= index_d;
     index_reg_q <= index_reg_d;
-    if (gen_go) begin
-      acc_q <= acc_d;
-    end
-    if (rd_fire_live) begin
-      index_asked_q <= rd_reg;
-    end
-    rd_pend_reg_q <= vrf_rd_o.vreg;
-    if (gen_go) begin
-      index_want_q <= index_need;
-    end
-    cw_line_q <= cw_line_d;
-    cw_mask_q <= cw_mask_d;
-    cw_word_q <= cw_word_d;
+    rq_reg_q    <= rq_reg_d;
+    acc_q       <= acc_d;
+    cw_line_q   <= cw_line_d;
+    cw_mask_q   <= cw_mask_d;
+    cw_word_q   <= cw_word_d;
   end
 
+  // PAIR CONFLICT
+  // Two words on one sub-bank in different rows conflict in the cache. The younger access then waits for the
+  // next cycle rather than retry, because the cache hands the next conflict to the pipe that lost, and a stale
+  // access in flight can take that turn, so the same pair could lose forever.
+  logic pair_conflict;
+
+  assign pair_conflict = acc_q[0].va[7:6] == acc_q[1].va[7:6] && acc_q[0].va[4:3] == acc_q[1].va[4:3] &&
+      acc_q[0].va[VA_W-1:5] != acc_q[1].va[VA_W-1:5];
+
   // OUTPUTS
-  assign busy_o         = state_q != ST_IDLE;
-  assign acc_valid_o    = acc_valid_q;
-  assign acc_o          = acc_q;
-  assign epoch_o        = epoch_q;
+  assign busy_o = state_q != ST_IDLE;
+  assign acc_valid_o = {acc_valid_q[1] && !pair_conflict, acc_valid_q[0]};
+  assign acc_o = acc_q;
+  assign epoch_o = epoch_q;
   assign csb_wr_valid_o = cw_valid_q;
-  assign csb_wr_line_o  = cw_line_q;
-  assign csb_wr_mask_o  = cw_mask_q;
-  assign csb_wr_word_o  = cw_word_q;
-  assign done_fault_o   = stop_fault_q;
-  assign done_elem_o    = stop_elem_q;
-  assign done_cause_o   = stop_cause_q;
-  assign done_tval_o    = stop_tval_q;
+  assign csb_wr_line_o = cw_line_q;
+  assign csb_wr_mask_o = cw_mask_q;
+  assign csb_wr_word_o = cw_word_q;
+  assign done_fault_o = stop_fault_q;
+  assign done_elem_o = stop_elem_q;
+  assign done_cause_o = stop_cause_q;
+  assign done_tval_o = stop_tval_q;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{res_acc_i.sq_tail, res_acc_i.grp};
+  assign unused_bits = ^{res_acc_i[0].sq_tail, res_acc_i[0].grp, res_acc_i[1].sq_tail, res_acc_i[1].grp,
+                         res_b.is_store, res_b.st_data, out_b.pa, out_b.cause, out_b.wake, res_b.size,
+                         res_b.va, res_b.elem_va, rewind_acc, rewind_res};
 `endif
 
   `LCR_ASSERT_KNOWN(a_state_known, state_q)
@@ -727,18 +974,32 @@ module lcr_vseq_gen
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
-  `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> outstanding_q != '0)
-  `LCR_ASSERT(a_inflight_bound, inflight_q <= INFLIGHT_W'(4))
-  `LCR_ASSERT(a_result_in_flight, res_valid_i |-> inflight_q != '0)
+  `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> tag_cnt_q != '0)
+  `LCR_ASSERT(a_tags_bound, 32'(tag_cnt_q) <= TAGS)
+  `LCR_ASSERT(a_inflight_bound, inflight_q[0] <= inflight_t'(8) && inflight_q[1] <= inflight_t'(8))
+  `LCR_ASSERT(a_result_in_flight, res_valid_i[0] |-> inflight_q[res_acc_i[0].row[0]] != '0)
+  `LCR_ASSERT(a_queue_in_order, acc_valid_q[1] |-> acc_valid_q[0])
+  `LCR_ASSERT(a_take_in_order, acc_take_i[1] |-> acc_take_i[0] && acc_valid_q[1])
+  `LCR_ASSERT(a_take_valid, acc_take_i[0] |-> acc_valid_q[0])
+  `LCR_ASSERT(a_one_store, store_q && state_q != ST_IDLE |-> !acc_valid_q[1])
+  `LCR_ASSERT(a_pair_loads, res_valid_i == '1 |-> !res_acc_i[0].is_store && !res_acc_i[1].is_store)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
-  `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(fields) * 32'(rows) <= 8)
+  `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(nf_q + 1'b1) * 32'(rows) <= 8)
+  `LCR_ASSERT(a_two_rows_read,
+              state_q != ST_IDLE |-> rd_done_q <= rd_row_q && 32'(rd_row_q) <= 32'(wr_row_q) + 2)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
 
   `LCR_COVER(c_rewind, res_retry)
   `LCR_COVER(c_fault, res_fault && !res_trim)
   `LCR_COVER(c_trim, res_fault && res_trim)
-  `LCR_COVER(c_repair, state_q == ST_REPAIR && rsp_take)
+  `LCR_COVER(c_repair, rsp_live && rsp_tag.kind == TAG_REPAIR)
   `LCR_COVER(c_abort_busy, abort_i && state_q != ST_IDLE)
-  `LCR_COVER(c_drop, rsp_drop)
+  `LCR_COVER(c_drop, vrf_rd_rsp_valid_i && !rsp_tag.live)
+  `LCR_COVER(c_pair, new0 && new1)
+  `LCR_COVER(c_two_skips, take1 && !active0 && !active1)
+  `LCR_COVER(c_pair_older_done_younger_retry, done_a && retry_b)
+  `LCR_COVER(c_row_overlap, wr_row_ready && acc_valid_q != '0)
+  `LCR_COVER(c_pair_split, acc_valid_q == '1 && pair_conflict)
+  `LCR_COVER(c_index_ahead, rd_state && want_ahead && !want_index && !want_row)
 
 endmodule

@@ -37,6 +37,7 @@ package lcr_vseq_pkg;
     sq_idx_t            sq_tail;
     logic [VL_W-1:0]    elem;
     logic [FIELD_W-1:0] field;
+    logic [2:0]         row;       // destination register row
     va_t                elem_va;   // address of field 0, for a rewind
     logic [VBYTE_W-1:0] vbyte;     // first byte in the row buffer
     xword_t             st_data;   // store bytes from lane 0 up

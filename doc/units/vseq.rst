@@ -227,8 +227,11 @@ Indexed forms add the zero-extended index and the field offset to the base in on
 Elements below ``vstart`` are not visited.
 
 The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access goes down pipe 0, or pipe 1
-when a replay pick holds pipe 0. With one pipe held only the older access issues. Both lanes take the same number
-of cycles, so two outcomes in one cycle always come from one pair, lane 0 the older.
+when a replay pick holds pipe 0. With one pipe held only the older access issues. Two accesses whose words lie on one sub-bank in different rows (equal address bits 7, 6, 4 and 3,
+and different bits from 5 up) are not paired: the older goes alone and the younger waits for the next cycle. A
+conflict in the cache would retry the older access of the pair, the cache gives the next conflict to the pipe that
+lost, and a stale access still in flight can take that turn, so the same pair could lose forever. Both lanes take
+the same number of cycles, so two outcomes in one cycle always come from one pair, lane 0 the older.
 
 Every access carries its element, field, row, element address, row buffer byte and an epoch. Outcomes are taken in
 issue order, the older of a pair first. When an access must retry, the generator rewinds to it and bumps the
@@ -337,4 +340,3 @@ Not built yet
 - Vector stores issue one element access a cycle, because the CSB takes one write a cycle.
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
-- A pair whose two accesses fall on one sub-bank in different rows is issued anyway, and the younger one retries.
