@@ -583,6 +583,14 @@ indices. Register contents, masks and indices are random in every round.
        ``vl`` = VLMAX and random element-aligned bases, with full dispatch and no issue gaps. Each EMUL has its own
        destination registers. Over 8,000 cycles it reports the loaded bytes of committed ops per cycle on a
        ``PERF`` line and fails below 24.
+   * - ``top_vec_elem_rate``
+     - Element sequencer rate. Six strided loads (EEW 8, EMUL 8, ``vl`` = 256, strides of 72, 88 and 104 bytes)
+       and six indexed loads (index EEW 16, SEW 8, LMUL 4, ``vl`` = 128, ordered and unordered), each alone after
+       its lines were brought into the L1. Every element has a line of its own, and consecutive elements lie on
+       different banks. The rate of an op is its elements over the cycles from its first element access to its
+       last, which are the cycles in which a vector access holds a load pipe's issue ready low. Each class
+       reports its rate on a ``PERF`` line and fails below 1.8 elements a cycle. The rate from ``vop_issue`` to
+       ``op_done`` is printed beside it and not checked.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,

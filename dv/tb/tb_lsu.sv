@@ -1227,6 +1227,7 @@ module tb_lsu;
       "vec_corner": test_vec_corner();
       "vec_random": test_vec_random();
       "vec_throughput": test_vec_throughput();
+      "vec_elem_rate": test_vec_elem_rate();
       "order_random": test_order_random(3000);
       "load_load": test_load_load(400);
       "ll_probe": test_ll_probe(48);

@@ -846,6 +846,127 @@ task automatic test_vec_throughput();
   drain_and_compare();
 endtask
 
+// ELEMENT RATE
+// Strided and indexed loads that hit, each alone, with no two consecutive elements on one bank. The rate of an
+// op is its elements over the cycles from its first element access to its last, which are the cycles in which a
+// vector access holds a load pipe's issue ready low, since nothing else runs. The time from vop_issue to op_done
+// is printed beside it.
+bit rate_watch;
+longint unsigned rate_first;
+longint unsigned rate_last;
+longint unsigned rate_takes;
+longint unsigned rate_issue_edge;
+longint unsigned rate_done_edge;
+
+always @(posedge clk) begin
+  if (rate_watch && rst_n) begin
+    if (ld_issue_ready != '1) begin
+      if (rate_first == 0) rate_first = cycle;
+      rate_last = cycle;
+      rate_takes += $countones(~ld_issue_ready);
+    end
+    if (vop_issue_valid && vop_issue_ready) rate_issue_edge = cycle;
+    if (op_done_valid && op_done.kind == DONE_VECTOR) rate_done_edge = cycle;
+  end
+end
+
+// Runs one op alone and adds its element count and cycles to the totals.
+task automatic rate_run(ref_vop op, string what, ref longint unsigned elements,
+                        ref longint unsigned cycles, ref real worst, ref real whole_worst);
+  real rate;
+  real whole;
+  rate_first = 0;
+  rate_last  = 0;
+  rate_takes = 0;
+  rate_watch = 1;
+  wait_idle(what);
+  rate_watch = 0;
+  check(op.committed, $sformatf("%s did not commit", what));
+  check(rate_first != 0, $sformatf("%s made no element access", what));
+  rate  = real'(op.vl) / real'(rate_last - rate_first + 1);
+  whole = real'(op.vl) / real'(rate_done_edge - rate_issue_edge);
+  $display(
+      "rate %s: %0d elements, %0d accesses in %0d cycles, %0.2f a cycle, %0.2f from vop_issue to op_done",
+      what, op.vl, rate_takes, rate_last - rate_first + 1, rate, whole);
+  elements += op.vl;
+  cycles += rate_last - rate_first + 1;
+  if (rate < worst) worst = rate;
+  if (whole < whole_worst) whole_worst = whole;
+endtask
+
+task automatic test_vec_elem_rate();
+  // verilator no_inline_task
+  localparam int STRIDED_OPS = 6;
+  localparam int INDEXED_OPS = 6;
+  localparam int INDEXED_VL = 128;
+  longint unsigned strided_elements = 0;
+  longint unsigned strided_cycles = 0;
+  longint unsigned indexed_elements = 0;
+  longint unsigned indexed_cycles = 0;
+  real strided_worst = 1.0e9;
+  real indexed_worst = 1.0e9;
+  real whole_worst = 1.0e9;
+  real strided_rate;
+  real indexed_rate;
+  map_vec();
+  vrf_ready_pct = 100;
+  vrf_rsp_pct = 100;
+  issue_gap_pct = 0;
+  vop_gap_pct = 0;
+  issue_delay_max = 2;
+  gap_max = 0;
+  disp_slot_pct = 100;
+  commit_width_pct = 100;
+  randomize_vregs();
+
+  // Strided: EEW 8, EMUL 8, vl 256. Strides of 72, 88 and 104 bytes give every element a line of its own and
+  // put consecutive elements on banks an odd number apart. All ops share their first line, so the lines of all
+  // of them fit in the cache together and none evicts another's.
+  for (int n = 0; n < STRIDED_OPS; n++) begin
+    longint unsigned stride = 72 + 16 * (n % 3);
+    longint unsigned base = VEC_VA + urange(0, 7);
+    ref_vop op;
+    for (int i = 0; i < 256; i++) void'(load(base + i * stride, 1, 0, 0, 0));
+    wait_idle("warming the strided lines");
+    op = vop(0, VMODE_STRIDED, 0, 3, 256, base, 8, 0, 1, 0, stride);
+    rate_run(op, $sformatf("strided %0d stride %0d", n, stride), strided_elements, strided_cycles,
+             strided_worst, whole_worst);
+  end
+
+  // Indexed: index EEW 16, SEW 8, LMUL 4, vl 128. Element i reads a line of its own, at bank i mod 4, in 128
+  // lines that every op shares in a random order.
+  for (int n = 0; n < INDEXED_OPS; n++) begin
+    longint unsigned values[$];
+    int lines[$];
+    longint unsigned base = VEC_VA + 64 * 1024;
+    ref_vop op;
+    for (int i = 0; i < INDEXED_VL; i++) lines.push_back(i);
+    lines.shuffle();
+    foreach (lines[i]) values.push_back(64 * lines[i] + 8 * (i % 4) + urange(0, 7));
+    poke_indices(24, 8, 1, 1, 65535, values);
+    foreach (values[i]) void'(load(base + values[i], 1, 0, 0, 0));
+    wait_idle("warming the indexed lines");
+    op = vop(0, n % 2 ? VMODE_IDX_ORD : VMODE_IDX_UNORD, 1, 2, INDEXED_VL, base, 8, 0, 1, 0, 0, 0,
+             24);
+    rate_run(op, $sformatf("indexed %0d %s", n, n % 2 ? "ordered" : "unordered"), indexed_elements,
+             indexed_cycles, indexed_worst, whole_worst);
+  end
+
+  strided_rate = real'(strided_elements) / real'(strided_cycles);
+  indexed_rate = real'(indexed_elements) / real'(indexed_cycles);
+  $display("PERF vector_strided_elements_per_cycle %0.2f (worst op %0.2f) target 1.8 %s",
+           strided_rate, strided_worst, strided_rate >= 1.8 ? "met" : "missed");
+  $display("PERF vector_indexed_elements_per_cycle %0.2f (worst op %0.2f) target 1.8 %s",
+           indexed_rate, indexed_worst, indexed_rate >= 1.8 ? "met" : "missed");
+  $display("rate from vop_issue to op_done, worst op %0.2f", whole_worst);
+  check(strided_rate >= 1.8, $sformatf(
+        "strided loads run %0.2f elements a cycle, target 1.8", strided_rate));
+  check(indexed_rate >= 1.8, $sformatf(
+        "indexed loads run %0.2f elements a cycle, target 1.8", indexed_rate));
+  vec_report();
+  drain_and_compare();
+endtask
+
 // TRACE
 // +vec_trace=N prints the vector ports, commits and flushes from cycle N on.
 longint unsigned vec_trace_from = 0;

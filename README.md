@@ -113,6 +113,8 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Refill, streaming misses, L2 at 40 cycles | 21.1 B a cycle (20.7 under Verilator), 18.2 with dirty victims | at least 25 without dirty victims (missed) | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
+| Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
+| Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
@@ -160,9 +162,11 @@ Each figure names the make target that measured it. Targets are the customer's f
   `top_random_ecc_1` reaches it.
 - The random atomics test keeps atomics off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Masked loads, loads with `vstart` above 0
-  or a tail, segment loads and every vector store run one element access a cycle with one operation context, and
-  strided and indexed operations issue one element a cycle rather than one per pipe. A group load that meets a
-  fault or an uncorrectable error runs again element by element from its first unwritten register.
+  or a tail, segment loads, strided and indexed loads run through the element sequencer at up to two element
+  accesses a cycle, one per load pipe, with one operation context, so each such op pays its mask and first row
+  reads at its start and its last outcomes and row write at its end. Vector stores issue one element access a
+  cycle, because the CSB takes one write a cycle. A group load that meets a fault or an uncorrectable error runs
+  again element by element from its first unwritten register.
 - The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. Two of its
   faults are open: an uncorrectable word read by a window and then probed away logs nothing (R5-3, not tested),
   and unit-stride loads with a tail run at 1 B a cycle (R5-5). The wording faults R5-1, R5-2 and R5-6 are fixed
