@@ -128,6 +128,30 @@ module lcr_dc_drain
     return index - below;
   endfunction
 
+  // Index of a one-hot window word
+  function automatic win_idx_t encoded(logic [WINDOW-1:0] onehot);
+    win_idx_t index;
+    index = '0;
+    for (int word = 0; word < WINDOW; word++) begin
+      index = index | ({WIN_W{onehot[word]}} & win_idx_t'(word));
+    end
+    return index;
+  endfunction
+
+  // A one-hot window word after the removals of this cycle below it. Where each position lands
+  // depends on the removals alone, so the late one-hot only passes an AND-OR.
+  function automatic logic [WINDOW-1:0] compacted(logic [WINDOW-1:0] onehot,
+                                                  logic [WINDOW-1:0] leaving);
+    logic [WINDOW-1:0] result;
+    result = '0;
+    for (int word = 0; word < WINDOW; word++) begin
+      if (onehot[word]) begin
+        result[shifted(win_idx_t'(word), leaving)] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
   logic active_q;
 
   // SLOT STATE
@@ -191,14 +215,20 @@ module lcr_dc_drain
   logic [WINDOW-1:0] free_of_loads;
   logic [WINDOW-1:0] can_read;
   logic [WINDOW-1:0] can_write;
+  logic [WINDOW-1:0] load_at;  // the word's RAM is in the load forecast
+  logic [WINDOW-1:0][WINDOW-1:0] same_ram;
+  logic [WINDOW-1:0] write_first;
+  logic [WINDOW-1:0] write_second;
+  logic [WINDOW-1:0] read_first;
   logic write_valid;
-  win_idx_t write_index;
-  logic second_valid;
-  win_idx_t second_index;
   logic read_valid;
-  win_idx_t read_index;
-  logic read_clash;
+  logic read_older_clash;
+  logic read_younger_clash;
   logic second_fits;
+  logic b_read;
+  logic b_write;
+  logic [WINDOW-1:0] pick_a_oh;
+  logic [WINDOW-1:0] pick_b_oh;
   logic head_passed;
   pick_t pick_a_d;
   pick_t pick_b_d;
@@ -323,7 +353,8 @@ module lcr_dc_drain
           end
         end
       end
-      free_of_loads[index] = !load_next_i[win_ram[index]] || urgent_i || win_passed_q[index];
+      load_at[index] = load_next_i[win_ram[index]];
+      free_of_loads[index] = !load_at[index] || urgent_i || win_passed_q[index];
       can_read[index] = win_valid_q[index] && !win_busy_q[index] && !win_q[index].ready &&
           !older_word[index] && free_of_loads[index];
       can_write[index] = win_valid_q[index] && !win_busy_q[index] && win_q[index].ready &&
@@ -334,39 +365,59 @@ module lcr_dc_drain
 
   // Slot A takes the oldest write and slot B the oldest read, chosen side by side. When both are
   // on one RAM, the younger of the two waits. Without a read, slot B takes the second oldest write
-  // if it is on another RAM and the two are not both last words.
+  // if it is on another RAM and the two are not both last words. Every choice is one-hot and each
+  // pair of words is compared from flops, so no index is encoded, counted or decoded before the
+  // slot registers.
   always_comb begin
-    int unsigned writes_below;
-    write_valid  = 1'b0;
-    write_index  = '0;
-    second_valid = 1'b0;
-    second_index = '0;
-    read_valid   = 1'b0;
-    read_index   = '0;
-    writes_below = 0;
     for (int index = 0; index < WINDOW; index++) begin
-      if (can_write[index]) begin
-        if (writes_below == 0) begin
-          write_valid = 1'b1;
-          write_index = win_idx_t'(index);
-        end else if (writes_below == 1) begin
-          second_valid = 1'b1;
-          second_index = win_idx_t'(index);
+      logic writes_below;
+      logic two_writes_below;
+      logic reads_below;
+      writes_below = 1'b0;
+      two_writes_below = 1'b0;
+      reads_below = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        writes_below = writes_below | can_write[older];
+        reads_below  = reads_below | can_read[older];
+        for (int oldest = 0; oldest < older; oldest++) begin
+          two_writes_below = two_writes_below | (can_write[oldest] & can_write[older]);
         end
-        writes_below++;
       end
-    end
-    for (int index = WINDOW - 1; index >= 0; index--) begin
-      if (can_read[index]) begin
-        read_valid = 1'b1;
-        read_index = win_idx_t'(index);
+      write_first[index]  = can_write[index] && !writes_below;
+      write_second[index] = can_write[index] && writes_below && !two_writes_below;
+      read_first[index]   = can_read[index] && !reads_below;
+      for (int other = 0; other < WINDOW; other++) begin
+        same_ram[index][other] = win_ram[index] == win_ram[other];
       end
     end
   end
 
-  assign read_clash = write_valid && read_valid && win_ram[read_index] == win_ram[write_index];
-  assign second_fits = second_valid && win_ram[second_index] != win_ram[write_index] &&
-      !(win_q[second_index].tag.last && win_q[write_index].tag.last);
+  assign write_valid = |can_write;
+  assign read_valid  = |can_read;
+
+  always_comb begin
+    read_older_clash   = 1'b0;
+    read_younger_clash = 1'b0;
+    second_fits        = 1'b0;
+    for (int write = 0; write < WINDOW; write++) begin
+      for (int other = 0; other < WINDOW; other++) begin
+        if (other < write) begin
+          read_older_clash = read_older_clash |
+              (write_first[write] & read_first[other] & same_ram[write][other]);
+        end else if (other > write) begin
+          read_younger_clash = read_younger_clash |
+              (write_first[write] & read_first[other] & same_ram[write][other]);
+          second_fits = second_fits | (write_first[write] & write_second[other] &
+              !same_ram[write][other] & !(win_q[write].tag.last & win_q[other].tag.last));
+        end
+      end
+    end
+  end
+
+  assign b_read = read_valid && !read_younger_clash;
+  assign b_write = !read_valid && second_fits;
+  assign pick_a_oh = write_first;
+  assign pick_b_oh = ({WINDOW{b_read}} & read_first) | ({WINDOW{b_write}} & write_second);
 
   // The head is passed over when the forecast alone kept it from the pick.
   assign head_passed = win_valid_q[0] && !win_busy_q[0] && !free_of_loads[0];
@@ -374,24 +425,25 @@ module lcr_dc_drain
   always_comb begin
     pick_a_d        = '0;
     pick_b_d        = '0;
-    pick_a_d.valid  = write_valid && !(read_clash && read_index < write_index);
-    pick_a_d.index  = write_index;
+    pick_a_d.valid  = write_valid && !read_older_clash;
+    pick_a_d.index  = encoded(pick_a_oh);
     pick_a_d.write  = 1'b1;
-    pick_a_d.tag    = win_q[write_index].tag;
-    pick_a_d.data   = win_q[write_index].data;
-    pick_a_d.forced = load_next_i[win_ram[write_index]];
-    if (read_valid && !(read_clash && write_index < read_index)) begin
-      pick_b_d.valid  = 1'b1;
-      pick_b_d.index  = read_index;
-      pick_b_d.tag    = win_q[read_index].tag;
-      pick_b_d.forced = load_next_i[win_ram[read_index]];
-    end else if (!read_valid && second_fits) begin
-      pick_b_d.valid  = 1'b1;
-      pick_b_d.write  = 1'b1;
-      pick_b_d.index  = second_index;
-      pick_b_d.tag    = win_q[second_index].tag;
-      pick_b_d.data   = win_q[second_index].data;
-      pick_b_d.forced = load_next_i[win_ram[second_index]];
+    pick_a_d.forced = |(pick_a_oh & load_at);
+    pick_b_d.valid  = b_read || b_write;
+    pick_b_d.write  = b_write;
+    pick_b_d.index  = encoded(pick_b_oh);
+    pick_b_d.forced = |(pick_b_oh & load_at);
+    for (int index = 0; index < WINDOW; index++) begin
+      if (pick_a_oh[index]) begin
+        pick_a_d.tag  = pick_a_d.tag | win_q[index].tag;
+        pick_a_d.data = pick_a_d.data | win_q[index].data;
+      end
+      if (pick_b_oh[index]) begin
+        pick_b_d.tag = pick_b_d.tag | win_q[index].tag;
+      end
+      if (b_write && write_second[index]) begin
+        pick_b_d.data = pick_b_d.data | win_q[index].data;
+      end
     end
   end
 
@@ -520,12 +572,7 @@ module lcr_dc_drain
         merged_check ^ (w1_bad ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0), merged
       };
     end
-    if (pick_a_d.valid) begin
-      busy[pick_a_d.index] = 1'b1;
-    end
-    if (pick_b_d.valid) begin
-      busy[pick_b_d.index] = 1'b1;
-    end
+    busy = busy | ({WINDOW{pick_a_d.valid}} & pick_a_oh) | pick_b_oh;
     if (head_passed) begin
       passed[0] = 1'b1;
     end
@@ -575,9 +622,9 @@ module lcr_dc_drain
       win_passed_q <= win_passed_d;
       win_count_q <= win_count_d;
       pick_a_q <= pick_a_d;
-      pick_a_q.index <= shifted(pick_a_d.index, gone_q);
+      pick_a_q.index <= encoded(compacted(pick_a_oh, gone_q));
       pick_b_q <= pick_b_d;
-      pick_b_q.index <= shifted(pick_b_d.index, gone_q);
+      pick_b_q.index <= encoded(compacted(pick_b_oh, gone_q));
       w1_valid_q <= b_read_fire;
       w1_index_q <= shifted(pick_b_q.index, gone_q);
       gone_q <= gone_d;
