@@ -240,20 +240,25 @@ module lcr_sq
     end
   end
 
+  // The fields of a dispatched op are written into the free entry its slot names, whether or not the
+  // group is taken, so acceptance and the flush reach only the state bits. A free entry's fields are
+  // never read.
+  entry_vec_t named;
   entry_vec_t alloc;
   logic [SQ_DEPTH-1:0][1:0] alloc_slot;
 
   always_comb begin
-    alloc      = '0;
+    named      = '0;
     alloc_slot = '0;
     for (int k = 0; k < DISPATCH_W; k++) begin
       for (int e = 0; e < SQ_DEPTH; e++) begin
-        if (disp_take && slot_sq[k] && alloc_idx_q[slot_rank[k]] == SQ_IDX_W'(e)) begin
-          alloc[e]      = 1'b1;
+        if (slot_sq[k] && alloc_idx_q[slot_rank[k]] == SQ_IDX_W'(e)) begin
+          named[e]      = 1'b1;
           alloc_slot[e] = 2'(k);
         end
       end
     end
+    alloc = disp_take ? named : '0;
   end
 
   // COMMIT MARKING
@@ -386,15 +391,24 @@ module lcr_sq
 
   // The high half holds the bytes that run past the end of the low half's line.
   logic addr_wr_low;
-  logic addr_wr_high;
   logic [XLEN/8-1:0] entry_bytes;
   // The low byte lanes belong to the low half.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*XLEN/8-1:0] addr_wr_spill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign addr_wr_low  = addr_wr && !addr_wr_high_i;
-  assign addr_wr_high = addr_wr && addr_wr_high_i;
+  assign addr_wr_low = addr_wr && !addr_wr_high_i;
+
+  // Field writes leave the flush out, so the flush compare and the 48-entry read of its result stay off
+  // the field enables. A killed entry is free from the next cycle and its fields are written again at
+  // its next allocation. Its state bits take the entry's own kill.
+  logic field_addr_low;
+  logic field_addr_high;
+  logic field_data;
+
+  assign field_addr_low  = addr_wr_valid_i && !addr_wr_high_i;
+  assign field_addr_high = addr_wr_valid_i && addr_wr_high_i;
+  assign field_data      = std_issue_valid_i && std_issue_ready_o;
 
   always_comb begin
     case (view[addr_wr_idx_i].size)
@@ -442,12 +456,12 @@ module lcr_sq
   logic head_next_data;
 
   assign commit_now_slot     = SQ_SLOTS'(commit_now);
-  assign head_stay_addr_low  = addr_wr_low && addr_wr_idx_i == head_q;
-  assign head_stay_addr_high = addr_wr_high && addr_wr_idx_i == head_q;
-  assign head_stay_data      = data_wr && data_idx == head_q;
-  assign head_next_addr_low  = addr_wr_low && addr_wr_idx_i == head_next_q;
-  assign head_next_addr_high = addr_wr_high && addr_wr_idx_i == head_next_q;
-  assign head_next_data      = data_wr && data_idx == head_next_q;
+  assign head_stay_addr_low  = field_addr_low && addr_wr_idx_i == head_q;
+  assign head_stay_addr_high = field_addr_high && addr_wr_idx_i == head_q;
+  assign head_stay_data      = field_data && data_idx == head_q;
+  assign head_next_addr_low  = field_addr_low && addr_wr_idx_i == head_next_q;
+  assign head_next_addr_high = field_addr_high && addr_wr_idx_i == head_next_q;
+  assign head_next_data      = field_data && data_idx == head_next_q;
 
   // Stay: the copies with this cycle's writes to the head entry. Leave: the next entry with its writes.
   always_comb begin
@@ -592,14 +606,15 @@ module lcr_sq
     for (int e = 0; e < SQ_DEPTH; e++) begin
       valid_d[e] = (valid_q[e] && !kill[e]) || alloc[e];
       committed_d[e] = (committed_q[e] || commit_now[e]) && !alloc[e];
-      addr_valid_d[e] = (addr_valid_q[e] || (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e))) && !alloc[e];
+      addr_valid_d[e] = (addr_valid_q[e] ||
+          (addr_wr_valid_i && addr_wr_idx_i == SQ_IDX_W'(e) && !kill[e])) && !alloc[e];
       split_wait_d[e] = split_wait_q[e];
       high_valid_d[e] = high_valid_q[e];
-      if (addr_wr_idx_i == SQ_IDX_W'(e)) begin
-        if (addr_wr_low) begin
+      if (addr_wr_idx_i == SQ_IDX_W'(e) && !kill[e]) begin
+        if (field_addr_low) begin
           split_wait_d[e] = addr_wr_split_i && !addr_wr_fault_i;
         end
-        if (addr_wr_high) begin
+        if (field_addr_high) begin
           split_wait_d[e] = 1'b0;
           high_valid_d[e] = 1'b1;
         end
@@ -608,7 +623,8 @@ module lcr_sq
         split_wait_d[e] = 1'b0;
         high_valid_d[e] = 1'b0;
       end
-      data_valid_d[e] = (data_valid_q[e] || (data_wr && data_idx == SQ_IDX_W'(e))) && !alloc[e];
+      data_valid_d[e] = (data_valid_q[e] || (field_data && data_idx == SQ_IDX_W'(e) && !kill[e])) &&
+          !alloc[e];
       fence_done_d[e] = (fence_done_q[e] ||
           ((fence_finish || atomic_done_i) && commit_q == SQ_IDX_W'(e))) && !alloc[e];
     end
@@ -644,7 +660,7 @@ module lcr_sq
   // ENTRY FIELDS
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      if (alloc[e]) begin
+      if (named[e] && !valid_q[e]) begin
         op_q[e]         <= disp_i[alloc_slot[e]].op;
         size_q[e]       <= disp_i[alloc_slot[e]].size;
         rob_q[e]        <= disp_i[alloc_slot[e]].rob_idx;
@@ -657,7 +673,7 @@ module lcr_sq
         drain_wait_q[e] <= fence_drain_wait(disp_i[alloc_slot[e]]);
         load_block_q[e] <= fence_load_block(disp_i[alloc_slot[e]]);
       end
-      if (addr_wr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (field_addr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         offset_q[e] <= addr_wr_pa_i[LINE_OFF_W-1:0];
         mask_q[e]   <= addr_wr_mask;
@@ -665,12 +681,12 @@ module lcr_sq
         fault_q[e]  <= addr_wr_fault_i;
         io_q[e]     <= addr_wr_io_i;
       end
-      if (addr_wr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (field_addr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         high_line_q[e] <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         high_mask_q[e] <= addr_wr_spill[2*XLEN/8-1:XLEN/8];
         fault_q[e]     <= fault_q[e] || addr_wr_fault_i;
       end
-      if (data_wr && data_idx == SQ_IDX_W'(e)) begin
+      if (field_data && data_idx == SQ_IDX_W'(e)) begin
         data_q[e]   <= std_issue_i.data;
         poison_q[e] <= std_issue_i.poison;
       end

@@ -75,12 +75,16 @@ A dispatch in a flush cycle is ignored. The top must not dispatch more SQ ops th
 ready rule of four free entries a load is never dispatched into a full SQ. We rely on that, because a recorded tail
 equal to the head then always means that no store is older than the load.
 
+The static fields of a dispatched op are written into the free entry its slot names whether or not the group is
+taken, so acceptance and the flush reach only the state bits. A free entry's fields are not read.
+
 Address, data and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The address comes from S2 and the data from the store-data port, in either order or in the same cycle. The data
 port is ready from the second cycle after reset on. A write in a flush cycle to an entry that the flush kills
-changes nothing.
+changes nothing. Its fields are still written, which keeps the flush off the field enables, but its state bits
+are not, and the entry is free from the next cycle.
 
 A split store completes with its high half. Its low half write sets ``split_wait`` and reports nothing, unless it
 faulted, in which case no high half follows. The high half write leaves ``line``, ``offset`` and ``mask`` alone,
