@@ -410,29 +410,33 @@ module lcr_lq
   logic [LD_PIPES-1:0] take_valid;
   lq_idx_t [LD_PIPES-1:0] take_idx;
   logic [LD_PIPES-1:0] take_ecc;
+  logic [LD_PIPES-1:0] search_valid;
+  lq_idx_t [LD_PIPES-1:0] search_idx;
 
   lcr_replay u_replay (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .head_i       (head_q),
-      .valid_i      (valid_q),
-      .waiting_i    (waiting_q),
-      .ready_i      (ready_q),
-      .reason_i     (reason_q),
-      .tag_i        (tag_q),
-      .rob_idx_i    (rob_idx_q),
-      .pipe_i       (pipe_q),
-      .kill_i       (kill),
-      .wake_i       (wake_i),
-      .rob_head_i   (rob_head_i),
-      .result_i     (ld_result_i),
-      .wake_o       (wake),
-      .late_ready_o (late_ready),
-      .late_wait_o  (late_wait),
-      .take_valid_o (take_valid),
-      .take_idx_o   (take_idx),
-      .take_ecc_o   (take_ecc),
-      .replay_pick_o(replay_pick_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_i        (head_q),
+      .valid_i       (valid_q),
+      .waiting_i     (waiting_q),
+      .ready_i       (ready_q),
+      .reason_i      (reason_q),
+      .tag_i         (tag_q),
+      .rob_idx_i     (rob_idx_q),
+      .pipe_i        (pipe_q),
+      .kill_i        (kill),
+      .wake_i        (wake_i),
+      .rob_head_i    (rob_head_i),
+      .result_i      (ld_result_i),
+      .wake_o        (wake),
+      .late_ready_o  (late_ready),
+      .late_wait_o   (late_wait),
+      .take_valid_o  (take_valid),
+      .take_idx_o    (take_idx),
+      .take_ecc_o    (take_ecc),
+      .search_valid_o(search_valid),
+      .search_idx_o  (search_idx),
+      .replay_pick_o (replay_pick_o)
   );
 
   // COMMIT AND FLUSH CLEAR
@@ -563,15 +567,25 @@ module lcr_lq
     end
 
     // replay picks, which execute again
-    // A correctable-error pass can be served from the correction buffer with bytes read before a
-    // probe, so its pick keeps the mark. The entry's reason still holds the previous replay here.
+    // The correctable-error result decides the pick late in the cycle, so each entry takes its search
+    // pick and its own result side by side and that decision selects at the end. A correctable-error
+    // pass can be served from the correction buffer with bytes read before a probe, so its pick keeps
+    // the mark. The search pick clears the mark even when the correctable-error result takes its slot,
+    // which keeps the late decision off the marks. That load has not taken data and stays ready, so
+    // no check reads the mark before it runs again and is cleared anyway.
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (take_valid[p]) begin
-        inflight_d[take_idx[p]] = 1'b1;
-        ready_d[take_idx[p]]    = 1'b0;
-        waiting_d[take_idx[p]]  = 1'b0;
-        if (!take_ecc[p]) begin
-          mark_d[take_idx[p]] = 1'b0;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        logic search_hit;
+        logic result_hit;
+        search_hit = search_valid[p] && search_idx[p] == lq_idx_t'(i);
+        result_hit = ld_result_i[p].valid && ld_result_i[p].lq_idx == lq_idx_t'(i);
+        if (take_ecc[p] ? result_hit : search_hit) begin
+          inflight_d[i] = 1'b1;
+          ready_d[i]    = 1'b0;
+          waiting_d[i]  = 1'b0;
+        end
+        if (search_hit) begin
+          mark_d[i] = 1'b0;
         end
       end
     end

@@ -36,6 +36,8 @@ module lcr_replay
     output logic [LD_PIPES-1:0] take_valid_o,  // pick made this cycle, flush not applied
     output lq_idx_t [LD_PIPES-1:0] take_idx_o,
     output logic [LD_PIPES-1:0] take_ecc_o,  // the pick is this cycle's RP_ECC result
+    output logic [LD_PIPES-1:0] search_valid_o,  // oldest ready entry, before the RP_ECC bypass
+    output lq_idx_t [LD_PIPES-1:0] search_idx_o,
     output lcr_replay_pick_t [LD_PIPES-1:0] replay_pick_o
 );
 
@@ -110,9 +112,11 @@ module lcr_replay
   endfunction
 
   // EVENTS OF THIS CYCLE
+  // The history holds one cycle more than the window, because a result is checked against its window
+  // in the cycle after it.
   wake_event_t events_now;
-  wake_event_t events_recent;
-  wake_event_t [WAKE_HISTORY-1:0] history_q;
+  wake_event_t events_window;
+  wake_event_t [WAKE_HISTORY:0] history_q;
 
   always_comb begin
     events_now = '0;
@@ -142,7 +146,7 @@ module lcr_replay
     if (!rst_ni) begin
       history_q <= '0;
     end else begin
-      history_q <= {history_q[WAKE_HISTORY-2:0], events_now};
+      history_q <= {history_q[WAKE_HISTORY-1:0], events_now};
     end
   end
 
@@ -156,28 +160,27 @@ module lcr_replay
 
   // REGISTERED REPLAY RESULTS
   // The L3 outcome comes late from the data banks, so a replay result is written into the entry one
-  // cycle later. Its check against the event window is registered with it, and a result ready at
-  // once is offered to the search in that cycle, which keeps the pick at t+2. Events of the later
-  // cycle, and the head condition, make it ready at the next edge, as they would wake a waiting entry.
+  // cycle later. In that cycle it is checked against the events of its own cycle and the three
+  // before, now all in the history, and a result ready at once is offered to the search, which keeps
+  // the pick at t+2. Events of the later cycle, and the head condition, make it ready at the next
+  // edge, as they would wake a waiting entry.
   late_result_t [LD_PIPES-1:0] late_q;
-  logic [LD_PIPES-1:0] late_now_q;  // ready at once by the window of the result's own cycle
+  logic [LD_PIPES-1:0] late_now;  // ready at once by the window of the result's own cycle
   logic [LD_PIPES-1:0] late_next;
   logic [LQ_DEPTH-1:0] late_offer;
 
   always_comb begin
-    events_recent = events_now;
-    for (int h = 0; h < WAKE_HISTORY; h++) begin
-      events_recent = events_recent | history_q[h];
+    events_window = '0;
+    for (int h = 0; h <= WAKE_HISTORY; h++) begin
+      events_window = events_window | history_q[h];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_q     <= '0;
-      late_now_q <= '0;
+      late_q <= '0;
     end else begin
       for (int p = 0; p < LD_PIPES; p++) begin
-        late_now_q[p] <= wake_match(result_i[p].reason, result_i[p].wake_tag, 1'b0, events_recent);
         late_q[p].valid <= result_i[p].valid && result_i[p].outcome == LD_REPLAY &&
             result_i[p].reason != RP_ECC;
         late_q[p].lq_idx <= result_i[p].lq_idx;
@@ -202,13 +205,14 @@ module lcr_replay
     late_wait_o  = '0;
     late_offer   = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      late_next[p] = late_now_q[p] ||
+      late_now[p] = wake_match(late_q[p].reason, late_q[p].tag, 1'b0, events_window);
+      late_next[p] = late_now[p] ||
           wake_match(late_q[p].reason, late_q[p].tag, at_head_view[late_q[p].lq_idx], events_now);
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (late_q[p].valid && late_q[p].lq_idx == lq_idx_t'(i) && valid_i[i]) begin
           late_ready_o[i] = late_next[p];
           late_wait_o[i]  = !late_next[p];
-          late_offer[i]   = late_now_q[p];
+          late_offer[i]   = late_now[p];
         end
       end
     end
@@ -257,14 +261,18 @@ module lcr_replay
       ecc_bypass[p] = result_i[p].valid && result_i[p].outcome == LD_REPLAY &&
           result_i[p].reason == RP_ECC;
 
-      take_valid_o[p] = ecc_bypass[p] || first_any[p].found;
+      search_valid_o[p] = first_any[p].found;
+      search_idx_o[p] = first_above[p].found ? first_above[p].idx : first_any[p].idx;
+      take_valid_o[p] = ecc_bypass[p] || search_valid_o[p];
       if (ecc_bypass[p]) begin
         take_idx_o[p] = result_i[p].lq_idx;
       end else begin
-        take_idx_o[p] = first_above[p].found ? first_above[p].idx : first_any[p].idx;
+        take_idx_o[p] = search_idx_o[p];
       end
 
-      pick_d[p].valid  = take_valid_o[p] && !kill_view[take_idx_o[p]];
+      // Both candidates look up their kill before the late bypass picks one of them.
+      pick_d[p].valid = ecc_bypass[p] ? !kill_view[result_i[p].lq_idx] :
+          search_valid_o[p] && !kill_view[search_idx_o[p]];
       pick_d[p].lq_idx = take_idx_o[p];
     end
   end
@@ -296,9 +304,9 @@ module lcr_replay
     `LCR_COVER(
         result_ready_from_history,
         late_q[p].valid && late_q[p].reason inside {RP_TLB, RP_MSHR, RP_STORE} && !wake_match(
-        late_q[p].reason, late_q[p].tag, 1'b0, history_q[0]) && late_now_q[p])
+        late_q[p].reason, late_q[p].tag, 1'b0, history_q[0]) && late_now[p])
     `LCR_COVER(late_result_offered,
-               late_q[p].valid && late_now_q[p] && take_valid_o[p] &&
+               late_q[p].valid && late_now[p] && take_valid_o[p] &&
                !ecc_bypass[p] && take_idx_o[p] == late_q[p].lq_idx)
   end
 

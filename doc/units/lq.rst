@@ -143,9 +143,9 @@ in its own cycle or in any of the three before it is ready at once. This can rep
 but a wake is never lost. ``RP_HEAD`` is not checked against this window because its condition is a level.
 
 The outcome of a pass is known late in L3, so ``lcr_replay`` registers each replay result (other than
-``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in the result's
-own cycle and registered with it. A result that is ready at once is also offered to the next cycle's search
-directly, which keeps its pick at t+2. A result that waits becomes
+``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in that next
+cycle too, against a history that keeps one cycle more, so the late reason and tag only enter a register. A result
+that is ready at once is also offered to that cycle's search directly, which keeps its pick at t+2. A result that waits becomes
 ready at the next edge when its event, or the head condition, holds in that cycle, exactly as a waiting entry
 would. Observed from outside the queue, the timing is the same as writing the entry in the result's cycle.
 
@@ -175,7 +175,9 @@ loads. The mark is cleared when the load is issued or picked again, and a mark i
 correctable-error pick keeps the mark, because its pass can be served from the correction buffer with bytes read
 before the probe. The rule is keyed on the pick itself (``take_ecc_o`` of ``lcr_replay``, the ``RP_ECC`` result
 taking its pipe's slot in the same cycle) and not on the entry's recorded reason, which still holds the previous
-replay's reason in that cycle. The cache drives this input for every probe that finds its line, for a probe that
+replay's reason in that cycle. A search pick that loses its slot to such a pick clears the mark of its own entry
+all the same, which keeps the late correctable-error decision off the 72 marks. That load stays ready and has no
+data, so no check reads its mark before its next pass would clear it anyway. The cache drives this input for every probe that finds its line, for a probe that
 finds its line absent in a set that lost a way to tag errors, and for every eviction. ``lcr_ord`` reads the marks.
 
 Ordering checks

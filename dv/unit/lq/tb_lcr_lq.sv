@@ -308,6 +308,7 @@ module tb_lcr_lq;
   int unsigned cov_window_reason[16];
   int unsigned cov_ecc_pick;
   int unsigned cov_ecc_mark_kept;  // correctable-error pick of a marked entry
+  int unsigned cov_search_mark_cleared;  // marked search pick that lost its slot to one
   int unsigned cov_head_wake;
   int unsigned cov_flush;
   int unsigned cov_flush_dispatch;
@@ -1125,12 +1126,17 @@ module tb_lcr_lq;
         next_pick[p] = '{valid: 1'b1, lq_idx: lq_idx_t'(winner[p])};
         if (killed[winner[p]]) cov_flush_pick++;
       end
-      // The correctable-error pick keeps the load-load mark.
+      // The correctable-error pick keeps the load-load mark. The search pick clears its entry's mark
+      // also when the correctable-error pick takes its slot.
       if (next_pick[p].valid) begin
         lq[next_pick[p].lq_idx].inflight = 1'b1;
         lq[next_pick[p].lq_idx].ready = 1'b0;
         if (!ecc_pick) lq[next_pick[p].lq_idx].mark = 1'b0;
         else if (lq[next_pick[p].lq_idx].mark && !killed[next_pick[p].lq_idx]) cov_ecc_mark_kept++;
+      end
+      if (ecc_pick && winner[p] >= 0) begin
+        if (lq[winner[p]].mark) cov_search_mark_cleared++;
+        lq[winner[p]].mark = 1'b0;
       end
     end
     if (next_pick[0].valid && next_pick[1].valid) cov_two_picks++;
@@ -1582,7 +1588,7 @@ module tb_lcr_lq;
     {cov_flush_pa, cov_flush_issue, cov_flush_pick, cov_flush_ecc, cov_flush_commit, cov_flush_head} = '0;
     {cov_flush_wrap, cov_flush_event, cov_report_lq, cov_report_sq, cov_report_vec, cov_report_dropped} = '0;
     {cov_full, cov_mark, cov_mark_same_pa, cov_junk_full, cov_two_picks, cov_reset, loads_committed} = '0;
-    {cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept} = '0;
+    {cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept, cov_search_mark_cleared} = '0;
     set_random_rates();
     reset_dut(5);
 
@@ -1631,8 +1637,8 @@ module tb_lcr_lq;
         cov_full, cov_junk_full, cov_commit[0], cov_commit[1], cov_commit[2], cov_commit[3],
         cov_commit[4], cov_mark, cov_mark_same_pa);
     $display(
-        "marks from the old PA %0d, picks among several ready %0d, marks kept by ecc picks %0d",
-        cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept);
+        "marks from the old PA %0d, picks among several ready %0d, marks kept by ecc picks %0d, cleared by a search pick behind one %0d",
+        cov_mark_old_pa, cov_oldest, cov_ecc_mark_kept, cov_search_mark_cleared);
 
     // Every case of the test plan was reached
     foreach (cov_window[i])
