@@ -353,10 +353,28 @@ module lcr_errlog
   end
 
   // Read data is taken from the next-state values in the setup phase and registered, so the
-  // access phase returns the registers as they stand in that cycle and prdata_o is a flop.
+  // access phase returns the registers as they stand in that cycle and prdata_o is a flop. A setup
+  // cycle carries no write, so the read takes the next state of the events alone, which keeps the
+  // address decode off the write path.
+  regs_t regs_events;
   logic [APB_DATA_W-1:0] read_value;
 
-  assign read_value = read_word(select, regs_d);
+  always_comb begin
+    regs_events = regs_q;
+    regs_events.ce_valid = ce_new || regs_q.ce_valid;
+    regs_events.ue_valid = ue_new || regs_q.ue_valid;
+    if (ce_new && !regs_q.ce_valid) begin
+      regs_events.ce_record = stage3_ce_q;
+    end
+    if (ue_new && !regs_q.ue_valid) begin
+      regs_events.ue_record = stage3_ue_q;
+    end
+    regs_events.irq = ue_new || regs_q.irq;
+    regs_events.ce_count = add_saturating(regs_q.ce_count, ce_add);
+    regs_events.ue_count = add_saturating(regs_q.ue_count, ue_add);
+  end
+
+  assign read_value = read_word(select, regs_events);
 
   // RESPONSE
   logic                  ready_q;
