@@ -240,25 +240,36 @@ module lcr_sq
     end
   end
 
-  // The fields of a dispatched op are written into the free entry its slot names, whether or not the
-  // group is taken, so acceptance and the flush reach only the state bits. A free entry's fields are
-  // never read.
+  // The entries at tail+r are decoded from the registered indices, and each SQ slot takes the decoded
+  // entry of its rank, so no index compare waits for the slot kinds. The fields of a dispatched op are
+  // written into the free entry its slot names, whether or not the group is taken, so acceptance and
+  // the flush reach only the state bits. A free entry's fields are never read.
+  logic [DISPATCH_W-1:0][SQ_DEPTH-1:0] rank_entry;
+  logic [DISPATCH_W-1:0][SQ_DEPTH-1:0] slot_entry;
   entry_vec_t named;
   entry_vec_t alloc;
-  logic [SQ_DEPTH-1:0][1:0] alloc_slot;
+  lcr_disp_t [SQ_DEPTH-1:0] named_disp;
 
   always_comb begin
-    named      = '0;
-    alloc_slot = '0;
-    for (int k = 0; k < DISPATCH_W; k++) begin
+    for (int r = 0; r < DISPATCH_W; r++) begin
       for (int e = 0; e < SQ_DEPTH; e++) begin
-        if (slot_sq[k] && alloc_idx_q[slot_rank[k]] == SQ_IDX_W'(e)) begin
-          named[e]      = 1'b1;
-          alloc_slot[e] = 2'(k);
+        rank_entry[r][e] = alloc_idx_q[r] == SQ_IDX_W'(e);
+      end
+    end
+    named = '0;
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      slot_entry[k] = slot_sq[k] ? rank_entry[slot_rank[k]] : '0;
+      named = named | slot_entry[k];
+    end
+    alloc = disp_take ? named : '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      named_disp[e] = '0;
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (slot_entry[k][e]) begin
+          named_disp[e] = named_disp[e] | disp_i[k];
         end
       end
     end
-    alloc = disp_take ? named : '0;
   end
 
   // COMMIT MARKING
@@ -661,17 +672,17 @@ module lcr_sq
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       if (named[e] && !valid_q[e]) begin
-        op_q[e]         <= disp_i[alloc_slot[e]].op;
-        size_q[e]       <= disp_i[alloc_slot[e]].size;
-        rob_q[e]        <= disp_i[alloc_slot[e]].rob_idx;
-        amo_q[e]        <= disp_i[alloc_slot[e]].amo;
-        aq_q[e]         <= disp_i[alloc_slot[e]].aq;
-        rl_q[e]         <= disp_i[alloc_slot[e]].rl;
-        is_store_q[e]   <= disp_i[alloc_slot[e]].op == OP_STORE;
-        writes_q[e]     <= disp_i[alloc_slot[e]].op inside {OP_STORE, OP_SC, OP_AMO};
-        barrier_q[e]    <= fence_barrier(disp_i[alloc_slot[e]]);
-        drain_wait_q[e] <= fence_drain_wait(disp_i[alloc_slot[e]]);
-        load_block_q[e] <= fence_load_block(disp_i[alloc_slot[e]]);
+        op_q[e]         <= named_disp[e].op;
+        size_q[e]       <= named_disp[e].size;
+        rob_q[e]        <= named_disp[e].rob_idx;
+        amo_q[e]        <= named_disp[e].amo;
+        aq_q[e]         <= named_disp[e].aq;
+        rl_q[e]         <= named_disp[e].rl;
+        is_store_q[e]   <= named_disp[e].op == OP_STORE;
+        writes_q[e]     <= named_disp[e].op inside {OP_STORE, OP_SC, OP_AMO};
+        barrier_q[e]    <= fence_barrier(named_disp[e]);
+        drain_wait_q[e] <= fence_drain_wait(named_disp[e]);
+        load_block_q[e] <= fence_load_block(named_disp[e]);
       end
       if (field_addr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
