@@ -28,9 +28,11 @@ module lcr_ord
     input sq_idx_t [LQ_DEPTH-1:0] fwd_idx_i,  // SQ entry a completed load forwarded from
 
     // LOADS IN L2 AND L3
-    input logic           [LD_PIPES-1:0] l2_valid_i,
-    input lq_idx_t        [LD_PIPES-1:0] l2_lq_idx_i,
-    input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
+    input logic           [LD_PIPES-1:0]            l2_valid_i,
+    input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
+    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
+    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
 
     // VECTOR LOAD ACCESSES, in place of the pipe's own load
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
@@ -174,10 +176,38 @@ module lcr_ord
     end
   end
 
+  // STORE-LOAD SOURCE AGE
+  // A load that forwarded everything from the SQ is stale only when its store is older than the
+  // checked one. This is worked out in S2 and registered, so that S3 starts the oldest-violator select
+  // from flops. A load completing in L3 in this cycle
+  // writes its sources at this edge, so its result is taken instead of the queue state. The result
+  // is taken whatever its outcome, because S3 reads the age only for a load that is done, and a load
+  // that faulted counts whatever its source.
+  logic [LQ_DEPTH-1:0][SRC_W-1:0] src_next;
+  sq_idx_t [LQ_DEPTH-1:0] fwd_idx_next;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      src_next[i] = src_i[i];
+      fwd_idx_next[i] = fwd_idx_i[i];
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (ld_result_i[p].valid && ld_result_i[p].lq_idx == lq_idx_t'(i)) begin
+          src_next[i] = ld_result_src_i[p];
+          fwd_idx_next[i] = ld_result_fwd_idx_i[p];
+        end
+      end
+      for (int k = 0; k < SEARCHES; k++) begin
+        older_source[k][i] = src_next[i][0] || src_next[i][2] ||
+            (src_next[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_next[i], search_i[k].sq_idx));
+      end
+    end
+  end
+
   // S2/S3 REGISTER
   logic [SEARCHES-1:0] search_valid_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] store_hit_q;
-  sq_idx_t [SEARCHES-1:0] store_idx_q;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source_q;
   logic [LQ_DEPTH-1:0] in_l2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,27 +221,21 @@ module lcr_ord
   end
 
   always_ff @(posedge clk_i) begin
-    store_hit_q <= store_hit;
-    in_l2_q     <= in_l2;
-    for (int k = 0; k < SEARCHES; k++) begin
-      store_idx_q[k] <= search_i[k].sq_idx;
-    end
+    store_hit_q    <= store_hit;
+    older_source_q <= older_source;
+    in_l2_q        <= in_l2;
   end
 
   // STORE-LOAD, SECOND CYCLE
-  // A load that forwarded everything from the SQ is stale only when its store is older than the
-  // checked one. Loads from the L2 stage are in L3 now and are taken whatever their outcome.
+  // Loads from the L2 stage are in L3 now and are taken whatever their outcome.
   logic [LQ_DEPTH-1:0] store_violator;
 
   always_comb begin
     store_violator = '0;
     for (int k = 0; k < SEARCHES; k++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        logic older_source;
-        older_source = src_i[i][0] || src_i[i][2] ||
-            (src_i[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_i[i], store_idx_q[k]));
         if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
-            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source)))) begin
+            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source_q[k][i])))) begin
           store_violator[i] = 1'b1;
         end
       end

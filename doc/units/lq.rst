@@ -190,12 +190,14 @@ Ordering checks
   vector store element in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
-  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Hits, search valids, store SQ indices and
-  the L2 marks are registered.
-- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done without a fault and its
-  source was older than the store. The cache and the CSB are always older. An SQ-only source is older when the
-  forwarding store lies further back from the load's SQ tail than the checked store. Loads that were in L3 at t
-  have written their result at the end of t, so the registered queue state gives their outcome and source.
+  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
+  the store is also found here. The cache and the CSB are always older. An SQ-only source is older when the
+  forwarding store lies further back from the load's SQ tail than the checked store. A load in L3 at t writes its
+  sources at the end of t, so its result's sources (``ld_result_src_i``, ``ld_result_fwd_idx_i``) are taken in
+  place of the entry's, whatever its outcome. Hits, source ages, search valids and the L2 marks are registered.
+- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done and either faulted or had a
+  source older than the store. Loads that were in L3 at t have written their result at the end of t, so the
+  registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
 
 The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
 in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
