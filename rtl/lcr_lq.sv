@@ -369,6 +369,19 @@ module lcr_lq
     end
   end
 
+  // ENTRIES AT OR ABOVE THE NEXT HEAD
+  logic [LQ_DEPTH-1:0] from_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      from_head_q <= '1;
+    end else begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        from_head_q[i] <= lq_idx_t'(i) >= head_d;
+      end
+    end
+  end
+
   // HEAD ROB INDEX
   // The next head is one of the five entries from the head on, or, when the queue runs empty, the
   // first entry allocated in this cycle. Each candidate comes from registered state, and the commit
@@ -687,6 +700,7 @@ module lcr_lq
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .head_i             (head_q),
+      .from_head_i        (from_head_q),
       .rob_head_i         (rob_head_i),
       .valid_i            (valid_q),
       .pa_valid_i         (pa_valid_q),

@@ -13,6 +13,7 @@ module lcr_ord
 
     // LOAD QUEUE STATE
     input lq_idx_t head_i,
+    input logic [LQ_DEPTH-1:0] from_head_i,  // entries at or above the head, from flops
     input rob_idx_t rob_head_i,
     input logic [LQ_DEPTH-1:0] valid_i,
     input logic [LQ_DEPTH-1:0] pa_valid_i,
@@ -104,6 +105,29 @@ module lcr_ord
     return {found_any, found_upper, found_upper ? upper : lowest};
   endfunction
 
+  // Oldest set entry as a one-hot vector, found beside its index so that the ROB index read needs no
+  // decode of the index.
+  function automatic logic [LQ_DEPTH-1:0] lowest_onehot(logic [LQ_DEPTH-1:0] bits);
+    logic [LQ_DEPTH-1:0] result;
+    logic below_group;
+    logic below;
+    below_group = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      below = 1'b0;
+      for (int b = 0; b < GROUP_W; b++) begin
+        result[g*GROUP_W+b] = bits[g*GROUP_W+b] && !below && !below_group;
+        below = below | bits[g*GROUP_W+b];
+      end
+      below_group = below_group | below;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LQ_DEPTH-1:0] oldest_onehot(logic [LQ_DEPTH-1:0] hits,
+                                                        logic [LQ_DEPTH-1:0] upper_half);
+    return |(hits & upper_half) ? lowest_onehot(hits & upper_half) : lowest_onehot(hits);
+  endfunction
+
   // Store a lies further back from a load's SQ tail than store b. An index at or above the tail has
   // wrapped and lies further back than any below it, so no distance is subtracted.
   function automatic logic sq_further_back(sq_idx_t tail, sq_idx_t a, sq_idx_t b);
@@ -115,11 +139,12 @@ module lcr_ord
   endfunction
 
   // ENTRIES AT OR ABOVE THE HEAD
+  // The queue registers them from its next head, so the oldest-first selects start from flops.
   logic [LQ_DEPTH-1:0] from_head;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      from_head[i] = lq_idx_t'(i) >= head_i;
+      from_head[i] = from_head_i[i];
     end
   end
 
@@ -354,6 +379,7 @@ module lcr_ord
   lq_idx_t [CANDIDATES-1:0] candidate_idx;
   logic [CANDIDATES-1:0][KEY_W-1:0] candidate_key;
   rob_idx_t [CANDIDATES-1:0] candidate_rob;
+  logic [CANDIDATES-1:0][LQ_DEPTH-1:0] candidate_onehot;
 
   always_comb begin
     {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, from_head);
@@ -363,13 +389,16 @@ module lcr_ord
     end
     {candidate_found[LR_CAND], candidate_upper[LR_CAND], candidate_idx[LR_CAND]} =
         oldest(lr_violator, from_head);
+    candidate_onehot[0] = oldest_onehot(store_violator, from_head);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      candidate_onehot[p+1] = oldest_onehot(load_violator[p], from_head);
+    end
+    candidate_onehot[LR_CAND] = oldest_onehot(lr_violator, from_head);
     for (int c = 0; c < CANDIDATES; c++) begin
       candidate_key[c] = {!candidate_upper[c], candidate_idx[c]};
       candidate_rob[c] = '0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (candidate_idx[c] == lq_idx_t'(i)) begin
-          candidate_rob[c] = rob_idx_i[i];
-        end
+        candidate_rob[c] = candidate_rob[c] | ({ROB_IDX_W{candidate_onehot[c][i]}} & rob_idx_i[i]);
       end
     end
   end
@@ -441,10 +470,23 @@ module lcr_ord
   assign report_idx       = combo_idx[l3_completes];
 
   // ASSERTIONS
+  logic [LQ_DEPTH-1:0] from_head_now;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      from_head_now[i] = lq_idx_t'(i) >= head_i;
+    end
+  end
+
   `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
   `LCR_ASSERT_ONEHOT0(one_winner, wins)
   `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |wins)
   `LCR_ASSERT(head_in_range, head_i < LQ_IDX_W'(LQ_DEPTH))
+  `LCR_ASSERT(from_head_matches, from_head_i == from_head_now)
+  for (genvar c = 0; c < CANDIDATES; c++) begin : g_assert_candidate
+    `LCR_ASSERT(onehot_matches_index,
+                !candidate_early[c] || candidate_onehot[c] == LQ_DEPTH'(1) << candidate_idx[c])
+  end
   `LCR_COVER(store_load_violation, candidate_valid[0])
   `LCR_COVER(load_load_violation, |candidate_valid[LD_PIPES:1])
   `LCR_COVER(lr_violation, candidate_valid[LR_CAND])

@@ -220,8 +220,10 @@ the ROB head, so every live entry is younger.
 
 Each of the four hit vectors (store-load, load-load per pipe, LR) goes through an oldest-first search from the LQ
 head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
-across the groups. Each candidate's age key (whether it lies at or above the head, and its index) and its ROB index
-are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
+across the groups. The mask of entries at or above the head is a register, loaded from the next head, so the
+search starts from flops. The search gives the pick both as an index and as a one-hot vector, and the ROB index is
+read through the one-hot vector, with no decode of the index. Each candidate's age key (whether it lies at or above
+the head, and its index) and its ROB index are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
 cycle of its report is reported anyway, which the ROB ignores.
 
 Commit and flush
