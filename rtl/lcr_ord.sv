@@ -13,6 +13,7 @@ module lcr_ord
 
     // LOAD QUEUE STATE
     input lq_idx_t head_i,
+    input logic [LQ_DEPTH-1:0] from_head_i,  // entries at or above the head, from flops
     input rob_idx_t rob_head_i,
     input logic [LQ_DEPTH-1:0] valid_i,
     input logic [LQ_DEPTH-1:0] pa_valid_i,
@@ -28,9 +29,11 @@ module lcr_ord
     input sq_idx_t [LQ_DEPTH-1:0] fwd_idx_i,  // SQ entry a completed load forwarded from
 
     // LOADS IN L2 AND L3
-    input logic           [LD_PIPES-1:0] l2_valid_i,
-    input lq_idx_t        [LD_PIPES-1:0] l2_lq_idx_i,
-    input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
+    input logic           [LD_PIPES-1:0]            l2_valid_i,
+    input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
+    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
+    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
 
     // VECTOR LOAD ACCESSES, in place of the pipe's own load
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
@@ -102,6 +105,29 @@ module lcr_ord
     return {found_any, found_upper, found_upper ? upper : lowest};
   endfunction
 
+  // Oldest set entry as a one-hot vector, found beside its index so that the ROB index read needs no
+  // decode of the index.
+  function automatic logic [LQ_DEPTH-1:0] lowest_onehot(logic [LQ_DEPTH-1:0] bits);
+    logic [LQ_DEPTH-1:0] result;
+    logic below_group;
+    logic below;
+    below_group = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      below = 1'b0;
+      for (int b = 0; b < GROUP_W; b++) begin
+        result[g*GROUP_W+b] = bits[g*GROUP_W+b] && !below && !below_group;
+        below = below | bits[g*GROUP_W+b];
+      end
+      below_group = below_group | below;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LQ_DEPTH-1:0] oldest_onehot(logic [LQ_DEPTH-1:0] hits,
+                                                        logic [LQ_DEPTH-1:0] upper_half);
+    return |(hits & upper_half) ? lowest_onehot(hits & upper_half) : lowest_onehot(hits);
+  endfunction
+
   // Store a lies further back from a load's SQ tail than store b. An index at or above the tail has
   // wrapped and lies further back than any below it, so no distance is subtracted.
   function automatic logic sq_further_back(sq_idx_t tail, sq_idx_t a, sq_idx_t b);
@@ -113,11 +139,12 @@ module lcr_ord
   endfunction
 
   // ENTRIES AT OR ABOVE THE HEAD
+  // The queue registers them from its next head, so the oldest-first selects start from flops.
   logic [LQ_DEPTH-1:0] from_head;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      from_head[i] = lq_idx_t'(i) >= head_i;
+      from_head[i] = from_head_i[i];
     end
   end
 
@@ -174,10 +201,38 @@ module lcr_ord
     end
   end
 
+  // STORE-LOAD SOURCE AGE
+  // A load that forwarded everything from the SQ is stale only when its store is older than the
+  // checked one. This is worked out in S2 and registered, so that S3 starts the oldest-violator select
+  // from flops. A load completing in L3 in this cycle
+  // writes its sources at this edge, so its result is taken instead of the queue state. The result
+  // is taken whatever its outcome, because S3 reads the age only for a load that is done, and a load
+  // that faulted counts whatever its source.
+  logic [LQ_DEPTH-1:0][SRC_W-1:0] src_next;
+  sq_idx_t [LQ_DEPTH-1:0] fwd_idx_next;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      src_next[i] = src_i[i];
+      fwd_idx_next[i] = fwd_idx_i[i];
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (ld_result_i[p].valid && ld_result_i[p].lq_idx == lq_idx_t'(i)) begin
+          src_next[i] = ld_result_src_i[p];
+          fwd_idx_next[i] = ld_result_fwd_idx_i[p];
+        end
+      end
+      for (int k = 0; k < SEARCHES; k++) begin
+        older_source[k][i] = src_next[i][0] || src_next[i][2] ||
+            (src_next[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_next[i], search_i[k].sq_idx));
+      end
+    end
+  end
+
   // S2/S3 REGISTER
   logic [SEARCHES-1:0] search_valid_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] store_hit_q;
-  sq_idx_t [SEARCHES-1:0] store_idx_q;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source_q;
   logic [LQ_DEPTH-1:0] in_l2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,27 +246,21 @@ module lcr_ord
   end
 
   always_ff @(posedge clk_i) begin
-    store_hit_q <= store_hit;
-    in_l2_q     <= in_l2;
-    for (int k = 0; k < SEARCHES; k++) begin
-      store_idx_q[k] <= search_i[k].sq_idx;
-    end
+    store_hit_q    <= store_hit;
+    older_source_q <= older_source;
+    in_l2_q        <= in_l2;
   end
 
   // STORE-LOAD, SECOND CYCLE
-  // A load that forwarded everything from the SQ is stale only when its store is older than the
-  // checked one. Loads from the L2 stage are in L3 now and are taken whatever their outcome.
+  // Loads from the L2 stage are in L3 now and are taken whatever their outcome.
   logic [LQ_DEPTH-1:0] store_violator;
 
   always_comb begin
     store_violator = '0;
     for (int k = 0; k < SEARCHES; k++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        logic older_source;
-        older_source = src_i[i][0] || src_i[i][2] ||
-            (src_i[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_i[i], store_idx_q[k]));
         if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
-            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source)))) begin
+            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source_q[k][i])))) begin
           store_violator[i] = 1'b1;
         end
       end
@@ -330,6 +379,7 @@ module lcr_ord
   lq_idx_t [CANDIDATES-1:0] candidate_idx;
   logic [CANDIDATES-1:0][KEY_W-1:0] candidate_key;
   rob_idx_t [CANDIDATES-1:0] candidate_rob;
+  logic [CANDIDATES-1:0][LQ_DEPTH-1:0] candidate_onehot;
 
   always_comb begin
     {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, from_head);
@@ -339,13 +389,16 @@ module lcr_ord
     end
     {candidate_found[LR_CAND], candidate_upper[LR_CAND], candidate_idx[LR_CAND]} =
         oldest(lr_violator, from_head);
+    candidate_onehot[0] = oldest_onehot(store_violator, from_head);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      candidate_onehot[p+1] = oldest_onehot(load_violator[p], from_head);
+    end
+    candidate_onehot[LR_CAND] = oldest_onehot(lr_violator, from_head);
     for (int c = 0; c < CANDIDATES; c++) begin
       candidate_key[c] = {!candidate_upper[c], candidate_idx[c]};
       candidate_rob[c] = '0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (candidate_idx[c] == lq_idx_t'(i)) begin
-          candidate_rob[c] = rob_idx_i[i];
-        end
+        candidate_rob[c] = candidate_rob[c] | ({ROB_IDX_W{candidate_onehot[c][i]}} & rob_idx_i[i]);
       end
     end
   end
@@ -417,10 +470,23 @@ module lcr_ord
   assign report_idx       = combo_idx[l3_completes];
 
   // ASSERTIONS
+  logic [LQ_DEPTH-1:0] from_head_now;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      from_head_now[i] = lq_idx_t'(i) >= head_i;
+    end
+  end
+
   `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
   `LCR_ASSERT_ONEHOT0(one_winner, wins)
   `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |wins)
   `LCR_ASSERT(head_in_range, head_i < LQ_IDX_W'(LQ_DEPTH))
+  `LCR_ASSERT(from_head_matches, from_head_i == from_head_now)
+  for (genvar c = 0; c < CANDIDATES; c++) begin : g_assert_candidate
+    `LCR_ASSERT(onehot_matches_index,
+                !candidate_early[c] || candidate_onehot[c] == LQ_DEPTH'(1) << candidate_idx[c])
+  end
   `LCR_COVER(store_load_violation, candidate_valid[0])
   `LCR_COVER(load_load_violation, |candidate_valid[LD_PIPES:1])
   `LCR_COVER(lr_violation, candidate_valid[LR_CAND])

@@ -240,17 +240,33 @@ module lcr_sq
     end
   end
 
+  // The entries at tail+r are decoded from the registered indices, and each SQ slot takes the decoded
+  // entry of its rank, so no index compare waits for the slot kinds. The fields of a dispatched op are
+  // written into the free entry its slot names, whether or not the group is taken, so acceptance and
+  // the flush reach only the state bits. A free entry's fields are never read.
+  logic [DISPATCH_W-1:0][SQ_DEPTH-1:0] rank_entry;
+  logic [DISPATCH_W-1:0][SQ_DEPTH-1:0] slot_entry;
+  entry_vec_t named;
   entry_vec_t alloc;
-  logic [SQ_DEPTH-1:0][1:0] alloc_slot;
+  lcr_disp_t [SQ_DEPTH-1:0] named_disp;
 
   always_comb begin
-    alloc      = '0;
-    alloc_slot = '0;
-    for (int k = 0; k < DISPATCH_W; k++) begin
+    for (int r = 0; r < DISPATCH_W; r++) begin
       for (int e = 0; e < SQ_DEPTH; e++) begin
-        if (disp_take && slot_sq[k] && alloc_idx_q[slot_rank[k]] == SQ_IDX_W'(e)) begin
-          alloc[e]      = 1'b1;
-          alloc_slot[e] = 2'(k);
+        rank_entry[r][e] = alloc_idx_q[r] == SQ_IDX_W'(e);
+      end
+    end
+    named = '0;
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      slot_entry[k] = slot_sq[k] ? rank_entry[slot_rank[k]] : '0;
+      named = named | slot_entry[k];
+    end
+    alloc = disp_take ? named : '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      named_disp[e] = '0;
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (slot_entry[k][e]) begin
+          named_disp[e] = named_disp[e] | disp_i[k];
         end
       end
     end
@@ -386,15 +402,24 @@ module lcr_sq
 
   // The high half holds the bytes that run past the end of the low half's line.
   logic addr_wr_low;
-  logic addr_wr_high;
   logic [XLEN/8-1:0] entry_bytes;
   // The low byte lanes belong to the low half.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*XLEN/8-1:0] addr_wr_spill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign addr_wr_low  = addr_wr && !addr_wr_high_i;
-  assign addr_wr_high = addr_wr && addr_wr_high_i;
+  assign addr_wr_low = addr_wr && !addr_wr_high_i;
+
+  // Field writes leave the flush out, so the flush compare and the 48-entry read of its result stay off
+  // the field enables. A killed entry is free from the next cycle and its fields are written again at
+  // its next allocation. Its state bits take the entry's own kill.
+  logic field_addr_low;
+  logic field_addr_high;
+  logic field_data;
+
+  assign field_addr_low  = addr_wr_valid_i && !addr_wr_high_i;
+  assign field_addr_high = addr_wr_valid_i && addr_wr_high_i;
+  assign field_data      = std_issue_valid_i && std_issue_ready_o;
 
   always_comb begin
     case (view[addr_wr_idx_i].size)
@@ -442,12 +467,12 @@ module lcr_sq
   logic head_next_data;
 
   assign commit_now_slot     = SQ_SLOTS'(commit_now);
-  assign head_stay_addr_low  = addr_wr_low && addr_wr_idx_i == head_q;
-  assign head_stay_addr_high = addr_wr_high && addr_wr_idx_i == head_q;
-  assign head_stay_data      = data_wr && data_idx == head_q;
-  assign head_next_addr_low  = addr_wr_low && addr_wr_idx_i == head_next_q;
-  assign head_next_addr_high = addr_wr_high && addr_wr_idx_i == head_next_q;
-  assign head_next_data      = data_wr && data_idx == head_next_q;
+  assign head_stay_addr_low  = field_addr_low && addr_wr_idx_i == head_q;
+  assign head_stay_addr_high = field_addr_high && addr_wr_idx_i == head_q;
+  assign head_stay_data      = field_data && data_idx == head_q;
+  assign head_next_addr_low  = field_addr_low && addr_wr_idx_i == head_next_q;
+  assign head_next_addr_high = field_addr_high && addr_wr_idx_i == head_next_q;
+  assign head_next_data      = field_data && data_idx == head_next_q;
 
   // Stay: the copies with this cycle's writes to the head entry. Leave: the next entry with its writes.
   always_comb begin
@@ -592,14 +617,15 @@ module lcr_sq
     for (int e = 0; e < SQ_DEPTH; e++) begin
       valid_d[e] = (valid_q[e] && !kill[e]) || alloc[e];
       committed_d[e] = (committed_q[e] || commit_now[e]) && !alloc[e];
-      addr_valid_d[e] = (addr_valid_q[e] || (addr_wr && addr_wr_idx_i == SQ_IDX_W'(e))) && !alloc[e];
+      addr_valid_d[e] = (addr_valid_q[e] ||
+          (addr_wr_valid_i && addr_wr_idx_i == SQ_IDX_W'(e) && !kill[e])) && !alloc[e];
       split_wait_d[e] = split_wait_q[e];
       high_valid_d[e] = high_valid_q[e];
-      if (addr_wr_idx_i == SQ_IDX_W'(e)) begin
-        if (addr_wr_low) begin
+      if (addr_wr_idx_i == SQ_IDX_W'(e) && !kill[e]) begin
+        if (field_addr_low) begin
           split_wait_d[e] = addr_wr_split_i && !addr_wr_fault_i;
         end
-        if (addr_wr_high) begin
+        if (field_addr_high) begin
           split_wait_d[e] = 1'b0;
           high_valid_d[e] = 1'b1;
         end
@@ -608,7 +634,8 @@ module lcr_sq
         split_wait_d[e] = 1'b0;
         high_valid_d[e] = 1'b0;
       end
-      data_valid_d[e] = (data_valid_q[e] || (data_wr && data_idx == SQ_IDX_W'(e))) && !alloc[e];
+      data_valid_d[e] = (data_valid_q[e] || (field_data && data_idx == SQ_IDX_W'(e) && !kill[e])) &&
+          !alloc[e];
       fence_done_d[e] = (fence_done_q[e] ||
           ((fence_finish || atomic_done_i) && commit_q == SQ_IDX_W'(e))) && !alloc[e];
     end
@@ -644,20 +671,20 @@ module lcr_sq
   // ENTRY FIELDS
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      if (alloc[e]) begin
-        op_q[e]         <= disp_i[alloc_slot[e]].op;
-        size_q[e]       <= disp_i[alloc_slot[e]].size;
-        rob_q[e]        <= disp_i[alloc_slot[e]].rob_idx;
-        amo_q[e]        <= disp_i[alloc_slot[e]].amo;
-        aq_q[e]         <= disp_i[alloc_slot[e]].aq;
-        rl_q[e]         <= disp_i[alloc_slot[e]].rl;
-        is_store_q[e]   <= disp_i[alloc_slot[e]].op == OP_STORE;
-        writes_q[e]     <= disp_i[alloc_slot[e]].op inside {OP_STORE, OP_SC, OP_AMO};
-        barrier_q[e]    <= fence_barrier(disp_i[alloc_slot[e]]);
-        drain_wait_q[e] <= fence_drain_wait(disp_i[alloc_slot[e]]);
-        load_block_q[e] <= fence_load_block(disp_i[alloc_slot[e]]);
+      if (named[e] && !valid_q[e]) begin
+        op_q[e]         <= named_disp[e].op;
+        size_q[e]       <= named_disp[e].size;
+        rob_q[e]        <= named_disp[e].rob_idx;
+        amo_q[e]        <= named_disp[e].amo;
+        aq_q[e]         <= named_disp[e].aq;
+        rl_q[e]         <= named_disp[e].rl;
+        is_store_q[e]   <= named_disp[e].op == OP_STORE;
+        writes_q[e]     <= named_disp[e].op inside {OP_STORE, OP_SC, OP_AMO};
+        barrier_q[e]    <= fence_barrier(named_disp[e]);
+        drain_wait_q[e] <= fence_drain_wait(named_disp[e]);
+        load_block_q[e] <= fence_load_block(named_disp[e]);
       end
-      if (addr_wr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (field_addr_low && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         offset_q[e] <= addr_wr_pa_i[LINE_OFF_W-1:0];
         mask_q[e]   <= addr_wr_mask;
@@ -665,12 +692,12 @@ module lcr_sq
         fault_q[e]  <= addr_wr_fault_i;
         io_q[e]     <= addr_wr_io_i;
       end
-      if (addr_wr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
+      if (field_addr_high && addr_wr_idx_i == SQ_IDX_W'(e)) begin
         high_line_q[e] <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         high_mask_q[e] <= addr_wr_spill[2*XLEN/8-1:XLEN/8];
         fault_q[e]     <= fault_q[e] || addr_wr_fault_i;
       end
-      if (data_wr && data_idx == SQ_IDX_W'(e)) begin
+      if (field_data && data_idx == SQ_IDX_W'(e)) begin
         data_q[e]   <= std_issue_i.data;
         poison_q[e] <= std_issue_i.poison;
       end

@@ -144,9 +144,9 @@ in its own cycle or in any of the three before it is ready at once. This can rep
 but a wake is never lost. ``RP_HEAD`` is not checked against this window because its condition is a level.
 
 The outcome of a pass is known late in L3, so ``lcr_replay`` registers each replay result (other than
-``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in the result's
-own cycle and registered with it. A result that is ready at once is also offered to the next cycle's search
-directly, which keeps its pick at t+2. A result that waits becomes
+``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in that next
+cycle too, against a history that keeps one cycle more, so the late reason and tag only enter a register. A result
+that is ready at once is also offered to that cycle's search directly, which keeps its pick at t+2. A result that waits becomes
 ready at the next edge when its event, or the head condition, holds in that cycle, exactly as a waiting entry
 would. Observed from outside the queue, the timing is the same as writing the entry in the result's cycle.
 
@@ -176,7 +176,9 @@ loads. The mark is cleared when the load is issued or picked again, and a mark i
 correctable-error pick keeps the mark, because its pass can be served from the correction buffer with bytes read
 before the probe. The rule is keyed on the pick itself (``take_ecc_o`` of ``lcr_replay``, the ``RP_ECC`` result
 taking its pipe's slot in the same cycle) and not on the entry's recorded reason, which still holds the previous
-replay's reason in that cycle. The cache drives this input for every probe that finds its line, for a probe that
+replay's reason in that cycle. A search pick that loses its slot to such a pick clears the mark of its own entry
+all the same, which keeps the late correctable-error decision off the 72 marks. That load stays ready and has no
+data, so no check reads its mark before its next pass would clear it anyway. The cache drives this input for every probe that finds its line, for a probe that
 finds its line absent in a set that lost a way to tag errors, and for every eviction. ``lcr_ord`` reads the marks.
 
 Ordering checks
@@ -189,12 +191,14 @@ Ordering checks
   vector store element in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
-  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Hits, search valids, store SQ indices and
-  the L2 marks are registered.
-- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done without a fault and its
-  source was older than the store. The cache and the CSB are always older. An SQ-only source is older when the
-  forwarding store lies further back from the load's SQ tail than the checked store. Loads that were in L3 at t
-  have written their result at the end of t, so the registered queue state gives their outcome and source.
+  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
+  the store is also found here. The cache and the CSB are always older. An SQ-only source is older when the
+  forwarding store lies further back from the load's SQ tail than the checked store. A load in L3 at t writes its
+  sources at the end of t, so its result's sources (``ld_result_src_i``, ``ld_result_fwd_idx_i``) are taken in
+  place of the entry's, whatever its outcome. Hits, source ages, search valids and the L2 marks are registered.
+- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done and either faulted or had a
+  source older than the store. Loads that were in L3 at t have written their result at the end of t, so the
+  registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
 
 The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
 in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
@@ -217,8 +221,10 @@ the ROB head, so every live entry is younger.
 
 Each of the four hit vectors (store-load, load-load per pipe, LR) goes through an oldest-first search from the LQ
 head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
-across the groups. Each candidate's age key (whether it lies at or above the head, and its index) and its ROB index
-are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
+across the groups. The mask of entries at or above the head is a register, loaded from the next head, so the
+search starts from flops. The search gives the pick both as an index and as a one-hot vector, and the ROB index is
+read through the one-hot vector, with no decode of the index. Each candidate's age key (whether it lies at or above
+the head, and its index) and its ROB index are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
 cycle of its report is reported anyway, which the ROB ignores.
 
 Commit and flush
