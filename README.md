@@ -207,12 +207,13 @@ Each figure names the make target that measured it. Targets are the customer's f
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
   programs keep clear of both, and the stream conversion rejects a log with the second.
-- `make ci` has not been timed since its Verilator models were built out of line with coverage counters and its
-  steps were run side by side. Before, it took 1,179 s on this 8-core machine, 527 s of it for the Verilator
-  models. Taken one by one under the load of other jobs, the Verilator models now need about 830 CPU-seconds
-  (the top-level model 550, less the 24 of the runtime library that it now copies, and the eight unit benches
-  with the shared runtime library about 300) and the Verilator
-  runs 590. From the earlier run, the simulator runs need about 2,500, lint 60, the proofs 110 and the Spike
-  streams 20, and the mutants took 127 s on eight jobs. With every core kept busy, that is about eight and a half
-  minutes on an idle machine for lint, test and elab, which aim at ten, and the coverage report and the mutants
-  that follow bring `make ci` to about ten and a half or eleven.
+- `make ci` has not been timed since its Verilator models were built out of line with coverage counters, its
+  simulator runs were held to one core each and its steps were run side by side. Before, it took 1,179 s on this
+  8-core machine, 527 s of it for the Verilator models and about 2,500 core-seconds for the simulator runs of 100
+  tests. Taken one by one while other jobs loaded the machine (load average up to 100), the Verilator models now
+  need about 830 CPU-seconds (the top-level model 550, less the 24 of the runtime library that it now copies, and
+  the eight unit benches with the shared runtime library about 300), the Verilator runs 590, and the simulator
+  runs of all 106 tests, each held to one core, 2,010. From the earlier run, lint needs 60, the proofs 110 and the
+  Spike streams 20, and the mutants took 127 s on eight jobs before their runs were held to one core. With every
+  core kept busy, that is about seven and a half minutes on an idle machine for lint, test and elab, which aim at
+  ten, and the coverage report and the mutants that follow should bring `make ci` to about nine.
