@@ -148,7 +148,7 @@ module lcr_dc_mshr
 
   // STATE
   logic [ENTRIES-1:0] valid_q;
-  logic [ENTRIES-1:0] gen_q;  // flips at each allocation
+  logic [ENTRIES-1:0] gen_q;  // flips when the entry frees
   mshr_t entry_q[ENTRIES];
 
   logic [MSHR_NUM-1:0] source_busy_q;
@@ -219,11 +219,7 @@ module lcr_dc_mshr
   assign any_free = free != '0;
   assign two_free = (free & ~(ENTRIES'(1) << low_id)) != '0;
 
-  // The wake id of an entry's next miss, and of its present one
-  function automatic miss_wake_t next_wake(logic [ENTRIES-1:0] gen, miss_idx_t id);
-    return {!gen[id], id};
-  endfunction
-
+  // The generation bit flips when an entry frees, so the next miss in it has another wake id.
   function automatic miss_wake_t this_wake(logic [ENTRIES-1:0] gen, miss_idx_t id);
     return {gen[id], id};
   endfunction
@@ -471,13 +467,13 @@ module lcr_dc_mshr
         ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].wake;
       end else if (join_ctrl[pipe]) begin
         ld_entry[pipe]  = high_id;
-        ld_mshr_o[pipe] = next_wake(gen_q, high_id);
+        ld_mshr_o[pipe] = this_wake(gen_q, high_id);
       end else if (pipe == 1 && pipe1_join_pipe0) begin
         ld_entry[pipe]  = low_id;
-        ld_mshr_o[pipe] = next_wake(gen_q, low_id);
+        ld_mshr_o[pipe] = this_wake(gen_q, low_id);
       end else if (alloc[pipe]) begin
         ld_entry[pipe]  = slot_id[pipe];
-        ld_mshr_o[pipe] = next_wake(gen_q, slot_id[pipe]);
+        ld_mshr_o[pipe] = this_wake(gen_q, slot_id[pipe]);
       end else begin
         ld_wait_o[pipe] = 1'b0;
       end
@@ -497,7 +493,7 @@ module lcr_dc_mshr
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_wait
     assign wait_mshr[pipe] = ld_wait_o[pipe] && !join_fill[pipe];
-    assign wait_fill[pipe] = ld_wait_o[pipe] && join_fill[pipe];
+    assign wait_fill[pipe] = join_fill[pipe];
   end
 
   function automatic int unsigned waits_on_mshr(logic [LD_PIPES-1:0] waits,
@@ -611,6 +607,7 @@ module lcr_dc_mshr
         entry_q[gnt_id].beat <= 1'b1;
         if (gnt_i.beat) begin
           valid_q[gnt_id] <= 1'b0;
+          gen_q[gnt_id]   <= !gen_q[gnt_id];
         end
       end
 
@@ -625,7 +622,6 @@ module lcr_dc_mshr
       for (int slot = 0; slot < 2; slot++) begin
         if (slot_alloc[slot]) begin
           valid_q[slot_id[slot]] <= 1'b1;
-          gen_q[slot_id[slot]] <= !gen_q[slot_id[slot]];
           entry_q[slot_id[slot]] <= slot_entry[slot];
           entry_q[slot_id[slot]].loads <= add_loads(
               '0, waits_on_mshr(wait_mshr, ld_entry, slot_id[slot])
@@ -827,18 +823,38 @@ module lcr_dc_mshr
   logic [HOLDS-1:0] hold_aged;
   logic [HOLDS-1:0] hold_finish;
 
-  logic [LOADS_W-1:0] done_loads;
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
 
-  assign done_loads = add_loads(
-      fill_q[fill_done_q].loads, waits_on_fill(wait_fill, fill_hit_index, fill_done_q)
-  );
-  assign hold_new = fill_done_i && (done_loads != '0 || fill_q[fill_done_q].drain_waiter);
+  // Every entry has its allocating load or drain as a waiter, so every fill makes a hold. Loads that
+  // join the fill in the cycle of its tag write are added to the new hold one cycle later, which
+  // keeps the allocation lookups off the hold entries. No probe can meet the hold in that cycle,
+  // because the grant-ack leaves only after the tag write.
+  logic late_join_valid_q;
+  logic [HOLD_W-1:0] late_join_index_q;
+  logic [LOADS_W-1:0] late_join_count_q;
+
+  assign hold_new = fill_done_i &&
+      (fill_q[fill_done_q].loads != '0 || fill_q[fill_done_q].drain_waiter);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_join_valid_q <= 1'b0;
+      late_join_index_q <= '0;
+      late_join_count_q <= '0;
+    end else begin
+      late_join_valid_q <= hold_new;
+      late_join_index_q <= hold_ptr_q;
+      late_join_count_q <= add_loads('0, waits_on_fill(wait_fill, fill_hit_index, fill_done_q));
+    end
+  end
 
   // Each load pass that read the held way takes one waiting load off the count.
   always_comb begin
     for (int index = 0; index < HOLDS; index++) begin
       hold_loads[index] = hold_q[index].loads;
+      if (late_join_valid_q && late_join_index_q == HOLD_W'(index)) begin
+        hold_loads[index] = add_loads(hold_loads[index], 32'(late_join_count_q));
+      end
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
         if (load_hit_i[pipe] && load_hit_set_i[pipe] == hold_q[index].line[SET_W-1:0] &&
             load_hit_way_i[pipe] == hold_q[index].way && hold_loads[index] != '0) begin
@@ -883,7 +899,7 @@ module lcr_dc_mshr
         hold_valid_q[hold_ptr_q] <= 1'b1;
         hold_q[hold_ptr_q].line <= fill_q[fill_done_q].line;
         hold_q[hold_ptr_q].way <= fill_q[fill_done_q].way;
-        hold_q[hold_ptr_q].loads <= done_loads;
+        hold_q[hold_ptr_q].loads <= fill_q[fill_done_q].loads;
         hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
         hold_q[hold_ptr_q].timer <= '0;
         hold_q[hold_ptr_q].age <= '0;
@@ -965,6 +981,7 @@ module lcr_dc_mshr
     end
   end
   `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
+  `LCR_ASSERT(a_hold_for_every_fill, fill_done_i |-> hold_new)
   `LCR_COVER(c_secondary_miss, ld_miss_i[0] && mshr_hit[0])
   `LCR_COVER(c_acquire_waits_for_mshr, link_up_i && acq_count_q != '0 && source_free == '0)
   `LCR_COVER(c_last_mshr_offered, acq_fire && $countones(source_free)

@@ -447,7 +447,7 @@ Wake ids
 
 A load that is told to wait gets the wake id of its entry in ``ld_mshr_id_o``, and ``fill_mshr_o`` carries the
 same id when the entry's fill has written its tag. The wake id is the entry number (5 bits) under a generation bit
-that the entry flips at each allocation. A fill event of the entry's previous miss therefore never wakes a load of
+that the entry flips when it frees. A fill event of the entry's previous miss therefore never wakes a load of
 the next one, although the two can come a few cycles apart (the fill event follows the last beat by about four
 cycles, and the entry can be allocated again from the cycle after that beat). Without the generation bit such a
 load would replay before its own fill and join again, which costs a pipe slot and counts the load twice for the
@@ -540,7 +540,8 @@ for the waiting load's sub-bank, which gives 17 x 2 = 34 beat cycles, plus two c
 reads of earlier dirty evictions and the two accesses of an atomic. That is 44 cycles, and we took 48.
 
 - Load part. Each entry counts the load misses that were told to wait for it (its allocation and every join, up to
-  two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and each
+  two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and the
+  joins of the tag write's own cycle one cycle later, and each
   load pass that reads the line's data (a granted hit on the held set and way in L2, also one served by the
   correction buffer) takes one off it, so two pipes in one cycle take two and a pass over two RAMs takes one. The
   load part ends at zero. A hit that lost its RAM does not count, because that load replays and has not used the
