@@ -101,6 +101,7 @@ module lcr_dc_mshr
   localparam int unsigned FILL_W = $clog2(FILL_DEPTH);
   localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 1);
   localparam int unsigned ENTRIES = MISS_ENTRIES;
+  localparam int unsigned ENTRY_SLOTS = 1 << MISS_IDX_W;  // every value of an entry index
   localparam int unsigned ACQ_DEPTH = 1 << MISS_IDX_W;  // a place for every entry, pointers wrap
   localparam int unsigned ACQ_CNT_W = MISS_IDX_W + 1;
   localparam int unsigned HOLD_W = $clog2(HOLDS);
@@ -219,8 +220,13 @@ module lcr_dc_mshr
   assign any_free = free != '0;
   assign two_free = (free & ~(ENTRIES'(1) << low_id)) != '0;
 
-  // The generation bit flips when an entry frees, so the next miss in it has another wake id.
-  function automatic miss_wake_t this_wake(logic [ENTRIES-1:0] gen, miss_idx_t id);
+  // The generation bit flips when an entry frees, so the next miss in it has another wake id. Reads
+  // by index go through a view padded to every index value, so that none can pass the array's end.
+  logic [ENTRY_SLOTS-1:0] gen_view;
+
+  assign gen_view = ENTRY_SLOTS'(gen_q);
+
+  function automatic miss_wake_t this_wake(logic [ENTRY_SLOTS-1:0] gen, miss_idx_t id);
     return {gen[id], id};
   endfunction
 
@@ -462,18 +468,18 @@ module lcr_dc_mshr
       ld_entry[pipe]  = '0;
       if (join_mshr[pipe]) begin
         ld_entry[pipe]  = mshr_hit_id[pipe];
-        ld_mshr_o[pipe] = this_wake(gen_q, mshr_hit_id[pipe]);
+        ld_mshr_o[pipe] = this_wake(gen_view, mshr_hit_id[pipe]);
       end else if (join_fill[pipe]) begin
         ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].wake;
       end else if (join_ctrl[pipe]) begin
         ld_entry[pipe]  = high_id;
-        ld_mshr_o[pipe] = this_wake(gen_q, high_id);
+        ld_mshr_o[pipe] = this_wake(gen_view, high_id);
       end else if (pipe == 1 && pipe1_join_pipe0) begin
         ld_entry[pipe]  = low_id;
-        ld_mshr_o[pipe] = this_wake(gen_q, low_id);
+        ld_mshr_o[pipe] = this_wake(gen_view, low_id);
       end else if (alloc[pipe]) begin
         ld_entry[pipe]  = slot_id[pipe];
-        ld_mshr_o[pipe] = this_wake(gen_q, slot_id[pipe]);
+        ld_mshr_o[pipe] = this_wake(gen_view, slot_id[pipe]);
       end else begin
         ld_wait_o[pipe] = 1'b0;
       end
@@ -538,8 +544,20 @@ module lcr_dc_mshr
   mshr_idx_t gnt_source;
   miss_idx_t gnt_id;
 
+  mshr_t gnt_entry;
+
   assign gnt_source = gnt_i.source[MSHR_IDX_W-1:0];
   assign gnt_id = source_entry_q[gnt_source];
+
+  // The entry of the beat, selected over the entries alone so that no read passes the array's end
+  always_comb begin
+    gnt_entry = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (gnt_id == miss_idx_t'(index)) begin
+        gnt_entry = entry_q[index];
+      end
+    end
+  end
   assign g1_id = g1_q.mshr;
   assign g1_stall = g1_valid_q && g1_read_pending_q;
   assign g1_write = g1_valid_q && !g1_stall;
@@ -553,7 +571,7 @@ module lcr_dc_mshr
       g1_read_pending_q <= 1'b0;
     end else if (!g1_stall) begin
       g1_valid_q <= gnt_fire;
-      g1_read_pending_q <= gnt_fire && entry_q[gnt_id].read_pending &&
+      g1_read_pending_q <= gnt_fire && gnt_entry.read_pending &&
           !(victim_read_done_i && victim_read_mshr_i == gnt_id);
     end else if (victim_read_done_i && victim_read_mshr_i == g1_id) begin
       g1_read_pending_q <= 1'b0;
@@ -568,8 +586,8 @@ module lcr_dc_mshr
       g1_q.data <= gnt_i.data;
       g1_q.ecc <= gnt_i.ecc;
       g1_q.corrupt <= gnt_i.corrupt;
-      g1_q.set <= entry_q[gnt_id].line[SET_W-1:0];
-      g1_q.way <= entry_q[gnt_id].way;
+      g1_q.set <= gnt_entry.line[SET_W-1:0];
+      g1_q.way <= gnt_entry.way;
     end
   end
 
@@ -607,7 +625,7 @@ module lcr_dc_mshr
         entry_q[gnt_id].beat <= 1'b1;
         if (gnt_i.beat) begin
           valid_q[gnt_id] <= 1'b0;
-          gen_q[gnt_id]   <= !gen_q[gnt_id];
+          gen_q[gnt_id]   <= !gen_view[gnt_id];
         end
       end
 
@@ -666,11 +684,23 @@ module lcr_dc_mshr
   assign acq_fire = acq_valid_o && acq_ready_i;
   assign acq_push = slot_alloc;
 
+  logic [ENTRY_SLOTS-1:0] own_view;
+  logic [ENTRY_SLOTS-1:0][LINE_ADDR_W-1:0] line_view;
+
+  always_comb begin
+    own_view  = '0;
+    line_view = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      own_view[index]  = entry_q[index].own;
+      line_view[index] = entry_q[index].line;
+    end
+  end
+
   always_comb begin
     acq_o = '0;
-    acq_o.op = entry_q[acq_entry].own ? ACQ_M : ACQ_S;
+    acq_o.op = own_view[acq_entry] ? ACQ_M : ACQ_S;
     acq_o.source = SOURCE_W'(acq_source);
-    acq_o.addr = {entry_q[acq_entry].line, LINE_OFF_W'(0)};
+    acq_o.addr = {line_view[acq_entry], LINE_OFF_W'(0)};
     acq_o.size = SIZE_D;
   end
 
@@ -727,17 +757,17 @@ module lcr_dc_mshr
   logic  gack_fire;
 
   always_comb begin
-    fill_new.line = entry_q[gnt_id].line;
-    fill_new.way  = entry_q[gnt_id].way;
+    fill_new.line = gnt_entry.line;
+    fill_new.way  = gnt_entry.way;
     case (gnt_i.op)
       GNT_E:   fill_new.state = MESI_E;
       GNT_M:   fill_new.state = MESI_M;
       default: fill_new.state = MESI_S;
     endcase
     fill_new.sink = gnt_i.sink;
-    fill_new.wake = this_wake(gen_q, gnt_id);
-    fill_new.loads = add_loads(entry_q[gnt_id].loads, waits_on_mshr(wait_mshr, ld_entry, gnt_id));
-    fill_new.drain_waiter = entry_q[gnt_id].drain_waiter;
+    fill_new.wake = this_wake(gen_view, gnt_id);
+    fill_new.loads = add_loads(gnt_entry.loads, waits_on_mshr(wait_mshr, ld_entry, gnt_id));
+    fill_new.drain_waiter = gnt_entry.drain_waiter;
   end
 
   assign fill_valid_o = fill_valid_q[fill_issue_q] && !fill_issued_q[fill_issue_q];
@@ -933,9 +963,9 @@ module lcr_dc_mshr
       a_grant_for_live_mshr,
       gnt_fire |-> gnt_i.source < SOURCE_W'(MSHR_NUM) && source_busy_q[gnt_source] && valid_q[gnt_id])
   `LCR_ASSERT(a_grant_kind, gnt_fire |-> gnt_i.op inside {GNT_S, GNT_E, GNT_M})
-  `LCR_ASSERT(a_grant_own, gnt_fire && entry_q[gnt_id].own |-> gnt_i.op == GNT_M)
+  `LCR_ASSERT(a_grant_own, gnt_fire && gnt_entry.own |-> gnt_i.op == GNT_M)
   `LCR_ASSERT(a_grant_not_denied, gnt_fire |-> !gnt_i.denied)
-  `LCR_ASSERT(a_beat_order, gnt_fire |-> entry_q[gnt_id].beat == gnt_i.beat)
+  `LCR_ASSERT(a_beat_order, gnt_fire |-> gnt_entry.beat == gnt_i.beat)
   `LCR_ASSERT(a_last_beat_never_waits, g1_valid_q && g1_q.beat |-> !g1_read_pending_q)
   `LCR_ASSERT(a_alloc_free, slot_alloc[0] |-> !valid_q[slot_id[0]])
   `LCR_ASSERT(a_victim_unreserved_0, alloc[0] |-> !alloc_reserved[0][victim_way_i[0]])
