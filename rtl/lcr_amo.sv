@@ -30,18 +30,18 @@ module lcr_amo
     input  logic       stores_drained_i,
 
     // CACHE PORT
-    output logic                           dc_req_valid_o,
-    output lcr_amo_req_t                   dc_req_o,
-    input  logic                           dc_old_valid_i,
-    input  xword_t                         dc_old_data_i,
-    input  logic                           dc_old_ue_i,
-    output logic                           dc_new_valid_o,
-    output logic                           dc_new_skip_o,
-    output xword_t                         dc_new_data_o,
-    input  logic                           dc_done_i,
-    input  logic                           dc_lost_i,
-    input  logic                           line_mark_valid_i,
-    input  logic         [LINE_ADDR_W-1:0] line_mark_i,
+    output logic                                dc_req_valid_o,
+    output lcr_amo_req_t                        dc_req_o,
+    input  logic                                dc_old_valid_i,
+    input  xword_t                              dc_old_data_i,
+    input  logic                                dc_old_ue_i,
+    output logic                                dc_new_valid_o,
+    output logic                                dc_new_skip_o,
+    output xword_t                              dc_new_data_o,
+    input  logic                                dc_done_i,
+    input  logic                                dc_lost_i,
+    input  logic         [1:0]                  line_mark_valid_i,  // probe mark, eviction mark
+    input  logic         [1:0][LINE_ADDR_W-1:0] line_mark_i,
 
     // LOAD-LOAD CHECK OF AN LR READ
     output logic                   lr_check_valid_o,
@@ -117,7 +117,8 @@ module lcr_amo
 
   // RESERVATION MATCH
   // A mark of the reserved line in this cycle already counts.
-  assign res_mark = line_mark_valid_i && line_mark_i == res_pa_q[PA_W-1:LINE_OFF_W];
+  assign res_mark = (line_mark_valid_i[0] && line_mark_i[0] == res_pa_q[PA_W-1:LINE_OFF_W]) ||
+      (line_mark_valid_i[1] && line_mark_i[1] == res_pa_q[PA_W-1:LINE_OFF_W]);
   assign res_match = res_valid_q && !res_mark && res_pa_q == pa_q && res_word_q == word_q;
 
   // SEQUENCE

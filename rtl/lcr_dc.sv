@@ -47,11 +47,11 @@ module lcr_dc
     output logic         amo_lost_o,
 
     // WAKE AND LOAD-LOAD MARK
-    output logic                         fill_valid_o,
-    output miss_wake_t                   fill_mshr_o,
-    output logic                         mshr_freed_o,
-    output logic                         line_mark_valid_o,
-    output logic       [LINE_ADDR_W-1:0] line_mark_o,
+    output logic fill_valid_o,
+    output miss_wake_t fill_mshr_o,
+    output logic mshr_freed_o,
+    output logic [1:0] line_mark_valid_o,  // probe mark, eviction mark, never both
+    output logic [1:0][LINE_ADDR_W-1:0] line_mark_o,
 
     // L2 LINK
     output logic      acq_valid_o,
@@ -1155,9 +1155,11 @@ module lcr_dc
 
   // LOAD-LOAD MARKS
   // Probe marks go first. Eviction marks wait in the write-back buffer, whose releases leave
-  // only after their mark.
-  assign line_mark_valid_o = probe_mark_valid || wbb_mark_valid;
-  assign line_mark_o = probe_mark_valid ? probe_mark_line : wbb_mark_line;
+  // only after their mark. The two lines leave on ports of their own, because the probe's mark
+  // valid comes late from the C2 state read and must not select the line in front of the load
+  // queue's compares.
+  assign line_mark_valid_o = {wbb_mark_valid && !probe_mark_valid, probe_mark_valid};
+  assign line_mark_o = {wbb_mark_line, probe_mark_line};
 
   // EVENTS
   // Anything that can let a refused miss succeed wakes every load waiting for a free MSHR and

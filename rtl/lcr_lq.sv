@@ -74,6 +74,8 @@ module lcr_lq
     // PROBE MARK
     input logic                   probe_mark_valid_i,
     input logic [LINE_ADDR_W-1:0] probe_mark_line_i,
+    input logic                   evict_mark_valid_i,  // never with a probe mark
+    input logic [LINE_ADDR_W-1:0] evict_mark_line_i,
 
     // COMMIT AND FLUSH
     input  rob_idx_t                    rob_head_i,
@@ -576,19 +578,21 @@ module lcr_lq
       end
     end
 
-    // Probe marks beat the clear of a load that starts again in the same cycle. An address written
-    // this cycle is compared as well, because the array does not hold it yet.
-    if (probe_mark_valid_i) begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (valid_q[i] && pa_valid_q[i] && pa_q[i][PA_W-1:LINE_OFF_W] == probe_mark_line_i) begin
-          mark_d[i] = 1'b1;
-        end
+    // Probe and eviction marks beat the clear of a load that starts again in the same cycle. An address
+    // written this cycle is compared as well, because the array does not hold it yet. Both lines are
+    // compared and the valids come last, because the probe's valid is late.
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (valid_q[i] && pa_valid_q[i] &&
+          ((probe_mark_valid_i && pa_q[i][PA_W-1:LINE_OFF_W] == probe_mark_line_i) ||
+           (evict_mark_valid_i && pa_q[i][PA_W-1:LINE_OFF_W] == evict_mark_line_i))) begin
+        mark_d[i] = 1'b1;
       end
-      for (int p = 0; p < LD_PIPES; p++) begin
-        if (pa_wr_valid_i[p] && pa_wr_ok_i[p] &&
-            pa_wr_pa_i[p][PA_W-1:LINE_OFF_W] == probe_mark_line_i) begin
-          mark_d[pa_wr_lq_idx_i[p]] = 1'b1;
-        end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (pa_wr_valid_i[p] && pa_wr_ok_i[p] &&
+          ((probe_mark_valid_i && pa_wr_pa_i[p][PA_W-1:LINE_OFF_W] == probe_mark_line_i) ||
+           (evict_mark_valid_i && pa_wr_pa_i[p][PA_W-1:LINE_OFF_W] == evict_mark_line_i))) begin
+        mark_d[pa_wr_lq_idx_i[p]] = 1'b1;
       end
     end
 
@@ -784,6 +788,7 @@ module lcr_lq
               !(issue_valid_i[0] && issue_valid_i[1]) || issue_lq_idx_i[0] != issue_lq_idx_i[1])
 
   `LCR_COVER(mark_in_flight, probe_mark_valid_i && |(inflight_q & ~mark_q & mark_d))
+  `LCR_ASSERT(a_one_mark, !(probe_mark_valid_i && evict_mark_valid_i))
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_cover_ecc_mark
     `LCR_COVER(mark_kept_by_ecc_pick, take_ecc[p] && mark_q[take_idx[p]])

@@ -386,8 +386,8 @@ module lcr_lsu
   logic lq_head_done;
   logic lq_head_faulted;
   logic dc_retry;
-  logic line_mark_valid;
-  logic [LINE_ADDR_W-1:0] line_mark;
+  logic [1:0] line_mark_valid;
+  logic [1:0][LINE_ADDR_W-1:0] line_mark;
   logic lr_check_valid;
   logic [LINE_ADDR_W-1:0] lr_check_line;
 
@@ -539,8 +539,10 @@ module lcr_lsu
       .vec_l3_line_i      (vec_ord_l3_line),
       .wake_i             (wake),
       .replay_pick_o      (replay_pick),
-      .probe_mark_valid_i (line_mark_valid),
-      .probe_mark_line_i  (line_mark),
+      .probe_mark_valid_i (line_mark_valid[0]),
+      .probe_mark_line_i  (line_mark[0]),
+      .evict_mark_valid_i (line_mark_valid[1]),
+      .evict_mark_line_i  (line_mark[1]),
       .rob_head_i         (rob_head_q),
       .commit_lq_cnt_i    (commit_lq_cnt_q),
       .flush_valid_i      (flush_valid_q),

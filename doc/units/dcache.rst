@@ -622,11 +622,13 @@ line until the transaction that sent the probe has ended.
 Marks and events
 ^^^^^^^^^^^^^^^^
 
-``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check. A probe
-that removes or downgrades a present line marks it in its C2, ahead of its probe-ack, and so does a probe that
-finds its line absent in a set that lost a way to tag errors, unless it waited for its line's release-ack. An
-eviction is marked from its release slot in a later cycle, before its release leaves. Probe marks take the port
-first.
+``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check, on two
+ports: port 0 for probe marks and port 1 for eviction marks. A probe that removes or downgrades a present line marks
+it in its C2, ahead of its probe-ack, and so does a probe that finds its line absent in a set that lost a way to tag
+errors, unless it waited for its line's release-ack. An eviction is marked from its release slot in a later cycle,
+before its release leaves. Probe marks go first, so port 1 is valid only in a cycle without a probe mark. Each line
+has its own port because the probe's mark valid comes late from the C2 state read, and selecting the line with it
+would put that read in front of the load queue's compares.
 
 Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: a first grant beat accepted, a miss
 entry freed, a fill tag written, a
@@ -738,9 +740,10 @@ Every output is driven from flops or combinationally from flops and the inputs n
    * - ``mshr_freed_o``
      - out
      - registered, a refused miss may now succeed (RP_MSHR_FULL wake)
-   * - ``line_mark_valid_o``, ``line_mark_o``
+   * - ``line_mark_valid_o[2]``, ``line_mark_o[2]``
      - out
-     - one line a cycle for the load-load mark, from flops and the C2 state
+     - probe mark (port 0) and eviction mark (port 1), never both, lines from flops, valids from flops and the C2
+       state
    * - ``acq_valid_o``, ``acq_ready_i``, ``acq_o``
      - out/in
      - acquire, from flops, and from ``gnt_valid_i`` and ``gnt_i`` when every MSHR is busy (MSHR reuse at a last

@@ -170,7 +170,8 @@ for an entry killed in its cycle still takes the slot, which then stays empty.
 Probe marks
 ~~~~~~~~~~~
 
-``probe_mark_valid_i`` with a line address marks every live entry whose PA is valid and lies in that line. A PA
+``probe_mark_valid_i`` or ``evict_mark_valid_i`` with its line address marks every live entry whose PA is valid and
+lies in that line. The cache never raises both in one cycle. A PA
 written in the same cycle is compared too, so a load in L1 is marked as well as loads in L2, L3 and completed
 loads. The mark is cleared when the load is issued or picked again, and a mark in the same cycle wins. The
 correctable-error pick keeps the mark, because its pass can be served from the correction buffer with bytes read
@@ -377,7 +378,10 @@ Ports of lcr_lq
      - registered replay pick per pipe
    * - ``probe_mark_valid_i``, ``probe_mark_line_i``
      - in
-     - line of a probe or eviction to mark
+     - line of a probe to mark
+   * - ``evict_mark_valid_i``, ``evict_mark_line_i``
+     - in
+     - line of an eviction to mark, never with a probe mark
    * - ``rob_head_i``, ``commit_lq_cnt_i``
      - in
      - ROB head index, loads committed in this cycle (0 to 4)

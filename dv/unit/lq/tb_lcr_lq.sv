@@ -135,6 +135,8 @@ module tb_lcr_lq;
       .replay_pick_o(replay_pick),
       .probe_mark_valid_i(probe_mark_valid),
       .probe_mark_line_i(probe_mark_line),
+      .evict_mark_valid_i(1'b0),
+      .evict_mark_line_i('0),
       .rob_head_i(rob_head),
       .commit_lq_cnt_i(commit_lq_cnt),
       .flush_valid_i(flush_valid),
