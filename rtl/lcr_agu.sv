@@ -19,17 +19,9 @@ module lcr_agu
   localparam int unsigned HIGH_W = XLEN - IMM_W;
   localparam int unsigned WORD_OFF_W = 3;
 
-  typedef logic [HIGH_W-1:0] high_t;
+  localparam int unsigned LEVELS = $clog2(HIGH_W);
 
-  // Bits that flip when one is added: bit 0 and every bit above a run of ones from bit 0, by a log-depth prefix AND
-  function automatic high_t increment_flips(high_t value);
-    high_t ones;
-    ones = value;
-    for (int unsigned shift = 1; shift < HIGH_W; shift <<= 1) begin
-      ones &= (ones << shift) | ((high_t'(1) << shift) - high_t'(1));
-    end
-    return {ones[HIGH_W-2:0], 1'b1};
-  endfunction
+  typedef logic [HIGH_W-1:0] high_t;
 
   logic  [       IMM_W:0] low_sum;
   high_t                  base_high;
@@ -45,10 +37,31 @@ module lcr_agu
   // The upper bits are base, base + 1 or base - 1, picked by the low carry and the sign of imm. Both neighbours
   // are built as prefix XORs rather than adders, so synthesis cannot share them into one carry chain behind the
   // low add, where the base arrives late from the bypass network.
-  assign low_sum = {1'b0, base_i[IMM_W-1:0]} + {1'b0, imm_i};
+  assign low_sum   = {1'b0, base_i[IMM_W-1:0]} + {1'b0, imm_i};
   assign base_high = base_i[XLEN-1:IMM_W];
-  assign high_up_flip = increment_flips(base_high);
-  assign high_down_flip = increment_flips(~base_high);
+
+  // The bits that flip when one is added are bit 0 and every bit above a run of ones from bit 0 (of zeros for
+  // the decrement), found by a log-depth prefix AND. Each level is kept, because synthesis otherwise folds the
+  // prefix into a chain whenever the path shows a little slack, and the chain fails after the next change.
+  high_t up_ones  [LEVELS+1];
+  high_t down_ones[LEVELS+1];
+
+  assign up_ones[0]   = base_high;
+  assign down_ones[0] = ~base_high;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_prefix
+    localparam high_t LOW_FILL = (high_t'(1) << (1 << level)) - high_t'(1);
+    (* keep *)high_t up_next;
+    (* keep *)high_t down_next;
+
+    assign up_next = up_ones[level] & ((up_ones[level] << (1 << level)) | LOW_FILL);
+    assign down_next = down_ones[level] & ((down_ones[level] << (1 << level)) | LOW_FILL);
+    assign up_ones[level+1] = up_next;
+    assign down_ones[level+1] = down_next;
+  end
+
+  assign high_up_flip = {up_ones[LEVELS][HIGH_W-2:0], 1'b1};
+  assign high_down_flip = {down_ones[LEVELS][HIGH_W-2:0], 1'b1};
 
   assign high_select = {imm_i[IMM_W-1], low_sum[IMM_W]};
 
