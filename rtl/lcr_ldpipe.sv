@@ -439,14 +439,18 @@ module lcr_ldpipe
   lcr_size_e l2_req_size_q;
   lq_idx_t l2_req_lq_idx_q;
   sq_idx_t l2_req_sq_tail_q;
+  logic [LINE_BYTES-1:0] l2_req_line_mask_q;
 
   always_ff @(posedge clk_i) begin
-    l2_cache_pa_q    <= l1_valid_q ? l2_d.pa : '0;
-    l2_fwd_pa_q      <= l1_valid_q ? l2_d.pa : '0;
-    l2_csb_pa_q      <= l1_valid_q ? l2_d.pa : '0;
-    l2_req_size_q    <= l1_valid_q ? l2_d.access_size : SIZE_B;
-    l2_req_lq_idx_q  <= l1_valid_q ? l2_d.lq_idx : '0;
+    l2_cache_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_fwd_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_csb_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_req_size_q <= l1_valid_q ? l2_d.access_size : SIZE_B;
+    l2_req_lq_idx_q <= l1_valid_q ? l2_d.lq_idx : '0;
     l2_req_sq_tail_q <= l1_valid_q ? l1_q.sq_tail : '0;
+    l2_req_line_mask_q <= l1_valid_q ? access_line_mask(
+        l2_d.pa[LINE_OFF_W-1:0], l2_d.access_size
+    ) : '0;
   end
 
   // L2 CHECKS
@@ -504,6 +508,7 @@ module lcr_ldpipe
   assign fwd_req_o.paddr = l2_fwd_pa_q;
   assign fwd_req_o.size = l2_req_size_q;
   assign fwd_req_o.sq_tail = l2_req_sq_tail_q;
+  assign fwd_req_o.line_mask = l2_req_line_mask_q;
   assign csb_fwd_paddr_o = l2_csb_pa_q;
 
   // Verdict before the cache

@@ -1199,6 +1199,10 @@ module lcr_lsu
     `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
     // The lane's V1 takes the slot of the pipe's L1, which keeps the pipe's L2 requests zero under the lane's.
     `LCR_ASSERT(a_vec_l1_alone, !(vec_v1_busy[pipe] && ld_wakeup_valid_o[pipe]))
+    `LCR_ASSERT(a_search_line_mask,
+                fwd_req[pipe].valid |-> fwd_req[pipe].line_mask == access_line_mask(
+                    fwd_req[pipe].paddr[LINE_OFF_W-1:0], fwd_req[pipe].size
+                ))
     `LCR_ASSERT(a_csb_address_copy,
                 fwd_req[pipe].valid |-> csb_fwd_req[pipe].paddr == fwd_req[pipe].paddr)
     `LCR_ASSERT(a_vec_requests_alone,

@@ -610,12 +610,26 @@ package lcr_pkg;
 
   // INTERNAL: FORWARDING SEARCH (L2)
   typedef struct packed {
-    logic      valid;
-    lq_idx_t   lq_idx;
-    pa_t       paddr;
-    lcr_size_e size;
-    sq_idx_t   sq_tail;  // SQ tail recorded at dispatch, bounds the older stores
+    logic                  valid;
+    lq_idx_t               lq_idx;
+    pa_t                   paddr;
+    lcr_size_e             size;
+    sq_idx_t               sq_tail;    // SQ tail recorded at dispatch, bounds the older stores
+    logic [LINE_BYTES-1:0] line_mask;  // bytes of the access within its line, built a stage early
   } lcr_fwd_req_t;
+
+  // Bytes of an access within its line. Bytes past the line end are dropped.
+  function automatic logic [LINE_BYTES-1:0] access_line_mask(logic [LINE_OFF_W-1:0] offset,
+                                                             lcr_size_e size);
+    logic [7:0] size_mask;
+    case (size)
+      SIZE_B:  size_mask = 8'h01;
+      SIZE_H:  size_mask = 8'h03;
+      SIZE_W:  size_mask = 8'h0f;
+      default: size_mask = 8'hff;
+    endcase
+    return LINE_BYTES'(size_mask) << offset;
+  endfunction
 
   // Bytes are load-relative: byte i is memory byte paddr + i.
   typedef struct packed {

@@ -178,15 +178,19 @@ module lcr_vseq_lane
 
   lcr_size_e                  v2_req_size_q;
   sq_idx_t                    v2_req_sq_tail_q;
+  logic      [LINE_BYTES-1:0] v2_req_line_mask_q;
   logic                       v2_grp_valid_q;
   logic      [LINE_BYTES-1:0] v2_fwd_grp_mask_q;
 
   always_ff @(posedge clk_i) begin
-    v2_dc_paddr_q     <= v1_valid_q ? tlb_rsp_i.paddr : '0;
-    v2_fwd_paddr_q    <= v1_valid_q ? tlb_rsp_i.paddr : '0;
-    v2_csb_paddr_q    <= v1_valid_q ? tlb_rsp_i.paddr : '0;
-    v2_req_size_q     <= v1_valid_q ? v1_q.size : SIZE_B;
-    v2_req_sq_tail_q  <= v1_valid_q ? v1_q.sq_tail : '0;
+    v2_dc_paddr_q <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_fwd_paddr_q <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_csb_paddr_q <= v1_valid_q ? tlb_rsp_i.paddr : '0;
+    v2_req_size_q <= v1_valid_q ? v1_q.size : SIZE_B;
+    v2_req_sq_tail_q <= v1_valid_q ? v1_q.sq_tail : '0;
+    v2_req_line_mask_q <= v1_valid_q ? access_line_mask(
+        tlb_rsp_i.paddr[LINE_OFF_W-1:0], v1_q.size
+    ) : '0;
     v2_fwd_grp_mask_q <= v1_valid_q && v1_q.grp.valid ? v1_grp_bytes : '0;
   end
 
@@ -319,6 +323,7 @@ module lcr_vseq_lane
   assign fwd_req_o.paddr = v2_fwd_paddr_q;
   assign fwd_req_o.size = v2_req_size_q;
   assign fwd_req_o.sq_tail = v2_req_sq_tail_q;
+  assign fwd_req_o.line_mask = v2_req_line_mask_q;
   assign csb_fwd_paddr_o = v2_csb_paddr_q;
 
   // V2/V3 REGISTER
