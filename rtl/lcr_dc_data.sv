@@ -239,25 +239,9 @@ module lcr_dc_data
   always_comb begin
     load_next_d = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      logic [BANK_W-1:0] bank;
-      logic wide;
-      bank = ld_tag_req_i[pipe].offset[BYTE_OFF_W+:BANK_W];
-      case (ld_tag_req_i[pipe].size)
-        SIZE_B:  wide = 1'b0;
-        SIZE_H:  wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] == 3'd7;
-        SIZE_W:  wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] > 3'd4;
-        default: wide = ld_tag_req_i[pipe].offset[BYTE_OFF_W-1:0] != 3'd0;
-      endcase
-      // A vector lane may read a window over all four banks, so its whole sub-bank is forecast.
-      if (ld_tag_req_i[pipe].valid && ld_tag_req_i[pipe].window) begin
-        for (int other = 0; other < BANKS; other++) begin
-          load_next_d[{BANK_W'(other), ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
-        end
-      end
-      if (ld_tag_req_i[pipe].valid) begin
-        load_next_d[{bank, ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
-        if (wide) begin
-          load_next_d[{bank+BANK_W'(1), ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (ld_tag_req_i[pipe].valid && ld_tag_req_i[pipe].banks[bank]) begin
+          load_next_d[{BANK_W'(bank), ld_tag_req_i[pipe].set[SUB_W-1:0]}] = 1'b1;
         end
       end
     end

@@ -103,6 +103,7 @@ module lcr_ldpipe
 
   localparam int unsigned LOAD_BYTES = XLEN / 8;
   localparam int unsigned WAKE_TAG_W = 6;
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
   typedef logic [LOAD_BYTES-1:0] byte_mask_t;
   typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
@@ -298,13 +299,31 @@ module lcr_ldpipe
 
   assign l0_set = l0_split_high ? split_va_q[LINE_OFF_W+:SET_W] : l0_va[LINE_OFF_W+:SET_W];
 
+  // Banks of the access for the drain's forecast. A split half reads one aligned word or doubleword, of bank 0
+  // for the high half. Whether the access spills into the next bank is decided last, because it waits for
+  // the LQ read of the size and for the split, which compares the LQ's ROB index with the head.
+  logic [BANK_W-1:0] l0_first_bank;
+  logic              l0_spill;
+  logic [ BANKS-1:0] l0_banks;
+
+  always_comb begin
+    case (lq_rd_size_i)
+      SIZE_B:  l0_spill = 1'b0;
+      SIZE_H:  l0_spill = l0_offset[2:0] == 3'd7;
+      SIZE_W:  l0_spill = l0_offset[2:0] > 3'd4;
+      default: l0_spill = l0_offset[2:0] != 3'd0;
+    endcase
+  end
+
+  assign l0_first_bank = l0_split_high ? '0 : l0_offset[3+:BANK_W];
+  assign l0_banks = (BANKS'(1) << l0_first_bank) |
+      ({BANKS{l0_spill && !l0_split && !l0_split_high}} & (BANKS'(1) << (l0_first_bank + BANK_W'(1))));
+
   // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
   // A crossing load that waits for the ROB head reads the tags too, so that the LQ read stays off the enable.
   assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
   assign dc_tag_req_o.set = l0_set;
-  assign dc_tag_req_o.offset = l0_split_high ? '0 : l0_split ? {l0_offset[LINE_OFF_W-1:2], 2'b00} : l0_offset;
-  assign dc_tag_req_o.size = l0_access_size;
-  assign dc_tag_req_o.window = 1'b0;
+  assign dc_tag_req_o.banks = l0_banks;
 
   // L0/L1 REGISTER
   logic   l1_valid_q;

@@ -642,11 +642,9 @@ package lcr_pkg;
 
   // INTERNAL: CACHE LOAD PORT
   typedef struct packed {
-    logic                  valid;
-    logic [SET_W-1:0]      set;
-    logic [LINE_OFF_W-1:0] offset;  // PA[5:0] of the access, for the drain's load forecast
-    lcr_size_e             size;
-    logic                  window;  // may read every bank of its sub-bank (vector window)
+    logic             valid;
+    logic [SET_W-1:0] set;
+    logic [BANKS-1:0] banks;  // banks the access may read in L2, for the drain's load forecast
   } lcr_dc_tag_req_t;
 
   typedef struct packed {

@@ -85,10 +85,8 @@ module lcr_vseq_lane
   end
 
   assign dc_tag_req_o.valid = in_valid_i && !in_i.is_store && !v0_misaligned;
-  assign dc_tag_req_o.set = in_i.va[LINE_OFF_W+:SET_W];
-  assign dc_tag_req_o.offset = in_i.va[LINE_OFF_W-1:0];
-  assign dc_tag_req_o.size = in_i.size;
-  assign dc_tag_req_o.window = 1'b1;
+  assign dc_tag_req_o.set   = in_i.va[LINE_OFF_W+:SET_W];
+  assign dc_tag_req_o.banks = '1;  // a lane may read a window over every bank of its sub-bank
 
   // V0/V1 REGISTER
   logic      v1_valid_q;

@@ -138,10 +138,10 @@ above it takes is refused, and its word is picked again later. A granted write o
 scrubs and clears the correction buffer words that it reaches, as a fill beat does.
 
 The drain picks against the load forecast (``load_next``), a flop per RAM that is set when a load pipe made a tag
-read in the previous cycle whose access may use that RAM. It is computed from the set, the offset within the line
-and the access size that the tag read carries, for accesses of up to two words. A vector lane's tag read sets
-its window bit, and the forecast then holds all four banks of its sub-bank, because the lane may read a window
-over them. The forecast covers every load pipe op that will be in L2 in the next cycle, whether or not its
+read in the previous cycle whose access may use that RAM. The tag read carries the set and the banks that its
+access may use. A load names one bank, or two when it spills into the next word, and the pipe decides the spill
+last because it waits for the LQ read of the size. A vector lane's tag read names all four banks of its sub-bank,
+because the lane may read a window over them. The forecast covers every load pipe op that will be in L2 in the next cycle, whether or not its
 request turns out valid, because the request valid comes late through the PMA check. A load therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
 
 Control pipe
@@ -694,7 +694,7 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - Meaning and timing
    * - ``ld_tag_req_i[2]``
      - in
-     - L0 tag read (valid, set, and the offset in the line and size of the access for the load forecast)
+     - L0 tag read (valid, set, and the banks the access may read, for the load forecast)
    * - ``ld_req_i[2]``
      - in
      - L2 request (valid, PA, size). The set must equal the one requested in L0.
