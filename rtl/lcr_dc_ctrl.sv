@@ -143,8 +143,12 @@ module lcr_dc_ctrl
   // C0 SELECT
   // The control copy has one port, so C0 reads nothing while C2 writes the tag row of a fill.
   logic c0_open;
+  logic c1_tag_write;
+  logic c2_tag_write_q;
+  (* keep *) logic c1_bypass_q;
+  (* keep *) logic c1_repair_bypass_q;
 
-  assign c0_open = !(c2_q.valid && (c2_q.op == CTRL_FILL || c2_q.op == CTRL_REPAIR));
+  assign c0_open = !c2_tag_write_q;
   assign repair_ready_o = c0_open;
   assign fill_ready_o = c0_open && !repair_valid_i;
   assign probe_ready_o = c0_open && !repair_valid_i && !fill_valid_i;
@@ -199,14 +203,32 @@ module lcr_dc_ctrl
     end
   end
 
+  // C2 TAG WRITE AND C1 BYPASS
+  // Both are decided a stage early and registered, because the write selects the port of the control copy
+  // and the bypass selects some 1,200 row bits in front of the tag decoders. The bypass has one copy here
+  // and one for the repair.
+  assign c1_tag_write = c1_q.valid && (c1_q.op == CTRL_FILL || c1_q.op == CTRL_REPAIR);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_tag_write_q     <= 1'b0;
+      c1_bypass_q        <= 1'b0;
+      c1_repair_bypass_q <= 1'b0;
+    end else begin
+      c2_tag_write_q     <= c1_tag_write;
+      c1_bypass_q        <= c1_tag_write && c1_q.line[SET_W-1:0] == c0.line[SET_W-1:0];
+      c1_repair_bypass_q <= c1_tag_write && c1_q.line[SET_W-1:0] == c0.line[SET_W-1:0];
+    end
+  end
+
   // C1 COMPARE
   // The row written by a fill in C2 of this cycle is taken over the stale RAM output, so two fills
   // of one set never lose each other's way. The corrected tags are compared here and registered.
   // A way with an uncorrectable tag never matches.
   assign c1_set = c1_q.line[SET_W-1:0];
   assign c1_line_tag = c1_q.line[LINE_ADDR_W-1:SET_W];
-  assign c1_row = (tag_wr_valid_o && tag_wr_set_o == c1_set) ? tag_wr_row_o : tag_row_i;
-  assign repair_bypass_o = tag_wr_valid_o && tag_wr_set_o == c1_set;
+  assign c1_row = c1_bypass_q ? tag_wr_row_o : tag_row_i;
+  assign repair_bypass_o = c1_repair_bypass_q;
 
   for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_way
     logic [TAG_CW_W-1:0] codeword;
@@ -391,7 +413,7 @@ module lcr_dc_ctrl
     };
   end
 
-  assign tag_wr_valid_o = c2_fill || c2_repair;
+  assign tag_wr_valid_o = c2_tag_write_q;
   assign tag_wr_set_o = c2_set;
 
   assign fill_done_o = c2_fill;
@@ -467,6 +489,10 @@ module lcr_dc_ctrl
   `LCR_ASSERT(a_present_onehot, c2_q.valid |-> $onehot0(present))
   `LCR_ASSERT(a_result_known, result_valid_o |-> !$isunknown({result_hit_o, result_way_o}))
   `LCR_ASSERT(a_read_not_on_write, !(tag_rd_valid_o && tag_wr_valid_o))
+  `LCR_ASSERT(a_tag_write_registered, tag_wr_valid_o == (c2_fill || c2_repair))
+  `LCR_ASSERT(
+      a_bypass_registered,
+      c1_bypass_q == (tag_wr_valid_o && tag_wr_set_o == c1_set) && repair_bypass_o == c1_bypass_q)
   `LCR_ASSERT(a_fill_way_free, c2_fill |-> present == '0 || present == (WAYS'(1) << c2_q.way))
   `LCR_COVER(c_check_e, c2_check && hit && way_state == MESI_E)
   `LCR_COVER(c_check_m, c2_check && hit && way_state == MESI_M)
