@@ -662,7 +662,9 @@ We expect these paths to be the tightest:
   ``acq_valid_o`` and ``acq_o.source``, in the time that the input and output delays of the link leave.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's new way is
   merged into its row in C1, so the row that C2 writes, which C1 and the repair take over as their bypass, comes
-  from flops.
+  from flops. The C2 tag write and the C1 bypass select (a C2 tag write of the set that C1 reads) are decided from
+  C1 and C0 a cycle early and registered, with one copy of the select for C1 and one for the repair, because the
+  select drives some 1,200 row bits.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two

@@ -294,7 +294,13 @@ came close are these:
 - L2, the PA bits fan out to the tag compares, the SQ and CSB searches and the checks. The L1/L2 register keeps
   separate copies of the PA for the cache request, the SQ search and the CSB search, marked to be kept apart. The
   copies and the other request fields are zero while L2 is empty, so the top merges them with a vector lane's
-  requests by an OR rather than a select on the lane's stage valid.
+  requests by an OR rather than a select on the lane's stage valid. The byte mask of the access within its line
+  is built in L1 from the page offset and the access size and registered with the search request
+  (``line_mask``), so the searches need no shifter.
+- L0, the issue port through the LQ read of the size and the split decision into the drain's load forecast. The
+  tag read carries the banks of the access, and the spill into a second bank is decided last.
+- L0, the upper 52 bits of the address add. Each level of the increment and decrement prefixes is kept, because
+  synthesis otherwise folds the prefix into a chain whenever the path shows some slack.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
 - L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).
