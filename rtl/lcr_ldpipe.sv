@@ -103,6 +103,7 @@ module lcr_ldpipe
 
   localparam int unsigned LOAD_BYTES = XLEN / 8;
   localparam int unsigned WAKE_TAG_W = 6;
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
   typedef logic [LOAD_BYTES-1:0] byte_mask_t;
   typedef logic [WAKE_TAG_W-1:0] wake_tag_t;
@@ -298,13 +299,31 @@ module lcr_ldpipe
 
   assign l0_set = l0_split_high ? split_va_q[LINE_OFF_W+:SET_W] : l0_va[LINE_OFF_W+:SET_W];
 
+  // Banks of the access for the drain's forecast. A split half reads one aligned word or doubleword, of bank 0
+  // for the high half. Whether the access spills into the next bank is decided last, because it waits for
+  // the LQ read of the size and for the split, which compares the LQ's ROB index with the head.
+  logic [BANK_W-1:0] l0_first_bank;
+  logic              l0_spill;
+  logic [ BANKS-1:0] l0_banks;
+
+  always_comb begin
+    case (lq_rd_size_i)
+      SIZE_B:  l0_spill = 1'b0;
+      SIZE_H:  l0_spill = l0_offset[2:0] == 3'd7;
+      SIZE_W:  l0_spill = l0_offset[2:0] > 3'd4;
+      default: l0_spill = l0_offset[2:0] != 3'd0;
+    endcase
+  end
+
+  assign l0_first_bank = l0_split_high ? '0 : l0_offset[3+:BANK_W];
+  assign l0_banks = (BANKS'(1) << l0_first_bank) |
+      ({BANKS{l0_spill && !l0_split && !l0_split_high}} & (BANKS'(1) << (l0_first_bank + BANK_W'(1))));
+
   // The tag read is not held back by a flush in the same cycle, to keep the flush compare off the RAM enable.
   // A crossing load that waits for the ROB head reads the tags too, so that the LQ read stays off the enable.
   assign dc_tag_req_o.valid = l0_valid && !l0_base_poison;
   assign dc_tag_req_o.set = l0_set;
-  assign dc_tag_req_o.offset = l0_split_high ? '0 : l0_split ? {l0_offset[LINE_OFF_W-1:2], 2'b00} : l0_offset;
-  assign dc_tag_req_o.size = l0_access_size;
-  assign dc_tag_req_o.window = 1'b0;
+  assign dc_tag_req_o.banks = l0_banks;
 
   // L0/L1 REGISTER
   logic   l1_valid_q;
@@ -439,14 +458,18 @@ module lcr_ldpipe
   lcr_size_e l2_req_size_q;
   lq_idx_t l2_req_lq_idx_q;
   sq_idx_t l2_req_sq_tail_q;
+  logic [LINE_BYTES-1:0] l2_req_line_mask_q;
 
   always_ff @(posedge clk_i) begin
-    l2_cache_pa_q    <= l1_valid_q ? l2_d.pa : '0;
-    l2_fwd_pa_q      <= l1_valid_q ? l2_d.pa : '0;
-    l2_csb_pa_q      <= l1_valid_q ? l2_d.pa : '0;
-    l2_req_size_q    <= l1_valid_q ? l2_d.access_size : SIZE_B;
-    l2_req_lq_idx_q  <= l1_valid_q ? l2_d.lq_idx : '0;
+    l2_cache_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_fwd_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_csb_pa_q <= l1_valid_q ? l2_d.pa : '0;
+    l2_req_size_q <= l1_valid_q ? l2_d.access_size : SIZE_B;
+    l2_req_lq_idx_q <= l1_valid_q ? l2_d.lq_idx : '0;
     l2_req_sq_tail_q <= l1_valid_q ? l1_q.sq_tail : '0;
+    l2_req_line_mask_q <= l1_valid_q ? access_line_mask(
+        l2_d.pa[LINE_OFF_W-1:0], l2_d.access_size
+    ) : '0;
   end
 
   // L2 CHECKS
@@ -504,6 +527,7 @@ module lcr_ldpipe
   assign fwd_req_o.paddr = l2_fwd_pa_q;
   assign fwd_req_o.size = l2_req_size_q;
   assign fwd_req_o.sq_tail = l2_req_sq_tail_q;
+  assign fwd_req_o.line_mask = l2_req_line_mask_q;
   assign csb_fwd_paddr_o = l2_csb_pa_q;
 
   // Verdict before the cache

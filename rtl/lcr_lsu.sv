@@ -386,8 +386,8 @@ module lcr_lsu
   logic lq_head_done;
   logic lq_head_faulted;
   logic dc_retry;
-  logic line_mark_valid;
-  logic [LINE_ADDR_W-1:0] line_mark;
+  logic [1:0] line_mark_valid;
+  logic [1:0][LINE_ADDR_W-1:0] line_mark;
   logic lr_check_valid;
   logic [LINE_ADDR_W-1:0] lr_check_line;
 
@@ -539,8 +539,10 @@ module lcr_lsu
       .vec_l3_line_i      (vec_ord_l3_line),
       .wake_i             (wake),
       .replay_pick_o      (replay_pick),
-      .probe_mark_valid_i (line_mark_valid),
-      .probe_mark_line_i  (line_mark),
+      .probe_mark_valid_i (line_mark_valid[0]),
+      .probe_mark_line_i  (line_mark[0]),
+      .evict_mark_valid_i (line_mark_valid[1]),
+      .evict_mark_line_i  (line_mark[1]),
       .rob_head_i         (rob_head_q),
       .commit_lq_cnt_i    (commit_lq_cnt_q),
       .flush_valid_i      (flush_valid_q),
@@ -1197,6 +1199,10 @@ module lcr_lsu
     `LCR_ASSERT(a_vec_fwd_alone, !(vec_fwd_req[pipe].valid && pipe_fwd_req[pipe].valid))
     // The lane's V1 takes the slot of the pipe's L1, which keeps the pipe's L2 requests zero under the lane's.
     `LCR_ASSERT(a_vec_l1_alone, !(vec_v1_busy[pipe] && ld_wakeup_valid_o[pipe]))
+    `LCR_ASSERT(a_search_line_mask,
+                fwd_req[pipe].valid |-> fwd_req[pipe].line_mask == access_line_mask(
+                    fwd_req[pipe].paddr[LINE_OFF_W-1:0], fwd_req[pipe].size
+                ))
     `LCR_ASSERT(a_csb_address_copy,
                 fwd_req[pipe].valid |-> csb_fwd_req[pipe].paddr == fwd_req[pipe].paddr)
     `LCR_ASSERT(a_vec_requests_alone,

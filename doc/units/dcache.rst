@@ -138,10 +138,10 @@ above it takes is refused, and its word is picked again later. A granted write o
 scrubs and clears the correction buffer words that it reaches, as a fill beat does.
 
 The drain picks against the load forecast (``load_next``), a flop per RAM that is set when a load pipe made a tag
-read in the previous cycle whose access may use that RAM. It is computed from the set, the offset within the line
-and the access size that the tag read carries, for accesses of up to two words. A vector lane's tag read sets
-its window bit, and the forecast then holds all four banks of its sub-bank, because the lane may read a window
-over them. The forecast covers every load pipe op that will be in L2 in the next cycle, whether or not its
+read in the previous cycle whose access may use that RAM. The tag read carries the set and the banks that its
+access may use. A load names one bank, or two when it spills into the next word, and the pipe decides the spill
+last because it waits for the LQ read of the size. A vector lane's tag read names all four banks of its sub-bank,
+because the lane may read a window over them. The forecast covers every load pipe op that will be in L2 in the next cycle, whether or not its
 request turns out valid, because the request valid comes late through the PMA check. A load therefore loses its RAM to the drain only when the drain word was passed over or a probe waits on a pinned line.
 
 Control pipe
@@ -623,11 +623,13 @@ line until the transaction that sent the probe has ended.
 Marks and events
 ^^^^^^^^^^^^^^^^
 
-``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check. A probe
-that removes or downgrades a present line marks it in its C2, ahead of its probe-ack, and so does a probe that
-finds its line absent in a set that lost a way to tag errors, unless it waited for its line's release-ack. An
-eviction is marked from its release slot in a later cycle, before its release leaves. Probe marks take the port
-first.
+``line_mark_valid_o`` and ``line_mark_o`` carry one line a cycle to the load queue for the load-load check, on two
+ports: port 0 for probe marks and port 1 for eviction marks. A probe that removes or downgrades a present line marks
+it in its C2, ahead of its probe-ack, and so does a probe that finds its line absent in a set that lost a way to tag
+errors, unless it waited for its line's release-ack. An eviction is marked from its release slot in a later cycle,
+before its release leaves. Probe marks go first, so port 1 is valid only in a cycle without a probe mark. Each line
+has its own port because the probe's mark valid comes late from the C2 state read, and selecting the line with it
+would put that read in front of the load queue's compares.
 
 Any of these events pulses ``mshr_freed_o`` and ``retry_o`` one cycle later: a first grant beat accepted, a miss
 entry freed, a fill tag written, a
@@ -661,7 +663,9 @@ We expect these paths to be the tightest:
   ``acq_valid_o`` and ``acq_o.source``, in the time that the input and output delays of the link leave.
 - the C1 compare, which starts from the tag RAM output (or the C2 row) and ends in C2 flops. A fill's new way is
   merged into its row in C1, so the row that C2 writes, which C1 and the repair take over as their bypass, comes
-  from flops.
+  from flops. The C2 tag write and the C1 bypass select (a C2 tag write of the set that C1 reads) are decided from
+  C1 and C0 a cycle early and registered, with one copy of the select for C1 and one for the repair, because the
+  select drives some 1,200 row bits.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
@@ -693,7 +697,7 @@ Every output is driven from flops or combinationally from flops and the inputs n
      - Meaning and timing
    * - ``ld_tag_req_i[2]``
      - in
-     - L0 tag read (valid, set, and the offset in the line and size of the access for the load forecast)
+     - L0 tag read (valid, set, and the banks the access may read, for the load forecast)
    * - ``ld_req_i[2]``
      - in
      - L2 request (valid, PA, size). The set must equal the one requested in L0.
@@ -739,9 +743,10 @@ Every output is driven from flops or combinationally from flops and the inputs n
    * - ``mshr_freed_o``
      - out
      - registered, a refused miss may now succeed (RP_MSHR_FULL wake)
-   * - ``line_mark_valid_o``, ``line_mark_o``
+   * - ``line_mark_valid_o[2]``, ``line_mark_o[2]``
      - out
-     - one line a cycle for the load-load mark, from flops and the C2 state
+     - probe mark (port 0) and eviction mark (port 1), never both, lines from flops, valids from flops and the C2
+       state
    * - ``acq_valid_o``, ``acq_ready_i``, ``acq_o``
      - out/in
      - acquire, from flops, and from ``gnt_valid_i`` and ``gnt_i`` when every MSHR is busy (MSHR reuse at a last
