@@ -213,7 +213,7 @@ L2 index in the younger mask. A scalar load never shares that stage with it, bec
 L0 slot. In V3 the access's line (``vec_l3_line_i``) and its read flag (``vec_l3_read_i``) come from the lane's
 flops, and every marked entry of the line in the mask that is done or in flight hits. The read flag is early, so
 the vector candidate bypasses the late L3 select, and an access that then faults on an uncorrectable word still
-reports, which is harmless because the fault kills every younger load or trims ``vl``.
+reports. That costs at most a refetch of the younger load, and a trap kills it anyway.
 
 An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
 has read a clean word, with its line, and every marked entry of that line that is done or in flight hits. The LR is

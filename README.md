@@ -114,7 +114,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (Verilator not measured), 17.9 with dirty victims | at least 25 without dirty victims | `make test` (`top_refill`) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.7 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
