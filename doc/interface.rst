@@ -658,29 +658,36 @@ A load younger than a vector operation is not held by it. It may forward from ol
 before the vector operation's ``op_done``. The ordering replay names a younger load that took bytes a vector store
 then writes (store-load order) and one that read a line before a probe that an older vector load's access came
 after (load-load order). A trap or a flush of the vector operation kills the younger loads as any flush does.
-A vector operation reads a VRF register only after every older vector operation has sent its ``op_done``, and
-reads its sources after its ``vop_issue``. A group load reads no register, and it may write its destination group
-before an older group load has sent its ``op_done``. The accesses of vector loads take their data in program
+A vector operation reads a VRF register only after every older vector load whose destination group holds that
+register has sent its ``op_done``, and reads its sources after its ``vop_issue``. An element operation starts only
+when every older vector operation has sent its ``op_done``. A group load may read its registers and write its
+destination group before an older group load has sent its ``op_done``. The accesses of vector loads take their data in program
 order, so two vector loads of one address never see the stores of other harts out of order. The ROB issues it only once every source written outside the LSU holds
 its final value.
 
 Group loads
 ~~~~~~~~~~~
 
-A vector load whose loaded bytes cover its whole destination group runs as a group load. These are the loads with
-``vstart`` = 0, no poison on the base, a base that is a multiple of ``dbytes``, ``vm`` = 1 and ``evl x dbytes =
-R x 32``, of the unit-stride form with ``nf`` = 0 (fault-only-first included), of ``VMODE_WHOLE``, and of
-``VMODE_MASK`` with ``vl`` above 248. A group load reads memory in windows of four aligned 8-byte words, from the
-word that holds its first byte up to the word that holds its last, and reads no VRF register. The words read
-outside the operation's bytes share an 8-byte word with one of them, so they lie in the same page and PMA region.
-PMP has a 4-byte grain, so a PMP entry can deny bytes of such a word that the load does not use. PMP is therefore
-decided on the load's own bytes, and a window whose words fail a word-wide check runs element by element, which
-costs time only. The bytes read outside the load are dropped.
+A vector load runs as a group load when its base is not poisoned and is a multiple of ``dbytes``, and it is of
+the unit-stride form with ``nf`` = 0 (fault-only-first included), of ``VMODE_WHOLE`` or of ``VMODE_MASK``. Masks,
+``vstart`` and ``vl`` do not matter. A group load reads memory in windows of four aligned 8-byte words that
+cover the ``R x 32`` bytes from its base, which are the memory bytes of its whole destination group. The part of a window that
+lies in one line (a window half) is read only when it holds a byte of an active element. A half without one is not
+translated, checked or searched, so inactive elements never fault and never wait. A half that is read searches the
+SQ and the CSB with the bytes of its active elements only. Its other words lie in the same line, so in the same
+page and PMA region. PMP has a 4-byte grain, so a PMP entry can deny bytes of such a word that the load does not
+use. PMP is therefore decided on the load's own bytes, and a window whose words fail a word-wide check runs element
+by element, which costs time only. The bytes read outside the active elements are dropped.
+
+A group load reads ``vmask`` before its first window when ``vm`` = 0, and it reads register ``vd_old + k`` when
+register ``vd + k`` has a byte that it does not load. A group load whose loaded bytes cover its whole destination
+group reads no register.
+
 Every other vector load, and every vector store, runs one element at a time.
 
 When a window of a group load meets a fault or an uncorrectable error, the load drops the window and every later
 one, and runs again one element at a time from the first element of the first destination register that it has
-not written. The outcome at the ports (the stop element, its cause and ``tval``, the trimmed ``vl``, and each
+not written, or from ``vstart`` when that is later. The outcome at the ports (the stop element, its cause and ``tval``, the trimmed ``vl``, and each
 destination register written exactly once) is the same as for a load run one element at a time from the start.
 
 Flush
@@ -968,11 +975,14 @@ Vector loads follow the rules of scalar loads, with these differences:
   scalar load scrubs them or a store or a fill rewrites them.
 - A tag error in the set makes the access retry, and the cache repairs the row as for a scalar load. The tag error
   never traps.
+- A window half uses the words that hold a byte of an active element. Errors in its other words are ignored.
 - An uncorrectable word makes the load stop at its first active element that uses the word, with cause 19 and
-  tval = that element's address. A window with an uncorrectable word logs nothing. The load runs again element
-  by element, and the element access that reads the word logs the uncorrected event.
-- A window half that is dropped, because its other half or an older window retries or faults, logs nothing. Its
-  next pass reads the word again and logs it.
+  tval = that element's address. The window half that reads it logs one uncorrected event, with the syndrome and
+  PA of its lowest used word in error. The load then runs again element by element, and the element access that
+  reads the word logs a second uncorrected event, because it is a second pass. When the line has been probed away
+  or evicted in between, the element access finds clean data and the load completes with the window's event alone.
+- A window half that is dropped, because an older window retries or faults, or because its other half retries or
+  faults while it has no uncorrectable word, logs nothing. Its next pass reads the word again and logs it.
 - The bytes of a vector store are written through the CSB, so errors in the old words are handled as for scalar
   stores.
 

@@ -2,8 +2,8 @@ Vector memory sequencer
 =======================
 
 ``lcr_vseq`` runs RVV 1.0 loads and stores for VLEN 256. It keeps the descriptors of the vector operations in
-flight and feeds their accesses into free slots of the two load pipes. Group loads (whole destination loaded, see
-``interface.rst``) stream 32-byte windows through a group engine with two operation contexts. Every other operation
+flight and feeds their accesses into free slots of the two load pipes. Group loads (unit-stride, whole-register and mask loads
+with an aligned base, see ``interface.rst``) stream 32-byte windows through a group engine with two operation contexts. Every other operation
 runs through the element sequencer, which issues up to two element accesses a cycle, one into each lane. Loaded bytes are assembled into whole registers
 before they are written to the VRF, so every destination register is written once. The operation-level rules (active elements, fault causes, the fill from ``vd_old``, when an
 operation may run) are in ``interface.rst``. This note covers how we meet them.
@@ -46,7 +46,10 @@ Start conditions
 Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
 bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. A group load
 starts as the candidate when every older slot runs in the group engine and the engine's next context is free, so
-several group loads can be in flight behind each other. A load starts when all of the following hold:
+several group loads can be in flight behind each other. A group load that reads registers (``vmask``, or
+``vd_old`` for bytes it does not load) also waits until no older slot is a load whose destination group overlaps
+``vmask`` or its ``vd_old`` group. The destination group of each slot is decoded from its descriptor, so this is
+eight range compares. A load starts when all of the following hold:
 
 - its ``vop_issue`` has arrived;
 - every LQ entry from the LQ head up to its own is done or is a vector load (older vector loads have finished,
@@ -123,13 +126,22 @@ The engine holds two contexts. The issue context sends one window a cycle, and t
 following group load, which moves into the issue context in the cycle its predecessor sends its last window. The
 next operation's first window therefore leaves in the cycle after the last window of the current one.
 
+Each context holds the operation's active byte range, ``lo`` = ``vstart x dbytes`` and ``hi`` =
+``evl x dbytes``, and its mask register when ``vm`` = 0. Destination byte d of row r (d = 32r + b) is active when
+``lo <= d < hi`` and the mask bit of element ``d / dbytes`` is set. Rows past the group and row -1 have no active
+byte. We call this the row's active mask, 32 bits.
+
 A window is four 8-byte words from a word-aligned address A. The first window starts at the base rounded down to 8
 bytes, and each later one 32 bytes further. Only words up to the one that holds the last byte are read, so the last
 window of a base that is not a multiple of 8 reads one word. A window that stays in its line goes down pipe 0, or
 pipe 1 when a replay holds pipe 0, and reads its words from the four banks of one sub-bank in one pass. A window
 that crosses a line is split: pipe 0 takes the words in the first line and pipe 1 those in the second, in the same
 cycle, so the window needs both pipes free. Each half is translated, checked against PMP and PMA word by word, and
-searched in the SQ and the CSB with its byte mask. Any overlap makes the window retry.
+searched in the SQ and the CSB with the mask of its active bytes, which the window carries as ``act``. Any
+overlap makes the window retry. A half whose words hold no active byte is not issued, so a split window with one
+such half takes one pipe. A window with no active byte at all is a ghost: it takes no pipe and passes through a
+four-stage shift register of the engine, so its outcome (done, no data) arrives in issue order with the others.
+Ghosts keep the row writes of wholly inactive rows on the normal path.
 
 Outcomes come back in issue order and are registered once after V3, so the engine acts on them four cycles after issue. A window that must retry rewinds the issue context to
 itself from the context copy that it carries, bumps the epoch so that every later window is dropped, and clears the
@@ -140,20 +152,45 @@ With ``o`` = base mod 8, window w holds the memory bytes of destination bytes 32
 is rotated right by ``o`` bytes. With ``o`` = 0 the rotated window is register w. Otherwise register w - 1 takes its
 bytes 0 to 31 - o from the carry register, which holds the previous rotated window, and the rest from the new one,
 and window 0 only fills the carry. Each register is written once, in the cycle after its last window returns, so
-the engine writes at most one register a cycle. The engine marks the slot done with its last register write, and
+the engine writes at most one register a cycle. Inactive bytes of the row are taken from ``vd_old`` (see below),
+so a window's words outside the active bytes are dropped. The engine marks the slot done with its last register write, and
 ``op_done`` follows in a later cycle.
+
+Register reads
+~~~~~~~~~~~~~~
+
+The engine reads the VRF while the element sequencer is idle and has no read of its own outstanding. A reader
+walks the rows of the issue context and then those of the next context, one a cycle. For an operation with
+``vm`` = 0 it first reads ``vmask`` into the context's mask register. A row whose active mask is all ones needs no
+read. Every other row allocates an entry in an eight-entry old-row queue, with its slot, row and active mask, and
+reads ``vd_old + r`` into it. Responses fill the entries in request order, and the one mask response in flight is
+recognized by the count of row reads issued before it.
+
+A window that completes a row with an entry (row w, or row w - 1 for an offset base) is issued only when that
+entry has its data, so the row write never waits. The row write takes active bytes from the window and the rest
+from the entry, and frees every entry up to it. A retry or fault that takes the start from younger group loads
+marks their entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead entries
+still take their responses and are freed at the head. A retry that rewinds to a slot that is no longer in the issue
+context reads its mask again.
+
+Errors in windows
+~~~~~~~~~~~~~~~~~
 
 A window half that reads a correctable word takes it corrected from the cache's decoder in the same pass and logs
 one corrected event for its lowest correctable word, unless the other half of its window fails or an older window
 rewinds the engine in that cycle, since the window is then read again. A tag error retries the window after the
 tag repair, as any retry does.
 
+Only words with an active byte count as used. An uncorrectable error in another word is ignored.
+
 A window that comes back with a fault or an uncorrectable error (cause irrelevant) stops the engine. The epoch is
 bumped, every younger group load loses its start, and the operation is marked to run again in the element
 sequencer from the first destination register that the engine has not written (register w for ``o`` = 0,
 register w - 1 otherwise). The element sequencer then starts at that register's first element and finds the
-stop element, its cause and the trimmed ``vl`` as it would from the start. A window with an uncorrectable word
-raises no error event. The element access that reads the word again raises it.
+stop element, its cause and the trimmed ``vl`` as it would from the start. Its ``vstart`` is that element or the
+operation's own ``vstart``, whichever is later. A window half with an uncorrectable used word raises an
+uncorrected event for its lowest used word in error, also when its other half fails, because the window is not
+read again. The element access that reads the word again raises a second one.
 
 A flush clears the contexts of killed slots. Windows of a killed slot still in a lane are dropped at V3 because
 their slot is no longer live in the engine. An outcome of a killed slot that is in the outcome register in the
@@ -337,6 +374,7 @@ reset.
 Not built yet
 -------------
 
-- Vector stores issue one element access a cycle, because the CSB takes one write a cycle.
+- Vector stores issue one element access a cycle, because the CSB takes one write a cycle. Unit-stride stores do
+  not use windows.
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
