@@ -262,52 +262,105 @@ module lcr_vseq
   ));
 
   // GROUP LOADS
-  // The loaded bytes must cover the whole destination group, so no register is read.
+  // Unit-stride loads of one field, whole-register and mask loads with an aligned base. Masks, vstart
+  // and a tail only make the engine read vmask and vd_old.
+  function automatic logic signed [3:0] lmul_log_of(logic [2:0] lmul);
+    return lmul[2] ? $signed({1'b1, lmul}) : $signed({1'b0, lmul});
+  endfunction
+
+  function automatic logic [3:0] group_rows(lcr_vmode_e mode, logic [1:0] eew, logic [1:0] sew,
+                                            logic [2:0] lmul, logic [2:0] nf);
+    logic signed [3:0] emul_log;
+    emul_log = $signed({2'b00, eew}) - $signed({2'b00, sew}) + lmul_log_of(lmul);
+    case (mode)
+      VMODE_WHOLE: return 4'(nf) + 4'd1;
+      VMODE_MASK: return 4'd1;
+      default: return emul_log > 0 ? 4'd1 << emul_log[1:0] : 4'd1;
+    endcase
+  endfunction
+
+  // The decode takes the whole descriptor and leaves out vd, vs2 and ff.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lcr_vgrp_op_t group_op(lcr_vdesc_t desc);
+    lcr_vgrp_op_t op;
+    logic [3:0] rows;
+    rows = group_rows(desc.mode, desc.eew, desc.sew, desc.lmul, desc.nf);
+    op.vm = desc.vm || desc.mode != VMODE_UNIT;
+    op.vmask = desc.vmask;
+    op.vd_old = desc.vd_old;
+    op.dlog = desc.mode == VMODE_MASK ? 2'd0 : desc.eew;
+    op.lo = GBYTE_W'(desc.vstart) << op.dlog;
+    case (desc.mode)
+      VMODE_WHOLE: op.hi = GBYTE_W'({rows, 5'd0});
+      VMODE_MASK: op.hi = (GBYTE_W'(desc.vl) + GBYTE_W'(7)) >> 3;
+      default: op.hi = GBYTE_W'(desc.vl) << op.dlog;
+    endcase
+    return op;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Registers written by a vector load: fields times registers per field
+  function automatic logic [3:0] dest_regs(lcr_vmode_e mode, logic [1:0] eew, logic [1:0] sew,
+                                           logic [2:0] lmul, logic [2:0] nf);
+    logic signed [3:0] lmul_log;
+    logic signed [3:0] emul_log;
+    lmul_log = lmul_log_of(lmul);
+    emul_log = $signed({2'b00, eew}) - $signed({2'b00, sew}) + lmul_log;
+    case (mode)
+      VMODE_WHOLE: return 4'(nf) + 4'd1;
+      VMODE_MASK: return 4'd1;
+      VMODE_IDX_UNORD, VMODE_IDX_ORD:
+      return (4'(nf) + 4'd1) << (lmul_log > 0 ? lmul_log[1:0] : 2'd0);
+      default: return (4'(nf) + 4'd1) << (emul_log > 0 ? emul_log[1:0] : 2'd0);
+    endcase
+  endfunction
+
   lcr_vdesc_t cand_desc;
   xword_t cand_base;
-  logic signed [3:0] cand_emul_log;
   logic [3:0] cand_rows;
-  logic [1:0] cand_dlog;
+  lcr_vgrp_op_t cand_op;
   logic cand_group;
+  logic cand_reads;
+  logic cand_hazard;
 
   assign cand_desc = desc_q[cand];
   assign cand_base = base_q[cand];
+  assign cand_rows = group_rows(
+      cand_desc.mode, cand_desc.eew, cand_desc.sew, cand_desc.lmul, cand_desc.nf
+  );
+  assign cand_op = group_op(cand_desc);
+  assign cand_reads = !cand_op.vm || cand_op.lo != '0 || cand_op.hi != GBYTE_W'({cand_rows, 5'd0});
 
   always_comb begin
-    logic signed [3:0] lmul_log;
-    logic [VL_W+2:0] bytes;
-    lmul_log = cand_desc.lmul[2] ? $signed({1'b1, cand_desc.lmul}) :
-        $signed({1'b0, cand_desc.lmul});
-    cand_emul_log = $signed({2'b00, cand_desc.eew}) - $signed({2'b00, cand_desc.sew}) + lmul_log;
-    cand_dlog = cand_desc.eew;
-    cand_rows = '0;
     cand_group = 1'b0;
     case (cand_desc.mode)
-      VMODE_UNIT: begin
-        cand_rows  = cand_emul_log >= 0 ? 4'd1 << cand_emul_log[1:0] : 4'd0;
-        cand_group = cand_desc.nf == '0 && cand_desc.vm && cand_emul_log >= 0;
-      end
-      VMODE_WHOLE: begin
-        cand_rows  = 4'(cand_desc.nf) + 4'd1;
-        cand_group = 1'b1;
-      end
-      VMODE_MASK: begin
-        cand_dlog  = 2'd0;
-        cand_rows  = 4'd1;
-        cand_group = 1'b1;
-      end
+      VMODE_UNIT: cand_group = cand_desc.nf == '0;
+      VMODE_WHOLE, VMODE_MASK: cand_group = 1'b1;
       default: ;
     endcase
-    bytes = (VL_W + 3)'(cand_desc.vl) << cand_dlog;
-    if (cand_desc.mode == VMODE_MASK) begin
-      bytes = ((VL_W + 3)'(cand_desc.vl) + (VL_W + 3)'(7)) >> 3;
+    cand_group = cand_group && (cand_base[2:0] & ((3'd1 << cand_op.dlog) - 3'd1)) == '0 &&
+        !poison_q[cand] && !is_store_q[cand] && !slow_q[cand];
+  end
+
+  // A group load reads vmask and vd_old early, so it waits while an older load in flight writes one of them.
+  always_comb begin
+    logic [VREG_W:0] old_first;
+    logic [VREG_W:0] old_end;
+    cand_hazard = 1'b0;
+    old_first = {1'b0, cand_op.vd_old};
+    old_end = old_first + (VREG_W + 1)'(cand_rows);
+    for (int s = 0; s < VSLOTS; s++) begin
+      logic [VREG_W:0] dest_first;
+      logic [VREG_W:0] dest_end;
+      dest_first = {1'b0, desc_q[s].vd};
+      dest_end = dest_first + (VREG_W + 1)
+          '(dest_regs(desc_q[s].mode, desc_q[s].eew, desc_q[s].sew, desc_q[s].lmul, desc_q[s].nf));
+      if (valid_q[s] && !is_store_q[s] && (slot_idx_t'(s) - head_q) < (cand - head_q) &&
+          ((old_first < dest_end && dest_first < old_end) ||
+           (!cand_op.vm && {1'b0, cand_op.vmask} >= dest_first && {1'b0, cand_op.vmask} < dest_end))) begin
+        cand_hazard = 1'b1;
+      end
     end
-    if (cand_desc.mode == VMODE_WHOLE) begin
-      bytes = (VL_W + 3)'({cand_rows, 5'd0});
-    end
-    cand_group = cand_group && bytes == (VL_W + 3)'({cand_rows, 5'd0}) && cand_desc.vstart == '0 &&
-        (cand_base[2:0] & ((3'd1 << cand_dlog) - 3'd1)) == '0 && !poison_q[cand] && !is_store_q[cand] &&
-        !slow_q[cand];
   end
   assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
 
@@ -338,13 +391,15 @@ module lcr_vseq
   logic [2:0] grp_fallback_row;
   logic grp_done;
   slot_idx_t grp_done_slot;
+  slot_idx_t grp_res_slot;
 
   // Element operations run alone as the oldest slot. Group loads follow each other.
   assign ready_to_start = head_valid && issued_q[head_q] && !started_q[head_q] && !gen_busy &&
       !grp_busy && !head_killed && !(cand_group && !head_store);
   assign gen_start = ready_to_start && (head_store ? (poison_q[head_q] || granted) : load_ok);
   assign grp_start = valid_q[cand] && issued_q[cand] && !started_q[cand] && !kill[cand] && cand_group &&
-      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok;
+      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok &&
+      !(cand_reads && cand_hazard);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -632,8 +687,9 @@ module lcr_vseq
     assign out_grp[pipe]  = out_acc_q[pipe].grp.valid;
 
     // An access behind a rewind is dropped, and its pass again raises the error event. So is a
-    // window half whose other half does not complete, and the younger element access of a pair whose
-    // older one in lane 0 does not complete.
+    // window half whose other half does not complete, unless it stops the load on an uncorrectable
+    // word itself, because such a window is not read again, and the younger element access of a pair
+    // whose older one in lane 0 does not complete.
     logic other_half_fails;
     logic older_fails;
 
@@ -644,20 +700,53 @@ module lcr_vseq
     always_comb begin
       err_event_o[pipe] = lane_err_event[pipe];
       err_event_o[pipe].valid = lane_err_event[pipe].valid && !gen_rewind &&
-          !(lane_grp[pipe] && (grp_rewind || other_half_fails)) && !(!lane_grp[pipe] && older_fails);
+          !(lane_grp[pipe] && (grp_rewind || (other_half_fails &&
+          !lane_err_event[pipe].uncorrectable))) && !(!lane_grp[pipe] && older_fails);
     end
   end
 
-  // A group load that fell back resumes at its first register not yet written.
+  // A group load that fell back resumes at its first register not yet written, or at its own vstart
+  // when that is later.
   lcr_vdesc_t gen_desc;
   logic [2:0] gen_row;
 
   always_comb begin
+    logic [VL_W-1:0] row_elem;
     gen_desc = head_desc;
     gen_row  = '0;
+    row_elem = '0;
     if (slow_q[head_q]) begin
-      gen_row = resume_row_q[head_q];
-      gen_desc.vstart = VL_W'({gen_row, 5'd0} >> (head_desc.mode == VMODE_MASK ? 2'd0 : head_desc.eew));
+      gen_row  = resume_row_q[head_q];
+      row_elem = VL_W'({gen_row, 5'd0} >> (head_desc.mode == VMODE_MASK ? 2'd0 : head_desc.eew));
+      if (row_elem > head_desc.vstart) begin
+        gen_desc.vstart = row_elem;
+      end
+    end
+  end
+
+  // VRF READ PORT
+  // The group engine reads only while the element sequencer is idle and has no answer due, so the
+  // answers of the two never interleave.
+  logic gen_rd_valid;
+  lcr_vrf_rd_req_t gen_rd;
+  logic grp_rd_valid;
+  lcr_vrf_rd_req_t grp_rd;
+  logic [4:0] gen_rd_due_q;
+  logic gen_rsp_valid;
+  logic grp_rsp_valid;
+  logic grp_rd_allow;
+
+  assign vrf_rd_valid_o = gen_rd_valid || grp_rd_valid;
+  assign vrf_rd_o = grp_rd_valid ? grp_rd : gen_rd;
+  assign gen_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q != '0;
+  assign grp_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0;
+  assign grp_rd_allow = !gen_busy && !gen_rd_valid && gen_rd_due_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_rd_due_q <= '0;
+    end else begin
+      gen_rd_due_q <= gen_rd_due_q + 5'(gen_rd_valid && vrf_rd_ready_i) - 5'(gen_rsp_valid);
     end
   end
 
@@ -674,10 +763,10 @@ module lcr_vseq
       .sq_tail_i         (head_sq_tail),
       .abort_i           (head_killed && gen_busy),
       .busy_o            (gen_busy),
-      .vrf_rd_valid_o    (vrf_rd_valid_o),
+      .vrf_rd_valid_o    (gen_rd_valid),
       .vrf_rd_ready_i    (vrf_rd_ready_i),
-      .vrf_rd_o          (vrf_rd_o),
-      .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
+      .vrf_rd_o          (gen_rd),
+      .vrf_rd_rsp_valid_i(gen_rsp_valid),
       .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
       .vrf_wr_valid_o    (gen_wr_valid),
       .vrf_wr_o          (gen_wr),
@@ -703,35 +792,44 @@ module lcr_vseq
   );
 
   lcr_vseq_grp u_grp (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (grp_start),
-      .start_slot_i   (cand),
-      .start_vd_i     (cand_desc.vd),
-      .start_base_i   (cand_base),
-      .start_rows_i   (cand_rows),
-      .start_sq_tail_i(cand_sq_tail),
-      .can_start_o    (grp_can_start),
-      .head_i         (head_q),
-      .kill_i         (kill),
-      .pipe_busy_i    (pipe_busy_i),
-      .take_o         (grp_take),
-      .acc_o          (grp_acc),
-      .epoch_o        (grp_epoch),
-      .res_valid_i    (out_valid_q),
-      .res_acc_i      (out_acc_q),
-      .res_i          (out_res_q),
-      .res_data_i     (out_grp_data_q),
-      .wake_i         (wake_i),
-      .vrf_wr_valid_o (grp_wr_valid),
-      .vrf_wr_o       (grp_wr),
-      .done_o         (grp_done),
-      .done_slot_o    (grp_done_slot),
-      .rewind_o       (grp_rewind),
-      .rewind_slot_o  (grp_rewind_slot),
-      .fallback_o     (grp_fallback),
-      .fallback_row_o (grp_fallback_row),
-      .busy_o         (grp_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (grp_start),
+      .start_slot_i      (cand),
+      .start_vd_i        (cand_desc.vd),
+      .start_base_i      (cand_base),
+      .start_rows_i      (cand_rows),
+      .start_sq_tail_i   (cand_sq_tail),
+      .start_op_i        (cand_op),
+      .can_start_o       (grp_can_start),
+      .head_i            (head_q),
+      .kill_i            (kill),
+      .pipe_busy_i       (pipe_busy_i),
+      .take_o            (grp_take),
+      .acc_o             (grp_acc),
+      .epoch_o           (grp_epoch),
+      .res_valid_i       (out_valid_q),
+      .res_acc_i         (out_acc_q),
+      .res_i             (out_res_q),
+      .res_data_i        (out_grp_data_q),
+      .res_slot_o        (grp_res_slot),
+      .res_op_i          (group_op(desc_q[grp_res_slot])),
+      .wake_i            (wake_i),
+      .rd_allow_i        (grp_rd_allow),
+      .vrf_rd_valid_o    (grp_rd_valid),
+      .vrf_rd_ready_i    (vrf_rd_ready_i),
+      .vrf_rd_o          (grp_rd),
+      .vrf_rd_rsp_valid_i(grp_rsp_valid),
+      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .vrf_wr_valid_o    (grp_wr_valid),
+      .vrf_wr_o          (grp_wr),
+      .done_o            (grp_done),
+      .done_slot_o       (grp_done_slot),
+      .rewind_o          (grp_rewind),
+      .rewind_slot_o     (grp_rewind_slot),
+      .fallback_o        (grp_fallback),
+      .fallback_row_o    (grp_fallback_row),
+      .busy_o            (grp_busy)
   );
 
   assign vrf_wr_valid_o = gen_wr_valid || grp_wr_valid;
@@ -839,6 +937,7 @@ module lcr_vseq
       lane_valid == '1 && lane_grp == '0 |-> lane_acc[0].elem < lane_acc[1].elem || (lane_acc[0].elem == lane_acc[1].elem && lane_acc[0].field < lane_acc[1].field))
   `LCR_ASSERT(a_take_matches, $countones(gen_take) == $countones(acc_take))
   `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
+  `LCR_ASSERT(a_one_reader, !(gen_rd_valid && grp_rd_valid))
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)
   `LCR_ASSERT(a_group_after_group, grp_start |-> (started_q & ~grp_q) == '0)
   `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot

@@ -7,28 +7,39 @@ module lcr_vseq_grp
     input logic rst_ni,
 
     // START, into the next context
-    input  logic                  start_i,
-    input  logic    [VSLOT_W-1:0] start_slot_i,
-    input  logic    [ VREG_W-1:0] start_vd_i,
-    input  xword_t                start_base_i,
-    input  logic    [        3:0] start_rows_i,
-    input  sq_idx_t               start_sq_tail_i,
-    output logic                  can_start_o,
+    input  logic                       start_i,
+    input  logic         [VSLOT_W-1:0] start_slot_i,
+    input  logic         [ VREG_W-1:0] start_vd_i,
+    input  xword_t                     start_base_i,
+    input  logic         [        3:0] start_rows_i,
+    input  sq_idx_t                    start_sq_tail_i,
+    input  lcr_vgrp_op_t               start_op_i,
+    output logic                       can_start_o,
 
     // SLOTS
     input logic [VSLOT_W-1:0] head_i,
     input logic [ VSLOTS-1:0] kill_i,
 
     // LANES
-    input  logic      [LD_PIPES-1:0]                pipe_busy_i,
-    output logic      [LD_PIPES-1:0]                take_o,
-    output lcr_vacc_t [LD_PIPES-1:0]                acc_o,
-    output epoch_t                                  epoch_o,
-    input  logic      [LD_PIPES-1:0]                res_valid_i,
-    input  lcr_vacc_t [LD_PIPES-1:0]                res_acc_i,
-    input  lcr_vres_t [LD_PIPES-1:0]                res_i,
-    input  logic      [LD_PIPES-1:0][3:0][XLEN-1:0] res_data_i,
-    input  logic                                    wake_i,
+    input  logic         [LD_PIPES-1:0]                pipe_busy_i,
+    output logic         [LD_PIPES-1:0]                take_o,
+    output lcr_vacc_t    [LD_PIPES-1:0]                acc_o,
+    output epoch_t                                     epoch_o,
+    input  logic         [LD_PIPES-1:0]                res_valid_i,
+    input  lcr_vacc_t    [LD_PIPES-1:0]                res_acc_i,
+    input  lcr_vres_t    [LD_PIPES-1:0]                res_i,
+    input  logic         [LD_PIPES-1:0][3:0][XLEN-1:0] res_data_i,
+    output logic         [ VSLOT_W-1:0]                res_slot_o,   // slot of the outcome register
+    input  lcr_vgrp_op_t                               res_op_i,     // and its operation
+    input  logic                                       wake_i,
+
+    // VRF READ, while the element sequencer leaves the port alone
+    input  logic                       rd_allow_i,
+    output logic                       vrf_rd_valid_o,
+    input  logic                       vrf_rd_ready_i,
+    output lcr_vrf_rd_req_t            vrf_rd_o,
+    input  logic                       vrf_rd_rsp_valid_i,
+    input  logic            [VLEN-1:0] vrf_rd_rsp_data_i,
 
     // VRF WRITE
     output logic        vrf_wr_valid_o,
@@ -48,6 +59,11 @@ module lcr_vseq_grp
 
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned WIN_BYTES = 32;
+  localparam int unsigned OLD_DEPTH = 8;
+  localparam int unsigned OLD_W = 3;
+  localparam int unsigned GHOST_STAGES = 4;
+
+  typedef logic [OLD_W:0] old_ptr_t;  // with a wrap bit
 
   typedef struct packed {
     logic                valid;
@@ -58,15 +74,78 @@ module lcr_vseq_grp
     logic [GWIN_W-1:0]   win;
     va_t                 va;
     sq_idx_t             sq_tail;
+    lcr_vgrp_op_t        op;
+    logic [3:0]          rows;
+    logic                mask_ok;     // mask loaded, or vm set
+    logic                mask_asked;
+    logic [3:0]          rows_seen;   // rows the reader has passed
   } context_t;
+
+  // Active bytes of one destination register of a group load
+  function automatic logic [WIN_BYTES-1:0] row_act(logic vm, logic [1:0] dlog,
+                                                   logic [GBYTE_W-1:0] lo, logic [GBYTE_W-1:0] hi,
+                                                   logic [VLEN-1:0] mask, logic [3:0] row_index);
+    logic [WIN_BYTES-1:0] bits;
+    logic [WIN_BYTES-1:0] result;
+    case (dlog)
+      2'd0: bits = mask[32*row_index[2:0]+:32];
+      2'd1: bits = 32'(mask[16*row_index[2:0]+:16]);
+      2'd2: bits = 32'(mask[8*row_index[2:0]+:8]);
+      default: bits = 32'(mask[4*row_index[2:0]+:4]);
+    endcase
+    for (int b = 0; b < WIN_BYTES; b++) begin
+      logic [GBYTE_W-1:0] byte_index;
+      byte_index = GBYTE_W'({row_index, 5'(b)});
+      result[b]  = byte_index >= lo && byte_index < hi && (vm || bits[b>>dlog]);
+    end
+    return result;
+  endfunction
 
   context_t issue_q, issue_d;
   context_t next_q, next_d;
+  logic [VLEN-1:0] mask_issue_q, mask_issue_d;
+  logic [VLEN-1:0] mask_next_q, mask_next_d;
   epoch_t epoch_q, epoch_d;
   logic wait_q, wait_d;
   logic [TIMER_W-1:0] timer_q, timer_d;
   logic [VSLOTS-1:0] live_q, live_d;
   logic [3:0] inflight_q;  // windows in V1 to V3 and the outcome register
+
+  // OLD ROWS
+  // Rows of vd_old that a row write needs, read ahead in row order
+  logic [OLD_DEPTH-1:0] old_dead_q, old_dead_d;
+  logic [OLD_DEPTH-1:0] old_arrived_q, old_arrived_d;
+  logic [OLD_DEPTH-1:0][VSLOT_W-1:0] old_slot_q;
+  logic [OLD_DEPTH-1:0][2:0] old_row_q;
+  logic [OLD_DEPTH-1:0][WIN_BYTES-1:0] old_act_q;
+  logic [OLD_DEPTH-1:0][VLEN-1:0] old_data_q;
+  old_ptr_t old_head_q, old_head_d;
+  old_ptr_t old_tail_q, old_tail_d;
+  old_ptr_t old_arrive_q, old_arrive_d;
+  logic [OLD_DEPTH-1:0] old_valid;
+  old_ptr_t old_count;
+
+  assign old_count = old_tail_q - old_head_q;
+
+  always_comb begin
+    for (int e = 0; e < OLD_DEPTH; e++) begin
+      old_valid[e] = OLD_W'(e) - old_head_q[OLD_W-1:0] < OLD_W'(old_count) ||
+          old_count == old_ptr_t'(OLD_DEPTH);
+    end
+  end
+
+  // Entry of a row with its data, for the issue check
+  function automatic logic old_ready(
+      logic [OLD_DEPTH-1:0] valid, logic [OLD_DEPTH-1:0] dead, logic [OLD_DEPTH-1:0] arrived,
+      logic [OLD_DEPTH-1:0][VSLOT_W-1:0] slots, logic [OLD_DEPTH-1:0][2:0] rows,
+      logic [VSLOT_W-1:0] slot, logic [2:0] row_index);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < OLD_DEPTH; e++) begin
+      found = found || (valid[e] && !dead[e] && arrived[e] && slots[e] == slot && rows[e] == row_index);
+    end
+    return found;
+  endfunction
 
   // WINDOW OF THE ISSUE CONTEXT
   logic [2:0] first_word;
@@ -87,11 +166,54 @@ module lcr_vseq_grp
   assign high_count = count - low_count;
   assign last_window = issue_q.left <= GWORDS_W'(4);
 
-  // A split window needs both pipes in one cycle. A whole one takes pipe 0, or pipe 1 behind a replay.
+  // Window w holds row w, and with an offset base the top of row w - 1 below it.
+  logic [WIN_BYTES-1:0] act_cur;
+  logic [WIN_BYTES-1:0] act_prev;
+  logic [WIN_BYTES-1:0] win_act;
+  logic [WIN_BYTES-1:0] low_bytes;
+  logic low_any;
+  logic high_any;
+  logic completes_row;
+  logic [3:0] done_row;
+  logic [WIN_BYTES-1:0] done_act;
+  logic merge;
+  logic row_ready;
+  logic issue_ok;
+  logic ghost;
+  logic both_halves;
+  logic lone_high;
+
+  always_comb begin
+    logic [2*WIN_BYTES-1:0] pair;
+    act_cur = row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo, issue_q.op.hi, mask_issue_q,
+                      issue_q.win);
+    act_prev = issue_q.win == '0 ? '0 : row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo,
+                                                issue_q.op.hi, mask_issue_q, issue_q.win - 1'b1);
+    pair = {act_cur, act_prev};
+    win_act = WIN_BYTES'(pair >> (WIN_BYTES - 32'(issue_q.rot)));
+    low_bytes = WIN_BYTES'((33'd1 << (8 * 32'(low_count))) - 33'd1);
+    low_any = |(win_act & low_bytes);
+    high_any = split && |(win_act & ~low_bytes);
+    completes_row = !(issue_q.rot != '0 && issue_q.win == '0);
+    done_row = issue_q.rot != '0 ? issue_q.win - 1'b1 : issue_q.win;
+    done_act = issue_q.rot != '0 ? act_prev : act_cur;
+    merge = completes_row && done_act != '1;
+  end
+
+  // The row that this window completes must have its old bytes in hand, so the row write never waits.
+  assign row_ready = !completes_row || (issue_q.rows_seen > done_row && (!merge || old_ready(
+      old_valid, old_dead_q, old_arrived_q, old_slot_q, old_row_q, issue_q.slot, done_row[2:0]
+  )));
+  assign issue_ok = issue_q.valid && !wait_q && issue_q.mask_ok && row_ready;
+  assign ghost = !low_any && !high_any;
+  assign both_halves = low_any && high_any;
+  assign lone_high = !low_any && high_any;
+
+  // Halves with an active byte take a pipe each, a window with none takes no pipe.
   always_comb begin
     take = '0;
-    if (issue_q.valid && !wait_q) begin
-      if (split) begin
+    if (issue_ok && !ghost) begin
+      if (both_halves) begin
         take = pipe_busy_i == '0 ? 2'b11 : 2'b00;
       end else if (!pipe_busy_i[0]) begin
         take = 2'b01;
@@ -101,43 +223,64 @@ module lcr_vseq_grp
     end
   end
 
-  assign fire   = take != '0;
+  assign fire   = issue_ok && (ghost || take != '0);
   assign take_o = take;
 
   function automatic logic [3:0] run(logic [2:0] words);
     return 4'((5'd1 << words) - 5'd1);
   endfunction
 
+  lcr_vacc_t low_acc;
+  lcr_vacc_t high_acc;
+
   always_comb begin
-    lcr_vacc_t base_acc;
-    base_acc = '0;
-    base_acc.epoch = epoch_q;
-    base_acc.size = SIZE_D;
-    base_acc.sq_tail = issue_q.sq_tail;
-    base_acc.elem_va = issue_q.va;
-    base_acc.grp.valid = 1'b1;
-    base_acc.grp.split = split;
-    base_acc.grp.slot = issue_q.slot;
-    base_acc.grp.vd = issue_q.vd;
-    base_acc.grp.rot = issue_q.rot;
-    base_acc.grp.left = issue_q.left;
-    base_acc.grp.win = issue_q.win;
-    base_acc.grp.win_va = issue_q.va;
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      acc_o[pipe] = base_acc;
-      acc_o[pipe].va = issue_q.va;
-      acc_o[pipe].elem_va = issue_q.va;
-      acc_o[pipe].grp.words = run(low_count);
-    end
-    if (split) begin
-      acc_o[1].va = {issue_q.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
-      acc_o[1].grp.words = run(high_count);
-      acc_o[1].grp.pos = 2'(low_count);
+    low_acc = '0;
+    low_acc.epoch = epoch_q;
+    low_acc.size = SIZE_D;
+    low_acc.sq_tail = issue_q.sq_tail;
+    low_acc.va = issue_q.va;
+    low_acc.elem_va = issue_q.va;
+    low_acc.grp.valid = 1'b1;
+    low_acc.grp.split = both_halves;
+    low_acc.grp.slot = issue_q.slot;
+    low_acc.grp.vd = issue_q.vd;
+    low_acc.grp.rot = issue_q.rot;
+    low_acc.grp.left = issue_q.left;
+    low_acc.grp.win = issue_q.win;
+    low_acc.grp.win_va = issue_q.va;
+    low_acc.grp.act = win_act;
+    low_acc.grp.merge = merge;
+    low_acc.grp.words = run(low_count);
+    high_acc = low_acc;
+    high_acc.va = {issue_q.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+    high_acc.grp.words = run(high_count);
+    high_acc.grp.pos = 2'(low_count);
+    acc_o[0] = lone_high ? high_acc : low_acc;
+    acc_o[1] = both_halves || lone_high ? high_acc : low_acc;
+  end
+
+  // GHOST WINDOWS
+  // A window without an active byte takes the lanes' latency in a shift register, so outcomes stay in
+  // issue order.
+  logic [GHOST_STAGES-1:0] ghost_valid_q;
+  lcr_vacc_t [GHOST_STAGES-1:0] ghost_acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_valid_q <= '0;
+    end else begin
+      ghost_valid_q <= {ghost_valid_q[GHOST_STAGES-2:0], fire && ghost};
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    ghost_acc_q <= {ghost_acc_q[GHOST_STAGES-2:0], low_acc};
+  end
+
   // OUTCOME OF A WINDOW
+  logic lane_any;
   logic res_any;
+  logic res_ghost;
   lcr_vacc_t res_acc;
   logic res_live;
   logic res_fault;
@@ -146,10 +289,14 @@ module lcr_vseq_grp
   logic res_done;
   logic [3:0][XLEN-1:0] res_data;
 
-  assign res_any = |(res_valid_i &{res_acc_i[1].grp.valid, res_acc_i[0].grp.valid});
-  assign res_acc = res_valid_i[0] && res_acc_i[0].grp.valid ? res_acc_i[0] : res_acc_i[1];
+  assign res_ghost = ghost_valid_q[GHOST_STAGES-1];
+  assign lane_any = |(res_valid_i &{res_acc_i[1].grp.valid, res_acc_i[0].grp.valid});
+  assign res_any = lane_any || res_ghost;
+  assign res_acc = res_ghost ? ghost_acc_q[GHOST_STAGES-1] :
+      res_valid_i[0] && res_acc_i[0].grp.valid ? res_acc_i[0] : res_acc_i[1];
   assign res_live = res_any && res_acc.epoch == epoch_q && live_q[res_acc.grp.slot] &&
       !kill_i[res_acc.grp.slot];
+  assign res_slot_o = res_acc.grp.slot;
 
   always_comb begin
     res_fault = 1'b0;
@@ -207,6 +354,32 @@ module lcr_vseq_grp
     end
   end
 
+  // Inactive bytes come from the row's old entry, and every entry up to it is freed.
+  logic old_take;
+  logic [OLD_W-1:0] old_match;
+  logic old_found;
+  logic [VLEN-1:0] merged;
+
+  always_comb begin
+    old_found = 1'b0;
+    old_match = '0;
+    for (int e = 0; e < OLD_DEPTH; e++) begin
+      if (old_valid[e] && !old_dead_q[e] && old_slot_q[e] == res_acc.grp.slot &&
+          old_row_q[e] == row_idx) begin
+        old_found = 1'b1;
+        old_match = OLD_W'(e);
+      end
+    end
+    merged = row;
+    for (int b = 0; b < WIN_BYTES; b++) begin
+      if (!old_act_q[old_match][b]) begin
+        merged[8*b+:8] = old_data_q[old_match][8*b+:8];
+      end
+    end
+  end
+
+  assign old_take = row_write && res_acc.grp.merge;
+
   logic wr_valid_q;
   lcr_vrf_wr_t wr_q;
   logic done_q;
@@ -226,7 +399,7 @@ module lcr_vseq_grp
     if (row_write) begin
       wr_q.vreg <= res_acc.grp.vd + VREG_W'(row_idx);
       wr_q.be   <= '1;
-      wr_q.data <= row;
+      wr_q.data <= res_acc.grp.merge ? merged : row;
     end
     done_slot_q <= res_acc.grp.slot;
   end
@@ -236,9 +409,101 @@ module lcr_vseq_grp
   assign done_o = done_q;
   assign done_slot_o = done_slot_q;
 
+  // REGISTER READER
+  // One request register on the port. The issue context's rows go first, then the next context's.
+  logic rd_valid_q;
+  logic [VREG_W-1:0] rd_reg_q;
+  logic rd_fire;
+  logic rd_free;
+  logic mask_pend_q, mask_pend_d;
+  logic [VSLOT_W-1:0] mask_slot_q;
+  old_ptr_t mask_before_q, mask_before_d;  // row answers still due ahead of the mask
+  logic rsp_mask;
+  logic rsp_row;
+
+  assign rd_fire  = rd_valid_q && vrf_rd_ready_i;
+  assign rd_free  = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
+  assign rsp_mask = vrf_rd_rsp_valid_i && mask_pend_q && mask_before_q == '0;
+  assign rsp_row  = vrf_rd_rsp_valid_i && !rsp_mask;
+
+  logic tgt_issue;
+  logic tgt_next;
+  context_t tgt;
+  logic [VLEN-1:0] tgt_mask;
+  logic [WIN_BYTES-1:0] tgt_act;
+  logic ask_mask;
+  logic ask_row;
+  logic pass_row;
+
+  assign tgt_issue = issue_q.valid && (!issue_q.mask_ok || issue_q.rows_seen < issue_q.rows);
+  assign tgt_next = !tgt_issue && next_q.valid && (!next_q.mask_ok || next_q.rows_seen < next_q.rows);
+  assign tgt = tgt_issue ? issue_q : next_q;
+  assign tgt_mask = tgt_issue ? mask_issue_q : mask_next_q;
+  assign tgt_act = row_act(tgt.op.vm, tgt.op.dlog, tgt.op.lo, tgt.op.hi, tgt_mask, tgt.rows_seen);
+
+  always_comb begin
+    ask_mask = 1'b0;
+    ask_row  = 1'b0;
+    pass_row = 1'b0;
+    if (tgt_issue || tgt_next) begin
+      if (!tgt.mask_ok) begin
+        ask_mask = !tgt.mask_asked && !mask_pend_q && rd_free;
+      end else if (tgt_act == '1) begin
+        pass_row = 1'b1;
+      end else begin
+        ask_row = rd_free && old_count != old_ptr_t'(OLD_DEPTH);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else if (ask_mask || ask_row) begin
+      rd_valid_q <= 1'b1;
+    end else if (rd_fire) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ask_mask) begin
+      rd_reg_q    <= tgt.op.vmask;
+      mask_slot_q <= tgt.slot;
+    end else if (ask_row) begin
+      rd_reg_q <= tgt.op.vd_old + VREG_W'(tgt.rows_seen);
+    end
+  end
+
+  assign vrf_rd_valid_o = rd_valid_q;
+  assign vrf_rd_o.vreg  = rd_reg_q;
+
+  // Reader steps in the context it serves
+  context_t issue_rd;
+  context_t next_rd;
+
+  always_comb begin
+    issue_rd = issue_q;
+    next_rd  = next_q;
+    if (tgt_issue) begin
+      issue_rd.mask_asked = issue_q.mask_asked || ask_mask;
+      issue_rd.rows_seen  = issue_q.rows_seen + 4'(pass_row || ask_row);
+    end
+    if (tgt_next) begin
+      next_rd.mask_asked = next_q.mask_asked || ask_mask;
+      next_rd.rows_seen  = next_q.rows_seen + 4'(pass_row || ask_row);
+    end
+  end
+
   // CONTROL
   context_t from_window;
   context_t started;
+  logic [3:0] window_rows;
+  logic same_issue;
+
+  // A retried window's operation may have left the issue context, and then it reads its mask again.
+  assign window_rows = res_acc.grp.win + 4'(res_acc.grp.left >> 2);
+  assign same_issue  = issue_q.valid && issue_q.slot == res_acc.grp.slot;
 
   always_comb begin
     from_window         = '0;
@@ -250,16 +515,36 @@ module lcr_vseq_grp
     from_window.win     = res_acc.grp.win;
     from_window.va      = res_acc.grp.win_va;
     from_window.sq_tail = res_acc.sq_tail;
+    if (same_issue) begin
+      from_window.op         = issue_rd.op;
+      from_window.rows       = issue_rd.rows;
+      from_window.mask_ok    = issue_rd.mask_ok;
+      from_window.mask_asked = issue_rd.mask_asked;
+      from_window.rows_seen  = issue_rd.rows_seen;
+    end else begin
+      from_window.op         = res_op_i;
+      from_window.rows       = window_rows;
+      from_window.mask_ok    = res_op_i.vm;
+      from_window.mask_asked = 1'b0;
+      from_window.rows_seen  = window_rows;
+    end
 
-    started             = '0;
-    started.valid       = 1'b1;
-    started.slot        = start_slot_i;
-    started.vd          = start_vd_i;
-    started.rot         = start_base_i[2:0];
-    started.left        = {start_rows_i, 2'b00} + GWORDS_W'(start_base_i[2:0] != '0);
-    started.win         = '0;
-    started.va          = {start_base_i[XLEN-1:3], 3'b000};
-    started.sq_tail     = start_sq_tail_i;
+    started = '0;
+    started.valid = 1'b1;
+    started.slot = start_slot_i;
+    started.vd = start_vd_i;
+    started.rot = start_base_i[2:0];
+    started.left = {start_rows_i, 2'b00} + GWORDS_W'(start_base_i[2:0] != '0);
+    started.win = '0;
+    started.va = {start_base_i[XLEN-1:3], 3'b000};
+    started.sq_tail = start_sq_tail_i;
+    started.op = start_op_i;
+    started.rows = start_rows_i;
+    started.mask_ok = start_op_i.vm;
+    started.mask_asked = 1'b0;
+    // An operation that loads every byte of its group reads no register.
+    started.rows_seen  = start_op_i.vm && start_op_i.lo == '0 &&
+        start_op_i.hi == GBYTE_W'({start_rows_i, 5'd0}) ? start_rows_i : '0;
   end
 
   logic next_move;
@@ -268,12 +553,14 @@ module lcr_vseq_grp
   assign can_start_o = !next_q.valid || next_move;
 
   always_comb begin
-    issue_d = issue_q;
-    next_d  = next_q;
-    epoch_d = epoch_q;
-    wait_d  = wait_q;
-    timer_d = timer_q;
-    live_d  = live_q;
+    issue_d      = issue_rd;
+    next_d       = next_rd;
+    mask_issue_d = mask_issue_q;
+    mask_next_d  = mask_next_q;
+    epoch_d      = epoch_q;
+    wait_d       = wait_q;
+    timer_d      = timer_q;
+    live_d       = live_q;
 
     if (fire) begin
       issue_d.va   = issue_q.va + va_t'(WIN_BYTES);
@@ -281,8 +568,9 @@ module lcr_vseq_grp
       issue_d.win  = issue_q.win + 1'b1;
     end
     if (next_move) begin
-      issue_d = next_q;
-      next_d  = '0;
+      issue_d      = next_rd;
+      mask_issue_d = mask_next_q;
+      next_d       = '0;
     end
     if (start_i) begin
       next_d = started;
@@ -306,12 +594,25 @@ module lcr_vseq_grp
     if (res_live && (res_retry || res_fault)) begin
       epoch_d = epoch_q + 1'b1;
       issue_d = res_fault ? '0 : from_window;
-      next_d  = '0;
-      live_d  = live_d & ~younger;
-      wait_d  = !res_fault && res_event;
+      mask_issue_d = mask_issue_q;
+      next_d = '0;
+      live_d = live_d & ~younger;
+      wait_d = !res_fault && res_event;
       timer_d = '1;
       if (res_fault) begin
         live_d[res_acc.grp.slot] = 1'b0;
+      end
+    end
+
+    // mask answer, for the context that asked
+    if (rsp_mask) begin
+      if (issue_d.valid && issue_d.slot == mask_slot_q && issue_d.mask_asked && !issue_d.mask_ok) begin
+        issue_d.mask_ok = 1'b1;
+        mask_issue_d    = vrf_rd_rsp_data_i;
+      end
+      if (next_d.valid && next_d.slot == mask_slot_q && next_d.mask_asked && !next_d.mask_ok) begin
+        next_d.mask_ok = 1'b1;
+        mask_next_d    = vrf_rd_rsp_data_i;
       end
     end
 
@@ -325,6 +626,72 @@ module lcr_vseq_grp
     live_d = live_d & ~kill_i;
   end
 
+  // Old-row queue
+  logic [VSLOTS-1:0] dead_slots;
+
+  assign dead_slots = kill_i | (res_live && (res_retry || res_fault) ? younger : '0) |
+      (res_live && res_fault ? VSLOTS'(1) << res_acc.grp.slot : '0);
+
+  logic [OLD_W-1:0] match_distance;
+
+  assign match_distance = old_match - old_head_q[OLD_W-1:0];
+
+  always_comb begin
+    old_dead_d    = old_dead_q;
+    old_arrived_d = old_arrived_q;
+    old_head_d    = old_head_q;
+    old_tail_d    = old_tail_q;
+    old_arrive_d  = old_arrive_q;
+    mask_pend_d   = mask_pend_q;
+    mask_before_d = mask_before_q;
+
+    for (int e = 0; e < OLD_DEPTH; e++) begin
+      if (old_valid[e] && dead_slots[old_slot_q[e]]) begin
+        old_dead_d[e] = 1'b1;
+      end
+    end
+
+    if (rsp_row) begin
+      old_arrived_d[old_arrive_q[OLD_W-1:0]] = 1'b1;
+      old_arrive_d = old_arrive_q + 1'b1;
+      if (mask_pend_q) begin
+        mask_before_d = mask_before_q - 1'b1;
+      end
+    end
+    if (rsp_mask) begin
+      mask_pend_d = 1'b0;
+    end
+
+    // A row write frees its entry and the dead ones ahead of it. Dead entries at the head go once answered.
+    if (old_take) begin
+      old_head_d = old_head_q + old_ptr_t'(match_distance) + 1'b1;
+    end else if (old_count != '0 && old_dead_q[old_head_q[OLD_W-1:0]] &&
+                 old_arrived_q[old_head_q[OLD_W-1:0]]) begin
+      old_head_d = old_head_q + 1'b1;
+    end
+
+    if (ask_row) begin
+      old_dead_d[old_tail_q[OLD_W-1:0]] = dead_slots[tgt.slot];
+      old_arrived_d[old_tail_q[OLD_W-1:0]] = 1'b0;
+      old_tail_d = old_tail_q + 1'b1;
+    end
+    if (ask_mask) begin
+      mask_pend_d   = 1'b1;
+      mask_before_d = old_tail_q - old_arrive_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ask_row) begin
+      old_slot_q[old_tail_q[OLD_W-1:0]] <= tgt.slot;
+      old_row_q[old_tail_q[OLD_W-1:0]]  <= tgt.rows_seen[2:0];
+      old_act_q[old_tail_q[OLD_W-1:0]]  <= tgt_act;
+    end
+    if (rsp_row) begin
+      old_data_q[old_arrive_q[OLD_W-1:0]] <= vrf_rd_rsp_data_i;
+    end
+  end
+
   assign rewind_o = res_live && (res_retry || res_fault);
   assign rewind_slot_o = res_acc.grp.slot;
   assign fallback_o = res_live && res_fault;
@@ -332,45 +699,77 @@ module lcr_vseq_grp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q    <= '0;
-      next_q     <= '0;
-      epoch_q    <= '0;
-      wait_q     <= 1'b0;
-      timer_q    <= '0;
-      live_q     <= '0;
-      inflight_q <= '0;
+      issue_q       <= '0;
+      next_q        <= '0;
+      epoch_q       <= '0;
+      wait_q        <= 1'b0;
+      timer_q       <= '0;
+      live_q        <= '0;
+      inflight_q    <= '0;
+      old_dead_q    <= '0;
+      old_arrived_q <= '0;
+      old_head_q    <= '0;
+      old_tail_q    <= '0;
+      old_arrive_q  <= '0;
+      mask_pend_q   <= 1'b0;
+      mask_before_q <= '0;
     end else begin
-      issue_q    <= issue_d;
-      next_q     <= next_d;
-      epoch_q    <= epoch_d;
-      wait_q     <= wait_d;
-      timer_q    <= timer_d;
-      live_q     <= live_d;
-      inflight_q <= {inflight_q[2:0], fire};
+      issue_q       <= issue_d;
+      next_q        <= next_d;
+      epoch_q       <= epoch_d;
+      wait_q        <= wait_d;
+      timer_q       <= timer_d;
+      live_q        <= live_d;
+      inflight_q    <= {inflight_q[2:0], fire};
+      old_dead_q    <= old_dead_d;
+      old_arrived_q <= old_arrived_d;
+      old_head_q    <= old_head_d;
+      old_tail_q    <= old_tail_d;
+      old_arrive_q  <= old_arrive_d;
+      mask_pend_q   <= mask_pend_d;
+      mask_before_q <= mask_before_d;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    mask_issue_q <= mask_issue_d;
+    mask_next_q  <= mask_next_d;
+  end
+
   assign epoch_o = epoch_q;
-  assign busy_o  = issue_q.valid || next_q.valid || inflight_q != '0 || wr_valid_q || done_q;
+  assign busy_o = issue_q.valid || next_q.valid || inflight_q != '0 || wr_valid_q || done_q ||
+      rd_valid_q || mask_pend_q || old_count != '0;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^res_acc;
+  assign unused_bits = ^{res_acc, res_ghost, tgt};
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
-  `LCR_ASSERT(a_split_both, fire && split |-> take == 2'b11)
+  `LCR_ASSERT(a_split_both, fire && both_halves |-> take == 2'b11)
   `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
-  `LCR_ASSERT(a_split_together, res_any && res_acc.grp.split |-> res_valid_i == 2'b11)
+  `LCR_ASSERT(a_ghost_alone, !(res_ghost && lane_any))
+  `LCR_ASSERT(a_split_together, lane_any && res_acc.grp.split |-> res_valid_i == 2'b11)
   `LCR_ASSERT(a_row_in_group, row_write |-> res_acc.grp.left >= GWORDS_W'(1))
-  `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, done_o, rewind_o, busy_o})
+  `LCR_ASSERT(a_merge_has_old, old_take |-> old_found && old_arrived_q[old_match])
+  `LCR_ASSERT(a_old_bounded, old_count <= old_ptr_t'(OLD_DEPTH))
+  `LCR_ASSERT(a_old_answers_asked, rsp_row |-> old_arrive_q != old_tail_q)
+  `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
+  `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
+  `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, vrf_rd_valid_o, done_o, rewind_o,
+                                      busy_o})
 
-  `LCR_COVER(c_split, fire && split)
+  `LCR_COVER(c_split, fire && both_halves)
+  `LCR_COVER(c_lone_half, fire && split && !both_halves && !ghost)
+  `LCR_COVER(c_ghost, fire && ghost)
   `LCR_COVER(c_behind_replay, fire && take == 2'b10)
   `LCR_COVER(c_back_to_back, fire && last_window && next_q.valid)
   `LCR_COVER(c_retry, res_live && res_retry && !res_fault)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_carry, row_write && res_acc.grp.rot != '0)
+  `LCR_COVER(c_merge, old_take)
+  `LCR_COVER(c_mask_read, rsp_mask)
+  `LCR_COVER(c_waits_old_row, issue_q.valid && !wait_q && issue_q.mask_ok && !row_ready)
 
 endmodule

@@ -133,8 +133,9 @@ module lcr_vseq_lane
       word = v1_q.va[5:3] + 3'(k);
       if (v1_q.grp.words[k]) begin
         v1_grp_banks[word[1:0]] = 1'b1;
-        v1_grp_half[word[1:0]]  = word[2];
-        v1_grp_bytes            = v1_grp_bytes | (LINE_BYTES'(8'hff) << (8 * 32'(word)));
+        v1_grp_half[word[1:0]] = word[2];
+        v1_grp_bytes = v1_grp_bytes |
+            (LINE_BYTES'(v1_q.grp.act[8*(32'(v1_q.grp.pos)+k)+:8]) << (8 * 32'(word)));
       end
     end
   end
@@ -345,8 +346,9 @@ module lcr_vseq_lane
 
   logic v2_overlap;
 
-  assign v2_overlap = sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask ||
-      sq_grp_overlap_i || csb_grp_overlap_i;
+  // A window half waits only on its active bytes, which its own mask covers, first word included.
+  assign v2_overlap = v2_q.grp.valid ? sq_grp_overlap_i || csb_grp_overlap_i :
+      sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
 
   always_ff @(posedge clk_i) begin
     if (v2_valid_q) begin
@@ -389,7 +391,16 @@ module lcr_vseq_lane
     end
   end
 
-  assign v3_data_ue = v3_q.grp.valid ? |dc_grp_data_i.ue : dc_ld_data_i.ue;
+  // Words of a window half that hold an active byte
+  logic [3:0] v3_used;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      v3_used[k] = v3_q.grp.words[k] && |v3_q.grp.act[8*(32'(v3_q.grp.pos)+k)+:8];
+    end
+  end
+
+  assign v3_data_ue = v3_q.grp.valid ? |(dc_grp_data_i.ue & v3_used) : dc_ld_data_i.ue;
 
   assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
       !v3_early_q.decided && !v3_overlap_q &&
@@ -427,8 +438,7 @@ module lcr_vseq_lane
   end
 
   // ERROR EVENT
-  // A window half that completes logs its first corrected word. A window with an uncorrectable word is
-  // run again element by element, which logs it.
+  // A window half logs its lowest used word in error, uncorrected when a used word is uncorrectable.
   logic       grp_ce_valid;
   logic [1:0] grp_ce_word;
 
@@ -436,7 +446,7 @@ module lcr_vseq_lane
     grp_ce_valid = 1'b0;
     grp_ce_word  = '0;
     for (int k = 3; k >= 0; k--) begin
-      if (dc_grp_data_i.ce[k]) begin
+      if (v3_used[k] && (dc_grp_data_i.ce[k] || dc_grp_data_i.ue[k])) begin
         grp_ce_valid = 1'b1;
         grp_ce_word  = 2'(k);
       end
@@ -447,7 +457,8 @@ module lcr_vseq_lane
     err_event_o        = '0;
     err_event_o.source = ERR_SRC_LOAD;
     if (v3_q.grp.valid) begin
-      err_event_o.valid = v3_read && grp_ce_valid && !v3_data_ue;
+      err_event_o.valid = v3_read && grp_ce_valid;
+      err_event_o.uncorrectable = v3_data_ue;
       err_event_o.syndrome = dc_grp_data_i.syndrome[grp_ce_word];
       err_event_o.paddr = {
         v3_pa_q[PA_W-1:LINE_OFF_W], v3_pa_q[LINE_OFF_W-1:3] + 3'(grp_ce_word), 3'b000
@@ -501,8 +512,9 @@ module lcr_vseq_lane
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
   `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
   `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
-  `LCR_ASSERT(a_grp_ce_done,
-              err_event_o.valid && v3_q.grp.valid |-> v3_verdict.outcome == VOUT_DONE)
+  `LCR_ASSERT(
+      a_grp_event_outcome,
+      err_event_o.valid && v3_q.grp.valid |-> v3_verdict.outcome == (err_event_o.uncorrectable ? VOUT_FAULT : VOUT_DONE))
   `LCR_COVER(c_tag_error_retry,
              v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_tag_busy_q && v3_tag_error_q)
   `LCR_COVER(c_element_corrected,

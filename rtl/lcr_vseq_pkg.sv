@@ -26,7 +26,22 @@ package lcr_vseq_pkg;
     logic [GWORDS_W-1:0] left;    // words from this window to the end of the operation
     logic [GWIN_W-1:0]   win;
     va_t                 win_va;
+    logic [31:0]         act;     // window bytes of active elements
+    logic                merge;   // the row this window completes takes bytes from vd_old
   } lcr_vgrp_t;
+
+  // GROUP LOADS WITH INACTIVE BYTES
+  localparam int unsigned GBYTE_W = 12;  // byte offset into a destination group
+
+  // What a group load needs to find its active bytes and fill the rest
+  typedef struct packed {
+    logic               vm;
+    logic [VREG_W-1:0]  vmask;
+    logic [VREG_W-1:0]  vd_old;
+    logic [1:0]         dlog;
+    logic [GBYTE_W-1:0] lo;      // first active byte, vstart x dbytes
+    logic [GBYTE_W-1:0] hi;      // end of the active bytes, evl x dbytes
+  } lcr_vgrp_op_t;
 
   // One element field, from the generator into a lane
   typedef struct packed {
