@@ -268,7 +268,8 @@ endtask
 
 // G5
 // One word of the third window of a group load holds one flipped bit (corrected, no trap, one corrected
-// event) or two (a trap with cause 19 at the word's first element, one uncorrected event).
+// event) or two (a trap with cause 19 at the word's first element, and two uncorrected events, one from
+// the window and one from the element access that reads the word again).
 task automatic group_window_error(bit uncorrectable, int rounds);
   // verilator no_inline_task
   group_pace();
@@ -311,7 +312,7 @@ task automatic group_window_error(bit uncorrectable, int rounds);
             op.trap_vstart,
             element
             ));
-      expect_counts(name, 0, 1, log);
+      expect_counts(name, 0, 2, log);
       expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first_bit, second_bit), pa);
     end else begin
       check(op.committed && !op.trapped, $sformatf(
@@ -327,7 +328,62 @@ task automatic group_window_error(bit uncorrectable, int rounds);
   end
 endtask
 
-// A data bit flipped in a word read by a load with vl one below VLMAX, which runs element by element.
+// R5-3
+// Two bits flipped in the last word of a group load's only window, in a clean line. The window stops the
+// load, and a probe to I takes the line as soon as the element sequencer starts again, before its element
+// accesses reach that word. They refill the line clean, so the load commits, and the window's own
+// uncorrected event must be the only one.
+task automatic group_window_ue_probed(int rounds);
+  // verilator no_inline_task
+  group_pace();
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned base = VEC_VA + 4096 * (GROUP_ECC_PAGE + 1) + 2048 + 64 * round;
+    longint unsigned word_va = base + 24;
+    longint unsigned pa = pa_of(word_va);
+    int first_bit = urange(0, 71);
+    int second_bit = (first_bit + urange(1, 70)) % 72;
+    int way;
+    bit probed = 0;
+    string name = $sformatf("uncorrectable word under a window, probed away, round %0d", round);
+    log_state_t log;
+    ref_vop op;
+    randomize_vregs();
+    warm_lines(base, base + 63);
+    wait_idle("warming the line of a group load");
+    clear_log();
+    find_way(pa >> 6, way);
+    flip_word(pa, way, first_bit, second_bit);
+    ue_lines[pa>>6] = 0;
+    op = vop(0, VMODE_UNIT, 0, 0, vlmax_of(0, 0), base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    fork
+      begin
+        // The group load reads no register, so the first read is the element sequencer's.
+        for (int n = 0; n < 400 && !probed; n++) begin
+          @(negedge clk);
+          if (vrf_rd_valid && vrf_rd_ready) begin
+            probed = 1;
+            probe_line(pa >> 6, PRB_TO_I);
+          end
+        end
+      end
+      wait_idle(name);
+    join
+    check(probed, $sformatf("%s: the element sequencer never read a register", name));
+    check(op.committed && !op.trapped, $sformatf(
+          "%s: committed %b trapped %b at %0d, expected a commit",
+          name,
+          op.committed,
+          op.trapped,
+          op.trap_vstart
+          ));
+    expect_counts(name, 0, 1, log);
+    expect_record(name, 1, log, ERR_SRC_LOAD, word_syndrome(first_bit, second_bit), pa);
+  end
+endtask
+
+// A data bit flipped in a word read by a strided load with the element size as its stride, which runs
+// element by element.
 // Every element access of the word may meet the error until the scrub, so one to eight corrected
 // events are allowed, and the load must commit with the corrected bytes.
 task automatic group_element_ce(int rounds);
@@ -350,7 +406,7 @@ task automatic group_element_ce(int rounds);
     clear_log();
     find_way(pa >> 6, way);
     flip_word(pa, way, first_bit);
-    op = vop(0, VMODE_UNIT, eew, 2, vlmax_of(eew, 2) - 1, base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    op = vop(0, VMODE_STRIDED, eew, 2, vlmax_of(eew, 2), base, 8, 0, 1, 0, 1 << eew, 0, 0, 0, 1, 0);
     wait_idle(name);
     check(op.committed && !op.trapped, $sformatf(
           "%s: committed %b trapped %b at %0d, expected a commit",
@@ -371,8 +427,8 @@ endtask
 // Tag errors
 // One check bit of the tag of a vector load's line is flipped in the copies of both load pipes.
 // The load must retry until the row is repaired from the control copy, commit without a trap or a new
-// fetch, and leave one corrected tag event. Even rounds run as group loads, odd ones with vl one below
-// VLMAX, which runs element by element.
+// fetch, and leave one corrected tag event. Even rounds run as group loads, odd ones as strided loads with
+// the element size as their stride, which run element by element.
 task automatic group_tag_error(int rounds);
   // verilator no_inline_task
   group_pace();
@@ -382,7 +438,7 @@ task automatic group_tag_error(int rounds);
     longint unsigned base = VEC_VA + 4096 * GROUP_TAG_PAGE + 1024 * round + 256 + offset;
     longint unsigned line = pa_of(base + 32) >> 6;
     int first = TAG_W + urange(0, 6);
-    int vl = vlmax_of(eew, 2) - round % 2;
+    int vl = vlmax_of(eew, 2);
     int way;
     int acquires;
     logic [TAG_ROW_W-1:0] original[TAG_COPIES];
@@ -401,7 +457,24 @@ task automatic group_tag_error(int rounds);
     flip_tag(0, line, way, first);
     flip_tag(1, line, way, first);
     acquires = acquires_of(line);
-    op = vop(0, VMODE_UNIT, eew, 2, vl, base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    op = vop(
+        0,
+        round % 2 == 0 ? VMODE_UNIT : VMODE_STRIDED,
+        eew,
+        2,
+        vl,
+        base,
+        8,
+        0,
+        1,
+        0,
+        round % 2 == 0 ? 0 : 1 << eew,
+        0,
+        0,
+        0,
+        1,
+        0
+    );
     wait_idle(name);
     check(op.committed && !op.trapped, $sformatf(
           "%s: committed %b trapped %b at %0d, expected a commit",
@@ -474,10 +547,10 @@ task automatic group_behind_atomic(int rounds);
 endtask
 
 // Cases run in the order given by +group_cases (digits 1 to 6, u for the uncorrectable form of 5, a for
-// the atomic ahead of a group load).
+// the atomic ahead of a group load, r for an uncorrectable word probed away after its window).
 task automatic test_vec_group();
   // verilator no_inline_task
-  string cases = "12346ua";
+  string cases = "12346uar";
   void'($value$plusargs("group_cases=%s", cases));
   map_vec();
   for (int c = 0; c < cases.len(); c++) begin
@@ -491,6 +564,7 @@ task automatic test_vec_group();
       "u": group_window_error(1, 4);
       "t": group_tag_error(4);
       "e": group_element_ce(4);
+      "r": group_window_ue_probed(4);
       "a": group_behind_atomic(8);
       default: fail($sformatf("unknown group case %s", cases.substr(c, c)));
     endcase
