@@ -320,8 +320,6 @@ module lcr_vseq
   logic [3:0] cand_rows;
   lcr_vgrp_op_t cand_op;
   logic cand_group;
-  logic cand_reads;
-  logic cand_hazard;
 
   assign cand_desc = desc_q[cand];
   assign cand_base = base_q[cand];
@@ -329,7 +327,6 @@ module lcr_vseq
       cand_desc.mode, cand_desc.eew, cand_desc.sew, cand_desc.lmul, cand_desc.nf
   );
   assign cand_op = group_op(cand_desc);
-  assign cand_reads = !cand_op.vm || cand_op.lo != '0 || cand_op.hi != GBYTE_W'({cand_rows, 5'd0});
 
   always_comb begin
     cand_group = 1'b0;
@@ -342,26 +339,39 @@ module lcr_vseq
         !poison_q[cand] && !is_store_q[cand] && !slow_q[cand];
   end
 
-  // A group load reads vmask and vd_old early, so it waits while an older load in flight writes one of them.
+  // Registers that a load in a slot has still to write. A group load writes its registers in order,
+  // so its count of writes marks the rest. The group engine reads vmask and vd_old only once they are
+  // clear here, since it may read them before an older group load has sent its done.
+  logic [VSLOTS-1:0][3:0] written_q;
+  logic [(1<<VREG_W)-1:0] reg_pending;
+  logic [(1<<VREG_W)-1:0] reg_pending_q;
+
   always_comb begin
-    logic [VREG_W:0] old_first;
-    logic [VREG_W:0] old_end;
-    cand_hazard = 1'b0;
-    old_first = {1'b0, cand_op.vd_old};
-    old_end = old_first + (VREG_W + 1)'(cand_rows);
+    reg_pending = '0;
     for (int s = 0; s < VSLOTS; s++) begin
-      logic [VREG_W:0] dest_first;
-      logic [VREG_W:0] dest_end;
-      dest_first = {1'b0, desc_q[s].vd};
-      dest_end = dest_first + (VREG_W + 1)
+      logic [VREG_W:0] first;
+      logic [VREG_W:0] last;
+      first = {1'b0, desc_q[s].vd} + (VREG_W + 1)'(written_q[s]);
+      last = {1'b0, desc_q[s].vd} + (VREG_W + 1)
           '(dest_regs(desc_q[s].mode, desc_q[s].eew, desc_q[s].sew, desc_q[s].lmul, desc_q[s].nf));
-      if (valid_q[s] && !is_store_q[s] && (slot_idx_t'(s) - head_q) < (cand - head_q) &&
-          ((old_first < dest_end && dest_first < old_end) ||
-           (!cand_op.vm && {1'b0, cand_op.vmask} >= dest_first && {1'b0, cand_op.vmask} < dest_end))) begin
-        cand_hazard = 1'b1;
+      for (int r = 0; r < (1 << VREG_W); r++) begin
+        if (valid_q[s] && !is_store_q[s] && (VREG_W + 1)'(r) >= first && (VREG_W + 1)'(r) < last) begin
+          reg_pending[r] = 1'b1;
+        end
       end
     end
   end
+
+  // A cycle late, which only makes the engine wait a cycle longer, because a register a slot writes is
+  // never read by an older slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_pending_q <= '1;
+    end else begin
+      reg_pending_q <= reg_pending;
+    end
+  end
+
   assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
 
   // Start
@@ -398,8 +408,7 @@ module lcr_vseq
       !grp_busy && !head_killed && !(cand_group && !head_store);
   assign gen_start = ready_to_start && (head_store ? (poison_q[head_q] || granted) : load_ok);
   assign grp_start = valid_q[cand] && issued_q[cand] && !started_q[cand] && !kill[cand] && cand_group &&
-      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok &&
-      !(cand_reads && cand_hazard);
+      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -816,6 +825,7 @@ module lcr_vseq
       .res_op_i          (group_op(desc_q[grp_res_slot])),
       .wake_i            (wake_i),
       .rd_allow_i        (grp_rd_allow),
+      .reg_pending_i     (reg_pending_q),
       .vrf_rd_valid_o    (grp_rd_valid),
       .vrf_rd_ready_i    (vrf_rd_ready_i),
       .vrf_rd_o          (grp_rd),
@@ -834,6 +844,25 @@ module lcr_vseq
 
   assign vrf_wr_valid_o = gen_wr_valid || grp_wr_valid;
   assign vrf_wr_o = grp_wr_valid ? grp_wr : gen_wr;
+
+  // Group writes counted per slot, for the registers still pending
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      if (grp_wr_valid) begin
+        written_q[grp_done_slot] <= written_q[grp_done_slot] + 1'b1;
+      end
+      if (grp_start) begin
+        written_q[cand] <= '0;
+      end
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        if (disp_take && slot_vec[k]) begin
+          written_q[tail_q+slot_idx_t'(slot_rank[k])] <= '0;
+        end
+      end
+    end
+  end
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane
     lcr_vseq_lane #(

@@ -34,12 +34,13 @@ module lcr_vseq_grp
     input  logic                                       wake_i,
 
     // VRF READ, while the element sequencer leaves the port alone
-    input  logic                       rd_allow_i,
-    output logic                       vrf_rd_valid_o,
-    input  logic                       vrf_rd_ready_i,
-    output lcr_vrf_rd_req_t            vrf_rd_o,
-    input  logic                       vrf_rd_rsp_valid_i,
-    input  logic            [VLEN-1:0] vrf_rd_rsp_data_i,
+    input logic rd_allow_i,
+    input logic [(1<<VREG_W)-1:0] reg_pending_i,  // registers an older load has still to write
+    output logic vrf_rd_valid_o,
+    input logic vrf_rd_ready_i,
+    output lcr_vrf_rd_req_t vrf_rd_o,
+    input logic vrf_rd_rsp_valid_i,
+    input logic [VLEN-1:0] vrf_rd_rsp_data_i,
 
     // VRF WRITE
     output logic        vrf_wr_valid_o,
@@ -76,9 +77,8 @@ module lcr_vseq_grp
     sq_idx_t             sq_tail;
     lcr_vgrp_op_t        op;
     logic [3:0]          rows;
-    logic                mask_ok;     // mask loaded, or vm set
-    logic                mask_asked;
-    logic [3:0]          rows_seen;   // rows the reader has passed
+    logic                mask_ok;    // mask loaded, or vm set
+    logic [3:0]          rows_seen;  // rows the reader has passed
   } context_t;
 
   // Active bytes of one destination register of a group load
@@ -134,19 +134,6 @@ module lcr_vseq_grp
     end
   end
 
-  // Entry of a row with its data, for the issue check
-  function automatic logic old_ready(
-      logic [OLD_DEPTH-1:0] valid, logic [OLD_DEPTH-1:0] dead, logic [OLD_DEPTH-1:0] arrived,
-      logic [OLD_DEPTH-1:0][VSLOT_W-1:0] slots, logic [OLD_DEPTH-1:0][2:0] rows,
-      logic [VSLOT_W-1:0] slot, logic [2:0] row_index);
-    logic found;
-    found = 1'b0;
-    for (int e = 0; e < OLD_DEPTH; e++) begin
-      found = found || (valid[e] && !dead[e] && arrived[e] && slots[e] == slot && rows[e] == row_index);
-    end
-    return found;
-  endfunction
-
   // WINDOW OF THE ISSUE CONTEXT
   logic [2:0] first_word;
   logic [2:0] count;  // words of this window
@@ -201,9 +188,8 @@ module lcr_vseq_grp
   end
 
   // The row that this window completes must have its old bytes in hand, so the row write never waits.
-  assign row_ready = !completes_row || (issue_q.rows_seen > done_row && (!merge || old_ready(
-      old_valid, old_dead_q, old_arrived_q, old_slot_q, old_row_q, issue_q.slot, done_row[2:0]
-  )));
+  // The row that this window completes must have its old entry, whose data may still be on the way.
+  assign row_ready = !completes_row || issue_q.rows_seen > done_row;
   assign issue_ok = issue_q.valid && !wait_q && issue_q.mask_ok && row_ready;
   assign ghost = !low_any && !high_any;
   assign both_halves = low_any && high_any;
@@ -287,6 +273,7 @@ module lcr_vseq_grp
   logic res_retry;
   logic res_event;
   logic res_done;
+  logic res_old_missing;  // the row's old bytes have not arrived, so the window retries
   logic [3:0][XLEN-1:0] res_data;
 
   assign res_ghost = ghost_valid_q[GHOST_STAGES-1];
@@ -313,7 +300,7 @@ module lcr_vseq_grp
     end
   end
 
-  assign res_done = res_live && !res_fault && !res_retry;
+  assign res_done = res_live && !res_fault && !res_retry && !res_old_missing;
 
   // Slots younger than the window's own, counted from the oldest slot
   logic [VSLOTS-1:0] younger;
@@ -379,6 +366,8 @@ module lcr_vseq_grp
   end
 
   assign old_take = row_write && res_acc.grp.merge;
+  assign res_old_missing = res_live && !res_fault && !res_retry && res_acc.grp.merge &&
+      !(old_found && old_arrived_q[old_match]);
 
   logic wr_valid_q;
   lcr_vrf_wr_t wr_q;
@@ -416,7 +405,7 @@ module lcr_vseq_grp
   logic rd_fire;
   logic rd_free;
   logic mask_pend_q, mask_pend_d;
-  logic [VSLOT_W-1:0] mask_slot_q;
+  logic [VREG_W-1:0] mask_reg_q;
   old_ptr_t mask_before_q, mask_before_d;  // row answers still due ahead of the mask
   logic rsp_mask;
   logic rsp_row;
@@ -447,11 +436,12 @@ module lcr_vseq_grp
     pass_row = 1'b0;
     if (tgt_issue || tgt_next) begin
       if (!tgt.mask_ok) begin
-        ask_mask = !tgt.mask_asked && !mask_pend_q && rd_free;
+        ask_mask = !mask_pend_q && rd_free && !reg_pending_i[tgt.op.vmask];
       end else if (tgt_act == '1) begin
         pass_row = 1'b1;
       end else begin
-        ask_row = rd_free && old_count != old_ptr_t'(OLD_DEPTH);
+        ask_row = rd_free && old_count != old_ptr_t'(OLD_DEPTH) &&
+            !reg_pending_i[tgt.op.vd_old+VREG_W'(tgt.rows_seen)];
       end
     end
   end
@@ -468,8 +458,8 @@ module lcr_vseq_grp
 
   always_ff @(posedge clk_i) begin
     if (ask_mask) begin
-      rd_reg_q    <= tgt.op.vmask;
-      mask_slot_q <= tgt.slot;
+      rd_reg_q   <= tgt.op.vmask;
+      mask_reg_q <= tgt.op.vmask;
     end else if (ask_row) begin
       rd_reg_q <= tgt.op.vd_old + VREG_W'(tgt.rows_seen);
     end
@@ -486,12 +476,10 @@ module lcr_vseq_grp
     issue_rd = issue_q;
     next_rd  = next_q;
     if (tgt_issue) begin
-      issue_rd.mask_asked = issue_q.mask_asked || ask_mask;
-      issue_rd.rows_seen  = issue_q.rows_seen + 4'(pass_row || ask_row);
+      issue_rd.rows_seen = issue_q.rows_seen + 4'(pass_row || ask_row);
     end
     if (tgt_next) begin
-      next_rd.mask_asked = next_q.mask_asked || ask_mask;
-      next_rd.rows_seen  = next_q.rows_seen + 4'(pass_row || ask_row);
+      next_rd.rows_seen = next_q.rows_seen + 4'(pass_row || ask_row);
     end
   end
 
@@ -516,17 +504,15 @@ module lcr_vseq_grp
     from_window.va      = res_acc.grp.win_va;
     from_window.sq_tail = res_acc.sq_tail;
     if (same_issue) begin
-      from_window.op         = issue_rd.op;
-      from_window.rows       = issue_rd.rows;
-      from_window.mask_ok    = issue_rd.mask_ok;
-      from_window.mask_asked = issue_rd.mask_asked;
-      from_window.rows_seen  = issue_rd.rows_seen;
+      from_window.op        = issue_rd.op;
+      from_window.rows      = issue_rd.rows;
+      from_window.mask_ok   = issue_rd.mask_ok;
+      from_window.rows_seen = issue_rd.rows_seen;
     end else begin
-      from_window.op         = res_op_i;
-      from_window.rows       = window_rows;
-      from_window.mask_ok    = res_op_i.vm;
-      from_window.mask_asked = 1'b0;
-      from_window.rows_seen  = window_rows;
+      from_window.op        = res_op_i;
+      from_window.rows      = window_rows;
+      from_window.mask_ok   = res_op_i.vm;
+      from_window.rows_seen = window_rows;
     end
 
     started = '0;
@@ -541,15 +527,19 @@ module lcr_vseq_grp
     started.op = start_op_i;
     started.rows = start_rows_i;
     started.mask_ok = start_op_i.vm;
-    started.mask_asked = 1'b0;
     // An operation that loads every byte of its group reads no register.
     started.rows_seen  = start_op_i.vm && start_op_i.lo == '0 &&
         start_op_i.hi == GBYTE_W'({start_rows_i, 5'd0}) ? start_rows_i : '0;
   end
 
   logic next_move;
+  logic mask_share;
+  context_t mask_holder;
 
-  assign next_move   = !issue_q.valid || (fire && last_window);
+  assign next_move = !issue_q.valid || (fire && last_window);
+  assign mask_holder = next_move ? next_rd : issue_rd;
+  assign mask_share  = mask_holder.valid && !mask_holder.op.vm && mask_holder.mask_ok &&
+      mask_holder.op.vmask == start_op_i.vmask;
   assign can_start_o = !next_q.valid || next_move;
 
   always_comb begin
@@ -575,6 +565,12 @@ module lcr_vseq_grp
     if (start_i) begin
       next_d = started;
       live_d[start_slot_i] = 1'b1;
+      // An older operation in flight with the same mask register has read the same value, because the
+      // register cannot be renamed away while that operation is in flight.
+      if (!start_op_i.vm && mask_share) begin
+        next_d.mask_ok = 1'b1;
+        mask_next_d    = mask_issue_d;
+      end
     end
 
     if (done_q) begin
@@ -591,26 +587,27 @@ module lcr_vseq_grp
 
     // A retry rewinds to its window, and a fault hands the operation to the element sequencer.
     // Either way every younger group load starts again later.
-    if (res_live && (res_retry || res_fault)) begin
+    if (res_live && (res_retry || res_fault || res_old_missing)) begin
       epoch_d = epoch_q + 1'b1;
       issue_d = res_fault ? '0 : from_window;
       mask_issue_d = mask_issue_q;
       next_d = '0;
       live_d = live_d & ~younger;
-      wait_d = !res_fault && res_event;
+      wait_d = res_retry && !res_fault && res_event;
       timer_d = '1;
       if (res_fault) begin
         live_d[res_acc.grp.slot] = 1'b0;
       end
     end
 
-    // mask answer, for the context that asked
+    // A mask answer serves every context with that mask register. The register cannot be renamed
+    // away and written again while an operation that reads it is in flight, so the value is the same.
     if (rsp_mask) begin
-      if (issue_d.valid && issue_d.slot == mask_slot_q && issue_d.mask_asked && !issue_d.mask_ok) begin
+      if (issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg_q) begin
         issue_d.mask_ok = 1'b1;
         mask_issue_d    = vrf_rd_rsp_data_i;
       end
-      if (next_d.valid && next_d.slot == mask_slot_q && next_d.mask_asked && !next_d.mask_ok) begin
+      if (next_d.valid && !next_d.mask_ok && next_d.op.vmask == mask_reg_q) begin
         next_d.mask_ok = 1'b1;
         mask_next_d    = vrf_rd_rsp_data_i;
       end
@@ -629,7 +626,7 @@ module lcr_vseq_grp
   // Old-row queue
   logic [VSLOTS-1:0] dead_slots;
 
-  assign dead_slots = kill_i | (res_live && (res_retry || res_fault) ? younger : '0) |
+  assign dead_slots = kill_i | (res_live && (res_retry || res_fault || res_old_missing) ? younger : '0) |
       (res_live && res_fault ? VSLOTS'(1) << res_acc.grp.slot : '0);
 
   logic [OLD_W-1:0] match_distance;
@@ -692,7 +689,7 @@ module lcr_vseq_grp
     end
   end
 
-  assign rewind_o = res_live && (res_retry || res_fault);
+  assign rewind_o = res_live && (res_retry || res_fault || res_old_missing);
   assign rewind_slot_o = res_acc.grp.slot;
   assign fallback_o = res_live && res_fault;
   assign fallback_row_o = row_idx;
@@ -743,7 +740,7 @@ module lcr_vseq_grp
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{res_acc, res_ghost, tgt};
+  assign unused_bits = ^{res_acc, res_ghost, tgt, mask_holder};
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
@@ -753,6 +750,7 @@ module lcr_vseq_grp
   `LCR_ASSERT(a_split_together, lane_any && res_acc.grp.split |-> res_valid_i == 2'b11)
   `LCR_ASSERT(a_row_in_group, row_write |-> res_acc.grp.left >= GWORDS_W'(1))
   `LCR_ASSERT(a_merge_has_old, old_take |-> old_found && old_arrived_q[old_match])
+  `LCR_ASSERT(a_merge_has_entry, res_live && res_acc.grp.merge |-> old_found)
   `LCR_ASSERT(a_old_bounded, old_count <= old_ptr_t'(OLD_DEPTH))
   `LCR_ASSERT(a_old_answers_asked, rsp_row |-> old_arrive_q != old_tail_q)
   `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
@@ -771,5 +769,6 @@ module lcr_vseq_grp
   `LCR_COVER(c_merge, old_take)
   `LCR_COVER(c_mask_read, rsp_mask)
   `LCR_COVER(c_waits_old_row, issue_q.valid && !wait_q && issue_q.mask_ok && !row_ready)
+  `LCR_COVER(c_old_missing, res_old_missing)
 
 endmodule

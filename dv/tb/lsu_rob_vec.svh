@@ -419,6 +419,8 @@ function automatic void vec_commit(rob_entry entry);
   else begin
     vec_loads_committed++;
     vec_load_bytes += expected.elements * op.fields() * op.data_bytes();
+    if (op.vl > op.vstart) vec_span_bytes += (op.vl - op.vstart) * op.fields() * op.data_bytes();
+    vec_group_bytes += op.group_regs() * VLENB;
   end
   if (expected.trimmed) vec_trims++;
   vec_retire_mapping(info);

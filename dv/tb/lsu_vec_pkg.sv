@@ -23,6 +23,8 @@ package lsu_vec_pkg;
   longint unsigned vec_loads_committed;
   longint unsigned vec_stores_committed;
   longint unsigned vec_load_bytes;  // bytes of committed vector loads
+  longint unsigned vec_span_bytes;  // bytes of their elements from vstart to vl, active or not
+  longint unsigned vec_group_bytes;  // bytes of their destination groups
   longint unsigned vec_traps;
   longint unsigned vec_trims;
   longint unsigned vec_kills;  // vector ops killed by a flush other than their own trap

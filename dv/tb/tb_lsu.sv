@@ -1228,6 +1228,7 @@ module tb_lsu;
       "vec_random": test_vec_random();
       "vec_throughput": test_vec_throughput();
       "vec_elem_rate": test_vec_elem_rate();
+      "vec_partial_throughput": test_vec_partial_throughput();
       "order_random": test_order_random(3000);
       "load_load": test_load_load(400);
       "ll_probe": test_ll_probe(48);

@@ -967,6 +967,101 @@ task automatic test_vec_elem_rate();
   drain_and_compare();
 endtask
 
+// THROUGHPUT WITH MASKS, TAILS AND VSTART
+// The mix above in runs of 16 loads that are masked, have a tail, are masked with a tail, or start above
+// vstart 0. Every register of a destination group is written whole through the one write port, so a
+// load takes at least one cycle a register whatever its active bytes. The figure is therefore the bytes
+// of destination groups a cycle against the 24 of the requirements. The bytes of the elements from
+// vstart to vl and the bytes of active elements are printed beside it. The VRF answers every read in the
+// next cycle.
+task automatic test_vec_partial_throughput();
+  // verilator no_inline_task
+  localparam int WINDOW = 8000;
+  localparam longint unsigned REGION = 16 * 1024;
+  int dest_l1 = 0;
+  int dest_l2 = 0;
+  int dest_l4 = 0;
+  longint unsigned group_before;
+  longint unsigned span_before;
+  longint unsigned active_before;
+  longint unsigned cycles_before;
+  real group_per_cycle;
+  real span_per_cycle;
+  real active_per_cycle;
+  map_vec();
+  randomize_vregs();
+  vrf_ready_pct = 100;
+  vrf_rsp_pct = 100;
+  issue_gap_pct = 0;
+  vop_gap_pct = 0;
+  issue_delay_max = 2;
+  gap_max = 0;
+  disp_slot_pct = 100;
+  commit_width_pct = 100;
+  for (longint unsigned offset = 0; offset < REGION; offset += 64)
+    void'(load(VEC_VA + offset, 8, 0, 0, 0));
+  wait_idle("warming up");
+  for (int n = 0; n < 4000; n++) begin
+    int eew = urange(0, 3);
+    int lmul = urange(0, 3);
+    int regs = 1 << lmul;
+    int max = vlmax_of(eew, lmul);
+    int shape = (n / 16) % 4;
+    int vl = shape == 1 || shape == 2 ? urange(max / 2, max - 1) : max;
+    int vstart = shape == 3 ? urange(1, max - 1) : 0;
+    bit vm = shape == 1 || shape == 3;
+    int vd;
+    case (lmul)
+      0: vd = 28 + (dest_l1++ % 4);
+      1: vd = 24 + 2 * (dest_l2++ % 2);
+      2: vd = 16 + 4 * (dest_l4++ % 2);
+      default: vd = 8;
+    endcase
+    if (vl == 0) vl = 1;
+    void'(vop(
+        0,
+        VMODE_UNIT,
+        eew,
+        lmul,
+        vl,
+        VEC_VA + (1 << eew) * urange(
+            0, (REGION - regs * VLENB) >> eew
+        ),
+        vd,
+        0,
+        vm,
+        vstart,
+        0,
+        0,
+        0,
+        0,
+        -1,
+        0
+    ));
+  end
+  repeat (1000) @(posedge clk);
+  group_before  = vec_group_bytes;
+  span_before   = vec_span_bytes;
+  active_before = vec_load_bytes;
+  cycles_before = cycle;
+  repeat (WINDOW) @(posedge clk);
+  group_per_cycle = real'(vec_group_bytes - group_before) / real'(cycle - cycles_before);
+  span_per_cycle = real'(vec_span_bytes - span_before) / real'(cycle - cycles_before);
+  active_per_cycle = real'(vec_load_bytes - active_before) / real'(cycle - cycles_before);
+  stop_dispatch = 1;
+  $display(
+      "PERF vector_partial_group_bytes_per_cycle %0.2f target 24 %s (vstart to vl %0.2f, active %0.2f, rename stalls %0d)",
+      group_per_cycle, group_per_cycle >= 24.0 ? "met" : "missed", span_per_cycle,
+      active_per_cycle, u_rob.vrename_stalls);
+  check(group_per_cycle >= 24.0, $sformatf(
+        "masked, tail and vstart unit-stride loads write %0.2f B of destination a cycle, target 24",
+        group_per_cycle
+        ));
+  wait_idle("stopping");
+  vec_report();
+  drain_and_compare();
+endtask
+
 // TRACE
 // +vec_trace=N prints the vector ports, commits and flushes from cycle N on.
 longint unsigned vec_trace_from = 0;
