@@ -350,8 +350,10 @@ or the design.
        load completes with no event. The error event table asks for one event per load pass that reads a word in
        error.
      - lost error event
-     - Not fixed.
-     - not tested
+     - Fixed. A window half with an uncorrectable used word logs an uncorrected event, and the element access
+       that reads the word again logs a second one.
+     - ``top_vec_group`` (case r: the line is probed to I when the element sequencer starts again, and the
+       window's event must be the only one)
    * - R5-4
      - A group load meets a single-bit error in a word of its third window. The specification corrects it and logs
        one corrected event. With a data bit flipped the load traps with cause 19 at the word's first element, and
@@ -366,8 +368,9 @@ or the design.
        1 B a cycle against the 24 of the requirements. The same holds for masked loads and ``vstart`` above 0.
        ``top_vec_throughput`` measures ``vl`` = VLMAX only, so it passes.
      - target missed
-     - Not fixed (README known issues).
-     - not tested
+     - Fixed. Masked, tail and ``vstart`` loads run in the group engine, which reads ``vmask`` and the rows of
+       ``vd_old`` that it needs ahead of its windows and skips window halves without an active byte.
+     - ``top_vec_partial_throughput`` (bytes of destination groups a cycle against 24, see the README)
    * - R5-6
      - The interface specification says that the words a group load reads outside its bytes lie in the same
        region as its bytes. PMP has a 4-byte grain, so ``vle32.v`` at 4 past a word whose low half an NA4 entry

@@ -659,7 +659,7 @@ before the vector operation's ``op_done``. The ordering replay names a younger l
 then writes (store-load order) and one that read a line before a probe that an older vector load's access came
 after (load-load order). A trap or a flush of the vector operation kills the younger loads as any flush does.
 A vector operation reads a VRF register only after every older vector load whose destination group holds that
-register has sent its ``op_done``, and reads its sources after its ``vop_issue``. An element operation starts only
+register has written it, and reads its sources after its ``vop_issue``. An element operation starts only
 when every older vector operation has sent its ``op_done``. A group load may read its registers and write its
 destination group before an older group load has sent its ``op_done``. The accesses of vector loads take their data in program
 order, so two vector loads of one address never see the stores of other harts out of order. The ROB issues it only once every source written outside the LSU holds

@@ -591,6 +591,11 @@ indices. Register contents, masks and indices are random in every round.
        last, which are the cycles in which a vector access holds a load pipe's issue ready low. Each class
        reports its rate on a ``PERF`` line and fails below 1.8 elements a cycle. The rate from ``vop_issue`` to
        ``op_done`` is printed beside it and not checked.
+   * - ``top_vec_partial_throughput``
+     - R5-5. The mix of ``top_vec_throughput`` in runs of 16 loads that are masked, have a tail of up to half of VLMAX, are both, or
+       start at a random ``vstart``, with a random mask in ``v0`` and a VRF that answers every read in the next
+       cycle. Over 8,000 cycles it reports the bytes of destination groups of committed ops per cycle on a
+       ``PERF`` line, with the bytes from ``vstart`` to ``vl`` and the active bytes beside it, and fails below 24.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
@@ -602,7 +607,10 @@ indices. Register contents, masks and indices are random in every round.
        came before the first one's ``op_done``. Splits: whole-register loads of eight registers and ``vlm.v`` with
        ``vl`` = 256 at bases that are 8-aligned but not 32-aligned, which must take both pipes in one cycle at
        least once per line crossing (4 and 1). Errors: a double-bit error in a word of the third window traps
-       with cause 19 at that word's first element and logs one uncorrected event with its syndrome and address.
+       with cause 19 at that word's first element and logs two uncorrected events, the window's and the element
+       access's, the first with its syndrome and address. R5-3: a double-bit error in the last word of a group
+       load's only window in a clean line, which the L2 model probes to I as soon as the element sequencer reads
+       its first register. The load must commit, and the window's uncorrected event must be the only one.
        Atomics (R5-1): eight relaxed AMOs or SCs of a word wait 200 cycles for their grant ahead of a group load
        of the word, which must return the atomic's result, and the test fails unless some load reached memory
        before its atomic was done. Every group is compared with the vector model, which takes words marked uncorrectable as cause 19, and
@@ -612,11 +620,12 @@ indices. Register contents, masks and indices are random in every round.
        data and log one corrected event with its syndrome and address.
    * - ``top_vec_group_tag``
      - A check bit of a vector load's tag flipped in the copies of both load pipes, under two group loads and
-       two loads with ``vl`` one below VLMAX that run element by element. Each load must commit without a trap
+       two strided loads with the element size as stride, which run element by element. Each load must commit without a trap
        or a new fetch, the way must be repaired in all three copies, and one corrected tag event must be logged
        with its syndrome and line address.
    * - ``top_vec_element_ce``
-     - A data bit flipped in a word of a load with ``vl`` one below VLMAX, which runs element by element, at EEW
+     - A data bit flipped in a word of a strided load with the element size as stride, which runs element by
+       element, at EEW
        8 to 64 and bases off the word boundary. The load must commit with the corrected bytes, leave no
        uncorrected event and one to eight corrected ones (every element access of the word may meet the error
        until the scrub), the first with the word's syndrome and address.

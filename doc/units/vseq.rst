@@ -46,10 +46,7 @@ Start conditions
 Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
 bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. A group load
 starts as the candidate when every older slot runs in the group engine and the engine's next context is free, so
-several group loads can be in flight behind each other. A group load that reads registers (``vmask``, or
-``vd_old`` for bytes it does not load) also waits until no older slot is a load whose destination group overlaps
-``vmask`` or its ``vd_old`` group. The destination group of each slot is decoded from its descriptor, so this is
-eight range compares. A load starts when all of the following hold:
+several group loads can be in flight behind each other. A load starts when all of the following hold:
 
 - its ``vop_issue`` has arrived;
 - every LQ entry from the LQ head up to its own is done or is a vector load (older vector loads have finished,
@@ -159,19 +156,33 @@ so a window's words outside the active bytes are dropped. The engine marks the s
 Register reads
 ~~~~~~~~~~~~~~
 
-The engine reads the VRF while the element sequencer is idle and has no read of its own outstanding. A reader
-walks the rows of the issue context and then those of the next context, one a cycle. For an operation with
-``vm`` = 0 it first reads ``vmask`` into the context's mask register. A row whose active mask is all ones needs no
-read. Every other row allocates an entry in an eight-entry old-row queue, with its slot, row and active mask, and
-reads ``vd_old + r`` into it. Responses fill the entries in request order, and the one mask response in flight is
-recognized by the count of row reads issued before it.
+The engine reads the VRF while the element sequencer is idle and has no read of its own outstanding. The top
+counts the element sequencer's reads in flight and passes every answer to it while that count is above zero, so
+the answers of the two never mix. A reader walks the rows of the issue context and then those of the next
+context, one a cycle. For an operation with ``vm`` = 0 it first reads ``vmask`` into the context's mask
+register. A row whose active mask is all ones needs no read. Every other row allocates an entry in an
+eight-entry old-row queue, with its slot, row and active mask, and reads ``vd_old + r`` into it. Responses fill
+the entries in request order. One mask read is in flight at a time, and its answer is recognized by the count of
+row reads issued before it.
 
-A window that completes a row with an entry (row w, or row w - 1 for an offset base) is issued only when that
-entry has its data, so the row write never waits. The row write takes active bytes from the window and the rest
-from the entry, and frees every entry up to it. A retry or fault that takes the start from younger group loads
-marks their entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead entries
-still take their responses and are freed at the head. A retry that rewinds to a slot that is no longer in the issue
-context reads its mask again.
+The reader may run ahead of an older group load that writes the register it wants, because ``vd_old`` of one load
+is often the destination of the load before it. The top therefore keeps a count of the registers each slot has
+written (a group load writes them in order) and gives the engine a registered vector of the registers that a
+load in a slot has still to write. The reader waits on a register marked there. A load never reads a register
+that it or a younger load writes, so the vector may cover every slot and may lag by a cycle.
+
+A mask answer serves every context whose operation has that mask register, and a group load that starts while an
+operation with the same mask register holds its mask takes a copy. A physical register cannot be renamed away
+and written again while an operation that reads it is in flight, so the value is the same. Loads under one
+``v0`` therefore read it once.
+
+A window that completes a row with an entry (row w, or row w - 1 for an offset base) is issued once the entry
+exists. When the window's outcome arrives and the entry has no data yet, the window retries at once like a bank
+conflict, so the row write never waits. The row write takes active bytes from the window and the rest from the
+entry, and frees every entry up to it. A retry or fault that takes the start from younger group loads marks their
+entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead entries still take
+their responses and are freed at the head. A retry that rewinds to a slot that is no longer in the issue context
+reads its mask again.
 
 Errors in windows
 ~~~~~~~~~~~~~~~~~
