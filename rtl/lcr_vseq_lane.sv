@@ -130,12 +130,14 @@ module lcr_vseq_lane
     v1_grp_bytes = '0;
     for (int k = 0; k < 4; k++) begin
       logic [2:0] word;
+      logic [1:0] window_word;
       word = v1_q.va[5:3] + 3'(k);
+      window_word = v1_q.grp.pos + 2'(k);
       if (v1_q.grp.words[k]) begin
         v1_grp_banks[word[1:0]] = 1'b1;
         v1_grp_half[word[1:0]] = word[2];
         v1_grp_bytes = v1_grp_bytes |
-            (LINE_BYTES'(v1_q.grp.act[8*(32'(v1_q.grp.pos)+k)+:8]) << (8 * 32'(word)));
+            (LINE_BYTES'(v1_q.grp.act[8*window_word+:8]) << (8 * 32'(word)));
       end
     end
   end
@@ -396,7 +398,9 @@ module lcr_vseq_lane
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      v3_used[k] = v3_q.grp.words[k] && |v3_q.grp.act[8*(32'(v3_q.grp.pos)+k)+:8];
+      logic [1:0] window_word;
+      window_word = v3_q.grp.pos + 2'(k);
+      v3_used[k]  = v3_q.grp.words[k] && |v3_q.grp.act[8*window_word+:8];
     end
   end
 
