@@ -170,12 +170,34 @@ module lcr_vseq_grp
   logic both_halves;
   logic lone_high;
 
+  // The active masks of rows w and w - 1 are kept in flops, so the window's halves and their pipes are
+  // decided from flops. They are worked out again in one cycle after a rewind or a mask answer.
+  logic act_ok_q, act_ok_d;
+  logic [WIN_BYTES-1:0] act_cur_q, act_cur_d;
+  logic [WIN_BYTES-1:0] act_prev_q, act_prev_d;
+  logic [WIN_BYTES-1:0] act_ahead;  // row w + 1, or row w while the flops are stale
+  logic [WIN_BYTES-1:0] act_behind;  // row w - 1
+  logic [WIN_BYTES-1:0] act_first;  // row 0 of the next context
+
+  assign act_cur  = act_cur_q;
+  assign act_prev = act_prev_q;
+
+  always_comb begin
+    act_ahead = row_act(
+      issue_q.op.vm,
+      issue_q.op.dlog,
+      issue_q.op.lo,
+      issue_q.op.hi,
+      mask_issue_q,
+      act_ok_q ? issue_q.win + 1'b1 : issue_q.win
+    );
+    act_behind = issue_q.win == '0 ? '0 : row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo,
+                                                  issue_q.op.hi, mask_issue_q, issue_q.win - 1'b1);
+    act_first = row_act(next_q.op.vm, next_q.op.dlog, next_q.op.lo, next_q.op.hi, mask_next_q, '0);
+  end
+
   always_comb begin
     logic [2*WIN_BYTES-1:0] pair;
-    act_cur = row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo, issue_q.op.hi, mask_issue_q,
-                      issue_q.win);
-    act_prev = issue_q.win == '0 ? '0 : row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo,
-                                                issue_q.op.hi, mask_issue_q, issue_q.win - 1'b1);
     pair = {act_cur, act_prev};
     win_act = WIN_BYTES'(pair >> (WIN_BYTES - 32'(issue_q.rot)));
     low_bytes = WIN_BYTES'((33'd1 << (8 * 32'(low_count))) - 33'd1);
@@ -187,10 +209,9 @@ module lcr_vseq_grp
     merge = completes_row && done_act != '1;
   end
 
-  // The row that this window completes must have its old bytes in hand, so the row write never waits.
   // The row that this window completes must have its old entry, whose data may still be on the way.
   assign row_ready = !completes_row || issue_q.rows_seen > done_row;
-  assign issue_ok = issue_q.valid && !wait_q && issue_q.mask_ok && row_ready;
+  assign issue_ok = issue_q.valid && !wait_q && issue_q.mask_ok && act_ok_q && row_ready;
   assign ghost = !low_any && !high_any;
   assign both_halves = low_any && high_any;
   assign lone_high = !low_any && high_any;
@@ -199,11 +220,15 @@ module lcr_vseq_grp
   always_comb begin
     take = '0;
     if (issue_ok && !ghost) begin
+      // The low half goes down pipe 0 and the high half down pipe 1, so the pipes' addresses do not
+      // wait for the halves' active bytes. Only a window within one line may take pipe 1 alone.
       if (both_halves) begin
         take = pipe_busy_i == '0 ? 2'b11 : 2'b00;
+      end else if (lone_high) begin
+        take = pipe_busy_i[1] ? 2'b00 : 2'b10;
       end else if (!pipe_busy_i[0]) begin
         take = 2'b01;
-      end else if (!pipe_busy_i[1]) begin
+      end else if (!pipe_busy_i[1] && !split) begin
         take = 2'b10;
       end
     end
@@ -241,8 +266,8 @@ module lcr_vseq_grp
     high_acc.va = {issue_q.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
     high_acc.grp.words = run(high_count);
     high_acc.grp.pos = 2'(low_count);
-    acc_o[0] = lone_high ? high_acc : low_acc;
-    acc_o[1] = both_halves || lone_high ? high_acc : low_acc;
+    acc_o[0] = low_acc;
+    acc_o[1] = split ? high_acc : low_acc;
   end
 
   // GHOST WINDOWS
@@ -621,6 +646,43 @@ module lcr_vseq_grp
       next_d.valid = 1'b0;
     end
     live_d = live_d & ~kill_i;
+  end
+
+  // Active masks of the issue context
+  always_comb begin
+    act_ok_d   = act_ok_q;
+    act_cur_d  = act_cur_q;
+    act_prev_d = act_prev_q;
+    if (res_live && (res_retry || res_fault || res_old_missing)) begin
+      act_ok_d = 1'b0;
+    end else if (next_move) begin
+      act_ok_d   = next_q.mask_ok;
+      act_cur_d  = act_first;
+      act_prev_d = '0;
+    end else if (fire) begin
+      act_cur_d  = act_ahead;
+      act_prev_d = act_cur_q;
+    end else if (!act_ok_q) begin
+      act_ok_d   = issue_q.mask_ok;
+      act_cur_d  = act_ahead;
+      act_prev_d = act_behind;
+    end
+    if (rsp_mask && issue_d.valid && !issue_q.mask_ok) begin
+      act_ok_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_ok_q <= 1'b0;
+    end else begin
+      act_ok_q <= act_ok_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    act_cur_q  <= act_cur_d;
+    act_prev_q <= act_prev_d;
   end
 
   // Old-row queue
