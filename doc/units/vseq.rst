@@ -136,7 +136,9 @@ that crosses a line is split: pipe 0 takes the words in the first line and pipe 
 cycle, so the window needs both pipes free. Each half is translated, checked against PMP and PMA word by word, and
 searched in the SQ and the CSB with the mask of its active bytes, which the window carries as ``act``. Any
 overlap makes the window retry. A half whose words hold no active byte is not issued, so a split window with one
-such half takes one pipe. A window with no active byte at all is a ghost: it takes no pipe and passes through a
+such half takes one pipe, pipe 0 for the low half and pipe 1 for the high one. The active masks of rows w and
+w - 1 are kept in flops beside the issue context and stepped with each window, so the halves and their pipes are
+decided from flops. A rewind or a mask answer costs one cycle to work them out again. A window with no active byte at all is a ghost. It takes no pipe and passes through a
 four-stage shift register of the engine, so its outcome (done, no data) arrives in issue order with the others.
 Ghosts keep the row writes of wholly inactive rows on the normal path.
 
