@@ -119,7 +119,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.6 (bytes from `vstart` to `vl` 17.9, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, simulator) |
+| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5 (bytes from `vstart` to `vl` 18.1, active bytes 11.5) | at least 24 | `make test` (`top_vec_partial_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
