@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5 (bytes from `vstart` to `vl` 18.1, active bytes 11.5) | at least 24 | `make test` (`top_vec_partial_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -573 ps, total negative slack -157 ns (581,444 cells, 94,175 flops, 101,336 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -140 ps, total negative slack -4.6 ns (622,077 cells, 96,511 flops, 107,005 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
@@ -139,14 +139,16 @@ Each figure names the make target that measured it. Targets are the customer's f
   target, and the cause of the small loss has not been looked into.
 - No directed test sends the grants of every outstanding MSHR for one sub-bank back to back under a held probe,
   the worst case that the 48-cycle hold bound is counted for (review case R6-1).
-- The block does not close at 400 MHz. `make synth` misses 2.5 ns by 573 ps, with a total negative slack of
-  -157 ns. The worst paths run from a vector lane's V2 valid register through the cache's request arbitration into
-  the load pipes' L3 register (-573 to -510 ps). The same RTL without the last SQ and LQ timing change (registered
-  copies of the SQ head entry, and the LQ's replay result written a cycle after L3) missed by 265 ps with a total
-  of -210 ns, worst from the SQ head into the CSB's poison bits. That change takes most SQ, CSB and LQ endpoints
-  off the list, but synthesis then builds the lane path longer. Runs on the RTL of the last few changes ranged from
-  -142 to -354 ps. Before the ordering check, the split, the atomics, the vector sequencer and the correction path
-  were added, the block met 2.5 ns by 10.6 ps. No layout has been run.
+- The block does not close at 400 MHz. `make synth` misses 2.5 ns by 140 ps, with a total negative slack of
+  -4.6 ns, measured before the latest changes to the vector group engine and the ordering check. The worst paths
+  run inside the element sequencer (-140 ps), from a load's search address through the SQ's forwarding search into
+  the load pipes' L3 register (-98 ps), from the ordering check's store index to `ordrep_rob_idx_o` (-73 ps) and
+  from S2 back into S1 of the store-address pipe (-63 ps). No path of the cache, the load pipes, the vector lanes
+  or the atomics misses. Synthesis moves paths by a few hundred picoseconds between runs of nearly the same RTL,
+  and runs of the last few changes ranged from -140 to -795 ps. The worst of them left the control pipe's tag
+  bypass select as one gate driving some 1,200 row bits, a select that is now registered. Before the ordering
+  check, the split, the atomics, the vector sequencer and the correction path were added, the block met 2.5 ns by
+  10.6 ps. No layout has been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
