@@ -180,6 +180,10 @@ Each figure names the make target that measured it. Targets are the customer's f
   In `top_vec_partial_throughput` the VRF answers every read in the next cycle.
 - The group engine's handling of masks, tails and `vstart` (old-row queue, shared mask register, ghost windows,
   retry on a late old row) has not been through a design review of its own.
+- `make synth` of the RTL with the group engine's masks, tails and `vstart` on it missed 2.5 ns by 339 ps (total
+  negative slack -219 ns, 109,207 um2), worst in the cache control pipe. No violating path starts or ends in the
+  group engine. The element sequencer has paths to -194 ps (its element address register), and a vector lane's
+  search address reaches the load pipe's L3 register at -16 ps.
 - The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. The wording
   faults R5-1, R5-2 and R5-6 are fixed in the documents, R5-4 (correctable and tag errors in vector accesses) and
   R5-3 (an uncorrectable word read by a window and then probed away logged nothing) in the RTL, and R5-5 (tail
