@@ -351,8 +351,9 @@ Not built
 
 * LR, SC and AMO take an entry, can be searched as stores without forwardable data once S2 writes their address,
   and leave at commit. They do nothing else here. Their aq and rl ordering belongs to the atomics unit.
-* Vector stores take an entry and leave at commit. Their data never reaches the CSB, and the rule that a vector
-  store starts only with no committed store in the SQ is not checked here.
+* Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
+  sequencer on the write port that the SQ move uses, each write with its own LQ search. The rule that a vector
+  store starts only with no committed store in the SQ is kept by the sequencer's start condition, not here.
 
 Ports of lcr_sq
 ---------------
