@@ -446,3 +446,49 @@ specification allows.
        cycles (17 fills of two beats, four line reads, an atomic's two accesses) and raised to 48 cycles. The hold
        tracker has 24 places, one for each miss entry and fill queue entry.
      - ``top_probe_on_grant``, ``top_coh_cases``. No directed test sends same-sub-bank grants under a held probe.
+
+Review of masked, tail and vstart group loads
+---------------------------------------------
+
+The group engine now runs masked, tail and ``vstart`` loads. It skips window halves without an active byte,
+searches the SQ and the CSB with the active bytes only, reads ``vmask`` and the ``vd_old`` rows ahead into an
+old-row queue, shares one mask read between loads under one ``v0``, and lets a group load read a register as soon
+as the older load that writes it has written it. The change was reviewed from the documents, after its RTL was
+written, by a reviewer who had no part in it and read no RTL. We worked masked-off elements on unmapped pages and
+I/O regions, ``vstart`` inside a window and a register, a tail in the low half of a line-crossing window, a load
+rewriting ``v0`` between two masked loads, a younger load whose ``vd_old`` is the older load's ``vd``, late old
+rows, LMUL 8 with EEW 64 and ``vl`` 1, uncorrectable words with inactive bytes, fault-only-first trims and both
+agnostic policies, and found no fault in them. The rows below are gaps in the documents that let a design built to
+them fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - A group load A under mask P is killed by a flush while its mask read of P is held by ``vrf_rd_ready`` or
+       not yet answered. Rename gives P to a new group load E, and a masked load D under P starts behind E. The
+       answer of A's read, which holds the old P, serves D because it serves every context with that mask
+       register, so D takes the wrong mask before E has written P.
+     - data corruption
+     - open
+     - not tested
+   * - R8-2
+     - A group load falls back to the element sequencer while the engine still has old-row reads and a younger
+       load's mask read in flight. The element sequencer starts with both engines idle, and the top passes it
+       every answer while its own reads are out, so the engine's older answers fill its row and mask buffers.
+     - data corruption
+     - open
+     - not tested
+   * - R8-3
+     - A masked load reads a window half whose only correctable word holds no active byte. The interface
+       specification ignores errors in unused words, but the unit note logs the lowest correctable word of the
+       half, so the error log counts one corrected event that the model does not expect.
+     - wrong error log
+     - open
+     - not tested
