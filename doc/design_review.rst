@@ -476,19 +476,21 @@ them fail.
        answer of A's read, which holds the old P, serves D because it serves every context with that mask
        register, so D takes the wrong mask before E has written P.
      - data corruption
-     - open
-     - not tested
+     - The answer to a mask read is dropped when its operation is killed or loses its start before the answer
+       arrives, and a waiting context reads the mask again (RTL and unit note).
+     - not tested (no directed test holds a mask read across a flush)
    * - R8-2
      - A group load falls back to the element sequencer while the engine still has old-row reads and a younger
        load's mask read in flight. The element sequencer starts with both engines idle, and the top passes it
        every answer while its own reads are out, so the engine's older answers fill its row and mask buffers.
      - data corruption
-     - open
+     - The RTL already counts old-row reads, the held read and the mask read in the engine's busy signal, which
+       the element sequencer's start requires. The unit note now says so.
      - not tested
    * - R8-3
      - A masked load reads a window half whose only correctable word holds no active byte. The interface
        specification ignores errors in unused words, but the unit note logs the lowest correctable word of the
        half, so the error log counts one corrected event that the model does not expect.
      - wrong error log
-     - open
-     - not tested
+     - The RTL logs the lowest used word. The unit note now says so.
+     - not tested (no test places a correctable error in an inactive word of a masked window)

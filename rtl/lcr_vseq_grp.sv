@@ -432,13 +432,17 @@ module lcr_vseq_grp
   logic mask_pend_q, mask_pend_d;
   logic [VREG_W-1:0] mask_reg_q;
   old_ptr_t mask_before_q, mask_before_d;  // row answers still due ahead of the mask
+  logic [VSLOT_W-1:0] mask_slot_q;
+  logic mask_dead_q, mask_dead_d;  // the asking operation was killed or lost its start
   logic rsp_mask;
+  logic mask_use;
   logic rsp_row;
 
   assign rd_fire  = rd_valid_q && vrf_rd_ready_i;
   assign rd_free  = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
   assign rsp_mask = vrf_rd_rsp_valid_i && mask_pend_q && mask_before_q == '0;
   assign rsp_row  = vrf_rd_rsp_valid_i && !rsp_mask;
+  assign mask_use = rsp_mask && !mask_dead_q;
 
   logic tgt_issue;
   logic tgt_next;
@@ -483,8 +487,9 @@ module lcr_vseq_grp
 
   always_ff @(posedge clk_i) begin
     if (ask_mask) begin
-      rd_reg_q   <= tgt.op.vmask;
-      mask_reg_q <= tgt.op.vmask;
+      rd_reg_q    <= tgt.op.vmask;
+      mask_reg_q  <= tgt.op.vmask;
+      mask_slot_q <= tgt.slot;
     end else if (ask_row) begin
       rd_reg_q <= tgt.op.vd_old + VREG_W'(tgt.rows_seen);
     end
@@ -627,7 +632,8 @@ module lcr_vseq_grp
 
     // A mask answer serves every context with that mask register. The register cannot be renamed
     // away and written again while an operation that reads it is in flight, so the value is the same.
-    if (rsp_mask) begin
+    // The answer to a killed operation's read is dropped, because a flush frees the register.
+    if (mask_use) begin
       if (issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg_q) begin
         issue_d.mask_ok = 1'b1;
         mask_issue_d    = vrf_rd_rsp_data_i;
@@ -703,6 +709,7 @@ module lcr_vseq_grp
     old_arrive_d  = old_arrive_q;
     mask_pend_d   = mask_pend_q;
     mask_before_d = mask_before_q;
+    mask_dead_d   = mask_dead_q || (mask_pend_q && dead_slots[mask_slot_q]);
 
     for (int e = 0; e < OLD_DEPTH; e++) begin
       if (old_valid[e] && dead_slots[old_slot_q[e]]) begin
@@ -719,6 +726,7 @@ module lcr_vseq_grp
     end
     if (rsp_mask) begin
       mask_pend_d = 1'b0;
+      mask_dead_d = 1'b0;
     end
 
     // A row write frees its entry and the dead ones ahead of it. Dead entries at the head go once answered.
@@ -737,6 +745,7 @@ module lcr_vseq_grp
     if (ask_mask) begin
       mask_pend_d   = 1'b1;
       mask_before_d = old_tail_q - old_arrive_d;
+      mask_dead_d   = dead_slots[tgt.slot];
     end
   end
 
@@ -772,6 +781,7 @@ module lcr_vseq_grp
       old_arrive_q  <= '0;
       mask_pend_q   <= 1'b0;
       mask_before_q <= '0;
+      mask_dead_q   <= 1'b0;
     end else begin
       issue_q       <= issue_d;
       next_q        <= next_d;
@@ -787,6 +797,7 @@ module lcr_vseq_grp
       old_arrive_q  <= old_arrive_d;
       mask_pend_q   <= mask_pend_d;
       mask_before_q <= mask_before_d;
+      mask_dead_q   <= mask_dead_d;
     end
   end
 

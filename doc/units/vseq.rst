@@ -44,7 +44,10 @@ Start conditions
 ----------------
 
 Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
-bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. A group load
+bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. The group
+engine is idle only with no context, no window in flight, no row write due and no VRF read of its own held,
+unanswered or queued (old rows and mask), because the top hands every VRF answer to the element sequencer while
+that sequencer has reads out. A group load
 starts as the candidate when every older slot runs in the group engine and the engine's next context is free, so
 several group loads can be in flight behind each other. A load starts when all of the following hold:
 
@@ -176,7 +179,9 @@ that it or a younger load writes, so the vector may cover every slot and may lag
 A mask answer serves every context whose operation has that mask register, and a group load that starts while an
 operation with the same mask register holds its mask takes a copy. A physical register cannot be renamed away
 and written again while an operation that reads it is in flight, so the value is the same. Loads under one
-``v0`` therefore read it once.
+``v0`` therefore read it once. A flush does free registers, so the answer to a read whose operation is killed,
+or loses its start, before the answer arrives is dropped, and a context that still needs the mask reads it
+again.
 
 A window that completes a row with an entry (row w, or row w - 1 for an offset base) is issued once the entry
 exists. When the window's outcome arrives and the entry has no data yet, the window retries at once like a bank
@@ -190,7 +195,7 @@ Errors in windows
 ~~~~~~~~~~~~~~~~~
 
 A window half that reads a correctable word takes it corrected from the cache's decoder in the same pass and logs
-one corrected event for its lowest correctable word, unless the other half of its window fails or an older window
+one corrected event for its lowest used correctable word (a word with an active byte), unless the other half of its window fails or an older window
 rewinds the engine in that cycle, since the window is then read again. A tag error retries the window after the
 tag repair, as any retry does.
 
