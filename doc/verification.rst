@@ -1097,8 +1097,11 @@ cycle later returns the epoch to its value before the rewind, so an access that 
 again in V3 and logs a second uncorrected event (flush at offset 3 in every round of seeds 143 and 146).
 Two rows of the LQ (m16 and m18, in the flush age compare) left the table because the compare was rewritten
 with wrap bits and their lines are gone. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and runs
-that test. A build failure or a wall-clock time-out is no kill. Two survivors are waived in
-``dv/mutants/waivers.tsv`` with their reasons. The others are killed.
+that test. A build failure or a wall-clock time-out is no kill. A row whose line has moved is found again by its
+text, at the nearest copy. m31 (the MSHR's victim-read stall held after the read) had drifted in this way onto the
+reset copy of its line, which survived as an equivalent mutant, so its line number now names the intended
+statement again, and ``top_random_fast`` kills it through the cycle watchdog (the fill hangs). One survivor, m04,
+is waived in ``dv/mutants/waivers.tsv`` with its reason. The others are killed.
 
 Coverage
 --------
