@@ -260,6 +260,12 @@ later cycle, and it must not commit the named load in the cycle of the report or
 reports pending it flushes from the oldest live one. A report for a load that a flush has already killed is
 ignored, as are reports in cycles t and t+1 of a flush in cycle t that kills the load.
 
+A load named by a report can also be the subject of a head fault report, because a load that faulted on an
+uncorrectable word that an older store covers is a store-load violator. The ROB must then refetch the load by the
+flush of the report and must not trap on it. The report always comes first, because it comes no later than the
+store's ``st_done`` and the load reaches the ROB head only after the store commits. A refetch of a real fault
+faults again.
+
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
 than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
 completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``. For an older vector
