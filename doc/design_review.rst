@@ -171,8 +171,8 @@ issues.
      - wrong trap
      - Loads that completed with a fault are checked too. The refetch forwards, and a refetch of a real fault
        faults again.
-     - ``top_ecc`` (load covered by a store over an uncorrectable word, with the load issued one cycle after the
-       store's address)
+     - ``top_ecc`` (load covered by a store over an uncorrectable word, with the load issued 0 to 6 cycles after
+       the store's address on each pipe)
    * - R3-3
      - An SC reports ``op_done`` and the ROB takes an interrupt before committing it. The SC runs again and fails,
        and its LR/SC loop applies the update twice. An AMO, an I/O store or a vector store run twice the same way.

@@ -26,7 +26,8 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        random. Commits up to four loads and two SQ operations a cycle in order, traps on the head fault report by
        flushing from the head and continuing with the next instruction, injects wrong-path operations and
        flushes them, flushes real operations at random and dispatches them again, answers ordering replays with
-       a flush from the oldest named load (never committing that load), grants non-speculative requests and sends
+       a flush from the oldest named load 1 to 4 cycles later unless a test sets the delay (never committing that
+       load, and never trapping on it while the replay is pending), grants non-speculative requests and sends
        SFENCE.VMA at the head. When it commits SFENCE.VMA or FENCE.I it flushes from the next ROB index in the
        same cycle and dispatches the younger ops again. No group is taken in the cycle after a flush, and
        ``disp_ready_o`` must be low then. It predicts every LQ and SQ index and checks the wakeup, cancel and
@@ -263,7 +264,8 @@ Decisions where the specification is silent
   it also takes ``PACK`` with ``had`` I. It accepts an acquire of a line that it
   lists this port as holding only for lines a test has lost, and poisons the line first when it lists the port as
   owner.
-- For the ECC tests the ROB model can keep a load to one pipe and flush from a chosen operation.
+- For the ECC tests the ROB model can keep a load to one pipe, issue it a set number of cycles after the address
+  issue of each older overlapping store, and flush from a chosen operation.
 
 Tests
 -----
@@ -638,7 +640,10 @@ indices. Register contents, masks and indices are random in every round.
        cycle, a flush sent one cycle later each round from the issue, so one round kills the load in its replay
        cycle, single-bit errors in each tag copy, double-bit errors in one, two and three copies of a clean and a
        dirty line, R2-4 with a flushed load of another line of the set, partial and whole-word stores over
-       correctable and uncorrectable words, an AMO and an LR of a correctable word, and probes and evictions of
+       correctable and uncorrectable words, a load of bytes that an older store covers over an uncorrectable word
+       issued 0 to 6 cycles after the store's address on each pipe (the loads that read the word must be named by
+       an ordering replay, which the ROB model answers only after the head fault report, and both outcomes must
+       occur on each pipe), an AMO and an LR of a correctable word, and probes and evictions of
        dirty lines with either error. It checks values, traps, repaired rows and scrubbed words in the arrays,
        corrupt flags and data of each link beat, and the error log's counts and records against the interface
        specification. A load with a correctable error must write back at most 6 cycles later than the same load

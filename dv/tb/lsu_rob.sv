@@ -130,6 +130,7 @@ module lsu_rob
   rob_idx_t wrong_path_start;
   longint unsigned wrong_path_resolve;
   int ordrep_pending;
+  longint unsigned load_not_before[int];  // first pick cycle of a timed load, by position
   rob_idx_t ordrep_idx;
   longint unsigned ordrep_edge;
 
@@ -323,13 +324,52 @@ module lsu_rob
     return 0;
   endfunction
 
+  // A timed load waits its gap after the address issue of each older overlapping store. The wait is
+  // kept with the load, because the store can commit before the load is picked.
+  function automatic void timed_loads_after(rob_entry store_entry);
+    bit younger = 0;
+    for (rob_idx_t i = head; i != tail; i++) begin
+      rob_entry entry = rob[i];
+      if (entry == store_entry) younger = 1;
+      if (!younger || entry == null || entry.killed || entry.op.kind != K_LOAD) continue;
+      if (!load_gap_of.exists(entry.op.seq) || !overlaps(store_entry.op, entry.op)) continue;
+      // A load picked in one cycle issues in the next.
+      if (!load_not_before.exists(
+              entry.op.seq
+          ) || load_not_before[entry.op.seq] < cycle + load_gap_of[entry.op.seq] - 1)
+        load_not_before[entry.op.seq] = cycle + load_gap_of[entry.op.seq] - 1;
+    end
+  endfunction
+
+  // A load timed at gap 0 is offered in the cycle in which its store's address is offered.
+  function automatic rob_entry pick_with_store(int port, rob_entry store_entry);
+    bit younger = 0;
+    for (rob_idx_t i = head; i != tail; i++) begin
+      rob_entry entry = rob[i];
+      if (entry == store_entry) younger = 1;
+      if (!younger || entry == null || entry.killed || entry.op.kind != K_LOAD || entry.ld_issued)
+        continue;
+      if (entry == ld_offer[0] || entry == ld_offer[1] || entry.ready_edge > cycle) continue;
+      if (!load_gap_of.exists(entry.op.seq) || load_gap_of[entry.op.seq] != 0) continue;
+      if (load_pipe_of.exists(entry.op.seq) && load_pipe_of[entry.op.seq] != port) continue;
+      if (overlaps(store_entry.op, entry.op)) return entry;
+    end
+    return null;
+  endfunction
+
   function automatic bit load_may_issue(rob_idx_t idx);
-    if (!hold_loads_for_stores) return 1;
+    bit timed = load_gap_of.exists(rob[idx].op.seq);
+    if (!hold_loads_for_stores && !timed) return 1;
     for (rob_idx_t i = head; i != idx; i++) begin
       rob_entry entry = rob[i];
       if (entry == null || entry.killed || !(entry.op.kind inside {K_STORE, K_SC, K_AMO})) continue;
-      if (!entry.sta_issued && overlaps(entry.op, rob[idx].op)) return 0;
+      if (!overlaps(entry.op, rob[idx].op)) continue;
+      if (!entry.sta_issued) return 0;
     end
+    if (timed && load_not_before.exists(
+            rob[idx].op.seq
+        ) && cycle < load_not_before[rob[idx].op.seq])
+      return 0;
     return 1;
   endfunction
 
@@ -633,6 +673,7 @@ module lsu_rob
     if (sta_valid_o && sta_ready_i && sta_offer != null) begin
       sta_offer.sta_issued = 1;
       sta_offer.sta_issue_edge = cycle;
+      timed_loads_after(sta_offer);
       sta_offer = null;
     end
     if (std_valid_o && std_ready_i && std_offer != null) begin
@@ -816,7 +857,7 @@ module lsu_rob
       if (state == 1 && (!ordrep_pending || older(ordrep_rob_idx_i, ordrep_idx))) begin
         ordrep_pending = 1;
         ordrep_idx = ordrep_rob_idx_i;
-        ordrep_edge = cycle + urange(1, 4);
+        ordrep_edge = cycle + urange(ordrep_delay_min, ordrep_delay_max);
       end
     end
     if (nonspec_req_i) begin
@@ -841,8 +882,10 @@ module lsu_rob
     flush = 0;
     flush_idx = 0;
 
-    // Trap at the head, after a random wait where a test asks for one
+    // Trap at the head, after a random wait where a test asks for one. A head load named by an ordering
+    // replay is refetched instead, because its fault may come from a word that an older store covers.
     if (live_count() > 0 && rob[head] != null && !rob[head].killed && !rob[head].wrong_path &&
+        !(ordrep_pending && ordrep_idx == head) &&
         (rob[head].wb_fault || rob[head].st_fault || rob[head].op_fault) && head_fault_valid_i &&
         head_fault_i.rob_idx == head && trap_wait_done()) begin
       rob_entry entry = rob[head];
@@ -1093,6 +1136,9 @@ module lsu_rob
     for (int p = 0; p < LD_PIPES; p++)
       if (ld_offer[p] == null && !chance(issue_gap_pct)) ld_offer[p] = pick(p);
     if (sta_offer == null && !chance(issue_gap_pct)) sta_offer = pick(2);
+    if (sta_offer != null)
+      for (int p = 0; p < LD_PIPES; p++)
+        if (ld_offer[p] == null) ld_offer[p] = pick_with_store(p, sta_offer);
     if (std_offer == null && !chance(issue_gap_pct)) std_offer = pick(3);
     if (vop_offer == null && !chance(vop_gap_pct)) vop_offer = vec_pick();
     vop_valid_o <= vop_offer != null;

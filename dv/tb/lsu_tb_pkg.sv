@@ -29,6 +29,8 @@ package lsu_tb_pkg;
 
   // KNOBS
   bit hold_loads_for_stores = 0;  // a load issues only after older overlapping store addresses
+  int ordrep_delay_min = 1;  // cycles from an ordering replay report to the ROB's flush
+  int ordrep_delay_max = 4;
   int issue_gap_pct = 20;  // chance that a port idles in a cycle
   int issue_delay_max = 12;  // operand delay after dispatch
   int mispredict_pct = 0;  // chance per dispatch group to start a wrong path
@@ -56,6 +58,7 @@ package lsu_tb_pkg;
   int link_ack_delay = -1;  // link-reset request to acknowledge, -1 for 1 to 20 cycles
   int probe_on_grant_pct = 0;  // chance of a probe to I queued at the last beat of a grant
   int load_pipe_of[int];  // load pipe by program position, for loads that must use one pipe
+  int load_gap_of[int];  // cycles a load waits after older overlapping store addresses, by position
   bit flush_request = 0;  // the ROB model flushes from the op at flush_request_seq, then clears it
   int flush_request_seq;
 

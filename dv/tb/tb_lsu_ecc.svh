@@ -170,6 +170,8 @@ endfunction
 // LOAD TIMING
 // Issue and writeback cycles per program position, sampled between edges.
 longint unsigned issue_cycle_of_seq[int];
+longint unsigned first_issue_of_seq[int];
+longint unsigned sta_cycle_of_seq[int];
 longint unsigned issue_cycle_of_lq[LQ_DEPTH];
 longint unsigned first_l3_of_seq[int];
 int latency_of_seq[int];
@@ -185,6 +187,11 @@ endfunction
 always @(negedge clk) begin
   if (rst_n) begin
     if (flush_valid) last_flush_cycle = cycle;
+    if (sta_issue_valid && sta_issue_ready && u_rob.sta_offer != null && u_rob.sta_offer.op != null &&
+        !sta_cycle_of_seq.exists(
+            u_rob.sta_offer.op.seq
+        ))
+      sta_cycle_of_seq[u_rob.sta_offer.op.seq] = cycle;
     for (int p = 0; p < LD_PIPES; p++) begin
       if (!ld_issue_ready[p]) begin
         replay_cycles[p].push_back(cycle);
@@ -192,8 +199,11 @@ always @(negedge clk) begin
       end
       if (ld_issue_valid[p] && ld_issue_ready[p]) begin
         issue_cycle_of_lq[ld_issue[p].lq_idx] = cycle;
-        if (u_rob.ld_offer[p] != null && u_rob.ld_offer[p].op != null)
+        if (u_rob.ld_offer[p] != null && u_rob.ld_offer[p].op != null) begin
           issue_cycle_of_seq[u_rob.ld_offer[p].op.seq] = cycle;
+          if (!first_issue_of_seq.exists(u_rob.ld_offer[p].op.seq))
+            first_issue_of_seq[u_rob.ld_offer[p].op.seq] = cycle;
+        end
       end
       if (ld_cancel_valid[p]) begin
         automatic int seq = seq_of_rob(ld_cancel_rob_idx[p]);
@@ -468,44 +478,85 @@ endtask
 
 // Bytes taken from the SQ or the CSB hide the cache bytes under them. The line is shared, so the
 // store waits for its upgrade while the load forwards, and the grant then replaces the bad word.
+// The load issues a set number of cycles after the store's address issue, on each pipe. Early
+// enough, it reads the bad word before the address is written and must then be named by an
+// ordering replay and refetched. The ROB answers that replay late, after the head fault report, so
+// a trap taken on the named load shows up too.
 task automatic forward_hides_case();
-  string name = "load covered by a store over an uncorrectable word";
   bit hold;
-  longint unsigned va;
-  longint unsigned line;
-  int way;
-  log_state_t log;
-  longint unsigned ordreps_before;
-  va = fresh_line();
-  line = line_pa(va);
-  other_sharer[line] = 1;
-  own_line(va, 0);
-  find_way(line, way);
-  clear_log();
-  flip_word(pa_of(va) + 16, way, 33, 34);
-  // The load issues only after the store's address issue. It may still read the cache before the
-  // address is written, and then logs the bad word's event and is refetched by an ordering replay.
+  int delay_min;
+  int delay_max;
+  int replayed  [LD_PIPES];
+  int forwarded [LD_PIPES];
   hold = hold_loads_for_stores;
-  ordreps_before = u_rob.ordreps;
+  delay_min = ordrep_delay_min;
+  delay_max = ordrep_delay_max;
   hold_loads_for_stores = 1;
-  watching_loads = 1;
-  watched_fault_seen = 0;
-  void'(store(va + 18, 2, 64'h5a5a, 0, 0));
-  void'(load(va + 18, 2, 0, 0, 0));
-  void'(fence(4'b0011, 4'b0011));
-  wait_idle(name);
-  watching_loads = 0;
+  ordrep_delay_min = 6;
+  ordrep_delay_max = 6;
+  for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+    replayed[pipe]  = 0;
+    forwarded[pipe] = 0;
+    for (int gap = 0; gap <= 6; gap++) begin
+      string name = $sformatf(
+          "load covered by a store over an uncorrectable word, pipe %0d, gap %0d", pipe, gap
+      );
+      longint unsigned va;
+      longint unsigned line;
+      int way;
+      log_state_t log;
+      longint unsigned ordreps_before;
+      ref_op store_op;
+      ref_op load_op;
+      va = fresh_line();
+      line = line_pa(va);
+      other_sharer[line] = 1;
+      own_line(va, 0);
+      find_way(line, way);
+      clear_log();
+      flip_word(pa_of(va) + 16, way, 33, 34);
+      ordreps_before = u_rob.ordreps;
+      store_op = store(va + 18, 2, 64'h5a5a, 0, 0);
+      load_op = load(va + 18, 2, 0, 1, 0);
+      load_pipe_of[load_op.seq] = pipe;
+      load_gap_of[load_op.seq] = gap;
+      void'(fence(4'b0011, 4'b0011));
+      wait_idle(name);
+      // The head fault report of a named load may come before the replay's flush, and only a trap
+      // taken on it is wrong.
+      check(!u_rob.trap_cause.exists(load_op.seq), $sformatf("%s: the load trapped", name));
+      check(write_acquires_of(line) == 1, $sformatf(
+            "%s: the store acquired the line for writing %0d times, expected once",
+            name,
+            write_acquires_of(
+                line
+            )
+            ));
+      check(sta_cycle_of_seq.exists(store_op.seq) && first_issue_of_seq.exists(load_op.seq
+            ) && first_issue_of_seq[load_op.seq] == sta_cycle_of_seq[store_op.seq] + gap, $sformatf(
+            "%s: the load did not issue exactly at the gap", name));
+      if (u_rob.ordreps != ordreps_before) begin
+        replayed[pipe]++;
+        expect_counts(name, 0, 1, log);
+      end else begin
+        forwarded[pipe]++;
+        expect_counts(name, 0, 0, log);
+      end
+      $display("case %s: issue %0d cycles after the store address, %s", name,
+               first_issue_of_seq[load_op.seq] - sta_cycle_of_seq[store_op.seq],
+               u_rob.ordreps != ordreps_before ? "named by an ordering replay" : "forwarded");
+    end
+    // The sweep must reach both sides of the window on each pipe.
+    check(replayed[pipe] > 0 && forwarded[pipe] > 0, $sformatf(
+          "store over an uncorrectable word, pipe %0d: %0d loads replayed and %0d forwarded, expected both",
+          pipe,
+          replayed[pipe],
+          forwarded[pipe]
+          ));
+  end
   hold_loads_for_stores = hold;
-  check(!watched_fault_seen, $sformatf("%s: the load trapped", name));
-  check(write_acquires_of(line) == 1, $sformatf(
-        "%s: the store acquired the line for writing %0d times, expected once",
-        name,
-        write_acquires_of(
-            line
-        )
-        ));
-  if (u_rob.ordreps != ordreps_before) expect_counts(name, 0, 1, log);
-  else expect_counts(name, 0, 0, log);
+  ordrep_delay_min = delay_min;
+  ordrep_delay_max = delay_max;
 endtask
 
 // Errors on both pipes in one cycle: an uncorrectable one on pipe 0 and a correctable one on
