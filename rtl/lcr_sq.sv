@@ -531,12 +531,36 @@ module lcr_sq
     head_poison_q    <= head_poison_d;
   end
 
+  // KIND COPIES
+  // The head entry's kind bits are copied the same way. They are set at dispatch and by the address
+  // writes, which all come before the entry commits, so a copy read from the entry a cycle ahead is
+  // exact whenever the head is ready, and every use is gated by that. The I/O bit is written for
+  // stores only and is read only for them.
+  logic head_store_q;
+  logic head_io_q;
+  logic head_barrier_q;
+  logic head_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_store_q   <= 1'b0;
+      head_io_q      <= 1'b0;
+      head_barrier_q <= 1'b0;
+      head_split_q   <= 1'b0;
+    end else begin
+      head_store_q   <= head_leave ? view[head_next_q].is_store : view[head_q].is_store;
+      head_io_q      <= head_leave ? view[head_next_q].io : view[head_q].io;
+      head_barrier_q <= head_leave ? view[head_next_q].barrier : view[head_q].barrier;
+      head_split_q   <= head_leave ? view[head_next_q].high_valid : view[head_q].high_valid;
+    end
+  end
+
   assign head_ready   = head_ready_q;
-  assign head_split   = view[head_q].high_valid;
+  assign head_split   = head_split_q;
   assign head_high    = head_split && high_moved_q;
-  assign head_store   = view[head_q].is_store;
-  assign head_io      = view[head_q].io;
-  assign head_barrier = view[head_q].barrier;
+  assign head_store   = head_store_q;
+  assign head_io      = head_io_q;
+  assign head_barrier = head_barrier_q;
   assign head_data    = head_data_q;
   assign head_rotate  = head_rotate_q;
 
@@ -951,6 +975,9 @@ module lcr_sq
   `LCR_ASSERT(SqSplitNotCommitted, head_ready |-> !view[head_q].split_wait)
   `LCR_ASSERT(SqHeadReadyCopy, head_ready_q == (valid_q[head_q] && committed_q[head_q]))
   `LCR_ASSERT(SqHeadNextCopy, head_next_q == idx_add(head_q, 3'd1))
+  `LCR_ASSERT(
+      SqHeadKindCopy,
+      head_ready_q |-> head_store_q == view[head_q].is_store && head_barrier_q == view[head_q].barrier && head_split_q == view[head_q].high_valid && (!head_store_q || head_io_q == view[head_q].io))
 `ifndef LCR_SYNTHESIS
   logic head_copy_low_ok;
   logic head_copy_high_ok;

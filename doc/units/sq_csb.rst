@@ -176,8 +176,8 @@ The move rotates the store bytes onto their lanes within an 8-byte word (``csb_w
 belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. The high half of a split store
 starts at a line boundary, which is a multiple of 8, so both halves use the same rotated word.
 
-The move is driven from registered copies of the head entry (ready, line, mask, high line and mask, data, poison
-and the byte offset), not from a read of the 48 entries. Each cycle the copies are loaded from the entry after the
+The move is driven from registered copies of the head entry (ready, line, mask, high line and mask, data, poison,
+the byte offset and the kind bits: store, I/O, barrier and split), not from a read of the 48 entries. Each cycle the copies are loaded from the entry after the
 head when the head leaves, or kept, and a write to the entry they follow in the same cycle is taken into them as
 well. The CSB's line compare and its entry choice therefore start at flops. The copies change no timing at the
 ports, and assertions check them against the entry whenever the head is ready.
