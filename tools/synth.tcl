@@ -56,9 +56,9 @@ write_netlist $out/$top.v
 report_results
 report_cell_usage
 report_checks -path_count 20
-set channel [open $out/endpoints.txt w]
-puts $channel [report_checks -path_count 20000 -format end -slack_max 0]
-close $channel
+# A report prints, so it is sent into its file by its own last words.
+report_checks -path_count 20000 -format end -slack_max 0 > $out/endpoints.txt
+report_estimate -path_count 4 > $out/estimate.txt
 set channel [open $out/summary.txt w]
 set area 0.0
 foreach cell [get_cells *] { set area [expr {$area + [get_property $cell area]}] }
