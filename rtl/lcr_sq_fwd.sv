@@ -109,32 +109,30 @@ module lcr_sq_fwd
   assign pick      = |low_part ? highest(low_part) : highest(high_part);
 
   // SELECTED STORE
+  // Under full cover the load starts at most seven bytes into the store, so three bits of offset
+  // suffice. Each entry's byte shift is found beside the search and selected with its data.
   logic    pick_fwd_ok;
   logic    pick_poison;
   xword_t  pick_data;
-  logic [2:0] pick_offset;
+  logic [2:0] shift;
   sq_idx_t pick_idx;
 
   always_comb begin
     pick_fwd_ok = 1'b0;
     pick_poison = 1'b0;
     pick_data   = '0;
-    pick_offset = '0;
+    shift       = '0;
     pick_idx    = '0;
     for (int e = 0; e < SQ_DEPTH; e++) begin
       pick_fwd_ok = pick_fwd_ok | (pick[e] & fwd_ok_i[e] & covered[e]);
       pick_poison = pick_poison | (pick[e] & poison_i[e]);
       pick_data   = pick_data | ({XLEN{pick[e]}} & data_i[e]);
-      pick_offset = pick_offset | ({3{pick[e]}} & offset_i[e]);
+      shift       = shift | ({3{pick[e]}} & (load_offset[2:0] - offset_i[e]));
       pick_idx    = pick_idx | ({SQ_IDX_W{pick[e]}} & SQ_IDX_W'(e));
     end
   end
 
   // RESPONSE
-  // Under full covered the load starts at most seven bytes into the store, so three bits of offset suffice.
-  logic [2:0] shift;
-
-  assign shift = load_offset[2:0] - pick_offset;
 
   always_comb begin
     rsp_o = '0;
