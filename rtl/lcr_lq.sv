@@ -319,10 +319,13 @@ module lcr_lq
   end
 
   // The youngest entry is killed whenever any entry is, so its own test gives the flush select
-  // without waiting for an OR over the queue.
+  // without waiting for an OR over the queue. Its index, tail minus one, is kept in a register.
   lq_idx_t youngest;
+  lq_idx_t youngest_q;
+  lq_idx_t youngest_d;
+  lq_idx_t rollback_youngest;
 
-  assign youngest = (tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1;
+  assign youngest = youngest_q;
   assign any_kill = flush_valid_i && valid_view[youngest] && (flush_kills_all || rob_at_or_younger(
       rob_idx_view[youngest], flush_rob_idx_i, head_rob_q
   ));
@@ -347,11 +350,13 @@ module lcr_lq
   end
 
   always_comb begin
-    rollback_idx  = '0;
+    rollback_idx = '0;
     rollback_free = '0;
+    rollback_youngest = '0;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (kill_start[i]) begin
         rollback_free = rollback_free | free_after_rollback[i];
+        rollback_youngest = rollback_youngest | lq_idx_t'((i + LQ_DEPTH - 1) % LQ_DEPTH);
         for (int k = 0; k < DISPATCH_W; k++) begin
           rollback_idx[k] = rollback_idx[k] | lq_idx_t'((i + k) % LQ_DEPTH);
         end
@@ -368,6 +373,13 @@ module lcr_lq
       free_d = rollback_free;
     end else begin
       free_d = free_q - LQ_CNT_W'(alloc_count) + LQ_CNT_W'(commit_lq_cnt_i);
+    end
+    if (any_kill) begin
+      youngest_d = rollback_youngest;
+    end else if (alloc_count != '0) begin
+      youngest_d = tail_plus[alloc_count-STEP_W'(1)];
+    end else begin
+      youngest_d = youngest_q;
     end
   end
 
@@ -664,6 +676,7 @@ module lcr_lq
       for (int k = 0; k < DISPATCH_W; k++) begin
         alloc_idx_q[k] <= lq_idx_t'(k);
       end
+      youngest_q <= lq_idx_t'(LQ_DEPTH - 1);
     end else begin
       valid_q     <= valid_d;
       issued_q    <= issued_d;
@@ -684,6 +697,7 @@ module lcr_lq
       head_rob_q  <= head_rob_d;
       free_q      <= free_d;
       alloc_idx_q <= alloc_idx_d;
+      youngest_q  <= youngest_d;
     end
   end
 
@@ -766,6 +780,8 @@ module lcr_lq
 
   // ASSERTIONS
   `LCR_ASSERT(any_kill_matches, any_kill == |kill)
+  `LCR_ASSERT(youngest_matches,
+              youngest_q == ((tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1))
   `LCR_ASSERT(head_rob_matches, !valid_q[head_q] || head_rob_q == rob_idx_view[head_q])
   `LCR_ASSERT(free_in_range, free_q <= LQ_CNT_W'(LQ_DEPTH))
   `LCR_ASSERT(occupancy_matches, $countones(valid_q) == LQ_DEPTH - int'(free_q))
