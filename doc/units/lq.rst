@@ -298,7 +298,8 @@ The flush, commit and dispatch inputs arrive late in the cycle, so the logic beh
   its ROB index with that index and with ``flush_rob_idx_i`` side by side, and an index below the head entry's
   counts as wrapped, so no subtract waits in front of the flush compare. ROB age compares elsewhere take the same
   form against the registered ``rob_head_i``.
-  The youngest entry is killed whenever any entry is, so its compare alone selects the rollback.
+  The youngest entry is killed whenever any entry is, so its compare alone selects the rollback. Its index (the
+  tail minus one) is kept in a register.
 - For every possible start of the killed run, the new tail, its next three positions and the free count after this
   cycle's commits are computed from registered state and ``commit_lq_cnt_i``. The one-hot start selects them. The
   dispatch step selects among tail+0 to tail+7, which are also precomputed.
