@@ -205,6 +205,12 @@ Each figure names the make target that measured it. Targets are the customer's f
   replaced in the full tracker, still finds the line taken and fetches it again (1 line of 100 in
   `top_probe_on_grant`). Progress holds. A load is told to wait twice for one fill only when its miss entry is
   allocated twice more before the first fill event, which needs two whole misses within the fill queue's wait.
+- `make synth` of the RTL with the latest queue changes (one-hot drain pick, SQ field and head kind copies, LQ
+  replay window a cycle late, ordering report from flops, registered youngest LQ index) missed 2.5 ns by 186 ps
+  (total -8.2 ns, 648,810 cells), worst in the element sequencer. The queue paths left are the LQ's valid bits and
+  free count from the registered dispatch group (-128 and -133 ps) and `ordrep_rob_idx_o` from the data RAMs
+  (-33 ps). Its layout estimate misses by 166 ps, worst from a vector lane's load-load candidate into
+  `ordrep_rob_idx_o`. `make synth` writes the failing endpoints and the estimate's paths into `build/synth`.
 - Layout is not yet run.
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
