@@ -92,6 +92,17 @@ module lcr_vseq_gen
 
   state_e state_q, state_d;
 
+  // START
+  // The start and its operands are registered first, because the start decision is a long path.
+  logic start_q;
+  lcr_vdesc_t desc_in_q;
+  logic store_in_q;
+  xword_t base_in_q;
+  xword_t stride_in_q;
+  logic poison_in_q;
+  sq_idx_t sq_tail_in_q;
+  logic [2:0] start_row_in_q;
+
   // OPERATION REGISTERS
   logic store_q;
   logic indexed_q;
@@ -123,26 +134,27 @@ module lcr_vseq_gen
   logic [VL_W+2:0] ilast_pos;
 
   always_comb begin
-    lmul_log = desc_i.lmul[2] ? $signed({1'b1, desc_i.lmul}) : $signed({1'b0, desc_i.lmul});
-    dlog_d = desc_i.eew;
-    nf_d = desc_i.nf;
+    lmul_log = desc_in_q.lmul[2] ? $signed({1'b1, desc_in_q.lmul}) :
+        $signed({1'b0, desc_in_q.lmul});
+    dlog_d = desc_in_q.eew;
+    nf_d = desc_in_q.nf;
     rlog_d = '0;
-    evl_d = desc_i.vl;
-    emul_log = $signed({2'b00, desc_i.eew}) - $signed({2'b00, desc_i.sew}) + lmul_log;
-    case (desc_i.mode)
+    evl_d = desc_in_q.vl;
+    emul_log = $signed({2'b00, desc_in_q.eew}) - $signed({2'b00, desc_in_q.sew}) + lmul_log;
+    case (desc_in_q.mode)
       VMODE_IDX_UNORD, VMODE_IDX_ORD: begin
-        dlog_d = desc_i.sew;
+        dlog_d = desc_in_q.sew;
         rlog_d = lmul_log > 0 ? 2'(lmul_log) : 2'd0;
       end
       VMODE_WHOLE: begin
         nf_d   = '0;
-        rlog_d = desc_i.nf[2] ? 2'd3 : desc_i.nf[1] ? 2'd2 : desc_i.nf[0] ? 2'd1 : 2'd0;
-        evl_d  = (VL_W'(VLENB) << rlog_d) >> desc_i.eew;
+        rlog_d = desc_in_q.nf[2] ? 2'd3 : desc_in_q.nf[1] ? 2'd2 : desc_in_q.nf[0] ? 2'd1 : 2'd0;
+        evl_d  = (VL_W'(VLENB) << rlog_d) >> desc_in_q.eew;
       end
       VMODE_MASK: begin
         dlog_d = 2'd0;
         nf_d   = '0;
-        evl_d  = (desc_i.vl + VL_W'(7)) >> 3;
+        evl_d  = (desc_in_q.vl + VL_W'(7)) >> 3;
       end
       default: begin
         rlog_d = emul_log > 0 ? 2'(emul_log) : 2'd0;
@@ -150,8 +162,8 @@ module lcr_vseq_gen
     endcase
   end
 
-  assign step_d = desc_i.mode == VMODE_STRIDED ? stride_i : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
-  assign ilast_pos = ((VL_W + 3)'(desc_i.vl) - (VL_W + 3)'(1)) << desc_i.eew;
+  assign step_d = desc_in_q.mode == VMODE_STRIDED ? stride_in_q : (xword_t'(nf_d) + xword_t'(1)) << dlog_d;
+  assign ilast_pos = ((VL_W + 3)'(desc_in_q.vl) - (VL_W + 3)'(1)) << desc_in_q.eew;
 
   // SEQUENCE REGISTERS
   logic [VL_W-1:0] elem_q, elem_d;
@@ -218,6 +230,18 @@ module lcr_vseq_gen
   assign rows = row_cnt_t'(1) << rlog_q;
   assign multi_row = rlog_q != '0;
 
+  // Address steps of the running element address, as two 32-bit halves with the upper one chosen by the
+  // lower carry, so that the step is not a 64-bit carry chain in front of the element muxes.
+  function automatic va_t add_split(va_t a, va_t b);
+    logic [  VA_W/2:0] low;
+    logic [VA_W/2-1:0] high;
+    logic [VA_W/2-1:0] high_carry;
+    low = {1'b0, a[VA_W/2-1:0]} + {1'b0, b[VA_W/2-1:0]};
+    high = a[VA_W-1:VA_W/2] + b[VA_W-1:VA_W/2];
+    high_carry = a[VA_W-1:VA_W/2] + b[VA_W-1:VA_W/2] + 1'b1;
+    return {low[VA_W/2] ? high_carry : high, low[VA_W/2-1:0]};
+  endfunction
+
   function automatic logic [2:0] row_of(logic [VL_W-1:0] elem, logic [1:0] dlog);
     return 3'(elem >> (VBYTE_W - 32'(dlog)));
   endfunction
@@ -251,43 +275,60 @@ module lcr_vseq_gen
   endfunction
 
   // THE NEXT TWO POSITIONS
-  // A position is one field of an active element or a whole inactive element.
+  // A position is one field of an active element or a whole inactive element. The second position is the
+  // next field of the same element or field 0 of the next element. Both are worked out in full and chosen
+  // last, so the mask lookup of the first position does not sit in front of the second one's index and add.
+  logic [VL_W-1:0] elem_next;
   logic [VL_W-1:0] elem1;
   logic [FIELD_W-1:0] field1;
   logic [2:0] row0;
+  logic [2:0] row_next;
   logic [2:0] row1;
   logic in0;
+  logic in_next;
   logic in1;
   logic active0;
+  logic active_next;
   logic active1;
   logic ends0;  // position 0 is the last of its element
   logic ends1;
+  logic [VLEN-1:0] mask_next;
   vreg_t index_need0;
-  vreg_t index_need1;
+  vreg_t index_need_next;
   vreg_t index_ahead;
   logic index_has0;
+  logic index_has_next;
   logic index_has1;
   logic index_has_ahead;
   logic ready0;
   logic ready1;
+
+  assign elem_next = elem_q + 1'b1;
+  assign mask_next = mask_q >> 1;
 
   assign in0 = elem_q < evl_q;
   assign row0 = row_of(elem_q, dlog_q);
   assign active0 = vm_q || mask_q[elem_q[VL_W-2:0]];
   assign ends0 = !active0 || field_q == nf_q;
 
-  assign elem1 = ends0 ? elem_q + 1'b1 : elem_q;
+  assign in_next = elem_next < evl_q;
+  assign row_next = row_of(elem_next, dlog_q);
+  assign active_next = vm_q || mask_next[elem_q[VL_W-2:0]];
+
+  assign elem1 = ends0 ? elem_next : elem_q;
   assign field1 = ends0 ? '0 : field_q + 1'b1;
-  assign in1 = elem1 < evl_q;
-  assign row1 = row_of(elem1, dlog_q);
-  assign active1 = !ends0 || vm_q || mask_q[elem1[VL_W-2:0]];
-  assign ends1 = !active1 || field1 == nf_q;
+  assign in1 = ends0 ? in_next : in0;
+  assign row1 = ends0 ? row_next : row0;
+  assign active1 = !ends0 || active_next;
+  assign ends1 = !active1 || (ends0 ? nf_q == '0 : field_q + 1'b1 == nf_q);
 
   assign index_need0 = index_reg_of(vs2_q, elem_q, ilog_q);
-  assign index_need1 = index_reg_of(vs2_q, elem1, ilog_q);
+  assign index_need_next = index_reg_of(vs2_q, elem_next, ilog_q);
   assign index_ahead = index_need0 + 1'b1;
   assign index_has0 = index_valid_q[index_need0[0]] && index_reg_q[index_need0[0]] == index_need0;
-  assign index_has1 = index_valid_q[index_need1[0]] && index_reg_q[index_need1[0]] == index_need1;
+  assign index_has_next = index_valid_q[index_need_next[0]] &&
+      index_reg_q[index_need_next[0]] == index_need_next;
+  assign index_has1 = ends0 ? index_has_next : index_has0;
   assign index_has_ahead = index_valid_q[index_ahead[0]] && index_reg_q[index_ahead[0]] == index_ahead;
 
   assign ready0 = in0 && {1'b0, row0} < rd_done_q && (!active0 || !indexed_q || index_has0);
@@ -295,20 +336,28 @@ module lcr_vseq_gen
 
   // Accesses of the two positions
   xword_t index0;
-  xword_t index1;
+  xword_t index_next;
   va_t field_offset0;
-  va_t field_offset1;
+  va_t field_offset_same;  // next field of the same element
   va_t va_plus1;  // field 0 of the next element
   va_t va_plus2;
+  va_t va0;
+  va_t va1_same;
+  va_t va1_next;
   lcr_vacc_t access0;
   lcr_vacc_t access1;
 
   assign index0 = index_value(index_q[index_need0[0]], elem_q, ilog_q);
-  assign index1 = index_value(index_q[index_need1[0]], elem1, ilog_q);
+  assign index_next = index_value(index_q[index_need_next[0]], elem_next, ilog_q);
   assign field_offset0 = va_t'(field_q) << dlog_q;
-  assign field_offset1 = va_t'(field1) << dlog_q;
-  assign va_plus1 = elem_va_q + step_q;
-  assign va_plus2 = elem_va_q + step2_q;
+  assign field_offset_same = (va_t'(field_q) + va_t'(1)) << dlog_q;
+  assign va_plus1 = add_split(elem_va_q, step_q);
+  assign va_plus2 = add_split(elem_va_q, step2_q);
+
+  // One three-input add for indexed forms, not two in a row
+  assign va0 = indexed_q ? base_q + index0 + field_offset0 : elem_va_q + field_offset0;
+  assign va1_same = indexed_q ? base_q + index0 + field_offset_same : elem_va_q + field_offset_same;
+  assign va1_next = indexed_q ? base_q + index_next : va_plus1;
 
   always_comb begin
     access0 = '0;
@@ -323,8 +372,7 @@ module lcr_vseq_gen
     access0.vbyte = VBYTE_W'(elem_q << dlog_q);
     access0.st_data =
         xword_t'(buf_q[buf_sel(multi_row, row0[0], field_q)] >> (8 * 32'(access0.vbyte)));
-    // One three-input add for indexed forms, not two in a row
-    access0.va = indexed_q ? base_q + index0 + field_offset0 : elem_va_q + field_offset0;
+    access0.va = va0;
 
     // The second access is a load, so it carries no store bytes.
     access1 = access0;
@@ -332,10 +380,9 @@ module lcr_vseq_gen
     access1.field = field1;
     access1.row = row1;
     access1.elem_va = ends0 ? va_plus1 : elem_va_q;
-    access1.vbyte = VBYTE_W'(elem1 << dlog_q);
+    access1.vbyte = ends0 ? VBYTE_W'(elem_next << dlog_q) : access0.vbyte;
     access1.st_data = '0;
-    access1.va       = indexed_q ? base_q + index1 + field_offset1 :
-        ends0 ? va_plus1 : elem_va_q + field_offset1;
+    access1.va = ends0 ? va1_next : va1_same;
   end
 
   // RESULTS
@@ -448,9 +495,10 @@ module lcr_vseq_gen
   logic  want_ahead;
 
   assign rd_fire = rq_valid_q && vrf_rd_ready_i;
-  assign reads_dead = abort_i || (res_fault && store_q) || (state_q == ST_IDLE && start_i);
-  assign rd_load = (!rq_valid_q || vrf_rd_ready_i) && 32'(tag_cnt_q) + 32'(rq_valid_q) < TAGS &&
-      !reads_dead;
+  // Tags die at the end of an operation, so none is live when the next one starts. A request chosen in that
+  // cycle is taken dead.
+  assign reads_dead = abort_i || (res_fault && store_q) || (state_q == ST_FINISH && !cw_valid_q);
+  assign rd_load = (!rq_valid_q || vrf_rd_ready_i) && 32'(tag_cnt_q) + 32'(rq_valid_q) < TAGS;
 
   assign want_mask = state_q == ST_MASK && !mask_asked_q;
   assign want_repair = state_q == ST_RUN && stopped_q && !store_q && repair_req_q != stop_field_q;
@@ -503,7 +551,7 @@ module lcr_vseq_gen
   logic rsp_live;
 
   assign rsp_tag  = tag_q[tag_rd_q];
-  assign rsp_live = vrf_rd_rsp_valid_i && rsp_tag.live && !reads_dead;
+  assign rsp_live = vrf_rd_rsp_valid_i && rsp_tag.live;
 
   // NEXT ACCESSES
   logic [1:0] room;  // queue entries free after this cycle's takes
@@ -752,21 +800,21 @@ module lcr_vseq_gen
     // states
     case (state_q)
       ST_IDLE: begin
-        if (start_i) begin
-          state_d       = poison_i && is_store_i ? ST_FINISH : desc_i.vm ? ST_PREP : ST_MASK;
-          elem_d        = desc_i.vstart;
+        if (start_q) begin
+          state_d       = poison_in_q && store_in_q ? ST_FINISH : desc_in_q.vm ? ST_PREP : ST_MASK;
+          elem_d        = desc_in_q.vstart;
           field_d       = '0;
-          elem_va_d     = base_i;
+          elem_va_d     = base_in_q;
           prep_d        = '0;
-          prep_rest_d   = desc_i.vstart;
+          prep_rest_d   = desc_in_q.vstart;
           prep_step_d   = step_d;
           wait_d        = 1'b0;
-          rd_row_d      = row_cnt_t'(start_row_i);
+          rd_row_d      = row_cnt_t'(start_row_in_q);
           rd_field_d    = '0;
-          rd_done_d     = row_cnt_t'(start_row_i);
-          wr_row_d      = row_cnt_t'(start_row_i);
+          rd_done_d     = row_cnt_t'(start_row_in_q);
+          wr_row_d      = row_cnt_t'(start_row_in_q);
           wr_field_d    = '0;
-          stopped_d     = poison_i;
+          stopped_d     = poison_in_q;
           stop_fault_d  = 1'b0;
           stop_elem_d   = '0;
           stop_field_d  = '0;
@@ -789,7 +837,7 @@ module lcr_vseq_gen
       ST_PREP: begin
         // base + vstart x step by shift and add, one bit a cycle, the shifted step held in a register
         if (!indexed_q && prep_rest_q[0]) begin
-          elem_va_d = elem_va_q + prep_step_q;
+          elem_va_d = add_split(elem_va_q, prep_step_q);
         end
         prep_d      = prep_q + 1'b1;
         prep_rest_d = prep_rest_q >> 1;
@@ -832,6 +880,7 @@ module lcr_vseq_gen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
+      start_q       <= 1'b0;
       elem_q        <= '0;
       field_q       <= '0;
       epoch_q       <= '0;
@@ -866,6 +915,7 @@ module lcr_vseq_gen
       cw_valid_q    <= 1'b0;
     end else begin
       state_q       <= state_d;
+      start_q       <= start_i;
       elem_q        <= elem_d;
       field_q       <= field_d;
       epoch_q       <= epoch_d;
@@ -903,25 +953,34 @@ module lcr_vseq_gen
 
   // Operation fields, buffers and payloads
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_IDLE && start_i) begin
-      store_q <= is_store_i;
-      indexed_q <= desc_i.mode inside {VMODE_IDX_UNORD, VMODE_IDX_ORD};
+    if (state_q == ST_IDLE && start_q) begin
+      store_q <= store_in_q;
+      indexed_q <= desc_in_q.mode inside {VMODE_IDX_UNORD, VMODE_IDX_ORD};
       dlog_q <= dlog_d;
-      ilog_q <= desc_i.eew;
+      ilog_q <= desc_in_q.eew;
       nf_q <= nf_d;
       rlog_q <= rlog_d;
       evl_q <= evl_d;
-      vm_q <= desc_i.vm || desc_i.mode inside {VMODE_WHOLE, VMODE_MASK};
-      desc_ff_q <= desc_i.ff && desc_i.mode == VMODE_UNIT && !is_store_i;
-      vd_q <= desc_i.vd;
-      vd_old_q <= desc_i.vd_old;
-      vs2_q <= desc_i.vs2;
-      vmask_q <= desc_i.vmask;
-      ilast_q <= desc_i.vs2 + vreg_t'(ilast_pos >> VBYTE_W);
-      base_q <= base_i;
+      vm_q <= desc_in_q.vm || desc_in_q.mode inside {VMODE_WHOLE, VMODE_MASK};
+      desc_ff_q <= desc_in_q.ff && desc_in_q.mode == VMODE_UNIT && !store_in_q;
+      vd_q <= desc_in_q.vd;
+      vd_old_q <= desc_in_q.vd_old;
+      vs2_q <= desc_in_q.vs2;
+      vmask_q <= desc_in_q.vmask;
+      ilast_q <= desc_in_q.vs2 + vreg_t'(ilast_pos >> VBYTE_W);
+      base_q <= base_in_q;
       step_q <= step_d;
       step2_q <= step_d << 1;
-      sq_tail_q <= sq_tail_i;
+      sq_tail_q <= sq_tail_in_q;
+    end
+    if (state_q == ST_IDLE && !start_q) begin
+      desc_in_q      <= desc_i;
+      store_in_q     <= is_store_i;
+      base_in_q      <= base_i;
+      stride_in_q    <= stride_i;
+      poison_in_q    <= poison_i;
+      sq_tail_in_q   <= sq_tail_i;
+      start_row_in_q <= start_row_i;
     end
     elem_va_q   <= elem_va_d;
     prep_step_q <= prep_step_d;
@@ -947,7 +1006,7 @@ module lcr_vseq_gen
       acc_q[0].va[VA_W-1:5] != acc_q[1].va[VA_W-1:5];
 
   // OUTPUTS
-  assign busy_o = state_q != ST_IDLE;
+  assign busy_o = state_q != ST_IDLE || start_q;
   assign acc_valid_o = {acc_valid_q[1] && !pair_conflict, acc_valid_q[0]};
   assign acc_o = acc_q;
   assign epoch_o = epoch_q;
@@ -983,7 +1042,7 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_take_valid, acc_take_i[0] |-> acc_valid_q[0])
   `LCR_ASSERT(a_one_store, store_q && state_q != ST_IDLE |-> !acc_valid_q[1])
   `LCR_ASSERT(a_pair_loads, res_valid_i == '1 |-> !res_acc_i[0].is_store && !res_acc_i[1].is_store)
-  `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE)
+  `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE && !start_q)
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(nf_q + 1'b1) * 32'(rows) <= 8)
   `LCR_ASSERT(a_two_rows_read,
               state_q != ST_IDLE |-> rd_done_q <= rd_row_q && 32'(rd_row_q) <= 32'(wr_row_q) + 2)

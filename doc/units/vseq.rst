@@ -252,6 +252,11 @@ register is still written once.
    * - ``FINISH``
      - wait until the CSB write register is empty, then end the operation
 
+The start and the operation's operands are taken into registers a cycle before they are decoded, because the start
+decision in ``lcr_vseq`` is a long path. The running element address steps by ``step`` or twice ``step`` in two
+32-bit halves, the upper one chosen by the carry of the lower, so that the step is no 64-bit carry chain in front
+of the element muxes.
+
 VRF reads
 ~~~~~~~~~
 
