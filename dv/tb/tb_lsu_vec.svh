@@ -851,24 +851,11 @@ endtask
 // op is its elements over the cycles from its first element access to its last, which are the cycles in which a
 // vector access holds a load pipe's issue ready low, since nothing else runs. The time from vop_issue to op_done
 // is printed beside it.
-bit rate_watch;
 longint unsigned rate_first;
 longint unsigned rate_last;
 longint unsigned rate_takes;
 longint unsigned rate_issue_edge;
 longint unsigned rate_done_edge;
-
-always @(posedge clk) begin
-  if (rate_watch && rst_n) begin
-    if (ld_issue_ready != '1) begin
-      if (rate_first == 0) rate_first = cycle;
-      rate_last = cycle;
-      rate_takes += $countones(~ld_issue_ready);
-    end
-    if (vop_issue_valid && vop_issue_ready) rate_issue_edge = cycle;
-    if (op_done_valid && op_done.kind == DONE_VECTOR) rate_done_edge = cycle;
-  end
-end
 
 // Runs one op alone and adds its element count and cycles to the totals.
 task automatic rate_run(ref_vop op, string what, ref longint unsigned elements,
@@ -878,9 +865,23 @@ task automatic rate_run(ref_vop op, string what, ref longint unsigned elements,
   rate_first = 0;
   rate_last  = 0;
   rate_takes = 0;
-  rate_watch = 1;
+  // The monitor is a process of this test alone, so the other tests keep their random streams.
+  fork
+    forever begin
+      @(posedge clk);
+      if (rst_n) begin
+        if (ld_issue_ready != '1) begin
+          if (rate_first == 0) rate_first = cycle;
+          rate_last = cycle;
+          rate_takes += $countones(~ld_issue_ready);
+        end
+        if (vop_issue_valid && vop_issue_ready) rate_issue_edge = cycle;
+        if (op_done_valid && op_done.kind == DONE_VECTOR) rate_done_edge = cycle;
+      end
+    end
+  join_none
   wait_idle(what);
-  rate_watch = 0;
+  disable fork;
   check(op.committed, $sformatf("%s did not commit", what));
   check(rate_first != 0, $sformatf("%s made no element access", what));
   rate  = real'(op.vl) / real'(rate_last - rate_first + 1);
