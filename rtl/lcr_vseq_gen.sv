@@ -169,7 +169,6 @@ module lcr_vseq_gen
   logic [VL_W-1:0] elem_q, elem_d;
   logic [FIELD_W-1:0] field_q, field_d;
   va_t elem_va_q, elem_va_d;
-  va_t va_other;  // the element address when the accesses do not step it
   epoch_t epoch_q, epoch_d;
   logic [PREP_W-1:0] prep_q, prep_d;
   logic [VL_W-1:0] prep_rest_q, prep_rest_d;  // vstart bits not yet added
@@ -259,23 +258,18 @@ module lcr_vseq_gen
     return vs2 + vreg_t'(pos >> VBYTE_W);
   endfunction
 
-  // Each index width is picked by its own mux on the element bits, and the width is chosen last.
-  function automatic xword_t index_value(logic [VLEN-1:0] data, logic [VBYTE_W-1:0] elem,
+  function automatic xword_t index_value(logic [VLEN-1:0] data, logic [VL_W-1:0] elem,
                                          logic [1:0] ilog);
-    logic [VLENB-1:0][7:0] bytes;
-    logic [VLENB/2-1:0][15:0] halves;
-    logic [VLENB/4-1:0][31:0] words;
-    logic [VLENB/8-1:0][63:0] dwords;
+    logic [VBYTE_W-1:0] byte_pos;
+    xword_t raw;
     xword_t value;
-    bytes  = data;
-    halves = data;
-    words  = data;
-    dwords = data;
+    byte_pos = VBYTE_W'(elem << ilog);
+    raw = xword_t'(data >> (8 * 32'(byte_pos)));
     case (ilog)
-      2'd0: value = xword_t'(bytes[elem[4:0]]);
-      2'd1: value = xword_t'(halves[elem[3:0]]);
-      2'd2: value = xword_t'(words[elem[2:0]]);
-      default: value = dwords[elem[1:0]];
+      2'd0: value = {56'd0, raw[7:0]};
+      2'd1: value = {48'd0, raw[15:0]};
+      2'd2: value = {32'd0, raw[31:0]};
+      default: value = raw;
     endcase
     return value;
   endfunction
@@ -353,8 +347,8 @@ module lcr_vseq_gen
   lcr_vacc_t access0;
   lcr_vacc_t access1;
 
-  assign index0 = index_value(index_q[index_need0[0]], elem_q[VBYTE_W-1:0], ilog_q);
-  assign index_next = index_value(index_q[index_need_next[0]], elem_next[VBYTE_W-1:0], ilog_q);
+  assign index0 = index_value(index_q[index_need0[0]], elem_q, ilog_q);
+  assign index_next = index_value(index_q[index_need_next[0]], elem_next, ilog_q);
   assign field_offset0 = va_t'(field_q) << dlog_q;
   assign field_offset_same = (va_t'(field_q) + va_t'(1)) << dlog_q;
   assign va_plus1 = add_split(elem_va_q, step_q);
@@ -590,7 +584,7 @@ module lcr_vseq_gen
     state_d        = state_q;
     elem_d         = elem_q;
     field_d        = field_q;
-    va_other       = elem_va_q;
+    elem_va_d      = elem_va_q;
     epoch_d        = epoch_q;
     prep_d         = prep_q;
     prep_rest_d    = prep_rest_q;
@@ -731,7 +725,7 @@ module lcr_vseq_gen
     if (res_retry) begin
       elem_d      = rewind_acc.elem;
       field_d     = rewind_acc.field;
-      va_other    = rewind_acc.elem_va;
+      elem_va_d   = rewind_acc.elem_va;
       epoch_d     = epoch_q + 1'b1;
       acc_valid_d = '0;
       wait_d      = rewind_res.wake == VWAKE_EVENT && rewind_res.outcome == VOUT_RETRY;
@@ -780,11 +774,13 @@ module lcr_vseq_gen
       end
     end
     if (take1) begin
-      elem_d  = ends1 ? elem1 + 1'b1 : elem1;
-      field_d = ends1 ? '0 : field1 + 1'b1;
+      elem_d    = ends1 ? elem1 + 1'b1 : elem1;
+      field_d   = ends1 ? '0 : field1 + 1'b1;
+      elem_va_d = ends0 ? (ends1 ? va_plus2 : va_plus1) : (ends1 ? va_plus1 : elem_va_q);
     end else if (take0) begin
-      elem_d  = elem1;
-      field_d = field1;
+      elem_d    = elem1;
+      field_d   = field1;
+      elem_va_d = ends0 ? va_plus1 : elem_va_q;
     end
 
     // row writes
@@ -808,7 +804,7 @@ module lcr_vseq_gen
           state_d       = poison_in_q && store_in_q ? ST_FINISH : desc_in_q.vm ? ST_PREP : ST_MASK;
           elem_d        = desc_in_q.vstart;
           field_d       = '0;
-          va_other      = base_in_q;
+          elem_va_d     = base_in_q;
           prep_d        = '0;
           prep_rest_d   = desc_in_q.vstart;
           prep_step_d   = step_d;
@@ -841,7 +837,7 @@ module lcr_vseq_gen
       ST_PREP: begin
         // base + vstart x step by shift and add, one bit a cycle, the shifted step held in a register
         if (!indexed_q && prep_rest_q[0]) begin
-          va_other = add_split(elem_va_q, prep_step_q);
+          elem_va_d = add_split(elem_va_q, prep_step_q);
         end
         prep_d      = prep_q + 1'b1;
         prep_rest_d = prep_rest_q >> 1;
@@ -872,15 +868,6 @@ module lcr_vseq_gen
       wait_d      = 1'b0;
     end
   end
-
-  // ELEMENT ADDRESS
-  // The steps of the accesses enter at the last mux. They come only from the run state without a rewind.
-  logic step_one;
-  logic step_two;
-
-  assign step_two  = take1 && ends0 && ends1;
-  assign step_one  = take1 ? ends0 != ends1 : take0 && ends0;
-  assign elem_va_d = step_two ? va_plus2 : step_one ? va_plus1 : va_other;
 
   logic [FIELD_W-1:0] wr_sel;
 
