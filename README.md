@@ -188,8 +188,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   search address reaches the load pipe's L3 register at -16 ps.
 - A `make synth` run of the element sequencer with its start registered and its element address stepped in
   carry-selected halves left two of its paths failing, the index pick into its access register (-75 ps) and its
-  element address register (-56 ps), on an older main whose worst path was -590 ps in the CSB. The change that
-  picks each index width by its own mux and steps the element address at the last mux has not been synthesized.
+  element address register (-56 ps), on an older main whose worst path was -590 ps in the CSB. Picking each index
+  width by its own mux and stepping the element address at the last mux gave -214 and -66 ps in the next run, so
+  it was taken back.
 - The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. The wording
   faults R5-1, R5-2 and R5-6 are fixed in the documents, R5-4 (correctable and tag errors in vector accesses) and
   R5-3 (an uncorrectable word read by a window and then probed away logged nothing) in the RTL, and R5-5 (tail
