@@ -114,7 +114,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
 | Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
-| Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (Verilator not measured), 17.9 with dirty victims | at least 25 without dirty victims | `make test` (`top_refill`) |
+| Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (25.25 under Verilator), 17.9 with dirty victims (18.1 under Verilator) | at least 25 without dirty victims | `make test` (`top_refill`, both simulators) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.7 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
@@ -132,9 +132,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ## Known issues
 
-- The refill figure under Verilator has not been measured since the miss entries that wait for an MSHR were
-  added, so the Verilator run of `top_refill` stays in `dv/known_failing.list`. The simulator measures 25.21 B a
-  cycle against the target of 25, and the Verilator figure of the design before was 0.4 below the simulator's.
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
 - No directed test sends the grants of every outstanding MSHR for one sub-bank back to back under a held probe,
