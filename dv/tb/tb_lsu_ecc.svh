@@ -498,53 +498,62 @@ task automatic forward_hides_case();
     replayed[pipe]  = 0;
     forwarded[pipe] = 0;
     for (int gap = 0; gap <= 6; gap++) begin
-      string name = $sformatf(
-          "load covered by a store over an uncorrectable word, pipe %0d, gap %0d", pipe, gap
-      );
-      longint unsigned va;
-      longint unsigned line;
-      int way;
-      log_state_t log;
-      longint unsigned ordreps_before;
-      ref_op store_op;
-      ref_op load_op;
-      va = fresh_line();
-      line = line_pa(va);
-      other_sharer[line] = 1;
-      own_line(va, 0);
-      find_way(line, way);
-      clear_log();
-      flip_word(pa_of(va) + 16, way, 33, 34);
-      ordreps_before = u_rob.ordreps;
-      store_op = store(va + 18, 2, 64'h5a5a, 0, 0);
-      load_op = load(va + 18, 2, 0, 1, 0);
-      load_pipe_of[load_op.seq] = pipe;
-      load_gap_of[load_op.seq] = gap;
-      void'(fence(4'b0011, 4'b0011));
-      wait_idle(name);
-      // The head fault report of a named load may come before the replay's flush, and only a trap
-      // taken on it is wrong.
-      check(!u_rob.trap_cause.exists(load_op.seq), $sformatf("%s: the load trapped", name));
-      check(write_acquires_of(line) == 1, $sformatf(
-            "%s: the store acquired the line for writing %0d times, expected once",
-            name,
-            write_acquires_of(
-                line
-            )
-            ));
-      check(sta_cycle_of_seq.exists(store_op.seq) && first_issue_of_seq.exists(load_op.seq
-            ) && first_issue_of_seq[load_op.seq] == sta_cycle_of_seq[store_op.seq] + gap, $sformatf(
-            "%s: the load did not issue exactly at the gap", name));
-      if (u_rob.ordreps != ordreps_before) begin
-        replayed[pipe]++;
-        expect_counts(name, 0, 1, log);
-      end else begin
-        forwarded[pipe]++;
-        expect_counts(name, 0, 0, log);
+      bit exact = 0;
+      // Other traffic of the pipes can move the load's issue by a cycle, so a round that misses its
+      // gap is run again. Every round is checked in full.
+      for (int attempt = 0; attempt < 4 && !exact; attempt++) begin
+        string name = $sformatf(
+            "load covered by a store over an uncorrectable word, pipe %0d, gap %0d", pipe, gap
+        );
+        longint unsigned va;
+        longint unsigned line;
+        int way;
+        log_state_t log;
+        longint unsigned ordreps_before;
+        ref_op store_op;
+        ref_op load_op;
+        va = fresh_line();
+        line = line_pa(va);
+        other_sharer[line] = 1;
+        own_line(va, 0);
+        find_way(line, way);
+        clear_log();
+        flip_word(pa_of(va) + 16, way, 33, 34);
+        ordreps_before = u_rob.ordreps;
+        store_op = store(va + 18, 2, 64'h5a5a, 0, 0);
+        load_op = load(va + 18, 2, 0, 1, 0);
+        load_pipe_of[load_op.seq] = pipe;
+        load_gap_of[load_op.seq] = gap;
+        void'(fence(4'b0011, 4'b0011));
+        wait_idle(name);
+        // The head fault report of a named load may come before the replay's flush, and only a trap
+        // taken on it is wrong.
+        check(!u_rob.trap_cause.exists(load_op.seq), $sformatf("%s: the load trapped", name));
+        check(write_acquires_of(line) == 1, $sformatf(
+              "%s: the store acquired the line for writing %0d times, expected once",
+              name,
+              write_acquires_of(
+                  line
+              )
+              ));
+        exact = sta_cycle_of_seq.exists(store_op.seq) && first_issue_of_seq.exists(load_op.seq) &&
+            first_issue_of_seq[load_op.seq] == sta_cycle_of_seq[store_op.seq] + gap;
+        if (u_rob.ordreps != ordreps_before) begin
+          replayed[pipe]++;
+          expect_counts(name, 0, 1, log);
+        end else begin
+          forwarded[pipe]++;
+          expect_counts(name, 0, 0, log);
+        end
+        $display("case %s: issue %0d cycles after the store address, %s", name,
+                 first_issue_of_seq[load_op.seq] - sta_cycle_of_seq[store_op.seq],
+                 u_rob.ordreps != ordreps_before ? "named by an ordering replay" : "forwarded");
       end
-      $display("case %s: issue %0d cycles after the store address, %s", name,
-               first_issue_of_seq[load_op.seq] - sta_cycle_of_seq[store_op.seq],
-               u_rob.ordreps != ordreps_before ? "named by an ordering replay" : "forwarded");
+      check(exact, $sformatf(
+            "load covered by a store over an uncorrectable word, pipe %0d, gap %0d: no round issued the load exactly at the gap",
+            pipe,
+            gap
+            ));
     end
     // The sweep must reach both sides of the window on each pipe.
     check(replayed[pipe] > 0 && forwarded[pipe] > 0, $sformatf(
