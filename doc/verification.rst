@@ -1143,9 +1143,10 @@ Cover properties are counted too. The test plan's cover points (every ``cover pr
 each be hit at least once. The ``LCR_COVER`` points of the RTL are listed with the ones that were never hit, but do
 not count toward the target.
 
-The last measurement merged the Verilator runs of all 100 tests of the list but ``top_refill``, a known failure
-under both simulators (``make coverage-report`` over those runs). Lines and branches meet the target, and two test
-plan cover points were never hit.
+The last ``make ci`` merged the Verilator runs of all 108 tests of the list: lines 5086/5129 (99.2%), branches
+1902/1946 (97.7%), test plan cover points 49 of 51 and ``LCR_COVER`` points 282 of 300. The table below is the
+measurement before it, over 100 tests, kept for its split by bench. Lines and branches meet the target, and two
+test plan cover points were never hit.
 
 ================================  ===============  ================  =========================================
 Bench                             Lines            Branches          RTL files
@@ -1195,7 +1196,8 @@ after them. It prints the time of both parts.
   ``top_vec_random``: 127 against 33, with this machine loaded by other jobs).
 - The mutants take their unmutated results from the simulator runs of ``make test`` instead of running them again.
 
-No test, seed, plusarg or check was dropped for this. The README gives the measured build and run figures.
+No test, seed, plusarg or check was dropped for this. On a clean clone with eight idle cores, ``.ci/run`` took
+617 seconds for ``make ci``: 510 for the side-by-side part and 107 for the mutants.
 
 Known failures
 --------------
@@ -1207,8 +1209,8 @@ only that run, so a failure on the other simulator still fails the suite. The RE
 Not yet covered
 ---------------
 
-- The Spike programs cover scalar loads, stores, fences and SFENCE.VMA only. Vector operations and atomics take
-  their expected values from the reference model alone, and the stream conversion rejects their instructions.
+- The Spike programs do not compare vector operations under a tail- or mask-agnostic ``vtype``, and none of them
+  has a fault-only-first load that traps at element 0 (``top_vec_ff`` has).
 - Atomics are not in ``top_random`` or the reset tests, and ``top_amo_random`` keeps them off the words that other
   harts write. Wrong-path copies of atomics are issued as loads or stores.
 - The drain check at a fence or at an atomic's ``op_done`` is necessary but not sufficient: a store to a line

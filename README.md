@@ -116,13 +116,14 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (25.25 under Verilator), 17.9 with dirty victims (18.1 under Verilator) | at least 25 without dirty victims | `make test` (`top_refill`, both simulators) |
 | Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.3 (25.7 under Verilator, not run since loads stopped waiting for vector operations) | at least 24 | `make test` (`top_vec_throughput`) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5 (bytes from `vstart` to `vl` 18.1, active bytes 11.5) | at least 24 | `make test` (`top_vec_partial_throughput`, simulator) |
+| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -140 ps, total negative slack -4.6 ns (622,077 cells, 96,511 flops, 107,005 um2) | 0 or more (missed) | `make synth` |
-| Line and branch coverage of the RTL (all 43 files), Verilator runs of every test but `top_refill` | lines 99.2%, branches 97.8% | 90% each | `make coverage-report` |
-| Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage-report` |
+| Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
+| Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
+| `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 617 s: lint, elab, proofs, tests and coverage side by side 510 s, then mutants 107 s | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
@@ -178,7 +179,9 @@ Each figure names the make target that measured it. Targets are the customer's f
   group is active. The 24 of the requirements is applied to the bytes written, which the write port bounds at 32.
   In `top_vec_partial_throughput` the VRF answers every read in the next cycle.
 - The group engine's handling of masks, tails and `vstart` (old-row queue, shared mask register, ghost windows,
-  retry on a late old row) has not been through a design review of its own.
+  retry on a late old row) was reviewed from the documents after its RTL (R8 in `doc/design_review.rst`). R8-1, a
+  mask answer of a load killed by a flush that served a new load, is fixed in the RTL, and R8-2 and R8-3 were gaps
+  in the documents. No directed test holds a mask read across a flush.
 - `make synth` of the RTL with the group engine's masks, tails and `vstart` on it missed 2.5 ns by 339 ps (total
   negative slack -219 ns, 109,207 um2), worst in the cache control pipe. No violating path starts or ends in the
   group engine. The element sequencer has paths to -194 ps (its element address register), and a vector lane's
@@ -218,7 +221,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
 - Two of the 51 test plan cover points in `lsu_cover` are never hit (`sfence_with_four_walks` and
-  `apb_reset_in_traffic`), so `make coverage` misses its target, although lines (99.2%) and branches (97.8%) meet
+  `apb_reset_in_traffic`), so `make coverage` misses its target, although lines (99.2%) and branches (97.7%) meet
   90%. The miss is listed as `coverage` in `dv/known_failing.list`, so it does not fail `make ci`. The error log
   stays at 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
@@ -231,13 +234,3 @@ Each figure names the make target that measured it. Targets are the customer's f
   but completes on the LSU, which checks each half on its own bytes as the specification says. Spike also writes
   the first page of a page-crossing store whose second page faults, where the LSU writes nothing. The Spike
   programs keep clear of both, and the stream conversion rejects a log with the second.
-- `make ci` has not been timed since its Verilator models were built out of line with coverage counters, its
-  simulator runs were held to one core each and its steps were run side by side. Before, it took 1,179 s on this
-  8-core machine, 527 s of it for the Verilator models and about 2,500 core-seconds for the simulator runs of 100
-  tests. Taken one by one while other jobs loaded the machine (load average up to 100), the Verilator models now
-  need about 830 CPU-seconds (the top-level model 550, less the 24 of the runtime library that it now copies, and
-  the eight unit benches with the shared runtime library about 300), the Verilator runs 590, and the simulator
-  runs of all 106 tests, each held to one core, 2,010. From the earlier run, lint needs 60, the proofs 110 and the
-  Spike streams 20, and the mutants took 127 s on eight jobs before their runs were held to one core. With every
-  core kept busy, that is about seven and a half minutes on an idle machine for lint, test and elab, which aim at
-  ten, and the coverage report and the mutants that follow should bring `make ci` to about nine.
