@@ -162,8 +162,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 - Four questions of the last design review are open (split store entry and wake, a grant and a flush of one
   operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
   `doc/design_review.rst`.
-- The design reviews R3 (ordering, split, atomics, correction) and R5 (vector group engine) in
-  `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot drain) was made before.
+- The design reviews R3 (ordering, split, atomics, correction), R5 (vector group engine) and R8 (its masks, tails
+  and `vstart`) in `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot
+  drain) and R6 (miss entries that wait for an MSHR) were made before it, and R7 (vector operations in the
+  ordering checks) while it was written.
 - No directed test places a drain write in the L3 cycle of a load that reads a correctable word (R4-11). Only
   `top_random_ecc_1` reaches it.
 - The random atomics test keeps atomics off words that other harts write.
