@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -140 ps, total negative slack -4.6 ns (622,077 cells, 96,511 flops, 107,005 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -349 ps, total negative slack -28.9 ns (647,351 cells, 110,565 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 617 s: lint, elab, proofs, tests and coverage side by side 510 s, then mutants 107 s | about ten minutes | `make ci` |
@@ -137,16 +137,18 @@ Each figure names the make target that measured it. Targets are the customer's f
   target, and the cause of the small loss has not been looked into.
 - No directed test sends the grants of every outstanding MSHR for one sub-bank back to back under a held probe,
   the worst case that the 48-cycle hold bound is counted for (review case R6-1).
-- The block does not close at 400 MHz. `make synth` misses 2.5 ns by 140 ps, with a total negative slack of
-  -4.6 ns, measured before the latest changes to the vector group engine and the ordering check. The worst paths
-  run inside the element sequencer (-140 ps), from a load's search address through the SQ's forwarding search into
-  the load pipes' L3 register (-98 ps), from the ordering check's store index to `ordrep_rob_idx_o` (-73 ps) and
-  from S2 back into S1 of the store-address pipe (-63 ps). No path of the cache, the load pipes, the vector lanes
-  or the atomics misses. Synthesis moves paths by a few hundred picoseconds between runs of nearly the same RTL,
-  and runs of the last few changes ranged from -140 to -795 ps. The worst of them left the control pipe's tag
-  bypass select as one gate driving some 1,200 row bits, a select that is now registered. Before the ordering
-  check, the split, the atomics, the vector sequencer and the correction path were added, the block met 2.5 ns by
-  10.6 ps. No layout has been run.
+- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 349 ps, with a total
+  negative slack of -28.9 ns (647,351 cells, 110,565 um2). The worst paths run inside the vector element
+  sequencer, from its element index register into its access register (-349 to -190 ps), and from a load pipe's
+  registered search address through the SQ's forwarding search into the pipe's L3 register (-239 ps). The layout
+  estimate's worst path runs from the ordering check's vector load candidate into `ordrep_rob_idx_o`. Synthesis
+  moves paths by a few hundred picoseconds between runs of nearly the same RTL. The best runs of this round of
+  timing work missed by 118 ps (total -2.4 ns, the queue changes on an intermediate RTL) and 140 ps (-4.6 ns, the
+  cache, pipe and lane changes), and no path of the cache, the load pipes' request side, the vector lanes or the
+  atomics was left in them. After a second round of timing work, the miss stays listed.
+  Before the ordering check, the split, the atomics, the vector sequencer and the correction path were added, the
+  block met 2.5 ns by 10.6 ps. `make synth` writes the failing endpoints and the layout estimate's paths into
+  `build/synth`. No layout has been run.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
@@ -184,15 +186,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   retry on a late old row) was reviewed from the documents after its RTL (R8 in `doc/design_review.rst`). R8-1, a
   mask answer of a load killed by a flush that served a new load, is fixed in the RTL, and R8-2 and R8-3 were gaps
   in the documents. No directed test holds a mask read across a flush.
-- `make synth` of the RTL with the group engine's masks, tails and `vstart` on it missed 2.5 ns by 339 ps (total
-  negative slack -219 ns, 109,207 um2), worst in the cache control pipe. No violating path starts or ends in the
-  group engine. The element sequencer has paths to -194 ps (its element address register), and a vector lane's
-  search address reaches the load pipe's L3 register at -16 ps.
-- A `make synth` run of the element sequencer with its start registered and its element address stepped in
-  carry-selected halves left two of its paths failing, the index pick into its access register (-75 ps) and its
-  element address register (-56 ps), on an older main whose worst path was -590 ps in the CSB. Picking each index
-  width by its own mux and stepping the element address at the last mux gave -214 and -66 ps in the next run, so
-  it was taken back.
 - The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. The wording
   faults R5-1, R5-2 and R5-6 are fixed in the documents, R5-4 (correctable and tag errors in vector accesses) and
   R5-3 (an uncorrectable word read by a window and then probed away logged nothing) in the RTL, and R5-5 (tail
@@ -212,12 +205,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   replaced in the full tracker, still finds the line taken and fetches it again (1 line of 100 in
   `top_probe_on_grant`). Progress holds. A load is told to wait twice for one fill only when its miss entry is
   allocated twice more before the first fill event, which needs two whole misses within the fill queue's wait.
-- `make synth` of the RTL with the latest queue changes (one-hot drain pick, SQ field and head kind copies, LQ
-  replay window a cycle late, ordering report from flops, registered youngest LQ index) missed 2.5 ns by 186 ps
-  (total -8.2 ns, 648,810 cells), worst in the element sequencer. The queue paths left are the LQ's valid bits and
-  free count from the registered dispatch group (-128 and -133 ps) and `ordrep_rob_idx_o` from the data RAMs
-  (-33 ps). Its layout estimate misses by 166 ps, worst from a vector lane's load-load candidate into
-  `ordrep_rob_idx_o`. `make synth` writes the failing endpoints and the estimate's paths into `build/synth`.
 - Layout is not yet run.
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
