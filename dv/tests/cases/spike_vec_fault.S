@@ -167,24 +167,7 @@ vec_trap:
 
   .data
   .align 6
-// Index tables for index EEW 8, 16, 32 and 64, 256 bytes each, of offsets that are multiples of 8
-index_tables:
-  .rept 256
-  next_random
-  .byte ((random_state >> 40) & 31) * 8
-  .endr
-  .rept 128
-  next_random
-  .hword ((random_state >> 40) & 511) * 8
-  .endr
-  .rept 64
-  next_random
-  .word ((random_state >> 40) & 511) * 8
-  .endr
-  .rept 32
-  next_random
-  .dword ((random_state >> 40) & 511) * 8
-  .endr
+index_table_data
 
   .section .testdata, "aw", @progbits
   random_data 4096, 0x5be0cd19137e2179
