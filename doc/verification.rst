@@ -1197,7 +1197,8 @@ after them. It prints the time of both parts.
 - The mutants take their unmutated results from the simulator runs of ``make test`` instead of running them again.
 
 No test, seed, plusarg or check was dropped for this. On a clean clone with eight idle cores, ``.ci/run`` took
-617 seconds for ``make ci``: 510 for the side-by-side part and 107 for the mutants.
+557 seconds for ``make ci``: 446 for the side-by-side part and 111 for the mutants (617 seconds in the run
+before, on the same RTL).
 
 Known failures
 --------------
