@@ -1164,6 +1164,7 @@ module tb_lsu;
   `include "tb_lsu_spike.svh"
   `include "tb_lsu_vgroup.svh"
   `include "tb_lsu_vorder.svh"
+  `include "tb_lsu_dir.svh"
 
   // MAIN
   initial begin
@@ -1254,6 +1255,11 @@ module tb_lsu;
       "vec_group": test_vec_group();
       "vec_store_order": test_vec_store_order(24);
       "vec_load_pass": test_vec_load_pass(24);
+      "sfence_walks": test_sfence_walks(3);
+      "apb_reset_traffic": test_apb_reset_traffic(4);
+      "drain_l3_ce": test_drain_l3_ce(80);
+      "hold_subbank": test_hold_subbank(6);
+      "vec_mask_flush": test_vec_mask_flush(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -1,0 +1,476 @@
+// DIRECTED TESTS OF REVIEW CASES AND COVER POINTS
+// Each test counts the cycles in which its triggering condition held and fails when there were none.
+
+// SFENCE.VMA WITH FOUR WALKS OPEN
+int unsigned sfence_full_walks;
+
+always @(negedge clk) begin
+  if (rst_n && sfence_valid && walks_open == WALKS) sfence_full_walks++;
+end
+
+// A PTE store whose data comes late holds SFENCE.VMA back from the head while younger loads of cold pages
+// open all four walks, which the walker answers only long after the fence. Every one of them is stale then.
+// The loads are refetched when the fence commits and must translate through the new PTE.
+task automatic test_sfence_walks(int rounds);
+  // verilator no_inline_task
+  int unsigned start_count = sfence_full_walks;
+  map_sv39();
+  commit_width_pct = 100;
+  walk_latency_min = 300;
+  walk_latency_max = 400;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned target_va = FAULT_VA + 'h1_0000 + 'h1000 * round;
+    longint unsigned pte_va = PTE_VA + 64 * (2 + round);
+    longint unsigned pte_pa = PTE_PA + 64 * (2 + round);
+    longint unsigned new_pa = DATA_PA + 'h5_0000 + 'h1000 * round;
+    ref_op pte_store;
+
+    // Old mapping, in the DTLB
+    pages.map(target_va, 0, DATA_PA + 'h4_0000 + 'h1000 * round, RWAD, pte_pa);
+    for (int b = 0; b < 8; b++) begin
+      l2_mem.write(pte_pa + b, 8'(pages.leaves[pages.key(0, target_va[47:12])].pte >> (8 * b)));
+      ref_memory.write(pte_pa + b, l2_mem.read(pte_pa + b));
+    end
+    void'(load(pte_va, 8, 0, 0, 0));
+    void'(load(target_va + 8, 8, 0, 0, 0));
+    wait_idle("old mapping");
+
+    // Fence behind the PTE store, walks of cold pages behind the fence
+    pte_store = store(pte_va, 8, ((new_pa >> 12) << PTE_PPN_LO) | RWAD, 1, 0);
+    pte_store.data_delay = 60;
+    case (round % 3)
+      0: void'(sfence_vma(1, 1, 0, 0));
+      1: void'(sfence_vma(0, 1, target_va, 0));
+      default: void'(sfence_vma(1, 0, 0, csr.asid));
+    endcase
+    void'(load(target_va + 16, 8, 0, 1, 0));
+    for (int p = 0; p < 5; p++)
+    void'(load(DATA_VA + 4096 * (1 + 5 * round + p) + 8 * p, 8, 0, 1, 0));
+    wait_idle("walks across SFENCE.VMA");
+  end
+  walk_latency_min = 0;
+  walk_latency_max = 40;
+  expect_reached("SFENCE.VMA with four walks open", start_count, sfence_full_walks);
+  drain_and_compare();
+endtask
+
+// APB RESET UNDER LOAD TRAFFIC
+int unsigned apb_reset_writebacks;
+
+always @(negedge clk) begin
+  if (rst_n && !presetn && ld_wb_valid != 0) apb_reset_writebacks++;
+end
+
+// presetn_i falls while loads write back. The LSU must run on, so every load value is checked by the
+// model. The register port must answer a read in the first cycle after the reset, with the counts cleared.
+task automatic test_apb_reset_traffic(int rounds);
+  // verilator no_inline_task
+  int unsigned start_count = apb_reset_writebacks;
+  map_sv39();
+  probe_pct = 2;
+  for (int round = 0; round < rounds; round++) begin
+    bit seen = 0;
+    random_ops(400, 85, 0);
+    repeat (urange(20, 120)) @(posedge clk);
+    for (int n = 0; n < 2000 && !seen; n++) begin
+      @(negedge clk);
+      seen = ld_wb_valid != 0;
+    end
+    check(seen, $sformatf("round %0d: no load wrote back before the APB reset", round));
+    @(posedge clk);
+    pulse_apb_reset(urange(4, 24));
+    u_apb.read_expect(REG_ID, ID_VALUE, 0);
+    u_apb.read_expect(REG_CE_COUNT, 0, 0);
+    u_apb.read_expect(REG_UE_COUNT, 0, 0);
+    wait_idle("loads across the APB reset");
+  end
+  probe_pct = 0;
+  expect_reached("load writebacks while presetn_i is low", start_count, apb_reset_writebacks);
+  drain_and_compare();
+endtask
+
+// R4-11: A DRAIN WRITE IN THE L3 CYCLE OF A CORRECTED LOAD
+// Writes of the data RAMs, seen at the ports of the RAM wrapper instances that the interface specification
+// names for test access, and the L3 outcome of each load pass that found a correctable error.
+longint unsigned ram_write_cycles[int][$];  // by 256 * RAM + row
+longint unsigned ecc_l3_cycle;  // first L3 result with a correctable-error replay
+
+for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ram_watch
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i && u_dut.u_dc.u_data.g_ram[r].u_ram.we_i)
+      ram_write_cycles[256*r+int'(u_dut.u_dc.u_data.g_ram[r].u_ram.addr_i)].push_back(cycle);
+  end
+end
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (u_dut.ld_result[p].valid && u_dut.ld_result[p].outcome == LD_REPLAY &&
+          u_dut.ld_result[p].reason == RP_ECC)
+        if (ecc_l3_cycle == 0) ecc_l3_cycle = cycle;
+    end
+  end
+end
+
+// A word of a dirty line holds one flipped bit. A store to the word commits, and a younger load of the word
+// is issued a swept number of cycles later, so that the drain's write of the word falls before, in and after
+// the L3 cycle of the load's first pass. Even rounds store the low half of the word and load the high half,
+// whose value comes from the cache. Odd rounds store and load the whole word, whose value must be the
+// store's. The scrub of the corrected old word must never land over the store, which the final memory shows.
+task automatic test_drain_l3_ce(int rounds);
+  // verilator no_inline_task
+  int unsigned offsets[int];
+  int unsigned in_l3 = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned va;
+    longint unsigned word_pa;
+    int way;
+    int word = round % 8;
+    bit partial = round % 2 == 0;
+    int delay = 1 + (round / 2) % 20;
+    int key;
+    ref_op loaded;
+    cached_line(1, va, way);
+    word_pa = pa_of(va) + 8 * word;
+    key = 256 * data_ram_of(word_pa) + data_row_of(word_pa, way);
+    ram_write_cycles.delete(key);
+    ecc_l3_cycle = 0;
+    flip_word(word_pa, way, urange(0, WORD_CW_W - 1));
+    void'(store(va + 8 * word, partial ? 4 : 8, {$urandom, $urandom}, 1, 0));
+    if (partial) loaded = pinned_load(va + 8 * word + 4, 4, round % 4 / 2, delay);
+    else loaded = pinned_load(va + 8 * word, 8, round % 4 / 2, delay);
+    wait_idle("a drain write near the L3 cycle of a corrected load");
+    if (ecc_l3_cycle != 0 && ram_write_cycles.exists(key)) begin
+      longint unsigned writes[$] = ram_write_cycles[key];
+      foreach (writes[i]) begin
+        int offset = int'(writes[i]) - int'(ecc_l3_cycle);
+        if (offset < -4 || offset > 4) continue;
+        offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
+        if (offset == 0) in_l3++;
+      end
+    end
+
+    // The word read back after the scrub has had its chance
+    repeat (ECC_SETTLE) @(posedge clk);
+    void'(load(va + 8 * word, 8, 0, 1, 0));
+    wait_idle("reading the word back");
+  end
+  foreach (offsets[offset])
+    $display(
+        "RAM writes of the word %0d cycles from the L3 of its correctable-error pass: %0d",
+        offset,
+        offsets[offset]
+    );
+  expect_reached("drain writes in the L3 cycle of a load with a correctable error", 0, in_l3);
+  drain_and_compare();
+endtask
+
+// R6-1: GRANTS OF ONE SUB-BANK UNDER A HELD PROBE
+// Lines of MSHRs, from the acquire channel, so that grant beats can be told apart by line.
+longint unsigned line_of_source[1 << SOURCE_W];
+int unsigned subbank_beats;  // grant beats of other lines of the watched sub-bank
+longint unsigned watch_line;
+bit watch_on = 0;
+longint unsigned acquire_cycles[$];
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    if (acq_valid && acq_ready && acq.op inside {ACQ_S, ACQ_M}) begin
+      line_of_source[acq.source] = longint'(acq.addr) >> 6;
+      if (watch_on) acquire_cycles.push_back(cycle);
+    end
+    if (watch_on && gnt_valid && gnt_ready && gnt.op inside {GNT_S, GNT_E, GNT_M}) begin
+      automatic longint unsigned line = line_of_source[gnt.source];
+      if (line != watch_line && line % SUBBANKS == watch_line % SUBBANKS) subbank_beats++;
+    end
+  end
+end
+
+// Two loads of line X miss first, and every other MSHR and the four spare miss entries then miss on lines of
+// X's sub-bank in other sets. X's grant comes first, and its probe to I is queued at its last beat, so the
+// L2 sends it after the grant-ack. The other grants follow back to back, and their beats take the sub-bank
+// ahead of the waiting loads' replays. The specification holds such a probe until the waiting loads have
+// read the line, for at most 48 cycles of its own wait, and counts that bound for 17 fills of two beats on
+// the waiting load's sub-bank. The loads must therefore read X within the bound and under the hold, so X is
+// acquired exactly once, and the probe must be answered after them. While the probe waits on the hold, no new
+// acquire may leave.
+localparam int HOLD_BOUND = 48;
+
+task automatic test_hold_subbank(int rounds);
+  // verilator no_inline_task
+  int unsigned reached = 0;
+  int worst_wait = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  grant_latency = 40;
+  grant_jitter = 0;
+  acq_ready_pct = 100;
+  for (int round = 0; round < rounds; round++) begin
+    int set = urange(0, SETS - 1);
+    int subbank = set % SUBBANKS;
+    longint unsigned x = fresh_in_set(set);
+    longint unsigned line = line_pa(x);
+    longint unsigned others[$];
+    ref_op waiting[2];
+    longint unsigned x_granted = 0;
+    longint unsigned probe_offered = 0;
+    longint unsigned probe_taken = 0;
+    longint unsigned probe_answered = 0;
+    longint unsigned loads_read = 0;
+    int acquired;
+
+    for (int k = 0; k < SETS / SUBBANKS; k++) begin
+      int other_set = subbank + SUBBANKS * k;
+      if (other_set != set) others.push_back(fresh_in_set(other_set));
+    end
+    for (int k = 0; k < 4; k++)
+    others.push_back(fresh_in_set(subbank + SUBBANKS * ((set / SUBBANKS + 1 + 2 * k) % 16)));
+    waiting[0] = load(x + 8 * urange(0, 3), 8, 0, 0, 0);
+    waiting[1] = load(x + 8 * urange(4, 7), 8, 0, 1, 0);
+    foreach (others[i]) void'(load(others[i] + 8 * urange(0, 7), 8, 0, 1 + i / 4, 0));
+
+    watch_line = line;
+    watch_on = 0;
+    subbank_beats = 0;
+    acquire_cycles.delete();
+    fork
+      begin
+        for (int n = 0; n < 4000 && probe_answered == 0; n++) begin
+          @(negedge clk);
+          if (x_granted == 0 && u_l2.response_active && u_l2.current.line == line &&
+              u_l2.current_beat == 1 && gnt_valid && gnt_ready) begin
+            x_granted = cycle;
+            watch_on  = 1;
+            probe_queue.push_back('{line, PRB_TO_I, 0});
+          end
+          if (probe_offered == 0 && prb_valid && longint'(prb.line) == line) probe_offered = cycle;
+          if (probe_taken == 0 && prb_valid && prb_ready && longint'(prb.line) == line)
+            probe_taken = cycle;
+          for (int p = 0; p < LD_PIPES; p++) begin
+            int seq = ld_wb_valid[p] ? seq_of_rob(ld_wb[p].rob_idx) : -1;
+            if (seq >= 0 && (seq == waiting[0].seq || seq == waiting[1].seq)) loads_read = cycle;
+          end
+          if (pack_valid && pack_ready && longint'(pack.line) == line) begin
+            probe_answered = cycle;
+            watch_on = 0;
+          end
+        end
+      end
+      wait_idle("grants of one sub-bank under a held probe");
+    join
+    watch_on = 0;
+    acquired = acquires_of(line);
+    check(x_granted != 0, $sformatf("round %0d: the grant of X was not seen", round));
+    check(probe_answered != 0, $sformatf("round %0d: the probe of X was not answered", round));
+    check(acquired == 1, $sformatf(
+          "round %0d: line %h acquired %0d times, so the hold ended before the waiting loads read it",
+          round,
+          line << 6,
+          acquired
+          ));
+    foreach (waiting[i])
+    check(u_rob.load_values.exists(waiting[i].seq), $sformatf(
+          "round %0d: waiting load %0d did not commit", round, i));
+    check(loads_read != 0 && loads_read < probe_answered, $sformatf(
+          "round %0d: the waiting loads wrote back at cycle %0d, the probe was answered at %0d",
+          round,
+          loads_read,
+          probe_answered
+          ));
+    check(loads_read <= probe_taken + HOLD_BOUND, $sformatf(
+          "round %0d: the waiting loads read X %0d cycles into the probe's wait, past the bound of %0d",
+          round,
+          loads_read - probe_taken,
+          HOLD_BOUND
+          ));
+    // An acquire decided before the probe arrived may still leave in the cycle after it.
+    foreach (acquire_cycles[i])
+    check(acquire_cycles[i] < probe_taken + 2 || acquire_cycles[i] + 2 > loads_read, $sformatf(
+          "round %0d: acquire at cycle %0d while the probe of X waited on its hold (%0d to %0d)",
+          round,
+          acquire_cycles[i],
+          probe_taken,
+          loads_read
+          ));
+    if (probe_offered != 0 && probe_answered != 0) begin
+      int wait_cycles = int'(probe_answered - probe_offered);
+      if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+      $display(
+          "round %0d: probe of X waited %0d cycles while %0d grant beats of its sub-bank passed",
+          round, wait_cycles, subbank_beats);
+    end
+    if (subbank_beats >= 2 * (MSHR_NUM - 1)) reached++;
+  end
+  quiet_link();
+  $display("longest probe wait %0d cycles against a hold bound of %0d", worst_wait, HOLD_BOUND);
+  expect_reached("every other MSHR granted on the held line's sub-bank under its probe", 0,
+                 reached);
+  drain_and_compare();
+endtask
+
+// R8-1: A MASK READ HELD ACROSS A FLUSH
+int unsigned vrf_answers;
+longint unsigned last_vreg_write[VREGS];
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    if (vrf_rd_rsp_valid) vrf_answers++;
+    if (vrf_wr_valid) last_vreg_write[vrf_wr.vreg] = cycle;
+  end
+end
+
+// Physical destination and mask register given at rename to a live op, -1 before its dispatch
+function automatic int new_group_of(ref_op op);
+  for (int i = 0; i < 256; i++)
+  if (u_rob.rob[i] != null && u_rob.rob[i].op == op && !u_rob.rob[i].killed && u_rob.rob[i].vec != null)
+    return u_rob.rob[i].vec.new_group;
+  return -1;
+endfunction
+
+function automatic int mask_reg_of(ref_op op);
+  for (int i = 0; i < 256; i++)
+  if (u_rob.rob[i] != null && u_rob.rob[i].op == op && !u_rob.rob[i].killed && u_rob.rob[i].vec != null)
+    return u_rob.rob[i].vec.mask_reg;
+  return -1;
+endfunction
+
+// Group load X writes v0, which rename maps to physical register P, and the masked group load A reads P as
+// its mask once X has written it. A's mask read is held by vrf_rd_ready low (even rounds), or taken and not
+// answered (odd rounds), when the ROB flushes X and A, which frees P. A store ahead of X, whose data comes
+// late, keeps X from committing first. The flushed ops are replaced in the program by group load E, which
+// writes v0 from a line that misses, so that rename gives it P again, and masked group load D under v0.
+// Once D has issued and while E still waits for its line, the register file answers A's read with P as X
+// left it. D must take the mask that E writes, which is the complement of X's, as the model says.
+localparam int MASK_FLUSH_PAGE = 8;
+
+task automatic test_vec_mask_flush(int rounds);
+  // verilator no_inline_task
+  int unsigned reached = 0;
+  map_vec();
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    bit by_ready = round % 2 == 0;
+    longint unsigned page_va = VEC_VA + 4096 * (MASK_FLUSH_PAGE + round);
+    longint unsigned x_va = page_va;
+    longint unsigned a_va = page_va + 'h100;
+    longint unsigned d_va = page_va + 'h200;
+    longint unsigned e_va = page_va + 'h400;
+    longint unsigned w_va = page_va + 'h600;
+    logic [31:0] x_mask = $urandom;
+    int mask_reg = -1;
+    bit pending = 0;
+    bit early_write = 0;
+    int unsigned answers_before;
+    longint unsigned flush_cycle = 0;
+    longint unsigned answer_cycle = 0;
+    int e_group;
+    int d_mask;
+    bit d_issued;
+    ref_op w;
+    ref_vop x;
+    ref_vop a;
+    ref_vop e;
+    ref_vop d;
+    string name = $sformatf(
+        "mask read %s across a flush, round %0d", by_ready ? "held by ready" : "not answered", round
+    );
+
+    // X's line gives mask x_mask, E's line its complement
+    randomize_vregs();
+    for (int b = 0; b < VLENB; b++) begin
+      byte unsigned x_byte = (b < 4) ? x_mask[8*b+:8] : 8'($urandom);
+      byte unsigned e_byte = (b < 4) ? ~x_mask[8*b+:8] : 8'($urandom);
+      l2_mem.write(pa_of(x_va) + b, x_byte);
+      ref_memory.write(pa_of(x_va) + b, x_byte);
+      l2_mem.write(pa_of(e_va) + b, e_byte);
+      ref_memory.write(pa_of(e_va) + b, e_byte);
+    end
+    warm_lines(x_va, x_va + 63);
+    warm_lines(a_va, a_va + 63);
+    warm_lines(d_va, d_va + 63);
+    warm_lines(w_va, w_va + 63);
+    wait_idle("warming the lines of the mask loads");
+
+    grant_latency = 150;
+    if (by_ready) vrf_ready_pct = 0;
+    else vrf_rsp_pct = 0;
+    answers_before = vrf_answers;
+    w = store(w_va, 8, {$urandom, $urandom}, 1, 0);
+    w.data_delay = 500;
+    x = vop(0, VMODE_UNIT, 0, 0, 32, x_va, 0, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    a = vop(0, VMODE_UNIT, 0, 0, 32, a_va, 4, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+
+    // A's mask read of P, held or unanswered
+    for (int n = 0; n < 2000 && !pending; n++) begin
+      @(negedge clk);
+      if (mask_reg < 0) mask_reg = new_group_of(x);
+      if (mask_reg >= 0 && vrf_rd_valid && int'(vrf_rd.vreg) == mask_reg &&
+          (by_ready ? !vrf_rd_ready : vrf_rd_ready))
+        pending = 1;
+    end
+    check(pending, $sformatf("%s: A never read its mask register", name));
+    check(mask_reg_of(a) == mask_reg, $sformatf(
+          "%s: A reads mask v%0d, X writes v%0d", name, mask_reg_of(a), mask_reg));
+    repeat (urange(0, 3)) @(posedge clk);
+
+    // Flush from X, with dispatch stopped until E and D stand in the program
+    stop_dispatch = 1;
+    flush_request_seq = x.seq;
+    flush_request = 1;
+    while (flush_request) @(posedge clk);
+    flush_cycle = cycle;
+    @(negedge clk);
+    if (by_ready) pending = vrf_rd_valid && !vrf_rd_ready && int'(vrf_rd.vreg) == mask_reg;
+    else pending = vrf_answers == answers_before;
+    check(!x.committed && !a.committed, $sformatf("%s: X or A committed before the flush", name));
+
+    e = vop(0, VMODE_UNIT, 0, 0, 32, e_va, 0, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    d = vop(0, VMODE_UNIT, 0, 0, 32, d_va, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    void'(program_ops.pop_back());
+    void'(program_ops.pop_back());
+    e.seq = x.seq;
+    d.seq = a.seq;
+    e.gap = 0;
+    d.gap = 0;
+    program_ops[x.seq] = e;
+    program_ops[a.seq] = d;
+    vop_issue_cycle_of_seq.delete(x.seq);
+    vop_issue_cycle_of_seq.delete(a.seq);
+    // Killed registers stay out of rename for four cycles.
+    repeat (6) @(posedge clk);
+    stop_dispatch = 0;
+
+    // Answer A's read once D has issued, unless E has written P by then
+    for (int n = 0; n < 2000 && !vop_issue_cycle_of_seq.exists(d.seq); n++) @(posedge clk);
+    repeat (4) @(posedge clk);
+    early_write   = last_vreg_write[mask_reg] >= flush_cycle;
+    vrf_ready_pct = 100;
+    vrf_rsp_pct   = 100;
+    for (int n = 0; n < 2000 && answer_cycle == 0; n++) begin
+      @(negedge clk);
+      if (vrf_answers != answers_before) answer_cycle = cycle;
+    end
+    early_write = early_write || last_vreg_write[mask_reg] >= flush_cycle;
+    e_group = new_group_of(e);
+    d_mask = mask_reg_of(d);
+    d_issued = vop_issue_cycle_of_seq.exists(d.seq);
+    $display(
+        "%s: pending at the flush %b, E in v%0d, D under v%0d, D issued %b, E wrote P first %b",
+        name, pending, e_group, d_mask, d_issued, early_write);
+    if (pending && e_group == mask_reg && d_mask == mask_reg && d_issued && !early_write &&
+        answer_cycle != 0)
+      reached++;
+    wait_idle(name);
+    grant_latency = 40;
+    check(e.committed && d.committed, $sformatf(
+          "%s: committed %b and %b, expected both", name, e.committed, d.committed));
+  end
+  check_vec_ops_ended();
+  vec_report();
+  expect_reached("stale mask answer after a flush, before the new writer of its register", 0,
+                 reached);
+  drain_and_compare();
+endtask
