@@ -300,7 +300,8 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
        pushed, so the corrected old word is scrubbed back over the store a few cycles later. R4-3 missed this cycle.
      - data corruption
      - The push compares the registered writes as well. The word is pushed dead, and a second word is not kept.
-     - ``top_random_ecc_1``, which reaches it at cycle 2496
+     - ``top_drain_l3_ce`` (drain writes swept across the L3 cycle of a load with a correctable word),
+       ``top_random_ecc_1``
 
 Review of the vector group engine
 ---------------------------------
@@ -445,7 +446,8 @@ specification allows.
      - No new acquire is offered while a probe waits on a held line, so P2 holds. The bound is counted in data RAM
        cycles (17 fills of two beats, four line reads, an atomic's two accesses) and raised to 48 cycles. The hold
        tracker has 24 places, one for each miss entry and fill queue entry.
-     - ``top_probe_on_grant``, ``top_coh_cases``. No directed test sends same-sub-bank grants under a held probe.
+     - ``top_hold_subbank`` (every other MSHR granted back to back on the waiting load's sub-bank under the held
+       probe), ``top_probe_on_grant``, ``top_coh_cases``
 
 Review of masked, tail and vstart group loads
 ---------------------------------------------
@@ -478,7 +480,7 @@ them fail.
      - data corruption
      - The answer to a mask read is dropped when its operation is killed or loses its start before the answer
        arrives, and a waiting context reads the mask again (RTL and unit note).
-     - not tested (no directed test holds a mask read across a flush)
+     - ``top_vec_mask_flush`` (the mask read held by ``vrf_rd_ready`` or unanswered across the flush)
    * - R8-2
      - A group load falls back to the element sequencer while the engine still has old-row reads and a younger
        load's mask read in flight. The element sequencer starts with both engines idle, and the top passes it

@@ -529,6 +529,39 @@ Tests
        writes the word before the vector load reads it. The younger load must commit the value that the other
        hart wrote, which the test compares itself, because the reference model's load-load order does not count
        vector loads as observers. Fails unless some younger load read the old value first.
+   * - ``top_sfence_walks``
+     - Three rounds of SFENCE.VMA (all, by address, by ASID) held at the head by a PTE store whose data comes 60
+       cycles late, while younger loads of five pages missing from the DTLB open all four walks. Walks take 300 to
+       400 cycles, so every walk is stale at the fence. A younger load of the remapped page hits its old DTLB
+       entry before the fence, and all of them are refetched when it commits and must use the new PTE. Values at
+       commit, final memory. Fails unless ``sfence_valid_i`` rose with four walks open (``sfence_with_four_walks``).
+   * - ``top_apb_reset_traffic``
+     - Four rounds of random load-heavy traffic with probes, in which ``presetn_i`` falls for 4 to 24 cycles once
+       loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after the
+       reset. Values at commit, final memory. Fails unless a load wrote back while ``presetn_i`` was low
+       (``apb_reset_in_traffic``).
+   * - ``top_drain_l3_ce``
+     - Review case R4-11. 80 rounds of a word with one flipped bit in a dirty line, a store to it (even rounds the
+       low half, odd rounds the whole word) and a younger load of the word (the high half, or the whole word)
+       issued 1 to 20 cycles later, so that the drain's write falls before, in and after the L3 cycle of the
+       load's pass that finds the error. The test watches the write ports of the data RAMs at the instances that
+       the interface specification names for test access, and the L3 result of each pass. Values at commit, the
+       word read back after the scrub, final memory. Fails unless a RAM write of the word fell in the L3 cycle of
+       that pass.
+   * - ``top_hold_subbank``
+     - Review case R6-1. Two loads miss on line X, then the 15 other MSHRs and the four spare miss entries miss on
+       lines of X's sub-bank in other sets, with a 40-cycle grant latency. X is granted first, the L2 model probes
+       it to I after the grant-ack, and the other grants follow back to back. The waiting loads must read X within
+       48 cycles of the probe's wait (the hold bound of the specification) and before its answer, X must be
+       acquired once, no acquire may leave while the probe waits on the hold, and the loads commit the model's
+       values. Fails unless in some round the 30 beats of the other MSHRs' grants passed while the probe waited.
+   * - ``top_vec_mask_flush``
+     - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
+       read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late
+       data keeps X from committing, and the ROB flushes X and A. The test puts group load E of ``v0`` and masked
+       group load D under ``v0`` in their place, and rename gives E the register P again. E's line misses, and A's
+       read is answered after D has issued and before E writes P, with X's mask in P. D must commit the model's
+       group, which uses E's mask, the complement of X's. Fails unless some round saw every step of the case.
 
 Vector tests
 ~~~~~~~~~~~~
@@ -1167,7 +1200,9 @@ All runs merged                   4528/4564        1682/1720         43 files
 ================================  ===============  ================  =========================================
 
 - Test plan cover points: 49 of 51 hit. ``sfence_with_four_walks`` and ``apb_reset_in_traffic`` in ``lsu_cover``
-  were never hit, so the target counts as missed.
+  were never hit, so the target counts as missed. ``top_sfence_walks`` and ``top_apb_reset_traffic`` were added
+  after this run to reach them, and each fails unless its point's condition held. ``make coverage`` has not been
+  run with them.
 - ``LCR_COVER`` points of the RTL: 258 of 278 hit. Among those never hit are the scrub queue full and dropped in
   ``lcr_dc_cbuf``, the forced drain and its blocked read in ``lcr_dc_drain``, and the saturated corrected count in
   ``lcr_errlog``.

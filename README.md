@@ -135,8 +135,6 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
-- No directed test sends the grants of every outstanding MSHR for one sub-bank back to back under a held probe,
-  the worst case that the 48-cycle hold bound is counted for (review case R6-1).
 - The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 349 ps, with a total
   negative slack of -28.9 ns (647,351 cells, 110,565 um2). The worst paths run inside the vector element
   sequencer, from its element index register into its access register (-349 to -190 ps), and from a load pipe's
@@ -168,8 +166,6 @@ Each figure names the make target that measured it. Targets are the customer's f
   and `vstart`) in `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot
   drain) and R6 (miss entries that wait for an MSHR) were made before it, and R7 (vector operations in the
   ordering checks) while it was written.
-- No directed test places a drain write in the L3 cycle of a load that reads a correctable word (R4-11). Only
-  `top_random_ecc_1` reaches it.
 - The random atomics test keeps atomics off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Segment loads, loads whose base is not a
   multiple of the element size, strided and indexed loads run through the element sequencer at up to two element
@@ -185,7 +181,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 - The group engine's handling of masks, tails and `vstart` (old-row queue, shared mask register, ghost windows,
   retry on a late old row) was reviewed from the documents after its RTL (R8 in `doc/design_review.rst`). R8-1, a
   mask answer of a load killed by a flush that served a new load, is fixed in the RTL, and R8-2 and R8-3 were gaps
-  in the documents. No directed test holds a mask read across a flush.
+  in the documents.
 - The review of the vector group engine (R5 rows of `doc/design_review.rst`) was made after its RTL. The wording
   faults R5-1, R5-2 and R5-6 are fixed in the documents, R5-4 (correctable and tag errors in vector accesses) and
   R5-3 (an uncorrectable word read by a window and then probed away logged nothing) in the RTL, and R5-5 (tail
@@ -214,10 +210,12 @@ Each figure names the make target that measured it. Targets are the customer's f
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
-- Two of the 51 test plan cover points in `lsu_cover` are never hit (`sfence_with_four_walks` and
-  `apb_reset_in_traffic`), so `make coverage` misses its target, although lines (99.2%) and branches (97.7%) meet
-  90%. The miss is listed as `coverage` in `dv/known_failing.list`, so it does not fail `make ci`. The error log
-  stays at 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
+- Two of the 51 test plan cover points in `lsu_cover` were never hit in the last `make coverage`
+  (`sfence_with_four_walks` and `apb_reset_in_traffic`), so it missed its target, although lines (99.2%) and
+  branches (97.7%) meet 90%. The miss is listed as `coverage` in `dv/known_failing.list`, so it does not fail
+  `make ci`. `top_sfence_walks` and `top_apb_reset_traffic` now reach both points, and each fails unless it does,
+  but `make coverage` has not been run with them, so the listing stays until it shows every point hit. The error
+  log stays at 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
   (`spike_vec`, `spike_vec_fault`). Vector ops under a tail- or mask-agnostic `vtype` are not compared, because
   the LSU leaves those elements undisturbed where Spike may write them.
