@@ -543,11 +543,12 @@ Tests
    * - ``top_drain_l3_ce``
      - Review case R4-11. 80 rounds of a word with one flipped bit in a dirty line, a store to it (even rounds the
        low half, odd rounds the whole word) and a younger load of the word (the high half, or the whole word)
-       issued 1 to 20 cycles later, so that the drain's write falls before, in and after the L3 cycle of the
-       load's pass that finds the error. The test watches the write ports of the data RAMs at the instances that
-       the interface specification names for test access, and the L3 result of each pass. Values at commit, the
-       word read back after the scrub, final memory. Fails unless a RAM write of the word fell in the L3 cycle of
-       that pass.
+       issued 1 to 20 cycles later. In the half-word rounds the drain's write of the word falls before, in and
+       after the L3 cycle of the load's pass that finds the error (in that cycle at delays 16 and 17). The
+       whole-word rounds check the forwarded value. The test watches the write ports of the data RAMs at the
+       instances that the interface specification names for test access, and the L3 result of each pass. Values
+       at commit, the word read back after the scrub, final memory. Fails unless a RAM write of the word fell in
+       the L3 cycle of that pass.
    * - ``top_hold_subbank``
      - Review case R6-1. Two loads miss on line X, then the 15 other MSHRs and the four spare miss entries miss on
        lines of X's sub-bank in other sets, with a 40-cycle grant latency. X is granted first, the L2 model probes

@@ -94,10 +94,12 @@ endtask
 // names for test access, and the L3 outcome of each load pass that found a correctable error.
 longint unsigned ram_write_cycles[int][$];  // by 256 * RAM + row
 longint unsigned ecc_l3_cycle;  // first L3 result with a correctable-error replay
+bit ram_watch = 0;
 
 for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ram_watch
   always @(negedge clk) begin
-    if (rst_n && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i && u_dut.u_dc.u_data.g_ram[r].u_ram.we_i)
+    if (rst_n && ram_watch && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i &&
+        u_dut.u_dc.u_data.g_ram[r].u_ram.we_i)
       ram_write_cycles[256*r+int'(u_dut.u_dc.u_data.g_ram[r].u_ram.addr_i)].push_back(cycle);
   end
 end
@@ -124,6 +126,7 @@ task automatic test_drain_l3_ce(int rounds);
   map_sv39();
   commit_width_pct = 100;
   issue_gap_pct = 0;
+  ram_watch = 1;
   for (int round = 0; round < rounds; round++) begin
     longint unsigned va;
     longint unsigned word_pa;
@@ -164,6 +167,7 @@ task automatic test_drain_l3_ce(int rounds);
         offset,
         offsets[offset]
     );
+  ram_watch = 0;
   expect_reached("drain writes in the L3 cycle of a load with a correctable error", 0, in_l3);
   drain_and_compare();
 endtask
