@@ -530,11 +530,13 @@ Tests
        hart wrote, which the test compares itself, because the reference model's load-load order does not count
        vector loads as observers. Fails unless some younger load read the old value first.
    * - ``top_sfence_walks``
-     - Three rounds of SFENCE.VMA (all, by address, by ASID) held at the head by a PTE store whose data comes 60
-       cycles late, while younger loads of five pages missing from the DTLB open all four walks. Walks take 300 to
-       400 cycles, so every walk is stale at the fence. A younger load of the remapped page hits its old DTLB
-       entry before the fence, and all of them are refetched when it commits and must use the new PTE. Values at
-       commit, final memory. Fails unless ``sfence_valid_i`` rose with four walks open (``sfence_with_four_walks``).
+     - Four rounds of SFENCE.VMA (all, by address, by ASID) held at the head by a PTE store whose data comes 60
+       cycles late, while younger loads of pages missing from the DTLB open all four walks. Walks take 300 to 400
+       cycles, so every walk is stale at the fence. The PTE store remaps one page. In even rounds a younger load
+       uses its old DTLB entry, and in odd rounds its walk, which may read the old PTE, is one of the four. All of
+       them are refetched when the fence commits and must use the new PTE. Values at commit, final memory. Fails
+       unless ``sfence_valid_i`` rose with four walks open (``sfence_with_four_walks``) and a walk of the
+       remapped page was answered after a fence.
    * - ``top_apb_reset_traffic``
      - Four rounds of random load-heavy traffic with probes, in which ``presetn_i`` falls for 4 to 24 cycles once
        loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after the

@@ -1255,7 +1255,7 @@ module tb_lsu;
       "vec_group": test_vec_group();
       "vec_store_order": test_vec_store_order(24);
       "vec_load_pass": test_vec_load_pass(24);
-      "sfence_walks": test_sfence_walks(3);
+      "sfence_walks": test_sfence_walks(4);
       "apb_reset_traffic": test_apb_reset_traffic(4);
       "drain_l3_ce": test_drain_l3_ce(80);
       "hold_subbank": test_hold_subbank(6);

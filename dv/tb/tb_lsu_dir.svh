@@ -3,39 +3,63 @@
 
 // SFENCE.VMA WITH FOUR WALKS OPEN
 int unsigned sfence_full_walks;
+logic [VPN_W-1:0] vpn_of_walk[WALKS];
+longint unsigned walk_start[WALKS];
+longint unsigned last_sfence_done;
+logic [VPN_W-1:0] remapped_vpn;
+int unsigned stale_remap_answers;  // walks of the remapped page answered after a fence done
 
 always @(negedge clk) begin
-  if (rst_n && sfence_valid && walks_open == WALKS) sfence_full_walks++;
+  if (rst_n) begin
+    if (sfence_valid && walks_open == WALKS) sfence_full_walks++;
+    if (sfence_done) last_sfence_done = cycle;
+    if (walk_req_valid && walk_req_ready) begin
+      vpn_of_walk[walk_req.id] = walk_req.vpn;
+      walk_start[walk_req.id]  = cycle;
+    end
+    if (walk_rsp_valid && vpn_of_walk[walk_rsp.id] == remapped_vpn &&
+        walk_start[walk_rsp.id] < last_sfence_done)
+      stale_remap_answers++;
+  end
 end
 
 // A PTE store whose data comes late holds SFENCE.VMA back from the head while younger loads of cold pages
 // open all four walks, which the walker answers only long after the fence. Every one of them is stale then.
-// The loads are refetched when the fence commits and must translate through the new PTE.
+// The PTE store remaps one page. In even rounds the page is in the DTLB before the fence, and a younger load
+// uses the old entry. In odd rounds it is not, and its walk, which may read the old PTE, is one of the four.
+// Every load is refetched when the fence commits and must translate through the new PTE, so a stale walk
+// that were installed would give the old page's bytes.
 task automatic test_sfence_walks(int rounds);
   // verilator no_inline_task
   int unsigned start_count = sfence_full_walks;
+  int unsigned stale_start = stale_remap_answers;
   map_sv39();
   commit_width_pct = 100;
   walk_latency_min = 300;
   walk_latency_max = 400;
   for (int round = 0; round < rounds; round++) begin
+    bit cold = round % 2 == 1;
     longint unsigned target_va = FAULT_VA + 'h1_0000 + 'h1000 * round;
+    longint unsigned walk_va = FAULT_VA + 'h4_0000 + 'h4000 * round;
     longint unsigned pte_va = PTE_VA + 64 * (2 + round);
     longint unsigned pte_pa = PTE_PA + 64 * (2 + round);
     longint unsigned new_pa = DATA_PA + 'h5_0000 + 'h1000 * round;
     ref_op pte_store;
 
-    // Old mapping, in the DTLB
+    // Old mapping, in the DTLB in even rounds, and four pages that no access has used
     pages.map(target_va, 0, DATA_PA + 'h4_0000 + 'h1000 * round, RWAD, pte_pa);
     for (int b = 0; b < 8; b++) begin
       l2_mem.write(pte_pa + b, 8'(pages.leaves[pages.key(0, target_va[47:12])].pte >> (8 * b)));
       ref_memory.write(pte_pa + b, l2_mem.read(pte_pa + b));
     end
+    for (int p = 0; p < 4; p++)
+    pages.map(walk_va + 'h1000 * p, 0, DATA_PA + 'h6_0000 + 'h1000 * (4 * round + p), RWAD);
+    remapped_vpn = VPN_W'(target_va >> 12);
     void'(load(pte_va, 8, 0, 0, 0));
-    void'(load(target_va + 8, 8, 0, 0, 0));
+    if (!cold) void'(load(target_va + 8, 8, 0, 0, 0));
     wait_idle("old mapping");
 
-    // Fence behind the PTE store, walks of cold pages behind the fence
+    // Fence behind the PTE store, walks behind the fence
     pte_store = store(pte_va, 8, ((new_pa >> 12) << PTE_PPN_LO) | RWAD, 1, 0);
     pte_store.data_delay = 60;
     case (round % 3)
@@ -44,13 +68,14 @@ task automatic test_sfence_walks(int rounds);
       default: void'(sfence_vma(1, 0, 0, csr.asid));
     endcase
     void'(load(target_va + 16, 8, 0, 1, 0));
-    for (int p = 0; p < 5; p++)
-    void'(load(DATA_VA + 4096 * (1 + 5 * round + p) + 8 * p, 8, 0, 1, 0));
+    for (int p = 0; p < 4; p++) void'(load(walk_va + 'h1000 * p + 8 * p, 8, 0, 1, 0));
     wait_idle("walks across SFENCE.VMA");
   end
   walk_latency_min = 0;
   walk_latency_max = 40;
   expect_reached("SFENCE.VMA with four walks open", start_count, sfence_full_walks);
+  expect_reached("walk of the remapped page answered after the fence", stale_start,
+                 stale_remap_answers);
   drain_and_compare();
 endtask
 
