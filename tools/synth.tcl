@@ -1,5 +1,6 @@
 # Settings come from the environment: SYNTH_TOP, SYNTH_FILELIST, SYNTH_DEFINES, SYNTH_LIBS (standard cells
 # first, because the first library sets the units), SYNTH_MACROS, SYNTH_SDC, SYNTH_RESET, SYNTH_DONT_USE,
+# SYNTH_SAME_POLARITY (1 for a netlist that goes to the equivalence check),
 # SYNTH_THREADS and SYNTH_OUT (the folder for the netlist and reports).
 proc setting {name {default ""}} {
   if {[info exists ::env($name)] && $::env($name) ne ""} { return $::env($name) }
@@ -40,6 +41,8 @@ read_liberty -dont_use [setting SYNTH_DONT_USE] [setting SYNTH_LIBS]
 
 # DESIGN
 set_reset_inputs [setting SYNTH_RESET]
+# The equivalence check pairs registers, so a register that held its complement would fail it.
+if {[setting SYNTH_SAME_POLARITY 0]} { set_design_rules -same_polarity }
 read_rtl -include rtl
 foreach name [setting SYNTH_DEFINES] { read_rtl -define $name }
 if {[info exists ::env(SYNTH_MACROS)]} {

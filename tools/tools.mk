@@ -16,3 +16,6 @@ ROUTER := $(shell command -v laypnr)
 
 # EQUIVALENCE
 EQUIV := eqcheck
+
+# Proves a routed netlist equal to its RTL: FOLDER TOP NETLIST, with the synthesis settings in SYNTH_*.
+EQUIV_RUN := tools/equiv.sh
