@@ -18,6 +18,9 @@ PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 SLOW_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+FAST_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz OA_RVT_FF_nldm_211120.lib.gz \
+  SEQ_RVT_FF_nldm_220123.lib SIMPLE_RVT_FF_nldm_211120.lib.gz)
 DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Every macro model in rtl/asap7 is named after the fakeram macro that it stands for.
@@ -26,7 +29,7 @@ MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr model \
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr model \
   format-check clean check-flow-home
 
 # CI
@@ -110,14 +113,16 @@ elab:
 check-flow-home:
 	@test -d "$(PLATFORM_DIR)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder" >&2; exit 1; }
 
+# The layout synthesizes one unit of the same file list (PNR_TOP) into a folder of its own with the same
+# settings, so the common ones are exported by both targets.
+synth pnr-synth pnr: export SYNTH_FILELIST = $(ASAP7_LIST)
+synth pnr-synth pnr: export SYNTH_DEFINES = LCR_SYNTHESIS LCR_ASAP7
+synth pnr-synth pnr: export SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
+synth pnr-synth pnr: export SYNTH_MACROS = $(MACROS)
+synth pnr-synth pnr: export SYNTH_SDC = $(SDC)
+synth pnr-synth pnr: export SYNTH_RESET = rst_ni presetn_i
+synth pnr-synth pnr: export SYNTH_DONT_USE = $(DONT_USE)
 synth: export SYNTH_TOP = $(TOP)
-synth: export SYNTH_FILELIST = $(ASAP7_LIST)
-synth: export SYNTH_DEFINES = LCR_SYNTHESIS LCR_ASAP7
-synth: export SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
-synth: export SYNTH_MACROS = $(MACROS)
-synth: export SYNTH_SDC = $(SDC)
-synth: export SYNTH_RESET = rst_ni presetn_i
-synth: export SYNTH_DONT_USE = $(DONT_USE)
 synth: export SYNTH_THREADS = $(JOBS)
 synth: export SYNTH_OUT = $(BUILD)/synth
 synth: check-flow-home
@@ -130,21 +135,40 @@ synth: check-flow-home
 	  { echo "synth: negative setup slack, see $(BUILD)/synth/report.txt" >&2; exit 1; }
 
 # LAYOUT
+# The whole block is far past what the flow routes here in hours, so make pnr takes one unit at a time
+# (make pnr PNR_TOP=lcr_errlog) from the same file list, config and SDC. The router gets PNR_JOBS cores.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
-PNR_RESULTS = $(abspath $(BUILD)/pnr)/results/asap7/$(TOP)/base
+PNR_TOP ?= $(TOP)
+PNR_JOBS ?= 2
+PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_TOP)/base
 
-pnr: synth
+pnr-synth pnr: export SYNTH_TOP = $(PNR_TOP)
+pnr-synth: export SYNTH_THREADS = $(PNR_JOBS)
+pnr-synth pnr: export SYNTH_OUT = $(PNR_BUILD)/synth
+pnr-synth: export SYNTH_SAME_POLARITY = 1
+pnr-synth: check-flow-home
+	rm -rf $(PNR_BUILD)
+	mkdir -p $(PNR_BUILD)/synth
+	$(call SYNTH,$(PNR_BUILD)/synth) >$(PNR_BUILD)/synth/report.txt 2>$(PNR_BUILD)/synth/synth.log || \
+	  { cat $(PNR_BUILD)/synth/synth.log; exit 1; }
+	@cat $(PNR_BUILD)/synth/summary.txt
+
+pnr: pnr-synth
 	@test -x "$(ROUTER)" || { echo "pnr: the router is not installed" >&2; exit 1; }
-	rm -rf $(BUILD)/pnr
 	mkdir -p $(PNR_RESULTS)
-	cp $(BUILD)/synth/$(TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(PNR_BUILD)/synth/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(BUILD)/pnr) OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth/$(TOP).v) \
-	  MACROS="$(MACROS)" NUM_CORES=$(JOBS) \
+	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_BUILD) OPENROAD_EXE=$(ROUTER) \
+	  SYNTH_NETLIST_FILES=$(PNR_BUILD)/synth/$(PNR_TOP).v MACROS="$(MACROS)" NUM_CORES=$(PNR_JOBS) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >flow.log 2>&1 || \
 	  { tail -n 30 flow.log; exit 1; }
-	scripts/pnr_check.sh $(BUILD)/pnr $(TOP) $(ROUTER)
+	@status=0; \
+	SLOW_LIBS="$(SLOW_LIBS)" FAST_LIBS="$(FAST_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  scripts/pnr_check.sh $(PNR_BUILD) $(PNR_TOP) $(ROUTER) || status=1; \
+	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v || status=1; \
+	exit $$status
 
 # PROTOCOL MODELS
 ifneq ($(wildcard model/model.mk),)

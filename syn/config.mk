@@ -1,6 +1,7 @@
 export PLATFORM = asap7
-export DESIGN_NAME = lcr_lsu
-export DESIGN_NICKNAME = lcr_lsu
+# The Makefile names the unit to lay out in DESIGN_NAME.
+export DESIGN_NAME ?= lcr_lsu
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 

@@ -1,22 +1,28 @@
 # CLOCK
 # 400 MHz core clock, in the picoseconds of the ASAP7 libraries
-create_clock -name clk_i -period 2500 [get_ports clk_i]
+set period 2500
+create_clock -name clk_i -period $period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk_i]
 set_clock_uncertainty -hold 20 [get_clocks clk_i]
 
 # INPUTS
+# Port delays are fractions of the period, so the same file constrains the block and each unit laid out alone.
 # The neighbouring units launch from flops of the same clock and keep 70% of the period for the LSU.
-set_input_delay -clock clk_i -max 750 [all_inputs -no_clocks]
-set_input_delay -clock clk_i -min 50 [all_inputs -no_clocks]
+set_input_delay -clock clk_i -max [expr {0.30 * $period}] [all_inputs -no_clocks]
+set_input_delay -clock clk_i -min [expr {0.02 * $period}] [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 
 # OUTPUTS
-set_output_delay -clock clk_i -max 750 [all_outputs]
+set_output_delay -clock clk_i -max [expr {0.30 * $period}] [all_outputs]
 set_output_delay -clock clk_i -min 0 [all_outputs]
 set_load 2.0 [all_outputs]
 
 # RESET
 # The asynchronous resets are left untimed, because they stay unbuffered until placement and their release is
-# synchronized outside the LSU.
-set_false_path -from [get_ports rst_ni]
-set_false_path -from [get_ports presetn_i]
+# synchronized outside the LSU. A unit may have only one of them.
+foreach reset {rst_ni presetn_i} {
+  set port [get_ports -quiet $reset]
+  if {[llength $port] > 0} {
+    set_false_path -from $port
+  }
+}
