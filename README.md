@@ -94,7 +94,8 @@ make coverage  # make test, then line and branch coverage of the RTL and the tes
                # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
-make pnr       # layout (outside CI)
+make pnr PNR_TOP=lcr_errlog
+               # layout of one unit, its checks and the equivalence of its routed netlist (outside CI)
 ```
 
 `make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
@@ -129,7 +130,21 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
-`make pnr` (layout, equivalence of the routed netlist and the netlist test from X) has not been run.
+### Layout
+
+The whole block (about 650,000 cells) is far past what the router takes here in hours, so `make pnr` lays out
+one unit at a time (`make pnr PNR_TOP=lcr_errlog`). Each unit is synthesized alone from the same file list and
+goes through the stock flow with one config (`syn/config.mk`) and one SDC (`syn/lcr_lsu.sdc`), at 2.5 ns with the
+block's port delays (inputs and outputs 30% of the period at most, 2% and 0 at least). The router then must
+leave every net routed with no DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC)
+corner, and the routed netlist is proved equal to the unit's RTL. The router ran on 2 cores. Cells leave out
+fill and tap cells, and slacks are in picoseconds.
+
+| Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
+
+The synthesized netlist has not run a top-level test, and no netlist has been started from X.
 
 ## Known issues
 
@@ -146,7 +161,7 @@ Each figure names the make target that measured it. Targets are the customer's f
   atomics was left in them. After a second round of timing work, the miss stays listed.
   Before the ordering check, the split, the atomics, the vector sequencer and the correction path were added, the
   block met 2.5 ns by 10.6 ps. `make synth` writes the failing endpoints and the layout estimate's paths into
-  `build/synth`. No layout has been run.
+  `build/synth`. The whole block has not been laid out.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
@@ -206,7 +221,12 @@ Each figure names the make target that measured it. Targets are the customer's f
   replaced in the full tracker, still finds the line taken and fetches it again (1 line of 100 in
   `top_probe_on_grant`). Progress holds. A load is told to wait twice for one fill only when its miss entry is
   allocated twice more before the first fill event, which needs two whole misses within the fill queue's wait.
-- Layout is not yet run.
+- Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
+  650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
+  their own budgets inside the block, so a unit's slack says little about the paths that cross units.
+  `lcr_pmp` is combinational and has no clock to lay it out against. The synthesized netlist has not run a
+  top-level test, and no netlist has been started from X to check that every control output is known after
+  reset.
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
