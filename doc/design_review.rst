@@ -447,7 +447,8 @@ specification allows.
        cycles (17 fills of two beats, four line reads, an atomic's two accesses) and raised to 48 cycles. The hold
        tracker has 24 places, one for each miss entry and fill queue entry.
      - ``top_hold_subbank`` (every other MSHR granted back to back on the waiting load's sub-bank under the held
-       probe), ``top_probe_on_grant``, ``top_coh_cases``
+       probe), which fails: with loads of the other lines on the waiting loads' bank the hold ends first in some
+       rounds (README). ``top_probe_on_grant``, ``top_coh_cases``
 
 Review of masked, tail and vstart group loads
 ---------------------------------------------

@@ -552,12 +552,15 @@ Tests
        at commit, the word read back after the scrub, final memory. Fails unless a RAM write of the word fell in
        the L3 cycle of that pass.
    * - ``top_hold_subbank``
-     - Review case R6-1. Two loads miss on line X, then the 15 other MSHRs and the four spare miss entries miss on
-       lines of X's sub-bank in other sets, with a 40-cycle grant latency. X is granted first, the L2 model probes
-       it to I after the grant-ack, and the other grants follow back to back. The waiting loads must read X within
-       48 cycles of the probe's wait (the hold bound of the specification) and before its answer, X must be
-       acquired once, no acquire may leave while the probe waits on the hold, and the loads commit the model's
-       values. Fails unless in some round the 30 beats of the other MSHRs' grants passed while the probe waited.
+     - Review case R6-1. 24 rounds in which two loads miss on words of one bank of line X, then the 15 other MSHRs
+       and the four spare miss entries miss on lines of X's sub-bank in other sets, with a 40-cycle grant latency.
+       X is granted first, the L2 model probes it to I after the grant-ack, and the other grants follow back to
+       back. In the last 12 rounds each other line also has a second load on the bank of X's words. The waiting
+       loads must read X before the probe's answer, X must be acquired once (the unit note counts the 48-cycle
+       hold to outlast every slot taken ahead of a waiting load), no acquire may leave while the probe waits on
+       the hold, and the loads commit the model's values. A ``PERF hold_read_cycle`` line gives the latest cycle
+       of the probe's wait in which the loads read X. Fails unless in some round the 30 beats of the other MSHRs'
+       grants passed while the probe waited. It fails today (README).
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late

@@ -1258,7 +1258,7 @@ module tb_lsu;
       "sfence_walks": test_sfence_walks(4);
       "apb_reset_traffic": test_apb_reset_traffic(4);
       "drain_l3_ce": test_drain_l3_ce(80);
-      "hold_subbank": test_hold_subbank(6);
+      "hold_subbank": test_hold_subbank(24);
       "vec_mask_flush": test_vec_mask_flush(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));

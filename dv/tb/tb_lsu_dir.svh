@@ -207,37 +207,42 @@ longint unsigned acquire_cycles[$];
 
 always @(negedge clk) begin
   if (rst_n) begin
-    if (acq_valid && acq_ready && acq.op inside {ACQ_S, ACQ_M}) begin
-      line_of_source[acq.source] = longint'(acq.addr) >> 6;
-      if (watch_on) acquire_cycles.push_back(cycle);
-    end
+    // An MSHR may be named by a new acquire in the cycle of its last grant beat, so beats go first.
     if (watch_on && gnt_valid && gnt_ready && gnt.op inside {GNT_S, GNT_E, GNT_M}) begin
       automatic longint unsigned line = line_of_source[gnt.source];
       if (line != watch_line && line % SUBBANKS == watch_line % SUBBANKS) subbank_beats++;
     end
+    if (acq_valid && acq_ready && acq.op inside {ACQ_S, ACQ_M}) begin
+      line_of_source[acq.source] = longint'(acq.addr) >> 6;
+      if (watch_on) acquire_cycles.push_back(cycle);
+    end
   end
 end
 
-// Two loads of line X miss first, and every other MSHR and the four spare miss entries then miss on lines of
-// X's sub-bank in other sets. X's grant comes first, and its probe to I is queued at its last beat, so the
-// L2 sends it after the grant-ack. The other grants follow back to back, and their beats take the sub-bank
-// ahead of the waiting loads' replays. The specification holds such a probe until the waiting loads have
-// read the line, for at most 48 cycles of its own wait, and counts that bound for 17 fills of two beats on
-// the waiting load's sub-bank. The loads must therefore read X within the bound and under the hold, so X is
-// acquired exactly once, and the probe must be answered after them. While the probe waits on the hold, no new
-// acquire may leave.
+// Two loads of line X miss first, on words of one bank, and every other MSHR and the four spare miss entries
+// then miss on lines of X's sub-bank in other sets. X's grant comes first, and its probe to I is queued at its
+// last beat, so the L2 sends it after the grant-ack. The other grants follow back to back, and their beats take
+// the sub-bank ahead of the waiting loads' replays. In the second half of the rounds (crowded) each other line
+// has a second load on the bank of X's words, which replays beside the waiting loads once its line is filled.
+// The specification holds such a probe until the waiting loads have read the line, for at most 48 cycles of
+// its own wait, and counts that bound to outlast every slot taken ahead of a waiting load. The loads must
+// therefore read X before the probe takes it, so X is acquired exactly once. They must commit the model's
+// values, the probe must be answered, and while the probe waits on the hold no new acquire may leave.
 localparam int HOLD_BOUND = 48;
 
 task automatic test_hold_subbank(int rounds);
   // verilator no_inline_task
   int unsigned reached = 0;
+  int unsigned hold_ended_first[2] = '{0, 0};
   int worst_wait = 0;
+  int worst_read = 0;
   map_sv39();
   commit_width_pct = 100;
   grant_latency = 40;
   grant_jitter = 0;
   acq_ready_pct = 100;
   for (int round = 0; round < rounds; round++) begin
+    bit crowded = round >= rounds / 2;
     int set = urange(0, SETS - 1);
     int subbank = set % SUBBANKS;
     longint unsigned x = fresh_in_set(set);
@@ -249,7 +254,10 @@ task automatic test_hold_subbank(int rounds);
     longint unsigned probe_taken = 0;
     longint unsigned probe_answered = 0;
     longint unsigned loads_read = 0;
+    longint unsigned wb_cycle[2] = '{0, 0};
     int acquired;
+    int read_in_wait;
+    int word;
 
     for (int k = 0; k < SETS / SUBBANKS; k++) begin
       int other_set = subbank + SUBBANKS * k;
@@ -257,9 +265,14 @@ task automatic test_hold_subbank(int rounds);
     end
     for (int k = 0; k < 4; k++)
     others.push_back(fresh_in_set(subbank + SUBBANKS * ((set / SUBBANKS + 1 + 2 * k) % 16)));
-    waiting[0] = load(x + 8 * urange(0, 3), 8, 0, 0, 0);
-    waiting[1] = load(x + 8 * urange(4, 7), 8, 0, 1, 0);
-    foreach (others[i]) void'(load(others[i] + 8 * urange(0, 7), 8, 0, 1 + i / 4, 0));
+    // The two words share a bank, so the loads also take turns on it.
+    word = urange(0, 3);
+    waiting[0] = load(x + 8 * word, 8, 0, 0, 0);
+    waiting[1] = load(x + 8 * (word + 4), 8, 0, 1, 0);
+    foreach (others[i]) begin
+      void'(load(others[i] + 8 * urange(0, 7), 8, 0, 1 + i / 4, 0));
+      if (crowded) void'(load(others[i] + 8 * word, 8, 0, 1 + i / 4, 0));
+    end
 
     watch_line = line;
     watch_on = 0;
@@ -267,7 +280,11 @@ task automatic test_hold_subbank(int rounds);
     acquire_cycles.delete();
     fork
       begin
-        for (int n = 0; n < 4000 && probe_answered == 0; n++) begin
+        for (
+            int n = 0;
+            n < 4000 && (probe_answered == 0 || wb_cycle[0] == 0 || wb_cycle[1] == 0);
+            n++
+        ) begin
           @(negedge clk);
           if (x_granted == 0 && u_l2.response_active && u_l2.current.line == line &&
               u_l2.current_beat == 1 && gnt_valid && gnt_ready) begin
@@ -280,7 +297,8 @@ task automatic test_hold_subbank(int rounds);
             probe_taken = cycle;
           for (int p = 0; p < LD_PIPES; p++) begin
             int seq = ld_wb_valid[p] ? seq_of_rob(ld_wb[p].rob_idx) : -1;
-            if (seq >= 0 && (seq == waiting[0].seq || seq == waiting[1].seq)) loads_read = cycle;
+            for (int k = 0; k < 2; k++)
+            if (seq >= 0 && seq == waiting[k].seq && wb_cycle[k] == 0) wb_cycle[k] = cycle;
           end
           if (pack_valid && pack_ready && longint'(pack.line) == line) begin
             probe_answered = cycle;
@@ -290,40 +308,42 @@ task automatic test_hold_subbank(int rounds);
       end
       wait_idle("grants of one sub-bank under a held probe");
     join
-    watch_on = 0;
-    acquired = acquires_of(line);
+    watch_on   = 0;
+    acquired   = acquires_of(line);
+    loads_read = (wb_cycle[0] > wb_cycle[1]) ? wb_cycle[0] : wb_cycle[1];
     check(x_granted != 0, $sformatf("round %0d: the grant of X was not seen", round));
     check(probe_answered != 0, $sformatf("round %0d: the probe of X was not answered", round));
-    check(acquired == 1, $sformatf(
-          "round %0d: line %h acquired %0d times, so the hold ended before the waiting loads read it",
+    foreach (waiting[i])
+    check(u_rob.load_values.exists(waiting[i].seq) && wb_cycle[i] != 0, $sformatf(
+          "round %0d: waiting load %0d did not commit", round, i));
+    // The unit note counts the bound to outlast every slot taken ahead of a waiting load, so the loads must
+    // read X before the probe takes it, and X is acquired once.
+    check(acquired == 1 && loads_read < probe_answered, $sformatf(
+          "round %0d: line %h acquired %0d times, waiting loads done at cycle %0d, probe answered at %0d",
           round,
           line << 6,
-          acquired
-          ));
-    foreach (waiting[i])
-    check(u_rob.load_values.exists(waiting[i].seq), $sformatf(
-          "round %0d: waiting load %0d did not commit", round, i));
-    check(loads_read != 0 && loads_read < probe_answered, $sformatf(
-          "round %0d: the waiting loads wrote back at cycle %0d, the probe was answered at %0d",
-          round,
+          acquired,
           loads_read,
           probe_answered
           ));
-    check(loads_read <= probe_taken + HOLD_BOUND, $sformatf(
-          "round %0d: the waiting loads read X %0d cycles into the probe's wait, past the bound of %0d",
-          round,
-          loads_read - probe_taken,
-          HOLD_BOUND
-          ));
+    if (acquired != 1) hold_ended_first[crowded]++;
+    // The pass reads the line in its L2 cycle, one before its writeback, and the probe waits from the cycle
+    // after its handshake. Where the hold's own count starts is not seen at the ports, so the cycle is
+    // reported, and the single acquire of X is the check that the hold lasted.
+    read_in_wait = int'(loads_read) - 1 - int'(probe_taken);
+    if (acquired == 1 && read_in_wait > worst_read) worst_read = read_in_wait;
     // An acquire decided before the probe arrived may still leave in the cycle after it.
     foreach (acquire_cycles[i])
-    check(acquire_cycles[i] < probe_taken + 2 || acquire_cycles[i] + 2 > loads_read, $sformatf(
-          "round %0d: acquire at cycle %0d while the probe of X waited on its hold (%0d to %0d)",
-          round,
-          acquire_cycles[i],
-          probe_taken,
-          loads_read
-          ));
+    check(
+        acquire_cycles[i] < probe_taken + 2 || acquire_cycles[i] + 2 > loads_read ||
+              acquire_cycles[i] >= probe_taken + HOLD_BOUND,
+        $sformatf(
+        "round %0d: acquire at cycle %0d while the probe of X waited on its hold (%0d to %0d)",
+        round,
+        acquire_cycles[i],
+        probe_taken,
+        loads_read
+        ));
     if (probe_offered != 0 && probe_answered != 0) begin
       int wait_cycles = int'(probe_answered - probe_offered);
       if (wait_cycles > worst_wait) worst_wait = wait_cycles;
@@ -334,7 +354,13 @@ task automatic test_hold_subbank(int rounds);
     if (subbank_beats >= 2 * (MSHR_NUM - 1)) reached++;
   end
   quiet_link();
-  $display("longest probe wait %0d cycles against a hold bound of %0d", worst_wait, HOLD_BOUND);
+  $display(
+      "PERF hold_read_cycle %0d (last read of X under the hold, in cycles of the probe's wait) bound %0d",
+      worst_read, HOLD_BOUND);
+  $display("longest probe wait %0d cycles", worst_wait);
+  $display(
+      "hold ended before the waiting loads read X: %0d of %0d rounds, %0d of %0d crowded rounds",
+      hold_ended_first[0], rounds / 2, hold_ended_first[1], rounds - rounds / 2);
   expect_reached("every other MSHR granted on the held line's sub-bank under its probe", 0,
                  reached);
   drain_and_compare();
