@@ -496,4 +496,5 @@ them fail.
        half, so the error log counts one corrected event that the model does not expect.
      - wrong error log
      - The RTL logs the lowest used word. The unit note now says so.
-     - not tested (no test places a correctable error in an inactive word of a masked window)
+     - ``top_vec_mask_ecc`` (one or two flipped bits in a word of a masked window whose elements are all
+       masked off, no event logged)

@@ -568,6 +568,12 @@ Tests
        group load D under ``v0`` in their place, and rename gives E the register P again. E's line misses, and A's
        read is answered after D has issued and before E writes P, with X's mask in P. D must commit the model's
        group, which uses E's mask, the complement of X's. Fails unless some round saw every step of the case.
+   * - ``top_vec_mask_ecc``
+     - Review case R8-3. 16 masked group loads of bytes (``vl`` = 32) read a window in which one word, whose eight
+       elements ``v0`` masks off, holds one flipped bit (even rounds) or two (odd rounds), and the next word is
+       wholly active. The load must commit the model's group with no trap, and the log must count no event.
+       Fails unless the load ran as one window (the pipes held for at most three cycles, where an element run
+       would need four or more).
 
 Vector tests
 ~~~~~~~~~~~~

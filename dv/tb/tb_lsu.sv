@@ -1260,6 +1260,7 @@ module tb_lsu;
       "drain_l3_ce": test_drain_l3_ce(80);
       "hold_subbank": test_hold_subbank(24);
       "vec_mask_flush": test_vec_mask_flush(8);
+      "vec_mask_ecc": test_vec_mask_ecc(16);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

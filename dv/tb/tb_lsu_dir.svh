@@ -529,3 +529,74 @@ task automatic test_vec_mask_flush(int rounds);
                  reached);
   drain_and_compare();
 endtask
+
+// R8-3: AN ERROR IN A WORD WITHOUT AN ACTIVE BYTE
+// A masked group load of bytes reads a window whose only word in error holds no active element, because v0
+// masks off its eight elements, while the next word is wholly active. One flipped bit (even rounds) or two
+// (odd rounds) are ignored, since the word is not used: the load commits the model's group with no trap, and
+// the log counts nothing. The load must run as one window, which holds the pipes for at most three cycles.
+// Any later read of the word corrects or reports it as usual.
+localparam int MASK_ECC_PAGE = 16;
+
+bit lane_watch = 0;
+int unsigned lane_cycles;  // cycles in which a vector access holds a load pipe's L0 slot
+
+always @(negedge clk) begin
+  if (rst_n && lane_watch && ld_issue_ready != '1) lane_cycles++;
+end
+
+task automatic test_vec_mask_ecc(int rounds);
+  // verilator no_inline_task
+  map_vec();
+  group_pace();
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    bit uncorrectable = round % 2 == 1;
+    longint unsigned base = VEC_VA + 4096 * (MASK_ECC_PAGE + round % 8) + 32 * (round / 8);
+    int word = urange(0, 3);
+    longint unsigned pa = pa_of(base + 8 * word);
+    logic [31:0] mask = $urandom;
+    int first_bit = urange(0, 71);
+    int way;
+    string name = $sformatf(
+        "%s error in a word without an active byte, round %0d",
+        uncorrectable ? "uncorrectable" : "correctable",
+        round
+    );
+    log_state_t log;
+    ref_vop op;
+    mask[8*word+:8] = 8'h00;
+    mask[8*((word+1)%4)+:8] = 8'hff;
+    randomize_vregs();
+    vpoke(0, {random_vreg() >> 32, mask});
+    warm_lines(base, base + 31);
+    wait_idle("warming the line of a masked group load");
+    clear_log();
+    find_way(pa >> 6, way);
+    if (uncorrectable) begin
+      flip_word(pa, way, first_bit, (first_bit + urange(1, 70)) % 72);
+      ue_lines[pa>>6] = 0;
+    end else flip_word(pa, way, first_bit);
+    lane_cycles = 0;
+    lane_watch = 1;
+    op = vop(0, VMODE_UNIT, 0, 0, 32, base, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    lane_watch = 0;
+    // An element run of the eight or more active elements would hold the pipes for four cycles or more.
+    check(
+        lane_cycles >= 1 && lane_cycles <= 3, $sformatf(
+        "%s: vector accesses held the pipes for %0d cycles, expected one window", name, lane_cycles
+        ));
+    check(op.committed && !op.trapped, $sformatf(
+          "%s: committed %b trapped %b at %0d, expected a commit",
+          name,
+          op.committed,
+          op.trapped,
+          op.trap_vstart
+          ));
+    expect_counts(name, 0, 0, log);
+  end
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
