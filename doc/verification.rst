@@ -634,6 +634,46 @@ indices. Register contents, masks and indices are random in every round.
        start at a random ``vstart``, with a random mask in ``v0`` and a VRF that answers every read in the next
        cycle. Over 8,000 cycles it reports the bytes of destination groups of committed ops per cycle on a
        ``PERF`` line, with the bytes from ``vstart`` to ``vl`` and the active bytes beside it, and fails below 24.
+   * - ``top_vec_store_throughput``
+     - Unit-stride stores into 256 lines brought into the L1 in M, the plan's mix (EEW 8 to 64, EMUL 1 to 8,
+       ``vl`` = VLMAX, random element-aligned bases), 400 back to back at the ROB head with the non-speculative
+       grant in the cycle of the request. The ``PERF vector_store_bytes_per_cycle`` line gives the stored bytes
+       over the cycles from the first store's grant to the last store's ``op_done``, with the mean cycles from one
+       store's ``op_done`` to the next store's grant beside it. Then the same 400 stores each behind a
+       ``FENCE rw,rw``, so each starts with an empty CSB, which holds all five lines a store can touch.
+       ``PERF vector_store_bytes_per_cycle_alone`` gives their bytes over the sum of their cycles from grant to
+       ``op_done``. The requirements set no vector store target, so neither figure is checked. The store buffer's
+       occupancy in each part comes from the perf probe. Final memory.
+   * - ``top_vec_store_group``
+     - Group stores (unit-stride with one field, whole-register and mask stores with an element-aligned base)
+       compared with the vector model. Every element-aligned offset from a 32-byte boundary for each EEW, with
+       random EMUL, ``vl``, ``vm`` and ``vstart``. Masks that are random, sparse (one element in 16) and all zero.
+       ``vstart`` above 0, ``vstart`` = ``vl`` - 1 and ``vstart`` >= ``vl``, with ``vl`` of 1, 3, 7, 13, 29,
+       37, 61, 97, 131 or 251 cut to VLMAX. EEW 64 at 8, 16 and 24 bytes past a 32-byte boundary. Whole-register
+       stores of 1 to 8 registers and ``vsm.v`` at any byte offset. Eight rounds of eight back-to-back stores over
+       one 512-byte area with group loads of it between them, the last four rounds with wrong paths and flushes.
+       16 stores that run into an unmapped page, masked or not: the trap must come at the model's stop element
+       with its ``tval``, the even rounds restart from the reported ``vstart`` and must leave the bytes of an
+       unfaulted run, and the odd rounds read the bytes below the page after the trap. 12 stores across a PMP
+       region of 4 to 24 bytes (a TOR entry, 4-byte aligned) inside a page must trap with a store access fault,
+       and loads of the bytes past the region must find them unwritten. In every third round the elements that
+       touch the region are masked off and the store must complete. Most stores have younger loads of their
+       bytes that issue 1 to 6 cycles after dispatch, and some have loads that the ROB model holds until the
+       store's ``op_done`` and then issues within two cycles. A load first issued in or after the cycle of the
+       ``op_done`` must return the committed value at its first writeback, because ``op_done`` follows every
+       write of the store into the CSB. Fails unless some early load was refetched with other bytes and some
+       held load was checked.
+   * - ``top_vec_store_backpressure``
+     - Twelve rounds of six group stores of four or eight registers (unmasked, whole-register, and masked with a
+       tail and ``vstart``) behind 20 scalar stores to lines out of the L1, all with grants 120 to 300 cycles after
+       the acquire and the acquire channel ready in 40% of cycles. By round: the store lines are out of the L1,
+       are shared with another hart (read in S first), sit behind an acquire channel closed for 200 to 600
+       cycles, or are probed to S or I every 10 to 40 cycles while the stores wait to drain. Odd rounds take VRF
+       reads in 30% of cycles and answer in 15%. Memory, completion and the loads held until ``op_done`` are
+       checked as in ``top_vec_store_group``. The store buffer's occupancy and full share in each round come from
+       the perf probe and are not checked. Vector stores start only with an empty CSB, so the scalar stores fill
+       it before a vector store starts, and a vector store meets only its own entries parked for M. Fails unless
+       some held load and some probe of a store line were reached.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
