@@ -1165,6 +1165,7 @@ module tb_lsu;
   `include "tb_lsu_vgroup.svh"
   `include "tb_lsu_vorder.svh"
   `include "tb_lsu_dir.svh"
+  `include "tb_lsu_vstore.svh"
 
   // MAIN
   initial begin
@@ -1261,6 +1262,9 @@ module tb_lsu;
       "hold_subbank": test_hold_subbank(24);
       "vec_mask_flush": test_vec_mask_flush(8);
       "vec_mask_ecc": test_vec_mask_ecc(16);
+      "vec_store_throughput": test_vec_store_throughput();
+      "vec_store_group": test_vec_store_group();
+      "vec_store_backpressure": test_vec_store_backpressure();
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
