@@ -144,8 +144,13 @@ fill and tap cells, and slacks are in picoseconds.
 | Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
+| `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
 
-The synthesized netlist has not run a top-level test, and no netlist has been started from X.
+The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
+lookup to `rsp_o`, which the unit's port delays leave 40% of the period, and the router's repair closed it.
+The equivalence check is not blind: a copy of the routed `lcr_errlog` netlist with one AND2 cell turned into
+an OR2 was refused as not equivalent. The synthesized netlist has not run a top-level test, and no netlist has
+been started from X.
 
 ## Known issues
 
