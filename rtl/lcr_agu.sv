@@ -77,26 +77,14 @@ module lcr_agu
   assign va_o = use_va_i ? va_i : sum;
 
   // RANGE
-  always_comb begin
-    unique case (size_i)
-      SIZE_B: begin
-        size_mask   = 3'd0;
-        byte_mask_o = 8'h01;
-      end
-      SIZE_H: begin
-        size_mask   = 3'd1;
-        byte_mask_o = 8'h03;
-      end
-      SIZE_W: begin
-        size_mask   = 3'd3;
-        byte_mask_o = 8'h0f;
-      end
-      SIZE_D: begin
-        size_mask   = 3'd7;
-        byte_mask_o = 8'hff;
-      end
-    endcase
-  end
+  // The size comes from an LQ or SQ entry that holds no value before its first write, and the pipes
+  // check it only while their stage is valid. A table lookup keeps that unused X out of a unique case
+  // and adds nothing to the split decision that waits for it.
+  localparam logic [3:0][WORD_OFF_W-1:0] SIZE_MASKS = {3'd7, 3'd3, 3'd1, 3'd0};
+  localparam logic [3:0][7:0] BYTE_MASKS = {8'hff, 8'h0f, 8'h03, 8'h01};
+
+  assign size_mask = SIZE_MASKS[size_i];
+  assign byte_mask_o = BYTE_MASKS[size_i];
 
   assign misaligned_o = |(va_o[WORD_OFF_W-1:0] & size_mask);
   assign last_byte = {1'b0, va_o[LINE_OFF_W-1:0]} + {{(LINE_OFF_W + 1 - WORD_OFF_W) {1'b0}}, size_mask};

@@ -654,13 +654,18 @@ module lcr_ldpipe
   end
 
   // Sign or zero extension
+  // The L3 fields are not reset, so the size is decoded only while the stage holds a load. The valid
+  // bit joins the flops on the select side and not the data.
   always_comb begin
-    unique case (l3_q.size)
-      SIZE_B: extended = {{(XLEN - 8) {!l3_q.zero_ext && value[7]}}, value[7:0]};
-      SIZE_H: extended = {{(XLEN - 16) {!l3_q.zero_ext && value[15]}}, value[15:0]};
-      SIZE_W: extended = {{(XLEN - 32) {!l3_q.zero_ext && value[31]}}, value[31:0]};
-      SIZE_D: extended = value;
-    endcase
+    extended = value;
+    if (l3_valid_q) begin
+      unique case (l3_q.size)
+        SIZE_B: extended = {{(XLEN - 8) {!l3_q.zero_ext && value[7]}}, value[7:0]};
+        SIZE_H: extended = {{(XLEN - 16) {!l3_q.zero_ext && value[15]}}, value[15:0]};
+        SIZE_W: extended = {{(XLEN - 32) {!l3_q.zero_ext && value[31]}}, value[31:0]};
+        SIZE_D: extended = value;
+      endcase
+    end
   end
 
   // L3 OUTCOME
