@@ -211,15 +211,25 @@ issues.
      - test gap
      - The atomics section now points to the ordering rule.
      - ``top_amo_sc_ordrep``, ``top_order_random`` (loads issue ahead of older SC and AMO addresses)
+   * - R3-10
+     - The ROB takes an interrupt at its head in the cycle in which it grants the atomic, uncached access or vector
+       store there, and flushes that op in the same cycle. The LSU applies a flush a cycle after the ROB drives it
+       but took the grant at once, so the op went on to the cache or the link and ran a second time after its
+       refetch (an AMO applied twice, an uncached access sent twice).
+     - data corruption
+     - A grant in the cycle of a flush that kills the requesting op is void (interface specification). The top
+       drops such a grant before the units see it.
+     - ``top_grant_flush`` (half of the grants come with a flush of the granted op), which failed on the earlier
+       RTL
 
 The review also left five questions that the documents did not settle. The one on ``lr.aq`` is answered in the
 atomics section of the interface specification: ``aq`` holds younger loads for an LR as for the other atomics, and
-an LR without ``aq`` holds none. The other four are open:
+an LR without ``aq`` holds none. The question of what a grant and a flush of the same operation in one cycle do was
+settled later as R3-10. The other three are open:
 
 - whether the high half of a split store can wait for its own CSB entry when the low half filled the last free one;
 - when a split store raises its SQ-leave wake, since a load waiting on the high half could miss a wake sent at the
   low half's move;
-- what a grant and a flush of the same operation in one cycle do;
 - whether a probe can pass in the cycle between the end of the LR hold and the start of the next atomic's pin.
 
 Review of the two-slot drain, the MSHR wake and the counted hold

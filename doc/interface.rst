@@ -233,7 +233,10 @@ is the ROB head. The ROB answers with ``nonspec_gnt_i`` in any later cycle. Once
 flush that operation, for an interrupt or any other reason, until it commits it or traps on its fault. A done
 operation without a fault therefore commits before any interrupt is taken. A flush after the report but before the
 commit would run the operation a second time (an SC would then fail and its LR/SC loop repeat its update). The LSU
-keeps the request up until the grant, and drops it if a flush kills the operation first.
+keeps the request up until the grant, and drops it if a flush kills the operation first. A grant in the same cycle
+as a flush that kills the requesting operation is void. The LSU then drops the request as for a flush before the
+grant, so nothing reaches the cache, the link or the reservation, and the operation runs once after its refetch
+with a grant of its own.
 
 Flush
 -----
@@ -1228,6 +1231,8 @@ Where requests meet
      - the SC fails if the probe or eviction came before its write, otherwise the probe waits for the write
    * - a flush and an atomic waiting for ``nonspec_gnt_i``
      - the request drops, nothing reaches the cache and the reservation is unchanged
+   * - ``nonspec_gnt_i`` and a flush that kills the requesting operation in one cycle
+     - the grant is void and the flush is acted on, as for a flush before the grant
    * - an uncached message and an MSHR acquire in one cycle
      - the uncached message goes first, unless the MSHR acquire was offered in the previous cycle and not accepted
    * - a flush and an I/O load waiting for ``nonspec_gnt_i``

@@ -38,8 +38,8 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        op can be guarded by an older atomic's result as if behind a branch, so it is flushed and skipped when
        that result is not zero. Interrupts can be injected while an atomic waits at the head: before its grant
        the ROB flushes it and dispatches it again, and after its grant it waits for the commit and flushes the
-       younger ops. Vector operations are
-       described below.
+       younger ops. A test can also have the ROB flush the op that it grants in the grant cycle, as an interrupt
+       taken in that cycle would. Vector operations are described below.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -565,6 +565,12 @@ Tests
        group load D under ``v0`` in their place, and rename gives E the register P again. E's line misses, and A's
        read is answered after D has issued and before E writes P, with X's mask in P. D must commit the model's
        group, which uses E's mask, the complement of X's. Fails unless some round saw every step of the case.
+   * - ``top_grant_flush``
+     - R3-10. 200 rounds of AMOs, LR/SC pairs, uncached loads and stores and unit-stride vector stores, with the
+       ROB flushing the granted op in the cycle of its grant at half of the grants. The grant is void, so each op
+       runs once after its refetch. Fails unless the case came for each of the six kinds, or when the uncached
+       gets and puts on the link are not one per uncached load and store. Old values, SC results and final
+       memory against the reference model.
 
 Vector tests
 ~~~~~~~~~~~~

@@ -191,6 +191,14 @@ module lcr_lsu
     end
   end
 
+  // NON-SPECULATIVE GRANT
+  // A grant in the cycle of a flush that kills the requesting op is dropped here, because the units apply
+  // that flush only a cycle later. The requesting op is the ROB head, so only a flush at its own index
+  // kills it.
+  logic nonspec_gnt;
+
+  assign nonspec_gnt = nonspec_gnt_i && !(flush_valid_i && flush_rob_idx_i == nonspec_rob_idx_o);
+
   logic vec_disp_ready;
 
   assign disp_ready_o = active_q && !flush_valid_q && lq_free_o >= LQ_CNT_W'(DISPATCH_W)
@@ -845,7 +853,7 @@ module lcr_lsu
       .fence_block_rob_i     (fence_block_rob),
       .nonspec_req_o         (vec_nonspec_req),
       .nonspec_rob_idx_o     (vec_nonspec_rob_idx),
-      .nonspec_gnt_i         (nonspec_gnt_i),
+      .nonspec_gnt_i         (nonspec_gnt),
       .pipe_busy_i           (replay_busy),
       .pipe_take_o           (vec_take),
       .dc_tag_req_o          (vec_tag_req),
@@ -1025,7 +1033,7 @@ module lcr_lsu
       .stores_drained_i (stores_drained),
       .nonspec_req_o    (io_nonspec_req),
       .nonspec_rob_idx_o(io_nonspec_rob_idx),
-      .nonspec_gnt_i    (nonspec_gnt_i),
+      .nonspec_gnt_i    (nonspec_gnt),
       .io_st_valid_i    (io_st_valid),
       .io_st_ready_o    (io_st_ready),
       .io_st_denied_o   (io_st_denied),
@@ -1054,7 +1062,7 @@ module lcr_lsu
       .flush_rob_idx_i    (flush_rob_idx_q),
       .nonspec_req_o      (amo_nonspec_req),
       .nonspec_rob_idx_o  (amo_nonspec_rob_idx),
-      .nonspec_gnt_i      (nonspec_gnt_i),
+      .nonspec_gnt_i      (nonspec_gnt),
       .atomic_valid_i     (atomic_valid),
       .atomic_rob_idx_i   (sq_head_uncommitted_rob_idx),
       .atomic_addr_valid_i(sq_head_uncommitted_addr_done),
@@ -1181,6 +1189,7 @@ module lcr_lsu
   // ASSERTIONS
   `LCR_ASSERT(a_no_dispatch_in_reset, disp_fire |-> active_q)
   `LCR_ASSERT(a_one_op_done, $onehot0({sq_op_done_valid, amo_op_done_valid, vec_op_done_valid}))
+  `LCR_COVER(c_grant_meets_flush, nonspec_req_o && nonspec_gnt_i && !nonspec_gnt)
   `LCR_ASSERT(a_one_nonspec_req, $onehot0({io_nonspec_req, amo_nonspec_req, vec_nonspec_req}))
   `LCR_ASSERT(a_one_csb_writer, !(sq_csb_wr_valid && vec_csb_wr_valid))
   // The load-load check looks the completing load up while it is in L2.

@@ -25,8 +25,9 @@ stays in the SQ. The unit works through these states:
        base or operand goes to ``FAULT``. Otherwise, once the operand is in and older stores have drained,
        ``REQ``.
    * - ``REQ``
-     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``. An SC without
-       a matching reservation then clears it and goes to ``DONE`` with result 1, with no cache access.
+     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``, and a grant in
+       the port cycle of that flush is dropped at the top. An SC without a matching reservation then clears it
+       and goes to ``DONE`` with result 1, with no cache access.
    * - ``CACHE``
      - the cache port checks the line, acquires M on a miss, reads the word, and for AMO and SC writes it
    * - ``FAULT``

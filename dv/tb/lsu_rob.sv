@@ -1119,6 +1119,15 @@ module lsu_rob
       end else nonspec_wait--;
     end
 
+    // An interrupt taken in the grant cycle flushes the op that is being granted. The LSU must void the grant,
+    // and the op runs after its refetch with a grant of its own.
+    if (grant && grant_flush_pct > 0 && chance(grant_flush_pct)) begin
+      grants_flushed[rob[head].op.kind]++;
+      kill_from(head);
+      flush = 1;
+      flush_idx = head;
+    end
+
     // Dispatch: a group offered in a flush cycle is ignored, so sometimes offer one there.
     disp_drive = '0;
     if (flush) begin

@@ -1,6 +1,8 @@
 // ATOMICS
 int nonspec_delay_max = 6;  // grant delay after the request, in cycles
 int interrupt_pct = 0;  // chance per cycle of an interrupt while an atomic waits at the head
+int grant_flush_pct = 0;  // chance that a grant comes with a flush of the granted op, as from an interrupt
+longint unsigned grants_flushed[K_VSTORE+1];  // by op kind
 longint unsigned interrupts_before_grant;
 longint unsigned interrupts_after_grant;
 longint unsigned atomics_committed;

@@ -1165,6 +1165,7 @@ module tb_lsu;
   `include "tb_lsu_vgroup.svh"
   `include "tb_lsu_vorder.svh"
   `include "tb_lsu_dir.svh"
+  `include "tb_lsu_meet.svh"
 
   // MAIN
   initial begin
@@ -1260,6 +1261,7 @@ module tb_lsu;
       "drain_l3_ce": test_drain_l3_ce(80);
       "hold_subbank": test_hold_subbank(6);
       "vec_mask_flush": test_vec_mask_flush(8);
+      "grant_flush": test_grant_flush(200);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
