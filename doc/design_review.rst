@@ -211,6 +211,26 @@ issues.
      - test gap
      - The atomics section now points to the ordering rule.
      - ``top_amo_sc_ordrep``, ``top_order_random`` (loads issue ahead of older SC and AMO addresses)
+   * - R3-8
+     - A split store commits behind fifteen stores that wait in the CSB, so its low half takes the last free entry
+       and its high half has none. The question was whether the high half can wait for an entry of its own, and
+       what loads and fences see meanwhile.
+     - none
+     - None needed. The high half waits at the SQ head. Every CSB entry is older and none waits for the SQ, so the
+       oldest drains and frees one. The store stays a committed SQ entry, so loads forward from either half and
+       fences, atomics and vector stores wait for it (interface specification and store buffer note).
+     - ``top_split_csb_full`` (the high half refused by a full CSB in every round, loads that forward from the
+       high half and loads that overlap each half in part)
+   * - R3-9
+     - A load that overlaps the high half of a split store in part waits on the store's SQ entry. The question was
+       whether a wake sent at the low half's move could reach the load before the high half had moved, and leave
+       it asleep after that.
+     - none
+     - None needed. The entry leaves the SQ with its high half, and its one leave wake follows that move. A load
+       that searches in the cycle of the move sees the entry, and the replay controller counts the wake against
+       its result. The rule is stated in both documents.
+     - ``top_split_csb_full`` (loads that waited on the store when its low half moved must pass within 20 cycles
+       of the leave wake and return the store's bytes). It hangs when the leave wake of split stores is removed.
    * - R3-10
      - The ROB takes an interrupt at its head in the cycle in which it grants the atomic, uncached access or vector
        store there, and flushes that op in the same cycle. The LSU applies a flush a cycle after the ROB drives it
@@ -221,16 +241,23 @@ issues.
        drops such a grant before the units see it.
      - ``top_grant_flush`` (half of the grants come with a flush of the granted op), which failed on the earlier
        RTL
+   * - R3-11
+     - An LR holds its line for 64 cycles and a probe of the line waits. The SC's tag check ends the hold, and the
+       SC pins the line only from its read. The question was whether the probe can take the line in a cycle
+       between the two, so that the SC of a constrained loop fails.
+     - none
+     - None needed. The hold counts in the cycle of the check result, the check holds probes of its line in C1 and
+       C2, and the SC's pin starts in the next cycle, so the probe waits until the SC's write. The handoff is now
+       stated in the interface specification and the atomics note.
+     - ``top_lr_hold_handoff`` (the SC's check swept across the hold and the probe across the handoff, no cycle
+       without a hold or pin on the line, and the SC succeeds). It fails when the pin starts a cycle later.
 
 The review also left five questions that the documents did not settle. The one on ``lr.aq`` is answered in the
 atomics section of the interface specification: ``aq`` holds younger loads for an LR as for the other atomics, and
-an LR without ``aq`` holds none. The question of what a grant and a flush of the same operation in one cycle do was
-settled later as R3-10. The other three are open:
-
-- whether the high half of a split store can wait for its own CSB entry when the low half filled the last free one;
-- when a split store raises its SQ-leave wake, since a load waiting on the high half could miss a wake sent at the
-  low half's move;
-- whether a probe can pass in the cycle between the end of the LR hold and the start of the next atomic's pin.
+an LR without ``aq`` holds none. The other four were settled later, after the RTL, and are the rows R3-8 to R3-11
+above: the high half of a split store waiting for its own CSB entry, the split store's SQ-leave wake, a grant and a
+flush of the same operation in one cycle, and a probe in the cycle between the end of the LR hold and the start of
+the next atomic's pin. Only R3-10 was a fault.
 
 Review of the two-slot drain, the MSHR wake and the counted hold
 ----------------------------------------------------------------

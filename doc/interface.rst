@@ -466,8 +466,14 @@ and in the CSB:
 - a younger load forwards from a half that covers every byte the load (or the load's half) reads in that line,
   and a partial overlap with a half replays as for any store,
 - each half is checked against younger loads when its address is written,
-- after commit the low half enters the CSB first and the high half in the next move, and the high half's line is
+- after commit the low half enters the CSB first and the high half in a later move, and the high half's line is
   written to the cache only after the low half's line has been written.
+
+The store leaves the SQ with its high half. When the low half takes the last free CSB entry, the high half waits
+in the SQ until an older entry has drained, which always happens because nothing in the CSB waits for the SQ. Until
+then the store is still a committed store in the SQ. Loads forward from either half as above, a partial overlap
+with either half replays until the store has left the SQ, and fences, atomics and vector stores count it as an
+older store.
 
 Corner case
 ~~~~~~~~~~~
@@ -867,7 +873,10 @@ held, as the drain's pinned lines are: probes to the line wait, and its way is n
   bounded by that traffic.
 - LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
   read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
-  early at the next SC of this hart or an LSU reset.
+  early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. When that atomic
+  is of the same line, it holds the line itself from the cycle after its check, so no probe passes between the
+  two holds. A probe that waited for the LR's hold waits on until the atomic's write, and an SC that reaches its
+  check within the hold succeeds.
 - SC: with a valid matching reservation, the line is checked as above and the word written. A failing SC makes no
   cache access.
 
@@ -1189,7 +1198,11 @@ Where requests meet
      - each pipe keeps its own buffer, and both loads complete within the same bound
    * - load and older stores to overlapping bytes in the SQ
      - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
-       otherwise the load replays until its data arrives or it leaves the SQ
+       otherwise the load replays until its data arrives or it leaves the SQ. A split store leaves the SQ with its
+       high half.
+   * - the high half of a split store and a CSB whose last free entry its low half took
+     - the high half waits in the SQ until an older CSB entry drains, and the store forwards and orders as a
+       committed store in the SQ meanwhile
    * - load and bytes in the SQ and the CSB
      - SQ bytes over CSB bytes over cache bytes
    * - store address and store data of one entry in one cycle
@@ -1227,6 +1240,8 @@ Where requests meet
      - the probe waits until the write
    * - probe and the line of an LR within its hold
      - the probe waits until the hold ends, then clears the reservation
+   * - probe waiting for an LR's hold and the next atomic of the same line checking the line within the hold
+     - the probe waits until that atomic's write, and an SC succeeds
    * - probe or eviction of the reserved line and an SC
      - the SC fails if the probe or eviction came before its write, otherwise the probe waits for the write
    * - a flush and an atomic waiting for ``nonspec_gnt_i``

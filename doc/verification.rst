@@ -565,6 +565,21 @@ Tests
        group load D under ``v0`` in their place, and rename gives E the register P again. E's line misses, and A's
        read is answered after D has issued and before E writes P, with X's mask in P. D must commit the model's
        group, which uses E's mask, the complement of X's. Fails unless some round saw every step of the case.
+   * - ``top_split_csb_full``
+     - R3-8 and R3-9. In 8 rounds, fifteen stores to lines outside the L1 commit and wait in the CSB for 300-cycle
+       grants, the last of them with data 80 cycles late, and a line-crossing store behind them puts its low half
+       into the last free entry. A load of the high half's first bytes forwards from the SQ, and loads that overlap
+       each half in part wait on the store. Fails unless the high half was refused by the full CSB, unless some
+       partial load was waiting when the low half moved, when a partial load writes back before the store left
+       the SQ, or when a waiting load makes no pass within 20 cycles of the leave wake. Load values and final
+       memory against the reference model.
+   * - ``top_lr_hold_handoff``
+     - R3-11. 64 rounds of an LR and an SC of one word of a line in M, with a probe to I of the line. In even
+       rounds the probe comes 0 to 7 cycles after the LR's ``op_done`` and the SC's grant 0 to 80 cycles after its
+       request, and in odd rounds the probe comes 0 to 7 cycles after the SC's grant. A monitor finds each cycle in
+       which the SC's check result ends the hold while the probe waits, and checks that the line is pinned in the
+       next cycle and the probe offered to the control pipe in neither. Such an SC must return 0, and the other
+       SC results are checked by the reference model. Fails unless the handoff came with a probe waiting.
    * - ``top_grant_flush``
      - R3-10. 200 rounds of AMOs, LR/SC pairs, uncached loads and stores and unit-stride vector stores, with the
        ROB flushing the granted op in the cycle of its grant at half of the grants. The grant is void, so each op

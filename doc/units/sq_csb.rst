@@ -173,6 +173,15 @@ One committed entry a cycle leaves at the head:
    * - other fence, LR, SC, AMO, vector store
      - at once
 
+A split store stays in the SQ until its high half has moved, and the leave wake follows that move. When the low half
+takes the last free CSB entry, the high half waits at the head for an entry of its own. This cannot deadlock, because
+every CSB entry is older than the high half, and none of them waits for anything in the SQ, so the oldest one is
+always eligible and is freed once its line is in M. While it waits the store is still the head entry, so the SQ search
+forwards from either half, a load with a partial overlap replays on it, and ``has_committed`` keeps fences, atomics
+and vector stores behind it. No wake is sent at the low half's move. A load that waits on the entry is woken once, by
+the leave wake, and a load that searched the SQ in the cycle of the move saw the entry there, so the wake of the next
+cycle falls in the replay controller's window for its result.
+
 The move rotates the store bytes onto their lanes within an 8-byte word (``csb_wr_word_o``), so byte k of the word
 belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. The high half of a split store
 starts at a line boundary, which is a multiple of 8, so both halves use the same rotated word.

@@ -1262,6 +1262,8 @@ module tb_lsu;
       "hold_subbank": test_hold_subbank(6);
       "vec_mask_flush": test_vec_mask_flush(8);
       "grant_flush": test_grant_flush(200);
+      "split_csb_full": test_split_csb_full(8);
+      "lr_hold_handoff": test_lr_hold_handoff(64);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -174,8 +174,6 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- Three questions of the third design review are open (split store entry and wake, the cycle between the LR hold
-  and the next atomic's pin). They are listed in `doc/design_review.rst`.
 - The design reviews R3 (ordering, split, atomics, correction), R5 (vector group engine) and R8 (its masks, tails
   and `vstart`) in `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot
   drain) and R6 (miss entries that wait for an MSHR) were made before it, and R7 (vector operations in the
