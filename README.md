@@ -209,8 +209,6 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The reference model's order check of bytes that other harts write counts no vector load as an observer, so a
   younger scalar load that commits a value older than the one an older vector load read is not caught by it.
   `top_vec_load_pass` checks that case itself.
-- Every simulator run reports a few unique-case violations in `lcr_agu` and `lcr_ldpipe` before the test prints its
-  first line. They look like X on the issue ports before reset, but the cause has not been confirmed.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
