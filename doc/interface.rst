@@ -873,10 +873,10 @@ held, as the drain's pinned lines are: probes to the line wait, and its way is n
   bounded by that traffic.
 - LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
   read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
-  early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. When that atomic
-  is of the same line, it holds the line itself from the cycle after its check, so no probe passes between the
-  two holds. A probe that waited for the LR's hold waits on until the atomic's write, and an SC that reaches its
-  check within the hold succeeds.
+  early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. An atomic of the
+  same line holds the line itself from the cycle after its check, so no probe passes between the two holds. A
+  probe that waits for the hold keeps the checks of other atomics of the line back, but not the SC's, so an SC
+  that reaches its check within the hold succeeds and the probe waits until its write.
 - SC: with a valid matching reservation, the line is checked as above and the word written. A failing SC makes no
   cache access.
 
@@ -1240,8 +1240,9 @@ Where requests meet
      - the probe waits until the write
    * - probe and the line of an LR within its hold
      - the probe waits until the hold ends, then clears the reservation
-   * - probe waiting for an LR's hold and the next atomic of the same line checking the line within the hold
-     - the probe waits until that atomic's write, and an SC succeeds
+   * - probe waiting for an LR's hold and the next atomic of the same line
+     - an SC checks the line within the hold, writes it and succeeds, and the probe waits until the write. Another
+       atomic waits until the probe has been answered.
    * - probe or eviction of the reserved line and an SC
      - the SC fails if the probe or eviction came before its write, otherwise the probe waits for the write
    * - a flush and an atomic waiting for ``nonspec_gnt_i``

@@ -96,12 +96,13 @@ Holds
 -----
 
 The AMO hold runs from ``READ`` to ``WRITE``. Both slots are drain slots, which win over loads after one refused
-cycle and yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a counter of
-64 cycles in ``lcr_dc_amo``. It ends early at the result of the next atomic's tag check, which pins the line
-itself if it hit. The handoff leaves no cycle for a probe of the line. The hold still counts as a pin in the cycle
-of the result, the check holds probes of its line from the drain's check stages C1 and C2, and the atomic's own pin
-starts in the next cycle with ``READ``. A probe waiting on a held line blocks new tag checks of that line, except the SC's check while
-its LR's hold runs, so that the SC of a constrained loop is not locked out by the probe its own hold delays.
+cycle and yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a counter of 64
+cycles in ``lcr_dc_amo``. It ends early at the result of the next atomic's tag check, which pins the line itself if
+it hit. The handoff leaves no cycle for a probe of the line. The hold still counts as a pin in the cycle of the
+result, the check holds probes of its line from the drain's check stages C1 and C2, and the atomic's own pin starts
+in the next cycle with ``READ``. A probe waiting on a held line blocks new tag checks of that line, except the SC's
+check while its LR's hold runs, so that the SC of a constrained loop is not locked out by the probe its own hold
+delays.
 
 Interfaces
 ----------

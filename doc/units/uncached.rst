@@ -80,10 +80,10 @@ States
    * - ``STATE_STORE_DONE``
      - ``io_st_ready_o`` high until ``io_st_ack_i``, then back to idle
 
-A flush is applied only in ``STATE_REQUEST``. After the grant the ROB may not flush the op, and an assertion
-checks that it does not. The flush reaches the unit a cycle after the ROB drives it, so the top drops a grant that
-comes in the same port cycle as a flush of the requesting op, and the unit never sees it. Every output comes from the state and payload flops, except ``take_ok_o``, which also
-depends on the store-side drained flag.
+A flush is applied only in ``STATE_REQUEST``. After the grant the ROB may not flush the op, and an assertion checks
+that it does not. The flush reaches the unit a cycle after the ROB drives it, so the top drops a grant that comes in
+the same port cycle as a flush of the requesting op, and the unit never sees it. Every output comes from the state
+and payload flops, except ``take_ok_o``, which also depends on the store-side drained flag.
 
 Acquire channel and responses
 -----------------------------

@@ -67,10 +67,9 @@ rather than read a line that the LR then sees changed. Both are flops, so the st
 over 48 and 72 bits.
 
 A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative
-request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts.
-A grant that comes in the cycle of a flush of the store is dropped at the top and never reaches the sequencer.
-Requiring the CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the
-head.
+request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant
+that comes in the cycle of a flush of the store is dropped at the top and never reaches the sequencer. Requiring the
+CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the head.
 
 Younger loads
 -------------
