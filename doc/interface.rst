@@ -233,7 +233,10 @@ is the ROB head. The ROB answers with ``nonspec_gnt_i`` in any later cycle. Once
 flush that operation, for an interrupt or any other reason, until it commits it or traps on its fault. A done
 operation without a fault therefore commits before any interrupt is taken. A flush after the report but before the
 commit would run the operation a second time (an SC would then fail and its LR/SC loop repeat its update). The LSU
-keeps the request up until the grant, and drops it if a flush kills the operation first.
+keeps the request up until the grant, and drops it if a flush kills the operation first. A grant in the same cycle
+as a flush that kills the requesting operation is void. The LSU then drops the request as for a flush before the
+grant, so nothing reaches the cache, the link or the reservation, and the operation runs once after its refetch
+with a grant of its own.
 
 Flush
 -----
@@ -463,8 +466,14 @@ and in the CSB:
 - a younger load forwards from a half that covers every byte the load (or the load's half) reads in that line,
   and a partial overlap with a half replays as for any store,
 - each half is checked against younger loads when its address is written,
-- after commit the low half enters the CSB first and the high half in the next move, and the high half's line is
+- after commit the low half enters the CSB first and the high half in a later move, and the high half's line is
   written to the cache only after the low half's line has been written.
+
+The store leaves the SQ with its high half. When the low half takes the last free CSB entry, the high half waits
+in the SQ until an older entry has drained, which always happens because nothing in the CSB waits for the SQ. Until
+then the store is still a committed store in the SQ. Loads forward from either half as above, a partial overlap
+with either half replays until the store has left the SQ, and fences, atomics and vector stores count it as an
+older store.
 
 Corner case
 ~~~~~~~~~~~
@@ -864,7 +873,10 @@ held, as the drain's pinned lines are: probes to the line wait, and its way is n
   bounded by that traffic.
 - LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
   read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
-  early at the next SC of this hart or an LSU reset.
+  early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. An atomic of the
+  same line holds the line itself from the cycle after its check, so no probe passes between the two holds. A
+  probe that waits for the hold keeps the checks of other atomics of the line back, but not the SC's, so an SC
+  that reaches its check within the hold succeeds and the probe waits until its write.
 - SC: with a valid matching reservation, the line is checked as above and the word written. A failing SC makes no
   cache access.
 
@@ -1186,7 +1198,11 @@ Where requests meet
      - each pipe keeps its own buffer, and both loads complete within the same bound
    * - load and older stores to overlapping bytes in the SQ
      - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
-       otherwise the load replays until its data arrives or it leaves the SQ
+       otherwise the load replays until its data arrives or it leaves the SQ. A split store leaves the SQ with its
+       high half.
+   * - the high half of a split store and a CSB whose last free entry its low half took
+     - the high half waits in the SQ until an older CSB entry drains, and the store forwards and orders as a
+       committed store in the SQ meanwhile
    * - load and bytes in the SQ and the CSB
      - SQ bytes over CSB bytes over cache bytes
    * - store address and store data of one entry in one cycle
@@ -1224,10 +1240,15 @@ Where requests meet
      - the probe waits until the write
    * - probe and the line of an LR within its hold
      - the probe waits until the hold ends, then clears the reservation
+   * - probe waiting for an LR's hold and the next atomic of the same line
+     - an SC checks the line within the hold, writes it and succeeds, and the probe waits until the write. Another
+       atomic waits until the probe has been answered.
    * - probe or eviction of the reserved line and an SC
      - the SC fails if the probe or eviction came before its write, otherwise the probe waits for the write
    * - a flush and an atomic waiting for ``nonspec_gnt_i``
      - the request drops, nothing reaches the cache and the reservation is unchanged
+   * - ``nonspec_gnt_i`` and a flush that kills the requesting operation in one cycle
+     - the grant is void and the flush is acted on, as for a flush before the grant
    * - an uncached message and an MSHR acquire in one cycle
      - the uncached message goes first, unless the MSHR acquire was offered in the previous cycle and not accepted
    * - a flush and an I/O load waiting for ``nonspec_gnt_i``

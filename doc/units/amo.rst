@@ -25,8 +25,9 @@ stays in the SQ. The unit works through these states:
        base or operand goes to ``FAULT``. Otherwise, once the operand is in and older stores have drained,
        ``REQ``.
    * - ``REQ``
-     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``. An SC without
-       a matching reservation then clears it and goes to ``DONE`` with result 1, with no cache access.
+     - raise ``nonspec_req_o`` until ``nonspec_gnt_i``. A flush of the entry returns to ``IDLE``, and a grant in
+       the port cycle of that flush is dropped at the top. An SC without a matching reservation then clears it
+       and goes to ``DONE`` with result 1, with no cache access.
    * - ``CACHE``
      - the cache port checks the line, acquires M on a miss, reads the word, and for AMO and SC writes it
    * - ``FAULT``
@@ -95,10 +96,13 @@ Holds
 -----
 
 The AMO hold runs from ``READ`` to ``WRITE``. Both slots are drain slots, which win over loads after one refused
-cycle and yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a counter of
-64 cycles in ``lcr_dc_amo``. It ends early at the result of the next atomic's tag check, which pins the line
-itself if it hit. A probe waiting on a held line blocks new tag checks of that line, except the SC's check while
-its LR's hold runs, so that the SC of a constrained loop is not locked out by the probe its own hold delays.
+cycle and yield only to fill beats and control pipe line reads, so the hold is short. The LR hold is a counter of 64
+cycles in ``lcr_dc_amo``. It ends early at the result of the next atomic's tag check, which pins the line itself if
+it hit. The handoff leaves no cycle for a probe of the line. The hold still counts as a pin in the cycle of the
+result, the check holds probes of its line from the drain's check stages C1 and C2, and the atomic's own pin starts
+in the next cycle with ``READ``. A probe waiting on a held line blocks new tag checks of that line, except the SC's
+check while its LR's hold runs, so that the SC of a constrained loop is not locked out by the probe its own hold
+delays.
 
 Interfaces
 ----------

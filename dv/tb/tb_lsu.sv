@@ -1166,6 +1166,7 @@ module tb_lsu;
   `include "tb_lsu_vorder.svh"
   `include "tb_lsu_dir.svh"
   `include "tb_lsu_vstore.svh"
+  `include "tb_lsu_meet.svh"
 
   // MAIN
   initial begin
@@ -1265,6 +1266,9 @@ module tb_lsu;
       "vec_store_throughput": test_vec_store_throughput();
       "vec_store_group": test_vec_store_group();
       "vec_store_backpressure": test_vec_store_backpressure();
+      "grant_flush": test_grant_flush(200);
+      "split_csb_full": test_split_csb_full(8);
+      "lr_hold_handoff": test_lr_hold_handoff(64);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

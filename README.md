@@ -186,9 +186,6 @@ been started from X.
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
   need after a probe.
-- Four questions of the last design review are open (split store entry and wake, a grant and a flush of one
-  operation in one cycle, the cycle between the LR hold and the next atomic's pin). They are listed in
-  `doc/design_review.rst`.
 - The design reviews R3 (ordering, split, atomics, correction), R5 (vector group engine) and R8 (its masks, tails
   and `vstart`) in `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot
   drain) and R6 (miss entries that wait for an MSHR) were made before it, and R7 (vector operations in the
@@ -224,8 +221,6 @@ been started from X.
 - The reference model's order check of bytes that other harts write counts no vector load as an observer, so a
   younger scalar load that commits a value older than the one an older vector load read is not caught by it.
   `top_vec_load_pass` checks that case itself.
-- Every simulator run reports a few unique-case violations in `lcr_agu` and `lcr_ldpipe` before the test prints its
-  first line. They look like X on the issue ports before reset, but the cause has not been confirmed.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
