@@ -1,13 +1,14 @@
 // DIRECTED TESTS OF REVIEW CASES AND COVER POINTS
-// Each test counts the cycles in which its triggering condition held and fails when there were none.
+// Each test counts the cycles in which its triggering condition held and fails when there were none. Every
+// variable below starts from a stated value, because Verilator runs start them at random.
 
 // SFENCE.VMA WITH FOUR WALKS OPEN
-int unsigned sfence_full_walks;
-logic [VPN_W-1:0] vpn_of_walk[WALKS];
-longint unsigned walk_start[WALKS];
-longint unsigned last_sfence_done;
-logic [VPN_W-1:0] remapped_vpn;
-int unsigned stale_remap_answers;  // walks of the remapped page answered after a fence done
+int unsigned sfence_full_walks = 0;
+logic [VPN_W-1:0] vpn_of_walk[WALKS] = '{default: '0};
+longint unsigned walk_start[WALKS] = '{default: 0};
+longint unsigned last_sfence_done = 0;
+logic [VPN_W-1:0] remapped_vpn = '1;
+int unsigned stale_remap_answers = 0;  // walks of the remapped page answered after a fence done
 
 always @(negedge clk) begin
   if (rst_n) begin
@@ -80,7 +81,7 @@ task automatic test_sfence_walks(int rounds);
 endtask
 
 // APB RESET UNDER LOAD TRAFFIC
-int unsigned apb_reset_writebacks;
+int unsigned apb_reset_writebacks = 0;
 
 always @(negedge clk) begin
   if (rst_n && !presetn && ld_wb_valid != 0) apb_reset_writebacks++;
@@ -118,7 +119,7 @@ endtask
 // Writes of the data RAMs, seen at the ports of the RAM wrapper instances that the interface specification
 // names for test access, and the L3 outcome of each load pass that found a correctable error.
 longint unsigned ram_write_cycles[int][$];  // by 256 * RAM + row
-longint unsigned ecc_l3_cycle;  // first L3 result with a correctable-error replay
+longint unsigned ecc_l3_cycle = 0;  // first L3 result with a correctable-error replay
 bit ram_watch = 0;
 
 for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ram_watch
@@ -199,9 +200,9 @@ endtask
 
 // R6-1: GRANTS OF ONE SUB-BANK UNDER A HELD PROBE
 // Lines of MSHRs, from the acquire channel, so that grant beats can be told apart by line.
-longint unsigned line_of_source[1 << SOURCE_W];
-int unsigned subbank_beats;  // grant beats of other lines of the watched sub-bank
-longint unsigned watch_line;
+longint unsigned line_of_source[1 << SOURCE_W] = '{default: 0};
+int unsigned subbank_beats = 0;  // grant beats of other lines of the watched sub-bank
+longint unsigned watch_line = 0;
 bit watch_on = 0;
 longint unsigned acquire_cycles[$];
 
@@ -367,8 +368,8 @@ task automatic test_hold_subbank(int rounds);
 endtask
 
 // R8-1: A MASK READ HELD ACROSS A FLUSH
-int unsigned vrf_answers;
-longint unsigned last_vreg_write[VREGS];
+int unsigned vrf_answers = 0;
+longint unsigned last_vreg_write[VREGS] = '{default: 0};
 
 always @(negedge clk) begin
   if (rst_n) begin
@@ -539,7 +540,7 @@ endtask
 localparam int MASK_ECC_PAGE = 16;
 
 bit lane_watch = 0;
-int unsigned lane_cycles;  // cycles in which a vector access holds a load pipe's L0 slot
+int unsigned lane_cycles = 0;  // cycles in which a vector access holds a load pipe's L0 slot
 
 always @(negedge clk) begin
   if (rst_n && lane_watch && ld_issue_ready != '1) lane_cycles++;
