@@ -1269,6 +1269,7 @@ module tb_lsu;
       "grant_flush": test_grant_flush(200);
       "split_csb_full": test_split_csb_full(8);
       "lr_hold_handoff": test_lr_hold_handoff(64);
+      "vec_pmp_word": test_vec_pmp_word(12);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

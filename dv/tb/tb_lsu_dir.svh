@@ -601,3 +601,63 @@ task automatic test_vec_mask_ecc(int rounds);
   vec_report();
   drain_and_compare();
 endtask
+
+// R5-6: PMP DENIES BYTES OF A WINDOW'S WORD THAT THE LOAD DOES NOT USE
+// A PMP NA4 entry denies the low half of word W. A vle32.v whose first element starts at W + 4 reads W in its
+// first window but uses none of the denied bytes, so it must commit the model's group without a fault, as
+// PMP is decided on the load's own bytes. Loads from W and from W - 4 must trap with a load access fault at
+// element 0 and element 1.
+localparam int PMP_WORD_PAGE = 24;
+
+task automatic test_vec_pmp_word(int rounds);
+  // verilator no_inline_task
+  lcr_csr_t value;
+  int unsigned committed = 0;
+  map_vec();
+  group_pace();
+  for (int round = 0; round < rounds; round++) begin
+    int shape = round % 3;
+    longint unsigned word_va = VEC_VA + 4096 * (PMP_WORD_PAGE + round % 4) + 64 * (round / 4) + 8;
+    longint unsigned base = (shape == 0) ? word_va + 4 : (shape == 1) ? word_va : word_va - 4;
+    int stop = (shape == 1) ? 0 : 1;
+    string name = $sformatf(
+        "vle32.v at W%s, round %0d", shape == 0 ? " + 4" : shape == 1 ? "" : " - 4", round
+    );
+    ref_vop op;
+    randomize_vregs();
+    warm_lines(word_va - 8, word_va + 63);
+    wait_idle("warming the lines of a vector load");
+    value = model.csr;
+    value.pmpaddr[1] = pa_of(word_va) >> 2;
+    value.pmpcfg[1] = 8'h10;  // NA4, no access
+    set_csr(value);
+    repeat (4) @(posedge clk);
+    op = vop(0, VMODE_UNIT, 2, 0, 8, base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    if (shape == 0) begin
+      check(op.committed && !op.trapped, $sformatf(
+            "%s: committed %b trapped %b at %0d, expected a commit",
+            name,
+            op.committed,
+            op.trapped,
+            op.trap_vstart
+            ));
+      if (op.committed) committed++;
+    end else
+      check(op.trapped && op.trap_vstart == stop, $sformatf(
+            "%s: trapped %b at %0d, expected a trap at element %0d",
+            name,
+            op.trapped,
+            op.trap_vstart,
+            stop
+            ));
+    value = model.csr;
+    value.pmpcfg[1] = 8'h00;
+    set_csr(value);
+    repeat (4) @(posedge clk);
+  end
+  expect_reached("vector loads over a word with denied bytes that they do not use", 0, committed);
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
