@@ -417,7 +417,8 @@ or the design.
      - wrong statement
      - Fixed in the specification, which says page and PMA region, and that PMP is decided on the load's own
        bytes.
-     - not tested
+     - ``top_vec_pmp_word`` (``vle32.v`` at 4 past a word whose low half an NA4 entry denies, and traps from the
+       denied bytes)
 
 Review of vector operations in the ordering checks
 --------------------------------------------------

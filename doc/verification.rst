@@ -595,6 +595,11 @@ Tests
        runs once after its refetch. Fails unless the case came for each of the six kinds, or when the uncached
        gets and puts on the link are not one per uncached load and store. Old values, SC results and final
        memory against the reference model.
+   * - ``top_vec_pmp_word``
+     - Review case R5-6. A PMP NA4 entry with no access denies the low half of word W, and ``vle32.v`` with
+       ``vl`` = 8 starts at W + 4, whose first window reads W. It must commit the model's group without a fault.
+       The same load from W and from W - 4 must trap with a load access fault at element 0 and element 1. Twelve
+       rounds, four of each. Whether the window falls back to elements is not checked, since either is allowed.
 
 Vector tests
 ~~~~~~~~~~~~
