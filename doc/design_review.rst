@@ -527,7 +527,8 @@ them fail.
      - data corruption
      - The RTL already counts old-row reads, the held read and the mask read in the engine's busy signal, which
        the element sequencer's start requires. The unit note now says so.
-     - not tested
+     - ``top_vec_fallback_reads`` (an uncorrectable word in the first window of a masked group load while its
+       old-row reads are out)
    * - R8-3
      - A masked load reads a window half whose only correctable word holds no active byte. The interface
        specification ignores errors in unused words, but the unit note logs the lowest correctable word of the

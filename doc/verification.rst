@@ -600,6 +600,13 @@ Tests
        ``vl`` = 8 starts at W + 4, whose first window reads W. It must commit the model's group without a fault.
        The same load from W and from W - 4 must trap with a load access fault at element 0 and element 1. Twelve
        rounds, four of each. Whether the window falls back to elements is not checked, since either is allowed.
+   * - ``top_vec_fallback_reads``
+     - Review case R8-2. 16 masked group loads of four registers (EEW 8 to 64) meet a word with two flipped bits
+       and active elements in their first window, while the VRF model answers a read in 15% of cycles, so the
+       reads of the old rows are still out when the load falls back to the element sequencer. The load must trap
+       with hardware error at the word's first element and leave the model's partial group, and the same load
+       started past the word must commit the model's group. Fails unless register reads were out when a window
+       read the word.
 
 Vector tests
 ~~~~~~~~~~~~

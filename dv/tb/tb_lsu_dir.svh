@@ -369,10 +369,12 @@ endtask
 
 // R8-1: A MASK READ HELD ACROSS A FLUSH
 int unsigned vrf_answers = 0;
+int unsigned vrf_taken = 0;
 longint unsigned last_vreg_write[VREGS] = '{default: 0};
 
 always @(negedge clk) begin
   if (rst_n) begin
+    if (vrf_rd_valid && vrf_rd_ready) vrf_taken++;
     if (vrf_rd_rsp_valid) vrf_answers++;
     if (vrf_wr_valid) last_vreg_write[vrf_wr.vreg] = cycle;
   end
@@ -657,6 +659,92 @@ task automatic test_vec_pmp_word(int rounds);
     repeat (4) @(posedge clk);
   end
   expect_reached("vector loads over a word with denied bytes that they do not use", 0, committed);
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
+
+// R8-2: A FALLBACK WHILE REGISTER READS ARE OUT
+// Reads of the word in error, seen at the RAM wrapper ports, in cycles in which register reads are out
+bit ue_watch = 0;
+int ue_ram = 0;
+int ue_row = 0;
+int unsigned reads_out_at_ue = 0;
+
+// Only the first read of the word in a round counts, which is the window's.
+for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ue_watch
+  always @(negedge clk) begin
+    if (rst_n && ue_watch && r == ue_ram && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i &&
+        !u_dut.u_dc.u_data.g_ram[r].u_ram.we_i && int'(u_dut.u_dc.u_data.g_ram[r].u_ram.addr_i) == ue_row)
+    begin
+      if (vrf_taken != vrf_answers) reads_out_at_ue++;
+      ue_watch = 0;
+    end
+  end
+end
+
+// A masked group load of four registers meets an uncorrectable word with active elements in its first
+// window, while the register file answers one read in seven cycles on average, so the reads of its old rows
+// are still out. The load falls back to the element sequencer, which must not start before those answers
+// are in, or they fill its own mask and row buffers. It must trap with hardware error at the word's first
+// element and leave the model's partial group.
+localparam int FALLBACK_PAGE = 28;
+
+task automatic test_vec_fallback_reads(int rounds);
+  // verilator no_inline_task
+  int saved_rsp_pct = vrf_rsp_pct;
+  int unsigned reached = 0;
+  map_vec();
+  group_pace();
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    int eew = round % 4;
+    longint unsigned base = VEC_VA + 4096 * (FALLBACK_PAGE + round % 4) + 256 * (round / 4);
+    int word = urange(0, 3);
+    longint unsigned pa = pa_of(base + 8 * word);
+    int element = (8 * word) >> eew;
+    int first_bit = urange(0, 71);
+    int way;
+    int unsigned reads_before = reads_out_at_ue;
+    logic [VLEN-1:0] mask = random_vreg();
+    string name = $sformatf("fallback with register reads out, round %0d", round);
+    ref_vop op;
+    ref_vop again;
+    for (int e = element; e < element + (8 >> eew); e++) mask[e] = 1'b1;
+    randomize_vregs();
+    vpoke(0, mask);
+    warm_lines(base, base + 127);
+    wait_idle("warming the lines of a group load");
+    find_way(pa >> 6, way);
+    flip_word(pa, way, first_bit, (first_bit + urange(1, 70)) % 72);
+    ue_lines[pa>>6] = 0;
+    vmodel.ue_words[pa>>3] = 1;
+    ue_ram = data_ram_of(pa);
+    ue_row = data_row_of(pa, way);
+    ue_watch = 1;
+    vrf_rsp_pct = 15;
+    op = vop(0, VMODE_UNIT, eew, 2, vlmax_of(eew, 2), base, 8, 0, 0, 0, 0, 0, 0, 0, 1, 0);
+    wait_idle(name);
+    ue_watch = 0;
+    vrf_rsp_pct = saved_rsp_pct;
+    check(op.trapped && op.trap_vstart == element, $sformatf(
+          "%s: trapped %b at %0d, expected a trap at element %0d",
+          name,
+          op.trapped,
+          op.trap_vstart,
+          element
+          ));
+    if (reads_out_at_ue > reads_before) reached++;
+
+    // The handler skips the bad word, and the load completes from the element after it.
+    again = op.vcopy();
+    again.vstart = element + (8 >> eew);
+    again.gap = 0;
+    void'(push(again));
+    wait_idle("the group load restarted past the word");
+    check(again.committed, $sformatf("%s: the restart did not commit", name));
+  end
+  expect_reached("uncorrectable word read while register reads were out", 0, reached);
   check_vec_ops_ended();
   vec_report();
   drain_and_compare();
