@@ -157,11 +157,12 @@ been started from X.
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
 - `top_hold_subbank` fails (review case R6-1). Two loads wait for line X under the post-grant hold and a probe of X
-  while every other MSHR is granted on X's sub-bank. In 6 of 12 rounds in which each other line also has a second
-  load on the bank of X's words, the 48-cycle bound ends the hold before the waiting loads read X, and X is fetched
-  again. Without the second loads this happens in about 1 of 24 rounds at other seeds. Progress and data hold. The
-  bound's count leaves out the fills' tag writes, the loads of other lines that their fills wake and the replay
-  loop, and where the hold lasts, the last read of X falls near the 48th cycle of the probe's wait.
+  while every other MSHR is granted on X's sub-bank. The 48-cycle bound ends the hold before the waiting loads
+  read X, and X is fetched again, in 1 of 12 rounds and in 2 of 12 rounds in which each other line also has a
+  second load on the bank of X's words (list seed, present RTL; the counts move with the random draws, up to 6 of
+  12 crowded rounds). Progress and data hold. The bound's count leaves out the fills' tag writes, the loads of
+  other lines that their fills wake and the replay loop, and where the hold lasts, the last read of X falls near
+  the 48th cycle of the probe's wait.
 - The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 349 ps, with a total
   negative slack of -28.9 ns (647,351 cells, 110,565 um2). The worst paths run inside the vector element
   sequencer, from its element index register into its access register (-349 to -190 ps), and from a load pipe's
