@@ -651,17 +651,24 @@ indices. Register contents, masks and indices are random in every round.
        store's ``op_done`` to the next store's grant beside it. Then the same 400 stores each behind a
        ``FENCE rw,rw``, so each starts with an empty CSB, which holds all five lines a store can touch.
        ``PERF vector_store_bytes_per_cycle_alone`` gives their bytes over the sum of their cycles from grant to
-       ``op_done``. The requirements set no vector store target, so neither figure is checked. The store buffer's
+       ``op_done``, and ``PERF vector_store_issue_bytes_per_cycle`` their bytes over the cycles from each store's
+       first access to its last, which are the cycles in which a vector access holds a load pipe's issue ready
+       low. The requirements set no vector store target, so no figure is checked. The store buffer's
        occupancy in each part comes from the perf probe. Final memory.
    * - ``top_vec_store_group``
      - Group stores (unit-stride with one field, whole-register and mask stores with an element-aligned base)
        compared with the vector model. Every element-aligned offset from a 32-byte boundary for each EEW, with
        random EMUL, ``vl``, ``vm`` and ``vstart``. Masks that are random, sparse (one element in 16) and all zero.
+       Stores of eight registers at 0, 8, 16 and 24 bytes past a 32-byte boundary with no active byte (zero
+       mask, ``vstart`` >= ``vl``) or with active bytes only in the last window. Stores of eight registers at 8, 16
+       and 24 bytes past a boundary, each behind SFENCE.VMA with walks of 12 to 60 cycles, so the first window
+       waits for its walk while the later rows are read (R9-1).
        ``vstart`` above 0, ``vstart`` = ``vl`` - 1 and ``vstart`` >= ``vl``, with ``vl`` of 1, 3, 7, 13, 29,
        37, 61, 97, 131 or 251 cut to VLMAX. EEW 64 at 8, 16 and 24 bytes past a 32-byte boundary. Whole-register
        stores of 1 to 8 registers and ``vsm.v`` at any byte offset. Eight rounds of eight back-to-back stores over
        one 512-byte area with group loads of it between them, the last four rounds with wrong paths and flushes.
-       16 stores that run into an unmapped page, masked or not: the trap must come at the model's stop element
+       16 stores that run into an unmapped page, masked or not, two of them with every element in that page
+       masked off so that they complete: the trap must come at the model's stop element
        with its ``tval``, the even rounds restart from the reported ``vstart`` and must leave the bytes of an
        unfaulted run, and the odd rounds read the bytes below the page after the trap. 12 stores across a PMP
        region of 4 to 24 bytes (a TOR entry, 4-byte aligned) inside a page must trap with a store access fault,
@@ -670,8 +677,9 @@ indices. Register contents, masks and indices are random in every round.
        bytes that issue 1 to 6 cycles after dispatch, and some have loads that the ROB model holds until the
        store's ``op_done`` and then issues within two cycles. A load first issued in or after the cycle of the
        ``op_done`` must return the committed value at its first writeback, because ``op_done`` follows every
-       write of the store into the CSB. Fails unless some early load was refetched with other bytes and some
-       held load was checked.
+       write of the store into the CSB. A non-speculative request for an op more than one cycle after its grant
+       is an error, so a store that falls back to element accesses must not ask again (R9-4). Fails unless some
+       early load was refetched with other bytes and some held load was checked.
    * - ``top_vec_store_backpressure``
      - Twelve rounds of six group stores of four or eight registers (unmasked, whole-register, and masked with a
        tail and ``vstart``) behind 20 scalar stores to lines out of the L1, all with grants 120 to 300 cycles after

@@ -6,6 +6,8 @@
 // Cycle of the non-speculative grant of each program op, and the first writeback of each load
 longint unsigned grant_cycle_of_seq[int];
 first_wb_t first_wb_negedge[int];
+bit second_request[int];
+longint unsigned store_lane_cycles[$];  // cycles in which a vector access holds a load pipe's issue slot
 
 // Store buffer occupancy from the perf probe, printed when a window closes. It is a report and checks nothing.
 task automatic csb_window_open();
@@ -85,6 +87,24 @@ task automatic start_store_monitors();
           automatic int seq = seq_of_rob(nonspec_req ? nonspec_rob_idx : rob_head);
           if (seq >= 0 && !grant_cycle_of_seq.exists(seq)) grant_cycle_of_seq[seq] = cycle;
         end
+        // The ROB grants once, also for a group store that falls back to element accesses.
+        if (nonspec_req) begin
+          automatic int seq = seq_of_rob(nonspec_rob_idx);
+          if (seq >= 0 && grant_cycle_of_seq.exists(
+                  seq
+              ) && cycle > grant_cycle_of_seq[seq] + 1 && !second_request.exists(
+                  seq
+              )) begin
+            second_request[seq] = 1;
+            fail($sformatf(
+                 "non-speculative request of op #%0d in cycle %0d, granted in cycle %0d",
+                 seq,
+                 cycle,
+                 grant_cycle_of_seq[seq]
+                 ));
+          end
+        end
+        if (ld_issue_ready != '1) store_lane_cycles.push_back(cycle);
         for (int p = 0; p < LD_PIPES; p++) begin
           if (ld_wb_valid[p]) begin
             automatic int seq = seq_of_rob(ld_wb[p].rob_idx);
@@ -202,6 +222,9 @@ task automatic test_vec_store_throughput();
   longint unsigned alone_bytes = 0;
   longint unsigned alone_cycles = 0;
   longint unsigned gap_cycles = 0;
+  longint unsigned lane_slots = 0;
+  longint unsigned lane_span = 0;
+  longint unsigned lane_bytes = 0;
   longint unsigned first_grant;
   longint unsigned last_done;
   int held_in_m = 0;
@@ -257,6 +280,7 @@ task automatic test_vec_store_throughput();
     alone.push_back(op);
     void'(push(op, 0));
   end
+  store_lane_cycles.delete();
   csb_window_open();
   wait_idle("vector stores behind fences");
   $display("store buffer with each store alone:");
@@ -271,6 +295,22 @@ task automatic test_vec_store_throughput();
     alone_bytes += longint'(op.vl) * op.data_bytes();
     alone_cycles += op_done_cycle_of_seq[op.seq] - grant_cycle_of_seq[op.seq] + 1;
     measured++;
+    // Lane slots of this store, the only vector op between its grant and its op_done
+    begin
+      longint unsigned lane_first = 0;
+      longint unsigned lane_last = 0;
+      foreach (store_lane_cycles[k]) begin
+        if (store_lane_cycles[k] < grant_cycle_of_seq[op.seq] || store_lane_cycles[k] > op_done_cycle_of_seq[op.seq])
+          continue;
+        if (lane_first == 0) lane_first = store_lane_cycles[k];
+        lane_last = store_lane_cycles[k];
+        lane_slots++;
+      end
+      if (lane_first != 0) begin
+        lane_span += lane_last - lane_first + 1;
+        lane_bytes += longint'(op.vl) * op.data_bytes();
+      end
+    end
   end
   alone_rate = (alone_cycles > 0) ? real'(alone_bytes) / real'(alone_cycles) : 0.0;
 
@@ -279,6 +319,10 @@ task automatic test_vec_store_throughput();
   $display(
       "PERF vector_store_bytes_per_cycle_alone %0.2f (%0d stores, each from its grant to its op_done behind a fence)",
       alone_rate, measured);
+  $display(
+      "PERF vector_store_issue_bytes_per_cycle %0.2f (%0.2f accesses a cycle, stores alone, from each store's first access to its last)",
+      lane_span > 0 ? real'(lane_bytes) / real'(lane_span) : 0.0,
+      lane_span > 0 ? real'(lane_slots) / real'(lane_span) : 0.0);
   $display("vector store stream: %0.1f cycles from one store's op_done to the next store's grant",
            real'(gap_cycles) / real'(stream.size() - 1));
   check(stream_bytes > 0 && last_done > first_grant, "no vector store bytes were measured");
@@ -610,6 +654,12 @@ task automatic group_page_faults();
     ref_op loads[$];
     int first;
     randomize_vregs();
+    // Round 7 of each eight masks off every element in the page, so no window there is written or checked.
+    if (round % 8 == 7) begin
+      logic [VLEN-1:0] mask = random_vreg();
+      for (int i = target; i < max; i++) mask[i] = 0;
+      vpoke(0, mask);
+    end
     first = program_ops.size();
     op = unit_store(
         eew,
@@ -728,6 +778,102 @@ task automatic group_pmp_boundary();
   set_csr(saved);
 endtask
 
+// Stores of eight registers with no active byte at all, or with active bytes only in the last window, at
+// 32-byte offsets that give nine windows. None may write a byte outside its active elements.
+task automatic group_inactive();
+  int offsets[4] = '{0, 8, 16, 24};
+  int first;
+  randomize_vregs();
+  vpoke(0, '0);
+  first = program_ops.size();
+  foreach (offsets[k]) begin
+    int eew = urange(0, 3);
+    int max = vlmax_of(eew, 3);
+    int w = 1 << eew;
+    longint unsigned base = window_addr(offsets[k], 8 * VLENB);
+    ref_op loads[$];
+    ref_vop op;
+    op = unit_store(eew, 3, urange(1, max), base, data_group(8), 0);
+    younger_loads(op, 0, 2, 1, 8, loads);
+    op = unit_store(
+        eew,
+        3,
+        max / 2,
+        window_addr(
+            offsets[k], 8 * VLENB
+        ),
+        data_group(
+            8
+        ),
+        1,
+        urange(
+            max / 2, max - 1)
+    );
+    younger_loads(op, 0, 2, 1, 8, loads);
+    // Only the bytes of the last window are active.
+    op = unit_store(
+        eew,
+        3,
+        max,
+        base,
+        data_group(
+            8
+        ),
+        1,
+        (offsets[k] == 0 ? 7 * VLENB : 8 * VLENB - offsets[k]) / w
+    );
+    younger_loads(op, 0, 2, 1, 8, loads);
+    op = whole_store(
+        8,
+        window_addr(
+            offsets[k] + urange(0, 7), 8 * VLENB
+        ),
+        data_group(
+            8
+        ),
+        8 * VLENB - urange(
+            1, 8)
+    );
+    younger_loads(op, 0, 2, 1, 8, loads);
+  end
+  run_store_batch(first, "group stores without active bytes in their first windows");
+endtask
+
+// Stores of eight registers at 8, 16 and 24 bytes past a 32-byte boundary, each behind SFENCE.VMA with walks of
+// 12 cycles or more, so the first window waits for its walk while the later rows are read.
+task automatic group_dtlb_miss();
+  int first;
+  walk_latency_min = 12;
+  walk_latency_max = 60;
+  group_pace();
+  vrf_rsp_pct = 100;
+  randomize_vregs();
+  first = program_ops.size();
+  for (int n = 0; n < 12; n++) begin
+    int offset = 8 * (1 + n % 3);
+    int eew = urange(0, 3);
+    ref_op loads[$];
+    ref_vop op;
+    void'(sfence_vma(1, 1, 0, 0));
+    if (n % 2 == 0)
+      op = unit_store(eew, 3, vlmax_of(eew, 3), window_addr(offset, 8 * VLENB), data_group(8), 1);
+    else op = whole_store(8, window_addr(offset, 8 * VLENB), data_group(8));
+    younger_loads(op, 0, 2, 1, 8, loads);
+    held_loads(op, 0, 2, loads);
+  end
+  run_store_batch(first, "group stores whose pages miss the DTLB");
+  walk_latency_min = 0;
+  walk_latency_max = 40;
+  vrf_ready_pct = 80;
+  vrf_rsp_pct = 70;
+  issue_gap_pct = 20;
+  vop_gap_pct = 20;
+  issue_delay_max = 12;
+  gap_max = 1;
+  disp_slot_pct = 80;
+  commit_width_pct = 80;
+endtask
+
 task automatic test_vec_store_group();
   // verilator no_inline_task
   int ordreps_before;
@@ -736,6 +882,8 @@ task automatic test_vec_store_group();
   ordreps_before = u_rob.ordreps;
   group_offsets();
   group_masks();
+  group_inactive();
+  group_dtlb_miss();
   group_vstart_tails();
   group_eew64_offsets();
   group_whole_mask();
