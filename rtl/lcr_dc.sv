@@ -98,7 +98,13 @@ module lcr_dc
   localparam int unsigned LOOKUPS = LD_PIPES + 2;  // load pipes, drain miss, probe
   localparam int unsigned PROBE_LOOKUP = LD_PIPES + 1;
 
-  // Tag side
+  // Tag side, as the tag copies see it and with passes of the held line served from the hold
+  logic [LD_PIPES-1:0] copy_hit;
+  logic [LD_PIPES-1:0][WAY_W-1:0] copy_way;
+  lcr_mesi_e [LD_PIPES-1:0] copy_state;
+  logic [LD_PIPES-1:0] copy_ce;
+  logic [LD_PIPES-1:0] copy_ue;
+  logic [LD_PIPES-1:0] copy_busy;
   logic [LD_PIPES-1:0] tag_hit;
   logic [LD_PIPES-1:0][WAY_W-1:0] tag_way;
   lcr_mesi_e [LD_PIPES-1:0] tag_state;
@@ -306,6 +312,14 @@ module lcr_dc
   logic [WAY_W-1:0] fill_done_way;
   logic probe_held;
   logic probe_held_drain;
+  logic probe_held_loads;
+  logic [WAY_W-1:0] probe_held_way;
+  logic hold_urgent_q;  // a probe waits on a held line that loads have not read
+  logic [WAY_W-1:0] hold_way_q;
+  logic [LD_PIPES-1:0] held_pass;
+  logic [LD_PIPES-1:0] held_l3_q;
+  logic [LD_PIPES-1:0][WAY_W-1:0] held_way_l3_q;
+  logic [LD_PIPES-1:0][WAY_W-1:0] load_hit_way;
   logic hold_end;
   logic mshr_free;
   logic miss_retry;
@@ -370,12 +384,12 @@ module lcr_dc
       .rst_ni           (rst_ni),
       .ld_tag_req_i     (ld_tag_req_i),
       .ld_req_i         (ld_req_i),
-      .ld_busy_o        (tag_busy),
-      .ld_hit_o         (tag_hit),
-      .ld_way_o         (tag_way),
-      .ld_state_o       (tag_state),
-      .ld_tag_ce_o      (tag_ce),
-      .ld_tag_ue_o      (tag_ue),
+      .ld_busy_o        (copy_busy),
+      .ld_hit_o         (copy_hit),
+      .ld_way_o         (copy_way),
+      .ld_state_o       (copy_state),
+      .ld_tag_ce_o      (copy_ce),
+      .ld_tag_ue_o      (copy_ue),
       .ld_victim_tag_o  (ld_victim_tag),
       .l3_set_o         (l3_set),
       .l3_way_o         (l3_way),
@@ -521,6 +535,40 @@ module lcr_dc
     end
   end
 
+  // HELD LINE
+  // While a probe waits on a held line that some waiting load has not read, a pass of that line
+  // hits in the held way whatever its tag copy shows, and wins its RAMs over loads of other lines,
+  // the drain, line reads and scrubs. Fill tag writes and loads woken by other fills would
+  // otherwise take its passes, each at the cost of a whole replay loop. The way cannot change
+  // under the hold, since it is never a victim and the only probe that could take it waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_urgent_q <= 1'b0;
+      hold_way_q    <= '0;
+      held_l3_q     <= '0;
+      held_way_l3_q <= '0;
+    end else begin
+      hold_urgent_q <= probe_wait && probe_held_loads;
+      hold_way_q    <= probe_held_way;
+      held_l3_q     <= held_pass;
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        held_way_l3_q[pipe] <= hold_way_q;
+      end
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_held
+    assign held_pass[pipe] = hold_urgent_q && ld_req_i[pipe].valid &&
+        ld_req_i[pipe].paddr[PA_W-1:LINE_OFF_W] == probe_line;
+    assign tag_hit[pipe] = copy_hit[pipe] || held_pass[pipe];
+    assign tag_way[pipe] = held_pass[pipe] ? hold_way_q : copy_way[pipe];
+    assign tag_state[pipe] = held_pass[pipe] && !copy_hit[pipe] ? MESI_S : copy_state[pipe];
+    assign tag_busy[pipe] = copy_busy[pipe] && !held_pass[pipe];
+    assign tag_ce[pipe] = copy_ce[pipe] && !held_pass[pipe];
+    assign tag_ue[pipe] = copy_ue[pipe] && !held_pass[pipe];
+    assign load_hit_way[pipe] = held_l3_q[pipe] ? held_way_l3_q[pipe] : l3_way[pipe];
+  end
+
   // DATA
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
     assign data_valid[pipe] = ld_req_i[pipe].valid && !tag_busy[pipe];
@@ -539,7 +587,10 @@ module lcr_dc
       .ld_way_i         (tag_way),
       .ld_granted_o     (granted),
       .ld_grp_i         (ld_grp_i),
+      .ld_held_i        (held_pass),
       .ld_tag_req_i     (ld_tag_req_i),
+      .hold_urgent_i    (hold_urgent_q),
+      .hold_set_i       (probe_line[SET_W-1:0]),
       .ld_data_o        (ld_data_o),
       .ld_grp_data_o    (ld_grp_data_o),
       .ld_word_o        (ld_word),
@@ -994,7 +1045,7 @@ module lcr_dc
       .fill_done_i       (fill_done),
       .load_hit_i        (load_hit),
       .load_hit_set_i    (l3_set),
-      .load_hit_way_i    (l3_way),
+      .load_hit_way_i    (load_hit_way),
       .drain_hit_i       (result_valid && result_hit),
       .drain_hit_set_i   (c2_set),
       .drain_hit_way_i   (result_way),
@@ -1002,6 +1053,8 @@ module lcr_dc
       .probe_line_i      (probe_line),
       .probe_held_o      (probe_held),
       .probe_held_drain_o(probe_held_drain),
+      .probe_held_loads_o(probe_held_loads),
+      .probe_held_way_o  (probe_held_way),
       .hold_end_o        (hold_end),
       .mshr_free_o       (mshr_free),
       .miss_retry_o      (miss_retry),
@@ -1202,6 +1255,11 @@ module lcr_dc
     `LCR_ASSERT(a_outcome_for_miss, !ld_alloc[pipe] |-> !ld_wait[pipe] && !ld_slot_busy[pipe])
     `LCR_ASSERT(a_no_miss_in_link_reset, !link_up && ld_alloc[pipe] |-> ld_full[pipe])
     `LCR_COVER(c_hit_granted, ld_rsp_o[pipe].granted)
+    // The hold's way is where the tag copies find the held line, whenever they can tell.
+    `LCR_ASSERT(
+        a_held_way_matches_copy,
+        held_pass[pipe] && copy_hit[pipe] && !copy_busy[pipe] |-> copy_way[pipe] == hold_way_q)
+    `LCR_COVER(c_held_pass_tags_busy, held_pass[pipe] && copy_busy[pipe] && granted[pipe])
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])
   end

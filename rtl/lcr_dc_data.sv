@@ -14,9 +14,14 @@ module lcr_dc_data
     input  logic            [LD_PIPES-1:0][WAY_W-1:0] ld_way_i,
     output logic            [LD_PIPES-1:0]            ld_granted_o,
     input  lcr_dc_grp_req_t [LD_PIPES-1:0]            ld_grp_i,      // vector window half
+    input  logic            [LD_PIPES-1:0]            ld_held_i,     // pass of the held line
 
     // LOADS, L0 tag reads, for the forecast of their L2 RAMs
     input lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,
+
+    // HELD LINE, a probe waits on it for loads that have not read it
+    input logic             hold_urgent_i,
+    input logic [SET_W-1:0] hold_set_i,
 
     // LOADS, L3
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
@@ -106,6 +111,10 @@ module lcr_dc_data
   logic [RAMS-1:0] share;
   logic [RAMS-1:0] conflict;
   logic loser;
+  logic [RAMS-1:0] held_use;
+  logic held_next_q;  // a load of the held set is in L1
+  logic held_now_q;  // and now in L2
+  logic [RAMS-1:0] held_yield;
 
   logic [RAMS-1:0] drain_rd_req;
   logic [RAMS-1:0] drain_wr_req;
@@ -176,12 +185,42 @@ module lcr_dc_data
   assign same_line = ld_paddr_i[0][PA_W-1:LINE_OFF_W] == ld_paddr_i[1][PA_W-1:LINE_OFF_W];
   assign share = {RAMS{same_line}} & ~(use_half[0] ^ use_half[1]);
   assign conflict = use_ram[0] & use_ram[1] & ~share;
-  assign loser = !load_first_q;
+  assign held_use = ({RAMS{ld_held_i[0]}} & use_ram[0]) | ({RAMS{ld_held_i[1]}} & use_ram[1]);
+
+  // A pass of the held line wins over a load of another line. Two of them alternate as usual.
+  always_comb begin
+    case (ld_held_i)
+      2'b01:   loser = 1'b1;
+      2'b10:   loser = 1'b0;
+      default: loser = !load_first_q;
+    endcase
+  end
+
+  // HELD SET FORECAST
+  // Line reads and scrubs stay off the held line's sub-bank while a load of its set is in L2. The
+  // forecast follows the L0 tag reads, so the decision comes from flops. Loads of other lines of
+  // the set make them wait as well, which the hold bound limits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_next_q <= 1'b0;
+      held_now_q  <= 1'b0;
+    end else begin
+      held_next_q <= hold_urgent_i &&
+          (ld_tag_req_i[0].valid && ld_tag_req_i[0].set == hold_set_i ||
+           ld_tag_req_i[1].valid && ld_tag_req_i[1].set == hold_set_i);
+      held_now_q <= held_next_q;
+    end
+  end
+
+  for (genvar ram = 0; ram < RAMS; ram++) begin : g_yield
+    assign held_yield[ram] = held_now_q && SUB_W'(ram % SUBBANKS) == hold_set_i[SUB_W-1:0];
+  end
 
   // A fill beat takes the four RAMs of its sub-bank, and a line read waits for a cycle in which
-  // no fill uses that sub-bank.
+  // no fill and no load of the held set uses that sub-bank.
   assign line_rd_gnt_o = line_rd_valid_i &&
-      !(fill_valid_i && fill_set_i[SUB_W-1:0] == line_rd_set_i[SUB_W-1:0]);
+      !(fill_valid_i && fill_set_i[SUB_W-1:0] == line_rd_set_i[SUB_W-1:0]) &&
+      !(held_now_q && hold_set_i[SUB_W-1:0] == line_rd_set_i[SUB_W-1:0]);
 
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_arb
     localparam logic [RAM_W-1:0] RAM = RAM_W'(ram);
@@ -191,7 +230,7 @@ module lcr_dc_data
     assign line_rd_take[ram] = line_rd_gnt_o && line_rd_set_i[SUB_W-1:0] == SUB;
     assign scrub_take[ram] = scrub_wr_valid_i &&
         {scrub_wr_word_i[BANK_W-1:0], scrub_wr_set_i[SUB_W-1:0]} == RAM && !fill_take[ram] &&
-        !line_rd_take[ram];
+        !line_rd_take[ram] && !held_yield[ram];
     assign ctrl_take[ram] = fill_take[ram] || line_rd_take[ram] || scrub_take[ram];
 
     assign drain_rd_req[ram] = drain_rd_valid_i &&
@@ -202,10 +241,10 @@ module lcr_dc_data
         {drain_wr2_word_i[BANK_W-1:0], drain_wr2_set_i[SUB_W-1:0]} == RAM;
 
     // The drain picked its slots against the load forecast a cycle ago, so only the control pipe
-    // refuses them here.
-    assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram];
-    assign drain_wr2_gnt[ram] = drain_wr2_req[ram] && !ctrl_take[ram];
-    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !ctrl_take[ram];
+    // and a pass of the held line refuse them here.
+    assign drain_wr_gnt[ram] = drain_wr_req[ram] && !ctrl_take[ram] && !held_use[ram];
+    assign drain_wr2_gnt[ram] = drain_wr2_req[ram] && !ctrl_take[ram] && !held_use[ram];
+    assign drain_rd_gnt[ram] = drain_rd_req[ram] && !ctrl_take[ram] && !held_use[ram];
     assign drain_take[ram] = drain_wr_gnt[ram] || drain_wr2_gnt[ram] || drain_rd_gnt[ram];
 
     for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
@@ -568,5 +607,15 @@ module lcr_dc_data
   `LCR_COVER(c_fill_beats_load, (fill_take & (use_ram[0] | use_ram[1])) != '0)
   `LCR_COVER(c_line_read_beats_load, (line_rd_take & (use_ram[0] | use_ram[1])) != '0)
   `LCR_COVER(c_line_read_waits, line_rd_valid_i && !line_rd_gnt_o)
+  `LCR_COVER(c_held_pass_wins, conflict != '0 && ld_held_i != '0 && ld_held_i != '1)
+  `LCR_COVER(c_held_pass_refuses_drain,
+             (held_use & (drain_rd_req | drain_wr_req | drain_wr2_req) & ~ctrl_take) != '0)
+  `LCR_COVER(c_line_read_yields,
+             line_rd_valid_i && held_now_q && hold_set_i[SUB_W-1:0] == line_rd_set_i[SUB_W-1:0])
+  // A pass of the held line loses a RAM only to the control pipe or to a pass of the same line.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_held_checks
+    `LCR_ASSERT(a_held_pass_loses_to_ctrl_only,
+                ld_held_i[pipe] && !ld_held_i[1-pipe] |-> (use_ram[pipe] & ~ld_read[pipe] & ~ctrl_take) == '0)
+  end
 
 endmodule

@@ -4,7 +4,7 @@ module lcr_dc_mshr
 #(
     parameter  int unsigned FILL_DEPTH   = 4,
     parameter  int unsigned HOLDS        = 24,
-    parameter  int unsigned HOLD_CYCLES  = 48,
+    parameter  int unsigned HOLD_CYCLES  = 128,
     parameter  int unsigned HOLD_AGE     = 256,
     localparam int unsigned VICTIM_PORTS = LD_PIPES + 1
 ) (
@@ -87,6 +87,8 @@ module lcr_dc_mshr
     input  logic [LINE_ADDR_W-1:0]            probe_line_i,
     output logic                              probe_held_o,
     output logic                              probe_held_drain_o,
+    output logic                              probe_held_loads_o,  // loads have not read it
+    output logic [      WAY_W-1:0]            probe_held_way_o,
     output logic                              hold_end_o,
 
     // EVENTS
@@ -941,10 +943,14 @@ module lcr_dc_mshr
   always_comb begin
     probe_held_o = 1'b0;
     probe_held_drain_o = 1'b0;
+    probe_held_loads_o = 1'b0;
+    probe_held_way_o = '0;
     for (int index = 0; index < HOLDS; index++) begin
       if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
         probe_held_o = 1'b1;
         probe_held_drain_o = hold_q[index].drain_wait;
+        probe_held_loads_o = hold_q[index].loads != '0;
+        probe_held_way_o = hold_q[index].way;
       end
     end
   end
