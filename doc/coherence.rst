@@ -105,9 +105,10 @@ Control pipe rules:
   waits. It must cover every control-pipe slot that can come first: the
   other MSHRs' fills, an AMO read and write, and the drain tag check. The
   model has 2 MSHRs and needs 5 cycles (case P1). By the same count the
-  design with 16 MSHRs needs at least 19. The RTL also lets a waiting
-  load's data RAM pass lose to fill beats, and takes 48 cycles
-  (``units/dcache.rst``, Post-grant hold).
+  design with 16 MSHRs needs at least 19. In the RTL a waiting load's
+  data RAM pass can also lose to fill beats, each time at the cost of a
+  replay loop, and the bound is 128 cycles (``units/dcache.rst``,
+  Post-grant hold).
 - While a probe waits on a held line, no new miss allocates an MSHR, so no
   further fill can enter ahead of the waiting ops (case P2). A miss entry
   that waits for an MSHR sends no acquire during that time either.

@@ -481,12 +481,16 @@ specification allows.
        load loses its pass for 38 cycles, the 32-cycle bound ends the hold first and X is fetched again. Queued
        acquires that leave under the hold also break rule P2 of the pipeline model.
      - progress
-     - No new acquire is offered while a probe waits on a held line, so P2 holds. The bound is counted in data RAM
-       cycles (17 fills of two beats, four line reads, an atomic's two accesses) and raised to 48 cycles. The hold
-       tracker has 24 places, one for each miss entry and fill queue entry.
-     - ``top_hold_subbank`` (every other MSHR granted back to back on the waiting load's sub-bank under the held
-       probe), which fails: with loads of the other lines on the waiting loads' bank the hold ends first in some
-       rounds (README). ``top_probe_on_grant``, ``top_coh_cases``
+     - No new acquire is offered while a probe waits on a held line, so P2 holds. The hold tracker has 24 places,
+       one for each miss entry and fill queue entry. A first count in data RAM cycles gave 48 cycles, but it left
+       out the fills' tag writes, loads of other lines woken by their fills, the five-cycle replay loop and two
+       waiting loads of one bank taking turns, and the hold still ended first. Now, while the probe waits, a pass
+       of the held line hits in the held way whatever its tag copy shows and wins over other loads, the drain,
+       line reads and scrubs, so only grant beats can take it. The bound is counted in replay loops (24 lost
+       passes of five cycles) and set to 128 cycles.
+     - ``top_hold_subbank`` (every other MSHR granted back to back on the waiting loads' sub-bank under the held
+       probe, with and without loads of the other lines on the waiting loads' bank), ``top_probe_on_grant``,
+       ``top_coh_cases``
 
 Review of masked, tail and vstart group loads
 ---------------------------------------------

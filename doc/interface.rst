@@ -869,8 +869,8 @@ held, as the drain's pinned lines are: probes to the line wait, and its way is n
 
 - AMO: the word is read, corrected if it has a single-bit error, combined and written back in one pass. The hold
   ends with the write. It normally lasts 6 cycles. The read and the write each lose to loads for at most one cycle
-  and otherwise yield only to fill beats and line reads of the control pipe on the same sub-bank, so the hold is
-  bounded by that traffic.
+  and otherwise yield only to fill beats and line reads of the control pipe on the same sub-bank, and to loads of
+  a line whose probe waits on its post-grant hold, so the hold is bounded by that traffic and that hold's bound.
 - LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
   read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
   early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. An atomic of the
@@ -1183,11 +1183,13 @@ Where requests meet
      - one proceeds and the other replays. Which one is free.
    * - load and drain on one sub-bank
      - the load wins, except for a drain word that has already waited once for a load and for a pinned drain
-       access while a probe waits for its line
+       access while a probe waits for its line. A load of a line whose probe waits on its post-grant hold wins in
+       every case, also over an atomic's access.
    * - fill, probe, eviction or scrub and a load on one sub-bank
-     - the control pipe wins and the load replays
+     - the control pipe wins and the load replays. A line read or scrub waits instead while a load of the set of a
+       line whose probe waits on its post-grant hold is on the sub-bank.
    * - control pipe tag write and a load tag read
-     - the load replays
+     - the load replays, unless it reads a line whose probe waits on its post-grant hold, which it reads as usual
    * - scrub and a store or fill to the same word
      - the store or fill wins and the scrub is dropped, whichever came first
    * - second pass of a load with a correctable error and a store or fill to the same word before that pass
@@ -1224,7 +1226,7 @@ Where requests meet
      - the probe waits for the release-ack
    * - probe after a grant of the same line
      - the probe waits until the drain that missed has checked the line and as many loads as waited for it have
-       read it, or for at most 48 cycles of its own wait. A waiting load that was flushed makes the probe wait the
+       read it, or for at most 128 cycles of its own wait. A waiting load that was flushed makes the probe wait the
        whole bound.
    * - probe of a line absent from a set that lost an M line to tag errors
      - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack

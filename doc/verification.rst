@@ -556,11 +556,11 @@ Tests
        and the four spare miss entries miss on lines of X's sub-bank in other sets, with a 40-cycle grant latency.
        X is granted first, the L2 model probes it to I after the grant-ack, and the other grants follow back to
        back. In the last 12 rounds each other line also has a second load on the bank of X's words. The waiting
-       loads must read X before the probe's answer, X must be acquired once (the unit note counts the 48-cycle
-       hold to outlast every slot taken ahead of a waiting load), no acquire may leave while the probe waits on
+       loads must read X before the probe's answer, X must be acquired once (the unit note counts the hold's
+       bound to outlast every pass taken from a waiting load), no acquire may leave while the probe waits on
        the hold, and the loads commit the model's values. A ``PERF hold_read_cycle`` line gives the latest cycle
        of the probe's wait in which the loads read X. Fails unless in some round the 30 beats of the other MSHRs'
-       grants passed while the probe waited. It fails today (README).
+       grants passed while the probe waited.
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late

@@ -71,7 +71,8 @@ every valid way of the set is checked beside it, and any nonzero one reports ``t
 load from using the hit. Invalid ways are not checked because their RAM contents are never reset.
 
 A load that finds the tag port taken in L0 reports ``ld_tag_busy_o`` in L2 and replays with RP_TAG. So does a load
-that is in L1 while the set it read is written, because it would compare an old row against the new state.
+that is in L1 while the set it read is written, because it would compare an old row against the new state. A pass
+of a line that a probe waits on under its post-grant hold is the exception, as described there.
 
 A load that misses is handed to the MSHRs in the next cycle, and the outcome is reported in L3, as described under
 Miss path.
@@ -92,6 +93,8 @@ the RAM address pins. We kept it short as follows:
 - The tag row is registered at the end of L1, so the compare starts from flops.
 - Every grant is decided from request flops alone. A live load (valid and not tag busy) requests its RAMs whether
   or not it will hit, and two loads share a RAM when their line addresses and PA[5] of the access are equal.
+- A pass of a held line is found by comparing its line address with the probe register, beside the compare of the
+  two pipes' lines, so the priority it gets adds no level in front of the grants.
 - The source select of each RAM address mux is therefore early. The three way bits enter at the last mux level,
   through one AND-OR that merges the ways of a shared read.
 - The tag check does not gate the RAM request. It only clears ``hit`` and ``granted`` in the response.
@@ -119,19 +122,21 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
      - writes one word in each bank of the line's sub-bank, row half given by the beat
    * - 2
      - line read of a probe or eviction
-     - reads one word in each bank of the sub-bank, and waits for a cycle in which no fill uses that sub-bank
+     - reads one word in each bank of the sub-bank, and waits for a cycle in which no fill and no load of a
+       held set uses that sub-bank (see Post-grant hold)
    * - 3
      - data scrub write
-     - writes one word, and waits for a cycle in which no fill or line read uses that RAM
+     - writes one word, and waits for a cycle in which no fill, line read or load of a held set uses that RAM
    * - 4
      - drain slots
      - the two accesses that the drain picked in the previous cycle (see Drain lane). The pick keeps them off the
        RAMs that loads will request, except for a word passed over once and while a probe waits on a pinned line,
-       so a drain access only takes a RAM from a load in those two cases.
+       so a drain access only takes a RAM from a load in those two cases. A pass of a held line refuses it.
    * - 5
      - loads
-     - two loads of the same word share the read. Otherwise one pipe wins and the winner alternates after each
-       conflict. A misaligned load is granted only if it wins both its RAMs.
+     - two loads of the same word share the read. Otherwise a pass of a held line wins over a load of another
+       line, and between two loads of the same kind one pipe wins and the winner alternates after each conflict.
+       A misaligned load is granted only if it wins both its RAMs.
 
 A load that loses its RAM replays with RP_BANK, unless the correction buffer serves it. A drain access that a rank
 above it takes is refused, and its word is picked again later. A granted write of either drain slot drops the
@@ -296,9 +301,9 @@ ignores the forecast for that word, and the drain access takes the RAM from a lo
 line (``drain_urgent``), the pick ignores the forecast for every word. Without these two rules a word could wait
 behind loads without bound, and a pinned word could hold a probe.
 
-The slot registers drive the RAMs in the cycle after the pick. Only a fill beat, a line read or a data scrub can
-refuse them. The grants come late in the cycle, so they only set flops: a written word leaves the window at the
-next edge, and a refused word is freed for the pick one cycle later. Until then both stay in the window, busy, and
+The slot registers drive the RAMs in the cycle after the pick. Only a fill beat, a line read, a data scrub or a pass
+of a held line can refuse them. The grants come late in the cycle, so they only set flops: a written word leaves
+the window at the next edge, and a refused word is freed for the pick one cycle later. Until then both stay in the window, busy, and
 still hold back younger words of their address or line. A granted read returns the old word in the next cycle
 (W1), when it is decoded and corrected, the new bytes are merged over it, and the word is encoded back into its
 window entry, ready to write. The slot registers and W1 keep the window index of their word, and every cycle each
@@ -350,7 +355,8 @@ Entries meeting on one word or line
   of the same address is in the window, so it always merges over the older entry's bytes.
 - A line is pinned from its tag check result until its entry is answered. Probes to a pinned line wait, and a
   pinned way is removed from the victim choice.
-- When a load and a drain write meet on one RAM in one cycle, the write wins and the load replays. A load that reads
+- When a load and a drain write meet on one RAM in one cycle, the write wins and the load replays, unless the load
+  is a pass of a held line under a waiting probe, which refuses the write. A load that reads
   a word before the write returns the old bytes, and the store buffer covers them because it frees the entry only
   after DONE.
 
@@ -528,16 +534,55 @@ Post-grant hold
 ^^^^^^^^^^^^^^^
 
 When a fill whose entry had a waiting load or drain writes its tag, the line enters a 24-entry hold tracker, and
-probes to it wait. The tracker has a place for each of the 20 miss entries and the four fill queue entries. The hold ends when both of its parts have ended, or after 48 cycles counted only while a probe for
+probes to it wait. The tracker has a place for each of the 20 miss entries and the four fill queue entries. The
+hold ends when both of its parts have ended, or after 128 cycles (``HOLD_CYCLES``) counted only while a probe for
 the line waits. A held way is never a victim.
 
-The bound must outlast every slot that can be taken ahead of the waiting op. While a probe waits on a held line, no
-entry is allocated and no new acquire is offered (an offer already on the channel stays), so at most the 16 MSHRs
-outstanding when the wait began, and the one held offer, can fill during it. Their fills take the control pipe
-ahead of a waiting drain, which the coherence note counts (at least 19 cycles for 16 MSHRs). A waiting load needs
-a data RAM pass instead, and each fill's two beats take its sub-bank ahead of loads. In the worst case every fill is
-for the waiting load's sub-bank, which gives 17 x 2 = 34 beat cycles, plus two cycles for each of the four line
-reads of earlier dirty evictions and the two accesses of an atomic. That is 44 cycles, and we took 48.
+While a probe waits on a held line whose load part has not ended, the passes of that line go first. The flag and
+the held way are registered one cycle after the wait begins, and each pipe's L2 line is compared with the probe
+register:
+
+- The pass hits in the held way whatever its tag copy shows, so a fill tag write, a tag error in its copy or a
+  write of its set while it is in L1 does not replay it. The way cannot change under the hold, because it is never
+  a victim and the only probe that could take the line is the one that waits.
+- It wins its RAMs over a load of another line and over the drain and the atomic, whose accesses are refused and
+  made again later. Two passes of the held line take turns as other loads do.
+- Line reads and scrubs of its sub-bank wait while a load of the held set is in L2. This is decided from flops
+  that follow the L0 tag reads, so it applies from the third cycle of the wait, and loads of other lines of the set
+  hold them back as well.
+
+Without these rules, fill tag writes and loads of other lines woken by their own fills took the waiting loads'
+passes long after the last fill beat (``top_hold_subbank``).
+
+The bound must outlast every pass that a waiting load can lose. Whatever takes a pass, the load comes back to L2
+five cycles later through the replay loop. While a probe waits on a held line, no entry is allocated and no new
+acquire is offered (an offer already on the channel stays), so at most the 16 MSHRs outstanding when the wait
+began, and the one held offer, can fill during it. Only their grant beats still take a held line's pass. The two
+beats of a grant are written in consecutive cycles, so they take at most one pass of a load, unless the first beat
+waits in G1 for its victim's line read. That needs an M victim whose read has not finished, and the four line
+buffers allow four such grants. The last waiting load can therefore lose these passes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Cause
+     - Passes
+   * - grant beats of 17 fills, four of them split by a victim read
+     - 21
+   * - any request in the first cycles of the wait, before the priority applies
+     - 1
+   * - the other waiting load of its bank, when the two take turns
+     - 1
+   * - a correctable error, after which the correction buffer serves the next pass
+     - 1
+
+The first pass comes within five cycles of the start of the wait, because the waiting loads are woken before the
+grant-ack. That gives 5 + 24 x 5 = 125 cycles, and we took 128. Each further waiting load of the same bank adds one
+pass. The count assumes that a load that lost its pass is the oldest load ready to replay on its pipe, as the
+waiting loads of a fill normally are. An older replay on the same pipe delays it by one cycle, which is not counted.
+The drain part needs control pipe slots instead, and the coherence note counts those (at least 19 cycles for 16
+MSHRs).
 
 - Load part. Each entry counts the load misses that were told to wait for it (its allocation and every join, up to
   two a cycle), and the fill queue keeps counting joins until the tag write. The hold takes that count, and the
@@ -668,6 +713,9 @@ We expect these paths to be the tightest:
   select drives some 1,200 row bits.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
+- the RAM grants in L2. The line compare of a held-line pass with the probe register sits beside the compare of
+  the two pipes' lines, and the drain's grants now wait for it as the load grants do, so the drain's RAM address
+  select is no longer decided from flops alone.
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
   oldest-first selects over eight entries side by side, and ends in the slot registers. The RAM side of the drain
   starts from those registers.
@@ -679,7 +727,7 @@ Reset
 ~~~~~
 
 Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the miss entries
-and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues, the hold tracker, the write-back buffer and the probe register. RAM contents are not reset,
+and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues, the hold tracker, the held-line flags, the write-back buffer and the probe register. RAM contents are not reset,
 and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
 The link stays idle until the link reset ends.
 

@@ -156,13 +156,6 @@ been started from X.
 
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
-- `top_hold_subbank` fails (review case R6-1). Two loads wait for line X under the post-grant hold and a probe of X
-  while every other MSHR is granted on X's sub-bank. The 48-cycle bound ends the hold before the waiting loads
-  read X, and X is fetched again, in 1 of 12 rounds and in 2 of 12 rounds in which each other line also has a
-  second load on the bank of X's words (list seed, present RTL; the counts move with the random draws, up to 6 of
-  12 crowded rounds). Progress and data hold. The bound's count leaves out the fills' tag writes, the loads of
-  other lines that their fills wake and the replay loop, and where the hold lasts, the last read of X falls near
-  the 48th cycle of the probe's wait.
 - The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 349 ps, with a total
   negative slack of -28.9 ns (647,351 cells, 110,565 um2). The worst paths run inside the vector element
   sequencer, from its element index register into its access register (-349 to -190 ps), and from a load pipe's
@@ -225,10 +218,13 @@ been started from X.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
-  have read it. A waiting load whose replay comes more than 48 probe-wait cycles after the fill, or whose hold was
-  replaced in the full tracker, still finds the line taken and fetches it again (1 line of 100 in
-  `top_probe_on_grant`). Progress holds. A load is told to wait twice for one fill only when its miss entry is
-  allocated twice more before the first fill event, which needs two whole misses within the fill queue's wait.
+  have read it. Its bound of 128 probe-wait cycles counts the passes that grant beats can still take from a waiting
+  load, and assumes that a load that lost its pass is the oldest ready replay of its pipe. A waiting load that older
+  replays hold back past the bound, or whose hold was replaced in the full tracker, still finds the line taken and
+  fetches it again (none of 100 lines in `top_probe_on_grant`). Progress holds. A waiting load that was flushed
+  makes a probe of its line wait the whole bound, which the replay loops in its count raised from 48 cycles. A load
+  is told to wait twice for one fill only when its miss entry is allocated twice more before the first fill event,
+  which needs two whole misses within the fill queue's wait.
 - Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
   650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
   their own budgets inside the block, so a unit's slack says little about the paths that cross units.
