@@ -538,10 +538,11 @@ Tests
        unless ``sfence_valid_i`` rose with four walks open (``sfence_with_four_walks``) and a walk of the
        remapped page was answered after a fence.
    * - ``top_apb_reset_traffic``
-     - Four rounds of random load-heavy traffic with probes, in which ``presetn_i`` falls for 4 to 24 cycles once
-       loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after the
-       reset. Values at commit, final memory. Fails unless a load wrote back while ``presetn_i`` was low
-       (``apb_reset_in_traffic``).
+     - Four rounds. A load of a word with one flipped bit puts a corrected event into the log (``CE_COUNT`` must
+       read 1), then random load-heavy traffic with probes runs, in which ``presetn_i`` falls for 4 to 24 cycles
+       once loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after
+       the reset, and both counts must read 0. Values at commit, final memory. Fails unless a load wrote back
+       while ``presetn_i`` was low (``apb_reset_in_traffic``).
    * - ``top_drain_l3_ce``
      - Review case R4-11. 80 rounds of a word with one flipped bit in a dirty line, a store to it (even rounds the
        low half, odd rounds the whole word) and a younger load of the word (the high half, or the whole word)

@@ -29,7 +29,7 @@ end
 // The PTE store remaps one page. In even rounds the page is in the DTLB before the fence, and a younger load
 // uses the old entry. In odd rounds it is not, and its walk, which may read the old PTE, is one of the four.
 // Every load is refetched when the fence commits and must translate through the new PTE, so a stale walk
-// that were installed would give the old page's bytes.
+// that was installed would give the old page's bytes.
 task automatic test_sfence_walks(int rounds);
   // verilator no_inline_task
   int unsigned start_count = sfence_full_walks;
@@ -87,15 +87,25 @@ always @(negedge clk) begin
   if (rst_n && !presetn && ld_wb_valid != 0) apb_reset_writebacks++;
 end
 
-// presetn_i falls while loads write back. The LSU must run on, so every load value is checked by the
-// model. The register port must answer a read in the first cycle after the reset, with the counts cleared.
+// Each round first logs one corrected event from a load of a word with a flipped bit. Then presetn_i falls
+// while loads write back. The LSU must run on, so every load value is checked by the model. The register port
+// must answer a read in the first cycle after the reset, with the counts cleared.
 task automatic test_apb_reset_traffic(int rounds);
   // verilator no_inline_task
   int unsigned start_count = apb_reset_writebacks;
   map_sv39();
-  probe_pct = 2;
   for (int round = 0; round < rounds; round++) begin
     bit seen = 0;
+    longint unsigned va;
+    int way;
+    int word = urange(0, 7);
+    cached_line(0, va, way);
+    flip_word(pa_of(va) + 8 * word, way, urange(0, 63));
+    void'(load(va + 8 * word, 8, 0, 0, 0));
+    wait_idle("a load of a word with a flipped bit");
+    repeat (ECC_SETTLE) @(posedge clk);
+    u_apb.read_expect(REG_CE_COUNT, 1, 0);
+    probe_pct = 2;
     random_ops(400, 85, 0);
     repeat (urange(20, 120)) @(posedge clk);
     for (int n = 0; n < 2000 && !seen; n++) begin
@@ -109,8 +119,8 @@ task automatic test_apb_reset_traffic(int rounds);
     u_apb.read_expect(REG_CE_COUNT, 0, 0);
     u_apb.read_expect(REG_UE_COUNT, 0, 0);
     wait_idle("loads across the APB reset");
+    probe_pct = 0;
   end
-  probe_pct = 0;
   expect_reached("load writebacks while presetn_i is low", start_count, apb_reset_writebacks);
   drain_and_compare();
 endtask
