@@ -281,7 +281,8 @@ documents, before their RTL, by a reviewer who had no part in them. Its cases ar
      - target missed, or data corruption
      - A write waits for older words of its own address, and the last word of an entry for every older word of
        its line. A refused word stays in the window ahead of younger writes of its word.
-     - ``top_throughput``, ``top_random``, ``top_drain_probe``. No directed line stream with a refused write yet.
+     - ``top_drain_refused`` (three generations of partial stores to four words of a line, split by W,W barriers,
+       while fills of its sub-bank rank above the drain), ``top_throughput``, ``top_random``, ``top_drain_probe``
    * - R4-2
      - A partial word's read is granted beside a write of an older word, which leaves the window, so the merge
        one cycle later finds the word at another index.

@@ -596,6 +596,13 @@ Tests
        runs once after its refetch. Fails unless the case came for each of the six kinds, or when the uncached
        gets and puts on the link are not one per uncached load and store. Old values, SC results and final
        memory against the reference model.
+   * - ``top_drain_refused``
+     - Review case R4-1. 16 rounds in which a line X in M takes three generations of eight partial stores (1, 2 or
+       4 bytes) to its first four words, split by W,W barriers so that each generation fills its own CSB entry.
+       Sixteen misses on other lines of X's sub-bank follow in program order and issue 4 to 64 cycles late with a
+       12-cycle grant latency, so their fill beats, which rank above the drain, meet the drain of X. The four
+       words are read back and final memory is compared. Refused drain writes are not seen at the ports, so the
+       test fails unless fill beats of X's sub-bank fell between the first and the last RAM write of X's words.
    * - ``top_vec_pmp_word``
      - Review case R5-6. A PMP NA4 entry with no access denies the low half of word W, and ``vle32.v`` with
        ``vl`` = 8 starts at W + 4, whose first window reads W. It must commit the model's group without a fault.

@@ -1271,6 +1271,7 @@ module tb_lsu;
       "lr_hold_handoff": test_lr_hold_handoff(64);
       "vec_pmp_word": test_vec_pmp_word(12);
       "vec_fallback_reads": test_vec_fallback_reads(16);
+      "drain_refused": test_drain_refused(16);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

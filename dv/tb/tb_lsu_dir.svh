@@ -215,13 +215,18 @@ int unsigned subbank_beats = 0;  // grant beats of other lines of the watched su
 longint unsigned watch_line = 0;
 bit watch_on = 0;
 longint unsigned acquire_cycles[$];
+bit subbank_watch = 0;
+longint unsigned fill_beat_cycles[$];  // grant beats of other lines of the watched sub-bank
 
 always @(negedge clk) begin
   if (rst_n) begin
     // An MSHR may be named by a new acquire in the cycle of its last grant beat, so beats go first.
-    if (watch_on && gnt_valid && gnt_ready && gnt.op inside {GNT_S, GNT_E, GNT_M}) begin
+    if (gnt_valid && gnt_ready && gnt.op inside {GNT_S, GNT_E, GNT_M}) begin
       automatic longint unsigned line = line_of_source[gnt.source];
-      if (line != watch_line && line % SUBBANKS == watch_line % SUBBANKS) subbank_beats++;
+      if (line != watch_line && line % SUBBANKS == watch_line % SUBBANKS) begin
+        if (watch_on) subbank_beats++;
+        if (subbank_watch) fill_beat_cycles.push_back(cycle);
+      end
     end
     if (acq_valid && acq_ready && acq.op inside {ACQ_S, ACQ_M}) begin
       line_of_source[acq.source] = longint'(acq.addr) >> 6;
@@ -757,5 +762,81 @@ task automatic test_vec_fallback_reads(int rounds);
   expect_reached("uncorrectable word read while register reads were out", 0, reached);
   check_vec_ops_ended();
   vec_report();
+  drain_and_compare();
+endtask
+
+// R4-1: A LINE STREAM WHOSE WRITES ARE REFUSED
+// Line X is in M. Three generations of partial stores to its first four words, split by W,W barriers so that
+// each generation opens its own CSB entry and every word is written in each, commit while misses on other lines
+// of X's sub-bank are granted with a short latency. Fill beats rank above the drain on the RAMs, so drain writes
+// of X's words are refused and picked again, and a refused word must stay ahead of the younger writes of its
+// word. The four words are read back, and final memory is compared. The refusals themselves are not seen at the
+// ports, so the test fails unless fill beats of X's sub-bank fell between the first and the last RAM write of
+// X's words in some round.
+task automatic test_drain_refused(int rounds);
+  // verilator no_inline_task
+  int unsigned reached = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  grant_latency = 12;
+  acq_ready_pct = 100;
+  for (int round = 0; round < rounds; round++) begin
+    int set = urange(0, SETS - 1);
+    int subbank = set % SUBBANKS;
+    longint unsigned x = fresh_in_set(set);
+    int way;
+    int keys[4];
+    longint unsigned first_write = 0;
+    longint unsigned last_write = 0;
+    int beats_between = 0;
+    own_line(x, 1);
+    find_way(line_pa(x), way);
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = 256 * data_ram_of(pa_of(x) + 8 * w) + data_row_of(pa_of(x) + 8 * w, way);
+      ram_write_cycles.delete(keys[w]);
+    end
+    fill_beat_cycles.delete();
+    watch_line = line_pa(x);
+    subbank_watch = 1;
+    ram_watch = 1;
+    for (int g = 0; g < 3; g++) begin
+      for (int k = 0; k < 8; k++) begin
+        int bytes = 1 << urange(0, 2);
+        longint unsigned va = x + 8 * (k % 4) + bytes * urange(0, 8 / bytes - 1);
+        void'(store(va, bytes, {$urandom, $urandom}, 1, 0));
+      end
+      if (g < 2) void'(fence(4'b0001, 4'b0001));
+    end
+
+    // Misses behind the stores in program order, so that they do not hold up their commits, and issued late
+    // enough for their fills to meet the drain
+    for (int k = 0; k < 16; k++) begin
+      int other_set = subbank + SUBBANKS * (k % (SETS / SUBBANKS));
+      if (other_set == set) other_set = (other_set + SUBBANKS) % SETS;
+      void'(load(fresh_in_set(other_set), 8, 0, 4 + 4 * k, 0));
+    end
+    void'(fence(4'b0011, 4'b0011));
+    for (int w = 0; w < 4; w++) void'(load(x + 8 * w, 8, 0, 1, 0));
+    wait_idle("a line stream with refused writes");
+    subbank_watch = 0;
+    ram_watch = 0;
+    foreach (keys[w]) begin
+      if (!ram_write_cycles.exists(keys[w])) continue;
+      foreach (ram_write_cycles[keys[w]][i]) begin
+        longint unsigned at = ram_write_cycles[keys[w]][i];
+        if (first_write == 0 || at < first_write) first_write = at;
+        if (at > last_write) last_write = at;
+      end
+    end
+    foreach (fill_beat_cycles[i])
+    if (fill_beat_cycles[i] > first_write && fill_beat_cycles[i] < last_write) beats_between++;
+    if (beats_between > 0) reached++;
+  end
+  grant_latency = 40;
+  quiet_link();
+  $display("rounds with fill beats of the line's sub-bank between its drain writes: %0d of %0d",
+           reached, rounds);
+  expect_reached("fill beats of the sub-bank while the line drained", 0, reached);
   drain_and_compare();
 endtask
