@@ -538,10 +538,11 @@ Tests
        unless ``sfence_valid_i`` rose with four walks open (``sfence_with_four_walks``) and a walk of the
        remapped page was answered after a fence.
    * - ``top_apb_reset_traffic``
-     - Four rounds of random load-heavy traffic with probes, in which ``presetn_i`` falls for 4 to 24 cycles once
-       loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after the
-       reset. Values at commit, final memory. Fails unless a load wrote back while ``presetn_i`` was low
-       (``apb_reset_in_traffic``).
+     - Four rounds. A load of a word with one flipped bit puts a corrected event into the log (``CE_COUNT`` must
+       read 1), then random load-heavy traffic with probes runs, in which ``presetn_i`` falls for 4 to 24 cycles
+       once loads write back. The APB model reads ``ID``, ``CE_COUNT`` and ``UE_COUNT`` from the first cycle after
+       the reset, and both counts must read 0. Values at commit, final memory. Fails unless a load wrote back
+       while ``presetn_i`` was low (``apb_reset_in_traffic``).
    * - ``top_drain_l3_ce``
      - Review case R4-11. 80 rounds of a word with one flipped bit in a dirty line, a store to it (even rounds the
        low half, odd rounds the whole word) and a younger load of the word (the high half, or the whole word)
@@ -595,6 +596,13 @@ Tests
        runs once after its refetch. Fails unless the case came for each of the six kinds, or when the uncached
        gets and puts on the link are not one per uncached load and store. Old values, SC results and final
        memory against the reference model.
+   * - ``top_drain_refused``
+     - Review case R4-1. 16 rounds in which a line X in M takes three generations of eight partial stores (1, 2 or
+       4 bytes) to its first four words, split by W,W barriers so that each generation fills its own CSB entry.
+       Sixteen misses on other lines of X's sub-bank follow in program order and issue 4 to 64 cycles late with a
+       12-cycle grant latency, so their fill beats, which rank above the drain, meet the drain of X. The four
+       words are read back and final memory is compared. Refused drain writes are not seen at the ports, so the
+       test fails unless fill beats of X's sub-bank fell between the first and the last RAM write of X's words.
    * - ``top_vec_pmp_word``
      - Review case R5-6. A PMP NA4 entry with no access denies the low half of word W, and ``vle32.v`` with
        ``vl`` = 8 starts at W + 4, whose first window reads W. It must commit the model's group without a fault.
