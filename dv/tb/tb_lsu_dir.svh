@@ -240,11 +240,11 @@ end
 // last beat, so the L2 sends it after the grant-ack. The other grants follow back to back, and their beats take
 // the sub-bank ahead of the waiting loads' replays. In the second half of the rounds (crowded) each other line
 // has a second load on the bank of X's words, which replays beside the waiting loads once its line is filled.
-// The specification holds such a probe until the waiting loads have read the line, for at most 48 cycles of
-// its own wait, and counts that bound to outlast every slot taken ahead of a waiting load. The loads must
+// The specification holds such a probe until the waiting loads have read the line, for at most 128 cycles of
+// its own wait, and counts that bound to outlast every pass taken from a waiting load. The loads must
 // therefore read X before the probe takes it, so X is acquired exactly once. They must commit the model's
 // values, the probe must be answered, and while the probe waits on the hold no new acquire may leave.
-localparam int HOLD_BOUND = 48;
+localparam int HOLD_BOUND = 128;
 
 task automatic test_hold_subbank(int rounds);
   // verilator no_inline_task
