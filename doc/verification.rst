@@ -694,7 +694,9 @@ indices. Register contents, masks and indices are random in every round.
        ``PERF vector_store_bytes_per_cycle_alone`` gives their bytes over the sum of their cycles from grant to
        ``op_done``, and ``PERF vector_store_issue_bytes_per_cycle`` their bytes over the cycles from each store's
        first access to its last, which are the cycles in which a vector access holds a load pipe's issue ready
-       low. The requirements set no vector store target, so no figure is checked. The store buffer's
+       low. The requirements set no vector store target, so no figure is checked. The mix is drawn from a seed
+       of its own (``+mix_seed``, 1 by default), so processes that other tests add to the testbench leave it
+       unchanged. The store buffer's
        occupancy in each part comes from the perf probe. Final memory.
    * - ``top_vec_store_group``
      - Group stores (unit-stride with one field, whole-register and mask stores with an element-aligned base)

@@ -83,16 +83,19 @@ task automatic start_store_monitors();
     forever begin
       @(negedge clk);
       if (rst_n) begin
+        // The latest grant of each op counts, because a grant in the cycle of a flush of its op is void and
+        // the op asks again once it is dispatched again.
         if (nonspec_gnt) begin
           automatic int seq = seq_of_rob(nonspec_req ? nonspec_rob_idx : rob_head);
-          if (seq >= 0 && !grant_cycle_of_seq.exists(seq)) grant_cycle_of_seq[seq] = cycle;
+          if (seq >= 0) grant_cycle_of_seq[seq] = cycle;
         end
         // The ROB grants once, also for a group store that falls back to element accesses.
-        if (nonspec_req) begin
+        if (nonspec_req && u_rob.rob[nonspec_rob_idx] != null) begin
           automatic int seq = seq_of_rob(nonspec_rob_idx);
-          if (seq >= 0 && grant_cycle_of_seq.exists(
-                  seq
-              ) && cycle > grant_cycle_of_seq[seq] + 1 && !second_request.exists(
+          automatic bit granted = seq >= 0 && grant_cycle_of_seq.exists(seq);
+          if (granted && cycle > grant_cycle_of_seq[seq] + 1 &&
+              u_rob.rob[nonspec_rob_idx].dispatch_edge < grant_cycle_of_seq[seq] &&
+              !second_request.exists(
                   seq
               )) begin
             second_request[seq] = 1;
@@ -231,8 +234,12 @@ task automatic test_vec_store_throughput();
   int measured = 0;
   real stream_rate;
   real alone_rate;
+  int mix_seed = 1;
   map_vec();
   start_store_monitors();
+  // The mix is drawn from a seed of its own, so that processes added to the testbench do not change the figure.
+  void'($value$plusargs("mix_seed=%d", mix_seed));
+  void'($urandom(mix_seed));
   randomize_vregs();
   group_pace();
   vrf_rsp_pct = 100;

@@ -121,7 +121,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
-| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 1.31 (1.56 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 1.93 from its first access to its last, and 15 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
+| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 1.38 (1.66 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 2.07 from its first access to its last, and 15 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -349 ps, total negative slack -28.9 ns (647,351 cells, 110,565 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
