@@ -250,7 +250,8 @@ issues.
        C2, and the SC's pin starts in the next cycle, so the probe waits until the SC's write. The handoff is now
        stated in the interface specification and the atomics note.
      - ``top_lr_hold_handoff`` (the SC's check swept across the hold and the probe across the handoff, no cycle
-       without a hold or pin on the line, and the SC succeeds). It fails when the pin starts a cycle later.
+       without a hold or pin on the line, and the SC succeeds, and an AMO in place of the SC waits for the probe).
+       It fails when the pin starts a cycle later.
 
 The review also left five questions that the documents did not settle. The one on ``lr.aq`` is answered in the
 atomics section of the interface specification: ``aq`` holds younger loads for an LR as for the other atomics, and

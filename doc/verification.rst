@@ -588,7 +588,9 @@ Tests
        request, and in odd rounds the probe comes 0 to 7 cycles after the SC's grant. A monitor finds each cycle in
        which the SC's check result ends the hold while the probe waits, and checks that the line is pinned in the
        next cycle and the probe offered to the control pipe in neither. Such an SC must return 0, and the other
-       SC results are checked by the reference model. Fails unless the handoff came with a probe waiting.
+       SC results are checked by the reference model. Every eighth round has an AMOADD in place of the SC with the
+       probe waiting from the LR's ``op_done``, and the probe must keep the AMO's check back and be answered before
+       the AMO's ``op_done``. Fails unless the handoff came with a probe waiting.
    * - ``top_grant_flush``
      - R3-10. 200 rounds of AMOs, LR/SC pairs, uncached loads and stores and unit-stride vector stores, with the
        ROB flushing the granted op in the cycle of its grant at half of the grants. The grant is void, so each op

@@ -229,31 +229,48 @@ always @(posedge clk) begin
   end
 end
 
+// Probe answers by line, and cycles in which a probe keeps an atomic's tag check back
+longint unsigned pack_cycle[longint unsigned];
+int unsigned atomic_checks_blocked;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (pack_valid && pack_ready) pack_cycle[longint'(pack.line)] = cycle;
+    if (u_dut.u_dc.u_amo.state_q == 4'd1 && u_dut.u_dc.check_blocked) atomic_checks_blocked++;
+  end
+end
+
 // An LR and an SC of one word of a line held in M, with a probe to I of the line. In even rounds the probe
 // arrives 0 to 7 cycles after the LR's op_done and the SC's grant comes 0 to 80 cycles after its request, so
 // the SC's tag check falls anywhere in the 64-cycle hold or after it. In odd rounds the probe arrives 0 to 7
 // cycles after the SC's grant, around the cycle in which its check ends the hold. An SC whose check ends the
 // hold while the probe waits must keep the line from the hold into its own pin and succeed, and the probe then
-// takes the SC's data. An SC granted after the hold ran out fails, which the reference model expects.
+// takes the SC's data. An SC granted after the hold ran out fails, which the reference model expects. Every
+// eighth round has an AMOADD of the word in place of the SC, with the probe waiting from the LR's op_done. The
+// probe keeps the AMO's check back, so the AMO must finish after the probe's answer.
 task automatic test_lr_hold_handoff(int rounds);
   // verilator no_inline_task
   int unsigned start_handoffs = handoffs_with_probe;
   int unsigned failed = 0;
+  int unsigned amo_rounds_blocked = 0;
   map_sv39();
   for (int round = 0; round < rounds; round++) begin
     longint unsigned va = DATA_VA + 4096 * (round % 8) + 64 * (round % 32) + 8 * urange(0, 7);
     longint unsigned line = pa_of(va) >> 6;
-    bit early = round % 2 == 0;
-    int offset = (round / 2) % 8;
+    bit use_amo = round % 8 == 7;
+    bit early = round % 2 == 0 || use_amo;
+    int offset = use_amo ? 0 : (round / 2) % 8;
+    int unsigned blocked_before = atomic_checks_blocked;
     int handoffs_before = handoff_seqs.size();
     ref_op lr_op;
     ref_op sc_op;
     void'(store(va, 8, {$urandom, $urandom}, 0, 0));
     void'(fence(4'b0011, 4'b0011));
     wait_idle("the line in M");
-    u_rob.nonspec_delay_max = early ? 80 : 6;
+    u_rob.nonspec_delay_max = (early && !use_amo) ? 80 : 6;
     lr_op = lr(va, 8, 0, 0, 0);
-    sc_op = sc(va, 8, {$urandom, $urandom}, 0, 0, 0);
+    if (use_amo) sc_op = amo(AMO_ADD, va, 8, 1, 0, 0, 0);
+    else sc_op = sc(va, 8, {$urandom, $urandom}, 0, 0, 0);
     fork
       begin
         if (early) begin
@@ -270,14 +287,26 @@ task automatic test_lr_hold_handoff(int rounds);
       end
       wait_idle("an LR and an SC with a probe of their line");
     join
+    if (use_amo) begin
+      bit after;
+      check(atomic_checks_blocked > blocked_before, $sformatf(
+            "round %0d: the waiting probe did not keep the AMO's check back", round));
+      after = pack_cycle.exists(line) && op_done_cycle_of_seq.exists(sc_op.seq);
+      after = after && op_done_cycle_of_seq[sc_op.seq] > pack_cycle[line];
+      check(after, $sformatf(
+            "round %0d: %s done before the waiting probe's answer", round, sc_op.text()));
+      if (atomic_checks_blocked > blocked_before) amo_rounds_blocked++;
+      continue;
+    end
     if (result_of_op(sc_op) != 0) failed++;
     for (int k = handoffs_before; k < handoff_seqs.size(); k++)
     if (handoff_seqs[k] == sc_op.seq) expect_sc(sc_op, 0, "SC whose check ended the LR hold");
   end
   u_rob.nonspec_delay_max = 6;
-  $display("LR hold handoff: %0d SCs ended the hold with the probe waiting, %0d of %0d SCs failed",
-           handoffs_with_probe - start_handoffs, failed, rounds);
+  $display("LR hold handoff: %0d SCs ended the hold with the probe waiting, %0d SCs failed",
+           handoffs_with_probe - start_handoffs, failed);
   expect_reached("SC check ending the LR hold, probe waiting", start_handoffs, handoffs_with_probe);
+  expect_reached("AMO check kept back by a probe waiting for the LR hold", 0, amo_rounds_blocked);
   check(handoff_gaps == 0, $sformatf("%0d handoffs left the line unheld", handoff_gaps));
   drain_and_compare();
 endtask
