@@ -83,10 +83,11 @@ task automatic start_store_monitors();
     forever begin
       @(negedge clk);
       if (rst_n) begin
-        // The latest grant of each op counts, because a grant in the cycle of a flush of its op is void and
-        // the op asks again once it is dispatched again.
-        if (nonspec_gnt) begin
-          automatic int seq = seq_of_rob(nonspec_req ? nonspec_rob_idx : rob_head);
+        // A grant counts only beside a request, since the LSU holds its request until the grant. The latest
+        // grant of each op counts, because a grant in the cycle of a flush of its op is void and the op asks
+        // again once it is dispatched again.
+        if (nonspec_gnt && nonspec_req) begin
+          automatic int seq = seq_of_rob(nonspec_rob_idx);
           if (seq >= 0) grant_cycle_of_seq[seq] = cycle;
         end
         // The ROB grants once, also for a group store that falls back to element accesses.
