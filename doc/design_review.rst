@@ -235,7 +235,7 @@ issues.
      - The ROB takes an interrupt at its head in the cycle in which it grants the atomic, uncached access or vector
        store there, and flushes that op in the same cycle. The LSU applies a flush a cycle after the ROB drives it
        but took the grant at once, so the op went on to the cache or the link and ran a second time after its
-       refetch (an AMO applied twice, an uncached access sent twice).
+       refetch. An SC then failed after its own write, and an AMO or an uncached access would take effect twice.
      - data corruption
      - A grant in the cycle of a flush that kills the requesting op is void (interface specification). The top
        drops such a grant before the units see it.
