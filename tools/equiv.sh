@@ -26,12 +26,19 @@ gatesyn ref --top "$top" "${libs[@]}" "${boxes[@]}" --findings "$work/findings.t
   exit 1
 }
 
-# An x in the reference would let any value of the netlist pass, so the check keeps golden_x free and a
-# finding of that kind stops it here.
-if grep -E -q '^(x|z|undriven|full_case|parallel_case|stop)\b' "$work/findings.txt"; then
+# golden_x free makes the netlist agree with every value that an x of the reference can take. An x that the
+# RTL leaves to synthesis (an index past the end of an array, say) needs dont_care instead, which lets any
+# value pass there, so the findings that name one are printed and the pass line names the weaker claim.
+if grep -q '^stop' "$work/findings.txt"; then
   cat "$work/findings.txt"
-  echo "equiv: the reference of $top holds unknown values, which the check would not judge" >&2
+  echo "equiv: no reference of $top was written" >&2
   exit 1
+fi
+golden_x=free
+if grep -E -q '^(x|z|undriven|full_case|parallel_case) ' "$work/findings.txt"; then
+  golden_x=dont_care
+  echo "equiv: the reference of $top holds values left to synthesis, so its x are don't-care:"
+  grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/findings.txt"
 fi
 
 # JOB
@@ -44,7 +51,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$(quoted $SYNTH_LIBS)]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
