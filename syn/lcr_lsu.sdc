@@ -1,7 +1,12 @@
 # CLOCK
 # 400 MHz core clock, in the picoseconds of the ASAP7 libraries
 set period 2500
-create_clock -name clk_i -period $period [get_ports clk_i]
+# A unit without a clock port (lcr_pmp) is timed against a virtual clock of the same period.
+if {[llength [get_ports -quiet clk_i]] > 0} {
+  create_clock -name clk_i -period $period [get_ports clk_i]
+} else {
+  create_clock -name clk_i -period $period
+}
 set_clock_uncertainty -setup 50 [get_clocks clk_i]
 set_clock_uncertainty -hold 20 [get_clocks clk_i]
 
