@@ -145,9 +145,13 @@ fill and tap cells, and slacks are in picoseconds.
 |---|---|---|---|---|---|---|---|---|---|
 | `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
 | `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
+| `lcr_sq` | 123,200 | 15,391 | -319.9 (missed) | 49.6 | 295.5 | 12.1 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_sq` |
 
 The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
 lookup to `rsp_o`, which the unit's port delays leave 40% of the period, and the router's repair closed it.
+The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding search
+to `fwd_rsp_o` (-406 ps after synthesis, -320 ps after routing). Its RTL reference holds one value left to
+synthesis, so its proof lets an x of the RTL take any value.
 The equivalence check is not blind: a copy of the routed `lcr_errlog` netlist with one AND2 cell turned into
 an OR2 was refused as not equivalent. The synthesized netlist has not run a top-level test, and no netlist has
 been started from X.
@@ -225,12 +229,14 @@ been started from X.
   makes a probe of its line wait the whole bound, which the replay loops in its count raised from 48 cycles. A load
   is told to wait twice for one fill only when its miss entry is allocated twice more before the first fill event,
   which needs two whole misses within the fill queue's wait.
+- The routed store queue misses 2.5 ns at the slow corner by 320 ps (`make pnr PNR_TOP=lcr_sq`), on the
+  forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
+  the period from the port delays.
 - Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
   650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
-  their own budgets inside the block, so a unit's slack says little about the paths that cross units.
-  `lcr_pmp` is combinational and has no clock to lay it out against. The synthesized netlist has not run a
-  top-level test, and no netlist has been started from X to check that every control output is known after
-  reset.
+  their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
+  synthesized netlist has not run a top-level test, and no netlist has been started from X to check that every
+  control output is known after reset.
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
