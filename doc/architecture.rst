@@ -35,10 +35,10 @@ Units
    * - ``lcr_amo``, ``lcr_dc_amo``
      - LR, SC and AMOs at the ROB head, reservation and AMO ALU, and their port into the cache on the drain lane's
        check and RAM slots
-   * - ``lcr_vseq``, ``lcr_vseq_gen``, ``lcr_vseq_grp``, ``lcr_vseq_lane``
+   * - ``lcr_vseq``, ``lcr_vseq_gen``, ``lcr_vseq_grp``, ``lcr_vseq_gst``, ``lcr_vseq_lane``
      - vector operation slots and start rules, the element sequence with its VRF reads and register rows, the
-       group engine for 32-byte windows with two operation contexts, and one
-       access lane beside each load pipe
+       group engine for 32-byte windows with two operation contexts, the group store engine that writes 32-byte
+       windows into the CSB, and one access lane beside each load pipe
    * - ``lcr_errlog``, ``lcr_sync``
      - error counts and first-error records over APB4, with the LSU reset synchronized into its domain
    * - ``lcr_sram_1p``, ``lcr_ecc_enc``, ``lcr_ecc_dec``
@@ -115,7 +115,8 @@ produced it.
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group
-  loads run up to two element accesses a cycle, one per load pipe, and stores one (``units/vseq.rst``).
+  loads run up to two element accesses a cycle, one per load pipe. Group stores write one 32-byte window a cycle
+  into the CSB, and other stores one element access a cycle (``units/vseq.rst``).
 - Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
   buffer in L3: about 4 extra cycles against the limit of 6.
 - Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a

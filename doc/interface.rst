@@ -348,9 +348,9 @@ falls between the read and the check. An LR that reads an uncorrectable word che
 Vector stores
 ~~~~~~~~~~~~~
 
-A vector store writes its bytes into the CSB one access at a time, one field of one element, so each access
-lies in one line. In the cycle the CSB accepts an access, its bytes are checked by the store-load rule above, with
-the vector store as the store. It runs at the ROB head, so every live load is younger. A load that took the bytes
+A vector store writes its bytes into the CSB one access at a time. An access is one field of one element, or one
+window of a group store (see Group stores), and each access lies in one line. In the cycle the CSB accepts an
+access, its bytes are checked by the store-load rule above, with the vector store as the store. It runs at the ROB head, so every live load is younger. A load that took the bytes
 from the CSB counts as having an older source even when the vector store itself wrote them there, because a later
 access of the same store may write the same bytes again. The last report of a vector store comes before its
 ``op_done``.
@@ -698,12 +698,40 @@ A group load reads ``vmask`` before its first window when ``vm`` = 0, and it rea
 register ``vd + k`` has a byte that it does not load. A group load whose loaded bytes cover its whole destination
 group reads no register.
 
-Every other vector load, and every vector store, runs one element at a time.
+Every other vector load runs one element at a time.
 
 When a window of a group load meets a fault or an uncorrectable error, the load drops the window and every later
 one, and runs again one element at a time from the first element of the first destination register that it has
 not written, or from ``vstart`` when that is later. The outcome at the ports (the stop element, its cause and ``tval``, the trimmed ``vl``, and each
 destination register written exactly once) is the same as for a load run one element at a time from the start.
+
+Group stores
+~~~~~~~~~~~~
+
+A vector store runs as a group store under the same rule as a group load: its base is not poisoned and is a
+multiple of ``dbytes``, and it is of the unit-stride form with ``nf`` = 0, of ``VMODE_WHOLE`` or of
+``VMODE_MASK``, with any mask, ``vstart`` and ``vl``. A group store writes memory in windows of 32 aligned bytes.
+Window w covers the bytes from the base rounded down to a multiple of 32, plus 32w, so a window never crosses a
+line, and the windows together cover the ``R x 32`` bytes of the store data group. With an element-aligned base no
+element has bytes in two windows. The bytes of active elements in a window are its active bytes, and they are the
+only bytes it writes. A window without an active byte is not translated, checked or written, so inactive elements
+never fault.
+
+Each window is translated as a store and checked against PMP and PMA on every 8-byte word that holds an active byte.
+A window that passes writes its active bytes into the CSB as one access, so the CSB and the store-load check see it
+as one store of those bytes. Windows are written in address order. Vector stores run at the ROB head with no older
+store left, so the order among their own accesses is not visible to loads of this hart.
+
+A group store reads ``vmask`` when ``vm`` = 0, and every register of its store data group.
+
+When a window meets a fault, or a word-wide PMP or PMA check that would fail for some bytes of the word, the store
+writes no byte of that window or of any later one. It then runs again one element at a time from the first element
+of that window, or from ``vstart`` when that is later. Every byte of an element below that point has been written
+once, and none at or above it. The outcome at the ports (the stop element, its cause and ``tval``, and the bytes
+written) is the same as for a store run one element at a time from the start. PMP has a 4-byte grain, so a word
+that a PMP entry denies in part costs time only.
+
+Every other vector store runs one element at a time.
 
 Flush
 ~~~~~

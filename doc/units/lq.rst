@@ -189,7 +189,7 @@ Ordering checks
 ``ordrep_rob_idx_o``. The rules are those of the interface specification. The store-load check has two stages:
 
 - S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` for each
-  vector store element in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
+  vector store element or window in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
   pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
@@ -364,7 +364,7 @@ Ports of lcr_lq
      - load in L2 of each pipe, for the store-load check
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
-     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store elements entering the CSB
+     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store elements and windows entering the CSB
    * - ``vec_l2_valid_i[2]``, ``vec_l2_lq_idx_i[2]``
      - in
      - vector load access in V2 of each pipe and the LQ index of its operation

@@ -182,9 +182,10 @@ and vector stores behind it. No wake is sent at the low half's move. A load that
 the leave wake, and a load that searched the SQ in the cycle of the move saw the entry there, so the wake of the next
 cycle falls in the replay controller's window for its result.
 
-The move rotates the store bytes onto their lanes within an 8-byte word (``csb_wr_word_o``), so byte k of the word
-belongs to every line byte k mod 8 and the CSB places bytes by the mask alone. The high half of a split store
-starts at a line boundary, which is a multiple of 8, so both halves use the same rotated word.
+The CSB write port carries 32 bytes (``csb_wr_word_o``), and byte k of it belongs to every line byte i with
+i mod 32 = k, so the CSB places bytes by the mask alone. The move rotates the store bytes onto their lanes within
+an 8-byte word and repeats the word four times. The high half of a split store starts at a line boundary, which is
+a multiple of 8, so both halves use the same rotated word.
 
 The move is driven from registered copies of the head entry (ready, line, mask, high line and mask, data, poison,
 the byte offset and the kind bits: store, I/O, barrier and split), not from a read of the 48 entries. Each cycle the copies are loaded from the entry after the
@@ -280,6 +281,13 @@ The CSB holds 16 entries of one 64-byte line each, with a byte mask and one pois
 Writes
 ~~~~~~
 
+The write port takes one write a cycle of up to 32 bytes within one line, placed by a 64-bit byte mask. Byte k of
+``wr_word_i`` lands on every line byte i with i mod 32 = k that the mask selects. Scalar stores come from the SQ
+move. Vector stores use the same port while no committed store is left in the SQ, so the two writers never meet.
+An element store writes one element field, and a group store window writes up to 32 bytes of one aligned half of
+a line. Vector writes are clean, take no barrier and never set ``wr_after_i``, and each is checked against younger
+loads by the vector sequencer in the cycle it is accepted.
+
 A store coalesces into the entry of its line that is valid, ``line_tail``, not fenced and not started. Otherwise
 it takes the lowest free entry, which becomes the ``line_tail`` of the line and records in ``wait`` every valid
 entry of the same line and every fenced entry.
@@ -362,8 +370,8 @@ Not built
 * LR, SC and AMO take an entry, can be searched as stores without forwardable data once S2 writes their address,
   and leave at commit. They do nothing else here. Their aq and rl ordering belongs to the atomics unit.
 * Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
-  sequencer on the write port that the SQ move uses, each write with its own LQ search. The rule that a vector
-  store starts only with no committed store in the SQ is kept by the sequencer's start condition, not here.
+  sequencer, as described under Writes. The rule that a vector store starts only with no committed store in the SQ
+  is kept by the sequencer's start condition, not here.
 
 Ports of lcr_sq
 ---------------
@@ -449,7 +457,7 @@ Ports of lcr_sq
    * - ``csb_wr_valid_o``, ``csb_wr_barrier_o``, ``csb_wr_line_o``, ``csb_wr_mask_o``, ``csb_wr_word_o``,
        ``csb_wr_poison_o``, ``csb_wr_after_o``
      - out
-     - move into the CSB
+     - move into the CSB. ``csb_wr_word_o`` is 32 bytes, the rotated word four times.
    * - ``csb_wr_ready_i``
      - in
      - CSB accepts
@@ -480,7 +488,8 @@ Ports of lcr_csb
    * - ``wr_valid_i``, ``wr_barrier_i``, ``wr_line_i``, ``wr_mask_i``, ``wr_word_i``, ``wr_poison_i``,
        ``wr_after_i``
      - in
-     - write from the SQ move
+     - write from the SQ move or the vector sequencer. ``wr_word_i`` is 32 bytes, byte k for every line byte
+       k mod 32.
    * - ``wr_ready_o``
      - out
      - low for a store while the CSB is full

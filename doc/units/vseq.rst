@@ -3,12 +3,13 @@ Vector memory sequencer
 
 ``lcr_vseq`` runs RVV 1.0 loads and stores for VLEN 256. It keeps the descriptors of the vector operations in
 flight and feeds their accesses into free slots of the two load pipes. Group loads (unit-stride, whole-register and mask loads
-with an aligned base, see ``interface.rst``) stream 32-byte windows through a group engine with two operation contexts. Every other operation
+with an aligned base, see ``interface.rst``) stream 32-byte windows through a group engine with two operation contexts.
+Group stores of the same forms write 32-byte windows into the CSB through a group store engine. Every other operation
 runs through the element sequencer, which issues up to two element accesses a cycle, one into each lane. Loaded bytes are assembled into whole registers
 before they are written to the VRF, so every destination register is written once. The operation-level rules (active elements, fault causes, the fill from ``vd_old``, when an
 operation may run) are in ``interface.rst``. This note covers how we meet them.
 
-The unit is split into four modules:
+The unit is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -22,11 +23,13 @@ The unit is split into four modules:
      - element sequencer: register rows, VRF reads, element and address generation, rewind, VRF writes
    * - ``lcr_vseq_grp``
      - group engine: issue and next contexts, windows, rewind, carry register and row writes
+   * - ``lcr_vseq_gst``
+     - group store engine: row reads, window ring, window issue, rewind, CSB write register and fallback
    * - ``lcr_vseq_lane``
      - one per load pipe. Carries an access through V1 to V3 beside the pipe's own L1 to L3 and returns its
        outcome.
    * - ``lcr_vseq_pkg``
-     - access and outcome structs shared by the four
+     - access and outcome structs shared by the others
 
 Operation slots
 ---------------
@@ -69,7 +72,10 @@ over 48 and 72 bits.
 A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative
 request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant
 that comes in the cycle of a flush of the store is dropped at the top and never reaches the sequencer. Requiring the
-CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the head.
+CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the head. A group
+store (see Group stores) starts under the same conditions in the group store engine, and the element sequencer, the
+group engine and the group store engine must all be idle. A group store that falls back keeps its grant, so its
+element run starts without a second request.
 
 Younger loads
 -------------
@@ -95,7 +101,8 @@ load allocated since then has no PA yet.
 A vector store runs at the ROB head, so every live load is younger than it, and loads that ran before it may hold
 bytes that it overwrites. Each element access searches the LQ in the cycle its bytes are accepted by the CSB, with
 the store's ROB index and SQ index and the access's line and byte mask, on the second ordering search port of the
-LQ (the first serves S2 of the store-address pipe). The line and mask come from the CSB write register, so the search
+LQ (the first serves S2 of the store-address pipe). A window of a group store searches in the same way with its
+active bytes. The line and mask come from the CSB write register of the engine that runs the store, so the search
 starts from flops. The CSB takes one write a cycle, on a port that the SQ move shares, so one search port serves
 every store access, and a second CSB write port for vector stores would need a second search. The search follows
 the scalar rule. A load in L2 in that cycle has not seen the bytes and
@@ -216,6 +223,53 @@ flush cycle or later is dropped as well, because the engine checks the kill of t
 bit. A register write follows its outcome by one cycle, so the last write of a killed group load falls in the
 flush cycle at the latest, as the flush rule allows.
 
+Group stores
+------------
+
+A group store writes its store data group into the CSB in 32-byte windows aligned in memory, one window a cycle.
+With ``o`` = base mod 32, window w covers the addresses from ``base - o + 32w``, and window byte j is byte
+``32w + j - o`` of the data group. Window w therefore takes its bytes from rows w - 1 and w, rotated by ``o``, and
+the group has ``R`` windows when ``o`` = 0 and ``R + 1`` otherwise. The active bytes of a window are found as for a
+group load, from ``lo`` = ``vstart x dbytes``, ``hi`` = ``evl x dbytes`` and the mask, and form its CSB byte mask.
+
+The engine has one context and works in three steps:
+
+- Read. ``vmask`` is read first when ``vm`` = 0, then rows 0 to R - 1 of ``vd``, one request a cycle. Row r is
+  requested only while window r has a free ring entry.
+- Assemble. Each row answer makes one window from the row and the row before it, with its active mask, and writes
+  it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, a cycle later.
+- Issue. The oldest window not yet issued leaves once it is in the ring. A window with no active byte is passed
+  over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0.
+
+The ring holds eight windows, from the oldest window without an outcome up to the newest one assembled. Rows are
+therefore read up to eight windows ahead of the outcomes, which covers the four cycles from issue to outcome and a
+VRF answer a few cycles late.
+
+A window enters its lane as one access of ``SIZE_D`` at its first word with an active byte, with the words that
+hold active bytes in ``words`` and the window bytes in ``act``. The lane translates it with ``ACC_STORE`` in V1 and
+checks PMP and PMA as a store on each of those words in V2. It makes no tag read, no cache request and no SQ or
+CSB search, and comes back in V3 as done, retry or fault. Windows use the lanes' epoch input for window halves,
+which carries the store engine's epoch while it runs, because the two engines never run together.
+
+Outcomes come back in issue order through the outcome register. A done window loads the engine's CSB write register
+with its line, its active bytes shifted to their half of the line as the 64-bit mask, and its 32 bytes from the
+ring. The register is offered to the CSB from the next cycle and drives the LQ search in the cycle the CSB accepts.
+A window that finds the register still full, and a window that retries, rewinds the issue to itself and bumps the
+epoch, so every later window is dropped and issued again. A retry with an event wake waits for a wake or 16 cycles,
+as an element access does.
+
+A window that faults stops the issue. Every older window has already reached the write register, since outcomes
+are in order. The engine waits until the lanes are empty, the write register has been accepted and its row reads
+are answered, and then hands the store back. The slot is marked to run in the element sequencer from the first
+element of the failing window, ``max(0, 32w - o) / dbytes``, or from ``vstart`` when that is later, and loses its
+start. The element sequencer then starts as for any store, from the row of that element, and finds the stop
+element, cause and ``tval``. No byte is written twice, because the failing window and the ones after it wrote
+nothing.
+
+The engine ends with a done once every window has been passed, the lanes are empty and the write register has
+been accepted, and ``op_done`` follows through the completion register. A granted store is never flushed, but the
+engine still clears its context when its slot is killed.
+
 Element sequence of one operation
 ---------------------------------
 
@@ -279,7 +333,7 @@ Each cycle the sequencer looks at the next two positions in sequence order. A po
 element, or a whole inactive (masked-off) element. An inactive element costs no access and no lane, so up to two
 of them are skipped a cycle. The second position is taken in the same cycle as the first when its row has been
 read, its index is in a buffer and the access queue has room. The queue holds two accesses. Stores use one entry,
-because the CSB takes one write a cycle, so vector stores run at one element access a cycle.
+because the CSB takes one write a cycle, so element stores run at one element access a cycle.
 
 Strided and unit-stride forms keep the address of field 0 of the current element and add ``step`` (``stride``, or
 ``NF x dbytes``) or twice ``step`` to it, and ``dbytes`` times the field to an access, so there is no multiply.
@@ -339,7 +393,8 @@ search and the CSB search each have their own copy of the translated address.
    * - V1
      - DTLB lookup with ``ACC_LOAD`` or ``ACC_STORE``
    * - V2
-     - PMP and PMA check, cache load request and SQ and CSB search (loads)
+     - PMP and PMA check, cache load request and SQ and CSB search (loads). A store window is checked on each
+       word with an active byte and makes no request.
    * - V3
      - outcome: done with data, retry with its wake, or fault with its cause
 
@@ -357,7 +412,7 @@ search and the CSB search each have their own copy of the translated address.
      - any fill or MSHR freed
    * - overlap with an SQ or CSB store
      - an SQ entry leaves, or 16 cycles
-   * - CSB not ready (stores)
+   * - CSB write register full (stores and store windows)
      - next cycle
 
 Any wake, or 16 cycles with none, restarts the generator, so a missed event costs time and never hangs it.
@@ -397,7 +452,5 @@ reset.
 Not built yet
 -------------
 
-- Vector stores issue one element access a cycle, because the CSB takes one write a cycle. Unit-stride stores do
-  not use windows.
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
