@@ -5,13 +5,13 @@ module lcr_csb_props
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     wr_valid_i,
-    input logic                     wr_ready_o,
-    input logic                     wr_barrier_i,
-    input logic   [LINE_ADDR_W-1:0] wr_line_i,
-    input logic   [ LINE_BYTES-1:0] wr_mask_i,
-    input xword_t                   wr_word_i,
-    input logic                     wr_after_i,
+    input logic                        wr_valid_i,
+    input logic                        wr_ready_o,
+    input logic                        wr_barrier_i,
+    input logic      [LINE_ADDR_W-1:0] wr_line_i,
+    input logic      [ LINE_BYTES-1:0] wr_mask_i,
+    input csb_word_t                   wr_word_i,
+    input logic                        wr_after_i,
 
     input logic           drain_valid_o,
     input logic           drain_ready_i,
@@ -91,7 +91,7 @@ module lcr_csb_props
   assign tracking    = written_q != '1;
   assign store_fire  = wr_valid_i && wr_ready_o && !wr_barrier_i;
   assign track_write = tracking && store_fire && wr_line_i == track_line && wr_mask_i[track_byte];
-  assign write_value = wr_word_i[track_byte[2:0]*8+:8];
+  assign write_value = wr_word_i[track_byte[4:0]*8+:8];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) written_q <= '0;

@@ -8,7 +8,7 @@ module lcr_csb_top
     input logic                             wr_barrier_i,
     input logic           [LINE_ADDR_W-1:0] wr_line_i,
     input logic           [ LINE_BYTES-1:0] wr_mask_i,
-    input xword_t                           wr_word_i,
+    input csb_word_t                        wr_word_i,
     input logic                             wr_poison_i,
     input logic                             wr_after_i,
     input lcr_fwd_req_t   [   LD_PIPES-1:0] fwd_req_i,

@@ -71,7 +71,7 @@ module lcr_sq_top
   logic csb_wr_barrier;
   logic [LINE_ADDR_W-1:0] csb_wr_line;
   logic [LINE_BYTES-1:0] csb_wr_mask;
-  xword_t csb_wr_word;
+  csb_word_t csb_wr_word;
   logic csb_wr_poison;
   logic csb_wr_after;
   logic io_st_valid;

@@ -8,15 +8,15 @@ module lcr_csb
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // WRITE FROM THE STORE QUEUE
-    input  logic                     wr_valid_i,
-    output logic                     wr_ready_o,
-    input  logic                     wr_barrier_i,
-    input  logic   [LINE_ADDR_W-1:0] wr_line_i,
-    input  logic   [ LINE_BYTES-1:0] wr_mask_i,
-    input  xword_t                   wr_word_i,     // byte k feeds every line byte k mod 8
-    input  logic                     wr_poison_i,
-    input  logic                     wr_after_i,    // drains after the entry written last
+    // WRITE FROM THE STORE QUEUE OR THE VECTOR SEQUENCER
+    input  logic                        wr_valid_i,
+    output logic                        wr_ready_o,
+    input  logic                        wr_barrier_i,
+    input  logic      [LINE_ADDR_W-1:0] wr_line_i,
+    input  logic      [ LINE_BYTES-1:0] wr_mask_i,
+    input  csb_word_t                   wr_word_i,     // byte k feeds every line byte k mod 32
+    input  logic                        wr_poison_i,
+    input  logic                        wr_after_i,    // drains after the entry written last
 
     // FORWARDING SEARCH (L2)
     input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
@@ -240,7 +240,7 @@ module lcr_csb
       end
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (write_en[e] && wr_mask_i[b]) begin
-          data_q[e][8*b+:8] <= wr_word_i[8*(b%WORD_BYTES)+:8];
+          data_q[e][8*b+:8] <= wr_word_i[8*(b%CSB_WR_BYTES)+:8];
         end
       end
     end

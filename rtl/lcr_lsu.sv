@@ -380,7 +380,7 @@ module lcr_lsu
   logic csb_wr_barrier;
   logic [LINE_ADDR_W-1:0] csb_wr_line;
   logic [LINE_BYTES-1:0] csb_wr_mask;
-  xword_t csb_wr_word;
+  csb_word_t csb_wr_word;
   logic csb_wr_poison;
   logic csb_empty;
   logic drain_valid;
@@ -478,13 +478,13 @@ module lcr_lsu
   logic sq_csb_wr_barrier;
   logic [LINE_ADDR_W-1:0] sq_csb_wr_line;
   logic [LINE_BYTES-1:0] sq_csb_wr_mask;
-  xword_t sq_csb_wr_word;
+  csb_word_t sq_csb_wr_word;
   logic sq_csb_wr_poison;
   logic sq_csb_wr_after;
   logic vec_csb_wr_valid;
   logic [LINE_ADDR_W-1:0] vec_csb_wr_line;
   logic [LINE_BYTES-1:0] vec_csb_wr_mask;
-  xword_t vec_csb_wr_word;
+  csb_word_t vec_csb_wr_word;
   logic vec_nonspec_req;
   rob_idx_t vec_nonspec_rob_idx;
   logic vec_fault_valid;

@@ -31,6 +31,7 @@ package lcr_pkg;
   localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned LINE_OFF_W = 6;
   localparam int unsigned LINE_ADDR_W = PA_W - LINE_OFF_W;  // 50
+  localparam int unsigned CSB_WR_BYTES = 32;  // one aligned half line a write
   localparam int unsigned SETS = 64;
   localparam int unsigned SET_W = 6;
   localparam int unsigned WAYS = 8;
@@ -87,6 +88,7 @@ package lcr_pkg;
   typedef logic [PA_W-1:0] pa_t;
   typedef logic [VA_W-1:0] va_t;
   typedef logic [XLEN-1:0] xword_t;
+  typedef logic [8*CSB_WR_BYTES-1:0] csb_word_t;  // byte k for every line byte k mod 32
 
   // Age order relative to the ROB head: a is at or younger than ref. An index below the head has
   // wrapped, so it is younger than any that has not. Three compares side by side replace the two

@@ -90,15 +90,15 @@ module lcr_sq
     output logic    wake_fence_done_o,
 
     // MOVE INTO THE CSB
-    input  logic                     csb_empty_i,
-    output logic                     csb_wr_valid_o,
-    input  logic                     csb_wr_ready_i,
-    output logic                     csb_wr_barrier_o,
-    output logic   [LINE_ADDR_W-1:0] csb_wr_line_o,
-    output logic   [ LINE_BYTES-1:0] csb_wr_mask_o,
-    output xword_t                   csb_wr_word_o,     // byte k feeds every line byte k mod 8
-    output logic                     csb_wr_poison_o,
-    output logic                     csb_wr_after_o,    // high half, drains after the low half
+    input  logic                        csb_empty_i,
+    output logic                        csb_wr_valid_o,
+    input  logic                        csb_wr_ready_i,
+    output logic                        csb_wr_barrier_o,
+    output logic      [LINE_ADDR_W-1:0] csb_wr_line_o,
+    output logic      [ LINE_BYTES-1:0] csb_wr_mask_o,
+    output csb_word_t                   csb_wr_word_o,     // byte k feeds every line byte k mod 32
+    output logic                        csb_wr_poison_o,
+    output logic                        csb_wr_after_o,    // high half, drains after the low half
 
     // UNCACHED STORE
     output logic      io_st_valid_o,      // oldest uncommitted store, at the ROB head
@@ -578,7 +578,7 @@ module lcr_sq
   assign csb_wr_line_o = head_high ? head_high_line_q : head_line_q;
   assign csb_wr_mask_o    = !head_store ? '0 :
       (head_high ? LINE_BYTES'(head_high_mask_q) : head_mask_q);
-  assign csb_wr_word_o = head_word;
+  assign csb_wr_word_o = {(CSB_WR_BYTES / (XLEN / 8)) {head_word}};
   assign csb_wr_poison_o = head_poison_q;
   assign csb_wr_after_o = head_high;
 

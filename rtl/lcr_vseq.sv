@@ -85,11 +85,11 @@ module lcr_vseq
     output lcr_vrf_wr_t                vrf_wr_o,
 
     // CSB WRITE
-    output logic                     csb_wr_valid_o,
-    input  logic                     csb_wr_ready_i,
-    output logic   [LINE_ADDR_W-1:0] csb_wr_line_o,
-    output logic   [ LINE_BYTES-1:0] csb_wr_mask_o,
-    output xword_t                   csb_wr_word_o,
+    output logic                        csb_wr_valid_o,
+    input  logic                        csb_wr_ready_i,
+    output logic      [LINE_ADDR_W-1:0] csb_wr_line_o,
+    output logic      [ LINE_BYTES-1:0] csb_wr_mask_o,
+    output csb_word_t                   csb_wr_word_o,
 
     // COMPLETION AND FAULT
     input  logic                    port_busy_i,      // the SQ sends a done this cycle
@@ -633,6 +633,7 @@ module lcr_vseq
   end
 
   // SEQUENCE
+  xword_t gen_csb_wr_word;
   lcr_vacc_t [LD_PIPES-1:0] acc;
   logic [LD_PIPES-1:0] acc_valid;
   logic [LD_PIPES-1:0] acc_take;
@@ -792,7 +793,7 @@ module lcr_vseq
       .csb_wr_ready_i    (csb_wr_ready_i),
       .csb_wr_line_o     (csb_wr_line_o),
       .csb_wr_mask_o     (csb_wr_mask_o),
-      .csb_wr_word_o     (csb_wr_word_o),
+      .csb_wr_word_o     (gen_csb_wr_word),
       .done_o            (gen_done),
       .done_fault_o      (gen_fault),
       .done_elem_o       (gen_elem),
@@ -903,6 +904,8 @@ module lcr_vseq
         .err_event_o      (lane_err_event[pipe])
     );
   end
+
+  assign csb_wr_word_o = {(CSB_WR_BYTES / (XLEN / 8)) {gen_csb_wr_word}};
 
   // ORDERING TAPS
   // Each lane's load access carries the LQ index of its operation to V2, where the load-load check

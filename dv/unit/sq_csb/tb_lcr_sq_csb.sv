@@ -78,7 +78,7 @@ module tb_lcr_sq_csb;
   logic                                       move_barrier;
   logic           [          LINE_ADDR_W-1:0] move_line;
   logic           [           LINE_BYTES-1:0] move_mask;
-  xword_t                                     move_word;
+  csb_word_t                                  move_word;
   logic                                       move_poison;
   logic                                       move_after;
 
@@ -1412,12 +1412,12 @@ module tb_lcr_sq_csb;
                e.poison
                ));
         for (int b = 0; b < nbytes(e.size); b++)
-        if (move_word[8*((off+b)%8)+:8] !== e.data[8*b+:8])
+        if (move_word[8*((off+b)%CSB_WR_BYTES)+:8] !== e.data[8*b+:8])
           fail($sformatf(
                "move of ROB %0d byte %0d: %h, expected %h",
                e.rob,
                b,
-               move_word[8*((off+b)%8)+:8],
+               move_word[8*((off+b)%CSB_WR_BYTES)+:8],
                e.data[8*b+:8]
                ));
       end
