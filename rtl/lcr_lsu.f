@@ -39,5 +39,6 @@ rtl/lcr_vseq_pkg.sv
 rtl/lcr_vseq_lane.sv
 rtl/lcr_vseq_gen.sv
 rtl/lcr_vseq_grp.sv
+rtl/lcr_vseq_gst.sv
 rtl/lcr_vseq.sv
 rtl/lcr_lsu.sv

@@ -131,6 +131,7 @@ module lcr_vseq
   slot_vec_t slow_q, slow_d;  // runs again element by element after a window fault
   slot_vec_t grp_done_q, grp_done_d;  // every register written by the group engine
   logic [VSLOTS-1:0][2:0] resume_row_q;
+  logic [VSLOTS-1:0][VL_W-1:0] resume_elem_q;  // group store hand-over
 
   slot_idx_t head_q, head_d;
   slot_idx_t tail_q, tail_d;
@@ -374,6 +375,30 @@ module lcr_vseq
 
   assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
 
+  // GROUP STORES
+  // Vector stores of the group load forms with an aligned base run as windows at the ROB head.
+  lcr_vgrp_op_t head_op;
+  xword_t head_base;
+  logic [3:0] head_rows;
+  logic head_gst;
+
+  assign head_op = group_op(head_desc);
+  assign head_base = base_q[head_q];
+  assign head_rows = group_rows(
+      head_desc.mode, head_desc.eew, head_desc.sew, head_desc.lmul, head_desc.nf
+  );
+
+  always_comb begin
+    head_gst = 1'b0;
+    case (head_desc.mode)
+      VMODE_UNIT: head_gst = head_desc.nf == '0;
+      VMODE_WHOLE, VMODE_MASK: head_gst = 1'b1;
+      default: ;
+    endcase
+    head_gst = head_gst && head_store && !poison_q[head_q] && !slow_q[head_q] &&
+        (head_base[2:0] & ((3'd1 << head_op.dlog) - 3'd1)) == '0;
+  end
+
   // Start
   logic gen_busy;
   logic gen_start;
@@ -392,6 +417,11 @@ module lcr_vseq
 
   assign granted = granted_q || (nonspec_q && nonspec_gnt_i);
   logic grp_busy;
+  logic gst_busy;
+  logic gst_start;
+  logic gst_done;
+  logic gst_fallback;
+  logic [VL_W-1:0] gst_fallback_elem;
   logic grp_can_start;
   logic grp_start;
   logic grp_finish;
@@ -405,10 +435,12 @@ module lcr_vseq
 
   // Element operations run alone as the oldest slot. Group loads follow each other.
   assign ready_to_start = head_valid && issued_q[head_q] && !started_q[head_q] && !gen_busy &&
-      !grp_busy && !head_killed && !(cand_group && !head_store);
-  assign gen_start = ready_to_start && (head_store ? (poison_q[head_q] || granted) : load_ok);
+      !grp_busy && !gst_busy && !head_killed && !(cand_group && !head_store);
+  assign gen_start = ready_to_start && !head_gst &&
+      (head_store ? (poison_q[head_q] || granted) : load_ok);
+  assign gst_start = ready_to_start && head_gst && granted;
   assign grp_start = valid_q[cand] && issued_q[cand] && !started_q[cand] && !kill[cand] && cand_group &&
-      (started_q & ~grp_q) == '0 && !gen_busy && grp_can_start && load_ok;
+      (started_q & ~grp_q) == '0 && !gen_busy && !gst_busy && grp_can_start && load_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,8 +448,9 @@ module lcr_vseq
       granted_q <= 1'b0;
     end else begin
       nonspec_q <= ready_to_start && head_store && !poison_q[head_q] && store_ok && !granted &&
-          !gen_start;
-      granted_q <= granted && !gen_start && !head_killed;
+          !gen_start && !gst_start;
+      // A group store that falls back keeps its grant for the element run.
+      granted_q <= (granted && !gen_start && !gst_start && !head_killed) || gst_fallback;
     end
   end
 
@@ -450,7 +483,7 @@ module lcr_vseq
         pend_q     <= 1'b0;
         fault_q    <= 1'b0;
         finished_q <= 1'b0;
-      end else if (gen_done || grp_finish) begin
+      end else if (gen_done || grp_finish || gst_done) begin
         pend_q     <= 1'b1;
         fault_q    <= gen_done && gen_fault && !trim;
         finished_q <= 1'b0;
@@ -462,7 +495,7 @@ module lcr_vseq
   end
 
   always_ff @(posedge clk_i) begin
-    if (gen_done || grp_finish) begin
+    if (gen_done || grp_finish || gst_done) begin
       pend_done_q         <= '0;
       pend_done_q.kind    <= DONE_VECTOR;
       pend_done_q.rob_idx <= rob_q[head_q];
@@ -527,8 +560,12 @@ module lcr_vseq
     head_d     = head_q;
     tail_d     = tail_q;
     count_d    = count_q;
-    if (gen_start) begin
+    if (gen_start || gst_start) begin
       started_d[head_q] = 1'b1;
+    end
+    if (gst_fallback) begin
+      started_d[head_q] = 1'b0;
+      slow_d[head_q]    = 1'b1;
     end
     if (grp_start) begin
       started_d[cand] = 1'b1;
@@ -623,6 +660,9 @@ module lcr_vseq
     if (grp_fallback) begin
       resume_row_q[grp_rewind_slot] <= grp_fallback_row;
     end
+    if (gst_fallback) begin
+      resume_elem_q[head_q] <= gst_fallback_elem;
+    end
     for (int s = 0; s < VSLOTS; s++) begin
       if (vop_match[s]) begin
         base_q[s]   <= vop_issue_i.base;
@@ -633,6 +673,16 @@ module lcr_vseq
   end
 
   // SEQUENCE
+  logic [LD_PIPES-1:0] gst_take;
+  lcr_vacc_t gst_acc;
+  epoch_t gst_epoch;
+  logic gst_csb_wr_valid;
+  logic [LINE_ADDR_W-1:0] gst_csb_wr_line;
+  logic [LINE_BYTES-1:0] gst_csb_wr_mask;
+  csb_word_t gst_csb_wr_word;
+  logic gen_csb_wr_valid;
+  logic [LINE_ADDR_W-1:0] gen_csb_wr_line;
+  logic [LINE_BYTES-1:0] gen_csb_wr_mask;
   xword_t gen_csb_wr_word;
   lcr_vacc_t [LD_PIPES-1:0] acc;
   logic [LD_PIPES-1:0] acc_valid;
@@ -663,7 +713,7 @@ module lcr_vseq
   assign gen_take[1] = acc_take[1] || (acc_valid[0] && pipe_busy_i[0] && !pipe_busy_i[1]);
   assign gen_acc[0]  = acc[0];
   assign gen_acc[1]  = pipe_busy_i[0] ? acc[0] : acc[1];
-  assign pipe_take_o = gen_take | grp_take;
+  assign pipe_take_o = gen_take | grp_take | gst_take;
 
   // Outcomes are registered once more before the engines act on them, which keeps the RAM read,
   // the error check and the verdict out of the rewind and row paths.
@@ -672,6 +722,7 @@ module lcr_vseq
   lcr_vres_t [LD_PIPES-1:0] out_res_q;
   logic [LD_PIPES-1:0][3:0][XLEN-1:0] out_grp_data_q;
   logic [LD_PIPES-1:0] out_grp;
+  logic [LD_PIPES-1:0] out_gst;  // window of a group store
   logic gen_rewind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -695,6 +746,7 @@ module lcr_vseq
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane_grp
     assign lane_grp[pipe] = lane_acc[pipe].grp.valid;
     assign out_grp[pipe]  = out_acc_q[pipe].grp.valid;
+    assign out_gst[pipe]  = out_acc_q[pipe].grp.valid && out_acc_q[pipe].is_store;
 
     // An access behind a rewind is dropped, and its pass again raises the error event. So is a
     // window half whose other half does not complete, unless it stops the load on an uncorrectable
@@ -725,7 +777,14 @@ module lcr_vseq
     gen_desc = head_desc;
     gen_row  = '0;
     row_elem = '0;
-    if (slow_q[head_q]) begin
+    if (slow_q[head_q] && head_store) begin
+      // A group store resumes at the first element of its failing window, which is mid-row.
+      row_elem = resume_elem_q[head_q];
+      gen_row  = 3'(({3'd0, row_elem} << head_op.dlog) >> 5);
+      if (row_elem > head_desc.vstart) begin
+        gen_desc.vstart = row_elem;
+      end
+    end else if (slow_q[head_q]) begin
       gen_row  = resume_row_q[head_q];
       row_elem = VL_W'({gen_row, 5'd0} >> (head_desc.mode == VMODE_MASK ? 2'd0 : head_desc.eew));
       if (row_elem > head_desc.vstart) begin
@@ -746,10 +805,17 @@ module lcr_vseq
   logic grp_rsp_valid;
   logic grp_rd_allow;
 
-  assign vrf_rd_valid_o = gen_rd_valid || grp_rd_valid;
-  assign vrf_rd_o = grp_rd_valid ? grp_rd : gen_rd;
+  logic gst_rd_valid;
+  lcr_vrf_rd_req_t gst_rd;
+  logic gst_rd_due;
+  logic gst_rsp_valid;
+
+  // The group engine and the group store engine never hold reads at the same time.
+  assign vrf_rd_valid_o = gen_rd_valid || grp_rd_valid || gst_rd_valid;
+  assign vrf_rd_o = grp_rd_valid ? grp_rd : gst_rd_valid ? gst_rd : gen_rd;
   assign gen_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q != '0;
-  assign grp_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0;
+  assign gst_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0 && gst_rd_due;
+  assign grp_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0 && !gst_rd_due;
   assign grp_rd_allow = !gen_busy && !gen_rd_valid && gen_rd_due_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -789,10 +855,10 @@ module lcr_vseq
       .res_i             (out_res_q),
       .rewind_o          (gen_rewind),
       .wake_i            (wake_i),
-      .csb_wr_valid_o    (csb_wr_valid_o),
+      .csb_wr_valid_o    (gen_csb_wr_valid),
       .csb_wr_ready_i    (csb_wr_ready_i),
-      .csb_wr_line_o     (csb_wr_line_o),
-      .csb_wr_mask_o     (csb_wr_mask_o),
+      .csb_wr_line_o     (gen_csb_wr_line),
+      .csb_wr_mask_o     (gen_csb_wr_mask),
       .csb_wr_word_o     (gen_csb_wr_word),
       .done_o            (gen_done),
       .done_fault_o      (gen_fault),
@@ -818,7 +884,7 @@ module lcr_vseq
       .take_o            (grp_take),
       .acc_o             (grp_acc),
       .epoch_o           (grp_epoch),
-      .res_valid_i       (out_valid_q),
+      .res_valid_i       (out_valid_q & ~out_gst),
       .res_acc_i         (out_acc_q),
       .res_i             (out_res_q),
       .res_data_i        (out_grp_data_q),
@@ -841,6 +907,42 @@ module lcr_vseq
       .fallback_o        (grp_fallback),
       .fallback_row_o    (grp_fallback_row),
       .busy_o            (grp_busy)
+  );
+
+  lcr_vseq_gst u_gst (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (gst_start),
+      .start_slot_i      (head_q),
+      .start_vd_i        (head_desc.vd),
+      .start_base_i      (head_base),
+      .start_rows_i      (head_rows),
+      .start_op_i        (head_op),
+      .kill_i            (kill),
+      .busy_o            (gst_busy),
+      .pipe_busy_i       (pipe_busy_i),
+      .take_o            (gst_take),
+      .acc_o             (gst_acc),
+      .epoch_o           (gst_epoch),
+      .res_valid_i       (out_valid_q & out_gst),
+      .res_acc_i         (out_acc_q),
+      .res_i             (out_res_q),
+      .wake_i            (wake_i),
+      .rd_allow_i        (grp_rd_allow),
+      .vrf_rd_valid_o    (gst_rd_valid),
+      .vrf_rd_ready_i    (vrf_rd_ready_i),
+      .vrf_rd_o          (gst_rd),
+      .rd_due_o          (gst_rd_due),
+      .vrf_rd_rsp_valid_i(gst_rsp_valid),
+      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .csb_wr_valid_o    (gst_csb_wr_valid),
+      .csb_wr_ready_i    (csb_wr_ready_i),
+      .csb_wr_line_o     (gst_csb_wr_line),
+      .csb_wr_mask_o     (gst_csb_wr_mask),
+      .csb_wr_word_o     (gst_csb_wr_word),
+      .done_o            (gst_done),
+      .fallback_o        (gst_fallback),
+      .fallback_elem_o   (gst_fallback_elem)
   );
 
   assign vrf_wr_valid_o = gen_wr_valid || grp_wr_valid;
@@ -869,43 +971,49 @@ module lcr_vseq
     lcr_vseq_lane #(
         .PMA_REGIONS(PMA_REGIONS)
     ) u_lane (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .in_valid_i       (pipe_take_o[pipe]),
-        .in_i             (grp_take[pipe] ? grp_acc[pipe] : gen_acc[pipe]),
-        .epoch_i          (epoch),
-        .grp_epoch_i      (grp_epoch),
-        .dc_tag_req_o     (dc_tag_req_o[pipe]),
-        .tlb_req_o        (tlb_req_o[pipe]),
-        .tlb_rsp_i        (tlb_rsp_i[pipe]),
-        .pmp_cfg_i        (pmp_cfg_i),
-        .dc_ld_req_o      (dc_ld_req_o[pipe]),
-        .dc_deny_o        (dc_deny_o[pipe]),
-        .dc_ld_rsp_i      (dc_ld_rsp_i[pipe]),
-        .dc_ld_data_i     (dc_ld_data_i[pipe]),
-        .dc_grp_req_o     (dc_grp_req_o[pipe]),
-        .dc_grp_data_i    (dc_grp_data_i[pipe]),
-        .dc_mshr_wait_i   (dc_mshr_wait_i[pipe]),
-        .dc_mshr_busy_i   (dc_mshr_busy_i[pipe]),
-        .fwd_req_o        (fwd_req_o[pipe]),
-        .csb_fwd_paddr_o  (csb_fwd_paddr_o[pipe]),
-        .sq_fwd_rsp_i     (sq_fwd_rsp_i[pipe]),
-        .csb_fwd_rsp_i    (csb_fwd_rsp_i[pipe]),
-        .fwd_grp_mask_o   (fwd_grp_mask_o[pipe]),
-        .sq_grp_overlap_i (sq_grp_overlap_i[pipe]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(pipe_take_o[pipe]),
+        .in_i(gst_take[pipe] ? gst_acc : grp_take[pipe] ? grp_acc[pipe] : gen_acc[pipe]),
+        .epoch_i(epoch),
+        .grp_epoch_i(gst_busy ? gst_epoch : grp_epoch),
+        .dc_tag_req_o(dc_tag_req_o[pipe]),
+        .tlb_req_o(tlb_req_o[pipe]),
+        .tlb_rsp_i(tlb_rsp_i[pipe]),
+        .pmp_cfg_i(pmp_cfg_i),
+        .dc_ld_req_o(dc_ld_req_o[pipe]),
+        .dc_deny_o(dc_deny_o[pipe]),
+        .dc_ld_rsp_i(dc_ld_rsp_i[pipe]),
+        .dc_ld_data_i(dc_ld_data_i[pipe]),
+        .dc_grp_req_o(dc_grp_req_o[pipe]),
+        .dc_grp_data_i(dc_grp_data_i[pipe]),
+        .dc_mshr_wait_i(dc_mshr_wait_i[pipe]),
+        .dc_mshr_busy_i(dc_mshr_busy_i[pipe]),
+        .fwd_req_o(fwd_req_o[pipe]),
+        .csb_fwd_paddr_o(csb_fwd_paddr_o[pipe]),
+        .sq_fwd_rsp_i(sq_fwd_rsp_i[pipe]),
+        .csb_fwd_rsp_i(csb_fwd_rsp_i[pipe]),
+        .fwd_grp_mask_o(fwd_grp_mask_o[pipe]),
+        .sq_grp_overlap_i(sq_grp_overlap_i[pipe]),
         .csb_grp_overlap_i(csb_grp_overlap_i[pipe]),
-        .v1_busy_o        (v1_busy_o[pipe]),
-        .v2_busy_o        (v2_busy_o[pipe]),
-        .out_valid_o      (lane_valid[pipe]),
-        .out_read_o       (lane_read[pipe]),
-        .out_acc_o        (lane_acc[pipe]),
-        .out_res_o        (lane_res[pipe]),
-        .out_grp_data_o   (lane_grp_data[pipe]),
-        .err_event_o      (lane_err_event[pipe])
+        .v1_busy_o(v1_busy_o[pipe]),
+        .v2_busy_o(v2_busy_o[pipe]),
+        .out_valid_o(lane_valid[pipe]),
+        .out_read_o(lane_read[pipe]),
+        .out_acc_o(lane_acc[pipe]),
+        .out_res_o(lane_res[pipe]),
+        .out_grp_data_o(lane_grp_data[pipe]),
+        .err_event_o(lane_err_event[pipe])
     );
   end
 
-  assign csb_wr_word_o = {(CSB_WR_BYTES / (XLEN / 8)) {gen_csb_wr_word}};
+  // CSB WRITE
+  // One engine runs a store at a time, so at most one of the write registers is full.
+  assign csb_wr_valid_o = gen_csb_wr_valid || gst_csb_wr_valid;
+  assign csb_wr_line_o = gst_csb_wr_valid ? gst_csb_wr_line : gen_csb_wr_line;
+  assign csb_wr_mask_o = gst_csb_wr_valid ? gst_csb_wr_mask : gen_csb_wr_mask;
+  assign csb_wr_word_o = gst_csb_wr_valid ? gst_csb_wr_word :
+      {(CSB_WR_BYTES / (XLEN / 8)) {gen_csb_wr_word}};
 
   // ORDERING TAPS
   // Each lane's load access carries the LQ index of its operation to V2, where the load-load check
@@ -917,7 +1025,8 @@ module lcr_vseq
   logic [LD_PIPES-1:0] tap_load;
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tap
-    assign tap_load[pipe] = pipe_take_o[pipe] && (grp_take[pipe] || !gen_acc[pipe].is_store);
+    assign tap_load[pipe] = pipe_take_o[pipe] && (grp_take[pipe] || (!gst_take[pipe] &&
+        !gen_acc[pipe].is_store));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -969,7 +1078,12 @@ module lcr_vseq
       lane_valid == '1 && lane_grp == '0 |-> lane_acc[0].elem < lane_acc[1].elem || (lane_acc[0].elem == lane_acc[1].elem && lane_acc[0].field < lane_acc[1].field))
   `LCR_ASSERT(a_take_matches, $countones(gen_take) == $countones(acc_take))
   `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
-  `LCR_ASSERT(a_one_reader, !(gen_rd_valid && grp_rd_valid))
+  `LCR_ASSERT(a_one_reader, $countones({gen_rd_valid, grp_rd_valid, gst_rd_valid}) <= 1)
+  `LCR_ASSERT(a_store_engine_alone,
+              gst_busy |-> !gen_busy && !grp_busy && grp_take == '0 && gen_take == '0)
+  `LCR_ASSERT(a_one_store_writer, !(gen_csb_wr_valid && gst_csb_wr_valid))
+  `LCR_ASSERT(a_store_engine_done,
+              gst_done || gst_fallback |-> head_valid && head_store && started_q[head_q])
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)
   `LCR_ASSERT(a_group_after_group, grp_start |-> (started_q & ~grp_q) == '0)
   `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot
@@ -996,6 +1110,8 @@ module lcr_vseq
   `LCR_COVER(c_flush_running, head_killed && gen_busy)
   `LCR_COVER(c_group_start_behind, grp_start && cand != head_q)
   `LCR_COVER(c_group_fallback_start, gen_start && slow_q[head_q])
+  `LCR_COVER(c_group_store_start, gst_start)
+  `LCR_COVER(c_group_store_fallback_start, gen_start && head_store && slow_q[head_q])
   `LCR_COVER(c_fault_report, fault_valid_o && rob_q[head_q] == rob_head_i)
   `LCR_COVER(c_store_search, ord_search_o.valid)
   `LCR_COVER(c_group_read_tap, |(lane_read & lane_grp))

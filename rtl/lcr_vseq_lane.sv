@@ -192,14 +192,14 @@ module lcr_vseq_lane
     v2_req_line_mask_q <= v1_valid_q ? access_line_mask(
         tlb_rsp_i.paddr[LINE_OFF_W-1:0], v1_q.size
     ) : '0;
-    v2_fwd_grp_mask_q <= v1_valid_q && v1_q.grp.valid ? v1_grp_bytes : '0;
+    v2_fwd_grp_mask_q <= v1_valid_q && v1_q.grp.valid && !v1_q.is_store ? v1_grp_bytes : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v2_grp_valid_q <= 1'b0;
     end else begin
-      v2_grp_valid_q <= v1_valid_q && v1_q.grp.valid;
+      v2_grp_valid_q <= v1_valid_q && v1_q.grp.valid && !v1_q.is_store;
     end
   end
 
@@ -240,7 +240,7 @@ module lcr_vseq_lane
       .attr_o (pma_attr)
   );
 
-  // Later words of a window half, each checked on its own
+  // Later words of a window half or a store window, each checked on its own
   logic [3:1] word_pmp_fault;
   logic [3:1] word_pma_denied;
 
@@ -255,7 +255,7 @@ module lcr_vseq_lane
     lcr_pmp u_word_pmp (
         .paddr_i(word_pa),
         .size_i (SIZE_D),
-        .acc_i  (ACC_LOAD),
+        .acc_i  (v2_q.is_store ? ACC_STORE : ACC_LOAD),
         .cfg_i  (pmp_cfg_i),
         .fault_o(word_pmp_fault[k])
     );
@@ -268,7 +268,7 @@ module lcr_vseq_lane
     );
 
     assign word_pma_denied[k] = v2_q.grp.valid && v2_q.grp.words[k] &&
-        (!word_attr.hit || word_attr.io || !word_attr.readable);
+        (!word_attr.hit || word_attr.io || (v2_q.is_store ? !word_attr.writable : !word_attr.readable));
   end
 
   logic grp_denied;
@@ -505,8 +505,8 @@ module lcr_vseq_lane
       a_unchecked_denied,
       dc_ld_req_o.valid && !(v2_live && !pma_denied && !grp_denied && !pmp_fault) |=> dc_deny_o)
   `LCR_ASSERT(
-      a_group_is_load,
-      in_valid_i && in_i.grp.valid |-> !in_i.is_store && in_i.size == SIZE_D && in_i.va[2:0] == '0 && in_i.grp.words[0])
+      a_group_words,
+      in_valid_i && in_i.grp.valid |-> in_i.size == SIZE_D && in_i.va[2:0] == '0 && in_i.grp.words[0])
   `LCR_ASSERT(
       a_tlb_answer,
       tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
