@@ -115,8 +115,11 @@ produced it.
 - Vector. 32 B a cycle at peak. For unit-stride loads with EEW 8 to 64, LMUL 1 to 8 and element-aligned bases about
   28 B a cycle is expected with no gap between operations. One gap cycle per operation drops it to about 23, which
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group
-  loads run up to two element accesses a cycle, one per load pipe. Group stores write one 32-byte window a cycle
-  into the CSB, and other stores one element access a cycle (``units/vseq.rst``).
+  loads run up to two element accesses a cycle, one per load pipe. Group stores are built to write up to one
+  32-byte window a cycle into the CSB within one operation, and other stores one element access a cycle
+  (``units/vseq.rst``). A vector store starts only with the CSB empty, so a stream of vector stores is bounded by
+  the drain of 16 B a cycle and the wait at the ROB head, not by the window rate. There is no store throughput
+  target.
 - Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
   buffer in L3: about 4 extra cycles against the limit of 6.
 - Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a

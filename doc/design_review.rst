@@ -543,3 +543,92 @@ them fail.
      - The RTL logs the lowest used word. The unit note now says so.
      - ``top_vec_mask_ecc`` (one or two flipped bits in a word of a masked window whose elements are all
        masked off, no event logged)
+
+Review of group stores
+----------------------
+
+Group stores write vector stores of the group load forms as aligned 32-byte windows into the CSB through a
+group store engine, over a CSB write port widened to 32 bytes, and hand a store to the element sequencer when a
+window faults. The change was reviewed from the documents before its RTL was merged, by a reviewer who had no part
+in it and read no RTL. The store-load search of a window, poison, barriers and drain order, page crossing, the PMP
+grain, masks, tails and ``vstart``, epochs at the hand-over and flushes were worked through without a fault. The
+rows below are the faults and gaps that were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - ``vs8r.v`` at an offset of 16 bytes has 9 windows. Rows 0 to 7 fill the eight ring entries while window 0
+       waits for a walk, and the last window, made from row 7 alone, is written over window 0's entry.
+     - data corruption
+     - The last window is made only in a cycle in which its own ring entry is free, as the RTL already did. The
+       unit note now says so, and an assertion bounds the ring to eight windows.
+     - ``top_vec_unit`` runs 9-window stores whose first window retries on a TLB miss. No directed test.
+   * - R9-2
+     - The note did not say whether a window may load the write register in the cycle the CSB accepts it, nor
+       when the done is given, so either one window in two rewinds or ``op_done`` could meet the last report.
+     - rule broken
+     - A done window always loads the register (see R9-3). The done comes in the cycle after the last accept and
+       ``op_done`` one cycle later, after the LQ's report of that accept.
+     - every vector store test
+   * - R9-3
+     - A group store starts with the CSB empty and writes at most 9 entries, so the retry on a full write
+       register could never be reached.
+     - test gap
+     - The retry path is removed, and an assertion checks that the CSB accepts the register in the cycle after
+       it is loaded.
+     - assertion in every vector store test
+   * - R9-4
+     - After a fallback the element run raised the non-speculative request a second time, and the ROB grants
+       once.
+     - hang
+     - The fallback sets the grant flop again, and an assertion checks that a store that fell back raises no
+       request.
+     - ``top_vec_faults``, ``spike_vec_fault``
+   * - R9-5
+     - It was not said whether the element run after a fallback waits for the CSB to empty.
+     - clarity
+     - It does not wait, because it writes only bytes that no window wrote. The unit note says so.
+     - ``top_vec_faults``
+   * - R9-6
+     - The note did not say when the group store engine reads the VRF or is idle, so dead answers of a killed or
+       failed group store could reach the element sequencer.
+     - data corruption
+     - The engine reads only after the grant, and is idle only with its lanes, write register and reads drained.
+       The top routes answers to it while it has reads unanswered. The unit note says so.
+     - not tested (a granted store is never flushed)
+   * - R9-7
+     - The interface said that every byte of an element below the hand-over point had been written, which is
+       false for masked-off elements and those below ``vstart``.
+     - clarity
+     - Reworded to active elements at or above ``vstart``.
+     -
+   * - R9-8
+     - No test is aimed at group stores, and the window rate names no make target.
+     - test gap
+     - The group store tests and their rate figure come from the verification branch. The architecture note now
+       gives the rate as a design figure with no target.
+     - not yet tested by a directed test
+   * - R9-9
+     - A stream of vector stores is bounded by the CSB-empty start and the drain, not by one window a cycle.
+     - clarity
+     - The architecture note says so.
+     -
+   * - R9-10
+     - The design commit removed the "not built" line on unit-stride stores before the RTL landed, while the README
+       still listed it.
+     - clarity
+     - The RTL has landed, and the README known issues are updated with it.
+     -
+   * - R9-11
+     - The CSB kept the entry written last back from the drain only for writes from the SQ, so the two windows of
+       one line could take two entries.
+     - clarity
+     - The RTL holds it back for every write on the port. The unit note now says so.
+     -

@@ -1082,6 +1082,7 @@ module lcr_vseq
   `LCR_ASSERT(a_store_engine_alone,
               gst_busy |-> !gen_busy && !grp_busy && grp_take == '0 && gen_take == '0)
   `LCR_ASSERT(a_one_store_writer, !(gen_csb_wr_valid && gst_csb_wr_valid))
+  `LCR_ASSERT(a_one_grant, nonspec_req_o |-> !(head_store && slow_q[head_q]))
   `LCR_ASSERT(a_store_engine_done,
               gst_done || gst_fallback |-> head_valid && head_store && started_q[head_q])
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)

@@ -271,7 +271,6 @@ module lcr_vseq_gst
   lcr_vacc_t res_acc;
   lcr_vres_t res;
   logic res_live;
-  logic cw_free;
   logic res_done;
   logic res_rewind;
   logic res_fault;
@@ -280,9 +279,10 @@ module lcr_vseq_gst
   assign res_acc = res_valid_i[0] ? res_acc_i[0] : res_acc_i[1];
   assign res = res_valid_i[0] ? res_i[0] : res_i[1];
   assign res_live = res_any && res_acc.epoch == epoch_q && state_q == ST_RUN;
-  assign cw_free = !cw_valid_q || csb_wr_ready_i;
-  assign res_done = res_live && res.outcome == VOUT_DONE && cw_free;
-  assign res_rewind = res_live && (res.outcome == VOUT_RETRY || (res.outcome == VOUT_DONE && !cw_free));
+  // The CSB is empty when a group store starts, and its windows fill at most 9 of the 16 entries, so the
+  // write register is always accepted in the cycle after it is loaded.
+  assign res_done = res_live && res.outcome == VOUT_DONE;
+  assign res_rewind = res_live && res.outcome == VOUT_RETRY;
   assign res_fault = res_live && res.outcome == VOUT_FAULT;
 
   always_ff @(posedge clk_i) begin
@@ -361,7 +361,7 @@ module lcr_vseq_gst
       iss_va_d = res_acc.grp.win_va;
       fin_d    = res_acc.grp.win;
       epoch_d  = epoch_q + 1'b1;
-      wait_d   = res.outcome == VOUT_RETRY && res.wake == VWAKE_EVENT;
+      wait_d   = res.wake == VWAKE_EVENT;
       timer_d  = '1;
     end
     if (res_fault) begin
@@ -504,6 +504,7 @@ module lcr_vseq_gst
   `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
   `LCR_ASSERT(a_one_write_a_window, res_done |=> cw_valid_q)
+  `LCR_ASSERT(a_csb_never_full, cw_valid_q |-> csb_wr_ready_i)
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
@@ -513,8 +514,8 @@ module lcr_vseq_gst
   `LCR_COVER(c_offset_base, take != '0 && rot_q != '0)
   `LCR_COVER(c_ghost, step && iss_ghost)
   `LCR_COVER(c_behind_replay, take == 2'b10)
-  `LCR_COVER(c_retry, res_rewind && res.outcome == VOUT_RETRY)
-  `LCR_COVER(c_csb_full, res_rewind && res.outcome == VOUT_DONE)
+  `LCR_COVER(c_retry, res_rewind)
+  `LCR_COVER(c_back_to_back_writes, res_done && cw_valid_q)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_ring_full, state_q == ST_RUN && rd_row_q < rows_q && 32'(ahead) >= RING)
   `LCR_COVER(c_mask_read, rsp_mask)

@@ -317,7 +317,8 @@ has been freed. The oldest eligible entry is loaded into the offer register when
 cache accepts. The register holds ``drain_valid_o`` and the entry index, and ``drain_o`` is read from the entry,
 so the payload stays stable until ``drain_ready_i``. An entry is marked started when it is picked.
 
-The entry written last is kept back from the pick while the SQ writes a store in the same cycle. A run of stores to
+The entry written last is kept back from the pick while a store is written in the same cycle, from the SQ move or
+the vector sequencer. A run of stores to
 one line therefore coalesces, and the entry drains in the first cycle without a store write. A full CSB writes
 nothing, so this never holds the drain up.
 

@@ -47,7 +47,8 @@ Start conditions
 ----------------
 
 Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
-bit is the candidate. An element operation starts only as the oldest slot, with both engines idle. The group
+bit is the candidate. An element operation starts only as the oldest slot, with the group engine and the group
+store engine idle. The group
 engine is idle only with no context, no window in flight, no row write due and no VRF read of its own held,
 unanswered or queued (old rows and mask), because the top hands every VRF answer to the element sequencer while
 that sequencer has reads out. A group load
@@ -73,9 +74,10 @@ A store starts when it is the ROB head and the SQ reports its stores drained. It
 request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant
 that comes in the cycle of a flush of the store is dropped at the top and never reaches the sequencer. Requiring the
 CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the head. A group
-store (see Group stores) starts under the same conditions in the group store engine, and the element sequencer, the
-group engine and the group store engine must all be idle. A group store that falls back keeps its grant, so its
-element run starts without a second request.
+store (see Group stores) raises the request in the same way and starts from the grant in the group store engine,
+with the element sequencer and the group engine idle. It reads nothing and issues nothing before the grant. A group
+store that falls back sets the grant flop again as it hands over, so its element run starts without a second
+request and without waiting for its own windows to leave the CSB. No store raises the request twice.
 
 Younger loads
 -------------
@@ -235,9 +237,11 @@ group load, from ``lo`` = ``vstart x dbytes``, ``hi`` = ``evl x dbytes`` and the
 The engine has one context and works in three steps:
 
 - Read. ``vmask`` is read first when ``vm`` = 0, then rows 0 to R - 1 of ``vd``, one request a cycle. Row r is
-  requested only while window r has a free ring entry.
+  requested only while ring entry ``r mod 8`` is free, which means that fewer than eight windows from the oldest
+  one without a done outcome up to r - 1 have been made.
 - Assemble. Each row answer makes one window from the row and the row before it, with its active mask, and writes
-  it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, a cycle later.
+  it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, in a later cycle
+  in which its own ring entry is free.
 - Issue. The oldest window not yet issued leaves once it is in the ring. A window with no active byte is passed
   over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0.
 
@@ -253,10 +257,13 @@ which carries the store engine's epoch while it runs, because the two engines ne
 
 Outcomes come back in issue order through the outcome register. A done window loads the engine's CSB write register
 with its line, its active bytes shifted to their half of the line as the 64-bit mask, and its 32 bytes from the
-ring. The register is offered to the CSB from the next cycle and drives the LQ search in the cycle the CSB accepts.
-A window that finds the register still full, and a window that retries, rewinds the issue to itself and bumps the
-epoch, so every later window is dropped and issued again. A retry with an event wake waits for a wake or 16 cycles,
-as an element access does.
+ring, and frees its ring entry. The register is offered to the CSB from the next cycle and drives the LQ search in
+the cycle the CSB accepts. The CSB is empty when a group store starts and its windows take at most 9 of the 16
+entries, so the CSB always accepts the register in the cycle after it is loaded and a done window never waits
+for it. An assertion checks this, and a later start rule that lets a group store begin with older lines in the
+CSB would need a retry on a full register. A window that retries rewinds the issue to itself and bumps the epoch,
+so every later window is dropped and issued again. A retry with an event wake waits for a wake or 16 cycles, as an
+element access does.
 
 A window that faults stops the issue. Every older window has already reached the write register, since outcomes
 are in order. The engine waits until the lanes are empty, the write register has been accepted and its row reads
@@ -266,9 +273,15 @@ start. The element sequencer then starts as for any store, from the row of that 
 element, cause and ``tval``. No byte is written twice, because the failing window and the ones after it wrote
 nothing.
 
-The engine ends with a done once every window has been passed, the lanes are empty and the write register has
-been accepted, and ``op_done`` follows through the completion register. A granted store is never flushed, but the
-engine still clears its context when its slot is killed.
+The engine ends with a done in the cycle after the last write register was accepted, once every window has been
+passed and the lanes are empty, and ``op_done`` follows through the completion register one cycle later. The LQ
+reports the last window's violators in the cycle after the accept, so they come before ``op_done``.
+
+The engine is idle only with no context, no window in a lane, an empty write register, and no VRF read held or
+unanswered. The top passes a VRF answer to the group store engine while it has reads unanswered and the element
+sequencer has none. Its reads start after the grant, and the element sequencer starts only once the engine is
+idle, so their answers never mix. A granted store is never flushed, but a kill of its slot still stops the engine,
+which drains its lanes, write register and reads as after a fault and ends without a hand-over.
 
 Element sequence of one operation
 ---------------------------------
@@ -412,7 +425,7 @@ search and the CSB search each have their own copy of the translated address.
      - any fill or MSHR freed
    * - overlap with an SQ or CSB store
      - an SQ entry leaves, or 16 cycles
-   * - CSB write register full (stores and store windows)
+   * - CSB write register full (element stores)
      - next cycle
 
 Any wake, or 16 cycles with none, restarts the generator, so a missed event costs time and never hangs it.
