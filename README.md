@@ -73,6 +73,9 @@ Built and tested at the top level:
   crossing, with two operation contexts and a 32-byte carry register that realigns offset bases. Window halves
   without an active byte are not issued, and the engine reads `vmask` and the `vd_old` rows it needs ahead of its
   windows.
+- Group stores (vector stores of the same forms) write aligned 32-byte windows into the CSB over a 32-byte write
+  port, up to one window a cycle, from a ring of eight windows assembled from the store data rows read ahead. A
+  window that faults hands the store to the element sequencer from its first element.
 
 The known issues below list every missing feature.
 
@@ -188,9 +191,15 @@ been started from X.
 - Only group loads stream 32-byte windows with two operation contexts. Segment loads, loads whose base is not a
   multiple of the element size, strided and indexed loads run through the element sequencer at up to two element
   accesses a cycle, one per load pipe, with one operation context, so each such op pays its mask and first row
-  reads at its start and its last outcomes and row write at its end. Vector stores issue one element access a
-  cycle, because the CSB takes one write a cycle, and unit-stride stores do not use windows. A group load that
-  meets a fault or an uncorrectable error runs again element by element from its first unwritten register.
+  reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
+  a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
+  element size) one element access a cycle. A vector store starts only at the ROB head with the CSB empty, so a
+  stream of vector stores is bounded by the drain and the wait at the head. The window rate of group stores has
+  not been measured. A group load that meets a fault or an uncorrectable error runs again element by element
+  from its first unwritten register, and a group store from the first element of its failing window.
+- The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
+  No directed test aims at them yet. The existing vector tests run every unit-stride, whole-register and mask
+  store with an element-aligned base through the group store engine, fallbacks included.
 - Masked, tail and `vstart` loads are measured in bytes of destination groups a cycle, not in loaded bytes. Every
   register of a destination group must be written whole through the one VRF write port, so such a load takes at
   least one cycle a register, and its loaded bytes a cycle can reach 24 only when at least three quarters of its
