@@ -302,9 +302,44 @@ def draw(unit, rows, directory):
     return drawn, f"{unit}: drew {len(drawn)} of {control_count + data_count} rows from {len(files)} files"
 
 
+def draw_file(path, count, rows, directory):
+    """Extra rows on the lines of one file that its unit's share did not cover, half of them control."""
+    unit = next((name for name, (patterns, _, _) in UNITS.items()
+                 if any(fnmatch.fnmatch(path, pattern) for pattern in patterns)), None)
+    if unit is None:
+        return None, f"{path}: no unit"
+    files, dirty = unit_files(unit)
+    if path not in files or path in dirty:
+        return None, f"{path}: not drawn, file not committed or changed"
+    taken = {(row["file"], row["line"]) for row in rows}
+    present = [row for row in rows if row["file"] == path]
+    wanted = {"control": (count + 1) // 2, "data": count // 2}
+    candidates = {"control": {}, "data": {}}
+    for number, text, kind, asap7 in eligible_lines(pathlib.Path(path)):
+        test = catching_test(path, asap7)
+        options = mutations(text)
+        if test and options and (path, str(number)) not in taken:
+            candidates[kind][f"{path}:{number}"] = (text, test, options)
+    drawn = []
+    round_key = f"{SEED}/{path}/{len(present)}"
+    for kind in ("control", "data"):
+        order = shuffled(sorted(candidates[kind]), f"{round_key}/{kind}", directory)
+        if len(order) < wanted[kind]:
+            return None, f"{path}: only {len(order)} {kind} lines for {wanted[kind]} rows"
+        for key in order[: wanted[kind]]:
+            text, test, options = candidates[kind][key]
+            names = [name for name, _ in options]
+            pick = shuffled(names, f"{round_key}/{key}", directory)[0]
+            _, number = key.rsplit(":", 1)
+            drawn.append((unit, path, number, kind, pick, text, dict(options)[pick], test))
+    return drawn, f"{path}: drew {len(drawn)} rows"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Append drawn RTL mutants to the mutant table.")
     parser.add_argument("--unit", choices=sorted(UNITS), help="draw this unit only")
+    parser.add_argument("--file", help="draw extra rows from this file, added after its unit's share")
+    parser.add_argument("--rows", type=int, default=3, help="rows to draw with --file")
     args = parser.parse_args()
 
     root = subprocess.run(["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True,
@@ -314,9 +349,19 @@ def main():
     rows = read_table()
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     units = [args.unit] if args.unit else [unit for unit in UNITS if not any(row["unit"] == unit for row in rows)]
+    if args.file:
+        units = []
     added = []
     status = 0
     with tempfile.TemporaryDirectory() as directory:
+        if args.file:
+            drawn, message = draw_file(args.file, args.rows, rows, directory)
+            print(message)
+            status = 1 if drawn is None else 0
+            for unit_name, path, number, kind, operator, old, new, test in drawn or []:
+                row = (f"m{next_id:02d}", unit_name, path, number, kind, operator, old, new, test, "")
+                added.append(dict(zip(COLUMNS, row)))
+                next_id += 1
         for unit in units:
             drawn, message = draw(unit, rows + added, directory)
             print(message)
