@@ -217,7 +217,14 @@ module lcr_vseq_gst
   logic [LD_PIPES-1:0] take;
   logic step;
 
-  assign iss_act = ring_act_q[iss_q[RING_W-1:0]];
+  // The active mask of the next window is kept in a flop, so the pipe choice starts from flops. It is
+  // taken from the ring, from the window being assembled, or from a window that rewinds.
+  logic [WIN_BYTES-1:0] iss_act_q, iss_act_d;
+  win_t iss_next;
+
+  assign iss_act  = iss_act_q;
+  assign iss_next = iss_q + 1'b1;
+
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
@@ -283,6 +290,23 @@ module lcr_vseq_gst
   // write register is always accepted in the cycle after it is loaded.
   assign res_done = res_live && res.outcome == VOUT_DONE;
   assign res_rewind = res_live && res.outcome == VOUT_RETRY;
+
+  // Active mask of the next window to issue
+  always_comb begin
+    iss_act_d = iss_act_q;
+    if (step) begin
+      iss_act_d = asm_fire && asm_q == iss_next ? asm_act : ring_act_q[iss_next[RING_W-1:0]];
+    end else if (asm_fire && asm_q == iss_q) begin
+      iss_act_d = asm_act;
+    end
+    if (res_rewind) begin
+      iss_act_d = res_acc.grp.act;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    iss_act_q <= iss_act_d;
+  end
   assign res_fault = res_live && res.outcome == VOUT_FAULT;
 
   always_ff @(posedge clk_i) begin
@@ -505,6 +529,7 @@ module lcr_vseq_gst
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
   `LCR_ASSERT(a_one_write_a_window, res_done |=> cw_valid_q)
   `LCR_ASSERT(a_csb_never_full, cw_valid_q |-> csb_wr_ready_i)
+  `LCR_ASSERT(a_issue_mask, iss_ready |-> iss_act_q == ring_act_q[iss_q[RING_W-1:0]])
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
