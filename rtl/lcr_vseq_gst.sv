@@ -127,7 +127,8 @@ module lcr_vseq_gst
   // ISSUE AND OUTCOMES
   win_t iss_q, iss_d;  // next window to issue
   va_t iss_va_q, iss_va_d;
-  win_t fin_q, fin_d;  // oldest window without a done outcome
+  win_t fin_q, fin_d;  // oldest window that may still be issued again
+  logic [2:0] live_q, live_d;  // windows of the current epoch in the lanes
   win_t stop_q, stop_d;
   epoch_t epoch_q, epoch_d;
   logic wait_q, wait_d;
@@ -377,13 +378,20 @@ module lcr_vseq_gst
     end
 
     // outcomes
+    // A window leaves the ring with its done, and a window without an active byte once every window
+    // before it is done, because only a window in a lane can rewind the issue.
+    live_d = live_q + 3'(take != '0) - 3'(res_done);
     if (res_done) begin
       fin_d = res_acc.grp.win + 1'b1;
+    end
+    if (live_d == '0) begin
+      fin_d = iss_d;
     end
     if (res_rewind) begin
       iss_d    = res_acc.grp.win;
       iss_va_d = res_acc.grp.win_va;
       fin_d    = res_acc.grp.win;
+      live_d   = '0;
       epoch_d  = epoch_q + 1'b1;
       wait_d   = res.wake == VWAKE_EVENT;
       timer_d  = '1;
@@ -407,6 +415,7 @@ module lcr_vseq_gst
           iss_d        = '0;
           iss_va_d     = {start_base_q[VA_W-1:5], 5'd0};
           fin_d        = '0;
+          live_d       = '0;
           stop_d       = '0;
           wait_d       = 1'b0;
         end
@@ -458,6 +467,7 @@ module lcr_vseq_gst
       asm_q        <= '0;
       iss_q        <= '0;
       fin_q        <= '0;
+      live_q       <= '0;
       stop_q       <= '0;
       epoch_q      <= '0;
       wait_q       <= 1'b0;
@@ -476,6 +486,7 @@ module lcr_vseq_gst
       asm_q        <= asm_d;
       iss_q        <= iss_d;
       fin_q        <= fin_d;
+      live_q       <= live_d;
       stop_q       <= stop_d;
       epoch_q      <= epoch_d;
       wait_q       <= wait_d;
@@ -529,6 +540,7 @@ module lcr_vseq_gst
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
   `LCR_ASSERT(a_one_write_a_window, res_done |=> cw_valid_q)
   `LCR_ASSERT(a_csb_never_full, cw_valid_q |-> csb_wr_ready_i)
+  `LCR_ASSERT(a_live_bound, live_q <= 3'd4 && (live_q == '0 || inflight_q != '0))
   `LCR_ASSERT(a_issue_mask, iss_ready |-> iss_act_q == ring_act_q[iss_q[RING_W-1:0]])
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
