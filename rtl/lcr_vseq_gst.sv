@@ -399,6 +399,7 @@ module lcr_vseq_gst
     if (res_fault) begin
       state_d = ST_STOP;
       stop_d  = res_acc.grp.win;
+      live_d  = '0;
       epoch_d = epoch_q + 1'b1;
       wait_d  = 1'b0;
     end
@@ -439,6 +440,7 @@ module lcr_vseq_gst
     if (killed) begin
       state_d = ST_STOP;
       dead_d  = 1'b1;
+      live_d  = '0;
       epoch_d = epoch_q + 1'b1;
       wait_d  = 1'b0;
       if (state_q == ST_STOP && drained) begin
