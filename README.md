@@ -194,12 +194,13 @@ been started from X.
   reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
   a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
   element size) one element access a cycle. A vector store starts only at the ROB head with the CSB empty, so a
-  stream of vector stores is bounded by the drain and the wait at the head. The window rate of group stores has
-  not been measured. A group load that meets a fault or an uncorrectable error runs again element by element
+  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). The
+  window rate within one group store is not measured on its own. A group load that meets a fault or an uncorrectable error runs again element by element
   from its first unwritten register, and a group store from the first element of its failing window.
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
-  No directed test aims at them yet. The existing vector tests run every unit-stride, whole-register and mask
-  store with an element-aligned base through the group store engine, fallbacks included.
+  `top_vec_store_group` and `top_vec_store_backpressure` aim at them, and the other vector tests run every
+  unit-stride, whole-register and mask store with an element-aligned base through the group store engine,
+  fallbacks included.
 - Masked, tail and `vstart` loads are measured in bytes of destination groups a cycle, not in loaded bytes. Every
   register of a destination group must be written whole through the one VRF write port, so such a load takes at
   least one cycle a register, and its loaded bytes a cycle can reach 24 only when at least three quarters of its
