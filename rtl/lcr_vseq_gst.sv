@@ -105,7 +105,6 @@ module lcr_vseq_gst
   win_t rows_q;
   win_t windows_q;
   lcr_vgrp_op_t op_q;
-  logic dead_q, dead_d;  // killed, ends without a hand-over
 
   // READS
   logic [VLEN-1:0] mask_q;
@@ -325,14 +324,11 @@ module lcr_vseq_gst
 
   // CONTROL
   logic drained;
-  logic killed;
 
   assign drained = inflight_q == '0 && !cw_valid_q && due_q == '0 && !rd_valid_q;
-  assign killed  = state_q != ST_IDLE && kill_i[slot_q];
 
   always_comb begin
     state_d      = state_q;
-    dead_d       = dead_q;
     mask_asked_d = mask_asked_q || ask_mask;
     mask_due_d   = mask_due_q;
     rd_valid_d   = rd_valid_q;
@@ -406,9 +402,8 @@ module lcr_vseq_gst
 
     case (state_q)
       ST_IDLE: begin
-        if (start_q && !kill_i[start_slot_q]) begin
+        if (start_q) begin
           state_d      = ST_RUN;
-          dead_d       = 1'b0;
           mask_asked_d = 1'b0;
           mask_due_d   = 1'b0;
           rd_row_d     = '0;
@@ -429,24 +424,12 @@ module lcr_vseq_gst
       end
       ST_STOP: begin
         if (drained) begin
-          fallback_o = !dead_q;
+          fallback_o = 1'b1;
           state_d    = ST_IDLE;
         end
       end
       default: ;
     endcase
-
-    // A granted store is never flushed. A kill still stops the engine, which drains and ends quietly.
-    if (killed) begin
-      state_d = ST_STOP;
-      dead_d  = 1'b1;
-      live_d  = '0;
-      epoch_d = epoch_q + 1'b1;
-      wait_d  = 1'b0;
-      if (state_q == ST_STOP && drained) begin
-        state_d = ST_IDLE;
-      end
-    end
   end
 
   // The hand-over starts at the first element of the failing window, whose first data byte is 32w - o.
@@ -460,7 +443,6 @@ module lcr_vseq_gst
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
       start_q      <= 1'b0;
-      dead_q       <= 1'b0;
       mask_asked_q <= 1'b0;
       mask_due_q   <= 1'b0;
       rd_valid_q   <= 1'b0;
@@ -479,7 +461,6 @@ module lcr_vseq_gst
     end else begin
       state_q      <= state_d;
       start_q      <= start_i;
-      dead_q       <= dead_d;
       mask_asked_q <= mask_asked_d;
       mask_due_q   <= mask_due_d;
       rd_valid_q   <= rd_valid_d;
@@ -528,6 +509,9 @@ module lcr_vseq_gst
 `endif
 
   `LCR_ASSERT(a_start_idle, start_i |-> state_q == ST_IDLE && !start_q)
+  // A store runs here only after its non-speculative grant, and a granted store is never flushed.
+  `LCR_ASSERT(a_never_killed, state_q != ST_IDLE |-> !kill_i[slot_q])
+  `LCR_ASSERT(a_start_not_killed, start_q |-> !kill_i[start_slot_q])
   `LCR_ASSERT(a_one_outcome, !(res_valid_i == '1))
   `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
   `LCR_ASSERT(a_ring_bound, state_q != ST_IDLE |-> 32'(held) <= RING)

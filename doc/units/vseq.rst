@@ -280,8 +280,8 @@ reports the last window's violators in the cycle after the accept, so they come 
 The engine is idle only with no context, no window in a lane, an empty write register, and no VRF read held or
 unanswered. The top passes a VRF answer to the group store engine while it has reads unanswered and the element
 sequencer has none. Its reads start after the grant, and the element sequencer starts only once the engine is
-idle, so their answers never mix. A granted store is never flushed, but a kill of its slot still stops the engine,
-which drains its lanes, write register and reads as after a fault and ends without a hand-over.
+idle, so their answers never mix. The engine runs a store only after its grant, and a granted store is never
+flushed, so the engine has no kill path. An assertion checks that its slot is not killed.
 
 Element sequence of one operation
 ---------------------------------
