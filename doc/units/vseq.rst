@@ -238,16 +238,18 @@ The engine has one context and works in three steps:
 
 - Read. ``vmask`` is read first when ``vm`` = 0, then rows 0 to R - 1 of ``vd``, one request a cycle. Row r is
   requested only while ring entry ``r mod 8`` is free, which means that fewer than eight windows from the oldest
-  one without a done outcome up to r - 1 have been made.
+  one held (see below) up to r - 1 have been made.
 - Assemble. Each row answer makes one window from the row and the row before it, with its active mask, and writes
   it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, in a later cycle
   in which its own ring entry is free.
 - Issue. The oldest window not yet issued leaves once it is in the ring. A window with no active byte is passed
   over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0.
 
-The ring holds eight windows, from the oldest window without an outcome up to the newest one assembled. Rows are
-therefore read up to eight windows ahead of the outcomes, which covers the four cycles from issue to outcome and a
-VRF answer a few cycles late.
+The ring holds eight windows, from the oldest window that may still be issued again up to the newest one
+assembled. That is the oldest window of the current epoch in a lane, or the next window to issue when there is
+none, because only a window in a lane can rewind the issue. A window without an active byte therefore leaves the
+ring once every window before it is done. Rows are read up to eight windows ahead of the outcomes, which covers the
+four cycles from issue to outcome and a VRF answer a few cycles late.
 
 A window enters its lane as one access of ``SIZE_D`` at its first word with an active byte, with the words that
 hold active bytes in ``words`` and the window bytes in ``act``. The lane translates it with ``ACC_STORE`` in V1 and
