@@ -481,7 +481,8 @@ module lcr_vseq_gst
 
   // Operation fields and the address of the next window
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    // Taken every idle cycle, so the start decision stays off the enables.
+    if (state_q == ST_IDLE && !start_q) begin
       start_slot_q <= start_slot_i;
       start_vd_q   <= start_vd_i;
       start_base_q <= start_base_i;
