@@ -228,7 +228,8 @@ flush cycle at the latest, as the flush rule allows.
 Group stores
 ------------
 
-A group store writes its store data group into the CSB in 32-byte windows aligned in memory, one window a cycle.
+A group store writes its store data group into the CSB in 32-byte windows aligned in memory, up to one window a
+cycle.
 With ``o`` = base mod 32, window w covers the addresses from ``base - o + 32w``, and window byte j is byte
 ``32w + j - o`` of the data group. Window w therefore takes its bytes from rows w - 1 and w, rotated by ``o``, and
 the group has ``R`` windows when ``o`` = 0 and ``R + 1`` otherwise. The active bytes of a window are found as for a
@@ -243,7 +244,8 @@ The engine has one context and works in three steps:
   it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, in a later cycle
   in which its own ring entry is free.
 - Issue. The oldest window not yet issued leaves once it is in the ring. A window with no active byte is passed
-  over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0.
+  over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0. The active mask of
+  the next window is kept in a flop, so the pipe choice starts from flops.
 
 The ring holds eight windows, from the oldest window that may still be issued again up to the newest one
 assembled. That is the oldest window of the current epoch in a lane, or the next window to issue when there is
