@@ -197,6 +197,10 @@ been started from X.
   stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). The
   window rate within one group store is not measured on its own. A group load that meets a fault or an uncorrectable error runs again element by element
   from its first unwritten register, and a group store from the first element of its failing window.
+- `top_vec_store_group` fails at its listed seed on a testbench fault. The ROB model grants a vector store in the
+  cycle after its own flush killed the store, with no request pending, and the test's monitor counts that grant,
+  so the refetched store's first request looks like a second one. It is listed in `dv/known_failing.list` until
+  the model and the monitor skip such grants.
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
   `top_vec_store_group` and `top_vec_store_backpressure` aim at them, and the other vector tests run every
   unit-stride, whole-register and mask store with an element-aligned base through the group store engine,
