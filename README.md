@@ -194,8 +194,7 @@ been started from X.
   reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
   a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
   element size) one element access a cycle. A vector store starts only at the ROB head with the CSB empty, so a
-  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). The
-  window rate within one group store is not measured on its own. A group load that meets a fault or an uncorrectable error runs again element by element
+  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). A group load that meets a fault or an uncorrectable error runs again element by element
   from its first unwritten register, and a group store from the first element of its failing window.
 - `top_vec_store_group` fails at its listed seed on a testbench fault. The ROB model grants a vector store in the
   cycle after its own flush killed the store, with no request pending, and the test's monitor counts that grant,
