@@ -569,7 +569,8 @@ rows below are the faults and gaps that were found.
      - data corruption
      - The last window is made only in a cycle in which its own ring entry is free, as the RTL already did. The
        unit note now says so, and an assertion bounds the ring to eight windows.
-     - ``top_vec_unit`` runs 9-window stores whose first window retries on a TLB miss. No directed test.
+     - ``top_vec_store_group`` (offset bases with EMUL 8 and whole-register stores behind DTLB misses),
+       ``top_vec_unit``
    * - R9-2
      - The note did not say whether a window may load the write register in the cycle the CSB accepts it, nor
        when the done is given, so either one window in two rewinds or ``op_done`` could meet the last report.
@@ -590,7 +591,7 @@ rows below are the faults and gaps that were found.
      - hang
      - The fallback sets the grant flop again, and an assertion checks that a store that fell back raises no
        request.
-     - ``top_vec_faults``, ``spike_vec_fault``
+     - ``top_vec_store_group`` (second request check), ``top_vec_faults``, ``spike_vec_fault``
    * - R9-5
      - It was not said whether the element run after a fallback waits for the CSB to empty.
      - clarity
@@ -612,9 +613,9 @@ rows below are the faults and gaps that were found.
    * - R9-8
      - No test is aimed at group stores, and the window rate names no make target.
      - test gap
-     - The group store tests and their rate figure come from the verification branch. The architecture note now
-       gives the rate as a design figure with no target.
-     - not yet tested by a directed test
+     - Directed tests were added. The architecture note gives the window rate as a design figure with no target,
+       and the README gives the measured one.
+     - ``top_vec_store_group``, ``top_vec_store_backpressure``, ``top_vec_store_throughput``
    * - R9-9
      - A stream of vector stores is bounded by the CSB-empty start and the drain, not by one window a cycle.
      - clarity
