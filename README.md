@@ -124,7 +124,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
-| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 1.38 (1.66 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 2.07 from its first access to its last, and 15 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
+| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 3.00 (7.11 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 23.7 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -349 ps, total negative slack -28.9 ns (647,351 cells, 110,565 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
@@ -194,12 +194,9 @@ been started from X.
   reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
   a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
   element size) one element access a cycle. A vector store starts only at the ROB head with the CSB empty, so a
-  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). A group load that meets a fault or an uncorrectable error runs again element by element
-  from its first unwritten register, and a group store from the first element of its failing window.
-- `top_vec_store_group` fails at its listed seed on a testbench fault. The ROB model grants a vector store in the
-  cycle after its own flush killed the store, with no request pending, and the test's monitor counts that grant,
-  so the refetched store's first request looks like a second one. It is listed in `dv/known_failing.list` until
-  the model and the monitor skip such grants.
+  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). A group
+  load that meets a fault or an uncorrectable error runs again element by element from its first unwritten
+  register, and a group store from the first element of its failing window.
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
   `top_vec_store_group` and `top_vec_store_backpressure` aim at them, and the other vector tests run every
   unit-stride, whole-register and mask store with an element-aligned base through the group store engine,
