@@ -197,6 +197,15 @@ package lcr_ref_pkg;
     longint unsigned pa_high;  // PA of the second half
   } ref_result_t;
 
+  // One write in the order of a byte that other harts write. The stamp is the cycle in which the write
+  // became visible: the L2 model's cycle for another hart, the commit for this hart.
+  typedef struct {
+    byte unsigned value;
+    longint unsigned stamp;
+    bit own;
+    int serial;
+  } ref_write_t;
+
   function automatic longint unsigned byte_pa(ref_result_t result, int b);
     if (result.split_at == 0 || b < result.split_at) return result.pa + b;
     return result.pa_high + (b - result.split_at);
@@ -210,10 +219,13 @@ package lcr_ref_pkg;
     bit poisoned[longint unsigned];  // bytes last written by a store with poisoned data
     bit io_denied[longint unsigned];  // device bytes whose uncached access the L2 denies
 
-    // Bytes written by other harts keep a write log, and loads of them are checked by order
+    // Bytes written by other harts keep a write log in coherence order, and loads of them are checked by
+    // order. The testbench sets now every cycle.
     bit shared[longint unsigned];
-    byte unsigned log_values[longint unsigned][$];
+    ref_write_t writes[longint unsigned][$];
     int last_seen[longint unsigned];
+    longint unsigned now;
+    int write_serial;
 
     function new(ref_mem mem, ref_pages pages);
       this.mem   = mem;
@@ -403,6 +415,8 @@ package lcr_ref_pkg;
     bit reservation_valid;
     longint unsigned reservation_pa;
     lcr_size_e reservation_size;
+    int reservation_serial[8];  // write that the LR read, per shared byte
+    int atomic_position[8];  // log position after which the checked atomic writes, per shared byte
 
     // Misalignment first, then translation, then PMP and PMA. LR takes the load causes.
     function ref_result_t evaluate_atomic(ref_op op);
@@ -481,8 +495,10 @@ package lcr_ref_pkg;
       return reservation_valid && reservation_pa == result.pa && reservation_size == op.size;
     endfunction
 
-    // Commit an atomic in program order with the old value it read. A shared byte records this hart's
-    // write in its write order, so later loads must not see an older value.
+    // Commit an atomic in program order with the old value it read. A shared byte takes this hart's write
+    // into its write order right after the write that the atomic read (check_atomic_read or
+    // check_sc_write), because the line is held from the read to the write. Other harts' writes logged
+    // since then stay after it.
     function void apply_atomic(ref_op op, ref_result_t result, longint unsigned old,
                                bit sc_success);
       longint unsigned value;
@@ -491,6 +507,9 @@ package lcr_ref_pkg;
           reservation_valid = 1;
           reservation_pa = result.pa;
           reservation_size = op.size;
+          for (int b = 0; b < op.bytes(); b++)
+          if (shared.exists(result.pa + b))
+            reservation_serial[b] = writes[result.pa+b][atomic_position[b]].serial;
           return;
         end
         K_SC: begin
@@ -500,34 +519,57 @@ package lcr_ref_pkg;
         end
         default: value = amo_compute(op.amo, op.size, old, op.data);
       endcase
-      for (int b = 0; b < op.bytes(); b++) own_write(result.pa + b, value[8*b+:8]);
+      for (int b = 0; b < op.bytes(); b++) begin
+        longint unsigned pa = result.pa + b;
+        if (shared.exists(pa)) own_write_after(pa, value[8*b+:8], atomic_position[b]);
+        else mem.write(pa, value[8*b+:8]);
+      end
     endfunction
 
     function void own_write(longint unsigned pa, byte unsigned value);
-      mem.write(pa, value);
-      if (!shared.exists(pa)) return;
-      log_values[pa].push_back(value);
-      last_seen[pa] = log_values[pa].size() - 1;
+      if (shared.exists(pa)) own_write_after(pa, value, writes[pa].size() - 1);
+      else mem.write(pa, value);
+    endfunction
+
+    // Memory keeps the last write of the order.
+    function void own_write_after(longint unsigned pa, byte unsigned value, int position);
+      writes[pa].insert(position + 1, new_write(value, 1));
+      last_seen[pa] = position + 1;
+      if (position + 1 == writes[pa].size() - 1) mem.write(pa, value);
     endfunction
 
     // OTHER HARTS
+    function ref_write_t new_write(byte unsigned value, bit own);
+      ref_write_t write;
+      write.value = value;
+      write.stamp = now;
+      write.own = own;
+      write.serial = write_serial;
+      write_serial++;
+      return write;
+    endfunction
+
+    // The initial value counts as written before the test.
     function void share(longint unsigned pa);
+      ref_write_t write;
       if (shared.exists(pa)) return;
       shared[pa] = 1;
-      log_values[pa].push_back(mem.read(pa));
+      write = new_write(mem.read(pa), 0);
+      write.stamp = 0;
+      writes[pa].push_back(write);
       last_seen[pa] = 0;
     endfunction
 
     function void other_write(longint unsigned pa, byte unsigned value);
       share(pa);
-      log_values[pa].push_back(value);
+      writes[pa].push_back(new_write(value, 0));
       mem.write(pa, value);
     endfunction
 
     // A shared byte must hold a logged value no older than the last one a load observed.
     function bit check_shared(longint unsigned pa, byte unsigned value, output string why);
-      for (int i = last_seen[pa]; i < log_values[pa].size(); i++) begin
-        if (log_values[pa][i] == value) begin
+      for (int i = last_seen[pa]; i < writes[pa].size(); i++) begin
+        if (writes[pa][i].value == value) begin
           last_seen[pa] = i;
           return 1;
         end
@@ -537,9 +579,66 @@ package lcr_ref_pkg;
           pa,
           value,
           last_seen[pa],
-          log_values[pa].size()
+          writes[pa].size()
       );
       return 0;
+    endfunction
+
+    // An LR or AMO reads a shared byte at some cycle between its non-speculative grant and its op_done.
+    // The write it read must be visible by op_done, the next write must not be visible before the grant,
+    // and the read must be no older than the last one observed. The earliest such write is taken.
+    function bit check_atomic_read(longint unsigned pa, byte unsigned value,
+                                   longint unsigned grant_edge, longint unsigned done_edge,
+                                   output int position, output string why);
+      for (int i = last_seen[pa]; i < writes[pa].size(); i++) begin
+        if (writes[pa][i].value != value || writes[pa][i].stamp > done_edge) continue;
+        if (i + 1 < writes[pa].size() && writes[pa][i+1].stamp < grant_edge) continue;
+        last_seen[pa] = i;
+        position = i;
+        return 1;
+      end
+      why = $sformatf(
+          "byte %h read %h, which no write at or after position %0d of %0d held between cycles %0d and %0d",
+          pa,
+          value,
+          last_seen[pa],
+          writes[pa].size(),
+          grant_edge,
+          done_edge
+      );
+      position = writes[pa].size() - 1;
+      last_seen[pa] = position;
+      return 0;
+    endfunction
+
+    // A successful SC writes after every write visible before its grant. Another hart's write between the
+    // one that the LR read and that point must have taken the line, and the reservation with it.
+    function bit check_sc_write(ref_op op, ref_result_t result, longint unsigned grant_edge,
+                                output string why);
+      bit ok = 1;
+      for (int b = 0; b < op.bytes(); b++) begin
+        longint unsigned pa = result.pa + b;
+        int from = last_seen.exists(pa) ? last_seen[pa] : 0;
+        if (!shared.exists(pa)) continue;
+        for (int i = 0; i < writes[pa].size(); i++)
+        if (writes[pa][i].serial == reservation_serial[b]) from = i;
+        atomic_position[b] = from;
+        for (int i = from + 1; i < writes[pa].size(); i++) begin
+          if (writes[pa][i].stamp >= grant_edge) continue;
+          if (!writes[pa][i].own && ok) begin
+            why = $sformatf(
+                "byte %h: another hart wrote %h in cycle %0d, after the write that the LR read and before the grant in cycle %0d",
+                pa,
+                writes[pa][i].value,
+                writes[pa][i].stamp,
+                grant_edge
+            );
+            ok = 0;
+          end
+          atomic_position[b] = i;
+        end
+      end
+      return ok;
     endfunction
   endclass
 

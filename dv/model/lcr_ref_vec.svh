@@ -23,6 +23,7 @@ class ref_vop extends ref_op;
   ref_vop restart;
   bit have_unfaulted;
   byte unsigned unfaulted_dest[];
+  int unfaulted_shared[$];  // destination bytes of the unfaulted run that other harts write
   byte unsigned unfaulted_mem[longint unsigned];
 
   // Outcome seen at the ROB, for tests
@@ -151,6 +152,10 @@ class ref_vresult;
   int vl;
   byte unsigned dest[];  // destination group after the op
   bit loaded[];  // destination bytes that came from memory
+  // Loaded destination bytes whose memory bytes other harts write, in access order, with their PAs. Each
+  // access observes them in the write order of its bytes as a scalar load does.
+  int shared_offset[$];
+  longint unsigned shared_pa[$];
   longint unsigned store_pa[$];
   byte unsigned store_data[$];
   int elements;  // active elements accessed
@@ -283,6 +288,10 @@ class ref_vmodel;
           end else begin
             result.dest[offset]   = scalar.mem.read(pa[b]);
             result.loaded[offset] = 1;
+            if (scalar.shared.exists(pa[b])) begin
+              result.shared_offset.push_back(offset);
+              result.shared_pa.push_back(pa[b]);
+            end
           end
         end
       end

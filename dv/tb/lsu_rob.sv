@@ -602,8 +602,8 @@ module lsu_rob
     check(!entry.wb_poison, $sformatf("%s committed with poison", entry.op.text()));
     for (int b = 0; b < bytes; b++) begin
       if (expected.shared_mask[b]) begin
-        check(model.check_shared(byte_pa(expected, b), raw[8*b+:8], why), $sformatf(
-              "%s: %s", entry.op.text(), why));
+        order_check(model.check_shared(byte_pa(expected, b), raw[8*b+:8], why), $sformatf(
+                    "%s: %s", entry.op.text(), why));
       end else begin
         check(raw[8*b+:8] == expected.value[8*b+:8], $sformatf(
               "%s returned %h, expected %h", entry.op.text(), entry.wb_data, expected.value));
@@ -842,7 +842,7 @@ module lsu_rob
         sfence_sent = 0;
       end
     end
-    if (ordrep_valid_i) begin
+    if (ordrep_valid_i && !ignore_ordrep) begin
       int state = entry_state(ordrep_rob_idx_i, "ordering replay");
       ordreps++;
       if (state == 1) begin

@@ -8,6 +8,9 @@ longint unsigned interrupts_after_grant;
 longint unsigned atomics_committed;
 longint unsigned sc_failures;
 longint unsigned atomic_traps;
+int unsigned shared_atomics;  // committed LRs and AMOs of bytes that other harts write
+int unsigned atomics_after_other;  // of those, ones that read another hart's write
+int unsigned shared_sc_successes;  // SCs that wrote bytes that other harts write
 longint unsigned atomic_values[int];  // committed results by program_ops position
 longint unsigned reservation_grant_edge;  // grant and op_done of the LR that set the model's reservation
 longint unsigned reservation_done_edge;
@@ -191,6 +194,8 @@ function automatic void check_atomic(rob_entry entry);
   ref_result_t expected = expected_of(entry);
   longint unsigned old = 0;
   string why;
+  ref_write_t read;
+  bit after_other;
   resolve_data(entry);
   atomics_committed++;
   atomic_values[entry.op.seq] = entry.op_data;
@@ -227,22 +232,39 @@ function automatic void check_atomic(rob_entry entry);
       check(entry.op_data inside {0, 1}, $sformatf(
             "%s returned %0d, expected 0 or 1", entry.op.text(), entry.op_data));
     if (entry.op_data != 0) sc_failures++;
+    else begin
+      check(model.check_sc_write(entry.op, expected, entry.grant_edge, why), $sformatf(
+            "%s succeeded: %s", entry.op.text(), why));
+      if (expected.shared_mask != 0) shared_sc_successes++;
+    end
     model.apply_atomic(entry.op, expected, 0, entry.op_data == 0);
     return;
   end
 
-  // LR and AMO return the old value, sign-extended from a word
+  // LR and AMO return the old value, sign-extended from a word. A byte that other harts write must come
+  // from a write that the word held while the atomic ran.
+  if (expected.shared_mask != 0) shared_atomics++;
+  after_other = 0;
   for (int b = 0; b < entry.op.bytes(); b++) begin
     if (expected.shared_mask[b]) begin
       old[8*b+:8] = entry.op_data[8*b+:8];
-      check(model.check_shared(expected.pa + b, entry.op_data[8*b+:8], why), $sformatf(
-            "%s: %s", entry.op.text(), why));
+      check(model.check_atomic_read(
+            expected.pa + b,
+            entry.op_data[8*b+:8],
+            entry.grant_edge,
+            entry.done_edge,
+            model.atomic_position[b],
+            why
+            ), $sformatf("%s: %s", entry.op.text(), why));
+      read = model.writes[expected.pa+b][model.atomic_position[b]];
+      if (!read.own && read.stamp != 0) after_other = 1;
     end else begin
       old[8*b+:8] = expected.value[8*b+:8];
       check(entry.op_data[8*b+:8] == expected.value[8*b+:8], $sformatf(
             "%s returned %h, expected %h", entry.op.text(), entry.op_data, expected.value));
     end
   end
+  if (after_other) atomics_after_other++;
   check(entry.op_data == model.extend(old, entry.op.size, 0), $sformatf(
         "%s returned %h, not sign-extended", entry.op.text(), entry.op_data));
   if (entry.op.kind == K_LR) begin

@@ -359,6 +359,19 @@ function automatic void compare_group(ref_vop op, int group, ref_vresult expecte
   if (wrong > 4) fail_quiet($sformatf("%s %s: %0d bytes wrong in all", op.vtext(), what, wrong));
 endfunction
 
+// Loaded bytes that other harts write are checked against their write order, access by access in
+// program order, and the model takes the bytes seen.
+function automatic void observe_shared(ref_vop op, int group, ref_vresult expected, string what);
+  string why;
+  foreach (expected.shared_offset[n]) begin
+    int k = expected.shared_offset[n];
+    byte unsigned seen = vreg_byte(group + k / VLENB, k % VLENB);
+    order_check(model.check_shared(expected.shared_pa[n], seen, why), $sformatf(
+                "%s %s: v%0d byte %0d: %s", op.vtext(), what, group + k / VLENB, k % VLENB, why));
+    expected.dest[k] = seen;
+  end
+endfunction
+
 function automatic void vec_commit(rob_entry entry);
   rob_vinfo info = entry.vec;
   ref_vop op = info.op;
@@ -384,11 +397,19 @@ function automatic void vec_commit(rob_entry entry);
     else
       check(!info.done_trim, $sformatf(
             "%s done with vl trimmed to %0d, expected no trim", op.vtext(), info.done_vl));
-    if (!op.is_store()) compare_group(op, info.new_group, expected, "committed");
+    if (!op.is_store()) begin
+      observe_shared(op, info.new_group, expected, "committed");
+      compare_group(op, info.new_group, expected, "committed");
+    end
     if (op.have_unfaulted && !op.is_store()) begin
       ref_vresult unfaulted = new();
       unfaulted.dest   = op.unfaulted_dest;
       unfaulted.loaded = new[op.unfaulted_dest.size()];
+      // Shared bytes may have changed since the trap, and their order is checked above.
+      foreach (op.unfaulted_shared[n]) begin
+        int k = op.unfaulted_shared[n];
+        unfaulted.dest[k] = vreg_byte(info.new_group + k / VLENB, k % VLENB);
+      end
       compare_group(op, info.new_group, unfaulted, "restart against the unfaulted run");
     end
     vmodel.apply(op, expected);
@@ -455,7 +476,10 @@ function automatic void vec_trap(rob_entry entry);
         expected.tval,
         expected.vstart
         ));
-    if (!op.is_store()) compare_group(op, info.new_group, expected, "at its trap");
+    if (!op.is_store()) begin
+      observe_shared(op, info.new_group, expected, "at its trap");
+      compare_group(op, info.new_group, expected, "at its trap");
+    end
     vmodel.apply(op, expected);
     if (op.is_store())
       foreach (expected.store_pa[k]) pending_lines[expected.store_pa[k]>>6] = entry.issue_edge;
@@ -467,8 +491,9 @@ function automatic void vec_trap(rob_entry entry);
   foreach (op.fix_va[k]) pages.map(op.fix_va[k], 0, op.fix_pa[k], 8'hc7);
   if (op.restart != null) begin
     ref_vresult unfaulted = prior.execute(op);
-    op.restart.have_unfaulted = 1;
-    op.restart.unfaulted_dest = unfaulted.dest;
+    op.restart.have_unfaulted   = 1;
+    op.restart.unfaulted_dest   = unfaulted.dest;
+    op.restart.unfaulted_shared = unfaulted.shared_offset;
     foreach (unfaulted.store_pa[k])
     op.restart.unfaulted_mem[unfaulted.store_pa[k]] = unfaulted.store_data[k];
     check(!unfaulted.fault, $sformatf("%s still faults after its handler", op.vtext()));

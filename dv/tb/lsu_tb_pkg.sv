@@ -27,6 +27,23 @@ package lsu_tb_pkg;
     if (errors <= PRINTED_ERRORS) $error("[cycle %0d] %s", cycle, what);
   endfunction
 
+  // Checks of the write order of bytes that other harts write. With ignore_ordrep the ROB model drops
+  // every ordering replay, a planted testbench fault that lets loads commit stale values, and a test then
+  // counts the failures of these checks instead of failing on them.
+  bit ignore_ordrep = 0;
+  int unsigned order_catches;
+
+  function automatic void order_check(bit ok, string what);
+    if (!ignore_ordrep) begin
+      check(ok, what);
+      return;
+    end
+    checks++;
+    if (ok) return;
+    order_catches++;
+    $display("[cycle %0d] order check caught: %s", cycle, what);
+  endfunction
+
   // KNOBS
   bit hold_loads_for_stores = 0;  // a load issues only after older overlapping store addresses
   int ordrep_delay_min = 1;  // cycles from an ordering replay report to the ROB's flush

@@ -117,7 +117,10 @@ module tb_lsu;
     forever #5 clk = ~clk;
   end
 
-  always @(posedge clk) cycle++;
+  always @(posedge clk) begin
+    cycle++;
+    if (model != null) model.now = cycle;
+  end
 
   // DUT
   lcr_lsu u_dut (
@@ -730,6 +733,11 @@ module tb_lsu;
              u_l2.grants, u_l2.probes, u_l2.releases, u_l2.injected, u_l2.link_resets);
     $display("walker: %0d walks, at most %0d outstanding", u_walker.requests,
              u_walker.max_outstanding);
+    if (ignore_ordrep) begin
+      $display("order check: %0d bytes caught out of order with ordering replays dropped",
+               order_catches);
+      check(order_catches > 0, "no byte was caught out of order with ordering replays dropped");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED %0d checks", checks);
     else begin
       $display("TEST FAILED %0d errors in %0d checks", errors, checks);
@@ -1185,6 +1193,7 @@ module tb_lsu;
     random_init = $test$plusargs("random_init");
     if ($test$plusargs("load_hold")) hold_loads_for_stores = 1;
     if ($test$plusargs("no_drain_check")) check_drain = 0;
+    if ($test$plusargs("ignore_ordrep")) ignore_ordrep = 1;
     if ($value$plusargs("grant_latency=%d", seed)) grant_latency = seed;
     if ($value$plusargs("fill_errors=%d", seed)) fill_error_forced = seed;
     $display("test %s, loads wait for older overlapping store addresses: %s", name,

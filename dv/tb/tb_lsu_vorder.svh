@@ -85,7 +85,8 @@ endtask
 // A vector load waits for an older store address that comes late, and a younger load of another line
 // must write back before the vector load is done. In half the rounds the younger load reads a shared
 // word of the vector load's line, then another hart takes the line and writes the word, and the vector
-// load reads the new value once it starts. The younger load must commit the new value too.
+// load reads the new value once it starts. The reference model's order check then holds the younger
+// load to the new value too.
 task automatic test_vec_load_pass(int rounds);
   // verilator no_inline_task
   int unsigned passed = 0;
@@ -133,15 +134,9 @@ task automatic test_vec_load_pass(int rounds);
       wait_sum += first_wb[younger.seq].edge_at - first_issue_cycle_of_seq[younger.seq];
       waits++;
       if (shared) begin
-        longint unsigned now = 0;
-        for (int b = 0; b < 8; b++) now[8*b+:8] = l2_mem.read(pa + b);
-        if (first_wb[younger.seq].data != now) exposed++;
-        check(last_wb_data_of_seq[younger.seq] == now, $sformatf(
-              "round %0d: the younger load committed %h, but the older vector load read after the other hart wrote %h",
-              round,
-              last_wb_data_of_seq[younger.seq],
-              now
-              ));
+        longint unsigned written = 0;
+        for (int b = 0; b < 8; b++) written[8*b+:8] = l2_mem.read(pa + b);
+        if (first_wb[younger.seq].data != written) exposed++;
       end
     end else
       fail($sformatf("round %0d: the younger load or the vector load never reported", round));
