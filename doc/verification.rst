@@ -161,6 +161,26 @@ region is an access fault.
 The model also keeps the bytes last written by a committed store with poisoned data, and the PA bytes of device
 accesses that the L2 model denies.
 
+Bytes that other harts write have a write log in coherence order, which starts with the initial value. Each write
+carries the cycle in which it became visible, which is the L2 model's cycle for another hart and the commit for
+this hart. Scalar loads, LRs, AMOs and every loaded byte of a vector load observe these bytes in program order,
+and the accesses of one vector load in element and field order. Each observer must read a write of the log that is
+no older than the last one observed. An LR or AMO must also read a write that the byte held at some cycle from its
+non-speculative grant to its ``op_done``. So the write it read is visible by the ``op_done``, and the next one is
+not visible before the grant. When a value occurs twice in that window, the earlier write is taken, which is the
+lenient choice for later observers.
+
+This hart's writes enter the log as follows:
+
+- A store enters at the end at its commit. Tests give stores no shared bytes, apart from the lock of
+  ``top_amo_spinlock``.
+- An AMO enters directly after the write it read, because the line is held from the read to the write. Writes of
+  other harts logged since then stay behind it.
+- A successful SC enters after every write visible before its grant. No write of another hart may lie between
+  the write that its LR read and that point, because such a write takes the line and clears the reservation.
+
+Memory keeps the last write of each log for the final compare.
+
 Checks at commit
 ~~~~~~~~~~~~~~~~
 
@@ -180,14 +200,15 @@ Checks at commit
   store to a PTE that a Spike stream names, and until the next SFENCE.VMA commits, the LSU may still translate with
   the old mapping, so two lines with the same offset in a page also count as meeting.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
-- An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. An atomic
-  reports once on ``op_done`` at the head, after its operands and, unless it faulted, after older stores have
-  drained (the fence drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
+- An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. Bytes
+  that other harts write are checked against their write log instead. An atomic reports once on ``op_done`` at
+  the head, after its operands and, unless it faulted, after older stores have drained (the fence drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
   ``nonspec_req_o``. A non-faulting atomic needs a grant first.
 - An SC must fail when the model's reservation does not match, or when the line left this L1 (a probe answer or a
   release) after the LR's ``op_done`` and before the SC's grant. It must succeed when the reservation matches, the
   L1 has taken no probe of the line and the line has not left since the LR's grant. Otherwise both results are
-  accepted and the model follows the result.
+  accepted and the model follows the result. A successful SC of bytes that other harts write must also meet the
+  write log.
 - No load younger than an atomic with ``aq`` writes back before that atomic's ``op_done``, unless its base is
   poisoned.
 
@@ -197,9 +218,10 @@ Invariants
 The three invariants of the requirements are checked as far as a single-hart stream allows.
 
 - Load values. Bytes that only this hart writes must match the model exactly, which is the youngest older
-  same-hart store or memory. Other harts write only the odd 8-byte words of shared lines, which this hart never
-  stores to. For those bytes the model keeps a write order per address, including the initial value, and a load
-  must return a value from it that is no older than the one an earlier load of that byte committed.
+  same-hart store or memory. Other harts write the odd 8-byte words of shared lines and the counters and locks of
+  the atomics tests, which this hart writes only with atomics (and the lock of ``top_amo_spinlock`` with a
+  store). For those bytes the model's write log decides, and a load, an atomic or a vector load must return a
+  value from it that is no older than the one that an earlier observer of that byte committed.
 - Poison and faults. No load commits with poison or with its fault flag set. A faulting operation must trap at the
   head and the head fault report must name the head.
 - Stores. Final memory equals the model's, which holds each committed store once in program order. An extra,
@@ -405,9 +427,12 @@ Tests
        updated under the lock by plain load and store on both sides must count all 24, and this hart must never
        take the lock while the other holds it. Each acquisition has a 40,000-cycle watchdog.
    * - ``top_amo_random``
-     - 600 atomics of every kind among the random traffic of ``top_random`` (probes, wrong paths, flushes of
-       real ops, reordered fills), with interrupts at 5% a cycle while an atomic waits at the head. The atomics
-       use words that other harts never write, so every old value and SC result is checked by the model.
+     - 600 atomic items among the random traffic of ``top_random`` (probes, wrong paths, flushes of real ops,
+       reordered fills), with interrupts at 5% a cycle while an atomic waits at the head. An item is an AMO of
+       any function, a lone LR, a lone SC or an LR/SC pair of one word. Half of the items use the odd words of
+       shared lines, which other harts write after their probes, and the model's write log decides their old
+       values and SC results. Fails unless some LR or AMO read another hart's write and some SC of such a word
+       succeeded.
    * - ``top_amo_sc_ordrep``
      - The corner case of the requirements: an SC at the head whose line is probed while a younger load of
        another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
@@ -526,9 +551,14 @@ Tests
        issues behind each. It must write back before the vector load's ``op_done`` in every round, and a
        ``PERF vector_load_pass`` line gives the mean cycles from its issue to its writeback. In odd rounds the
        younger load reads a shared word of the vector load's line, and another hart then takes the line and
-       writes the word before the vector load reads it. The younger load must commit the value that the other
-       hart wrote, which the test compares itself, because the reference model's load-load order does not count
-       vector loads as observers. Fails unless some younger load read the old value first.
+       writes the word before the vector load reads it. The reference model counts the vector load as an
+       observer of the word, so the younger load must commit the other hart's value. Fails unless some younger
+       load read the old value first.
+   * - ``top_vec_load_pass_planted``
+     - The same run with a planted testbench fault (``+ignore_ordrep``). The ROB model drops every ordering
+       replay, so each younger load that read the old value commits it. Failures of the write-order check are
+       counted instead of failing the test, which fails unless one was caught. With vector loads taken out of
+       the order check, this run catches nothing.
    * - ``top_sfence_walks``
      - Four rounds of SFENCE.VMA (all, by address, by ASID) held at the head by a PTE store whose data comes 60
        cycles late, while younger loads of pages missing from the DTLB open all four walks. Walks take 300 to 400
@@ -1352,8 +1382,8 @@ Not yet covered
 
 - The Spike programs do not compare vector operations under a tail- or mask-agnostic ``vtype``, and none of them
   has a fault-only-first load that traps at element 0 (``top_vec_ff`` has).
-- Atomics are not in ``top_random`` or the reset tests, and ``top_amo_random`` keeps them off the words that other
-  harts write. Wrong-path copies of atomics are issued as loads or stores.
+- Atomics are not in ``top_random`` or the reset tests. Wrong-path copies of atomics are issued as loads or
+  stores.
 - The drain check at a fence or at an atomic's ``op_done`` is necessary but not sufficient: a store to a line
   already in M may still wait in the CSB. The litmus rounds and final memory cover that case only in part. In the
   SC form of the R2-1 rounds the flag is polled only after the SC committed, because a probe of the flag line would
@@ -1361,8 +1391,7 @@ Not yet covered
 - The litmus streams cover FENCE rw,rw, FENCE w,w, FENCE r,r and FENCE.TSO. AMO.rl and the release sequences of
   R2-1 are in ``top_amo_order``.
 - Vector operations never meet injected data errors. They meet lines that other harts write only in
-  ``top_vec_lr`` and ``top_vec_load_pass``. The reference model's order of shared bytes counts no vector load as
-  an observer, so ``top_vec_load_pass`` compares the younger load's value itself.
+  ``top_vec_lr`` and ``top_vec_load_pass``.
 - Bytes written by both this hart and other harts are not generated, because their order in L1 cannot be seen at
   the ports.
 - A probe that meets an outstanding ``ACQ_M`` from S is not generated. Cases P3 and P5 and the LR half of M4 have

@@ -289,16 +289,19 @@ task automatic test_amo_lrsc();
   drain_and_compare();
 endtask
 
-// Atomics among random traffic with probes, wrong paths, flushes and interrupts. The atomics use words of
-// lines that other harts never write, so every old value is exact.
+// Atomics among random traffic with probes, wrong paths, flushes and interrupts. Half of the atomics use
+// the odd words of shared lines, which other harts write on their probes, so the reference model decides
+// from the write order which old values and SC results are allowed. The rest are exact.
 task automatic test_amo_random();
   // verilator no_inline_task
   longint unsigned words[$];
+  longint unsigned shared_words[$];
   map_sv39();
   share_lines(6);
   foreach (lines[i]) begin
-    if (shared_lines.exists(pa_of(lines[i]) >> 6)) continue;
-    for (int w = 0; w < 8; w++) words.push_back(lines[i] + 8 * w);
+    if (!shared_lines.exists(pa_of(lines[i]) >> 6))
+      for (int w = 0; w < 8; w++) words.push_back(lines[i] + 8 * w);
+    else for (int w = 1; w < 8; w += 2) shared_words.push_back(lines[i] + 8 * w);
   end
   mispredict_pct = 8;
   flush_real_pct = 1;
@@ -308,15 +311,21 @@ task automatic test_amo_random();
   for (int n = 0; n < 600; n++) begin
     longint unsigned va = words[urange(0, words.size()-1)];
     int bytes = chance(50) ? 8 : 4;
+    if (chance(50)) va = shared_words[urange(0, shared_words.size()-1)];
     if (bytes == 4) va += 4 * urange(0, 1);
     random_ops(urange(1, 4));
     case (urange(
-        0, 3
+        0, 4
     ))
       0, 1:
       void'(amo(lcr_amo_e'(urange(0, 8)), va, bytes, {$urandom, $urandom}, chance(30), chance(30)));
       2: void'(lr(va, bytes, chance(30)));
-      default: void'(sc(va, bytes, {$urandom, $urandom}, 0, chance(30)));
+      3: void'(sc(va, bytes, {$urandom, $urandom}, 0, chance(30)));
+      default: begin
+        // A constrained LR/SC pair
+        void'(lr(va, bytes, chance(30)));
+        void'(sc(va, bytes, {$urandom, $urandom}, 0, chance(30)));
+      end
     endcase
   end
   wait_idle("random traffic with atomics");
@@ -326,7 +335,12 @@ task automatic test_amo_random();
   $display("atomics: %0d committed, %0d SCs failed, %0d interrupts before and %0d after a grant",
            u_rob.atomics_committed, u_rob.sc_failures, u_rob.interrupts_before_grant,
            u_rob.interrupts_after_grant);
+  $display(
+      "atomics: %0d LRs and AMOs of words that other harts write, %0d of them read another hart's write, %0d SCs of such words succeeded",
+      u_rob.shared_atomics, u_rob.atomics_after_other, u_rob.shared_sc_successes);
   check(u_rob.atomics_committed > 500, "fewer than 500 atomics committed");
+  expect_reached("LRs and AMOs that read another hart's write", 0, u_rob.atomics_after_other);
+  expect_reached("SCs that wrote a word that other harts write", 0, u_rob.shared_sc_successes);
   drain_and_compare();
 endtask
 

@@ -188,7 +188,6 @@ been started from X.
   and `vstart`) in `doc/design_review.rst` were made after the RTL of the changes they covered. R4 (two-slot
   drain) and R6 (miss entries that wait for an MSHR) were made before it, and R7 (vector operations in the
   ordering checks) while it was written.
-- The random atomics test keeps atomics off words that other harts write.
 - Only group loads stream 32-byte windows with two operation contexts. Segment loads, loads whose base is not a
   multiple of the element size, strided and indexed loads run through the element sequencer at up to two element
   accesses a cycle, one per load pipe, with one operation context, so each such op pays its mask and first row
@@ -216,9 +215,6 @@ been started from X.
   vector stores and reads the bytes back at once with scalar loads pays one flush a load (`top_vec_store_order`).
 - The review of vector operations in the ordering checks (R7 in `doc/design_review.rst`) was made from the
   documents while the RTL was written, and found no fault.
-- The reference model's order check of bytes that other harts write counts no vector load as an observer, so a
-  younger scalar load that commits a value older than the one an older vector load read is not caught by it.
-  `top_vec_load_pass` checks that case itself.
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
