@@ -557,8 +557,8 @@ Tests
    * - ``top_vec_load_pass_planted``
      - The same run with a planted testbench fault (``+ignore_ordrep``). The ROB model drops every ordering
        replay, so each younger load that read the old value commits it. Failures of the write-order check are
-       counted instead of failing the test, which fails unless one was caught. With vector loads taken out of
-       the order check, this run catches nothing.
+       counted instead of failing the test, which fails unless one was caught. A run of it with vector loads
+       taken out of the order check caught nothing and failed.
    * - ``top_sfence_walks``
      - Four rounds of SFENCE.VMA (all, by address, by ASID) held at the head by a PTE store whose data comes 60
        cycles late, while younger loads of pages missing from the DTLB open all four walks. Walks take 300 to 400
