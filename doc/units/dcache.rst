@@ -187,8 +187,8 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
      - writes the repaired row to all three copies, sets a lost way to I, and reports the tag event
 
 A drain check does not enter C0 while a probe waits for the same line, unless the line is in post-grant hold for a
-drain that missed on it. AMO, LR and SC are not built, so the waking-op rank of the coherence rules reduces to the
-drain.
+drain that missed on it. Atomics take the drain's check input (see ``amo.rst``), so the waking-op rank of the
+coherence rules covers them through the drain's rank.
 
 Correction buffer and scrubs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -846,7 +846,4 @@ Ports 0 and 1 come from the load pipes.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Uncached GET and PUT. The acquire channel never sends ``ACQ_GET`` or ``ACQ_PUT``, and a ``GNT_DATA`` or
-  ``GNT_PUTACK`` grant fires an assertion.
-- AMO, LR and SC in the control pipe, with the AMO hold and the LR hold-off of the coherence rules.
 - Line reads correct words for probes and releases but do not write them back.
