@@ -37,6 +37,7 @@ rtl/lcr_uncached.sv
 rtl/lcr_amo.sv
 rtl/lcr_vseq_pkg.sv
 rtl/lcr_vseq_lane.sv
+rtl/lcr_prefix_add.sv
 rtl/lcr_vseq_gen.sv
 rtl/lcr_vseq_grp.sv
 rtl/lcr_vseq.sv

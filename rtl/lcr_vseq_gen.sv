@@ -230,18 +230,6 @@ module lcr_vseq_gen
   assign rows = row_cnt_t'(1) << rlog_q;
   assign multi_row = rlog_q != '0;
 
-  // Address steps of the running element address, as two 32-bit halves with the upper one chosen by the
-  // lower carry, so that the step is not a 64-bit carry chain in front of the element muxes.
-  function automatic va_t add_split(va_t a, va_t b);
-    logic [  VA_W/2:0] low;
-    logic [VA_W/2-1:0] high;
-    logic [VA_W/2-1:0] high_carry;
-    low = {1'b0, a[VA_W/2-1:0]} + {1'b0, b[VA_W/2-1:0]};
-    high = a[VA_W-1:VA_W/2] + b[VA_W-1:VA_W/2];
-    high_carry = a[VA_W-1:VA_W/2] + b[VA_W-1:VA_W/2] + 1'b1;
-    return {low[VA_W/2] ? high_carry : high, low[VA_W/2-1:0]};
-  endfunction
-
   function automatic logic [2:0] row_of(logic [VL_W-1:0] elem, logic [1:0] dlog);
     return 3'(elem >> (VBYTE_W - 32'(dlog)));
   endfunction
@@ -258,13 +246,19 @@ module lcr_vseq_gen
     return vs2 + vreg_t'(pos >> VBYTE_W);
   endfunction
 
-  function automatic xword_t index_value(logic [VLEN-1:0] data, logic [VL_W-1:0] elem,
-                                         logic [1:0] ilog);
+  // Both index buffers are read at the element's byte and the register parity picks between them last, so the
+  // parity, which needs the add of vs2, drives 64 bits rather than the 256-bit buffer select.
+  function automatic xword_t index_value(logic [1:0][VLEN-1:0] data, logic odd,
+                                         logic [VL_W-1:0] elem, logic [1:0] ilog);
     logic [VBYTE_W-1:0] byte_pos;
+    xword_t raw_even;
+    xword_t raw_odd;
     xword_t raw;
     xword_t value;
     byte_pos = VBYTE_W'(elem << ilog);
-    raw = xword_t'(data >> (8 * 32'(byte_pos)));
+    raw_even = xword_t'(data[0] >> (8 * 32'(byte_pos)));
+    raw_odd = xword_t'(data[1] >> (8 * 32'(byte_pos)));
+    raw = odd ? raw_odd : raw_even;
     case (ilog)
       2'd0: value = {56'd0, raw[7:0]};
       2'd1: value = {48'd0, raw[15:0]};
@@ -339,25 +333,93 @@ module lcr_vseq_gen
   xword_t index_next;
   va_t field_offset0;
   va_t field_offset_same;  // next field of the same element
+  va_t field_base;
+  va_t field_index;
+  va_t va0_sum;
+  va_t va0_carry;
+  va_t same_sum;
+  va_t same_carry;
+  va_t va_index_next;
   va_t va_plus1;  // field 0 of the next element
   va_t va_plus2;
+  va_t va_prep;
   va_t va0;
   va_t va1_same;
   va_t va1_next;
   lcr_vacc_t access0;
   lcr_vacc_t access1;
 
-  assign index0 = index_value(index_q[index_need0[0]], elem_q, ilog_q);
-  assign index_next = index_value(index_q[index_need_next[0]], elem_next, ilog_q);
+  assign index0 = index_value(index_q, index_need0[0], elem_q, ilog_q);
+  assign index_next = index_value(index_q, index_need_next[0], elem_next, ilog_q);
   assign field_offset0 = va_t'(field_q) << dlog_q;
   assign field_offset_same = (va_t'(field_q) + va_t'(1)) << dlog_q;
-  assign va_plus1 = add_split(elem_va_q, step_q);
-  assign va_plus2 = add_split(elem_va_q, step2_q);
 
-  // One three-input add for indexed forms, not two in a row
-  assign va0 = indexed_q ? base_q + index0 + field_offset0 : elem_va_q + field_offset0;
-  assign va1_same = indexed_q ? base_q + index0 + field_offset_same : elem_va_q + field_offset_same;
-  assign va1_next = indexed_q ? base_q + index_next : va_plus1;
+  // Indexed forms add base, index and field offset, the others the element address and the field offset. The
+  // three inputs are reduced to two by carry-save, so each access has a single carry chain.
+  assign field_base = indexed_q ? base_q : elem_va_q;
+  assign field_index = indexed_q ? index0 : '0;
+  assign va0_sum = field_base ^ field_index ^ field_offset0;
+  assign va0_carry = ((field_base & field_index) | (field_base & field_offset0) |
+                      (field_index & field_offset0)) << 1;
+  assign same_sum = field_base ^ field_index ^ field_offset_same;
+  assign same_carry = ((field_base & field_index) | (field_base & field_offset_same) |
+                       (field_index & field_offset_same)) << 1;
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_va0 (
+      .a_i    (va0_sum),
+      .b_i    (va0_carry),
+      .carry_i(1'b0),
+      .sum_o  (va0)
+  );
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_same (
+      .a_i    (same_sum),
+      .b_i    (same_carry),
+      .carry_i(1'b0),
+      .sum_o  (va1_same)
+  );
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_index_next (
+      .a_i    (base_q),
+      .b_i    (index_next),
+      .carry_i(1'b0),
+      .sum_o  (va_index_next)
+  );
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_plus1 (
+      .a_i    (elem_va_q),
+      .b_i    (step_q),
+      .carry_i(1'b0),
+      .sum_o  (va_plus1)
+  );
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_plus2 (
+      .a_i    (elem_va_q),
+      .b_i    (step2_q),
+      .carry_i(1'b0),
+      .sum_o  (va_plus2)
+  );
+
+  lcr_prefix_add #(
+      .WIDTH(VA_W)
+  ) u_add_prep (
+      .a_i    (elem_va_q),
+      .b_i    (prep_step_q),
+      .carry_i(1'b0),
+      .sum_o  (va_prep)
+  );
+
+  assign va1_next = indexed_q ? va_index_next : va_plus1;
 
   always_comb begin
     access0 = '0;
@@ -837,7 +899,7 @@ module lcr_vseq_gen
       ST_PREP: begin
         // base + vstart x step by shift and add, one bit a cycle, the shifted step held in a register
         if (!indexed_q && prep_rest_q[0]) begin
-          elem_va_d = add_split(elem_va_q, prep_step_q);
+          elem_va_d = va_prep;
         end
         prep_d      = prep_q + 1'b1;
         prep_rest_d = prep_rest_q >> 1;
