@@ -48,7 +48,7 @@ module lcr_sq_fwd
   logic [ LOAD_BYTES-1:0] size_mask;
   logic [ LINE_BYTES-1:0] load_mask;
   logic [LINE_ADDR_W-1:0] load_line;
-  logic [ LINE_OFF_W-1:0] load_offset;
+  logic [            2:0] load_offset;
 
   always_comb begin
     case (req_i.size)
@@ -59,9 +59,10 @@ module lcr_sq_fwd
     endcase
   end
 
+  // The line mask comes registered with the request, so the compares start without a shifter.
   assign load_line   = req_i.paddr[PA_W-1:LINE_OFF_W];
-  assign load_offset = req_i.paddr[LINE_OFF_W-1:0];
-  assign load_mask   = LINE_BYTES'(size_mask) << load_offset;
+  assign load_offset = req_i.paddr[2:0];
+  assign load_mask   = req_i.line_mask;
 
   // OVERLAP AND AGE WINDOW
   // The window runs from the head up to the load's recorded tail, so head equal to tail is empty.
@@ -110,12 +111,16 @@ module lcr_sq_fwd
 
   // SELECTED STORE
   // Under full cover the load starts at most seven bytes into the store, so three bits of offset
-  // suffice. Each entry's byte shift is found beside the search and selected with its data.
-  logic    pick_fwd_ok;
-  logic    pick_poison;
-  xword_t  pick_data;
-  logic [2:0] shift;
-  sq_idx_t pick_idx;
+  // suffice. Each entry's byte shift is found beside the search and selected with its data. The data is
+  // picked only from an entry that can forward, so no late gate follows the 48-input mux.
+  logic    [SQ_DEPTH-1:0] pick_data_ok;
+  logic                   pick_fwd_ok;
+  logic                   pick_poison;
+  xword_t                 pick_data;
+  logic    [         2:0] shift;
+  sq_idx_t                pick_idx;
+
+  assign pick_data_ok = pick & fwd_ok_i & covered & {SQ_DEPTH{req_i.valid}};
 
   always_comb begin
     pick_fwd_ok = 1'b0;
@@ -124,23 +129,22 @@ module lcr_sq_fwd
     shift       = '0;
     pick_idx    = '0;
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      pick_fwd_ok = pick_fwd_ok | (pick[e] & fwd_ok_i[e] & covered[e]);
+      pick_fwd_ok = pick_fwd_ok | pick_data_ok[e];
       pick_poison = pick_poison | (pick[e] & poison_i[e]);
-      pick_data   = pick_data | ({XLEN{pick[e]}} & data_i[e]);
-      shift       = shift | ({3{pick[e]}} & (load_offset[2:0] - offset_i[e]));
+      pick_data   = pick_data | ({XLEN{pick_data_ok[e]}} & data_i[e]);
+      shift       = shift | ({3{pick_data_ok[e]}} & (load_offset - offset_i[e]));
       pick_idx    = pick_idx | ({SQ_IDX_W{pick[e]}} & SQ_IDX_W'(e));
     end
   end
 
   // RESPONSE
-
   always_comb begin
     rsp_o = '0;
+    rsp_o.data = pick_data >> {shift, 3'b000};
     if (req_i.valid && |older) begin
       rsp_o.wait_idx = pick_idx;
       if (pick_fwd_ok) begin
         rsp_o.mask   = size_mask;
-        rsp_o.data   = pick_data >> {shift, 3'b000};
         rsp_o.poison = pick_poison;
       end else begin
         rsp_o.replay = 1'b1;
@@ -152,5 +156,8 @@ module lcr_sq_fwd
   `LCR_ASSERT_ONEHOT0(SqFwdPickOneHot, pick)
   `LCR_ASSERT(SqFwdPickWhenOlder, req_i.valid |-> |older == |pick)
   `LCR_ASSERT(SqFwdReplayOrData, !(rsp_o.replay && |rsp_o.mask))
+  `LCR_ASSERT(SqFwdDataOnlyWithMask, rsp_o.mask == '0 |-> rsp_o.data == '0)
+  `LCR_ASSERT(SqFwdLineMask, req_i.valid |-> req_i.line_mask == access_line_mask(
+                             req_i.paddr[LINE_OFF_W-1:0], req_i.size))
 
 endmodule

@@ -979,6 +979,8 @@ module tb_lcr_sq_csb;
       fwd_req[p].paddr = rob_q[drv_fwd_load[p]].pa;
       fwd_req[p].size = rob_q[drv_fwd_load[p]].size;
       fwd_req[p].sq_tail = rob_q[drv_fwd_load[p]].sq_tail;
+      fwd_req[p].line_mask =
+          access_line_mask(rob_q[drv_fwd_load[p]].pa[LINE_OFF_W-1:0], rob_q[drv_fwd_load[p]].size);
     end
     if (sq_count_m > 0) info_idx = sq_idx_t'(wrap_sq(sq_head_m + rand_range(0, sq_count_m - 1)));
   endtask
