@@ -138,11 +138,13 @@ Data written in the search cycle is not seen. The wake of that write is register
 controller in the same cycle as the load's L3 result.
 
 The L2 path is the longest one in the unit. Per entry, the line compare (50 bits) and the mask AND run in
-parallel from flops and the request register. The window test uses two thermometer masks (index at or above the
+parallel from flops and the request register. The load's byte mask within its line is the request's
+``line_mask``, which the pipe builds in L1 and registers, so no shifter stands in front of the AND. The window test uses two thermometer masks (index at or above the
 head, index below the tail). The youngest candidate is found in two halves, because below the tail the entries are
 younger than those above it when the window wraps, and each half is a log-depth prefix OR of 48 bits. A one-hot
 AND-OR then picks data, poison, index and the byte shift, which each entry finds beside the search as the load's
-PA[2:0] minus its own, and a shift of at most seven bytes aligns the data. The
+PA[2:0] minus its own, and a shift of at most seven bytes aligns the data. Data and shift are picked only from an
+entry that can forward (plain store, data present, every load byte covered), so they need no gate after the mux. The
 per-entry offset is only PA[2:0], because a covering store starts at most seven bytes below the load. Synthesis of
 the SQ alone puts this path at about 2.2 ns at the slow corner, most of it in the compare, the prefix OR and the
 48-input mux. That leaves little for the pipe's register paths, so the request must come straight from the L1/L2

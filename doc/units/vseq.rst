@@ -253,9 +253,9 @@ register is still written once.
      - wait until the CSB write register is empty, then end the operation
 
 The start and the operation's operands are taken into registers a cycle before they are decoded, because the start
-decision in ``lcr_vseq`` is a long path. The running element address steps by ``step`` or twice ``step`` in two
-32-bit halves, the upper one chosen by the carry of the lower, so that the step is no 64-bit carry chain in front
-of the element muxes.
+decision in ``lcr_vseq`` is a long path. Every address add of the sequencer (the element steps, the ``vstart``
+steps and the access addresses) is a log-depth prefix adder (``lcr_prefix_add``) whose levels are kept through
+synthesis, because synthesis otherwise builds a ripple chain wherever the path shows some slack.
 
 VRF reads
 ~~~~~~~~~
@@ -283,7 +283,10 @@ because the CSB takes one write a cycle, so vector stores run at one element acc
 
 Strided and unit-stride forms keep the address of field 0 of the current element and add ``step`` (``stride``, or
 ``NF x dbytes``) or twice ``step`` to it, and ``dbytes`` times the field to an access, so there is no multiply.
-Indexed forms add the zero-extended index and the field offset to the base in one three-input add per access.
+Indexed forms add the zero-extended index and the field offset to the base in one three-input add per access,
+a carry-save step in front of one carry chain. The index is read from both index buffers at the element's byte
+offset, and the parity of its register picks one of the two values last, so that the add of ``vs2`` that gives the
+parity steers 64 bits rather than a 256-bit buffer.
 Elements below ``vstart`` are not visited.
 
 The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access goes down pipe 0, or pipe 1
