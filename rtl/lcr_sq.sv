@@ -209,6 +209,8 @@ module lcr_sq
 
   // Pointers
   sq_idx_t head_q, head_d;
+  entry_vec_t
+      above_head_q, above_head_d;  // entries at or above the head, for the forwarding searches
   sq_idx_t tail_q, tail_d;
   sq_idx_t commit_q, commit_d;  // oldest uncommitted entry
   sq_idx_t commit_next_q;
@@ -511,13 +513,24 @@ module lcr_sq
     end
   end
 
+  // The searches take the head as a mask, so that the head pointer does not fan out into 48 compares on
+  // their path. A leaving head clears its own bit, and the step from the last entry sets every bit.
+  always_comb begin
+    above_head_d = above_head_q;
+    if (head_leave) begin
+      above_head_d = head_q == SQ_IDX_W'(SQ_DEPTH - 1) ? '1 : above_head_q & ~(entry_vec_t'(1) << head_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_next_q  <= SQ_IDX_W'(1);
       head_ready_q <= 1'b0;
+      above_head_q <= '1;
     end else begin
       head_next_q  <= idx_add(head_d, 3'd1);
       head_ready_q <= head_ready_d;
+      above_head_q <= above_head_d;
     end
   end
 
@@ -846,6 +859,7 @@ module lcr_sq
         .data_i  (data_q),
         .poison_i(poison_q),
         .head_i  (head_q),
+        .above_head_i(above_head_q),
         .req_i   (fwd_req_i[p]),
         .rsp_o   (fwd_rsp_o[p]),
         .grp_mask_i(fwd_grp_mask_i[p]),

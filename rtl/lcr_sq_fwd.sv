@@ -17,6 +17,7 @@ module lcr_sq_fwd
     input xword_t [SQ_DEPTH-1:0] data_i,  // store-relative bytes
     input logic [SQ_DEPTH-1:0] poison_i,
     input sq_idx_t head_i,
+    input logic [SQ_DEPTH-1:0] above_head_i,  // entries at or above the head, registered
 
     // SEARCH
     // The request names its LQ entry for the pipe's use only.
@@ -91,7 +92,7 @@ module lcr_sq_fwd
       covered[e]    = low_hit ? ~|(load_mask & ~mask_i[e]) :
           ~|(load_mask & ~LINE_BYTES'(high_mask_i[e]));
       below_tail[e] = SQ_IDX_W'(e) < req_i.sq_tail;
-      from_head[e] = SQ_IDX_W'(e) >= head_i;
+      from_head[e] = above_head_i[e];
       in_window[e] = wrapped ? (below_tail[e] || from_head[e]) : (below_tail[e] && from_head[e]);
     end
     older = overlap & in_window;
@@ -156,6 +157,9 @@ module lcr_sq_fwd
   `LCR_ASSERT_ONEHOT0(SqFwdPickOneHot, pick)
   `LCR_ASSERT(SqFwdPickWhenOlder, req_i.valid |-> |older == |pick)
   `LCR_ASSERT(SqFwdReplayOrData, !(rsp_o.replay && |rsp_o.mask))
+  for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_assert_head
+    `LCR_ASSERT(SqFwdAboveHead, above_head_i[e] == (SQ_IDX_W'(e) >= head_i))
+  end
   `LCR_ASSERT(SqFwdDataOnlyWithMask, rsp_o.mask == '0 |-> rsp_o.data == '0)
   `LCR_ASSERT(SqFwdLineMask, req_i.valid |-> req_i.line_mask == access_line_mask(
                              req_i.paddr[LINE_OFF_W-1:0], req_i.size))
