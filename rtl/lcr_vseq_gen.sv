@@ -203,6 +203,7 @@ module lcr_vseq_gen
   vreg_t [1:0] index_reg_q, index_reg_d;
   logic [1:0] index_valid_q, index_valid_d;
   logic [1:0] index_pend_q, index_pend_d;
+  logic [1:0][VBYTE_W:0] index_pos_q, index_pos_d;  // index positions of the next two elements
 
   // VRF read request and tag queue
   logic rq_valid_q, rq_valid_d;
@@ -246,19 +247,25 @@ module lcr_vseq_gen
     return vs2 + vreg_t'(pos >> VBYTE_W);
   endfunction
 
-  // Both index buffers are read at the element's byte and the register parity picks between them last, so the
-  // parity, which needs the add of vs2, drives 64 bits rather than the 256-bit buffer select.
-  function automatic xword_t index_value(logic [1:0][VLEN-1:0] data, logic odd,
-                                         logic [VL_W-1:0] elem, logic [1:0] ilog);
-    logic [VBYTE_W-1:0] byte_pos;
+  // Index position of an element: the byte within its index register, and above it the parity of that register,
+  // which says whether the even or the odd index buffer holds it.
+  function automatic logic [VBYTE_W:0] index_pos_of(logic vs2_odd, logic [VL_W-1:0] elem,
+                                                    logic [1:0] ilog);
+    logic [VBYTE_W:0] pos;
+    pos = (VBYTE_W + 1)'(elem << ilog);
+    return {vs2_odd ^ pos[VBYTE_W], pos[VBYTE_W-1:0]};
+  endfunction
+
+  // Both index buffers are read at the byte and the parity picks between them last.
+  function automatic xword_t index_value(logic [1:0][VLEN-1:0] data, logic [VBYTE_W:0] pos,
+                                         logic [1:0] ilog);
     xword_t raw_even;
     xword_t raw_odd;
     xword_t raw;
     xword_t value;
-    byte_pos = VBYTE_W'(elem << ilog);
-    raw_even = xword_t'(data[0] >> (8 * 32'(byte_pos)));
-    raw_odd = xword_t'(data[1] >> (8 * 32'(byte_pos)));
-    raw = odd ? raw_odd : raw_even;
+    raw_even = xword_t'(data[0] >> (8 * 32'(pos[VBYTE_W-1:0])));
+    raw_odd = xword_t'(data[1] >> (8 * 32'(pos[VBYTE_W-1:0])));
+    raw = pos[VBYTE_W] ? raw_odd : raw_even;
     case (ilog)
       2'd0: value = {56'd0, raw[7:0]};
       2'd1: value = {48'd0, raw[15:0]};
@@ -349,8 +356,8 @@ module lcr_vseq_gen
   lcr_vacc_t access0;
   lcr_vacc_t access1;
 
-  assign index0 = index_value(index_q, index_need0[0], elem_q, ilog_q);
-  assign index_next = index_value(index_q, index_need_next[0], elem_next, ilog_q);
+  assign index0 = index_value(index_q, index_pos_q[0], ilog_q);
+  assign index_next = index_value(index_q, index_pos_q[1], ilog_q);
   assign field_offset0 = va_t'(field_q) << dlog_q;
   assign field_offset_same = (va_t'(field_q) + va_t'(1)) << dlog_q;
 
@@ -931,6 +938,14 @@ module lcr_vseq_gen
     end
   end
 
+  // The index positions of the next element and the one after it are worked out from the next element number
+  // and registered, so the index buffer muxes are steered from flops. ilog and vs2 of a new operation are loaded
+  // at its start, and the positions are right from its first PREP cycle on, before any access.
+  always_comb begin
+    index_pos_d[0] = index_pos_of(vs2_q[0], elem_d, ilog_q);
+    index_pos_d[1] = index_pos_of(vs2_q[0], elem_d + 1'b1, ilog_q);
+  end
+
   logic [FIELD_W-1:0] wr_sel;
 
   assign wr_sel        = buf_sel(multi_row, wr_row_q[0], wr_field_q);
@@ -1051,6 +1066,7 @@ module lcr_vseq_gen
     mask_q      <= mask_d;
     index_q     <= index_d;
     index_reg_q <= index_reg_d;
+    index_pos_q <= index_pos_d;
     rq_reg_q    <= rq_reg_d;
     acc_q       <= acc_d;
     cw_line_q   <= cw_line_d;
@@ -1109,6 +1125,8 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_two_rows_read,
               state_q != ST_IDLE |-> rd_done_q <= rd_row_q && 32'(rd_row_q) <= 32'(wr_row_q) + 2)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
+  `LCR_ASSERT(a_index_pos, state_q == ST_RUN |-> index_pos_q == {index_pos_of(
+                           vs2_q[0], elem_next, ilog_q), index_pos_of(vs2_q[0], elem_q, ilog_q)})
 
   `LCR_COVER(c_rewind, res_retry)
   `LCR_COVER(c_fault, res_fault && !res_trim)
