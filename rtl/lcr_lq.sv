@@ -333,8 +333,10 @@ module lcr_lq
 
   // POINTER UPDATE
   // The rollback selects among values precomputed for every start of the killed run, commits
-  // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush.
+  // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush, and none
+  // follows the count of loads dispatched, which arrives late from the dispatch register.
   logic [LQ_DEPTH-1:0][LQ_CNT_W-1:0] free_after_rollback;  // if the killed run starts here
+  logic [DISPATCH_W:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
   lq_idx_t [2*DISPATCH_W-1:0] tail_plus;
   lq_idx_t [DISPATCH_W-1:0] rollback_idx;
   logic [LQ_CNT_W-1:0] rollback_free;
@@ -346,6 +348,9 @@ module lcr_lq
     end
     for (int j = 0; j < 2 * DISPATCH_W; j++) begin
       tail_plus[j] = ring_add(tail, STEP_W'(j));
+    end
+    for (int count = 0; count <= DISPATCH_W; count++) begin
+      free_after_alloc[count] = free_q + LQ_CNT_W'(commit_lq_cnt_i) - LQ_CNT_W'(count);
     end
   end
 
@@ -372,7 +377,7 @@ module lcr_lq
     if (any_kill) begin
       free_d = rollback_free;
     end else begin
-      free_d = free_q - LQ_CNT_W'(alloc_count) + LQ_CNT_W'(commit_lq_cnt_i);
+      free_d = free_after_alloc[alloc_count];
     end
     if (any_kill) begin
       youngest_d = rollback_youngest;

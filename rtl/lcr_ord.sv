@@ -310,16 +310,18 @@ module lcr_ord
     end
   end
 
+  // The entry of the L2 load is read by a one-hot AND-OR, because an if per entry synthesizes into a chain
+  // of 72 selects.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       logic older_from_head;
       older_translated[p] = 1'b0;
       older_line[p] = '0;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (l2_lq_idx_i[p] == lq_idx_t'(i)) begin
-          older_translated[p] = pa_valid_i[i];
-          older_line[p] = pa_i[i][PA_W-1:LINE_OFF_W];
-        end
+        logic select;
+        select = l2_lq_idx_i[p] == lq_idx_t'(i);
+        older_translated[p] = older_translated[p] | (select & pa_valid_i[i]);
+        older_line[p] = older_line[p] | ({LINE_ADDR_W{select}} & pa_i[i][PA_W-1:LINE_OFF_W]);
       end
       older_from_head = older_l2_idx[p] >= head_i;
       for (int i = 0; i < LQ_DEPTH; i++) begin
