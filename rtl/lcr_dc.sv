@@ -172,6 +172,7 @@ module lcr_dc
   // Control pipe
   logic ctrl_rd_valid;
   logic [SET_W-1:0] ctrl_rd_set;
+  logic [SET_W-1:0] copy_rd_set;
   logic [TAG_ROW_W-1:0] ctrl_row;
   logic [SET_W-1:0] ctrl_state_set;
   lcr_mesi_e [WAYS-1:0] ctrl_state;
@@ -396,6 +397,7 @@ module lcr_dc
       .ctrl_rd_valid_i  (ctrl_rd_valid),
       .repair_rd_i      (repair_rd),
       .fill_rd_i        (fill_rd),
+      .copy_rd_set_i    (copy_rd_set),
       .ld_copy_valid_o  (ld_copy_valid),
       .ld_copy_row_o    (ld_copy_row),
       .ctrl_rd_set_i    (ctrl_rd_set),
@@ -810,6 +812,7 @@ module lcr_dc
       .repair_set_i     (repair_set),
       .repair_rd_o      (repair_rd),
       .fill_rd_o        (fill_rd),
+      .copy_rd_set_o    (copy_rd_set),
       .repair_bypass_o  (repair_bypass),
       .repair_row_i     (repair_row),
       .repair_error_i   (repair_error),

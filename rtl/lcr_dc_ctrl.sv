@@ -34,6 +34,7 @@ module lcr_dc_ctrl
     input logic [SET_W-1:0] repair_set_i,
     output logic repair_rd_o,  // C0, all three copies read the set
     output logic fill_rd_o,  // C0, load copies read the set where their pipe leaves them free
+    output logic [SET_W-1:0] copy_rd_set_o,  // C0, the set of a repair or fill read
     output logic repair_bypass_o,  // C1, the row written in C2 replaces all three
     input logic [TAG_ROW_W-1:0] repair_row_i,  // C1, the repaired row
     input logic [WAYS-1:0] repair_error_i,
@@ -83,8 +84,8 @@ module lcr_dc_ctrl
     output logic                      tag_rd_valid_o,
     output logic      [    SET_W-1:0] tag_rd_set_o,
     input  logic      [TAG_ROW_W-1:0] tag_row_i,
-    output logic      [    SET_W-1:0] state_set_o,
-    input  lcr_mesi_e [     WAYS-1:0] state_i,
+    output logic      [    SET_W-1:0] state_set_o,       // C1
+    input  lcr_mesi_e [     WAYS-1:0] state_i,           // C2, state of the C2 set
     output logic                      state_wr_valid_o,
     output logic      [    SET_W-1:0] state_wr_set_o,
     output logic      [    WAY_W-1:0] state_wr_way_o,
@@ -186,12 +187,22 @@ module lcr_dc_ctrl
     end
   end
 
+  // The probe's valid comes late from its hold checks, so the read set is chosen among the others first and
+  // the probe takes it last. The load copies read only for a repair or a fill, whose set needs no probe.
+  logic probe_take;
+  logic [SET_W-1:0] other_rd_set;
+
+  assign probe_take = probe_valid_i && probe_ready_o;
+  assign copy_rd_set_o = repair_valid_i ? repair_set_i : fill_line_i[SET_W-1:0];
+  assign other_rd_set = repair_valid_i || fill_valid_i ? copy_rd_set_o :
+      scrub_valid_i ? scrub_set_i : check_line_i[SET_W-1:0];
+
   assign tag_rd_valid_o = c0.valid;
-  assign tag_rd_set_o   = c0.line[SET_W-1:0];
+  assign tag_rd_set_o = probe_take ? probe_line_i[SET_W-1:0] : other_rd_set;
   // A fill reads the load copies as well and writes back the repaired row, so that a bad way in
   // the control copy does not spread to the load copies.
-  assign repair_rd_o    = c0.valid && c0.op == CTRL_REPAIR;
-  assign fill_rd_o      = c0.valid && c0.op == CTRL_FILL;
+  assign repair_rd_o = repair_valid_i && repair_ready_o;
+  assign fill_rd_o = fill_valid_i && fill_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,7 +324,8 @@ module lcr_dc_ctrl
   // C2 STATE
   // Invalid ways are never compared against their stale tags.
   assign c2_set = c2_q.line[SET_W-1:0];
-  assign state_set_o = c2_set;
+  // The state of the C2 set is read in C1 and arrives registered.
+  assign state_set_o = c1_set;
 
   for (genvar way_index = 0; way_index < WAYS; way_index++) begin : g_present
     assign present[way_index] = c2_match_q[way_index] && state_i[way_index] != MESI_I;
@@ -489,6 +501,11 @@ module lcr_dc_ctrl
   `LCR_ASSERT(a_present_onehot, c2_q.valid |-> $onehot0(present))
   `LCR_ASSERT(a_result_known, result_valid_o |-> !$isunknown({result_hit_o, result_way_o}))
   `LCR_ASSERT(a_read_not_on_write, !(tag_rd_valid_o && tag_wr_valid_o))
+  `LCR_ASSERT(a_read_set, tag_rd_valid_o |-> tag_rd_set_o == c0.line[SET_W-1:0])
+  `LCR_ASSERT(
+      a_copy_read,
+      repair_rd_o == (c0.valid && c0.op == CTRL_REPAIR) && fill_rd_o == (c0.valid && c0.op == CTRL_FILL))
+  `LCR_ASSERT(a_copy_read_set, repair_rd_o || fill_rd_o |-> copy_rd_set_o == tag_rd_set_o)
   `LCR_ASSERT(a_tag_write_registered, tag_wr_valid_o == (c2_fill || c2_repair))
   `LCR_ASSERT(
       a_bypass_registered,

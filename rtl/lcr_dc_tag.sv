@@ -23,13 +23,14 @@ module lcr_dc_tag
 
     // CONTROL PIPE
     input logic ctrl_rd_valid_i,
-    input logic repair_rd_i,  // every copy reads ctrl_rd_set_i
-    input logic fill_rd_i,  // load copies read ctrl_rd_set_i where their loads leave them free
+    input logic repair_rd_i,  // every copy reads copy_rd_set_i
+    input logic fill_rd_i,  // load copies read copy_rd_set_i where their loads leave them free
+    input logic [SET_W-1:0] copy_rd_set_i,  // ctrl_rd_set_i of a repair or fill, without the probe
     output logic [LD_PIPES-1:0] ld_copy_valid_o,  // C1, ld_copy_row_o holds the control op's set
     output logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row_o,  // RAM outputs
     input logic [SET_W-1:0] ctrl_rd_set_i,
     output logic [TAG_ROW_W-1:0] ctrl_row_o,
-    input logic [SET_W-1:0] ctrl_state_set_i,
+    input logic [SET_W-1:0] ctrl_state_set_i,  // C1, the set whose state ctrl_state_o gives in C2
     output lcr_mesi_e [WAYS-1:0] ctrl_state_o,
     input logic tag_wr_valid_i,
     input logic [SET_W-1:0] tag_wr_set_i,
@@ -96,11 +97,11 @@ module lcr_dc_tag
     // A load of the same set shares the read. A repair blocks any other load in L0, and a fill
     // leaves the copy to it.
     assign copy_take[pipe] = repair_rd_i || (fill_rd_i && (!ld_tag_req_i[pipe].valid ||
-        ld_tag_req_i[pipe].set == ctrl_rd_set_i));
-    assign copy_block[pipe] = repair_rd_i && ld_tag_req_i[pipe].set != ctrl_rd_set_i;
+        ld_tag_req_i[pipe].set == copy_rd_set_i));
+    assign copy_block[pipe] = repair_rd_i && ld_tag_req_i[pipe].set != copy_rd_set_i;
     assign ram_req[pipe] = tag_wr_valid_i || copy_take[pipe] || ld_tag_req_i[pipe].valid;
     assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i :
-        copy_take[pipe] ? ctrl_rd_set_i : ld_tag_req_i[pipe].set;
+        copy_take[pipe] ? copy_rd_set_i : ld_tag_req_i[pipe].set;
     assign ld_copy_row_o[pipe] = ram_rdata[pipe];
     assign ld_copy_valid_o[pipe] = copy_valid_q[pipe];
   end
@@ -218,7 +219,29 @@ module lcr_dc_tag
   end
 
   // STATE AND LRU
-  assign ctrl_state_o = state_q[ctrl_state_set_i];
+  // The control pipe's state read is taken in C1 and registered, with the state writes of that cycle to its
+  // set merged in, so that C2 starts from flops rather than from a 64-set read behind the C2 set.
+  lcr_mesi_e [WAYS-1:0] ctrl_state_q;
+  lcr_mesi_e [WAYS-1:0] ctrl_state_d;
+
+  always_comb begin
+    ctrl_state_d = state_q[ctrl_state_set_i];
+    for (int port = 0; port < STATE_PORTS; port++) begin
+      if (state_wr_valid_i[port] && state_wr_set_i[port] == ctrl_state_set_i) begin
+        ctrl_state_d[state_wr_way_i[port]] = state_wr_state_i[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_state_q <= {WAYS{MESI_I}};
+    end else begin
+      ctrl_state_q <= ctrl_state_d;
+    end
+  end
+
+  assign ctrl_state_o = ctrl_state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,6 +346,21 @@ module lcr_dc_tag
     `LCR_COVER(c_tag_error, ld_tag_ce_o[pipe] || ld_tag_ue_o[pipe])
   end
   `LCR_ASSERT(a_ctrl_read_no_write, !(ctrl_rd_valid_i && tag_wr_valid_i))
+`ifndef LCR_SYNTHESIS
+  logic [SET_W-1:0] ctrl_state_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_state_set_q <= '0;
+    end else begin
+      ctrl_state_set_q <= ctrl_state_set_i;
+    end
+  end
+
+  `LCR_ASSERT(a_ctrl_state_registered, ctrl_state_o == state_q[ctrl_state_set_q])
+`endif
+  `LCR_ASSERT(a_copy_read_set,
+              repair_rd_i || fill_rd_i |-> ctrl_rd_valid_i && copy_rd_set_i == ctrl_rd_set_i)
   for (genvar a = 0; a < STATE_PORTS; a++) begin : g_state_checks
     for (genvar b = a + 1; b < STATE_PORTS; b++) begin : g_pair
       `LCR_ASSERT(a_state_writes_differ,

@@ -161,7 +161,9 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches.
-- C2 reads the state flops, and the line is present in the matching way unless that way is I.
+- C2 takes the state of its set, and the line is present in the matching way unless that way is I. The state is
+  read from the flops in C1 and registered, with the state writes of the C1 cycle to that set merged in, so C2
+  sees the same state as a read of the flops in C2 would.
 - C3 holds a drain miss with its victim for the allocation stage. It takes no port and stalls nothing.
 
 .. list-table::
@@ -711,6 +713,9 @@ We expect these paths to be the tightest:
   from flops. The C2 tag write and the C1 bypass select (a C2 tag write of the set that C1 reads) are decided from
   C1 and C0 a cycle early and registered, with one copy of the select for C1 and one for the repair, because the
   select drives some 1,200 row bits.
+- the C0 tag read set, from the probe register through the probe's hold checks into the address pins of the tag
+  RAMs. The set of every other op is chosen first and the probe takes the read last. The load copies read only
+  for a repair or a fill, so their address is chosen from those two sets and never waits for the probe.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
 - the RAM grants in L2. The line compare of a held-line pass with the probe register sits beside the compare of
