@@ -134,6 +134,7 @@ module lcr_sq_top
       .atomic_done_i(atomic_done_i),
       .fwd_req_i(fwd_req_i),
       .fwd_rsp_o(fwd_rsp),
+      .fwd_data_o(),
       .op_done_valid_o(op_done_valid),
       .op_done_o(op_done),
       .fence_block_valid_o(fence_block_valid),

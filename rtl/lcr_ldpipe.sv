@@ -55,6 +55,7 @@ module lcr_ldpipe
     output lcr_fwd_req_t fwd_req_o,
     output pa_t          csb_fwd_paddr_o,  // own copy of the address for the CSB
     input  lcr_fwd_rsp_t sq_fwd_rsp_i,
+    input  xword_t       sq_fwd_data_i,    // L3, the SQ bytes of the search made in L2
     input  lcr_fwd_rsp_t csb_fwd_rsp_i,
 
     // FENCE AND FLUSH
@@ -180,7 +181,8 @@ module lcr_ldpipe
     logic       split_high;
     logic [2:0] load_offset;
     verdict_t   early;
-    fwd_bytes_t sq;
+    byte_mask_t sq_mask;
+    logic       sq_poison;
     logic       sq_replay;
     sq_idx_t    sq_wait_idx;
     fwd_bytes_t csb;
@@ -572,9 +574,8 @@ module lcr_ldpipe
     l3_d.split_high  = l2_q.split_high;
     l3_d.load_offset = l2_q.load_offset;
     l3_d.early       = l2_early;
-    l3_d.sq.mask     = sq_fwd_rsp_i.mask;
-    l3_d.sq.data     = sq_fwd_rsp_i.data;
-    l3_d.sq.poison   = sq_fwd_rsp_i.poison;
+    l3_d.sq_mask     = sq_fwd_rsp_i.mask;
+    l3_d.sq_poison   = sq_fwd_rsp_i.poison;
     l3_d.sq_replay   = sq_fwd_rsp_i.replay;
     l3_d.sq_wait_idx = sq_fwd_rsp_i.wait_idx;
     l3_d.csb.mask    = csb_fwd_rsp_i.mask;
@@ -626,7 +627,9 @@ module lcr_ldpipe
 
   // The uncached response enters as SQ bytes that cover the load, which keeps it off the RAM path.
   always_comb begin
-    sq_view = l3_q.sq;
+    sq_view.mask   = l3_q.sq_mask;
+    sq_view.data   = sq_fwd_data_i;
+    sq_view.poison = l3_q.sq_poison;
     if (l3_q.uncached) begin
       sq_view.mask   = '1;
       sq_view.data   = io_denied_i ? '0 : io_data_i;
@@ -808,7 +811,7 @@ module lcr_ldpipe
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{dc_ld_rsp_i.way, csb_fwd_rsp_i.wait_idx,
+  assign unused_bits = ^{dc_ld_rsp_i.way, csb_fwd_rsp_i.wait_idx, sq_fwd_rsp_i.data,
                            pma_attr.atomic, pma_attr.writable, l3_verdict.decided};
 `endif
 

@@ -335,6 +335,7 @@ module lcr_lsu
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
+  xword_t [LD_PIPES-1:0] sq_fwd_data;
   lcr_fwd_rsp_t [LD_PIPES-1:0] csb_fwd_rsp;
   lcr_ld_result_t [LD_PIPES-1:0] ld_result;
   logic [LD_PIPES-1:0][2:0] ld_result_src;
@@ -612,6 +613,7 @@ module lcr_lsu
         .fwd_req_o            (pipe_fwd_req[pipe]),
         .csb_fwd_paddr_o      (pipe_csb_fwd_paddr[pipe]),
         .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
+        .sq_fwd_data_i        (sq_fwd_data[pipe]),
         .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
         .fence_block_valid_i  (fence_block_valid),
         .fence_block_rob_i    (fence_block_rob),
@@ -776,6 +778,7 @@ module lcr_lsu
       .atomic_done_i                  (atomic_done),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
+      .fwd_data_o                     (sq_fwd_data),
       .fwd_grp_mask_i                 (fwd_grp_mask),
       .fwd_grp_overlap_o              (sq_grp_overlap),
       .op_done_valid_o                (sq_op_done_valid),

@@ -72,6 +72,7 @@ module lcr_sq
     // FORWARDING SEARCH (L2)
     input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
     output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
+    output xword_t [LD_PIPES-1:0] fwd_data_o,  // L3, forwarded bytes of the search of the cycle before
     input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,  // vector window bytes
     output logic [LD_PIPES-1:0] fwd_grp_overlap_o,
 
@@ -862,6 +863,7 @@ module lcr_sq
         .above_head_i(above_head_q),
         .req_i   (fwd_req_i[p]),
         .rsp_o   (fwd_rsp_o[p]),
+        .data_o  (fwd_data_o[p]),
         .grp_mask_i(fwd_grp_mask_i[p]),
         .grp_overlap_o(fwd_grp_overlap_o[p])
     );

@@ -24,7 +24,8 @@ module lcr_sq_fwd
     /* verilator lint_off UNUSEDSIGNAL */
     input  lcr_fwd_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lcr_fwd_rsp_t rsp_o,
+    output lcr_fwd_rsp_t rsp_o,  // data zero, see data_o
+    output xword_t       data_o, // forwarded bytes of the search of the cycle before (L3)
 
     // VECTOR WINDOW, same line and age window as the request
     input  logic [LINE_BYTES-1:0] grp_mask_i,
@@ -112,12 +113,11 @@ module lcr_sq_fwd
 
   // SELECTED STORE
   // Under full cover the load starts at most seven bytes into the store, so three bits of offset
-  // suffice. Each entry's byte shift is found beside the search and selected with its data. The data is
-  // picked only from an entry that can forward, so no late gate follows the 48-input mux.
+  // suffice. Each entry's byte shift is found beside the search. Only an entry that can forward is
+  // picked for data.
   logic    [SQ_DEPTH-1:0] pick_data_ok;
   logic                   pick_fwd_ok;
   logic                   pick_poison;
-  xword_t                 pick_data;
   logic    [         2:0] shift;
   sq_idx_t                pick_idx;
 
@@ -126,13 +126,11 @@ module lcr_sq_fwd
   always_comb begin
     pick_fwd_ok = 1'b0;
     pick_poison = 1'b0;
-    pick_data   = '0;
     shift       = '0;
     pick_idx    = '0;
     for (int e = 0; e < SQ_DEPTH; e++) begin
       pick_fwd_ok = pick_fwd_ok | pick_data_ok[e];
       pick_poison = pick_poison | (pick[e] & poison_i[e]);
-      pick_data   = pick_data | ({XLEN{pick_data_ok[e]}} & data_i[e]);
       shift       = shift | ({3{pick_data_ok[e]}} & (load_offset - offset_i[e]));
       pick_idx    = pick_idx | ({SQ_IDX_W{pick[e]}} & SQ_IDX_W'(e));
     end
@@ -141,7 +139,6 @@ module lcr_sq_fwd
   // RESPONSE
   always_comb begin
     rsp_o = '0;
-    rsp_o.data = pick_data >> {shift, 3'b000};
     if (req_i.valid && |older) begin
       rsp_o.wait_idx = pick_idx;
       if (pick_fwd_ok) begin
@@ -153,6 +150,33 @@ module lcr_sq_fwd
     end
   end
 
+  // DATA IN L3
+  // The one-hot pick and the shift are registered, and the 48-input data mux and the shift run in L3 beside
+  // the cache read. A store's data is written once before it can forward, and the next store in the entry
+  // sends its data two or more cycles after its dispatch, so the entry holds the same bytes in L3.
+  logic [SQ_DEPTH-1:0] pick_data_q;
+  logic [2:0] shift_q;
+  xword_t l3_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_data_q <= '0;
+      shift_q     <= '0;
+    end else begin
+      pick_data_q <= pick_data_ok;
+      shift_q     <= shift;
+    end
+  end
+
+  always_comb begin
+    l3_data = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      l3_data = l3_data | ({XLEN{pick_data_q[e]}} & data_i[e]);
+    end
+  end
+
+  assign data_o = l3_data >> {shift_q, 3'b000};
+
   // ASSERTIONS
   `LCR_ASSERT_ONEHOT0(SqFwdPickOneHot, pick)
   `LCR_ASSERT(SqFwdPickWhenOlder, req_i.valid |-> |older == |pick)
@@ -160,7 +184,20 @@ module lcr_sq_fwd
   for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_assert_head
     `LCR_ASSERT(SqFwdAboveHead, above_head_i[e] == (SQ_IDX_W'(e) >= head_i))
   end
-  `LCR_ASSERT(SqFwdDataOnlyWithMask, rsp_o.mask == '0 |-> rsp_o.data == '0)
+`ifndef LCR_SYNTHESIS
+  // The bytes that the entry held in L2, against those read in L3
+  xword_t expected_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_data_q <= '0;
+    end else begin
+      expected_data_q <= |pick_data_ok ? data_i[pick_idx] >> {shift, 3'b000} : '0;
+    end
+  end
+
+  `LCR_ASSERT(SqFwdDataInL3, data_o == expected_data_q)
+`endif
   `LCR_ASSERT(SqFwdLineMask, req_i.valid |-> req_i.line_mask == access_line_mask(
                              req_i.paddr[LINE_OFF_W-1:0], req_i.size))
 

@@ -63,7 +63,8 @@ stops the miss allocation of that load and its hit from ending a post-grant prob
 requested for a denied or uncached address. A denied load may still read the tags and a sub-bank, and a correctable
 error it meets is corrected and scrubbed like any other, but its outcome is the access fault of row 8. The
 forwarding request goes to the SQ and the CSB for each translated load. The responses of both are registered at the
-L2/L3 edge with the checks so far.
+L2/L3 edge with the checks so far. The SQ's forwarded bytes arrive in L3 on ``sq_fwd_data_i``, because the SQ reads
+them from the picked entry in that cycle.
 
 In L3 the result bytes are merged as follows: the cache bytes, then the CSB bytes over them, then the SQ bytes over
 those. A load that the SQ and CSB cover completely completes without the cache, even when the cache missed or the
@@ -303,7 +304,8 @@ came close are these:
   synthesis otherwise folds the prefix into a chain whenever the path shows some slack.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
-- L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``).
+- L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``). The SQ's data mux and byte
+  shift run in L3 beside the RAM read.
 - L3, the data RAM read, SECDED check and align in the cache, then the merge and extension here. ``ld_wb_o``
   leaves the block combinationally at the end of L3.
 
@@ -378,6 +380,10 @@ Load pipe ports
      - out/in
      - L2
      - forwarding search, one request to the SQ and the CSB
+   * - ``sq_fwd_data_i``
+     - in
+     - L3
+     - the SQ bytes of the search made in L2
    * - ``fence_block_valid_i``, ``fence_block_rob_i``
      - in
      - L1

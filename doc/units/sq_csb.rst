@@ -124,8 +124,9 @@ store finds the load later.
 
 The youngest candidate decides:
 
-* It is a plain store with data present that covers every load byte: ``mask`` holds every load byte, ``data``
-  holds the store bytes shifted by the load's offset into the store, and ``poison`` is the store's poison.
+* It is a plain store with data present that covers every load byte: ``mask`` holds every load byte and
+  ``poison`` is the store's poison. The store bytes, shifted by the load's offset into the store, follow in the
+  next cycle (the load's L3) on ``fwd_data_o``, and the ``data`` field of the response stays zero.
 * Anything else (partial cover, data missing, SC or AMO): ``replay`` = 1 and ``wait_idx`` names that entry. The
   load waits for a data write to it or for it to leave the SQ, both of which raise a wake event.
 * No candidate: mask 0 and replay 0.
@@ -140,15 +141,18 @@ controller in the same cycle as the load's L3 result.
 The L2 path is the longest one in the unit. Per entry, the line compare (50 bits) and the mask AND run in
 parallel from flops and the request register. The load's byte mask within its line is the request's
 ``line_mask``, which the pipe builds in L1 and registers, so no shifter stands in front of the AND. The window test uses two thermometer masks (index at or above the
-head, index below the tail). The youngest candidate is found in two halves, because below the tail the entries are
+head, index below the tail). The head mask is a register of the SQ, stepped when the head leaves, so the head
+pointer does not fan out into 48 compares on the search path. The youngest candidate is found in two halves, because below the tail the entries are
 younger than those above it when the window wraps, and each half is a log-depth prefix OR of 48 bits. A one-hot
-AND-OR then picks data, poison, index and the byte shift, which each entry finds beside the search as the load's
-PA[2:0] minus its own, and a shift of at most seven bytes aligns the data. Data and shift are picked only from an
-entry that can forward (plain store, data present, every load byte covered), so they need no gate after the mux. The
-per-entry offset is only PA[2:0], because a covering store starts at most seven bytes below the load. Synthesis of
-the SQ alone puts this path at about 2.2 ns at the slow corner, most of it in the compare, the prefix OR and the
-48-input mux. That leaves little for the pipe's register paths, so the request must come straight from the L1/L2
-register and the response must go straight into the L2/L3 register.
+AND-OR then picks poison, index and the byte shift, which each entry finds beside the search as the load's
+PA[2:0] minus its own. The per-entry offset is only PA[2:0], because a covering store starts at most seven bytes
+below the load. The pick of an entry that can forward (plain store, data present, every load byte covered) and its
+shift are registered, and in the next cycle a 48-input AND-OR reads the entry's data and a shift of at most seven
+bytes aligns it, beside the cache's RAM read and ECC in the pipe's L3. The entry still holds the same bytes then,
+because store data is written once before the store can forward, and a new store in an entry that has left
+sends its data two or more cycles after its dispatch. An assertion compares the L3 bytes with those of the search cycle. The request must
+come straight from the L1/L2 register and the response must go straight into the L2/L3 register, because the
+compare, the window and the prefix OR fill most of L2.
 
 Commit, move and leave
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -426,7 +430,10 @@ Ports of lcr_sq
      - L2 search requests
    * - ``fwd_rsp_o[2]``
      - out
-     - search results (combinational)
+     - search results (combinational), data zero
+   * - ``fwd_data_o[2]``
+     - out
+     - forwarded bytes of the search of the cycle before, load-relative (L3)
    * - ``op_done_valid_o``, ``op_done_o``
      - out
      - fence done, registered

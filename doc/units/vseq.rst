@@ -286,7 +286,8 @@ Strided and unit-stride forms keep the address of field 0 of the current element
 Indexed forms add the zero-extended index and the field offset to the base in one three-input add per access,
 a carry-save step in front of one carry chain. The index is read from both index buffers at the element's byte
 offset, and the parity of its register picks one of the two values last, so that the add of ``vs2`` that gives the
-parity steers 64 bits rather than a 256-bit buffer.
+parity steers 64 bits rather than a 256-bit buffer. The byte and parity of the next element and of the one after
+it are worked out from the next element number and registered, so the buffer muxes are steered from flops.
 Elements below ``vstart`` are not visited.
 
 The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access goes down pipe 0, or pipe 1

@@ -54,6 +54,7 @@ module tb_lcr_sq_csb;
   logic                                       head_unc_addr_done;
   lcr_fwd_req_t   [             LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t   [             LD_PIPES-1:0] sq_fwd_rsp;
+  xword_t         [             LD_PIPES-1:0] sq_fwd_data;
   lcr_fwd_rsp_t   [             LD_PIPES-1:0] csb_fwd_rsp;
   logic                                       op_done_valid;
   lcr_op_done_t                               op_done;
@@ -140,6 +141,7 @@ module tb_lcr_sq_csb;
       .atomic_done_i                  (1'b0),
       .fwd_req_i                      (fwd_req),
       .fwd_rsp_o                      (sq_fwd_rsp),
+      .fwd_data_o                     (sq_fwd_data),
       .fwd_grp_mask_i                 ('0),
       .fwd_grp_overlap_o              (),
       .op_done_valid_o                (op_done_valid),
@@ -1197,7 +1199,25 @@ module tb_lcr_sq_csb;
     end
   endtask
 
+  // The SQ gives the forwarded bytes of a search one cycle later, in the load's L3.
+  logic [LD_PIPES-1:0] fwd_data_pending = '0;
+  lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_data_expected;
+
   task automatic check_search();
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (fwd_data_pending[p])
+        for (int b = 0; b < 8; b++)
+        if (fwd_data_expected[p].mask[b] &&
+            sq_fwd_data[p][8*b+:8] !== fwd_data_expected[p].data[8*b+:8])
+          fail($sformatf(
+               "SQ search pipe %0d byte %0d in L3: %h, expected %h",
+               p,
+               b,
+               sq_fwd_data[p][8*b+:8],
+               fwd_data_expected[p].data[8*b+:8]
+               ));
+      fwd_data_pending[p] = 1'b0;
+    end
     for (int p = 0; p < LD_PIPES; p++) begin
       lcr_fwd_rsp_t exp_sq;
       lcr_fwd_rsp_t exp_csb;
@@ -1237,15 +1257,8 @@ module tb_lcr_sq_csb;
                    sq_model[i].rob, sq_model[i].committed, sq_model[i].addr_valid, sq_model[i].pa,
                    nbytes(sq_model[i].size), sq_model[i].fault, sq_model[i].data_valid);
         end
-      for (int b = 0; b < 8; b++)
-      if (exp_sq.mask[b] && sq_fwd_rsp[p].data[8*b+:8] !== exp_sq.data[8*b+:8])
-        fail($sformatf(
-             "SQ search pipe %0d byte %0d: %h, expected %h",
-             p,
-             b,
-             sq_fwd_rsp[p].data[8*b+:8],
-             exp_sq.data[8*b+:8]
-             ));
+      fwd_data_pending[p]  = exp_sq.mask != '0;
+      fwd_data_expected[p] = exp_sq;
       case (kind)
         0: cov_fwd_none++;
         1: cov_fwd_full++;
