@@ -336,7 +336,7 @@ module lcr_lq
   // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush, and none
   // follows the count of loads dispatched, which arrives late from the dispatch register.
   logic [LQ_DEPTH-1:0][LQ_CNT_W-1:0] free_after_rollback;  // if the killed run starts here
-  logic [DISPATCH_W:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
+  logic [(1 << STEP_W)-1:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
   lq_idx_t [2*DISPATCH_W-1:0] tail_plus;
   lq_idx_t [DISPATCH_W-1:0] rollback_idx;
   logic [LQ_CNT_W-1:0] rollback_free;
@@ -349,7 +349,7 @@ module lcr_lq
     for (int j = 0; j < 2 * DISPATCH_W; j++) begin
       tail_plus[j] = ring_add(tail, STEP_W'(j));
     end
-    for (int count = 0; count <= DISPATCH_W; count++) begin
+    for (int count = 0; count < (1 << STEP_W); count++) begin
       free_after_alloc[count] = free_q + LQ_CNT_W'(commit_lq_cnt_i) - LQ_CNT_W'(count);
     end
   end
