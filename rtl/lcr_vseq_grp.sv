@@ -576,7 +576,6 @@ module lcr_vseq_grp
     issue_d      = issue_rd;
     next_d       = next_rd;
     mask_issue_d = mask_issue_q;
-    mask_next_d  = mask_next_q;
     epoch_d      = epoch_q;
     wait_d       = wait_q;
     timer_d      = timer_q;
@@ -599,7 +598,6 @@ module lcr_vseq_grp
       // register cannot be renamed away while that operation is in flight.
       if (!start_op_i.vm && mask_share) begin
         next_d.mask_ok = 1'b1;
-        mask_next_d    = mask_issue_d;
       end
     end
 
@@ -640,7 +638,6 @@ module lcr_vseq_grp
       end
       if (next_d.valid && !next_d.mask_ok && next_d.op.vmask == mask_reg_q) begin
         next_d.mask_ok = 1'b1;
-        mask_next_d    = vrf_rd_rsp_data_i;
       end
     end
 
@@ -652,6 +649,30 @@ module lcr_vseq_grp
       next_d.valid = 1'b0;
     end
     live_d = live_d & ~kill_i;
+  end
+
+  // Mask register of the next context. The start comes late from the slot queue, so the value is chosen
+  // apart for a start and for no start, and the start picks between the two last, in front of 256 bits.
+  logic restart;
+  logic start_share;
+  logic start_answer;
+  logic stay_answer;
+  logic [VLEN-1:0] mask_issue_before;  // the issue context's mask after a move, before any answer
+
+  assign restart = res_live && (res_retry || res_fault || res_old_missing);
+  assign start_share = !start_op_i.vm && mask_share;
+  assign start_answer = mask_use && !restart && !start_op_i.vm && !mask_share &&
+      start_op_i.vmask == mask_reg_q;
+  assign stay_answer = mask_use && !restart && !next_move && next_rd.valid && !next_rd.mask_ok &&
+      next_rd.op.vmask == mask_reg_q;
+  assign mask_issue_before = next_move ? mask_next_q : mask_issue_q;
+
+  always_comb begin
+    if (start_i) begin
+      mask_next_d = start_share ? mask_issue_before : start_answer ? vrf_rd_rsp_data_i : mask_next_q;
+    end else begin
+      mask_next_d = stay_answer ? vrf_rd_rsp_data_i : mask_next_q;
+    end
   end
 
   // Active masks of the issue context
