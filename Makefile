@@ -136,10 +136,12 @@ synth: check-flow-home
 
 # LAYOUT
 # The whole block is far past what the flow routes here in hours, so make pnr takes one unit at a time
-# (make pnr PNR_TOP=lcr_errlog) from the same file list, config and SDC. The router gets PNR_JOBS cores.
+# (make pnr PNR_TOP=lcr_errlog) from the same file list, config and SDC. The router gets PNR_JOBS cores, and
+# PNR_UTILIZATION lowers the core utilization for a unit whose pins do not fit around its cells.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
 PNR_TOP ?= $(TOP)
 PNR_JOBS ?= 2
+PNR_UTILIZATION ?=
 PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP))
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_TOP)/base
 
@@ -162,6 +164,7 @@ pnr: pnr-synth
 	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_BUILD) OPENROAD_EXE=$(ROUTER) \
 	  SYNTH_NETLIST_FILES=$(PNR_BUILD)/synth/$(PNR_TOP).v MACROS="$(MACROS)" NUM_CORES=$(PNR_JOBS) \
+	  $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >flow.log 2>&1 || \
 	  { tail -n 30 flow.log; exit 1; }
 	@status=0; \
