@@ -42,6 +42,11 @@ if grep -E -q '^(x|z|undriven|full_case|parallel_case) ' "$work/findings.txt"; t
 fi
 
 # JOB
+# A unit without a clock port (lcr_pmp) is compared as logic alone.
+clocks="['clk_i']"
+if ! grep -E -q '^ *input( \[[0-9:]+\])? clk_i;' "$work/in/reference.v"; then
+  clocks="[]"
+fi
 quoted() { printf "'%s', " "$@" | sed 's/, $//'; }
 cat >"$work/job.yaml" <<JOB
 input_paths:
@@ -53,7 +58,7 @@ liberty_files: [$(quoted $SYNTH_LIBS)]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk_i']
+clock: $clocks
 hints: ['in/stages']
 budget_wall_s: ${EQUIV_WALL:-3600}
 threads: ${SYNTH_THREADS:-2}
