@@ -147,22 +147,30 @@ fill and tap cells, and slacks are in picoseconds.
 | Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
+| `lcr_pmp` | 5,701 | 574 | 104.5 | 161.8 | 537.5 | 93.3 | 0 | proved | `make pnr PNR_TOP=lcr_pmp PNR_UTILIZATION=20` |
 | `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
 | `lcr_sq` | 123,200 | 15,391 | -319.9 (missed) | 49.6 | 295.5 | 12.1 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_sq` |
 | `lcr_lq` | 179,325 | 22,063 | -316.4 (missed) | 47.4 | 322.0 | 9.0 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_lq` |
 
-The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
-lookup to `rsp_o`, which the unit's port delays leave 40% of the period, and the router's repair closed it.
-The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding search
-to `fwd_rsp_o` (-406 ps after synthesis, -320 ps after routing, 175 failing endpoints, -46.9 ns in all). The
-load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i` through the
-ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also names. Every
-register-to-register path of both queues meets the clock. The RTL references of both queues hold an x that the
-RTL leaves to synthesis, which the reference writer ties to an index and which we have not traced further, so
-their proofs let an x of the RTL take any value.
-The equivalence check is not blind: a copy of the routed `lcr_errlog` netlist with one AND2 cell turned into
-an OR2 was refused as not equivalent. The synthesized netlist has not run a top-level test, and no netlist has
-been started from X.
+Notes on the runs:
+
+- The PMP checker has no register and no clock port, so it is timed from input to output against a virtual
+  clock of the same period. Its 1,902 pins needed a core utilization of 20% in place of 40%.
+- The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
+  lookup to `rsp_o`, which the port delays leave 40% of the period. The router's repair closed it.
+- The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding
+  search to `fwd_rsp_o` (-406 ps after synthesis, -320 ps after routing, 175 failing endpoints, -46.9 ns in
+  all).
+- The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
+  through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
+  names. Every register-to-register path of both queues meets the clock.
+- The RTL references of both queues hold an x that the RTL leaves to synthesis, which the reference writer
+  ties to an index and which we have not traced further. Their proofs therefore let an x of the RTL take any
+  value.
+- The equivalence check sees a one-cell fault. A copy of the routed `lcr_errlog` netlist with one AND2 cell
+  turned into an OR2 was refused as not equivalent.
+
+The synthesized netlist has not run a top-level test, and no netlist has been started from X.
 
 ## Known issues
 
