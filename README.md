@@ -160,7 +160,8 @@ Notes on the runs:
   lookup to `rsp_o`, which the port delays leave 40% of the period. The router's repair closed it.
 - The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding
   search to `fwd_rsp_o` (-406 ps after synthesis, -320 ps after routing, 175 failing endpoints, -46.9 ns in
-  all).
+  all). These store queue figures were taken before its CSB write port was widened to 32 bytes, which
+  repeats the store word on more output pins and leaves the search alone.
 - The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
   through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
   names. Every register-to-register path of both queues meets the clock.
