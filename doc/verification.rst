@@ -1276,6 +1276,13 @@ reset copy of its line, which survived as an equivalent mutant, so its line numb
 statement again, and ``top_random_fast`` kills it through the cycle watchdog (the fill hangs). One survivor, m04,
 is waived in ``dv/mutants/waivers.tsv`` with its reason. The others are killed.
 
+The group store engine, built after those draws, adds three rows (m39 to m41, two control and one data) drawn from
+its own file with ``scripts/mutants_draw.py --file rtl/lcr_vseq_gst.sv``. ``top_vec_random`` kills m39 (no row
+read is ever requested, so the first group store hangs) and m40 (a window takes pipe 0 while a replay holds it,
+which an assertion of the top catches). m41 steps the epoch down instead of up when a window faults. Every window
+still in a lane then carries the faulting window's epoch, because outcomes come in issue order, so any other value
+drops them alike. It survives as an equivalent mutant and is the second waiver.
+
 Coverage
 --------
 
