@@ -609,7 +609,7 @@ rows below are the faults and gaps that were found.
        false for masked-off elements and those below ``vstart``.
      - clarity
      - Reworded to active elements at or above ``vstart``.
-     -
+     - no test (documents only)
    * - R9-8
      - No test is aimed at group stores, and the window rate names no make target.
      - test gap
@@ -620,16 +620,16 @@ rows below are the faults and gaps that were found.
      - A stream of vector stores is bounded by the CSB-empty start and the drain, not by one window a cycle.
      - clarity
      - The architecture note says so.
-     -
+     - no test (documents only)
    * - R9-10
      - The design commit removed the "not built" line on unit-stride stores before the RTL landed, while the README
        still listed it.
      - clarity
      - The RTL has landed, and the README known issues are updated with it.
-     -
+     - no test (documents only)
    * - R9-11
      - The CSB kept the entry written last back from the drain only for writes from the SQ, so the two windows of
        one line could take two entries.
      - clarity
      - The RTL holds it back for every write on the port. The unit note now says so.
-     -
+     - no test (documents only)
