@@ -211,7 +211,7 @@ module lsu_l2
     for (int i = 0; i < probe_waiting.size(); i++) begin
       probe_req_t request = probe_waiting[i];
       if (!probe_ready_for(request)) begin
-        if (acquire_open.exists(request.line) && !request_held[request.line]) begin
+        if (acquire_open.exists(request.line) && !request_held.exists(request.line)) begin
           request_held[request.line] = 1;
           probes_after_gack++;
         end
