@@ -125,7 +125,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 3.00 (7.11 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 23.7 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -86 ps, total negative slack -2.5 ns (649,932 cells, 111,064 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -110 ps, total negative slack -12.0 ns (666,518 cells, 113,449 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 557 s: lint, elab, proofs, tests and coverage side by side 446 s, then mutants 111 s (617 s in the run before, on the same RTL) | about ten minutes | `make ci` |
@@ -177,19 +177,18 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
-- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 86 ps, with a total
-  negative slack of -2.5 ns over 84 endpoints (649,932 cells, 111,064 um2). The failing paths run from the vector
-  slot queue's head through the start decision into the group engine's next context (-86 ps), from the SQ's
-  head copy through the SQ-to-CSB move into the CSB's line-tail flags (-46 ps), from the group engine's issue
-  context through a lane's window into the address pins of the tag RAMs (-45 ps), and inside the element
-  sequencer from its element number into its element address (-28 ps). The layout estimate's worst paths run
-  from the ordering check's vector load candidate into `ordrep_rob_idx_o` (-125 ps). Synthesis moves paths by up
-  to a few hundred picoseconds between runs of nearly the same RTL: a run of an intermediate RTL that changed
-  only the SQ and the element sequencer put the cache's tag state write and tag read address at -203 and -340 ps,
-  against -17 and -116 ps in the run before it. Before the ordering check, the split, the atomics,
-  the vector sequencer and the correction path were added, the block met 2.5 ns by 10.6 ps. `make synth` writes
-  the failing endpoints and the layout estimate's paths into `build/synth`. The whole block has not been laid
-  out.
+- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 110 ps, with a total
+  negative slack of -12.0 ns over 150 endpoints (666,518 cells, 113,449 um2). The failing paths run from the
+  group engine's issue context through a lane's window into the address pins of the tag RAMs (-110 ps), and from
+  the SQ's head copy through the SQ-to-CSB move into the CSB's byte poison flags (-62 ps) and byte mask (-7 ps).
+  The layout estimate's worst paths run from the ordering check's vector load candidate and from a data RAM's
+  read port into `ordrep_rob_idx_o` (-148 ps). The RTL before the group store engine and the 32-byte CSB write
+  port, with the same timing changes, missed by 86 ps (total -2.5 ns). Synthesis moves paths by up to a few
+  hundred picoseconds between runs of nearly the same RTL: a run of an intermediate RTL that changed only the SQ
+  and the element sequencer put the cache's tag state write and tag read address at -203 and -340 ps, against
+  -17 and -116 ps in the run before it. Before the ordering check, the split, the atomics, the vector sequencer
+  and the correction path were added, the block met 2.5 ns by 10.6 ps. `make synth` writes the failing
+  endpoints and the layout estimate's paths into `build/synth`. The whole block has not been laid out.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
