@@ -754,7 +754,8 @@ indices. Register contents, masks and indices are random in every round.
        ``op_done`` must return the committed value at its first writeback, because ``op_done`` follows every
        write of the store into the CSB. A non-speculative request for an op more than one cycle after its grant
        is an error, so a store that falls back to element accesses must not ask again (R9-4). Fails unless some
-       early load was refetched with other bytes and some held load was checked.
+       early load was refetched with other bytes and some held load was checked. ``top_vec_store_group_init``
+       runs the same test from a random start state of the LSU.
    * - ``top_vec_store_backpressure``
      - Twelve rounds of six group stores of four or eight registers (unmasked, whole-register, and masked with a
        tail and ``vstart``) behind 20 scalar stores to lines out of the L1, all with grants 120 to 300 cycles after
