@@ -105,6 +105,7 @@ module lcr_dc
   logic [LD_PIPES-1:0] copy_ce;
   logic [LD_PIPES-1:0] copy_ue;
   logic [LD_PIPES-1:0] copy_busy;
+  logic [LD_PIPES-1:0][WAYS-1:0] copy_way_valid;
   logic [LD_PIPES-1:0] tag_hit;
   logic [LD_PIPES-1:0][WAY_W-1:0] tag_way;
   lcr_mesi_e [LD_PIPES-1:0] tag_state;
@@ -317,7 +318,9 @@ module lcr_dc
   logic [WAY_W-1:0] probe_held_way;
   logic hold_urgent_q;  // a probe waits on a held line that loads have not read
   logic [WAY_W-1:0] hold_way_q;
+  logic [LD_PIPES-1:0] held_line;
   logic [LD_PIPES-1:0] held_pass;
+  logic way_drop;
   logic [LD_PIPES-1:0] held_l3_q;
   logic [LD_PIPES-1:0][WAY_W-1:0] held_way_l3_q;
   logic [LD_PIPES-1:0][WAY_W-1:0] load_hit_way;
@@ -389,6 +392,7 @@ module lcr_dc
       .ld_hit_o         (copy_hit),
       .ld_way_o         (copy_way),
       .ld_state_o       (copy_state),
+      .ld_way_valid_o   (copy_way_valid),
       .ld_tag_ce_o      (copy_ce),
       .ld_tag_ue_o      (copy_ue),
       .ld_victim_tag_o  (ld_victim_tag),
@@ -559,9 +563,14 @@ module lcr_dc
     end
   end
 
+  // A tag repair that loses the held way ends its hold in the tracker, so the flag drops a cycle
+  // later. The state check covers that cycle, and any other way of leaving the held way in I.
+  assign way_drop = state_wr_valid[0] && state_wr_state[0] == MESI_I;
+
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_held
-    assign held_pass[pipe] = hold_urgent_q && ld_req_i[pipe].valid &&
+    assign held_line[pipe] = hold_urgent_q && ld_req_i[pipe].valid &&
         ld_req_i[pipe].paddr[PA_W-1:LINE_OFF_W] == probe_line;
+    assign held_pass[pipe] = held_line[pipe] && copy_way_valid[pipe][hold_way_q];
     assign tag_hit[pipe] = copy_hit[pipe] || held_pass[pipe];
     assign tag_way[pipe] = held_pass[pipe] ? hold_way_q : copy_way[pipe];
     assign tag_state[pipe] = held_pass[pipe] && !copy_hit[pipe] ? MESI_S : copy_state[pipe];
@@ -570,6 +579,9 @@ module lcr_dc
     assign tag_ue[pipe] = copy_ue[pipe] && !held_pass[pipe];
     assign load_hit_way[pipe] = held_l3_q[pipe] ? held_way_l3_q[pipe] : l3_way[pipe];
   end
+
+  // The flag is on only while the probe register waits on the hold, never in its C0 to C2.
+  `LCR_ASSERT(a_held_flag_while_probe_waits, hold_urgent_q |-> probe_wait && probe_held)
 
   // DATA
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
@@ -1052,6 +1064,9 @@ module lcr_dc
       .drain_hit_i       (result_valid && result_hit),
       .drain_hit_set_i   (c2_set),
       .drain_hit_way_i   (result_way),
+      .way_drop_i        (way_drop),
+      .way_drop_set_i    (state_wr_set[0]),
+      .way_drop_way_i    (state_wr_way[0]),
       .probe_wait_i      (probe_wait),
       .probe_line_i      (probe_line),
       .probe_held_o      (probe_held),
@@ -1263,6 +1278,7 @@ module lcr_dc
         a_held_way_matches_copy,
         held_pass[pipe] && copy_hit[pipe] && !copy_busy[pipe] |-> copy_way[pipe] == hold_way_q)
     `LCR_COVER(c_held_pass_tags_busy, held_pass[pipe] && copy_busy[pipe] && granted[pipe])
+    `LCR_ASSERT(a_held_way_valid, held_line[pipe] |-> copy_way_valid[pipe][hold_way_q])
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])
   end

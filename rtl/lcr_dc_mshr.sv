@@ -77,19 +77,22 @@ module lcr_dc_mshr
     input  logic                        fill_done_i,
 
     // POST-GRANT HOLD
-    input  logic [   LD_PIPES-1:0]            load_hit_i,          // L3, a granted hit read the way
-    input  logic [   LD_PIPES-1:0][SET_W-1:0] load_hit_set_i,
-    input  logic [   LD_PIPES-1:0][WAY_W-1:0] load_hit_way_i,
-    input  logic                              drain_hit_i,
-    input  logic [      SET_W-1:0]            drain_hit_set_i,
-    input  logic [      WAY_W-1:0]            drain_hit_way_i,
-    input  logic                              probe_wait_i,
-    input  logic [LINE_ADDR_W-1:0]            probe_line_i,
-    output logic                              probe_held_o,
-    output logic                              probe_held_drain_o,
-    output logic                              probe_held_loads_o,  // loads have not read it
-    output logic [      WAY_W-1:0]            probe_held_way_o,
-    output logic                              hold_end_o,
+    input logic [LD_PIPES-1:0] load_hit_i,  // L3, a granted hit read the way
+    input logic [LD_PIPES-1:0][SET_W-1:0] load_hit_set_i,
+    input logic [LD_PIPES-1:0][WAY_W-1:0] load_hit_way_i,
+    input logic drain_hit_i,
+    input logic [SET_W-1:0] drain_hit_set_i,
+    input logic [WAY_W-1:0] drain_hit_way_i,
+    input logic way_drop_i,  // C2, the control pipe writes a way I
+    input logic [SET_W-1:0] way_drop_set_i,
+    input logic [WAY_W-1:0] way_drop_way_i,
+    input logic probe_wait_i,
+    input logic [LINE_ADDR_W-1:0] probe_line_i,
+    output logic probe_held_o,
+    output logic probe_held_drain_o,
+    output logic probe_held_loads_o,  // loads have not read it
+    output logic [WAY_W-1:0] probe_held_way_o,
+    output logic hold_end_o,
 
     // EVENTS
     output logic       mshr_free_o,       // a grant beat, first or last, was accepted
@@ -853,6 +856,8 @@ module lcr_dc_mshr
   logic [HOLDS-1:0] hold_probed;
   logic [HOLDS-1:0] hold_expired;
   logic [HOLDS-1:0] hold_aged;
+  logic [HOLDS-1:0] hold_dropped;
+  logic [HOLDS-1:0] hold_replaced;
   logic [HOLDS-1:0] hold_finish;
 
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
@@ -900,9 +905,12 @@ module lcr_dc_mshr
       hold_probed[index] = probe_wait_i && probe_line_i == hold_q[index].line;
       hold_expired[index] = hold_probed[index] && hold_q[index].timer == TIMER_W'(HOLD_CYCLES - 1);
       hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
+      hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
+          way_drop_way_i == hold_q[index].way;
+      hold_replaced[index] = hold_new && hold_ptr_q == HOLD_W'(index);
       hold_finish[index] = hold_valid_q[index] &&
           (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
-           hold_aged[index]);
+           hold_aged[index] || hold_dropped[index]);
     end
   end
 
@@ -940,6 +948,8 @@ module lcr_dc_mshr
     end
   end
 
+  // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
+  // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
   always_comb begin
     probe_held_o = 1'b0;
     probe_held_drain_o = 1'b0;
@@ -949,7 +959,8 @@ module lcr_dc_mshr
       if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
         probe_held_o = 1'b1;
         probe_held_drain_o = hold_q[index].drain_wait;
-        probe_held_loads_o = hold_q[index].loads != '0;
+        probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
+            !hold_replaced[index];
         probe_held_way_o = hold_q[index].way;
       end
     end
@@ -1018,6 +1029,16 @@ module lcr_dc_mshr
   end
   `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
   `LCR_ASSERT(a_hold_for_every_fill, fill_done_i |-> hold_new)
+  // A line is fetched again only after its hold has ended, so no hold outlives the way it names.
+  for (genvar index = 0; index < HOLDS; index++) begin : g_hold_checks
+    for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      `LCR_ASSERT(a_no_miss_of_held_line,
+                  alloc[pipe] |-> !(hold_valid_q[index] && hold_q[index].line == req_line[pipe]))
+    end
+    `LCR_ASSERT(a_no_drain_miss_of_held_line,
+                ctrl_alloc && !ctrl_upgrade |->
+                !(hold_valid_q[index] && hold_q[index].line == req_line[CTRL_PORT]))
+  end
   `LCR_COVER(c_secondary_miss, ld_miss_i[0] && mshr_hit[0])
   `LCR_COVER(c_acquire_waits_for_mshr, link_up_i && acq_count_q != '0 && source_free == '0)
   `LCR_COVER(c_last_mshr_offered, acq_fire && $countones(source_free)
@@ -1043,6 +1064,8 @@ module lcr_dc_mshr
   `LCR_COVER(c_hold_expires, hold_expired != '0)
   `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
   `LCR_COVER(c_hold_aged, (hold_valid_q & hold_aged) != '0)
+  `LCR_COVER(c_hold_dropped, (hold_valid_q & hold_dropped) != '0)
+  `LCR_COVER(c_probed_hold_dropped, (hold_valid_q & hold_dropped & hold_probed) != '0)
   `LCR_COVER(c_upgrade_past_own_hold, upgrade_reserved_o != reserved_o[CTRL_PORT])
 
 endmodule

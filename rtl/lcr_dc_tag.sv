@@ -15,6 +15,7 @@ module lcr_dc_tag
     output logic [LD_PIPES-1:0] ld_hit_o,
     output logic [LD_PIPES-1:0][WAY_W-1:0] ld_way_o,
     output lcr_mesi_e [LD_PIPES-1:0] ld_state_o,
+    output logic [LD_PIPES-1:0][WAYS-1:0] ld_way_valid_o,  // ways of the L2 set not in I
     output logic [LD_PIPES-1:0] ld_tag_ce_o,
     output logic [LD_PIPES-1:0] ld_tag_ue_o,
     output logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag_o,  // tag of the victim port's way
@@ -212,6 +213,7 @@ module lcr_dc_tag
     assign ld_tag_ue_o[pipe] = live && |(way_valid & double_error);
     assign ld_hit_o[pipe] = live && |match && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe];
     assign ld_state_o[pipe] = ld_hit_o[pipe] ? state_q[l2_set_q[pipe]][way] : MESI_I;
+    assign ld_way_valid_o[pipe] = way_valid;
     assign ld_victim_tag_o[pipe] = l2_row_q[pipe][victim_way_o[pipe]*TAG_CW_W+:TAG_W];
 
     `LCR_ASSERT_ONEHOT0(a_match_onehot,
