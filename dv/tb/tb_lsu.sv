@@ -1270,6 +1270,7 @@ module tb_lsu;
       "apb_reset_traffic": test_apb_reset_traffic(4);
       "drain_l3_ce": test_drain_l3_ce(80);
       "hold_subbank": test_hold_subbank(24);
+      "hold_lost_way": test_hold_lost_way(8);
       "vec_mask_flush": test_vec_mask_flush(8);
       "vec_mask_ecc": test_vec_mask_ecc(16);
       "vec_store_throughput": test_vec_store_throughput();

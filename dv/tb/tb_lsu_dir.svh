@@ -382,6 +382,139 @@ task automatic test_hold_subbank(int rounds);
   drain_and_compare();
 endtask
 
+// A HOLD WHOSE WAY A TAG REPAIR LOSES
+// Load A of X misses and is flushed while its acquire is out, so X's hold keeps a count that no load
+// takes off. Two check bits of X's tag are flipped in all three copies, and a load of another line
+// of the set has the set repaired, which writes X's way I. A store to X fetches X again and writes
+// it, into another way if the old hold still blocks the lost one. A probe of X follows, and loads
+// of the stored word are issued behind the probe's handshake. The model expects the stored value.
+// A hold that outlived its way would keep the probe waiting and serve these loads the old word.
+localparam int HOLD_AGE_CYCLES = 256;
+
+task automatic test_hold_lost_way(int rounds);
+  // verilator no_inline_task
+  int unsigned reached = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  grant_jitter = 0;
+  acq_ready_pct = 100;
+  probe_pct = 0;
+  probe_on_grant_pct = 0;
+  u_apb.irq_allowed = 1;
+  for (int round = 0; round < rounds; round++) begin
+    string name = $sformatf("round %0d", round);
+    int set = urange(0, SETS - 1);
+    longint unsigned x = fresh_in_set(set);
+    longint unsigned kept = fresh_in_set(set);
+    longint unsigned line = line_pa(x);
+    longint unsigned data = {$urandom, $urandom};
+    longint unsigned filled = 0;
+    longint unsigned probe_taken = 0;
+    longint unsigned probe_answered = 0;
+    longint unsigned first_read = 0;
+    int acquires;
+    int lost_way;
+    int new_way = -1;
+    logic [WORD_CW_W-1:0] code;
+    logic [TAG_ROW_W-1:0] row;
+    log_state_t log;
+    ref_op a;
+    ref_op stand_in;
+    ref_op readers[$];
+
+    grant_latency = 40;
+    own_line(kept, 0);
+    clear_log();
+    acquires = acquires_of(line);
+
+    // A misses on X and is flushed before its fill. A load of the kept line takes its place.
+    a = pinned_load(x + 8 * urange(1, 7), 8, 0, 0);
+    while (acquires_of(line) == acquires) @(posedge clk);
+    stop_dispatch = 1;
+    flush_request_seq = a.seq;
+    flush_request = 1;
+    while (flush_request) @(posedge clk);
+    stand_in = load(kept + 8, 8, 0, 0, 0);
+    void'(program_ops.pop_back());
+    stand_in.seq = a.seq;
+    stand_in.gap = 0;
+    program_ops[a.seq] = stand_in;
+    issue_cycle_of_seq.delete(a.seq);
+    repeat (6) @(posedge clk);
+    stop_dispatch = 0;
+
+    // X's fill starts the hold
+    for (int n = 0; n < 400 && filled == 0; n++) begin
+      @(negedge clk);
+      if (u_l2.response_active && u_l2.current.line == line && u_l2.current_beat == 1 && gnt_valid &&
+          gnt_ready)
+        filled = cycle;
+    end
+    check(filled != 0, $sformatf("%s: the grant of X was not seen", name));
+    repeat (8) @(posedge clk);
+    find_way(line, lost_way);
+
+    // The repair loses X's way. The L2 is told that this port dropped the clean line.
+    for (int c = 0; c < TAG_COPIES; c++) flip_tag(c, line, lost_way, TAG_W + 1, TAG_W + 5);
+    dir.delete(line);
+    ue_lines[line] = 0;
+    void'(pinned_load(kept + 16, 8, 0, 0));
+    wait_idle(name);
+
+    // The store fetches X again and writes the new word
+    grant_latency = 8;
+    void'(store(x, 8, data, 0, 0));
+    for (int n = 0; n < 600 && new_way < 0; n++) begin
+      @(posedge clk);
+      read_tag_row(CONTROL_COPY, line, row);
+      for (int w = 0; w < WAYS; w++) begin
+        if (row[TAG_CW_W*w+:TAG_W] == TAG_W'(line >> 6)) begin
+          read_word(pa_of(x), w, code);
+          if (code[63:0] == data) new_way = w;
+        end
+      end
+    end
+    check(new_way >= 0, $sformatf("%s: the stored word of X was not seen in the cache", name));
+
+    // The probe of X, then loads of the stored word on both pipes
+    probe_queue.push_back('{line, PRB_TO_I, 0});
+    for (int n = 0; n < 400 && probe_taken == 0; n++) begin
+      @(negedge clk);
+      if (prb_valid && prb_ready && longint'(prb.line) == line) probe_taken = cycle;
+    end
+    check(probe_taken != 0, $sformatf("%s: the probe of X was not taken", name));
+    for (int k = 0; k < 4; k++) readers.push_back(pinned_load(x, 8, k % 2, 0));
+    fork
+      for (int n = 0; n < 2000 && probe_answered == 0; n++) begin
+        @(negedge clk);
+        if (pack_valid && pack_ready && longint'(pack.line) == line) probe_answered = cycle;
+      end
+      wait_idle(name);
+    join
+    foreach (readers[k]) begin
+      check(u_rob.load_values.exists(readers[k].seq), $sformatf(
+            "%s: load %0d of the stored word did not commit", name, k));
+      if (first_issue_of_seq.exists(
+              readers[k].seq
+          ) && (first_read == 0 || first_issue_of_seq[readers[k].seq] < first_read))
+        first_read = first_issue_of_seq[readers[k].seq];
+    end
+    expect_counts(name, 0, 1, log);
+    $display(
+        "%s: X lost from way %0d at fill cycle %0d, written into way %0d, probe taken %0d, answered %0d, first load issued %0d",
+        name, lost_way, filled, new_way, probe_taken, probe_answered, first_read);
+    // A hold left on the lost way would still have been live when the loads issued, within its age
+    // limit from the first fill and within the probe bound of the handshake.
+    if (new_way >= 0 && first_read != 0 && first_read < filled + HOLD_AGE_CYCLES - 16 &&
+        first_read < probe_taken + HOLD_BOUND - 16)
+      reached++;
+    grant_latency = 40;
+  end
+  quiet_link();
+  expect_reached("stored word read behind a probe of a line whose held way was lost", 0, reached);
+  drain_and_compare();
+endtask
+
 // R8-1: A MASK READ HELD ACROSS A FLUSH
 int unsigned vrf_answers = 0;
 int unsigned vrf_taken = 0;
