@@ -101,7 +101,7 @@ Control pipe rules:
 - After a grant, the fill records which ops missed on the line. The line is
   held, and its way is kept out of victim choice, until each of them has used
   it once (the load's replay, the drain's tag check, the AMO or LR tag check)
-  or was flushed. The hold counter runs only while a probe for the line
+  or was flushed. A tag repair that loses the held way ends the hold. The hold counter runs only while a probe for the line
   waits. It must cover every control-pipe slot that can come first: the
   other MSHRs' fills, an AMO read and write, and the drain tag check. The
   model has 2 MSHRs and needs 5 cycles (case P1). By the same count the

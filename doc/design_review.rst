@@ -633,3 +633,89 @@ rows below are the faults and gaps that were found.
      - clarity
      - The RTL holds it back for every write on the port. The unit note now says so.
      - no test (documents only)
+
+Review of the held-line priority
+--------------------------------
+
+While a probe waits on a post-grant hold whose load part has not ended, passes of the held line hit in the held way
+whatever their tag copy shows and win the data RAMs, and the hold bound is 128 cycles of the probe's wait. The
+change was reviewed from the documents after its RTL had been written, by a reviewer who read no RTL. The reviewer
+worked held passes beside fill tag writes, drain writes of the same word, split grant beats in the fill queue,
+correction buffer serves, tracker replacement during the wait, reset and vector lanes, and found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - A hold whose waiting load was flushed outlives its way. A tag repair writes the held way I, the line is
+       fetched again into another way by a store, and a probe of it then waits on the stale hold while a held pass
+       reads the old way and returns the word from before the store.
+     - data corruption
+     - The hold ends when the control pipe writes its way I, and the held-line flag leaves out holds that end or
+       are replaced in the cycle. A held pass also needs its way to be valid. Assertions check that no miss
+       allocates a line with a live hold and that a held way is valid whenever a pass of its line is compared.
+     - ``top_hold_lost_way`` (fails on the RTL before the fix with the old word returned)
+   * - R10-2
+     - Older loads refused with ``RP_MSHR_FULL`` while the probe waits are woken by every freed MSHR and drain
+       done, and can keep a waiting load from its replay slot past the bound.
+     - progress
+     - Not fixed. Listed as a known issue. The hold ends first and the line is fetched again.
+     - not tested
+   * - R10-3
+     - The count takes the two beats of a grant as consecutive, which the interface does not require of the L2.
+     - progress
+     - Not fixed. Listed as a known issue. No link rule was added.
+     - not tested
+   * - R10-4
+     - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
+       the same pipe cost passes that the count leaves out.
+     - progress
+     - Not fixed. Listed as a known issue.
+     - not tested
+   * - R10-5
+     - A probe of a line whose waiting loads were all flushed waits the whole 128 cycles and blocks the probe
+       channel, and the interface gives no bound from a probe's handshake to its answer.
+     - test gap, progress
+     - Not fixed. Listed as a known issue.
+     - not tested
+   * - R10-6
+     - "Held set" was not defined, so a reader could take it as any set with a tracker entry, which would hold
+       line reads back for up to 256 cycles.
+     - clarity
+     - The unit note defines the held line and set once, from the probe register during its wait, and says that
+       scrubs wait on every RAM of the sub-bank and that invalid tag reads count. No assertion bounds the line
+       read's wait.
+     - no test (documents only)
+   * - R10-7
+     - The documents did not say when the held-line flag clears relative to the probe's C0 and state write.
+     - clarity
+     - The flag clears in the cycle after the hold ends, no later than the probe's C0, as the unit note now says.
+       An assertion checks that the flag is set only while the probe register waits on a hold.
+     - ``top_hold_subbank``, ``top_hold_lost_way`` (assertion)
+   * - R10-8
+     - The interface's meet table, tag rules and AMO hold disagreed with the unit note, and the drain lane text
+       still said that the drain's RAM address comes from flops alone.
+     - clarity
+     - The interface names the held line with its load-part condition, gives the held pass's exception to the
+       tag rules with no repair asked, and bounds the AMO hold by the 128 cycles of the held probe's wait. The
+       drain lane text names the address select that waits for the compare.
+     - no test (documents only)
+   * - R10-9
+     - The held-pass compare sits in front of the drain's RAM grants and address select, and no synthesis run
+       has measured it.
+     - test gap (timing)
+     - To be measured by the integrator's ``make synth`` run.
+     - not measured
+   * - R10-10
+     - No directed test reaches a tag error in the held set, drain and AMO accesses refused by held passes,
+       flushed waiters, misaligned or third waiting loads, older refused replays or gaps between grant beats.
+     - test gap
+     - ``top_hold_lost_way`` covers the tag repair case. The other cases and a test of the counted worst case
+       near 125 cycles are still missing.
+     - ``top_hold_lost_way``

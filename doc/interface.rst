@@ -898,7 +898,9 @@ held, as the drain's pinned lines are: probes to the line wait, and its way is n
 - AMO: the word is read, corrected if it has a single-bit error, combined and written back in one pass. The hold
   ends with the write. It normally lasts 6 cycles. The read and the write each lose to loads for at most one cycle
   and otherwise yield only to fill beats and line reads of the control pipe on the same sub-bank, and to loads of
-  a line whose probe waits on its post-grant hold, so the hold is bounded by that traffic and that hold's bound.
+  a line whose probe waits on its post-grant hold. Such loads have priority for at most the 128 cycles of that
+  probe's wait (``HOLD_CYCLES``), so an AMO hold lasts at most those 128 cycles plus the fill beats and line reads
+  of its sub-bank.
 - LR: the word is read and the reservation is set. The hold then lasts ``LR_HOLD_CYCLES`` = 64 cycles after the
   read, so that a constrained LR/SC loop reaches its SC before another hart's probe can take the line. It ends
   early at the tag check of the next atomic of this hart (normally the SC) or at an LSU reset. An atomic of the
@@ -1046,13 +1048,14 @@ Tags
 ~~~~
 
 A load compares its tag in its own pipe's copy of the tag row. When any valid way of the set has a tag error in that
-copy, the load does not use the row and replays. The cache then repairs the row through the control pipe: it reads
-the set in all three copies, takes each way from a copy where it decodes without error, or corrected from a copy
-where it is correctable, and writes the repaired row to all three copies. The replay then finds the line as it was.
-A tag error therefore costs a load one or more extra passes of 4 cycles and never a trap, and a row whose ways
-each decode in at least one copy is always repaired, uncorrectable errors in one or two copies included. Only ways
-that hold a line (state other than I) are repaired and checked. The bits of an invalid way are left as any copy
-held them.
+copy, the load does not use the row and replays. A load of the held line (see Where requests meet) is the exception.
+It reads the held way while that way is valid, ignores tag errors in its copy and asks for no repair. The cache then
+repairs the row through the control pipe: it reads the set in all three copies, takes each way from a copy where it
+decodes without error, or corrected from a copy where it is correctable, and writes the repaired row to all three
+copies. The replay then finds the line as it was. A tag error therefore costs a load one or more extra passes of 4
+cycles and never a trap, and a row whose ways each decode in at least one copy is always repaired, uncorrectable
+errors in one or two copies included. Only ways that hold a line (state other than I) are repaired and checked. The
+bits of an invalid way are left as any copy held them.
 
 Only a way that is uncorrectable in all three copies is lost. Its state is set to I, and its line cannot be
 named, because its address is that tag. When the lost way was in M, its data is gone, and the L2 still records
@@ -1211,19 +1214,22 @@ Where requests meet
      - one proceeds and the other replays. Which one is free.
    * - load and drain on one sub-bank
      - the load wins, except for a drain word that has already waited once for a load and for a pinned drain
-       access while a probe waits for its line. A load of a line whose probe waits on its post-grant hold wins in
-       every case, also over an atomic's access.
+       access while a probe waits for its line. A load of the held line (a line whose probe waits on its
+       post-grant hold while some load told to wait for its fill has not read it) wins in every case, also over
+       an atomic's access.
    * - fill, probe, eviction or scrub and a load on one sub-bank
-     - the control pipe wins and the load replays. A line read or scrub waits instead while a load of the set of a
-       line whose probe waits on its post-grant hold is on the sub-bank.
+     - the control pipe wins and the load replays. A line read or scrub waits instead while a load of the held
+       line's set is on the sub-bank.
    * - control pipe tag write and a load tag read
-     - the load replays, unless it reads a line whose probe waits on its post-grant hold, which it reads as usual
+     - the load replays, unless it reads the held line, which it reads as usual
    * - scrub and a store or fill to the same word
      - the store or fill wins and the scrub is dropped, whichever came first
    * - second pass of a load with a correctable error and a store or fill to the same word before that pass
      - the pass reads the array again and returns the newer data. A store that is still in the CSB forwards as usual.
    * - tag repair of a set and a load of that set
-     - a load that reads the tag row in the cycle of the repair write, or holds the old row, replays
+     - a load that reads the tag row in the cycle of the repair write, or holds the old row, replays. A load of
+       the held line reads its held way instead. A repair that loses the held way ends the hold, and the line is
+       then fetched again like any absent line.
    * - correctable errors on both pipes in one cycle
      - each pipe keeps its own buffer, and both loads complete within the same bound
    * - load and older stores to overlapping bytes in the SQ

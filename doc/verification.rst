@@ -592,6 +592,16 @@ Tests
        the hold, and the loads commit the model's values. A ``PERF hold_read_cycle`` line gives the latest cycle
        of the probe's wait in which the loads read X. Fails unless in some round the 30 beats of the other MSHRs'
        grants passed while the probe waited.
+   * - ``top_hold_lost_way``
+     - Review case R10-1. Eight rounds in which load A misses on line X and is flushed while its acquire is out,
+       so X's hold keeps a count that no load takes off. After the fill, two check bits of X's tag are flipped in
+       all three copies, and a load of another line of the set has the set repaired, which loses X's way. A store
+       to X fetches X again and writes it, the L2 model probes X to I, and four loads of the stored word follow
+       the probe's handshake on both pipes. The loads must commit the model's value, one uncorrected tag event is
+       logged a round, and final memory is compared. Fails unless in some round the stored word was seen in the
+       cache and the loads issued within 240 cycles of X's first fill and 112 cycles of the probe's handshake,
+       while a hold left on the lost way would still be live. On the RTL before the fix the loads return X's old
+       word.
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late

@@ -245,7 +245,8 @@ load asks again on its next pass. The repair enters C0 ahead of every other op a
 copies. In C1 each way is decoded in every copy, and the repaired codeword of the way is the first of these: a copy
 without error, then a copy with a correctable error, corrected, in the order control, pipe 0, pipe 1. A way with
 no such copy is lost. In C2 the repaired row is written to all three copies and the lowest lost way that is not I
-is written I. A second lost way is found by the next load of the set.
+is written I. A second lost way is found by the next load of the set. A lost way that is in post-grant hold ends
+its hold in the same cycle (see Post-grant hold).
 
 A fill takes the same repaired row, made from the copies it could read, as the base of its tag write, but reports
 no event and drops no way. Without this, a fill would copy a bad way of the control copy into the load copies.
@@ -312,8 +313,9 @@ window entry, ready to write. The slot registers and W1 keep the window index of
 index is lowered by the number of words that leave below it, so it follows the word as the window moves up. State
 changes of a cycle (a freed refusal, a merge, a new pick) are made on the entries before they move.
 
-Because both picks are registered, the RAM address and write data of the drain come from flops. The pick itself
-starts from the window flops and the forecast flops, and ends in the slot registers.
+Because both picks are registered, the RAM address and write data of the drain come from flops, except that the
+RAM address select waits for the held-line compare in L2 (see Timing notes). The pick itself starts from the window
+flops and the forecast flops, and ends in the slot registers.
 
 A full line of partial words streams at one word a cycle when loads leave the RAMs free, with the read of one word
 and the write of an earlier one in the same cycle. Its last word waits until the write before it has been granted,
@@ -538,20 +540,28 @@ Post-grant hold
 When a fill whose entry had a waiting load or drain writes its tag, the line enters a 24-entry hold tracker, and
 probes to it wait. The tracker has a place for each of the 20 miss entries and the four fill queue entries. The
 hold ends when both of its parts have ended, or after 128 cycles (``HOLD_CYCLES``) counted only while a probe for
-the line waits. A held way is never a victim.
+the line waits. A held way is never a victim. A tag repair that loses the held way writes it I, and the hold ends
+in that cycle, so the line can be fetched again into any way and a later probe of it does not wait.
 
-While a probe waits on a held line whose load part has not ended, the passes of that line go first. The flag and
-the held way are registered one cycle after the wait begins, and each pipe's L2 line is compared with the probe
-register:
+The held line is the line in the probe register while that probe waits on a post-grant hold whose load part has
+not ended, and the held set is its set. Holds without a waiting probe give no priority. The passes of the held
+line go first. The held-line flag and the held way are registered one cycle after the wait begins, and each pipe's
+L2 line is compared with the probe register:
 
-- The pass hits in the held way whatever its tag copy shows, so a fill tag write, a tag error in its copy or a
-  write of its set while it is in L1 does not replay it. The way cannot change under the hold, because it is never
-  a victim and the only probe that could take the line is the one that waits.
+- The pass hits in the held way whatever its tag copy shows, as long as the state of that way is not I, so a fill
+  tag write, a tag error in its copy or a write of its set while it is in L1 does not replay it. Such a pass asks
+  for no tag repair. The way stays in place under the hold, because it is never a victim, the only probe that
+  could take the line is the one that waits, and a repair that loses it ends the hold.
 - It wins its RAMs over a load of another line and over the drain and the atomic, whose accesses are refused and
   made again later. Two passes of the held line take turns as other loads do.
-- Line reads and scrubs of its sub-bank wait while a load of the held set is in L2. This is decided from flops
-  that follow the L0 tag reads, so it applies from the third cycle of the wait, and loads of other lines of the set
-  hold them back as well.
+- Line reads and scrubs wait on every RAM of the held set's sub-bank while a load of the held set is in L2. This is
+  decided from flops that follow the L0 tag reads, so it applies from the third cycle of the wait. Loads of other
+  lines of the set hold them back as well, and so do tag reads whose L2 request turns out invalid.
+
+The flag is taken from the tracker without the holds that end or are replaced in the current cycle. It therefore
+clears in the cycle after the hold ends, together with the tracker entry, which is the earliest cycle in which the
+probe can enter C0. No held-line pass is made in the probe's C0, C1 or C2, so every pass picked after the probe's
+state write is an ordinary one, and an assertion checks that the flag is set only while the probe waits on a hold.
 
 Without these rules, fill tag writes and loads of other lines woken by their own fills took the waiting loads'
 passes long after the last fill beat (``top_hold_subbank``).
@@ -603,6 +613,8 @@ ahead of a waiting one also takes one off the count. It is told to wait only onc
 event no longer wakes it (see Wake ids), except in the double reuse case described there. A waiting load that is
 flushed never reads the line, so its hold lasts until the probe bound. When all 24 tracker entries are in use, a
 new hold replaces the oldest one, which then ends early.
+
+The tracker also asserts that no miss allocates a line that has a live hold, so no hold outlives the way it names.
 
 A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
 ends 256 cycles after its fill (``HOLD_AGE``), so that its way returns to victim choice. The way of an upgrade
