@@ -727,9 +727,9 @@ A group store reads ``vmask`` when ``vm`` = 0, and every register of its store d
 When a window meets a fault, or a word-wide PMP or PMA check that fails, the store writes no byte of that window or
 of any later one. It then runs again one element at a time from the first element of that window, or from
 ``vstart`` when that is later. Every byte of an active element at or above ``vstart`` and below that point has
-then been written exactly once, and no other byte. The outcome at the ports (the stop element, its cause and ``tval``, and the bytes
-written) is the same as for a store run one element at a time from the start. PMP has a 4-byte grain, so a word
-that a PMP entry denies in part costs time only.
+then been written exactly once, and no other byte. The outcome at the ports (the stop element, its cause and
+``tval``, and the bytes written) is the same as for a store run one element at a time from the start. PMP has a
+4-byte grain, so a word that a PMP entry denies in part costs time only.
 
 Every other vector store runs one element at a time.
 
