@@ -1104,6 +1104,14 @@ contract, reading only the module's ports.
        every privilege with MPRV, accesses of every size on and beside the boundaries, for each access kind.
    * - ``errlog_unit``
      - Error log: register map, APB errors, saturation rules, first records, same-edge orders, both resets.
+   * - ``vseq_gst_unit``
+     - Group store engine alone, 600 stores with random EEW, rows, base offset, ``vl``, ``vstart`` and masks of
+       every density, behind a VRF that answers one to four cycles late and takes 70% of requests, and lanes that
+       return each window four cycles after issue, retried in up to 30% of passes, faulted at or above a random
+       window address, with replays holding either pipe. Each store must end once, with a done or a hand-over at
+       the first element of the first faulting window that has an active byte, and its CSB writes must hold
+       exactly the active bytes below that point, each written once with its data byte. Written by the engine's
+       designer, with expected bytes from the bench's own model of the windows.
    * - ``ecc_codec``, ``sram_1p``, ``sram_1p_asap7``
      - SECDED codecs and the RAM wrapper, behavioural and mapped to the ASAP7 macro models. These two benches
        were written by the wrappers' designer, with expected values from the testbench's own syndrome and array.
