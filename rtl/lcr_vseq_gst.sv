@@ -147,16 +147,14 @@ module lcr_vseq_gst
   logic ask_row;
   logic rsp_mask;
   logic rsp_row;
-  win_t ahead;
 
-  assign rd_fire = rd_valid_q && vrf_rd_ready_i;
-  assign rd_free = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
-  assign ahead = rd_row_q - fin_q;
+  assign rd_fire  = rd_valid_q && vrf_rd_ready_i;
+  assign rd_free  = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
   assign ask_mask = state_q == ST_RUN && !op_q.vm && !mask_asked_q && rd_free;
-  assign ask_row = state_q == ST_RUN && (op_q.vm || mask_asked_q) && rd_row_q < rows_q &&
-      32'(ahead) < RING && rd_free;
+  // A store has at most eight rows, so a row's window always finds its ring entry free.
+  assign ask_row  = state_q == ST_RUN && (op_q.vm || mask_asked_q) && rd_row_q < rows_q && rd_free;
   assign rsp_mask = vrf_rd_rsp_valid_i && mask_due_q;
-  assign rsp_row = vrf_rd_rsp_valid_i && !mask_due_q;
+  assign rsp_row  = vrf_rd_rsp_valid_i && !mask_due_q;
 
   always_ff @(posedge clk_i) begin
     if (ask_mask || ask_row) begin
@@ -518,7 +516,7 @@ module lcr_vseq_gst
   `LCR_ASSERT(a_ring_bound, state_q != ST_IDLE |-> 32'(held) <= RING)
   `LCR_ASSERT(a_ring_order,
               state_q == ST_RUN |-> fin_q <= iss_q && iss_q <= asm_q && asm_q <= windows_q)
-  `LCR_ASSERT(a_reads_in_group, state_q != ST_IDLE |-> rd_row_q <= rows_q)
+  `LCR_ASSERT(a_reads_in_group, state_q != ST_IDLE |-> rd_row_q <= rows_q && 32'(rows_q) <= RING)
   `LCR_ASSERT(a_window_in_group, take != '0 |-> iss_q < windows_q)
   `LCR_ASSERT(a_done_in_ring, res_done |-> res_acc.grp.win >= fin_q && res_acc.grp.win < asm_q)
   `LCR_ASSERT(a_no_answer_unasked, vrf_rd_rsp_valid_i |-> due_q != '0)
@@ -541,7 +539,8 @@ module lcr_vseq_gst
   `LCR_COVER(c_retry, res_rewind)
   `LCR_COVER(c_back_to_back_writes, res_done && cw_valid_q)
   `LCR_COVER(c_fallback, fallback_o)
-  `LCR_COVER(c_ring_full, state_q == ST_RUN && rd_row_q < rows_q && 32'(ahead) >= RING)
+  `LCR_COVER(c_last_window_waits,
+             state_q == ST_RUN && rot_q != '0 && asm_q == rows_q && 32'(held) >= RING)
   `LCR_COVER(c_mask_read, rsp_mask)
 
 endmodule

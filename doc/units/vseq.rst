@@ -237,9 +237,8 @@ group load, from ``lo`` = ``vstart x dbytes``, ``hi`` = ``evl x dbytes`` and the
 
 The engine has one context and works in three steps:
 
-- Read. ``vmask`` is read first when ``vm`` = 0, then rows 0 to R - 1 of ``vd``, one request a cycle. Row r is
-  requested only while ring entry ``r mod 8`` is free, which means that fewer than eight windows from the oldest
-  one held (see below) up to r - 1 have been made.
+- Read. ``vmask`` is read first when ``vm`` = 0, then rows 0 to R - 1 of ``vd``, one request a cycle. A store has
+  at most eight rows, so the window of every row finds its ring entry free.
 - Assemble. Each row answer makes one window from the row and the row before it, with its active mask, and writes
   it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, in a later cycle
   in which its own ring entry is free.
