@@ -215,9 +215,9 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   load that meets a fault or an uncorrectable error runs again element by element from its first unwritten
   register, and a group store from the first element of its failing window.
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
-  `top_vec_store_group` and `top_vec_store_backpressure` aim at them, and the other vector tests run every
-  unit-stride, whole-register and mask store with an element-aligned base through the group store engine,
-  fallbacks included.
+  `top_vec_store_group` and `top_vec_store_backpressure` aim at them, `vseq_gst_unit` runs the engine alone
+  (written by its designer), and the other vector tests run every unit-stride, whole-register and mask store with
+  an element-aligned base through the group store engine, fallbacks included.
 - Masked, tail and `vstart` loads are measured in bytes of destination groups a cycle, not in loaded bytes. Every
   register of a destination group must be written whole through the one VRF write port, so such a load takes at
   least one cycle a register, and its loaded bytes a cycle can reach 24 only when at least three quarters of its
