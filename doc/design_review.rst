@@ -676,7 +676,8 @@ correction buffer serves, tracker replacement during the wait, reset and vector 
      - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
        the same pipe cost passes that the count leaves out.
      - progress
-     - Not fixed. Listed as a known issue.
+     - Not fixed. Listed as a known issue. The unit note now states the alternation rule for held passes and for
+       loads over two RAMs.
      - not tested
    * - R10-5
      - A probe of a line whose waiting loads were all flushed waits the whole 128 cycles and blocks the probe

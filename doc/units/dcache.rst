@@ -553,7 +553,10 @@ L2 line is compared with the probe register:
   for no tag repair. The way stays in place under the hold, because it is never a victim, the only probe that
   could take the line is the one that waits, and a repair that loses it ends the hold.
 - It wins its RAMs over a load of another line and over the drain and the atomic, whose accesses are refused and
-  made again later. Two passes of the held line take turns as other loads do.
+  made again later. Two passes of the held line take turns as other loads do. The two pipes share one pointer for
+  every RAM, which turns after each cycle with a conflict, also one that a held pass wins over a load of another
+  line. A pass over two RAMs therefore loses to the other pipe on every RAM on which they conflict in that cycle,
+  or on none, and a waiting load is not promised to win every second conflict with another held pass.
 - Line reads and scrubs wait on every RAM of the held set's sub-bank while a load of the held set is in L2. This is
   decided from flops that follow the L0 tag reads, so it applies from the third cycle of the wait. Loads of other
   lines of the set hold them back as well, and so do tag reads whose L2 request turns out invalid.
