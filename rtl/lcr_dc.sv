@@ -371,6 +371,9 @@ module lcr_dc
   // Events
   logic link_up_q;
   logic resource_event;
+  logic miss_closed;
+  logic miss_closed_q;
+  logic load_event;
   logic event_q;
   logic retry_q;
 
@@ -582,6 +585,8 @@ module lcr_dc
 
   // The flag is on only while the probe register waits on the hold, never in its C0 to C2.
   `LCR_ASSERT(a_held_flag_while_probe_waits, hold_urgent_q |-> probe_wait && probe_held)
+  `LCR_ASSERT(a_loads_woken_after_held_wait, miss_closed_q && !miss_closed |=> mshr_freed_o)
+  `LCR_COVER(c_load_event_held_back, resource_event && miss_closed)
 
   // DATA
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
@@ -1240,15 +1245,23 @@ module lcr_dc
       (tag_wr_valid && !fill_done) ||
       (drain_rsp_o.valid && drain_rsp_o.status == DRAIN_DONE) || (link_up && !link_up_q);
 
+  // No miss is taken while a probe waits on a held line, so the loads refused for an MSHR sleep
+  // through that wait and are woken when it ends. Woken at every drain done, they would fill the
+  // replay loop ahead of the held line's waiting loads.
+  assign miss_closed = probe_wait && probe_held;
+  assign load_event = (resource_event && !miss_closed) || (miss_closed_q && !miss_closed);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q <= 1'b0;
-      event_q   <= 1'b0;
-      retry_q   <= 1'b0;
+      link_up_q     <= 1'b0;
+      miss_closed_q <= 1'b0;
+      event_q       <= 1'b0;
+      retry_q       <= 1'b0;
     end else begin
-      link_up_q <= link_up;
-      event_q   <= resource_event;
-      retry_q   <= resource_event || drain_recheck;
+      link_up_q     <= link_up;
+      miss_closed_q <= miss_closed;
+      event_q       <= load_event;
+      retry_q       <= resource_event || drain_recheck;
     end
   end
 
