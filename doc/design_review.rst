@@ -665,8 +665,9 @@ correction buffer serves, tracker replacement during the wait, reset and vector 
      - Older loads refused with ``RP_MSHR_FULL`` while the probe waits are woken by every freed MSHR and drain
        done, and can keep a waiting load from its replay slot past the bound.
      - progress
-     - Not fixed. Listed as a known issue. The hold ends first and the line is fetched again.
-     - not tested
+     - While a probe waits on a held line, ``mshr_freed`` stays low, and it pulses once when that wait ends. An
+       assertion checks the pulse. ``retry_o`` for the drain is unchanged.
+     - not tested by a directed test (``top_hold_subbank``, ``top_probe_on_grant`` and ``top_replay_mshr`` pass)
    * - R10-3
      - The count takes the two beats of a grant as consecutive, which the interface does not require of the L2.
      - progress

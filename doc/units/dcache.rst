@@ -596,6 +596,8 @@ The first pass comes within five cycles of the start of the wait, because the wa
 grant-ack. That gives 5 + 24 x 5 = 125 cycles, and we took 128. Each further waiting load of the same bank adds one
 pass. The count assumes that a load that lost its pass is the oldest load ready to replay on its pipe, as the
 waiting loads of a fill normally are. An older replay on the same pipe delays it by one cycle, which is not counted.
+Loads refused for an MSHR during the wait are not woken until it ends (see Marks and events), so they do not
+become such older replays.
 The drain part needs control pipe slots instead, and the coherence note counts those (at least 19 cycles for 16
 MSHRs).
 
@@ -698,6 +700,11 @@ entry freed, a fill tag written, a
 release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
 C3 or met its line's tag write, and the end of the link reset.
 The events are more than strictly needed, and a load or drain that retries too early is refused again.
+
+While a probe waits on a line in post-grant hold, no miss is taken, so ``mshr_freed_o`` stays low and the events
+of that time are dropped for loads. It pulses one cycle after the wait on the hold has ended. Without this rule,
+loads refused under the wait came back after every drain entry done and filled the replay loop of their pipe ahead
+of the held line's waiting loads. ``retry_o`` is not held back.
 
 Link reset
 ^^^^^^^^^^

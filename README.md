@@ -244,9 +244,8 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
   have read it. Its bound of 128 probe-wait cycles counts the passes that grant beats can still take from a waiting
   load. The review of the held-line priority (R10 in `doc/design_review.rst`) found four cases that the count
-  misses, which are not fixed:
-  - Older loads refused with `RP_MSHR_FULL` while the probe waits are woken by every freed MSHR and every drain
-    done, and a drain stream can keep a waiting load from its replay slot for as long as it lasts (R10-2).
+  misses. Older loads refused for an MSHR while the probe waits are no longer woken until the wait ends (R10-2),
+  which no directed test exercises yet. The other three are not fixed:
   - The count takes the two beats of a grant as consecutive, which the interface does not ask of the L2. An L2
     that idles between them can take 34 passes instead of 21 (R10-3).
   - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
@@ -258,8 +257,9 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   line is fetched again (none of 100 lines in `top_probe_on_grant`), so progress and data hold. A load is told to
   wait twice for one fill only when its miss entry is allocated twice more before the first fill event, which
   needs two whole misses within the fill queue's wait.
-- The review of the held-line priority (R10) was made from the documents after its RTL. The timing of the
-  held-line compare in front of the drain's RAM address select has not been measured by `make synth` (R10-9).
+- The review of the held-line priority (R10) was made from the documents after its RTL. The held-line compare in
+  front of the drain's RAM address select, with the way state check that answers R10-1, has not been measured by
+  `make synth` on this RTL (R10-9).
 - The routed store queue misses 2.5 ns at the slow corner by 320 ps (`make pnr PNR_TOP=lcr_sq`), on the
   forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
   the period from the port delays. The routed load queue misses by 316 ps (`make pnr PNR_TOP=lcr_lq`), from
