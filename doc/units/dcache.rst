@@ -553,7 +553,10 @@ L2 line is compared with the probe register:
   for no tag repair. The way stays in place under the hold, because it is never a victim, the only probe that
   could take the line is the one that waits, and a repair that loses it ends the hold.
 - It wins its RAMs over a load of another line and over the drain and the atomic, whose accesses are refused and
-  made again later. Two passes of the held line take turns as other loads do.
+  made again later. Two passes of the held line take turns as other loads do. The two pipes share one pointer for
+  every RAM, which turns after each cycle with a conflict, also one that a held pass wins over a load of another
+  line. A pass over two RAMs therefore loses to the other pipe on every RAM on which they conflict in that cycle,
+  or on none, and a waiting load is not promised to win every second conflict with another held pass.
 - Line reads and scrubs wait on every RAM of the held set's sub-bank while a load of the held set is in L2. This is
   decided from flops that follow the L0 tag reads, so it applies from the third cycle of the wait. Loads of other
   lines of the set hold them back as well, and so do tag reads whose L2 request turns out invalid.
@@ -593,6 +596,8 @@ The first pass comes within five cycles of the start of the wait, because the wa
 grant-ack. That gives 5 + 24 x 5 = 125 cycles, and we took 128. Each further waiting load of the same bank adds one
 pass. The count assumes that a load that lost its pass is the oldest load ready to replay on its pipe, as the
 waiting loads of a fill normally are. An older replay on the same pipe delays it by one cycle, which is not counted.
+Loads refused for an MSHR during the wait are not woken until it ends (see Marks and events), so they do not
+become such older replays.
 The drain part needs control pipe slots instead, and the coherence note counts those (at least 19 cycles for 16
 MSHRs).
 
@@ -695,6 +700,11 @@ entry freed, a fill tag written, a
 release slot freed, a probe answered, a post-grant hold ended, a drain entry done, a drain miss that lost its way in
 C3 or met its line's tag write, and the end of the link reset.
 The events are more than strictly needed, and a load or drain that retries too early is refused again.
+
+While a probe waits on a line in post-grant hold, no miss is taken, so ``mshr_freed_o`` stays low and the events
+of that time are dropped for loads. It pulses one cycle after the wait on the hold has ended. Without this rule,
+loads refused under the wait came back after every drain entry done and filled the replay loop of their pipe ahead
+of the held line's waiting loads. ``retry_o`` is not held back.
 
 Link reset
 ^^^^^^^^^^
