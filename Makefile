@@ -135,13 +135,16 @@ synth: check-flow-home
 	  { echo "synth: negative setup slack, see $(BUILD)/synth/report.txt" >&2; exit 1; }
 
 # LAYOUT
-# The whole block is far past what the flow routes here in hours, so make pnr takes one unit at a time
-# (make pnr PNR_TOP=lcr_errlog) from the same file list, config and SDC. The router gets PNR_JOBS cores, and
-# PNR_UTILIZATION lowers the core utilization for a unit whose pins do not fit around its cells.
+# The whole block is far past what the flow routes here in hours, so make pnr takes the units of PNR_UNITS
+# in turn, and make pnr PNR_TOP=lcr_errlog one of them, each from the same file list, config and SDC. The
+# router gets PNR_JOBS cores. PNR_UTILIZATION, or PNR_UTILIZATION_<unit>, lowers the core utilization for a
+# unit whose pins do not fit around its cells.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
-PNR_TOP ?= $(TOP)
+PNR_UNITS = lcr_errlog lcr_pmp lcr_dtlb lcr_sq lcr_lq
+PNR_UTILIZATION_lcr_pmp = 20
+PNR_TOP ?=
 PNR_JOBS ?= 2
-PNR_UTILIZATION ?=
+PNR_UTILIZATION ?= $(PNR_UTILIZATION_$(PNR_TOP))
 PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP))
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_TOP)/base
 
@@ -150,12 +153,22 @@ pnr-synth: export SYNTH_THREADS = $(PNR_JOBS)
 pnr-synth pnr: export SYNTH_OUT = $(PNR_BUILD)/synth
 pnr-synth: export SYNTH_SAME_POLARITY = 1
 pnr-synth: check-flow-home
+	@test -n "$(PNR_TOP)" || { echo "pnr-synth: PNR_TOP must name a unit" >&2; exit 1; }
 	rm -rf $(PNR_BUILD)
 	mkdir -p $(PNR_BUILD)/synth
 	$(call SYNTH,$(PNR_BUILD)/synth) >$(PNR_BUILD)/synth/report.txt 2>$(PNR_BUILD)/synth/synth.log || \
 	  { cat $(PNR_BUILD)/synth/synth.log; exit 1; }
 	@cat $(PNR_BUILD)/synth/summary.txt
 
+ifeq ($(PNR_TOP),)
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || { status=1; echo "pnr: $$unit FAILED"; }; \
+	done; \
+	exit $$status
+else
 pnr: pnr-synth
 	@test -x "$(ROUTER)" || { echo "pnr: the router is not installed" >&2; exit 1; }
 	mkdir -p $(PNR_RESULTS)
@@ -172,6 +185,7 @@ pnr: pnr-synth
 	  scripts/pnr_check.sh $(PNR_BUILD) $(PNR_TOP) $(ROUTER) || status=1; \
 	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v || status=1; \
 	exit $$status
+endif
 
 # PROTOCOL MODELS
 ifneq ($(wildcard model/model.mk),)
