@@ -97,8 +97,8 @@ make coverage  # make test, then line and branch coverage of the RTL and the tes
                # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
-make pnr PNR_TOP=lcr_errlog
-               # layout of one unit, its checks and the equivalence of its routed netlist (outside CI)
+make pnr       # layout of each routed unit in turn, its checks and the equivalence of its netlist (outside CI)
+make pnr PNR_TOP=lcr_errlog   # the same for one unit
 ```
 
 `make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
@@ -136,13 +136,14 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ### Layout
 
-The whole block (about 650,000 cells) is far past what the router takes here in hours, so `make pnr` lays out
-one unit at a time (`make pnr PNR_TOP=lcr_errlog`). Each unit is synthesized alone from the same file list and
-goes through the stock flow with one config (`syn/config.mk`) and one SDC (`syn/lcr_lsu.sdc`), at 2.5 ns with the
-block's port delays (inputs and outputs 30% of the period at most, 2% and 0 at least). The router then must
-leave every net routed with no DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC)
-corner, and the routed netlist is proved equal to the unit's RTL. The router ran on 2 cores. Cells leave out
-fill and tap cells, and slacks are in picoseconds.
+The whole block (about 650,000 cells) is far past what the router takes here in hours, so `make pnr` lays
+out the units of the table below in turn, and `make pnr PNR_TOP=lcr_errlog` lays out one. Each unit is
+synthesized alone from the same file list and goes through the stock flow with one config (`syn/config.mk`)
+and one SDC (`syn/lcr_lsu.sdc`), at 2.5 ns with the block's port delays (inputs and outputs 30% of the period
+at most, 2% and 0 at least). The router must then leave every net routed with no DRC violation and no
+negative setup or hold slack at the slow (WC) and fast (BC) corner, and the routed netlist must be proved equal
+to the unit's RTL. Each unit below was run alone with the router on 2 cores, and `make pnr` without a unit has
+not been run as one command. Cells leave out fill and tap cells, and slacks are in picoseconds.
 
 | Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|
