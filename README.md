@@ -148,21 +148,22 @@ not been run as one command. Cells leave out fill and tap cells, and slacks are 
 | Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
-| `lcr_pmp` | 5,701 | 574 | 104.5 | 161.8 | 537.5 | 93.3 | 0 | proved | `make pnr PNR_TOP=lcr_pmp PNR_UTILIZATION=20` |
+| `lcr_pmp` | 5,701 | 574 | 104.5 | 161.8 | 537.5 | 93.3 | 0 | proved | `make pnr PNR_TOP=lcr_pmp` |
 | `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
-| `lcr_sq` | 123,200 | 15,391 | -319.9 (missed) | 49.6 | 295.5 | 12.1 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_sq` |
+| `lcr_sq` | 119,980 | 15,194 | -299.3 (missed) | 52.2 | 303.6 | 13.2 | 0 | see notes | `make pnr PNR_TOP=lcr_sq` |
 | `lcr_lq` | 179,325 | 22,063 | -316.4 (missed) | 47.4 | 322.0 | 9.0 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_lq` |
 
 Notes on the runs:
 
 - The PMP checker has no register and no clock port, so it is timed from input to output against a virtual
-  clock of the same period. Its 1,902 pins needed a core utilization of 20% in place of 40%.
+  clock of the same period. Its 1,902 pins need a core utilization of 20% in place of 40%, which the Makefile
+  gives it (`PNR_UTILIZATION_lcr_pmp`).
 - The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
   lookup to `rsp_o`, which the port delays leave 40% of the period. The router's repair closed it.
 - The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding
-  search to `fwd_rsp_o` (-406 ps after synthesis, -320 ps after routing, 175 failing endpoints, -46.9 ns in
-  all). These store queue figures were taken before its CSB write port was widened to 32 bytes, which
-  repeats the store word on more output pins and leaves the search alone.
+  search to `fwd_rsp_o` (-505 ps after synthesis, -299 ps after routing, 164 failing endpoints, -42.7 ns in
+  all). Its equivalence was proved, with x as don't-care, on the layout of the RTL before the CSB write port
+  was widened to 32 bytes, and the check of the present layout had not ended after 7 minutes.
 - The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
   through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
   names. Every register-to-register path of both queues meets the clock.
@@ -261,7 +262,7 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The review of the held-line priority (R10) was made from the documents after its RTL. The held-line compare in
   front of the drain's RAM address select, with the way state check that answers R10-1, has not been measured by
   `make synth` on this RTL (R10-9).
-- The routed store queue misses 2.5 ns at the slow corner by 320 ps (`make pnr PNR_TOP=lcr_sq`), on the
+- The routed store queue misses 2.5 ns at the slow corner by 299 ps (`make pnr PNR_TOP=lcr_sq`), on the
   forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
   the period from the port delays. The routed load queue misses by 316 ps (`make pnr PNR_TOP=lcr_lq`), from
   `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`, which also crosses the unit.
