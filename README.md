@@ -166,7 +166,9 @@ Notes on the runs:
   was widened to 32 bytes, and the check of the present layout had not ended after 7 minutes.
 - The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
   through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
-  names. Every register-to-register path of both queues meets the clock.
+  names. Every register-to-register path of both queues meets the clock. The load queue figures were taken
+  before its free count choices and the ordering check's read of the L2 load's entry were reworked for
+  timing, and have not been taken again since.
 - The RTL references of both queues hold an x that the RTL leaves to synthesis, which the reference writer
   ties to an index and which we have not traced further. Their proofs therefore let an x of the RTL take any
   value.
