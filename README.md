@@ -150,7 +150,7 @@ not been run as one command. Cells leave out fill and tap cells, and slacks are 
 | `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
 | `lcr_pmp` | 5,701 | 574 | 104.5 | 161.8 | 537.5 | 93.3 | 0 | proved | `make pnr PNR_TOP=lcr_pmp` |
 | `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
-| `lcr_sq` | 112,601 | 14,711 | -43.9 (missed) | 49.7 | 441.4 | 12.1 | 0 | see notes | `make pnr PNR_TOP=lcr_sq` |
+| `lcr_sq` | 112,601 | 14,711 | -43.9 (missed) | 49.7 | 441.4 | 12.1 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_sq` |
 | `lcr_lq` | 179,325 | 22,063 | -316.4 (missed) | 47.4 | 322.0 | 9.0 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_lq` |
 
 Notes on the runs:
@@ -162,9 +162,8 @@ Notes on the runs:
   lookup to `rsp_o`, which the port delays leave 40% of the period. The router's repair closed it.
 - The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding
   search to `fwd_rsp_o` (-44 ps after routing, 20 failing endpoints, -0.64 ns in all). Its synthesis missed
-  by 225 ps on a different path, from `rob_head_i` into the free count. Its equivalence was proved, with x as
-  don't-care, on the layout of an earlier RTL (before the forwarding pick was registered), and the check of
-  the present layout had not ended when these figures were written.
+  by 225 ps on a different path, from `rob_head_i` into the free count. Its routed netlist was proved equal
+  to the RTL with x as don't-care.
 - The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
   through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
   names. Every register-to-register path of both queues meets the clock. The load queue figures were taken
@@ -267,10 +266,9 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   `make synth` on this RTL (R10-9).
 - The routed store queue misses 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
   forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
-  the period from the port delays. Its routed netlist has no finished equivalence proof on the present RTL.
-  The routed load queue missed by 316 ps (`make pnr PNR_TOP=lcr_lq`), from `vec_l3_line_i` through the
-  ordering check to `ordrep_rob_idx_o`, which also crosses the unit, on the RTL before the load queue's
-  latest timing changes, which have not been laid out.
+  the period from the port delays. The routed load queue missed by 316 ps (`make pnr PNR_TOP=lcr_lq`), from
+  `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`, which also crosses the unit, on the RTL
+  before the load queue's latest timing changes, which have not been laid out.
 - Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
   650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
   their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
