@@ -712,8 +712,9 @@ correction buffer serves, tracker replacement during the wait, reset and vector 
      - The held-pass compare sits in front of the drain's RAM grants and address select, and no synthesis run
        has measured it.
      - test gap (timing)
-     - To be measured by the integrator's ``make synth`` run.
-     - not measured
+     - Measured by ``make synth`` of the final RTL, in which no failing path runs through the compare or the way
+       state check.
+     - ``make synth``
    * - R10-10
      - No directed test reaches a tag error in the held set, drain and AMO accesses refused by held passes,
        flushed waiters, misaligned or third waiting loads, older refused replays or gaps between grant beats.

@@ -125,7 +125,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 3.00 (7.11 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 23.7 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -110 ps, total negative slack -12.0 ns (666,518 cells, 113,449 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -256 ps, total negative slack -31.6 ns (666,594 cells, 113,362 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 557 s: lint, elab, proofs, tests and coverage side by side 446 s, then mutants 111 s (617 s in the run before, on the same RTL) | about ten minutes | `make ci` |
@@ -181,18 +181,17 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
-- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 110 ps, with a total
-  negative slack of -12.0 ns over 150 endpoints (666,518 cells, 113,449 um2). The failing paths run from the
-  group engine's issue context through a lane's window into the address pins of the tag RAMs (-110 ps), and from
-  the SQ's head copy through the SQ-to-CSB move into the CSB's byte poison flags (-62 ps) and byte mask (-7 ps).
-  The layout estimate's worst paths run from the ordering check's vector load candidate and from a data RAM's
-  read port into `ordrep_rob_idx_o` (-148 ps). The RTL before the group store engine and the 32-byte CSB write
-  port, with the same timing changes, missed by 86 ps (total -2.5 ns). Synthesis moves paths by up to a few
-  hundred picoseconds between runs of nearly the same RTL: a run of an intermediate RTL that changed only the SQ
-  and the element sequencer put the cache's tag state write and tag read address at -203 and -340 ps, against
-  -17 and -116 ps in the run before it. Before the ordering check, the split, the atomics, the vector sequencer
-  and the correction path were added, the block met 2.5 ns by 10.6 ps. `make synth` writes the failing
-  endpoints and the layout estimate's paths into `build/synth`. The whole block has not been laid out.
+- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 256 ps, with a total negative
+  slack of -31.6 ns over 298 endpoints (666,594 cells, 113,362 um2). The failing paths run from the group engine's
+  issue context through a lane's window into the address pins of the tag RAMs (-256 ps) and into the engine's
+  old-row registers (-105 ps), and from a data RAM's read port into the fault tracker's LQ `tval` registers (-192
+  ps). Three rounds of timing work brought the block from -349 ps (total -28.9 ns) to -86 ps (total -2.5 ns) on the
+  RTL before the group store engine, the 32-byte CSB write port and the held-line priority, and runs of the RTL
+  between then and the final one gave -110 ps (total -12.0 ns) and -171 ps (total -28.9 ns). Synthesis moves paths
+  by up to a few hundred picoseconds between runs of nearly the same RTL: the data RAM path to the fault tracker
+  failed in neither of the two runs before the final one. Before the ordering check, the split, the atomics, the
+  vector sequencer and the correction path were added, the block met 2.5 ns by 10.6 ps. `make synth` writes the
+  failing endpoints and the layout estimate's paths into `build/synth`. The whole block has not been laid out.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
@@ -261,9 +260,9 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   line is fetched again (none of 100 lines in `top_probe_on_grant`), so progress and data hold. A load is told to
   wait twice for one fill only when its miss entry is allocated twice more before the first fill event, which
   needs two whole misses within the fill queue's wait.
-- The review of the held-line priority (R10) was made from the documents after its RTL. The held-line compare in
-  front of the drain's RAM address select, with the way state check that answers R10-1, has not been measured by
-  `make synth` on this RTL (R10-9).
+- The review of the held-line priority (R10) was made from the documents after its RTL. `make synth` of the
+  final RTL shows no failing path through the held-line compare or the way state check in front of the drain's
+  RAM address select (R10-9).
 - The routed store queue misses 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
   forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
   the period from the port delays. The routed load queue missed by 316 ps (`make pnr PNR_TOP=lcr_lq`), from
