@@ -1337,10 +1337,9 @@ Cover properties are counted too. The test plan's cover points (every ``cover pr
 each be hit at least once. The ``LCR_COVER`` points of the RTL are listed with the ones that were never hit, but do
 not count toward the target.
 
-The last ``make ci`` merged the Verilator runs of all 108 tests of the list: lines 5086/5129 (99.2%), branches
-1902/1946 (97.7%), test plan cover points 49 of 51 and ``LCR_COVER`` points 282 of 300. The table below is the
-measurement before it, over 100 tests, kept for its split by bench. Lines and branches meet the target, and two
-test plan cover points were never hit.
+The last ``make ci`` merged the Verilator runs of all 127 tests of the list: lines 5373/5416 (99.2%), branches
+2037/2081 (97.9%), test plan cover points 51 of 51 and ``LCR_COVER`` points 304 of 318. The table below is an
+older measurement, over 100 tests, kept for its split by bench.
 
 ================================  ===============  ================  =========================================
 Bench                             Lines            Branches          RTL files
@@ -1360,10 +1359,8 @@ All runs merged                   4528/4564        1682/1720         43 files
                                   (99.2%)          (97.8%)
 ================================  ===============  ================  =========================================
 
-- Test plan cover points: 49 of 51 hit. ``sfence_with_four_walks`` and ``apb_reset_in_traffic`` in ``lsu_cover``
-  were never hit, so the target counts as missed. ``top_sfence_walks`` and ``top_apb_reset_traffic`` were added
-  after this run to reach them, and each fails unless its point's condition held. ``make coverage`` has not been
-  run with them.
+- Test plan cover points: 51 of 51 hit in the last ``make ci``. ``top_sfence_walks`` and ``top_apb_reset_traffic``
+  reach the two that no test hit before, and each fails unless its point's condition held.
 - ``LCR_COVER`` points of the RTL: 258 of 278 hit. Among those never hit are the scrub queue full and dropped in
   ``lcr_dc_cbuf``, the forced drain and its blocked read in ``lcr_dc_drain``, and the saturated corrected count in
   ``lcr_errlog``.

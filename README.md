@@ -126,8 +126,8 @@ Each figure names the make target that measured it. Targets are the customer's f
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 3.00 (7.11 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 23.7 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -256 ps, total negative slack -31.6 ns (666,594 cells, 113,362 um2) | 0 or more (missed) | `make synth` |
-| Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.7% | 90% each | `make coverage` |
-| Test plan cover points hit, same runs | 49 of 51 | every one (missed) | `make coverage` |
+| Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
+| Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 557 s: lint, elab, proofs, tests and coverage side by side 446 s, then mutants 111 s (617 s in the run before, on the same RTL) | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
@@ -276,12 +276,8 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
   cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
   slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
-- Two of the 51 test plan cover points in `lsu_cover` were never hit in the last `make coverage`
-  (`sfence_with_four_walks` and `apb_reset_in_traffic`), so it missed its target, although lines (99.2%) and
-  branches (97.7%) meet 90%. The miss is listed as `coverage` in `dv/known_failing.list`, so it does not fail
-  `make ci`. `top_sfence_walks` and `top_apb_reset_traffic` now reach both points, and each fails unless it does,
-  but `make coverage` has not been run with them, so the listing stays until it shows every point hit. The error
-  log stays at 80% of its lines and 63% of its branches, most of the gap from Verilator not counting `return` arms.
+- The error log stays at 82% of its lines and 65% of its branches in `make coverage`, most of the gap from
+  Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
   (`spike_vec`, `spike_vec_fault`). Vector ops under a tail- or mask-agnostic `vtype` are not compared, because
   the LSU leaves those elements undisturbed where Spike may write them.
