@@ -1390,8 +1390,8 @@ after them. It prints the time of both parts.
 - The mutants take their unmutated results from the simulator runs of ``make test`` instead of running them again.
 
 No test, seed, plusarg or check was dropped for this. On a clean clone with eight idle cores, ``.ci/run`` took
-557 seconds for ``make ci``: 446 for the side-by-side part and 111 for the mutants (617 seconds in the run
-before, on the same RTL).
+586 seconds for ``make ci`` with 127 tests and 37 mutants: 473 for the side-by-side part and 113 for the
+mutants.
 
 Known failures
 --------------

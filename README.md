@@ -128,7 +128,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -256 ps, total negative slack -31.6 ns (666,594 cells, 113,362 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
-| `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 557 s: lint, elab, proofs, tests and coverage side by side 446 s, then mutants 111 s (617 s in the run before, on the same RTL) | about ten minutes | `make ci` |
+| `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
 | Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
