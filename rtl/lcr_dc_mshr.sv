@@ -1,4 +1,4 @@
-// Miss status registers of the data cache, with the acquire, grant and grant-ack channels.
+// Miss entries of the data cache, with their allocation, the acquire queue and the MSHRs.
 module lcr_dc_mshr
   import lcr_pkg::*;
 #(
@@ -104,14 +104,10 @@ module lcr_dc_mshr
   `include "lcr_assert.svh"
 
   localparam int unsigned FILL_W = $clog2(FILL_DEPTH);
-  localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 1);
   localparam int unsigned ENTRIES = MISS_ENTRIES;
   localparam int unsigned ENTRY_SLOTS = 1 << MISS_IDX_W;  // every value of an entry index
   localparam int unsigned ACQ_DEPTH = 1 << MISS_IDX_W;  // a place for every entry, pointers wrap
   localparam int unsigned ACQ_CNT_W = MISS_IDX_W + 1;
-  localparam int unsigned HOLD_W = $clog2(HOLDS);
-  localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
-  localparam int unsigned AGE_W = $clog2(HOLD_AGE);
   localparam int unsigned CTRL_PORT = LD_PIPES;
   localparam int unsigned LOADS_W = 7;  // loads told to wait for one line, saturating
 
@@ -124,25 +120,6 @@ module lcr_dc_mshr
     logic [LOADS_W-1:0]     loads;         // loads told to wait for it
     logic                   drain_waiter;
   } mshr_t;
-
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line;
-    logic [WAY_W-1:0]       way;
-    lcr_mesi_e              state;
-    logic [SINK_W-1:0]      sink;
-    miss_wake_t             wake;
-    logic [LOADS_W-1:0]     loads;
-    logic                   drain_waiter;
-  } fill_t;
-
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line;
-    logic [WAY_W-1:0]       way;
-    logic [LOADS_W-1:0]     loads;       // waiting loads that have not read the line yet
-    logic                   drain_wait;
-    logic [TIMER_W-1:0]     timer;
-    logic [AGE_W-1:0]       age;
-  } hold_t;
 
   function automatic logic [LOADS_W-1:0] add_loads(logic [LOADS_W-1:0] count, int unsigned more);
     return (32'(count) + more > 2 ** LOADS_W - 1) ? '1 : count + LOADS_W'(more);
@@ -162,40 +139,28 @@ module lcr_dc_mshr
   logic offer_held_q;  // acquire offered and not accepted last cycle
   mshr_idx_t offer_source_q;
 
-  logic [FILL_DEPTH-1:0] fill_valid_q;
-  logic [FILL_DEPTH-1:0] fill_issued_q;
-  logic [FILL_DEPTH-1:0] fill_written_q;
-  fill_t fill_q[FILL_DEPTH];
-  logic [FILL_W-1:0] fill_tail_q;
-  logic [FILL_W-1:0] fill_issue_q;
-  logic [FILL_W-1:0] fill_done_q;
-  logic [FILL_W-1:0] fill_head_q;
-  logic [FILL_CNT_W-1:0] fill_count_q;
-
   miss_idx_t acq_fifo_q[ACQ_DEPTH];
   miss_idx_t acq_head_q;
   miss_idx_t acq_tail_q;
   logic [ACQ_CNT_W-1:0] acq_count_q;
 
-  typedef struct packed {
-    miss_idx_t             mshr;
-    logic                  beat;
-    logic [BEAT_W-1:0]     data;
-    logic [BEAT_ECC_W-1:0] ecc;
-    logic                  corrupt;
-    logic [SET_W-1:0]      set;
-    logic [WAY_W-1:0]      way;
-  } beat_t;
-
-  logic g1_valid_q;
-  beat_t g1_q;
-
-  logic [HOLDS-1:0] hold_valid_q;
-  hold_t hold_q[HOLDS];
-  logic [HOLD_W-1:0] hold_ptr_q;
-
-  logic fill_event_q;
-  miss_wake_t fill_event_mshr_q;
+  // FILL QUEUE AND HOLDS
+  logic [FILL_DEPTH-1:0] fill_valid;
+  logic [FILL_DEPTH-1:0] fill_written;
+  logic [FILL_DEPTH-1:0][LINE_ADDR_W-1:0] fill_line;
+  logic [FILL_DEPTH-1:0][WAY_W-1:0] fill_way;
+  miss_wake_t [FILL_DEPTH-1:0] fill_wake;
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] held;
+  logic [WAYS-1:0] upgrade_held;
+  logic [VICTIM_PORTS-1:0][WAYS-1:0] alloc_held;
+  logic [WAYS-1:0] alloc_upgrade_held;
+  logic [VICTIM_PORTS-1:0] alloc_line_held;
+  logic hold_new;
+  logic [LINE_ADDR_W-1:0] hold_new_line;
+  logic [WAY_W-1:0] hold_new_way;
+  logic [LOADS_W-1:0] hold_new_loads;
+  logic hold_new_drain;
+  logic [LOADS_W-1:0] hold_new_joins;
 
   // FREE ENTRIES
   // Slot 0 takes the lowest free entry and slot 1 the highest.
@@ -243,7 +208,10 @@ module lcr_dc_mshr
   miss_idx_t [VICTIM_PORTS-1:0] mshr_hit_id;
   logic [VICTIM_PORTS-1:0] fill_hit;
   logic [VICTIM_PORTS-1:0] fill_hit_written;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The control port's index is found beside those of the pipes, but only loads join a fill.
   logic [VICTIM_PORTS-1:0][FILL_W-1:0] fill_hit_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_line = {miss_line_i, ld_line_i};
 
@@ -263,9 +231,9 @@ module lcr_dc_mshr
         end
       end
       for (int index = 0; index < FILL_DEPTH; index++) begin
-        if (fill_valid_q[index] && fill_q[index].line == req_line[port]) begin
-          fill_hit[port] = !fill_written_q[index];
-          fill_hit_written[port] = fill_written_q[index];
+        if (fill_valid[index] && fill_line[index] == req_line[port]) begin
+          fill_hit[port] = !fill_written[index];
+          fill_hit_written[port] = fill_written[index];
           fill_hit_index[port] = FILL_W'(index);
         end
       end
@@ -285,39 +253,29 @@ module lcr_dc_mshr
   always_comb begin
     upgrade_alloc_reserved = '0;
     for (int port = 0; port < VICTIM_PORTS; port++) begin
-      alloc_reserved[port] = '0;
+      alloc_reserved[port] = alloc_held[port];
       for (int index = 0; index < ENTRIES; index++) begin
         if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
           alloc_reserved[port][entry_q[index].way] = 1'b1;
         end
       end
       for (int index = 0; index < FILL_DEPTH; index++) begin
-        if (fill_valid_q[index] && !fill_written_q[index] &&
-            fill_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
-          alloc_reserved[port][fill_q[index].way] = 1'b1;
-        end
-      end
-      for (int index = 0; index < HOLDS; index++) begin
-        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
-          alloc_reserved[port][hold_q[index].way] = 1'b1;
+        if (fill_valid[index] && !fill_written[index] &&
+            fill_line[index][SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+          alloc_reserved[port][fill_way[index]] = 1'b1;
         end
       end
       if (port == CTRL_PORT) begin
-        upgrade_alloc_reserved = alloc_reserved[port];
-        for (int index = 0; index < HOLDS; index++) begin
-          if (hold_valid_q[index] && hold_q[index].line == req_line[port]) begin
-            upgrade_alloc_reserved[hold_q[index].way] = 1'b0;
-          end
-        end
+        upgrade_alloc_reserved = alloc_upgrade_held;
         for (int index = 0; index < ENTRIES; index++) begin
           if (valid_q[index] && entry_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
             upgrade_alloc_reserved[entry_q[index].way] = 1'b1;
           end
         end
         for (int index = 0; index < FILL_DEPTH; index++) begin
-          if (fill_valid_q[index] && !fill_written_q[index] &&
-              fill_q[index].line[SET_W-1:0] == req_line[port][SET_W-1:0]) begin
-            upgrade_alloc_reserved[fill_q[index].way] = 1'b1;
+          if (fill_valid[index] && !fill_written[index] &&
+              fill_line[index][SET_W-1:0] == req_line[port][SET_W-1:0]) begin
+            upgrade_alloc_reserved[fill_way[index]] = 1'b1;
           end
         end
       end
@@ -334,45 +292,33 @@ module lcr_dc_mshr
   // Ways of MSHRs, of fills not yet written and of lines in post-grant hold are never victims.
   always_comb begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
-      reserved_o[port] = '0;
+      reserved_o[port] = held[port];
       for (int index = 0; index < ENTRIES; index++) begin
         if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[port]) begin
           reserved_o[port][entry_q[index].way] = 1'b1;
         end
       end
       for (int index = 0; index < FILL_DEPTH; index++) begin
-        if (fill_valid_q[index] && !fill_written_q[index] &&
-            fill_q[index].line[SET_W-1:0] == query_set_i[port]) begin
-          reserved_o[port][fill_q[index].way] = 1'b1;
-        end
-      end
-      for (int index = 0; index < HOLDS; index++) begin
-        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[port]) begin
-          reserved_o[port][hold_q[index].way] = 1'b1;
+        if (fill_valid[index] && !fill_written[index] &&
+            fill_line[index][SET_W-1:0] == query_set_i[port]) begin
+          reserved_o[port][fill_way[index]] = 1'b1;
         end
       end
     end
   end
 
-  // An upgrade keeps its line in its way, so a hold on that same line does not block it. Without this
-  // exception a drain that must upgrade a line held for flushed loads would retry until the hold ends.
+  // A hold on the upgrade's own line does not block it.
   always_comb begin
-    upgrade_reserved_o = '0;
+    upgrade_reserved_o = upgrade_held;
     for (int index = 0; index < ENTRIES; index++) begin
       if (valid_q[index] && entry_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT]) begin
         upgrade_reserved_o[entry_q[index].way] = 1'b1;
       end
     end
     for (int index = 0; index < FILL_DEPTH; index++) begin
-      if (fill_valid_q[index] && !fill_written_q[index] &&
-          fill_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT]) begin
-        upgrade_reserved_o[fill_q[index].way] = 1'b1;
-      end
-    end
-    for (int index = 0; index < HOLDS; index++) begin
-      if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT] &&
-          hold_q[index].line != upgrade_line_i) begin
-        upgrade_reserved_o[hold_q[index].way] = 1'b1;
+      if (fill_valid[index] && !fill_written[index] &&
+          fill_line[index][SET_W-1:0] == query_set_i[CTRL_PORT]) begin
+        upgrade_reserved_o[fill_way[index]] = 1'b1;
       end
     end
   end
@@ -475,7 +421,7 @@ module lcr_dc_mshr
         ld_entry[pipe]  = mshr_hit_id[pipe];
         ld_mshr_o[pipe] = this_wake(gen_view, mshr_hit_id[pipe]);
       end else if (join_fill[pipe]) begin
-        ld_mshr_o[pipe] = fill_q[fill_hit_index[pipe]].wake;
+        ld_mshr_o[pipe] = fill_wake[fill_hit_index[pipe]];
       end else if (join_ctrl[pipe]) begin
         ld_entry[pipe]  = high_id;
         ld_mshr_o[pipe] = this_wake(gen_view, high_id);
@@ -519,36 +465,13 @@ module lcr_dc_mshr
     return count;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The control port's index is found beside those of the pipes, but only loads are counted.
-  function automatic int unsigned waits_on_fill(logic [LD_PIPES-1:0] waits,
-                                                logic [VICTIM_PORTS-1:0][FILL_W-1:0] indices,
-                                                logic [FILL_W-1:0] index);
-    int unsigned count;
-    count = 0;
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (waits[pipe] && indices[pipe] == index) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // GRANT BEATS
-  // A beat waits in G1 while the victim of its MSHR is still being read, so a very fast grant
-  // cannot overwrite dirty data. At the stated L2 latency it never waits. The last beat never
-  // waits, because the first one did, so the MSHR is freed when the last beat is accepted and G1
-  // keeps its own copy of the set and way.
-  logic g1_stall;
-  logic g1_write;
+  // GRANT AND FILL
+  // The beat's MSHR names its entry, which gives the set and way of the data write and the line and
+  // waiting ops of the fill queue entry.
   logic gnt_fire;
   logic gnt_last;
-  logic g1_read_pending_q;
-  miss_idx_t g1_id;
   mshr_idx_t gnt_source;
   miss_idx_t gnt_id;
-
   mshr_t gnt_entry;
 
   assign gnt_source = gnt_i.source[MSHR_IDX_W-1:0];
@@ -563,55 +486,64 @@ module lcr_dc_mshr
       end
     end
   end
-  assign g1_id = g1_q.mshr;
-  assign g1_stall = g1_valid_q && g1_read_pending_q;
-  assign g1_write = g1_valid_q && !g1_stall;
-  assign gnt_ready_o = link_up_i && !g1_stall && 32'(fill_count_q) + 1 <= FILL_DEPTH;
+
   assign gnt_fire = gnt_valid_i && gnt_ready_o;
   assign gnt_last = gnt_fire && gnt_i.beat;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      g1_valid_q <= 1'b0;
-      g1_read_pending_q <= 1'b0;
-    end else if (!g1_stall) begin
-      g1_valid_q <= gnt_fire;
-      g1_read_pending_q <= gnt_fire && gnt_entry.read_pending &&
-          !(victim_read_done_i && victim_read_mshr_i == gnt_id);
-    end else if (victim_read_done_i && victim_read_mshr_i == g1_id) begin
-      g1_read_pending_q <= 1'b0;
-    end
-  end
-
-  // Beat payload left unreset, g1_valid_q guards it
-  always_ff @(posedge clk_i) begin
-    if (gnt_fire) begin
-      g1_q.mshr <= gnt_id;
-      g1_q.beat <= gnt_i.beat;
-      g1_q.data <= gnt_i.data;
-      g1_q.ecc <= gnt_i.ecc;
-      g1_q.corrupt <= gnt_i.corrupt;
-      g1_q.set <= gnt_entry.line[SET_W-1:0];
-      g1_q.way <= gnt_entry.way;
-    end
-  end
-
-  // A corrupt beat is stored with check bits that always decode as uncorrectable.
-  assign fill_wr_valid_o = g1_write;
-  assign fill_wr_set_o   = g1_q.set;
-  assign fill_wr_way_o   = g1_q.way;
-  assign fill_wr_beat_o  = g1_q.beat;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_fill_word
-    assign fill_wr_data_o[bank] = {
-      g1_q.ecc[bank*WORD_ECC_W+:WORD_ECC_W] ^ (g1_q.corrupt ? lcr_ecc_pkg::ECC72_POISON_CHECK : '0),
-      g1_q.data[bank*XLEN+:XLEN]
-    };
-  end
+  lcr_dc_fill #(
+      .FILL_DEPTH(FILL_DEPTH),
+      .LOADS_W   (LOADS_W)
+  ) u_fill (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .link_up_i         (link_up_i),
+      .gnt_valid_i       (gnt_valid_i),
+      .gnt_ready_o       (gnt_ready_o),
+      .gnt_i             (gnt_i),
+      .gnt_entry_i       (gnt_id),
+      .gnt_line_i        (gnt_entry.line),
+      .gnt_way_i         (gnt_entry.way),
+      .gnt_read_pending_i(gnt_entry.read_pending),
+      .gnt_wake_i        (this_wake(gen_view, gnt_id)),
+      .gnt_loads_i       (add_loads(gnt_entry.loads, waits_on_mshr(wait_mshr, ld_entry, gnt_id))),
+      .gnt_drain_i       (gnt_entry.drain_waiter),
+      .victim_read_done_i(victim_read_done_i),
+      .victim_read_mshr_i(victim_read_mshr_i),
+      .fill_wr_valid_o   (fill_wr_valid_o),
+      .fill_wr_set_o     (fill_wr_set_o),
+      .fill_wr_way_o     (fill_wr_way_o),
+      .fill_wr_beat_o    (fill_wr_beat_o),
+      .fill_wr_data_o    (fill_wr_data_o),
+      .fill_valid_o      (fill_valid_o),
+      .fill_ready_i      (fill_ready_i),
+      .fill_line_o       (fill_line_o),
+      .fill_way_o        (fill_way_o),
+      .fill_state_o      (fill_state_o),
+      .fill_done_i       (fill_done_i),
+      .gack_valid_o      (gack_valid_o),
+      .gack_ready_i      (gack_ready_i),
+      .gack_o            (gack_o),
+      .queue_valid_o     (fill_valid),
+      .queue_written_o   (fill_written),
+      .queue_line_o      (fill_line),
+      .queue_way_o       (fill_way),
+      .queue_wake_o      (fill_wake),
+      .join_i            (wait_fill),
+      .join_index_i      (fill_hit_index[LD_PIPES-1:0]),
+      .written_o         (hold_new),
+      .written_line_o    (hold_new_line),
+      .written_way_o     (hold_new_way),
+      .written_loads_o   (hold_new_loads),
+      .written_drain_o   (hold_new_drain),
+      .written_joins_o   (hold_new_joins),
+      .fill_event_o      (fill_event_o),
+      .fill_event_mshr_o (fill_event_mshr_o)
+  );
 
   // The wake goes out at the first beat as well, because the last beat follows it back to back and a
   // refused miss takes several cycles to come back through the load pipe.
   assign mshr_free_o = gnt_fire;
+
 
   // ENTRY UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -754,228 +686,51 @@ module lcr_dc_mshr
     end
   end
 
-  // FILL QUEUE
-  // An entry is pushed when the last beat is accepted, writes its tag row through the control pipe, wakes
-  // its loads and then sends the grant-ack. A line in the queue is still reserved and still
-  // joined by secondary misses until its tag is written.
-  fill_t fill_new;
-  logic  gack_fire;
-
-  always_comb begin
-    fill_new.line = gnt_entry.line;
-    fill_new.way  = gnt_entry.way;
-    case (gnt_i.op)
-      GNT_E:   fill_new.state = MESI_E;
-      GNT_M:   fill_new.state = MESI_M;
-      default: fill_new.state = MESI_S;
-    endcase
-    fill_new.sink = gnt_i.sink;
-    fill_new.wake = this_wake(gen_view, gnt_id);
-    fill_new.loads = add_loads(gnt_entry.loads, waits_on_mshr(wait_mshr, ld_entry, gnt_id));
-    fill_new.drain_waiter = gnt_entry.drain_waiter;
-  end
-
-  assign fill_valid_o = fill_valid_q[fill_issue_q] && !fill_issued_q[fill_issue_q];
-  assign fill_line_o = fill_q[fill_issue_q].line;
-  assign fill_way_o = fill_q[fill_issue_q].way;
-  assign fill_state_o = fill_q[fill_issue_q].state;
-
-  assign gack_valid_o = link_up_i && fill_valid_q[fill_head_q] && fill_written_q[fill_head_q];
-  assign gack_o.sink = fill_q[fill_head_q].sink;
-  assign gack_fire = gack_valid_o && gack_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_valid_q   <= '0;
-      fill_issued_q  <= '0;
-      fill_written_q <= '0;
-      fill_tail_q    <= '0;
-      fill_issue_q   <= '0;
-      fill_done_q    <= '0;
-      fill_head_q    <= '0;
-      fill_count_q   <= '0;
-    end else begin
-      if (gnt_last) begin
-        fill_valid_q[fill_tail_q]   <= 1'b1;
-        fill_issued_q[fill_tail_q]  <= 1'b0;
-        fill_written_q[fill_tail_q] <= 1'b0;
-        fill_tail_q                 <= fill_tail_q + FILL_W'(1);
-      end
-      if (fill_valid_o && fill_ready_i) begin
-        fill_issued_q[fill_issue_q] <= 1'b1;
-        fill_issue_q <= fill_issue_q + FILL_W'(1);
-      end
-      if (fill_done_i) begin
-        fill_written_q[fill_done_q] <= 1'b1;
-        fill_done_q <= fill_done_q + FILL_W'(1);
-      end
-      if (gack_fire) begin
-        fill_valid_q[fill_head_q] <= 1'b0;
-        fill_head_q <= fill_head_q + FILL_W'(1);
-      end
-      fill_count_q <= fill_count_q + FILL_CNT_W'(gnt_last) - FILL_CNT_W'(gack_fire);
-    end
-  end
-
-  // Fill payloads left unreset, fill_valid_q guards them
-  always_ff @(posedge clk_i) begin
-    if (gnt_last) begin
-      fill_q[fill_tail_q] <= fill_new;
-    end
-    for (int index = 0; index < FILL_DEPTH; index++) begin
-      if (waits_on_fill(wait_fill, fill_hit_index, FILL_W'(index)) != 0) begin
-        fill_q[index].loads <= add_loads(fill_q[index].loads,
-                                         waits_on_fill(wait_fill, fill_hit_index, FILL_W'(index)));
-      end
-    end
-  end
-
-  // WAKE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_event_q <= 1'b0;
-      fill_event_mshr_q <= '0;
-    end else begin
-      fill_event_q <= fill_done_i;
-      fill_event_mshr_q <= fill_q[fill_done_q].wake;
-    end
-  end
-
-  assign fill_event_o = fill_event_q;
-  assign fill_event_mshr_o = fill_event_mshr_q;
-
   // POST-GRANT HOLD
-  // A filled line that some op waits for holds probes until a load hits it and, for a drain
-  // miss, until the drain's tag check hits it. The timer counts only cycles in which a probe
-  // waits for the line. With every entry taken, a new hold replaces the oldest one. A hold whose
-  // ops were all flushed would otherwise keep its way out of victim choice until it is replaced,
-  // so every hold also ends HOLD_AGE cycles after its fill.
-  logic hold_new;
-  logic [HOLDS-1:0] hold_load_wait;
-  logic [HOLDS-1:0] hold_drain_wait;
-  logic [HOLDS-1:0] hold_probed;
-  logic [HOLDS-1:0] hold_expired;
-  logic [HOLDS-1:0] hold_aged;
-  logic [HOLDS-1:0] hold_dropped;
-  logic [HOLDS-1:0] hold_replaced;
-  logic [HOLDS-1:0] hold_finish;
-
-  logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
-
-  // Every entry has its allocating load or drain as a waiter, so every fill makes a hold. Loads that
-  // join the fill in the cycle of its tag write are added to the new hold one cycle later, which
-  // keeps the allocation lookups off the hold entries. No probe can meet the hold in that cycle,
-  // because the grant-ack leaves only after the tag write.
-  logic late_join_valid_q;
-  logic [HOLD_W-1:0] late_join_index_q;
-  logic [LOADS_W-1:0] late_join_count_q;
-
-  assign hold_new = fill_done_i &&
-      (fill_q[fill_done_q].loads != '0 || fill_q[fill_done_q].drain_waiter);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_join_valid_q <= 1'b0;
-      late_join_index_q <= '0;
-      late_join_count_q <= '0;
-    end else begin
-      late_join_valid_q <= hold_new;
-      late_join_index_q <= hold_ptr_q;
-      late_join_count_q <= add_loads('0, waits_on_fill(wait_fill, fill_hit_index, fill_done_q));
-    end
-  end
-
-  // Each load pass that read the held way takes one waiting load off the count.
-  always_comb begin
-    for (int index = 0; index < HOLDS; index++) begin
-      hold_loads[index] = hold_q[index].loads;
-      if (late_join_valid_q && late_join_index_q == HOLD_W'(index)) begin
-        hold_loads[index] = add_loads(hold_loads[index], 32'(late_join_count_q));
-      end
-      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-        if (load_hit_i[pipe] && load_hit_set_i[pipe] == hold_q[index].line[SET_W-1:0] &&
-            load_hit_way_i[pipe] == hold_q[index].way && hold_loads[index] != '0) begin
-          hold_loads[index] = hold_loads[index] - LOADS_W'(1);
-        end
-      end
-      hold_load_wait[index] = hold_loads[index] != '0;
-      hold_drain_wait[index] = hold_q[index].drain_wait &&
-          !(drain_hit_i && drain_hit_set_i == hold_q[index].line[SET_W-1:0] &&
-            drain_hit_way_i == hold_q[index].way);
-      hold_probed[index] = probe_wait_i && probe_line_i == hold_q[index].line;
-      hold_expired[index] = hold_probed[index] && hold_q[index].timer == TIMER_W'(HOLD_CYCLES - 1);
-      hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
-      hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
-          way_drop_way_i == hold_q[index].way;
-      hold_replaced[index] = hold_new && hold_ptr_q == HOLD_W'(index);
-      hold_finish[index] = hold_valid_q[index] &&
-          (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
-           hold_aged[index] || hold_dropped[index]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= '0;
-      hold_ptr_q   <= '0;
-      for (int index = 0; index < HOLDS; index++) begin
-        hold_q[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < HOLDS; index++) begin
-        hold_q[index].loads      <= hold_loads[index];
-        hold_q[index].drain_wait <= hold_drain_wait[index];
-        if (hold_probed[index]) begin
-          hold_q[index].timer <= hold_q[index].timer + TIMER_W'(1);
-        end
-        if (hold_valid_q[index] && !hold_aged[index]) begin
-          hold_q[index].age <= hold_q[index].age + AGE_W'(1);
-        end
-        if (hold_finish[index]) begin
-          hold_valid_q[index] <= 1'b0;
-        end
-      end
-      if (hold_new) begin
-        hold_valid_q[hold_ptr_q] <= 1'b1;
-        hold_q[hold_ptr_q].line <= fill_q[fill_done_q].line;
-        hold_q[hold_ptr_q].way <= fill_q[fill_done_q].way;
-        hold_q[hold_ptr_q].loads <= fill_q[fill_done_q].loads;
-        hold_q[hold_ptr_q].drain_wait <= fill_q[fill_done_q].drain_waiter;
-        hold_q[hold_ptr_q].timer <= '0;
-        hold_q[hold_ptr_q].age <= '0;
-        hold_ptr_q <= (hold_ptr_q == HOLD_W'(HOLDS - 1)) ? '0 : hold_ptr_q + HOLD_W'(1);
-      end
-    end
-  end
-
-  // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
-  // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
-  always_comb begin
-    probe_held_o = 1'b0;
-    probe_held_drain_o = 1'b0;
-    probe_held_loads_o = 1'b0;
-    probe_held_way_o = '0;
-    for (int index = 0; index < HOLDS; index++) begin
-      if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
-        probe_held_o = 1'b1;
-        probe_held_drain_o = hold_q[index].drain_wait;
-        probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
-            !hold_replaced[index];
-        probe_held_way_o = hold_q[index].way;
-      end
-    end
-  end
-
-  assign hold_end_o = hold_finish != '0;
+  lcr_dc_hold #(
+      .HOLDS      (HOLDS),
+      .HOLD_CYCLES(HOLD_CYCLES),
+      .HOLD_AGE   (HOLD_AGE),
+      .LOADS_W    (LOADS_W)
+  ) u_hold (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .new_i               (hold_new),
+      .new_line_i          (hold_new_line),
+      .new_way_i           (hold_new_way),
+      .new_loads_i         (hold_new_loads),
+      .new_drain_i         (hold_new_drain),
+      .new_joins_i         (hold_new_joins),
+      .query_set_i         (query_set_i),
+      .held_o              (held),
+      .upgrade_line_i      (upgrade_line_i),
+      .upgrade_held_o      (upgrade_held),
+      .alloc_line_i        (req_line),
+      .alloc_held_o        (alloc_held),
+      .alloc_upgrade_held_o(alloc_upgrade_held),
+      .alloc_line_held_o   (alloc_line_held),
+      .load_hit_i          (load_hit_i),
+      .load_hit_set_i      (load_hit_set_i),
+      .load_hit_way_i      (load_hit_way_i),
+      .drain_hit_i         (drain_hit_i),
+      .drain_hit_set_i     (drain_hit_set_i),
+      .drain_hit_way_i     (drain_hit_way_i),
+      .way_drop_i          (way_drop_i),
+      .way_drop_set_i      (way_drop_set_i),
+      .way_drop_way_i      (way_drop_way_i),
+      .probe_wait_i        (probe_wait_i),
+      .probe_line_i        (probe_line_i),
+      .probe_held_o        (probe_held_o),
+      .probe_held_drain_o  (probe_held_drain_o),
+      .probe_held_loads_o  (probe_held_loads_o),
+      .probe_held_way_o    (probe_held_way_o),
+      .hold_end_o          (hold_end_o)
+  );
 
   // ASSERTIONS
   `LCR_ASSERT_HANDSHAKE(a_acq, acq_valid_o, acq_ready_i, acq_o)
-  `LCR_ASSERT_HANDSHAKE(a_gack, gack_valid_o, gack_ready_i, gack_o)
-  // The L2 drops a grant in flight across an LSU reset without ready, so the hold rule
-  // applies only while the link is up.
-  `LCR_ASSERT_HANDSHAKE(a_gnt_in, gnt_valid_i && link_up_i, gnt_ready_o, gnt_i)
-  `LCR_ASSERT_KNOWN(a_valid_known, {acq_valid_o, gnt_ready_o, gack_valid_o, fill_wr_valid_o})
-  `LCR_ASSERT(a_idle_in_link_reset, !link_up_i |-> !acq_valid_o && !gnt_ready_o && !gack_valid_o)
+  `LCR_ASSERT_KNOWN(a_valid_known, acq_valid_o)
+  `LCR_ASSERT(a_idle_in_link_reset, !link_up_i |-> !acq_valid_o)
   `LCR_ASSERT(
       a_grant_for_live_mshr,
       gnt_fire |-> gnt_i.source < SOURCE_W'(MSHR_NUM) && source_busy_q[gnt_source] && valid_q[gnt_id])
@@ -983,7 +738,6 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_grant_own, gnt_fire && gnt_entry.own |-> gnt_i.op == GNT_M)
   `LCR_ASSERT(a_grant_not_denied, gnt_fire |-> !gnt_i.denied)
   `LCR_ASSERT(a_beat_order, gnt_fire |-> gnt_entry.beat == gnt_i.beat)
-  `LCR_ASSERT(a_last_beat_never_waits, g1_valid_q && g1_q.beat |-> !g1_read_pending_q)
   `LCR_ASSERT(a_alloc_free, slot_alloc[0] |-> !valid_q[slot_id[0]])
   `LCR_ASSERT(a_victim_unreserved_0, alloc[0] |-> !alloc_reserved[0][victim_way_i[0]])
   `LCR_ASSERT(a_victim_unreserved_1, alloc[1] |-> !alloc_reserved[1][victim_way_i[1]])
@@ -1003,11 +757,6 @@ module lcr_dc_mshr
       a_offer_source_free,
       acq_valid_o |-> !source_busy_q[acq_source] || source_reuse && acq_source == gnt_source)
   `LCR_ASSERT(a_held_offer_kept, offer_held_q && acq_valid_o |-> acq_source == offer_source_q)
-  `LCR_ASSERT(a_fill_no_overflow, gnt_last |-> !fill_valid_q[fill_tail_q])
-  `LCR_ASSERT(
-      a_fill_done_in_order,
-      fill_done_i |-> fill_valid_q[fill_done_q] && fill_issued_q[fill_done_q] && !fill_written_q[fill_done_q])
-  `LCR_ASSERT(a_fill_count, 32'(fill_count_q) == $countones(fill_valid_q))
   `LCR_ASSERT(a_no_wait_and_full, (ld_wait_o & ld_full_o) == '0)
   for (genvar a = 0; a < MSHR_NUM; a++) begin : g_source
     `LCR_ASSERT(a_source_entry_live, source_busy_q[a] |-> valid_q[source_entry_q[a]])
@@ -1024,21 +773,15 @@ module lcr_dc_mshr
     for (genvar f = 0; f < FILL_DEPTH; f++) begin : g_fill
       `LCR_ASSERT(
           a_mshr_not_in_fill,
-          valid_q[a] && fill_valid_q[f] && !fill_written_q[f] |-> entry_q[a].line != fill_q[f].line)
+          valid_q[a] && fill_valid[f] && !fill_written[f] |-> entry_q[a].line != fill_line[f])
     end
   end
-  `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
-  `LCR_ASSERT(a_hold_for_every_fill, fill_done_i |-> hold_new)
   // A line is fetched again only after its hold has ended, so no hold outlives the way it names.
-  for (genvar index = 0; index < HOLDS; index++) begin : g_hold_checks
-    for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
-      `LCR_ASSERT(a_no_miss_of_held_line,
-                  alloc[pipe] |-> !(hold_valid_q[index] && hold_q[index].line == req_line[pipe]))
-    end
-    `LCR_ASSERT(a_no_drain_miss_of_held_line,
-                ctrl_alloc && !ctrl_upgrade |->
-                !(hold_valid_q[index] && hold_q[index].line == req_line[CTRL_PORT]))
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_held_line
+    `LCR_ASSERT(a_no_miss_of_held_line, alloc[pipe] |-> !alloc_line_held[pipe])
   end
+  `LCR_ASSERT(a_no_drain_miss_of_held_line,
+              ctrl_alloc && !ctrl_upgrade |-> !alloc_line_held[CTRL_PORT])
   `LCR_COVER(c_secondary_miss, ld_miss_i[0] && mshr_hit[0])
   `LCR_COVER(c_acquire_waits_for_mshr, link_up_i && acq_count_q != '0 && source_free == '0)
   `LCR_COVER(c_last_mshr_offered, acq_fire && $countones(source_free)
@@ -1059,13 +802,7 @@ module lcr_dc_mshr
   `LCR_COVER(c_full, ld_full_o[0] && !any_free)
   `LCR_COVER(c_set_reserved, ld_full_o[0] && any_free && !victim_valid_i[0])
   `LCR_COVER(c_dirty_victim, evict_valid_o[0] && evict_had_o[0] == MESI_M)
-  `LCR_COVER(c_grant_waits_for_victim, g1_stall)
   `LCR_COVER(c_miss_under_hold, ld_miss_i[0] && link_up_i && probe_wait_i && probe_held_o)
-  `LCR_COVER(c_hold_expires, hold_expired != '0)
-  `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
-  `LCR_COVER(c_hold_aged, (hold_valid_q & hold_aged) != '0)
-  `LCR_COVER(c_hold_dropped, (hold_valid_q & hold_dropped) != '0)
-  `LCR_COVER(c_probed_hold_dropped, (hold_valid_q & hold_dropped & hold_probed) != '0)
   `LCR_COVER(c_upgrade_past_own_hold, upgrade_reserved_o != reserved_o[CTRL_PORT])
 
 endmodule

@@ -23,7 +23,10 @@ rtl/lcr_csb.sv
 rtl/lcr_dc_tag.sv
 rtl/lcr_dc_data.sv
 rtl/lcr_dc_ctrl.sv
+rtl/lcr_dc_drain_window.sv
 rtl/lcr_dc_drain.sv
+rtl/lcr_dc_fill.sv
+rtl/lcr_dc_hold.sv
 rtl/lcr_dc_mshr.sv
 rtl/lcr_dc_wbb.sv
 rtl/lcr_dc_cbuf.sv

@@ -3,7 +3,7 @@ L1 data cache
 
 The cache holds 32 KiB in 8 ways of 64 sets with 64-byte lines. It is indexed with VA[11:6], which equals PA[11:6],
 and tagged with PA[55:12]. It is write-back and write-allocate, with 16 MSHRs, and it talks to the L2 over the
-coherent link of the interface specification. Nine modules make it up:
+coherent link of the interface specification. Twelve modules make it up:
 
 .. list-table::
    :header-rows: 1
@@ -20,10 +20,15 @@ coherent link of the interface specification. Nine modules make it up:
    * - ``lcr_dc_ctrl``
      - control pipe: fill tag writes, probes and the drain's tag checks
    * - ``lcr_dc_drain``
-     - drain lane from the committed store buffer to the data RAMs
+     - drain lane from the committed store buffer: slots, tag checks, word feed, responses and pins
+   * - ``lcr_dc_drain_window``
+     - the drain's word window, its pick, the two RAM slots and the merge of partial words
    * - ``lcr_dc_mshr``
-     - miss entries, allocation, acquire queue and MSHRs, grant beats, fill queue, grant-ack and the post-grant
-       hold
+     - miss entries, allocation, acquire queue and MSHRs
+   * - ``lcr_dc_fill``
+     - grant beats, fill data writes, fill queue, grant-ack and the wake of waiting loads
+   * - ``lcr_dc_hold``
+     - post-grant hold tracker and the held ways it keeps from victim choice
    * - ``lcr_dc_wbb``
      - write-back buffer, line reads of evictions and probes, release channel and eviction marks
    * - ``lcr_dc_link``

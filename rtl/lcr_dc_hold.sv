@@ -1,0 +1,252 @@
+// Post-grant hold tracker of the data cache miss path.
+module lcr_dc_hold
+  import lcr_pkg::*;
+#(
+    parameter  int unsigned HOLDS        = 24,
+    parameter  int unsigned HOLD_CYCLES  = 128,
+    parameter  int unsigned HOLD_AGE     = 256,
+    parameter  int unsigned LOADS_W      = 7,
+    localparam int unsigned VICTIM_PORTS = LD_PIPES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // NEW HOLD, at the fill tag write
+    input logic                   new_i,
+    input logic [LINE_ADDR_W-1:0] new_line_i,
+    input logic [      WAY_W-1:0] new_way_i,
+    input logic [    LOADS_W-1:0] new_loads_i,
+    input logic                   new_drain_i,
+    input logic [    LOADS_W-1:0] new_joins_i,  // joins of the tag write cycle
+
+    // HELD WAYS
+    input  logic [VICTIM_PORTS-1:0][      SET_W-1:0] query_set_i,
+    output logic [VICTIM_PORTS-1:0][       WAYS-1:0] held_o,
+    input  logic [ LINE_ADDR_W-1:0]                  upgrade_line_i,
+    output logic [        WAYS-1:0]                  upgrade_held_o,        // holds of other lines
+    input  logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] alloc_line_i,          // L3 and C3
+    output logic [VICTIM_PORTS-1:0][       WAYS-1:0] alloc_held_o,          // assertions only
+    output logic [        WAYS-1:0]                  alloc_upgrade_held_o,  // assertions only
+    output logic [VICTIM_PORTS-1:0]                  alloc_line_held_o,     // assertions only
+
+    // USES OF THE LINE
+    input logic [LD_PIPES-1:0] load_hit_i,  // L3, a granted hit read the way
+    input logic [LD_PIPES-1:0][SET_W-1:0] load_hit_set_i,
+    input logic [LD_PIPES-1:0][WAY_W-1:0] load_hit_way_i,
+    input logic drain_hit_i,
+    input logic [SET_W-1:0] drain_hit_set_i,
+    input logic [WAY_W-1:0] drain_hit_way_i,
+    input logic way_drop_i,  // C2, the control pipe writes a way I
+    input logic [SET_W-1:0] way_drop_set_i,
+    input logic [WAY_W-1:0] way_drop_way_i,
+
+    // PROBE
+    input  logic                   probe_wait_i,
+    input  logic [LINE_ADDR_W-1:0] probe_line_i,
+    output logic                   probe_held_o,
+    output logic                   probe_held_drain_o,
+    output logic                   probe_held_loads_o,  // loads have not read it
+    output logic [      WAY_W-1:0] probe_held_way_o,
+    output logic                   hold_end_o
+);
+
+  `include "lcr_assert.svh"
+
+  localparam int unsigned HOLD_W = $clog2(HOLDS);
+  localparam int unsigned TIMER_W = $clog2(HOLD_CYCLES);
+  localparam int unsigned AGE_W = $clog2(HOLD_AGE);
+  localparam int unsigned CTRL_PORT = LD_PIPES;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_W-1:0]       way;
+    logic [LOADS_W-1:0]     loads;       // waiting loads that have not read the line yet
+    logic                   drain_wait;
+    logic [TIMER_W-1:0]     timer;
+    logic [AGE_W-1:0]       age;
+  } hold_t;
+
+  function automatic logic [LOADS_W-1:0] add_loads(logic [LOADS_W-1:0] count, int unsigned more);
+    return (32'(count) + more > 2 ** LOADS_W - 1) ? '1 : count + LOADS_W'(more);
+  endfunction
+
+  logic [HOLDS-1:0] hold_valid_q;
+  hold_t hold_q[HOLDS];
+  logic [HOLD_W-1:0] hold_ptr_q;
+
+  // HELD WAYS
+  // A held way is never a victim. An upgrade keeps its line in its way, so a hold on that same
+  // line does not block it. Without this exception a drain that must upgrade a line held for
+  // flushed loads would retry until the hold ends.
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      held_o[port] = '0;
+      for (int index = 0; index < HOLDS; index++) begin
+        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[port]) begin
+          held_o[port][hold_q[index].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    upgrade_held_o = '0;
+    for (int index = 0; index < HOLDS; index++) begin
+      if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == query_set_i[CTRL_PORT] &&
+          hold_q[index].line != upgrade_line_i) begin
+        upgrade_held_o[hold_q[index].way] = 1'b1;
+      end
+    end
+  end
+
+  // The same at the allocation stage, which checks its choices against them
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      alloc_held_o[port] = '0;
+      alloc_line_held_o[port] = 1'b0;
+      for (int index = 0; index < HOLDS; index++) begin
+        if (hold_valid_q[index] && hold_q[index].line[SET_W-1:0] == alloc_line_i[port][SET_W-1:0]) begin
+          alloc_held_o[port][hold_q[index].way] = 1'b1;
+        end
+        if (hold_valid_q[index] && hold_q[index].line == alloc_line_i[port]) begin
+          alloc_line_held_o[port] = 1'b1;
+        end
+      end
+    end
+    alloc_upgrade_held_o = alloc_held_o[CTRL_PORT];
+    for (int index = 0; index < HOLDS; index++) begin
+      if (hold_valid_q[index] && hold_q[index].line == alloc_line_i[CTRL_PORT]) begin
+        alloc_upgrade_held_o[hold_q[index].way] = 1'b0;
+      end
+    end
+  end
+
+  // HOLD TRACKER
+  // A filled line that some op waits for holds probes until a load hits it and, for a drain
+  // miss, until the drain's tag check hits it. The timer counts only cycles in which a probe
+  // waits for the line. With every entry taken, a new hold replaces the oldest one. A hold whose
+  // ops were all flushed would otherwise keep its way out of victim choice until it is replaced,
+  // so every hold also ends HOLD_AGE cycles after its fill.
+  logic [HOLDS-1:0] hold_load_wait;
+  logic [HOLDS-1:0] hold_drain_wait;
+  logic [HOLDS-1:0] hold_probed;
+  logic [HOLDS-1:0] hold_expired;
+  logic [HOLDS-1:0] hold_aged;
+  logic [HOLDS-1:0] hold_dropped;
+  logic [HOLDS-1:0] hold_replaced;
+  logic [HOLDS-1:0] hold_finish;
+
+  logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
+
+  // Loads that join the fill in the cycle of its tag write are added to the new hold one cycle
+  // later, which keeps the allocation lookups off the hold entries. No probe can meet the hold in
+  // that cycle, because the grant-ack leaves only after the tag write.
+  logic late_join_valid_q;
+  logic [HOLD_W-1:0] late_join_index_q;
+  logic [LOADS_W-1:0] late_join_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_join_valid_q <= 1'b0;
+      late_join_index_q <= '0;
+      late_join_count_q <= '0;
+    end else begin
+      late_join_valid_q <= new_i;
+      late_join_index_q <= hold_ptr_q;
+      late_join_count_q <= new_joins_i;
+    end
+  end
+
+  // Each load pass that read the held way takes one waiting load off the count.
+  always_comb begin
+    for (int index = 0; index < HOLDS; index++) begin
+      hold_loads[index] = hold_q[index].loads;
+      if (late_join_valid_q && late_join_index_q == HOLD_W'(index)) begin
+        hold_loads[index] = add_loads(hold_loads[index], 32'(late_join_count_q));
+      end
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        if (load_hit_i[pipe] && load_hit_set_i[pipe] == hold_q[index].line[SET_W-1:0] &&
+            load_hit_way_i[pipe] == hold_q[index].way && hold_loads[index] != '0) begin
+          hold_loads[index] = hold_loads[index] - LOADS_W'(1);
+        end
+      end
+      hold_load_wait[index] = hold_loads[index] != '0;
+      hold_drain_wait[index] = hold_q[index].drain_wait &&
+          !(drain_hit_i && drain_hit_set_i == hold_q[index].line[SET_W-1:0] &&
+            drain_hit_way_i == hold_q[index].way);
+      hold_probed[index] = probe_wait_i && probe_line_i == hold_q[index].line;
+      hold_expired[index] = hold_probed[index] && hold_q[index].timer == TIMER_W'(HOLD_CYCLES - 1);
+      hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
+      hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
+          way_drop_way_i == hold_q[index].way;
+      hold_replaced[index] = new_i && hold_ptr_q == HOLD_W'(index);
+      hold_finish[index] = hold_valid_q[index] &&
+          (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
+           hold_aged[index] || hold_dropped[index]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      hold_ptr_q   <= '0;
+      for (int index = 0; index < HOLDS; index++) begin
+        hold_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < HOLDS; index++) begin
+        hold_q[index].loads      <= hold_loads[index];
+        hold_q[index].drain_wait <= hold_drain_wait[index];
+        if (hold_probed[index]) begin
+          hold_q[index].timer <= hold_q[index].timer + TIMER_W'(1);
+        end
+        if (hold_valid_q[index] && !hold_aged[index]) begin
+          hold_q[index].age <= hold_q[index].age + AGE_W'(1);
+        end
+        if (hold_finish[index]) begin
+          hold_valid_q[index] <= 1'b0;
+        end
+      end
+      if (new_i) begin
+        hold_valid_q[hold_ptr_q] <= 1'b1;
+        hold_q[hold_ptr_q].line <= new_line_i;
+        hold_q[hold_ptr_q].way <= new_way_i;
+        hold_q[hold_ptr_q].loads <= new_loads_i;
+        hold_q[hold_ptr_q].drain_wait <= new_drain_i;
+        hold_q[hold_ptr_q].timer <= '0;
+        hold_q[hold_ptr_q].age <= '0;
+        hold_ptr_q <= (hold_ptr_q == HOLD_W'(HOLDS - 1)) ? '0 : hold_ptr_q + HOLD_W'(1);
+      end
+    end
+  end
+
+  // PROBE
+  // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
+  // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
+  always_comb begin
+    probe_held_o = 1'b0;
+    probe_held_drain_o = 1'b0;
+    probe_held_loads_o = 1'b0;
+    probe_held_way_o = '0;
+    for (int index = 0; index < HOLDS; index++) begin
+      if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
+        probe_held_o = 1'b1;
+        probe_held_drain_o = hold_q[index].drain_wait;
+        probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
+            !hold_replaced[index];
+        probe_held_way_o = hold_q[index].way;
+      end
+    end
+  end
+
+  assign hold_end_o = hold_finish != '0;
+
+  // ASSERTIONS
+  `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
+  `LCR_COVER(c_hold_expires, hold_expired != '0)
+  `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
+  `LCR_COVER(c_hold_aged, (hold_valid_q & hold_aged) != '0)
+  `LCR_COVER(c_hold_dropped, (hold_valid_q & hold_dropped) != '0)
+  `LCR_COVER(c_probed_hold_dropped, (hold_valid_q & hold_dropped & hold_probed) != '0)
+
+endmodule
