@@ -19,7 +19,9 @@ Channel ordering
 Each of the seven channels is a point-to-point valid/ready link, so it is
 FIFO within a port. The beats of one grant, release or probe-ack are
 back-to-back on their channel, which the L1 and L2 need only to count beats.
-There is no order between channels.
+There is no order between channels. The L2 also sends the second beat of a
+grant in the cycle after the first is accepted, which the L1 needs for the
+bound of its post-grant hold, not for the protocol.
 
 The protocol itself needs no order at all beyond beat order. Per port and per
 line, a channel never holds more than one message: one acquire per MSHR, one
@@ -84,12 +86,17 @@ Link rules:
   other channel.
 - The L2 may send a probe whenever its directory and rule 1 allow it, since a
   held probe costs the L1 nothing but the probe channel.
+- The L1 answers every probe within a bound, counted from the probe or from
+  the release-ack that it waits for (interface specification, Probe answer
+  time).
 
 Control pipe rules:
 
 - Priority is fill tag write, probe, AMO write, ops waking on a held line,
   scrub, AMO/LR/SC tag check, drain tag check. Waking ops rank ahead of
-  scrub and AMO/SC, unlike the order in the architecture (case P3).
+  scrub and AMO/SC, unlike the order in the architecture (case P3). A probe
+  that was free to enter but lost the control pipe to another op goes first
+  in the next open cycle, so fills cannot hold it back without limit.
 - A probe is held while its line has a release outstanding, a pinned drain,
   an AMO between read and write, an LR hold-off running, or a post-grant
   hold. A held probe stays at the head of the probe channel and blocks it.
@@ -100,18 +107,20 @@ Control pipe rules:
   while a probe for the line waits.
 - After a grant, the fill records which ops missed on the line. The line is
   held, and its way is kept out of victim choice, until each of them has used
-  it once (the load's replay, the drain's tag check, the AMO or LR tag check)
-  or was flushed. A tag repair that loses the held way ends the hold. The hold counter runs only while a probe for the line
-  waits. It must cover every control-pipe slot that can come first: the
+  it once (the load's replay, the drain's tag check, the AMO or LR tag check),
+  was flushed or went to wait for another fill. A tag repair that loses the
+  held way ends the hold. The hold counter runs only while a probe for the
+  line waits. It must cover every control-pipe slot that can come first: the
   other MSHRs' fills, an AMO read and write, and the drain tag check. The
-  model has 2 MSHRs and needs 5 cycles (case P1). By the same count the
-  design with 16 MSHRs needs at least 19. In the RTL a waiting load's
-  data RAM pass can also lose to fill beats, each time at the cost of a
-  replay loop, and the bound is 128 cycles (``units/dcache.rst``,
-  Post-grant hold).
+  model has 2 MSHRs and needs 5 cycles (case P1). By the same count the design
+  with 16 MSHRs needs at least 19. In the RTL a waiting load's data RAM pass
+  can also lose to fill beats, each time at the cost of a replay loop, and the
+  bound is 128 cycles (``units/dcache.rst``, Post-grant hold).
 - While a probe waits on a held line, no new miss allocates an MSHR, so no
   further fill can enter ahead of the waiting ops (case P2). A miss entry
-  that waits for an MSHR sends no acquire during that time either.
+  that waits for an MSHR sends no acquire during that time either. The same
+  holds while a probe waits on a pinned line, so that only the grants already
+  due can take the data RAMs from the pinned writes.
 - While a probe waits for a line, no new drain tag check, AMO, LR or SC
   starts on that line, except an op that missed on it and has not used it.
   This keeps every hold from being renewed under a waiting probe.
@@ -257,7 +266,12 @@ The pipeline model leaves out:
 - fairness. Murphi liveness shows that all ops can complete from every
   state, not that they must. A probe starved by holds renewed on its line is
   excluded by the rule that no new op starts on a line a probe waits for,
-  and not by a check.
+  and not by a check;
+- the rules written after the last run: the probe's place ahead of fills
+  once it has lost the control pipe, the miss stall while a probe waits on a
+  pinned line, a fill that passes again after a tag repair, and holds that
+  end when their waiting loads were flushed or wait for another fill. None of
+  them adds a message or a state to the protocol.
 
 Counterexamples
 ---------------

@@ -671,20 +671,24 @@ correction buffer serves, tracker replacement during the wait, reset and vector 
    * - R10-3
      - The count takes the two beats of a grant as consecutive, which the interface does not require of the L2.
      - progress
-     - Not fixed. Listed as a known issue. No link rule was added.
-     - not tested
+     - A link rule now asks the L2 to offer beat 1 of a grant in the cycle after beat 0 is accepted, which the L2
+       model already does, so the count holds as written. The LSU needs no change.
+     - not tested (the L2 model does not check its own beat timing)
    * - R10-4
      - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
        the same pipe cost passes that the count leaves out.
      - progress
      - Not fixed. Listed as a known issue. The unit note now states the alternation rule for held passes and for
-       loads over two RAMs.
+       loads over two RAMs. The waiting loads of one bank are bounded only by the load queue, so no fixed count
+       covers every case, and the hold then ends at its bound with the line fetched again.
      - not tested
    * - R10-5
      - A probe of a line whose waiting loads were all flushed waits the whole 128 cycles and blocks the probe
        channel, and the interface gives no bound from a probe's handshake to its answer.
      - test gap, progress
-     - Not fixed. Listed as a known issue.
+     - Designed, not yet in the RTL. A waiter table ends a probed hold once every waiting load has read the line,
+       been flushed or gone to wait for another fill, and the interface states a bound of 637 cycles from a
+       probe's handshake to its answer, which the L2 model is to check on every probe.
      - not tested
    * - R10-6
      - "Held set" was not defined, so a reader could take it as any set with a tracker entry, which would hold

@@ -798,9 +798,51 @@ At most one acquire is outstanding per ``source`` from 0 to 15. A source is free
 last beat of its grant is accepted, so an acquire accepted in that same cycle may name it, and the L2 must take it.
 The LSU uses this to keep each of its 16 MSHRs busy for no more than the L2's latency from acquire to last beat.
 
+The L2 offers beat 1 of a grant in the cycle after beat 0 is accepted. The LSU relies on this to bound how long a
+filled line stays held for the loads that wait for it (L1 data cache, Post-grant hold).
+
 The ordering and race rules of the protocol are settled by the model check in ``doc/coherence.rst``. Check bits
 arrive with the fill data and are stored as received. A beat with ``corrupt`` set is stored with a check pattern
 that always decodes as uncorrectable. Probe and release data are corrected on the way out, or sent with ``corrupt``.
+
+Probe answer time
+~~~~~~~~~~~~~~~~~
+
+The LSU offers the first beat of a probe's answer at most 637 cycles after the probe's handshake. When the LSU sends a
+release of the probed line before it answers, the probe waits for the release-ack (rule 2 of the coherence protocol),
+and the 637 cycles count from that release-ack instead. The L2 model is to check this on every probe, which it does
+not do yet. The bound holds while the L2 keeps the probe-ack channel ready, as it must, and while no bit of a tag RAM
+is stuck. A probe in flight when ``rst_ni`` falls is dropped by the link reset and has no answer.
+
+The bound is the sum of the longest waits that the design allows a probe, in the order in which they can follow
+each other (L1 data cache, Answer bound):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Wait
+     - Cycles
+   * - from the handshake to the probe's first cycle in the probe register
+     - 1
+   * - post-grant hold of the line, counted in cycles of this probe's wait (``HOLD_CYCLES``)
+     - 128
+   * - drain entries that pin the line when the hold ends: 16 entries of eight partial words, 17 cycles each
+     - 272
+   * - drain accesses refused meanwhile by the 34 beats of the 17 grants still due, 8 line read cycles of dirty
+       victims already queued and 3 scrub writes, 3 cycles each
+     - 135
+   * - tag repairs that the probe's own lookups ask for, 10 cycles for each of the 8 ways of its set
+     - 80
+   * - control pipe entry after the last wait, with one operation and two tag writes ahead of it, then the lookup
+     - 5
+   * - line read of an M line behind one victim line read, to the first beat
+     - 16
+   * - total
+     - 637
+
+An atomic that holds the line, the 64 cycles of an LR hold and a following SC included, ends sooner than the drain
+entries, because it starts only when the drain lane is empty.
 
 Uncached accesses
 -----------------
@@ -1259,9 +1301,8 @@ Where requests meet
    * - probe and a line with a release outstanding
      - the probe waits for the release-ack
    * - probe after a grant of the same line
-     - the probe waits until the drain that missed has checked the line and as many loads as waited for it have
-       read it, or for at most 128 cycles of its own wait. A waiting load that was flushed makes the probe wait the
-       whole bound.
+     - the probe waits until the drain that missed has checked the line and every load told to wait for it has read
+       it, been flushed or gone to wait for another fill, or for at most 128 cycles of its own wait
    * - probe of a line absent from a set that lost an M line to tag errors
      - the probe answers ``PACK_DATA`` with ``had`` I and both beats corrupt, unless it waited for the release-ack
        of its line

@@ -64,16 +64,18 @@ Load pipes
    * - L0
      - tag RAM read of the set in the pipe's own copy, unless the control pipe writes tags in this cycle
    * - L1
-     - RAM output registered for L2
+     - every way of the RAM output decoded, corrected tags and error flags registered for L2
    * - L2
-     - way compare, tag check, state read, RAM arbitration and RAM address, response ``lcr_dc_ld_rsp_t``
+     - way compare of the corrected tags, tag check, state read, RAM arbitration and RAM address, response
+       ``lcr_dc_ld_rsp_t``
    * - L3
      - RAM output of one or two words, SECDED check, bytes aligned to the load, ``lcr_dc_ld_data_t``, miss
        allocation and its outcome
 
-A load hits when a way in a state other than I holds its tag. The compare uses the raw stored tags. The syndrome of
-every valid way of the set is checked beside it, and any nonzero one reports ``tag_ce`` or ``tag_ue`` and keeps the
-load from using the hit. Invalid ways are not checked because their RAM contents are never reset.
+A load hits when a way in a state other than I holds its tag. The compare uses the tags that L1 decoded and
+registered, and the error flags registered beside them are checked for every valid way: any error reports
+``tag_ce`` or ``tag_ue`` and keeps the load from using the hit. Invalid ways are not checked because their RAM
+contents are never reset.
 
 A load that finds the tag port taken in L0 reports ``ld_tag_busy_o`` in L2 and replays with RP_TAG. So does a load
 that is in L1 while the set it read is written, because it would compare an old row against the new state. A pass
@@ -95,7 +97,7 @@ L2 path
 The long path in L2 runs from the registered tag row through the 44-bit compares, the way encode and the RAM row to
 the RAM address pins. We kept it short as follows:
 
-- The tag row is registered at the end of L1, so the compare starts from flops.
+- The tag row is decoded in L1 and registered, so the compare starts from flops and no decoder sits in L2.
 - Every grant is decided from request flops alone. A live load (valid and not tag busy) requests its RAMs whether
   or not it will hit, and two loads share a RAM when their line addresses and PA[5] of the access are equal.
 - A pass of a held line is found by comparing its line address with the probe register, beside the compare of the
@@ -160,12 +162,14 @@ Control pipe
 The control pipe has three stages, plus C3 for a drain miss, and takes one op a cycle:
 
 - C0 selects the op and reads the control copy of the tags. The priority is tag repair, fill tag write, probe, data
-  scrub, then the drain's tag check. C0 is idle while C2 writes a tag row, because the copy has a single port. A
-  tag repair reads all three copies, so no load of another set reads tags in its C0 cycle. A fill reads each load
-  copy that no load of another set uses in its C0 cycle, and never holds a load back.
+  scrub, then the drain's tag check, except that a probe which lost C0 in a cycle in which it was free to enter
+  goes first at the next open cycle (see Probes). C0 is idle while C2 writes a tag row, because the copy has a
+  single port. A tag repair reads all three copies, so no load of another set reads tags in its C0 cycle. A fill
+  reads the control copy alone.
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
-  other's way. A way with an uncorrectable tag never matches.
+  other's way. A way with an uncorrectable tag never matches. For a fill, C1 also decides whether it must pass
+  again after a repair (see Tag repair).
 - C2 takes the state of its set, and the line is present in the matching way unless that way is I. The state is
   read from the flops in C1 and registered, with the state writes of the C1 cycle to that set merged in, so C2
   sees the same state as a read of the flops in C2 would.
@@ -178,8 +182,9 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
    * - Op
      - Work in C2
    * - fill
-     - writes the repaired row (see Tag repair) with the new way's tag and check bits to all three copies, writes the granted state, touches
-       the LRU, and signals the fill queue. No load reads tags in that cycle.
+     - writes the control copy's row, corrected, with the new way's tag and check bits to all three copies, writes
+       the granted state, touches the LRU, and signals the fill queue. No load reads tags in that cycle. A fill
+       that must pass again writes nothing (see Tag repair).
    * - probe
      - answers from the present state. PRB_TO_I writes I and PRB_TO_S writes S over E or M. The state before the
        probe goes to the probe register. A probe whose line entered the write-back buffer while it was in C1 is
@@ -195,7 +200,8 @@ The control pipe has three stages, plus C3 for a drain miss, and takes one op a 
 
 A drain check does not enter C0 while a probe waits for the same line, unless the line is in post-grant hold for a
 drain that missed on it. Atomics take the drain's check input (see ``amo.rst``), so the waking-op rank of the
-coherence rules covers them through the drain's rank.
+coherence rules covers them through the drain's rank. No data scrub enters C0 while a probe waits on a pinned
+line.
 
 Correction buffer and scrubs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,8 +259,48 @@ no such copy is lost. In C2 the repaired row is written to all three copies and 
 is written I. A second lost way is found by the next load of the set. A lost way that is in post-grant hold ends
 its hold in the same cycle (see Post-grant hold).
 
-A fill takes the same repaired row, made from the copies it could read, as the base of its tag write, but reports
-no event and drops no way. Without this, a fill would copy a bad way of the control copy into the load copies.
+A fill reads the control copy alone. Its row passes the same repair logic with that copy as the only source. A
+correctable way is therefore written corrected, and a bad way of a load copy is overwritten with the control copy's
+clean one. The fill reports no event and drops no way.
+
+A way that holds a line and is uncorrectable in the control copy must never reach the load copies, because the
+next repair would then find it bad in all three and lose it. A fill that finds such a way, other than its own,
+therefore writes nothing and passes again after a repair of its set:
+
+#. C1 checks each way against the state of the set, read from the flops in C1 with the control pipe's own C2 state
+   write merged in. An eviction's state write of the same cycle is left out. It writes only I, and it can cause a
+   needless pass but never a missed one. A way that a fill in C2 makes valid arrives through the bypass with a fresh
+   codeword and cannot be bad.
+#. The fill's C2 writes no tag, state or LRU and raises no fill event. A fill that entered C0 behind it is dropped
+   in its C1 in the same way, and no fill enters C0 in that cycle.
+#. In that C2 the fill queue moves its issue pointer back to the oldest fill whose tag is not written, which is
+   this one, and marks that entry.
+#. A marked entry at the head of the queue enters C0 as a tag repair of its set, at the fill's rank, and loses its
+   mark. The fill itself follows at the next open cycle. Its C1 takes the repaired row through the bypass, and it
+   writes as usual.
+
+The decision is made in C1 and registered with the C2 tag write and bypass flags, and the tag write enable stays a
+flop. A fill that finds no bad way never reads a load copy and never waits, and the fill rate does not change. A fill
+that finds one pays about four cycles, and one more pass for every further lost way, because a repair drops one lost
+way at a time.
+
+We worked through these cases:
+
+- A tag repair racing a fill. A repair of the set in C2 while the fill is in C1 hands the fill its row through the
+  bypass and its state write through the merge. A way that it repaired or dropped then causes no pass. A repair that a
+  load asked for while a marked fill waits goes first, because repairs rank above fills, and the fill's own repair
+  then rewrites the same row. A repair in C0 while a fill that passes again is in C1 reads the RAMs, because that fill
+  writes nothing.
+- Both load copies busy for many cycles. The fill no longer needs them. Its repair takes all three copies for one C0
+  cycle like any repair, and loads of other sets that read tags in that cycle replay with ``RP_TAG``. The delay does
+  not depend on how busy the pipes are.
+- A dirty and a clean way. Way 3 holds line A in M, its control copy has two bits flipped and both load copies are
+  clean. A fill of line B into way 5 finds way 3 bad in C1 and passes again. The repair takes way 3 from load copy 0,
+  writes the row to all three copies and reports a corrected tag event, and the fill then writes B. A stays in M with
+  its data. Before this rule the fill wrote the bad codeword to all three copies whenever both load copies were busy,
+  and the next repair dropped A and marked the set lost. When all three copies of way 3 are bad, the repair drops it
+  either way: an M way marks the set lost as below, and an E or S way is written I without a mark and is fetched again
+  at its next miss.
 
 The control pipe asks for a repair as well. A probe or drain check that finds its line in no way while a valid way
 of the control copy is uncorrectable may be looking for that way, so it does not act on the miss: the probe goes
@@ -324,8 +370,9 @@ flops and the forecast flops, and ends in the slot registers.
 
 A full line of partial words streams at one word a cycle when loads leave the RAMs free, with the read of one word
 and the write of an earlier one in the same cycle. Its last word waits until the write before it has been granted,
-which costs one cycle an entry. One-word entries of different lines stream at up to one read and
-one write a cycle, or two writes of full words.
+which costs one cycle an entry. An entry of eight partial words therefore has its last write in its fifteenth
+cycle, counted from its first word entering the window, when nothing keeps its words from their RAMs. One-word
+entries of different lines stream at up to one read and one write a cycle, or two writes of full words.
 
 A word is written with check bits that always decode as uncorrectable (the ``ECC72_POISON_CHECK`` pattern) when the
 entry is poisoned, or when the word is partial and the old word is uncorrectable. A correctable old word is corrected
@@ -422,7 +469,7 @@ entry and joins it. Each miss has one outcome:
      - load replays at once (``busy``), the drain does not allocate
    * - line waiting for its release-ack
      - refused
-   * - link in reset, or a probe waits on a line in post-grant hold
+   * - link in reset, or a probe waits on a line in post-grant hold or on a pinned line
      - refused, joins included
    * - no free miss entry, no allowed victim, or no write-back slot or buffer for the victim
      - refused
@@ -534,8 +581,8 @@ An entry in the acquire queue is a miss like any other, only its acquire has not
   absent or in S and joins or is refused as a drain miss. The drain's two RAM slots (DR-10) are not touched.
 - A dirty victim's line read is queued at allocation and corrects its words on the way out, as for any eviction.
   Fill beats are checked and stored when they arrive, so ECC and the lost-set rule see no difference.
-- While a probe waits on a held line, no new entry is allocated and no new acquire is offered, so a queued entry
-  waits for the probe to be answered (see Post-grant hold).
+- While a probe waits on a held or pinned line, no new entry is allocated and no new acquire is offered, so a
+  queued entry waits for the probe to be answered (see Post-grant hold and Probes).
 - ``rst_ni`` clears the queue with the entries. After it, queued acquires wait for the end of the link reset like
   every other message.
 
@@ -577,10 +624,11 @@ passes long after the last fill beat (``top_hold_subbank``).
 The bound must outlast every pass that a waiting load can lose. Whatever takes a pass, the load comes back to L2
 five cycles later through the replay loop. While a probe waits on a held line, no entry is allocated and no new
 acquire is offered (an offer already on the channel stays), so at most the 16 MSHRs outstanding when the wait
-began, and the one held offer, can fill during it. Only their grant beats still take a held line's pass. The two
-beats of a grant are written in consecutive cycles, so they take at most one pass of a load, unless the first beat
-waits in G1 for its victim's line read. That needs an M victim whose read has not finished, and the four line
-buffers allow four such grants. The last waiting load can therefore lose these passes:
+began, and the one held offer, can fill during it. Only their grant beats still take a held line's pass. The L2
+must offer the second beat of a grant in the cycle after the first is accepted (interface specification, L2
+coherent link), so the two beats are written in consecutive cycles and take at most one pass of a load, unless
+the first beat waits in G1 for its victim's line read. That needs an M victim whose read has not finished, and the
+four line buffers allow four such grants. The last waiting load can therefore lose these passes:
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +659,8 @@ MSHRs).
   joins of the tag write's own cycle one cycle later, and each
   load pass that reads the line's data (a granted hit on the held set and way in L2, also one served by the
   correction buffer) takes one off it, so two pipes in one cycle take two and a pass over two RAMs takes one. The
-  load part ends at zero. A hit that lost its RAM does not count, because that load replays and has not used the
-  line.
+  load part ends at zero, or earlier under a waiting probe once no load waits for the line any more (see Waiting
+  loads). A hit that lost its RAM does not count, because that load replays and has not used the line.
 - Drain part. It ends with a drain tag check hit on the line.
 
 While a probe waits on a held line, no miss is taken at all (no allocation and no join), and no drain check of that
@@ -621,8 +669,8 @@ line starts unless the drain is the op the hold waits for.
 Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
 ahead of a waiting one also takes one off the count. It is told to wait only once per fill, because a stale fill
 event no longer wakes it (see Wake ids), except in the double reuse case described there. A waiting load that is
-flushed never reads the line, so its hold lasts until the probe bound. When all 24 tracker entries are in use, a
-new hold replaces the oldest one, which then ends early.
+flushed never reads the line and stays in the count, and only the waiter table ends its hold early. When all 24
+tracker entries are in use, a new hold replaces the oldest one, which then ends early.
 
 The tracker also asserts that no miss allocates a line that has a live hold, so no hold outlives the way it names.
 
@@ -632,6 +680,54 @@ ends 256 cycles after its fill (``HOLD_AGE``), so that its way returns to victim
 the upgrade's own line does not block it, because the upgrade keeps the line in its way. Before this rule, a drain
 that had to upgrade a line held for flushed loads retried for as long as the hold lasted, and with no probe for the
 line that was forever (``top_random_fast_1`` under the Verilator seed hung at its final fence).
+
+Waiting loads
+^^^^^^^^^^^^^
+
+The count never learns that a waiting load was flushed or has gone to wait for another line. Without more, a probe of
+a line whose waiting loads were all flushed waits the whole bound and blocks the probe channel. The hold tracker
+therefore also keeps a waiter table, with two places for each load queue entry, each holding the wake id of a fill
+that the entry's load waits for. The cache gets the load queue entry of every pass with its L2 request
+(``ld_lq_idx_i``, for a vector access the entry of its operation) and the entries that a flush kills (``lq_kill_i``).
+
+- A pass that is told to wait in L3 writes its wake id and bit 6 of its line address into a place of its entry: the
+  place that holds the same bit, else a free place, else the older place. The second place serves the two halves of
+  a split load, whose lines always differ in that bit, and the two lanes of a vector operation.
+- A place is cleared when a granted hit of its entry reads the way of the hold with that wake id, when its entry is
+  killed, and when the miss entry of that wake id is allocated again, which clears every place still naming the id.
+- A replaced place counts as a load that has left, because that load no longer waits for the fill.
+- The kill mask is registered on entry and applied in the next cycle, and a write of that cycle to a killed entry is
+  dropped. A wait reported in the cycle of its flush or in the cycle after is therefore never kept. Otherwise a write
+  wins over a clear of the same cycle, and the load that allocates a miss entry keeps its place.
+
+While the probe register waits on a hold whose load part has not ended, the hold's wake id is registered, every place
+is compared with it in the next cycle, and the result is registered again. When no place names the id, the load part
+ends in the following cycle, as if its count had reached zero. No load is told to wait while a probe waits on a held
+line. The table can only lose places during the wait, and the two cycles of delay lose nothing. Holds without a
+waiting probe still end by their count or by ``HOLD_AGE``, because only a waiting probe pays for a hold that lasts.
+One compare against the probed hold is enough.
+
+The table has 72 entries, each with two places of a valid bit, a 6-bit wake id and a line address bit, and one bit
+that names the older place. The compare takes 144 ids against one registered id into one flop.
+
+We worked through these cases:
+
+- A flush in the cycle of a grant. The last beat of a line with two waiting loads is accepted in cycle t, and a flush
+  in t kills both. Their places clear in t+1. The fill still completes, writes its tag and makes a hold with a count
+  of two. A probe can come only after the grant-ack. It waits on the hold, the compare of its second wait cycle finds
+  no place, and it enters C0 in its fourth wait cycle instead of after 128.
+- A load replaced in the tracker. A split load at the ROB head has its low half waiting for line A and its high half
+  for line B, one place each. A tag repair drops A's way before the low half reads it, which ends A's hold, and the
+  low half misses again and waits for the new fill in the place of its old wait, since A's line bit is the same. B's
+  place stays. A vector operation whose two lanes wait on lines with the same bit, or whose accesses wait on three
+  lines at once, replaces a wait that is still live, and that line's hold may then end under a probe before the
+  access reads it. The access misses again, which costs time but never data. A hold that the full hold tracker
+  replaces ends early as before, and the places naming it clear when its wake id is allocated again. A hold still
+  live under an id that is allocated again loses its places in the same way.
+- A probe that arrives before the last load leaves. Of two waiting loads, one reads the line, which takes the count to
+  one and clears its place, and then the probe arrives and waits. If the other load reads the line, the count reaches
+  zero and the hold ends as before. If it is flushed in cycle f instead, its place clears in f+1, the compare in f+2
+  finds none, the hold ends at the end of f+3, and the probe enters C0 in f+4.
 
 Write-back buffer
 ^^^^^^^^^^^^^^^^^
@@ -689,6 +785,44 @@ PRB_TO_S, for example), and an acquire sent after a release-ack can precede the 
 release. The two go on different channels, so this matches the message model, where the L2 takes no acquire for a
 line until the transaction that sent the probe has ended.
 
+Answer bound
+^^^^^^^^^^^^
+
+Every reason for the probe register to wait ends within a bound, and the interface specification gives the bound
+from a probe's handshake to its first probe-ack beat (637 cycles). The rules above left four ways for other
+traffic to push a probe back without limit, which these rules close:
+
+- A probe that was free to enter C0 but lost it to a repair or a fill goes first at the next open C0 cycle. Fills
+  at the full grant rate could otherwise take every open cycle.
+- While a probe waits on a pinned line (a drain pin, or an atomic's pin with the LR hold), no miss is taken and no new
+  acquire is offered, as for a held line. Only the grants already due (17 at most) and the dirty victims already
+  queued for their line read (4 at most) can then take a RAM from a pinned access.
+- While a probe waits on a pinned line, no data scrub enters C0. Only the scrubs already past C0 (3 at most) can then
+  take a RAM from a pinned access.
+- While the probe's line read waits in the line read engine, a line read that a fill beat refused lowers
+  ``gnt_ready_o`` in the next cycle. Each half is then granted within three cycles.
+
+The parts of the bound come from the design as follows:
+
+- The post-grant hold lasts at most ``HOLD_CYCLES`` of the probe's own wait.
+- Once the hold has ended, the drain finishes the entries that pin the line. With the load forecast ignored, an entry
+  of eight partial words takes 15 cycles from its first word to its last write (Drain lane), and the next entry starts
+  within two more. The 16 slots take at most 16 x 17 = 272 cycles. No new check of the line starts meanwhile. A
+  refused drain access is picked again three cycles after its refusal, and the second and third rules leave 34 grant
+  beats, 8 line read cycles and 3 scrub writes that can refuse one, 45 x 3 = 135 cycles in all.
+- An atomic starts only with the drain lane empty. Its pin, the LR hold of 64 cycles and a following SC included,
+  needs fewer cycles than the drain's 272 and meets the same refusals.
+- A probe that finds its line absent beside a valid way that is uncorrectable in the control copy goes back to waiting
+  and asks for a repair. A round takes at most 10 cycles, which covers a second try when the repair request register
+  held another set. Each repair clears or drops one way, and the eight ways cost at most 80 cycles.
+- After its last wait the probe is in C2 within 5 cycles: one op ahead of it in C0, two cycles of tag writes, then
+  C1 and C2.
+- The line read of an M line waits for at most one victim line already in the engine and takes 16 cycles to the
+  first beat at most.
+
+A probe of a line in a release slot waits for the release-ack, which only the L2 can give. The interface therefore
+counts its bound from the release-ack. The link reset drops a probe in flight.
+
 Marks and events
 ^^^^^^^^^^^^^^^^
 
@@ -709,7 +843,8 @@ The events are more than strictly needed, and a load or drain that retries too e
 While a probe waits on a line in post-grant hold, no miss is taken, so ``mshr_freed_o`` stays low and the events
 of that time are dropped for loads. It pulses one cycle after the wait on the hold has ended. Without this rule,
 loads refused under the wait came back after every drain entry done and filled the replay loop of their pipe ahead
-of the held line's waiting loads. ``retry_o`` is not held back.
+of the held line's waiting loads. ``retry_o`` is not held back. A wait on a pinned line stops misses as well but
+leaves ``mshr_freed_o`` as it is, so loads refused then come back on the usual events and may be refused again.
 
 Link reset
 ^^^^^^^^^^
@@ -742,7 +877,22 @@ We expect these paths to be the tightest:
   select drives some 1,200 row bits.
 - the C0 tag read set, from the probe register through the probe's hold checks into the address pins of the tag
   RAMs. The set of every other op is chosen first and the probe takes the read last. The load copies read only
-  for a repair or a fill, so their address is chosen from those two sets and never waits for the probe.
+  for a repair, so their address is one select among the C2 write set, the repair set and the pipe's own set,
+  steered from flops, and never waits for the probe.
+- the address pins of the load copies. ``make synth`` of the final RTL misses 2.5 ns by 256 ps there, on a path from
+  the vector group engine's issue register through a lane's window and the compare that let a fill share a load's tag
+  read. The compare goes with the fill's reads of the load copies. Every RAM input must come from flops through at
+  most one select among registered sources, and the pipe's own set is still L0 logic: the window choice of a lane and
+  the address add of a scalar load. The vector sequencer can register a lane's tag read a cycle earlier, which adds a
+  cycle to each access but keeps their rate. A scalar load cannot without a fifth cycle of load-to-use. Its L0 set
+  stays the one input of the tag RAMs that is not a flop.
+- the L1 decode of the load copies, from the RAM output through eight tag decoders into the L2 row flops, which
+  keeps the RAM data out of everything but its decoders. The way found in L2 still enters the data RAM address in
+  the same cycle, as the four-cycle load-to-use needs.
+- the fill's decision to pass again, from the control copy through the repair decoders and a reduce over the valid
+  ways into the C2 tag write, bypass and pass-again flags. It runs beside the repair's row select, which ends in
+  the same stage.
+- the waiter compare, 144 six-bit compares against a registered wake id into one flop.
 - the L3 error flags of a load, from the RAM outputs through their decoders and the word pick into the load
   pipe's outcome and the load queue.
 - the RAM grants in L2. The line compare of a held-line pass with the probe register sits beside the compare of
@@ -759,8 +909,10 @@ Reset
 ~~~~~
 
 Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the miss entries
-and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues, the hold tracker, the held-line flags, the write-back buffer and the probe register. RAM contents are not reset,
-and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
+and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues with
+their pass-again marks, the hold tracker, the waiter table, the held-line flags, the probe's C0 priority flag, the
+grant pause, the write-back buffer and the probe register. RAM contents are not reset, and a way's state guards
+its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
 The link stays idle until the link reset ends.
 
 Ports
@@ -781,6 +933,12 @@ Every output is driven from flops or combinationally from flops and the inputs n
    * - ``ld_req_i[2]``
      - in
      - L2 request (valid, PA, size). The set must equal the one requested in L0.
+   * - ``ld_lq_idx_i[2]``
+     - in
+     - L2, load queue entry of the request, for a vector access the entry of its operation
+   * - ``lq_kill_i``
+     - in
+     - load queue entries that a flush kills in this cycle, registered on entry
    * - ``ld_rsp_o[2]``
      - out
      - L2 response, combinational from ``ld_req_i``. ``granted`` implies ``hit``. ``mshr_wait``, ``mshr_id`` and
@@ -879,3 +1037,7 @@ Not built yet
 ~~~~~~~~~~~~~
 
 - Line reads correct words for probes and releases but do not write them back.
+- The RTL does not have these parts of this note yet: the fill that passes again after a repair and reads no load
+  copy, the L1 decode of the load copies, the waiter table, the probe's C0 priority, the miss and scrub stalls
+  under a probe waiting on a pinned line and the grant pause for a probe's line read. Until then the RTL behaves as
+  the known issues of the block describe.
