@@ -1175,6 +1175,7 @@ module tb_lsu;
   `include "tb_lsu_dir.svh"
   `include "tb_lsu_vstore.svh"
   `include "tb_lsu_meet.svh"
+  `include "tb_lsu_timing.svh"
 
   // MAIN
   initial begin
@@ -1282,6 +1283,7 @@ module tb_lsu;
       "vec_pmp_word": test_vec_pmp_word(12);
       "vec_fallback_reads": test_vec_fallback_reads(16);
       "drain_refused": test_drain_refused(16);
+      "load_to_use": test_load_to_use();
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
