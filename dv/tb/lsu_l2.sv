@@ -3,7 +3,11 @@ module lsu_l2
   import lcr_pkg::*;
   import lcr_ref_pkg::*;
   import lsu_tb_pkg::*;
-(
+#(
+    // Cycles from a probe's handshake to the first beat of its answer. A wait for the release-ack
+    // of the probed line is not counted, because the L2 decides that delay.
+    parameter int PROBE_ANSWER_BOUND = 256
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -117,6 +121,19 @@ module lsu_l2
   longint unsigned link_up_edge;
   longint unsigned first_acquire_edge;  // first acquire after the last link reset
 
+  // KNOBS OF THIS MODEL
+  int probe_answer_bound;  // +probe_answer_bound=N replaces the parameter
+  int grant_beat_gap = 0;  // idle cycles between the two beats of a grant, +grant_beat_gap=N
+  int grant_latency_m = -1;  // latency of ACQ_M grants alone, -1 to use grant_latency
+  logic [7:0] single_error_words[longint unsigned];  // words of a line whose next fill gets one bad bit
+
+  // PROBE ANSWER TIME
+  longint unsigned probe_clock_start[longint unsigned];  // handshake, or release-ack of a waiting probe
+  int gap_left;
+  int unsigned probes_timed;
+  int unsigned probe_wait_worst;
+  longint unsigned probe_wait_worst_line;
+
   function automatic longint unsigned line_of(logic [LINE_ADDR_W-1:0] line);
     return longint'(line);
   endfunction
@@ -141,6 +158,16 @@ module lsu_l2
       payload.ecc[8*w+:8] = ecc_encode(word);
     end
     if (ue_lines.exists(response.line) && ue_lines[response.line]) payload.corrupt = 1;
+    if (single_error_words.exists(response.line)) begin
+      for (int w = 0; w < 4; w++) begin
+        if (single_error_words[response.line][4*beat+w]) begin
+          flip(payload, w, urange(0, 63));
+          single_error_words[response.line][4*beat+w] = 0;
+          injected++;
+        end
+      end
+      if (single_error_words[response.line] == 0) single_error_words.delete(response.line);
+    end
     if (fill_errors() > 0 && chance(fill_errors())) begin
       int word = urange(0, 3);
       int kind = fill_double_errors ? urange(0, 5) : 0;
@@ -328,6 +355,24 @@ module lsu_l2
     releases++;
   endfunction
 
+  function automatic void time_probe_answer(longint unsigned line);
+    int unsigned wait_cycles;
+    if (!probe_clock_start.exists(line)) return;
+    wait_cycles = int'(cycle - probe_clock_start[line]);
+    probe_clock_start.delete(line);
+    probes_timed++;
+    if (wait_cycles > probe_wait_worst) begin
+      probe_wait_worst = wait_cycles;
+      probe_wait_worst_line = line;
+    end
+    check(wait_cycles <= probe_answer_bound, $sformatf(
+          "probe of line %h answered %0d cycles after its handshake, bound %0d",
+          line << 6,
+          wait_cycles,
+          probe_answer_bound
+          ));
+  endfunction
+
   // LINK RESET
   // Drops every message in flight and every record of this port.
   function automatic void drop_everything();
@@ -343,6 +388,8 @@ module lsu_l2
     source_busy.delete();
     foreach (probe_sent[line]) probes_done++;
     probe_sent.delete();
+    probe_clock_start.delete();
+    gap_left = 0;
     probe_open.delete();
     probe_offered = 0;
     pack_second = 0;
@@ -390,6 +437,7 @@ module lsu_l2
         if (acquire.op == ACQ_M) begin
           response.op = GNT_M;
           other_sharer.delete(line);
+          if (grant_latency_m >= 0) latency = grant_latency_m;
         end else response.op = other_sharer.exists(line) ? GNT_S : GNT_E;
         source_busy[acquire.source] = 1;
         acquire_open[line] = 1;
@@ -501,8 +549,10 @@ module lsu_l2
     if (gnt_valid_o && gnt_ready_i && beat_offered) begin
       beat_offered = 0;
       if (current.op inside {GNT_DATA, GNT_PUTACK}) response_active = 0;
-      else if (current_beat == 0) current_beat = 1;
-      else begin
+      else if (current_beat == 0) begin
+        current_beat = 1;
+        gap_left = grant_beat_gap;
+      end else begin
         response_active = 0;
         grants++;
         last_grant_edge = cycle;
@@ -530,14 +580,18 @@ module lsu_l2
         end
       end
     end
-    if (response_active && !beat_offered) begin
+    if (response_active && !beat_offered && gap_left > 0) gap_left--;
+    else if (response_active && !beat_offered) begin
       while (awaiting_ack.exists(next_sink)) next_sink = (next_sink + 1) % (1 << SINK_W);
       beat_payload = make_beat(current, current_beat);
       beat_offered = 1;
     end
 
     // Probe channel
-    if (prb_valid_o && prb_ready_i && probe_offered) probe_offered = 0;
+    if (prb_valid_o && prb_ready_i && probe_offered) begin
+      probe_offered = 0;
+      probe_clock_start[line_of(probe_payload.line)] = cycle;
+    end
     if (probe_pct > 0 && chance(probe_pct) && probe_lines.size() > 0) begin
       probe_req_t request;
       request.line = probe_lines[urange(0, probe_lines.size()-1)];
@@ -560,6 +614,7 @@ module lsu_l2
         if (!probe_sent.exists(line))
           fail($sformatf("probe answer for line %h without a probe", line << 6));
         else begin
+          time_probe_answer(line);
           // Rule 2: a probe that met a release is answered only after the release-ack. An
           // answer of I to a probe that a release overtook means the L1 took it in that window.
           if (probe_in_release[line] || (release_seen_during_probe[line] && pack_i.had == MESI_I))
@@ -600,6 +655,8 @@ module lsu_l2
     end
     if (rack_valid_o && rack_ready_i && rack_offered) begin
       rack_offered = 0;
+      if (probe_clock_start.exists(line_of(rack_payload.line)))
+        probe_clock_start[line_of(rack_payload.line)] = cycle;
       release_open.delete(line_of(rack_payload.line));
     end
     if (!rack_offered) begin
@@ -627,6 +684,12 @@ module lsu_l2
   endtask
 
   initial begin
+    probe_answer_bound = PROBE_ANSWER_BOUND;
+    void'($value$plusargs("probe_answer_bound=%d", probe_answer_bound));
+    void'($value$plusargs("grant_beat_gap=%d", grant_beat_gap));
+    gap_left = 0;
+    probes_timed = 0;
+    probe_wait_worst = 0;
     ack_delay = -1;
     link_up = 0;
     reset_rise_edge = 0;
@@ -642,5 +705,9 @@ module lsu_l2
     rack_o = '0;
     link_reset_ack_o = 0;
   end
+
+  final
+    $display("probe answers: %0d timed, longest %0d cycles (line %h), bound %0d", probes_timed,
+             probe_wait_worst, probe_wait_worst_line << 6, probe_answer_bound);
 
 endmodule
