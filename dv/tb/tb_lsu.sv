@@ -1176,6 +1176,7 @@ module tb_lsu;
   `include "tb_lsu_vstore.svh"
   `include "tb_lsu_meet.svh"
   `include "tb_lsu_timing.svh"
+  `include "tb_lsu_held.svh"
 
   // MAIN
   initial begin
@@ -1284,6 +1285,10 @@ module tb_lsu;
       "vec_fallback_reads": test_vec_fallback_reads(16);
       "drain_refused": test_drain_refused(16);
       "load_to_use": test_load_to_use();
+      "r10_2": test_r10_2(12);
+      "r10_3": test_r10_3(12);
+      "r10_4": test_r10_4(12);
+      "probe_flushed_hold": test_probe_flushed_hold(6);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
