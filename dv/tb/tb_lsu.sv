@@ -1177,6 +1177,7 @@ module tb_lsu;
   `include "tb_lsu_meet.svh"
   `include "tb_lsu_timing.svh"
   `include "tb_lsu_held.svh"
+  `include "tb_lsu_repair.svh"
 
   // MAIN
   initial begin
@@ -1289,6 +1290,7 @@ module tb_lsu;
       "r10_3": test_r10_3(12);
       "r10_4": test_r10_4(12);
       "probe_flushed_hold": test_probe_flushed_hold(6);
+      "fill_tag_repair": test_fill_tag_repair(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
