@@ -1178,6 +1178,7 @@ module tb_lsu;
   `include "tb_lsu_timing.svh"
   `include "tb_lsu_held.svh"
   `include "tb_lsu_repair.svh"
+  `include "tb_lsu_vcsb.svh"
 
   // MAIN
   initial begin
@@ -1291,6 +1292,10 @@ module tb_lsu;
       "r10_4": test_r10_4(12);
       "probe_flushed_hold": test_probe_flushed_hold(6);
       "fill_tag_repair": test_fill_tag_repair(8);
+      "vec_store_full_csb": test_vec_store_full_csb(8);
+      "vec_store_over_scalar": test_vec_store_over_scalar(12);
+      "vec_store_refused": test_vec_store_refused(6);
+      "vec_store_refused_flush": test_vec_store_refused_flush(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -1,0 +1,211 @@
+// VECTOR STORES BEHIND THE STORE BUFFER
+// Older scalar stores to lines out of the L1 fill the store buffer, and each of their drains waits for a slow
+// ACQ_M grant. A vector store behind them meets a full or nearly full buffer at its start and at its windows.
+// The ROB model checks traps and vstart against the reference model, and each test ends with final memory.
+localparam int SLOW_WRITE_GRANT = 200;  // cycles from ACQ_M to its last grant beat
+
+function automatic void slow_scalar_stores(int count);
+  for (int k = 0; k < count; k++)
+    void'(store(fresh_line() + 8 * urange(0, 7), 8, {$urandom, $urandom}, urange(0, 2), 0));
+endfunction
+
+function automatic ref_vop big_group_store(longint unsigned area, int span_limit);
+  int eew = urange(0, 3);
+  int emul = urange(2, 3);
+  int regs = 1 << emul;
+  longint unsigned base = area + (1 << eew) * urange(0, (span_limit - regs * VLENB) >> eew);
+  return unit_store(eew, emul, vlmax_of(eew, emul), base, data_group(regs), chance(70), 0, 0);
+endfunction
+
+function automatic void report_vector_store(string name, ref_vop op);
+  if (grant_cycle_of_seq.exists(op.seq) && op_done_cycle_of_seq.exists(op.seq))
+    $display("%s: %s granted at cycle %0d, done %0d cycles later", name, op.vtext(),
+             grant_cycle_of_seq[op.seq], op_done_cycle_of_seq[op.seq] - grant_cycle_of_seq[op.seq]);
+  check(op.committed || op.trapped, $sformatf("%s: %s neither committed nor trapped", name, op.vtext()));
+endfunction
+
+function automatic void slow_write_link();
+  commit_width_pct = 100;
+  acq_ready_pct = 100;
+  u_l2.grant_latency_m = SLOW_WRITE_GRANT;
+endfunction
+
+// A vector store right behind 20 scalar stores that fill the buffer, as a group store or element by element
+task automatic test_vec_store_full_csb(int rounds);
+  // verilator no_inline_task
+  map_vec();
+  start_store_monitors();
+  slow_write_link();
+  for (int round = 0; round < rounds; round++) begin
+    string name = $sformatf("full store buffer, round %0d", round);
+    longint unsigned area = VEC_VA + 8192 * (round % (VEC_PAGES / 2));
+    int first = program_ops.size();
+    ref_vop op;
+    ref_op loads[$];
+    randomize_vregs();
+    first = program_ops.size();
+    slow_scalar_stores(20);
+    if (round % 2 == 0) op = big_group_store(area, 8192);
+    else op = vop(1, VMODE_STRIDED, urange(0, 3), 0, 8, area + 8 * urange(0, 64), 8, 0, 1, 0, 72);
+    younger_loads(op, 0, 4, 1, 300, loads);
+    held_loads(op, 0, 2, loads);
+    csb_window_open();
+    run_store_batch(first, name);
+    csb_window_close();
+    report_vector_store(name, op);
+  end
+  u_l2.grant_latency_m = -1;
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
+
+// Scalar stores to bytes that a later vector store overwrites, on lines out of the L1, so they are still in the
+// store buffer when the vector store could start. A younger scalar store then writes some of the same bytes
+// again. Memory must end with the bytes in program order.
+task automatic test_vec_store_over_scalar(int rounds);
+  // verilator no_inline_task
+  map_vec();
+  start_store_monitors();
+  slow_write_link();
+  for (int round = 0; round < rounds; round++) begin
+    string name = $sformatf("vector store over scalar stores, round %0d", round);
+    longint unsigned area = VEC_VA + 4096 * (round % VEC_PAGES);
+    int first;
+    ref_vop op;
+    ref_op loads[$];
+    longint unsigned span;
+    randomize_vregs();
+    first = program_ops.size();
+    op = big_group_store(area, 4096);
+    void'(program_ops.pop_back());
+    span = store_span(op);
+    for (int k = 0; k < 6; k++) begin
+      int bytes = 1 << urange(0, 3);
+      void'(store((op.base + urange(0, span - 1)) & ~longint'(bytes - 1), bytes, {$urandom, $urandom},
+                  urange(0, 2), 0));
+    end
+    slow_scalar_stores(round % 2 ? 12 : 2);
+    void'(push(op, 0));
+    for (int k = 0; k < 2; k++) begin
+      int bytes = 1 << urange(0, 3);
+      void'(store((op.base + urange(0, span - 1)) & ~longint'(bytes - 1), bytes, {$urandom, $urandom},
+                  urange(0, 4), 0));
+    end
+    held_loads(op, 0, 4, loads);
+    run_store_batch(first, name);
+    report_vector_store(name, op);
+  end
+  u_l2.grant_latency_m = -1;
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
+
+// Windows refused for many cycles: 24 older scalar stores keep the buffer full for hundreds of cycles while a
+// store of eight registers waits to write its windows.
+task automatic test_vec_store_refused(int rounds);
+  // verilator no_inline_task
+  map_vec();
+  start_store_monitors();
+  slow_write_link();
+  for (int round = 0; round < rounds; round++) begin
+    string name = $sformatf("refused windows, round %0d", round);
+    longint unsigned area = VEC_VA + 8192 * (round % (VEC_PAGES / 2));
+    int first;
+    ref_vop op;
+    ref_op loads[$];
+    randomize_vregs();
+    first = program_ops.size();
+    slow_scalar_stores(24);
+    op = unit_store(3, 3, vlmax_of(3, 3), area + 8 * urange(0, 64), data_group(8), 1, 0, 0);
+    younger_loads(op, 0, 4, 1, 400, loads);
+    held_loads(op, 0, 2, loads);
+    csb_window_open();
+    run_store_batch(first, name);
+    csb_window_close();
+    report_vector_store(name, op);
+  end
+  u_l2.grant_latency_m = -1;
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
+
+// The same refused windows, with a flush of younger ops while the store runs in even rounds, and a store whose
+// later window faults in an unmapped page in odd rounds. The faulting store is restarted from its vstart
+// once the page is mapped, and must leave the bytes of an unfaulted run.
+task automatic test_vec_store_refused_flush(int rounds);
+  // verilator no_inline_task
+  int unsigned flushed = 0;
+  map_vec();
+  start_store_monitors();
+  slow_write_link();
+  for (int round = 0; round < rounds; round++) begin
+    string name = $sformatf("refused windows with a %s, round %0d", round % 2 ? "fault" : "flush", round);
+    int first;
+    ref_vop op;
+    ref_op loads[$];
+    randomize_vregs();
+    first = program_ops.size();
+    slow_scalar_stores(24);
+    if (round % 2 == 0) begin
+      longint unsigned area = VEC_VA + 8192 * (round % (VEC_PAGES / 2));
+      op = unit_store(3, 3, vlmax_of(3, 3), area + 8 * urange(0, 64), data_group(8), 1, 0, 0);
+      younger_loads(op, 0, 6, 1, 400, loads);
+      fork
+        begin
+          while (!grant_cycle_of_seq.exists(op.seq) && !op.committed) @(posedge clk);
+          repeat (urange(1, 12)) @(posedge clk);
+          if (!op.committed && !u_rob.committed.exists(loads[0].seq)) begin
+            flush_request_seq = loads[0].seq;
+            flush_request = 1;
+            flushed++;
+          end
+        end
+        run_store_batch(first, name);
+      join
+      if (flush_request) begin
+        flush_request = 0;
+        flushed--;
+      end
+    end else begin
+      longint unsigned page = fault_page();
+      int target = urange(4, 31);
+      ref_vresult expected;
+      ref_vop again;
+      op = unit_store(3, 3, vlmax_of(3, 3), page - 8 * target, data_group(8), 1, 0, 0);
+      expected = vmodel.execute(op);
+      check(expected.fault && expected.vstart == target, $sformatf(
+            "%s: the model expects a fault at %0d, got %b at %0d",
+            name,
+            target,
+            expected.fault,
+            expected.vstart
+            ));
+      add_fix(op, page);
+      void'(sfence_vma(1, 1, 0, 0));
+      again = op.vcopy();
+      again.vstart = expected.vstart;
+      again.gap = 0;
+      void'(push(again));
+      op.restart = again;
+      run_store_batch(first, name);
+      check(op.trapped && op.trap_vstart == target, $sformatf(
+            "%s: %s trapped %b at vstart %0d, expected %0d",
+            name,
+            op.vtext(),
+            op.trapped,
+            op.trap_vstart,
+            target
+            ));
+      check(again.committed, $sformatf("%s: the restart did not commit", name));
+    end
+    report_vector_store(name, op);
+  end
+  u_l2.grant_latency_m = -1;
+  expect_reached("younger ops flushed while a vector store ran", 0, flushed);
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
