@@ -206,6 +206,8 @@ endtask
 // earlier store can hold it, and counts each store from its grant to its op_done. A store of at most eight
 // registers covers at most five lines, which the 16 lines of the store buffer hold. Both parts run the same
 // stores.
+localparam int DRAIN_BYTES_PER_CYCLE = 16;
+
 function automatic ref_vop throughput_store(longint unsigned region);
   int eew = urange(0, 3);
   int emul = urange(0, 3);
@@ -235,6 +237,10 @@ task automatic test_vec_store_throughput();
   int measured = 0;
   real stream_rate;
   real alone_rate;
+  longint unsigned stream_cycles;
+  longint unsigned stream_csb_full;
+  longint unsigned stream_drains;
+  real stream_span;
   int mix_seed = 1;
   map_vec();
   start_store_monitors();
@@ -260,6 +266,9 @@ task automatic test_vec_store_throughput();
   for (int n = 0; n < STREAM_OPS; n++) stream.push_back(throughput_store(REGION));
   csb_window_open();
   wait_idle("streaming vector stores");
+  stream_cycles = u_dut.u_perf_probe.cycles;
+  stream_csb_full = u_dut.u_perf_probe.csb_full;
+  stream_drains = u_dut.u_perf_probe.drains;
   $display("store buffer in the stream:");
   csb_window_close();
   first_grant = 0;
@@ -333,6 +342,19 @@ task automatic test_vec_store_throughput();
       lane_span > 0 ? real'(lane_slots) / real'(lane_span) : 0.0);
   $display("vector store stream: %0.1f cycles from one store's op_done to the next store's grant",
            real'(gap_cycles) / real'(stream.size() - 1));
+
+  // The drain writes at most two 8-byte words a cycle, which bounds any store stream at 16 bytes a cycle.
+  stream_span = real'(last_done - first_grant + 1);
+  $display("PERF vector_store_drain_share %0.3f (%0.2f B a cycle of the drain's bound of %0d)",
+           stream_rate / DRAIN_BYTES_PER_CYCLE, stream_rate, DRAIN_BYTES_PER_CYCLE);
+  $display(
+      "vector store stream bounded by: store buffer full %0.1f%% of cycles, stores waiting at the ROB head for an empty store buffer %0.1f%% of cycles, drain %0.3f lines a cycle",
+      stream_cycles > 0 ? 100.0 * real'(stream_csb_full) / real'(stream_cycles) : 0.0,
+      100.0 * real'(gap_cycles) / stream_span,
+      stream_cycles > 0 ? real'(stream_drains) / real'(stream_cycles) : 0.0);
+  check(stream_rate <= DRAIN_BYTES_PER_CYCLE, $sformatf(
+        "%0.2f B a cycle of vector stores is above the drain's bound of %0d", stream_rate,
+        DRAIN_BYTES_PER_CYCLE));
   check(stream_bytes > 0 && last_done > first_grant, "no vector store bytes were measured");
   check(measured == ALONE_OPS, $sformatf(
         "%0d of %0d stores alone were measured", measured, ALONE_OPS));
