@@ -288,6 +288,14 @@ Decisions where the specification is silent
   owner.
 - For the ECC tests the ROB model can keep a load to one pipe, issue it a set number of cycles after the address
   issue of each older overlapping store, and flush from a chosen operation.
+- The specification gives no bound from a probe's handshake to its answer yet. The L2 model times every probe in
+  every test from its handshake to the first beat of its answer, restarting at the release-ack when the probe
+  waits for one, and fails the test past 256 cycles (the parameter ``PROBE_ANSWER_BOUND``, or
+  ``+probe_answer_bound=N``). Each run prints its longest answer. In the tests of ``make test`` the longest was 136
+  cycles, a probe held for the whole 128 cycles of a post-grant hold.
+- The L2 model can leave idle cycles between the two beats of every grant (``+grant_beat_gap=N``), which the
+  interface allows, answer ``ACQ_M`` alone after its own latency (``grant_latency_m``) so that store drains wait
+  while loads are served, and put a single-bit error into chosen words of a line's next fill.
 
 Tests
 -----
@@ -602,6 +610,46 @@ Tests
        cache and the loads issued within 240 cycles of X's first fill and 112 cycles of the probe's handshake,
        while a hold left on the lost way would still be live. On the RTL before the fix the loads return X's old
        word.
+   * - ``top_r10_2``
+     - Review case R10-2. Twelve rounds in which two loads of line X on pipe 0 wait for its fill, 15 lines of X's
+       sub-bank in other sets miss beside them (with a second load on X's bank in odd rounds), and the L2 model
+       probes X to I after its grant-ack. Six older loads of fresh lines, also on pipe 0, issue only once the
+       probe waits, so they are refused for an MSHR. The waiting loads must read X before the probe's answer and X
+       must be acquired once. The passes of the refused loads inside the wait are counted. Fails unless some
+       older load was refused in a wait.
+   * - ``top_r10_3``
+     - Review case R10-3, with ``+grant_beat_gap=6``. Twelve rounds of the same line X and sub-bank misses, two
+       waiting loads on either pipe. The count of the hold takes the beats as consecutive, so the hold may end
+       first and X may be fetched again, which the interface allows after the bound. Every load must commit the
+       model's value and every probe must be answered within the L2 model's bound. The rounds in which the loads
+       read X first are counted.
+   * - ``top_r10_4``
+     - Review case R10-4, in rounds of three kinds under the same probe of X: three waiting loads on one bank
+       (one 8-byte and two 4-byte loads), a misaligned 8-byte load over two banks beside a load on one bank, and
+       two loads on one pipe that each read a word with a single-bit error from the fill. Progress, values and
+       final memory as in ``top_r10_3``, with the rounds in which the loads read X first counted by kind. In the
+       third kind the hold ends before the corrected passes on the present RTL, and X is fetched again.
+   * - ``top_probe_flushed_hold``
+     - Review case R10-5. Six rounds in which two loads of line X miss and are flushed while X's acquire is out,
+       and loads of another line take their places. X's fill still completes, and the L2 model probes X after
+       its grant-ack. With no waiting load left the probe must be answered within 32 cycles of its handshake.
+       Listed as failing: the present RTL holds it for the whole 128 cycles.
+   * - ``top_fill_tag_repair``
+     - Eight rounds, clean and dirty in turn. Line L sits in way w of a set, and two bits of its tag are flipped
+       in the control copy alone. Both load pipes then stream hits of other sets at two loads a cycle, on banks
+       that never conflict, and a miss in the middle of the stream fills a new line into the set 10 cycles after
+       its acquire, so that the fill's tag write falls inside the stream. Both load copies must still hold L's
+       tag as before the fill, loads of L on both pipes must commit the model's values, no uncorrected event may
+       be logged, and a dirty L must reach memory through a probe, not marked corrupt. Fails unless the new
+       line went into another way in some clean and some dirty round. Listed as failing on the present RTL,
+       where the fill copies the bad way into both load copies.
+   * - ``top_load_to_use``
+     - Hits on 16 warm lines, pinned to each pipe in turn: alone, then beside a stream of store addresses with
+       every port busy, then younger than group loads, strided loads and group stores in flight. Every pass
+       that writes back without a cancel must take 3 cycles from its issue handshake and 2 from its wakeup. The
+       passes are grouped by pipe and by what ran in the issue cycle (nothing, a store address, a vector
+       operation), each group needs at least 16, and ``PERF load_to_use`` lines give each group's count and
+       range. Cancelled passes are only counted.
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late
@@ -736,10 +784,13 @@ indices. Register contents, masks and indices are random in every round.
        ``PERF vector_store_bytes_per_cycle_alone`` gives their bytes over the sum of their cycles from grant to
        ``op_done``, and ``PERF vector_store_issue_bytes_per_cycle`` their bytes over the cycles from each store's
        first access to its last, which are the cycles in which a vector access holds a load pipe's issue ready
-       low. The requirements set no vector store target, so no figure is checked. The mix is drawn from a seed
-       of its own (``+mix_seed``, 1 by default), so processes that other tests add to the testbench leave it
-       unchanged. The store buffer's
-       occupancy in each part comes from the perf probe. Final memory.
+       low. The requirements set no vector store target. The stream is also given as a share of the drain's
+       bound of two 8-byte words a cycle (``PERF vector_store_drain_share``), with what bounds it: the share of
+       cycles in which the store buffer was full, the share in which a store waited at the ROB head for an empty
+       buffer, and the drain's lines a cycle. The only check on the figures is that the stream stays within the
+       drain's bound. The mix is drawn from a seed of its own (``+mix_seed``, 1 by default), so processes that
+       other tests add to the testbench leave it unchanged. The store buffer's occupancy in each part comes from
+       the perf probe. Final memory.
    * - ``top_vec_store_group``
      - Group stores (unit-stride with one field, whole-register and mask stores with an element-aligned base)
        compared with the vector model. Every element-aligned offset from a 32-byte boundary for each EEW, with
@@ -777,6 +828,28 @@ indices. Register contents, masks and indices are random in every round.
        the perf probe and are not checked. Vector stores start only with an empty CSB, so the scalar stores fill
        it before a vector store starts, and a vector store meets only its own entries parked for M. Fails unless
        some held load and some probe of a store line were reached.
+   * - ``top_vec_store_full_csb``
+     - Eight rounds of a vector store behind 20 scalar stores to lines out of the L1, whose ``ACQ_M`` grants
+       come 200 cycles after the acquire, so the store buffer is full when the vector store reaches the head.
+       Even rounds use a group store of four or eight registers, odd rounds a strided store of eight elements.
+       Younger loads of its bytes, some held until its ``op_done``. Values, traps and final memory. Listed as
+       failing: in the last round a strided store loses its elements 4 to 7 and the final FENCE rw,rw completes
+       before they drain.
+   * - ``top_vec_store_over_scalar``
+     - Twelve rounds in which six scalar stores write bytes inside a group store's span on lines out of the L1,
+       then 2 or 12 more scalar stores to other such lines, then the group store, then two scalar stores of
+       bytes in its span again. With slow ``ACQ_M`` grants the older stores are still in the store buffer when
+       the vector store could start. Final memory must hold the bytes in program order, and held loads check
+       the values after its ``op_done``.
+   * - ``top_vec_store_refused``
+     - Six rounds of an eight-register group store (32 elements of 8 bytes) behind 24 scalar stores that keep
+       the store buffer full for hundreds of cycles with slow ``ACQ_M`` grants. Values, completion and final
+       memory, with the buffer's full share from the perf probe.
+   * - ``top_vec_store_refused_flush``
+     - The same stores. Even rounds flush from a younger load 1 to 12 cycles after the vector store's
+       non-speculative grant, which must not touch the store. Odd rounds place the store so that element 4 to 31
+       is the first in an unmapped page: it must trap there with the model's ``vstart``, and its restart must
+       leave the bytes of an unfaulted run. Fails unless some flush was made.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
