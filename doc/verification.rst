@@ -291,8 +291,8 @@ Decisions where the specification is silent
 - The specification gives no bound from a probe's handshake to its answer yet. The L2 model times every probe in
   every test from its handshake to the first beat of its answer, restarting at the release-ack when the probe
   waits for one, and fails the test past 256 cycles (the parameter ``PROBE_ANSWER_BOUND``, or
-  ``+probe_answer_bound=N``). Each run prints its longest answer. In the tests of ``make test`` the longest was 136
-  cycles, a probe held for the whole 128 cycles of a post-grant hold.
+  ``+probe_answer_bound=N``). Each run prints its longest answer. In the simulator runs of every row of
+  ``dv/tests.list`` the longest was 138 cycles (``top_random``), just over the 128 cycles of the post-grant hold.
 - The L2 model can leave idle cycles between the two beats of every grant (``+grant_beat_gap=N``), which the
   interface allows, answer ``ACQ_M`` alone after its own latency (``grant_latency_m``) so that store drains wait
   while loads are served, and put a single-bit error into chosen words of a line's next fill.
