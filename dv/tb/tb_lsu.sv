@@ -1175,6 +1175,10 @@ module tb_lsu;
   `include "tb_lsu_dir.svh"
   `include "tb_lsu_vstore.svh"
   `include "tb_lsu_meet.svh"
+  `include "tb_lsu_timing.svh"
+  `include "tb_lsu_held.svh"
+  `include "tb_lsu_repair.svh"
+  `include "tb_lsu_vcsb.svh"
 
   // MAIN
   initial begin
@@ -1282,6 +1286,16 @@ module tb_lsu;
       "vec_pmp_word": test_vec_pmp_word(12);
       "vec_fallback_reads": test_vec_fallback_reads(16);
       "drain_refused": test_drain_refused(16);
+      "load_to_use": test_load_to_use();
+      "r10_2": test_r10_2(12);
+      "r10_3": test_r10_3(12);
+      "r10_4": test_r10_4(12);
+      "probe_flushed_hold": test_probe_flushed_hold(6);
+      "fill_tag_repair": test_fill_tag_repair(8);
+      "vec_store_full_csb": test_vec_store_full_csb(8);
+      "vec_store_over_scalar": test_vec_store_over_scalar(12);
+      "vec_store_refused": test_vec_store_refused(6);
+      "vec_store_refused_flush": test_vec_store_refused_flush(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
