@@ -49,7 +49,10 @@ rtl/lcr_amo.sv
 rtl/lcr_vseq_pkg.sv
 rtl/lcr_vseq_lane.sv
 rtl/lcr_prefix_add.sv
+rtl/lcr_vseq_gen_elem.sv
+rtl/lcr_vseq_gen_vrf.sv
 rtl/lcr_vseq_gen.sv
+rtl/lcr_vseq_grp_old.sv
 rtl/lcr_vseq_grp.sv
 rtl/lcr_vseq_gst.sv
 rtl/lcr_vseq.sv

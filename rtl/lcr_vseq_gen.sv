@@ -1,4 +1,4 @@
-// Element sequence of one vector operation, with its VRF reads, row buffers and VRF writes.
+// Element sequence of one vector operation: states, access queue, outcomes and the CSB write register.
 module lcr_vseq_gen
   import lcr_pkg::*;
   import lcr_vseq_pkg::*;
@@ -58,8 +58,6 @@ module lcr_vseq_gen
   localparam int unsigned INFLIGHT_W = 4;
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned PREP_W = 4;
-  localparam int unsigned TAGS = 8;
-  localparam int unsigned TAG_PTR_W = 3;
   localparam int unsigned ROW_W = 4;  // row count, up to 8
 
   typedef logic [VREG_W-1:0] vreg_t;
@@ -73,22 +71,6 @@ module lcr_vseq_gen
     ST_RUN    = 3'd3,  // row reads, accesses and row writes
     ST_FINISH = 3'd4
   } state_e;
-
-  typedef enum logic [1:0] {
-    TAG_MASK   = 2'd0,
-    TAG_ROW    = 2'd1,
-    TAG_INDEX  = 2'd2,
-    TAG_REPAIR = 2'd3
-  } tag_kind_e;
-
-  // Where a VRF read response goes
-  typedef struct packed {
-    logic               live;
-    tag_kind_e          kind;
-    logic [FIELD_W-1:0] bsel;  // row buffer
-    logic               last;  // last field of its row
-    vreg_t              ireg;  // index register
-  } tag_t;
 
   state_e state_q, state_d;
 
@@ -177,9 +159,7 @@ module lcr_vseq_gen
   logic [TIMER_W-1:0] timer_q, timer_d;
 
   // Row pipeline
-  row_cnt_t rd_row_q, rd_row_d;  // next row to request
-  logic [FIELD_W-1:0] rd_field_q, rd_field_d;
-  row_cnt_t rd_done_q, rd_done_d;  // rows read in full
+  row_cnt_t rd_done;  // rows read in full
   row_cnt_t wr_row_q, wr_row_d;  // next row to write
   logic [FIELD_W-1:0] wr_field_q, wr_field_d;
   inflight_t [1:0] inflight_q, inflight_d;  // accesses in the lanes, by buffer half
@@ -192,27 +172,16 @@ module lcr_vseq_gen
   logic [2:0] stop_row_q, stop_row_d;
   lcr_cause_e stop_cause_q, stop_cause_d;
   xword_t stop_tval_q, stop_tval_d;
-  logic [FIELD_W-1:0] repair_req_q, repair_req_d;
-  logic [FIELD_W-1:0] repair_rsp_q, repair_rsp_d;
+  logic [FIELD_W-1:0] repair_done;  // repair fields answered
 
-  // Buffers
-  logic [FIELDS-1:0][VLEN-1:0] buf_q, buf_d;
-  logic [VLEN-1:0] mask_q, mask_d;
-  logic mask_asked_q, mask_asked_d;
-  logic [1:0][VLEN-1:0] index_q, index_d;  // even and odd index registers
-  vreg_t [1:0] index_reg_q, index_reg_d;
-  logic [1:0] index_valid_q, index_valid_d;
-  logic [1:0] index_pend_q, index_pend_d;
+  // Buffers of the VRF side
+  logic [FIELDS-1:0][VLEN-1:0] rows_buf;
+  logic [VLEN-1:0] mask;
+  logic mask_loaded;
+  logic [1:0][VLEN-1:0] index;  // even and odd index registers
+  vreg_t [1:0] index_reg;
+  logic [1:0] index_valid;
   logic [1:0][VBYTE_W:0] index_pos_q, index_pos_d;  // index positions of the next two elements
-
-  // VRF read request and tag queue
-  logic rq_valid_q, rq_valid_d;
-  vreg_t rq_reg_q, rq_reg_d;
-  tag_t rq_tag_q, rq_tag_d;
-  tag_t [TAGS-1:0] tag_q, tag_d;
-  logic [TAG_PTR_W-1:0] tag_wr_q, tag_wr_d;
-  logic [TAG_PTR_W-1:0] tag_rd_q, tag_rd_d;
-  logic [TAG_PTR_W:0] tag_cnt_q, tag_cnt_d;
 
   // Access queue
   logic [LD_PIPES-1:0] acc_valid_q, acc_valid_d;
@@ -231,22 +200,6 @@ module lcr_vseq_gen
   assign rows = row_cnt_t'(1) << rlog_q;
   assign multi_row = rlog_q != '0;
 
-  function automatic logic [2:0] row_of(logic [VL_W-1:0] elem, logic [1:0] dlog);
-    return 3'(elem >> (VBYTE_W - 32'(dlog)));
-  endfunction
-
-  // With more than one row there are at most four fields, and odd rows use the upper four buffers.
-  function automatic logic [FIELD_W-1:0] buf_sel(logic multi, logic odd_row,
-                                                 logic [FIELD_W-1:0] field);
-    return multi ? {odd_row, field[1:0]} : field;
-  endfunction
-
-  function automatic vreg_t index_reg_of(vreg_t vs2, logic [VL_W-1:0] elem, logic [1:0] ilog);
-    logic [VL_W+2:0] pos;
-    pos = (VL_W + 3)'(elem) << ilog;
-    return vs2 + vreg_t'(pos >> VBYTE_W);
-  endfunction
-
   // Index position of an element: the byte within its index register, and above it the parity of that register,
   // which says whether the even or the odd index buffer holds it.
   function automatic logic [VBYTE_W:0] index_pos_of(logic vs2_odd, logic [VL_W-1:0] elem,
@@ -256,203 +209,73 @@ module lcr_vseq_gen
     return {vs2_odd ^ pos[VBYTE_W], pos[VBYTE_W-1:0]};
   endfunction
 
-  // Both index buffers are read at the byte and the parity picks between them last.
-  function automatic xword_t index_value(logic [1:0][VLEN-1:0] data, logic [VBYTE_W:0] pos,
-                                         logic [1:0] ilog);
-    xword_t raw_even;
-    xword_t raw_odd;
-    xword_t raw;
-    xword_t value;
-    raw_even = xword_t'(data[0] >> (8 * 32'(pos[VBYTE_W-1:0])));
-    raw_odd = xword_t'(data[1] >> (8 * 32'(pos[VBYTE_W-1:0])));
-    raw = pos[VBYTE_W] ? raw_odd : raw_even;
-    case (ilog)
-      2'd0: value = {56'd0, raw[7:0]};
-      2'd1: value = {48'd0, raw[15:0]};
-      2'd2: value = {32'd0, raw[31:0]};
-      default: value = raw;
-    endcase
-    return value;
-  endfunction
-
   // THE NEXT TWO POSITIONS
-  // A position is one field of an active element or a whole inactive element. The second position is the
-  // next field of the same element or field 0 of the next element. Both are worked out in full and chosen
-  // last, so the mask lookup of the first position does not sit in front of the second one's index and add.
-  logic [VL_W-1:0] elem_next;
-  logic [VL_W-1:0] elem1;
-  logic [FIELD_W-1:0] field1;
-  logic [2:0] row0;
-  logic [2:0] row_next;
-  logic [2:0] row1;
   logic in0;
-  logic in_next;
-  logic in1;
+  logic ready0;
+  logic ready1;
   logic active0;
-  logic active_next;
   logic active1;
   logic ends0;  // position 0 is the last of its element
   logic ends1;
-  logic [VLEN-1:0] mask_next;
+  logic [VL_W-1:0] elem1;
+  logic [FIELD_W-1:0] field1;
   vreg_t index_need0;
-  vreg_t index_need_next;
-  vreg_t index_ahead;
   logic index_has0;
-  logic index_has_next;
-  logic index_has1;
+  vreg_t index_ahead;
   logic index_has_ahead;
-  logic ready0;
-  logic ready1;
-
-  assign elem_next = elem_q + 1'b1;
-  assign mask_next = mask_q >> 1;
-
-  assign in0 = elem_q < evl_q;
-  assign row0 = row_of(elem_q, dlog_q);
-  assign active0 = vm_q || mask_q[elem_q[VL_W-2:0]];
-  assign ends0 = !active0 || field_q == nf_q;
-
-  assign in_next = elem_next < evl_q;
-  assign row_next = row_of(elem_next, dlog_q);
-  assign active_next = vm_q || mask_next[elem_q[VL_W-2:0]];
-
-  assign elem1 = ends0 ? elem_next : elem_q;
-  assign field1 = ends0 ? '0 : field_q + 1'b1;
-  assign in1 = ends0 ? in_next : in0;
-  assign row1 = ends0 ? row_next : row0;
-  assign active1 = !ends0 || active_next;
-  assign ends1 = !active1 || (ends0 ? nf_q == '0 : field_q + 1'b1 == nf_q);
-
-  assign index_need0 = index_reg_of(vs2_q, elem_q, ilog_q);
-  assign index_need_next = index_reg_of(vs2_q, elem_next, ilog_q);
-  assign index_ahead = index_need0 + 1'b1;
-  assign index_has0 = index_valid_q[index_need0[0]] && index_reg_q[index_need0[0]] == index_need0;
-  assign index_has_next = index_valid_q[index_need_next[0]] &&
-      index_reg_q[index_need_next[0]] == index_need_next;
-  assign index_has1 = ends0 ? index_has_next : index_has0;
-  assign index_has_ahead = index_valid_q[index_ahead[0]] && index_reg_q[index_ahead[0]] == index_ahead;
-
-  assign ready0 = in0 && {1'b0, row0} < rd_done_q && (!active0 || !indexed_q || index_has0);
-  assign ready1 = in1 && {1'b0, row1} < rd_done_q && (!active1 || !indexed_q || index_has1);
-
-  // Accesses of the two positions
-  xword_t index0;
-  xword_t index_next;
-  va_t field_offset0;
-  va_t field_offset_same;  // next field of the same element
-  va_t field_base;
-  va_t field_index;
-  va_t va0_sum;
-  va_t va0_carry;
-  va_t same_sum;
-  va_t same_carry;
-  va_t va_index_next;
+  lcr_vacc_t access0;
+  lcr_vacc_t access1;
   va_t va_plus1;  // field 0 of the next element
   va_t va_plus2;
   va_t va_prep;
-  va_t va0;
-  va_t va1_same;
-  va_t va1_next;
-  lcr_vacc_t access0;
-  lcr_vacc_t access1;
 
-  assign index0 = index_value(index_q, index_pos_q[0], ilog_q);
-  assign index_next = index_value(index_q, index_pos_q[1], ilog_q);
-  assign field_offset0 = va_t'(field_q) << dlog_q;
-  assign field_offset_same = (va_t'(field_q) + va_t'(1)) << dlog_q;
-
-  // Indexed forms add base, index and field offset, the others the element address and the field offset. The
-  // three inputs are reduced to two by carry-save, so each access has a single carry chain.
-  assign field_base = indexed_q ? base_q : elem_va_q;
-  assign field_index = indexed_q ? index0 : '0;
-  assign va0_sum = field_base ^ field_index ^ field_offset0;
-  assign va0_carry = ((field_base & field_index) | (field_base & field_offset0) |
-                      (field_index & field_offset0)) << 1;
-  assign same_sum = field_base ^ field_index ^ field_offset_same;
-  assign same_carry = ((field_base & field_index) | (field_base & field_offset_same) |
-                       (field_index & field_offset_same)) << 1;
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_va0 (
-      .a_i    (va0_sum),
-      .b_i    (va0_carry),
-      .carry_i(1'b0),
-      .sum_o  (va0)
+  lcr_vseq_gen_elem u_elem (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .elem_i           (elem_q),
+      .field_i          (field_q),
+      .elem_va_i        (elem_va_q),
+      .epoch_i          (epoch_q),
+      .prep_step_i      (prep_step_q),
+      .store_i          (store_q),
+      .indexed_i        (indexed_q),
+      .dlog_i           (dlog_q),
+      .ilog_i           (ilog_q),
+      .nf_i             (nf_q),
+      .multi_row_i      (multi_row),
+      .evl_i            (evl_q),
+      .vm_i             (vm_q),
+      .vs2_i            (vs2_q),
+      .base_i           (base_q),
+      .step_i           (step_q),
+      .step2_i          (step2_q),
+      .sq_tail_i        (sq_tail_q),
+      .rd_done_i        (rd_done),
+      .mask_i           (mask),
+      .index_valid_i    (index_valid),
+      .index_reg_i      (index_reg),
+      .index_i          (index),
+      .index_pos_i      (index_pos_q),
+      .rows_i           (rows_buf),
+      .in0_o            (in0),
+      .ready0_o         (ready0),
+      .ready1_o         (ready1),
+      .active0_o        (active0),
+      .active1_o        (active1),
+      .ends0_o          (ends0),
+      .ends1_o          (ends1),
+      .elem1_o          (elem1),
+      .field1_o         (field1),
+      .index_need_o     (index_need0),
+      .index_has_o      (index_has0),
+      .index_ahead_o    (index_ahead),
+      .index_has_ahead_o(index_has_ahead),
+      .access0_o        (access0),
+      .access1_o        (access1),
+      .va_plus1_o       (va_plus1),
+      .va_plus2_o       (va_plus2),
+      .va_prep_o        (va_prep)
   );
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_same (
-      .a_i    (same_sum),
-      .b_i    (same_carry),
-      .carry_i(1'b0),
-      .sum_o  (va1_same)
-  );
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_index_next (
-      .a_i    (base_q),
-      .b_i    (index_next),
-      .carry_i(1'b0),
-      .sum_o  (va_index_next)
-  );
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_plus1 (
-      .a_i    (elem_va_q),
-      .b_i    (step_q),
-      .carry_i(1'b0),
-      .sum_o  (va_plus1)
-  );
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_plus2 (
-      .a_i    (elem_va_q),
-      .b_i    (step2_q),
-      .carry_i(1'b0),
-      .sum_o  (va_plus2)
-  );
-
-  lcr_prefix_add #(
-      .WIDTH(VA_W)
-  ) u_add_prep (
-      .a_i    (elem_va_q),
-      .b_i    (prep_step_q),
-      .carry_i(1'b0),
-      .sum_o  (va_prep)
-  );
-
-  assign va1_next = indexed_q ? va_index_next : va_plus1;
-
-  always_comb begin
-    access0 = '0;
-    access0.is_store = store_q;
-    access0.epoch = epoch_q;
-    access0.size = lcr_size_e'(dlog_q);
-    access0.sq_tail = sq_tail_q;
-    access0.elem = elem_q;
-    access0.field = field_q;
-    access0.row = row0;
-    access0.elem_va = elem_va_q;
-    access0.vbyte = VBYTE_W'(elem_q << dlog_q);
-    access0.st_data =
-        xword_t'(buf_q[buf_sel(multi_row, row0[0], field_q)] >> (8 * 32'(access0.vbyte)));
-    access0.va = va0;
-
-    // The second access is a load, so it carries no store bytes.
-    access1 = access0;
-    access1.elem = elem1;
-    access1.field = field1;
-    access1.row = row1;
-    access1.elem_va = ends0 ? va_plus1 : elem_va_q;
-    access1.vbyte = ends0 ? VBYTE_W'(elem_next << dlog_q) : access0.vbyte;
-    access1.st_data = '0;
-    access1.va = ends0 ? va1_next : va1_same;
-  end
 
   // RESULTS
   // Two outcomes in one cycle are a pair from lane 0 and lane 1, lane 0 the older.
@@ -504,18 +327,9 @@ module lcr_vseq_gen
   assign res_trim = desc_ff_q && rewind_acc.elem != '0;
   assign rewind_o = res_retry || res_fault;
 
-  // Load bytes placed at their row buffer bytes
-  logic [VLEN-1:0] placed_a;
-  logic [VLEN-1:0] placed_b;
-  logic [VLENB-1:0] be_a;
-  logic [VLENB-1:0] be_b;
   logic [7:0] access_bytes;
 
   assign access_bytes = (8'd1 << size_bytes(lcr_size_e'(dlog_q))) - 8'd1;
-  assign placed_a = VLEN'(out_a.data) << (8 * 32'(res_a.vbyte));
-  assign placed_b = VLEN'(out_b.data) << (8 * 32'(res_b.vbyte));
-  assign be_a = VLENB'(access_bytes) << res_a.vbyte;
-  assign be_b = VLENB'(access_bytes) << res_b.vbyte;
 
   // Store bytes rotated onto their lanes within the word
   xword_t store_word;
@@ -544,83 +358,72 @@ module lcr_vseq_gen
   assign rows_left = wr_row_q < rows;
   assign wr_row_queued = (acc_valid_q[0] && {1'b0, acc_q[0].row} == wr_row_q) ||
       (acc_valid_q[1] && {1'b0, acc_q[1].row} == wr_row_q);
-  assign wr_row_ready = state_q == ST_RUN && rows_left && wr_row_q < rd_done_q &&
+  assign wr_row_ready = state_q == ST_RUN && rows_left && wr_row_q < rd_done &&
       (stopped_q || {1'b0, elem_q} >= wr_row_end) && !wr_row_queued &&
       inflight_q[wr_row_q[0]] == '0 &&
-      !(stopped_q && {1'b0, stop_row_q} == wr_row_q && repair_rsp_q != stop_field_q);
+      !(stopped_q && {1'b0, stop_row_q} == wr_row_q && repair_done != stop_field_q);
 
-  // VRF READ REQUESTS
-  // In priority order: mask, repair, the index the next element needs, rows, the index after it.
-  logic  rd_state;
-  vreg_t rd_reg;
-  tag_t  rd_tag;
-  logic  rd_load;
-  logic  rd_fire;
-  logic  reads_dead;
-  logic  want_mask;
-  logic  want_repair;
-  logic  want_index;
-  logic  want_row;
-  logic  want_ahead;
+  // VRF READS
+  logic reads_dead;
 
-  assign rd_fire = rq_valid_q && vrf_rd_ready_i;
   // Tags die at the end of an operation, so none is live when the next one starts. A request chosen in that
   // cycle is taken dead.
   assign reads_dead = abort_i || (res_fault && store_q) || (state_q == ST_FINISH && !cw_valid_q);
-  assign rd_load = (!rq_valid_q || vrf_rd_ready_i) && 32'(tag_cnt_q) + 32'(rq_valid_q) < TAGS;
 
-  assign want_mask = state_q == ST_MASK && !mask_asked_q;
-  assign want_repair = state_q == ST_RUN && stopped_q && !store_q && repair_req_q != stop_field_q;
-  assign want_index = state_q == ST_RUN && !stopped_q && indexed_q && in0 && !index_has0 &&
-      !index_pend_q[index_need0[0]];
-  assign want_row = state_q inside {ST_MASK, ST_PREP, ST_RUN} && !want_mask && rd_row_q < rows &&
-      32'(rd_row_q) < 32'(wr_row_q) + 2 && !(store_q && stopped_q);
-  assign want_ahead = state_q == ST_RUN && !stopped_q && indexed_q && in0 && index_ahead <= ilast_q &&
-      index_ahead > index_need0 && !index_has_ahead && !index_pend_q[index_ahead[0]];
-
-  always_comb begin
-    rd_state = 1'b0;
-    rd_reg = vmask_q;
-    rd_tag = '0;
-    rd_tag.live = 1'b1;
-    if (rd_load) begin
-      if (want_mask) begin
-        rd_state = 1'b1;
-        rd_tag.kind = TAG_MASK;
-      end else if (want_repair) begin
-        rd_state = 1'b1;
-        rd_reg = vd_old_q + (vreg_t'(repair_req_q) << rlog_q) + vreg_t'(stop_row_q);
-        rd_tag.kind = TAG_REPAIR;
-        rd_tag.bsel = buf_sel(multi_row, stop_row_q[0], repair_req_q);
-      end else if (want_index) begin
-        rd_state = 1'b1;
-        rd_reg = index_need0;
-        rd_tag.kind = TAG_INDEX;
-        rd_tag.ireg = index_need0;
-      end else if (want_row) begin
-        rd_state = 1'b1;
-        rd_reg = (store_q ? vd_q : vd_old_q) + (vreg_t'(rd_field_q) << rlog_q) + vreg_t'(rd_row_q);
-        rd_tag.kind = TAG_ROW;
-        rd_tag.bsel = buf_sel(multi_row, rd_row_q[0], rd_field_q);
-        rd_tag.last = rd_field_q == nf_q;
-      end else if (want_ahead) begin
-        rd_state = 1'b1;
-        rd_reg = index_ahead;
-        rd_tag.kind = TAG_INDEX;
-        rd_tag.ireg = index_ahead;
-      end
-    end
-  end
-
-  assign vrf_rd_valid_o = rq_valid_q;
-  assign vrf_rd_o.vreg  = rq_reg_q;
-
-  // Response and its tag
-  tag_t rsp_tag;
-  logic rsp_live;
-
-  assign rsp_tag  = tag_q[tag_rd_q];
-  assign rsp_live = vrf_rd_rsp_valid_i && rsp_tag.live;
+  lcr_vseq_gen_vrf u_vrf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (state_q == ST_IDLE && start_q),
+      .start_row_i       (start_row_in_q),
+      .active_i          (state_q != ST_IDLE),
+      .mask_phase_i      (state_q == ST_MASK),
+      .rows_phase_i      (state_q inside {ST_MASK, ST_PREP, ST_RUN}),
+      .run_i             (state_q == ST_RUN),
+      .dead_i            (reads_dead),
+      .stop_i            (res_fault),
+      .store_i           (store_q),
+      .indexed_i         (indexed_q),
+      .dlog_i            (dlog_q),
+      .nf_i              (nf_q),
+      .rlog_i            (rlog_q),
+      .multi_row_i       (multi_row),
+      .rows_i            (rows),
+      .vd_i              (vd_q),
+      .vd_old_i          (vd_old_q),
+      .vmask_i           (vmask_q),
+      .ilast_i           (ilast_q),
+      .stopped_i         (stopped_q),
+      .stop_elem_i       (stop_elem_q),
+      .stop_field_i      (stop_field_q),
+      .stop_row_i        (stop_row_q),
+      .wr_row_i          (wr_row_q),
+      .wr_field_i        (wr_field_q),
+      .in0_i             (in0),
+      .index_need_i      (index_need0),
+      .index_has_i       (index_has0),
+      .index_ahead_i     (index_ahead),
+      .index_has_ahead_i (index_has_ahead),
+      .load_a_i          (done_a && !res_a.is_store),
+      .load_a_acc_i      (res_a),
+      .load_a_data_i     (out_a.data),
+      .load_b_i          (done_b),
+      .load_b_acc_i      (res_b),
+      .load_b_data_i     (out_b.data),
+      .vrf_rd_valid_o    (vrf_rd_valid_o),
+      .vrf_rd_ready_i    (vrf_rd_ready_i),
+      .vrf_rd_o          (vrf_rd_o),
+      .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
+      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .vrf_wr_o          (vrf_wr_o),
+      .mask_o            (mask),
+      .mask_loaded_o     (mask_loaded),
+      .index_valid_o     (index_valid),
+      .index_reg_o       (index_reg),
+      .index_o           (index),
+      .rd_done_o         (rd_done),
+      .repair_done_o     (repair_done),
+      .rows_o            (rows_buf)
+  );
 
   // NEXT ACCESSES
   logic [1:0] room;  // queue entries free after this cycle's takes
@@ -660,9 +463,6 @@ module lcr_vseq_gen
     prep_step_d    = prep_step_q;
     wait_d         = wait_q;
     timer_d        = timer_q;
-    rd_row_d       = rd_row_q;
-    rd_field_d     = rd_field_q;
-    rd_done_d      = rd_done_q;
     wr_row_d       = wr_row_q;
     wr_field_d     = wr_field_q;
     inflight_d     = inflight_q;
@@ -673,22 +473,6 @@ module lcr_vseq_gen
     stop_row_d     = stop_row_q;
     stop_cause_d   = stop_cause_q;
     stop_tval_d    = stop_tval_q;
-    repair_req_d   = repair_req_q;
-    repair_rsp_d   = repair_rsp_q;
-    buf_d          = buf_q;
-    mask_d         = mask_q;
-    mask_asked_d   = mask_asked_q;
-    index_d        = index_q;
-    index_reg_d    = index_reg_q;
-    index_valid_d  = index_valid_q;
-    index_pend_d   = index_pend_q;
-    rq_valid_d     = rq_valid_q && !vrf_rd_ready_i;
-    rq_reg_d       = rq_reg_q;
-    rq_tag_d       = rq_tag_q;
-    tag_d          = tag_q;
-    tag_wr_d       = tag_wr_q;
-    tag_rd_d       = tag_rd_q;
-    tag_cnt_d      = tag_cnt_q;
     acc_d          = acc_q;
     acc_valid_d    = acc_valid_q;
     cw_valid_d     = cw_valid_q && !csb_wr_ready_i;
@@ -697,68 +481,6 @@ module lcr_vseq_gen
     cw_word_d      = cw_word_q;
     done_o         = 1'b0;
     vrf_wr_valid_o = 1'b0;
-
-    // read requests and the tag queue
-    if (rd_fire) begin
-      tag_d[tag_wr_q] = rq_tag_q;
-      tag_d[tag_wr_q].live = rq_tag_q.live && !reads_dead;
-      tag_wr_d = tag_wr_q + 1'b1;
-    end
-    if (vrf_rd_rsp_valid_i) begin
-      tag_rd_d = tag_rd_q + 1'b1;
-    end
-    tag_cnt_d = tag_cnt_q + (TAG_PTR_W + 1)'(rd_fire) - (TAG_PTR_W + 1)'(vrf_rd_rsp_valid_i);
-    if (rd_state) begin
-      rq_valid_d = 1'b1;
-      rq_reg_d   = rd_reg;
-      rq_tag_d   = rd_tag;
-      case (rd_tag.kind)
-        TAG_MASK:   mask_asked_d = 1'b1;
-        TAG_REPAIR: repair_req_d = repair_req_q + 1'b1;
-        TAG_INDEX:  index_pend_d[rd_tag.ireg[0]] = 1'b1;
-        default: begin
-          rd_field_d = rd_field_q + 1'b1;
-          if (rd_tag.last) begin
-            rd_field_d = '0;
-            rd_row_d   = rd_row_q + 1'b1;
-          end
-        end
-      endcase
-    end
-    if (reads_dead) begin
-      rq_tag_d.live = 1'b0;
-      for (int t = 0; t < TAGS; t++) begin
-        tag_d[t].live = 1'b0;
-      end
-    end
-
-    // read responses
-    if (rsp_live) begin
-      case (rsp_tag.kind)
-        TAG_MASK: mask_d = vrf_rd_rsp_data_i;
-        TAG_INDEX: begin
-          index_d[rsp_tag.ireg[0]]       = vrf_rd_rsp_data_i;
-          index_reg_d[rsp_tag.ireg[0]]   = rsp_tag.ireg;
-          index_valid_d[rsp_tag.ireg[0]] = 1'b1;
-          index_pend_d[rsp_tag.ireg[0]]  = 1'b0;
-        end
-        TAG_ROW: begin
-          buf_d[rsp_tag.bsel] = vrf_rd_rsp_data_i;
-          if (rsp_tag.last) begin
-            rd_done_d = rd_done_q + 1'b1;
-          end
-        end
-        default: begin
-          for (int b = 0; b < VLENB; b++) begin
-            if (b >= 32'(VBYTE_W'(stop_elem_q << dlog_q)) &&
-                b < 32'(VBYTE_W'(stop_elem_q << dlog_q)) + (32'd1 << dlog_q)) begin
-              buf_d[rsp_tag.bsel][8*b+:8] = vrf_rd_rsp_data_i[8*b+:8];
-            end
-          end
-          repair_rsp_d = repair_rsp_q + 1'b1;
-        end
-      endcase
-    end
 
     // accesses entering the lanes
     for (int k = 0; k < LD_PIPES; k++) begin
@@ -771,20 +493,6 @@ module lcr_vseq_gen
     end
 
     // outcomes
-    if (done_a && !res_a.is_store) begin
-      for (int b = 0; b < VLENB; b++) begin
-        if (be_a[b]) begin
-          buf_d[buf_sel(multi_row, res_a.row[0], res_a.field)][8*b+:8] = placed_a[8*b+:8];
-        end
-      end
-    end
-    if (done_b) begin
-      for (int b = 0; b < VLENB; b++) begin
-        if (be_b[b]) begin
-          buf_d[buf_sel(multi_row, res_b.row[0], res_b.field)][8*b+:8] = placed_b[8*b+:8];
-        end
-      end
-    end
     if (res_store_write) begin
       cw_valid_d = 1'b1;
       cw_line_d  = out_a.pa[PA_W-1:LINE_OFF_W];
@@ -808,8 +516,6 @@ module lcr_vseq_gen
       stop_row_d   = rewind_acc.row;
       stop_cause_d = rewind_res.cause;
       stop_tval_d  = rewind_acc.va;
-      repair_req_d = '0;
-      repair_rsp_d = '0;
       epoch_d      = epoch_q + 1'b1;
       acc_valid_d  = '0;
       wait_d       = 1'b0;
@@ -870,36 +576,28 @@ module lcr_vseq_gen
     case (state_q)
       ST_IDLE: begin
         if (start_q) begin
-          state_d       = poison_in_q && store_in_q ? ST_FINISH : desc_in_q.vm ? ST_PREP : ST_MASK;
-          elem_d        = desc_in_q.vstart;
-          field_d       = '0;
-          elem_va_d     = base_in_q;
-          prep_d        = '0;
-          prep_rest_d   = desc_in_q.vstart;
-          prep_step_d   = step_d;
-          wait_d        = 1'b0;
-          rd_row_d      = row_cnt_t'(start_row_in_q);
-          rd_field_d    = '0;
-          rd_done_d     = row_cnt_t'(start_row_in_q);
-          wr_row_d      = row_cnt_t'(start_row_in_q);
-          wr_field_d    = '0;
-          stopped_d     = poison_in_q;
-          stop_fault_d  = 1'b0;
-          stop_elem_d   = '0;
-          stop_field_d  = '0;
-          stop_row_d    = '0;
-          stop_cause_d  = CAUSE_NONE;
-          stop_tval_d   = '0;
-          repair_req_d  = '0;
-          repair_rsp_d  = '0;
-          mask_asked_d  = 1'b0;
-          index_valid_d = '0;
-          index_pend_d  = '0;
-          acc_valid_d   = '0;
+          state_d      = poison_in_q && store_in_q ? ST_FINISH : desc_in_q.vm ? ST_PREP : ST_MASK;
+          elem_d       = desc_in_q.vstart;
+          field_d      = '0;
+          elem_va_d    = base_in_q;
+          prep_d       = '0;
+          prep_rest_d  = desc_in_q.vstart;
+          prep_step_d  = step_d;
+          wait_d       = 1'b0;
+          wr_row_d     = row_cnt_t'(start_row_in_q);
+          wr_field_d   = '0;
+          stopped_d    = poison_in_q;
+          stop_fault_d = 1'b0;
+          stop_elem_d  = '0;
+          stop_field_d = '0;
+          stop_row_d   = '0;
+          stop_cause_d = CAUSE_NONE;
+          stop_tval_d  = '0;
+          acc_valid_d  = '0;
         end
       end
       ST_MASK: begin
-        if (rsp_live && rsp_tag.kind == TAG_MASK) begin
+        if (mask_loaded) begin
           state_d = ST_PREP;
         end
       end
@@ -946,89 +644,54 @@ module lcr_vseq_gen
     index_pos_d[1] = index_pos_of(vs2_q[0], elem_d + 1'b1, ilog_q);
   end
 
-  logic [FIELD_W-1:0] wr_sel;
-
-  assign wr_sel        = buf_sel(multi_row, wr_row_q[0], wr_field_q);
-  assign vrf_wr_o.vreg = vd_q + (vreg_t'(wr_field_q) << rlog_q) + vreg_t'(wr_row_q);
-  assign vrf_wr_o.be   = '1;
-  assign vrf_wr_o.data = buf_q[wr_sel];
-
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      start_q       <= 1'b0;
-      elem_q        <= '0;
-      field_q       <= '0;
-      epoch_q       <= '0;
-      prep_q        <= '0;
-      prep_rest_q   <= '0;
-      wait_q        <= 1'b0;
-      timer_q       <= '0;
-      rd_row_q      <= '0;
-      rd_field_q    <= '0;
-      rd_done_q     <= '0;
-      wr_row_q      <= '0;
-      wr_field_q    <= '0;
-      inflight_q    <= '0;
-      stopped_q     <= 1'b0;
-      stop_fault_q  <= 1'b0;
-      stop_elem_q   <= '0;
-      stop_field_q  <= '0;
-      stop_row_q    <= '0;
-      stop_cause_q  <= CAUSE_NONE;
-      repair_req_q  <= '0;
-      repair_rsp_q  <= '0;
-      mask_asked_q  <= 1'b0;
-      index_valid_q <= '0;
-      index_pend_q  <= '0;
-      rq_valid_q    <= 1'b0;
-      rq_tag_q      <= '0;
-      tag_q         <= '0;
-      tag_wr_q      <= '0;
-      tag_rd_q      <= '0;
-      tag_cnt_q     <= '0;
-      acc_valid_q   <= '0;
-      cw_valid_q    <= 1'b0;
+      state_q      <= ST_IDLE;
+      start_q      <= 1'b0;
+      elem_q       <= '0;
+      field_q      <= '0;
+      epoch_q      <= '0;
+      prep_q       <= '0;
+      prep_rest_q  <= '0;
+      wait_q       <= 1'b0;
+      timer_q      <= '0;
+      wr_row_q     <= '0;
+      wr_field_q   <= '0;
+      inflight_q   <= '0;
+      stopped_q    <= 1'b0;
+      stop_fault_q <= 1'b0;
+      stop_elem_q  <= '0;
+      stop_field_q <= '0;
+      stop_row_q   <= '0;
+      stop_cause_q <= CAUSE_NONE;
+      acc_valid_q  <= '0;
+      cw_valid_q   <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      start_q       <= start_i;
-      elem_q        <= elem_d;
-      field_q       <= field_d;
-      epoch_q       <= epoch_d;
-      prep_q        <= prep_d;
-      prep_rest_q   <= prep_rest_d;
-      wait_q        <= wait_d;
-      timer_q       <= timer_d;
-      rd_row_q      <= rd_row_d;
-      rd_field_q    <= rd_field_d;
-      rd_done_q     <= rd_done_d;
-      wr_row_q      <= wr_row_d;
-      wr_field_q    <= wr_field_d;
-      inflight_q    <= inflight_d;
-      stopped_q     <= stopped_d;
-      stop_fault_q  <= stop_fault_d;
-      stop_elem_q   <= stop_elem_d;
-      stop_field_q  <= stop_field_d;
-      stop_row_q    <= stop_row_d;
-      stop_cause_q  <= stop_cause_d;
-      repair_req_q  <= repair_req_d;
-      repair_rsp_q  <= repair_rsp_d;
-      mask_asked_q  <= mask_asked_d;
-      index_valid_q <= index_valid_d;
-      index_pend_q  <= index_pend_d;
-      rq_valid_q    <= rq_valid_d;
-      rq_tag_q      <= rq_tag_d;
-      tag_q         <= tag_d;
-      tag_wr_q      <= tag_wr_d;
-      tag_rd_q      <= tag_rd_d;
-      tag_cnt_q     <= tag_cnt_d;
-      acc_valid_q   <= acc_valid_d;
-      cw_valid_q    <= cw_valid_d;
+      state_q      <= state_d;
+      start_q      <= start_i;
+      elem_q       <= elem_d;
+      field_q      <= field_d;
+      epoch_q      <= epoch_d;
+      prep_q       <= prep_d;
+      prep_rest_q  <= prep_rest_d;
+      wait_q       <= wait_d;
+      timer_q      <= timer_d;
+      wr_row_q     <= wr_row_d;
+      wr_field_q   <= wr_field_d;
+      inflight_q   <= inflight_d;
+      stopped_q    <= stopped_d;
+      stop_fault_q <= stop_fault_d;
+      stop_elem_q  <= stop_elem_d;
+      stop_field_q <= stop_field_d;
+      stop_row_q   <= stop_row_d;
+      stop_cause_q <= stop_cause_d;
+      acc_valid_q  <= acc_valid_d;
+      cw_valid_q   <= cw_valid_d;
     end
   end
 
-  // Operation fields, buffers and payloads
+  // Operation fields and payloads
   always_ff @(posedge clk_i) begin
     if (state_q == ST_IDLE && start_q) begin
       store_q <= store_in_q;
@@ -1062,12 +725,7 @@ module lcr_vseq_gen
     elem_va_q   <= elem_va_d;
     prep_step_q <= prep_step_d;
     stop_tval_q <= stop_tval_d;
-    buf_q       <= buf_d;
-    mask_q      <= mask_d;
-    index_q     <= index_d;
-    index_reg_q <= index_reg_d;
     index_pos_q <= index_pos_d;
-    rq_reg_q    <= rq_reg_d;
     acc_q       <= acc_d;
     cw_line_q   <= cw_line_d;
     cw_mask_q   <= cw_mask_d;
@@ -1099,7 +757,10 @@ module lcr_vseq_gen
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
+  logic [VL_W-1:0] elem_next;
   logic unused_bits;
+
+  assign elem_next = elem_q + 1'b1;
   assign unused_bits = ^{res_acc_i[0].sq_tail, res_acc_i[0].grp, res_acc_i[1].sq_tail, res_acc_i[1].grp,
                          res_b.is_store, res_b.st_data, out_b.pa, out_b.cause, out_b.wake, res_b.size,
                          res_b.va, res_b.elem_va, rewind_acc, rewind_res};
@@ -1108,11 +769,8 @@ module lcr_vseq_gen
   `LCR_ASSERT_KNOWN(a_state_known, state_q)
   `LCR_ASSERT_KNOWN(a_outputs_known, {acc_valid_o, vrf_rd_valid_o, vrf_wr_valid_o, csb_wr_valid_o,
                                       done_o})
-  `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_HANDSHAKE(a_csb_wr, csb_wr_valid_o, csb_wr_ready_i, {csb_wr_line_o, csb_wr_mask_o,
                                                                    csb_wr_word_o})
-  `LCR_ASSERT(a_no_response_unasked, vrf_rd_rsp_valid_i |-> tag_cnt_q != '0)
-  `LCR_ASSERT(a_tags_bound, 32'(tag_cnt_q) <= TAGS)
   `LCR_ASSERT(a_inflight_bound, inflight_q[0] <= inflight_t'(8) && inflight_q[1] <= inflight_t'(8))
   `LCR_ASSERT(a_result_in_flight, res_valid_i[0] |-> inflight_q[res_acc_i[0].row[0]] != '0)
   `LCR_ASSERT(a_queue_in_order, acc_valid_q[1] |-> acc_valid_q[0])
@@ -1122,8 +780,6 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_pair_loads, res_valid_i == '1 |-> !res_acc_i[0].is_store && !res_acc_i[1].is_store)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE && !start_q)
   `LCR_ASSERT(a_group_fits, state_q != ST_IDLE |-> 32'(nf_q + 1'b1) * 32'(rows) <= 8)
-  `LCR_ASSERT(a_two_rows_read,
-              state_q != ST_IDLE |-> rd_done_q <= rd_row_q && 32'(rd_row_q) <= 32'(wr_row_q) + 2)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
   `LCR_ASSERT(a_index_pos, state_q == ST_RUN |-> index_pos_q == {index_pos_of(
                            vs2_q[0], elem_next, ilog_q), index_pos_of(vs2_q[0], elem_q, ilog_q)})
@@ -1131,14 +787,11 @@ module lcr_vseq_gen
   `LCR_COVER(c_rewind, res_retry)
   `LCR_COVER(c_fault, res_fault && !res_trim)
   `LCR_COVER(c_trim, res_fault && res_trim)
-  `LCR_COVER(c_repair, rsp_live && rsp_tag.kind == TAG_REPAIR)
   `LCR_COVER(c_abort_busy, abort_i && state_q != ST_IDLE)
-  `LCR_COVER(c_drop, vrf_rd_rsp_valid_i && !rsp_tag.live)
   `LCR_COVER(c_pair, new0 && new1)
   `LCR_COVER(c_two_skips, take1 && !active0 && !active1)
   `LCR_COVER(c_pair_older_done_younger_retry, done_a && retry_b)
   `LCR_COVER(c_row_overlap, wr_row_ready && acc_valid_q != '0)
   `LCR_COVER(c_pair_split, acc_valid_q == '1 && pair_conflict)
-  `LCR_COVER(c_index_ahead, rd_state && want_ahead && !want_index && !want_row)
 
 endmodule

@@ -60,11 +60,7 @@ module lcr_vseq_grp
 
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned WIN_BYTES = 32;
-  localparam int unsigned OLD_DEPTH = 8;
-  localparam int unsigned OLD_W = 3;
   localparam int unsigned GHOST_STAGES = 4;
-
-  typedef logic [OLD_W:0] old_ptr_t;  // with a wrap bit
 
   typedef struct packed {
     logic                valid;
@@ -110,29 +106,6 @@ module lcr_vseq_grp
   logic [TIMER_W-1:0] timer_q, timer_d;
   logic [VSLOTS-1:0] live_q, live_d;
   logic [3:0] inflight_q;  // windows in V1 to V3 and the outcome register
-
-  // OLD ROWS
-  // Rows of vd_old that a row write needs, read ahead in row order
-  logic [OLD_DEPTH-1:0] old_dead_q, old_dead_d;
-  logic [OLD_DEPTH-1:0] old_arrived_q, old_arrived_d;
-  logic [OLD_DEPTH-1:0][VSLOT_W-1:0] old_slot_q;
-  logic [OLD_DEPTH-1:0][2:0] old_row_q;
-  logic [OLD_DEPTH-1:0][WIN_BYTES-1:0] old_act_q;
-  logic [OLD_DEPTH-1:0][VLEN-1:0] old_data_q;
-  old_ptr_t old_head_q, old_head_d;
-  old_ptr_t old_tail_q, old_tail_d;
-  old_ptr_t old_arrive_q, old_arrive_d;
-  logic [OLD_DEPTH-1:0] old_valid;
-  old_ptr_t old_count;
-
-  assign old_count = old_tail_q - old_head_q;
-
-  always_comb begin
-    for (int e = 0; e < OLD_DEPTH; e++) begin
-      old_valid[e] = OLD_W'(e) - old_head_q[OLD_W-1:0] < OLD_W'(old_count) ||
-          old_count == old_ptr_t'(OLD_DEPTH);
-    end
-  end
 
   // WINDOW OF THE ISSUE CONTEXT
   logic [2:0] first_word;
@@ -366,33 +339,14 @@ module lcr_vseq_grp
     end
   end
 
-  // Inactive bytes come from the row's old entry, and every entry up to it is freed.
+  // Inactive bytes come from the row's old entry.
   logic old_take;
-  logic [OLD_W-1:0] old_match;
   logic old_found;
+  logic old_ready;
   logic [VLEN-1:0] merged;
 
-  always_comb begin
-    old_found = 1'b0;
-    old_match = '0;
-    for (int e = 0; e < OLD_DEPTH; e++) begin
-      if (old_valid[e] && !old_dead_q[e] && old_slot_q[e] == res_acc.grp.slot &&
-          old_row_q[e] == row_idx) begin
-        old_found = 1'b1;
-        old_match = OLD_W'(e);
-      end
-    end
-    merged = row;
-    for (int b = 0; b < WIN_BYTES; b++) begin
-      if (!old_act_q[old_match][b]) begin
-        merged[8*b+:8] = old_data_q[old_match][8*b+:8];
-      end
-    end
-  end
-
   assign old_take = row_write && res_acc.grp.merge;
-  assign res_old_missing = res_live && !res_fault && !res_retry && res_acc.grp.merge &&
-      !(old_found && old_arrived_q[old_match]);
+  assign res_old_missing = res_live && !res_fault && !res_retry && res_acc.grp.merge && !old_ready;
 
   logic wr_valid_q;
   lcr_vrf_wr_t wr_q;
@@ -424,79 +378,23 @@ module lcr_vseq_grp
   assign done_slot_o = done_slot_q;
 
   // REGISTER READER
-  // One request register on the port. The issue context's rows go first, then the next context's.
-  logic rd_valid_q;
-  logic [VREG_W-1:0] rd_reg_q;
-  logic rd_fire;
-  logic rd_free;
-  logic mask_pend_q, mask_pend_d;
-  logic [VREG_W-1:0] mask_reg_q;
-  old_ptr_t mask_before_q, mask_before_d;  // row answers still due ahead of the mask
-  logic [VSLOT_W-1:0] mask_slot_q;
-  logic mask_dead_q, mask_dead_d;  // the asking operation was killed or lost its start
-  logic rsp_mask;
-  logic mask_use;
-  logic rsp_row;
-
-  assign rd_fire  = rd_valid_q && vrf_rd_ready_i;
-  assign rd_free  = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
-  assign rsp_mask = vrf_rd_rsp_valid_i && mask_pend_q && mask_before_q == '0;
-  assign rsp_row  = vrf_rd_rsp_valid_i && !rsp_mask;
-  assign mask_use = rsp_mask && !mask_dead_q;
-
+  // The reader serves the issue context first, then the next context.
   logic tgt_issue;
   logic tgt_next;
   context_t tgt;
   logic [VLEN-1:0] tgt_mask;
   logic [WIN_BYTES-1:0] tgt_act;
-  logic ask_mask;
-  logic ask_row;
-  logic pass_row;
+  logic row_step;
+  logic rsp_mask;
+  logic mask_use;
+  logic [VREG_W-1:0] mask_reg;
+  logic old_busy;
 
   assign tgt_issue = issue_q.valid && (!issue_q.mask_ok || issue_q.rows_seen < issue_q.rows);
   assign tgt_next = !tgt_issue && next_q.valid && (!next_q.mask_ok || next_q.rows_seen < next_q.rows);
   assign tgt = tgt_issue ? issue_q : next_q;
   assign tgt_mask = tgt_issue ? mask_issue_q : mask_next_q;
   assign tgt_act = row_act(tgt.op.vm, tgt.op.dlog, tgt.op.lo, tgt.op.hi, tgt_mask, tgt.rows_seen);
-
-  always_comb begin
-    ask_mask = 1'b0;
-    ask_row  = 1'b0;
-    pass_row = 1'b0;
-    if (tgt_issue || tgt_next) begin
-      if (!tgt.mask_ok) begin
-        ask_mask = !mask_pend_q && rd_free && !reg_pending_i[tgt.op.vmask];
-      end else if (tgt_act == '1) begin
-        pass_row = 1'b1;
-      end else begin
-        ask_row = rd_free && old_count != old_ptr_t'(OLD_DEPTH) &&
-            !reg_pending_i[tgt.op.vd_old+VREG_W'(tgt.rows_seen)];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else if (ask_mask || ask_row) begin
-      rd_valid_q <= 1'b1;
-    end else if (rd_fire) begin
-      rd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ask_mask) begin
-      rd_reg_q    <= tgt.op.vmask;
-      mask_reg_q  <= tgt.op.vmask;
-      mask_slot_q <= tgt.slot;
-    end else if (ask_row) begin
-      rd_reg_q <= tgt.op.vd_old + VREG_W'(tgt.rows_seen);
-    end
-  end
-
-  assign vrf_rd_valid_o = rd_valid_q;
-  assign vrf_rd_o.vreg  = rd_reg_q;
 
   // Reader steps in the context it serves
   context_t issue_rd;
@@ -506,10 +404,10 @@ module lcr_vseq_grp
     issue_rd = issue_q;
     next_rd  = next_q;
     if (tgt_issue) begin
-      issue_rd.rows_seen = issue_q.rows_seen + 4'(pass_row || ask_row);
+      issue_rd.rows_seen = issue_q.rows_seen + 4'(row_step);
     end
     if (tgt_next) begin
-      next_rd.rows_seen = next_q.rows_seen + 4'(pass_row || ask_row);
+      next_rd.rows_seen = next_q.rows_seen + 4'(row_step);
     end
   end
 
@@ -632,11 +530,11 @@ module lcr_vseq_grp
     // away and written again while an operation that reads it is in flight, so the value is the same.
     // The answer to a killed operation's read is dropped, because a flush frees the register.
     if (mask_use) begin
-      if (issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg_q) begin
+      if (issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg) begin
         issue_d.mask_ok = 1'b1;
         mask_issue_d    = vrf_rd_rsp_data_i;
       end
-      if (next_d.valid && !next_d.mask_ok && next_d.op.vmask == mask_reg_q) begin
+      if (next_d.valid && !next_d.mask_ok && next_d.op.vmask == mask_reg) begin
         next_d.mask_ok = 1'b1;
       end
     end
@@ -662,9 +560,9 @@ module lcr_vseq_grp
   assign restart = res_live && (res_retry || res_fault || res_old_missing);
   assign start_share = !start_op_i.vm && mask_share;
   assign start_answer = mask_use && !restart && !start_op_i.vm && !mask_share &&
-      start_op_i.vmask == mask_reg_q;
+      start_op_i.vmask == mask_reg;
   assign stay_answer = mask_use && !restart && !next_move && next_rd.valid && !next_rd.mask_ok &&
-      next_rd.op.vmask == mask_reg_q;
+      next_rd.op.vmask == mask_reg;
   assign mask_issue_before = next_move ? mask_next_q : mask_issue_q;
 
   always_comb begin
@@ -712,74 +610,44 @@ module lcr_vseq_grp
     act_prev_q <= act_prev_d;
   end
 
-  // Old-row queue
+  // OLD ROWS
+  // Entries of killed slots, of every younger load on a retry and of the window's own load on a fault
   logic [VSLOTS-1:0] dead_slots;
 
   assign dead_slots = kill_i | (res_live && (res_retry || res_fault || res_old_missing) ? younger : '0) |
       (res_live && res_fault ? VSLOTS'(1) << res_acc.grp.slot : '0);
 
-  logic [OLD_W-1:0] match_distance;
-
-  assign match_distance = old_match - old_head_q[OLD_W-1:0];
-
-  always_comb begin
-    old_dead_d    = old_dead_q;
-    old_arrived_d = old_arrived_q;
-    old_head_d    = old_head_q;
-    old_tail_d    = old_tail_q;
-    old_arrive_d  = old_arrive_q;
-    mask_pend_d   = mask_pend_q;
-    mask_before_d = mask_before_q;
-    mask_dead_d   = mask_dead_q || (mask_pend_q && dead_slots[mask_slot_q]);
-
-    for (int e = 0; e < OLD_DEPTH; e++) begin
-      if (old_valid[e] && dead_slots[old_slot_q[e]]) begin
-        old_dead_d[e] = 1'b1;
-      end
-    end
-
-    if (rsp_row) begin
-      old_arrived_d[old_arrive_q[OLD_W-1:0]] = 1'b1;
-      old_arrive_d = old_arrive_q + 1'b1;
-      if (mask_pend_q) begin
-        mask_before_d = mask_before_q - 1'b1;
-      end
-    end
-    if (rsp_mask) begin
-      mask_pend_d = 1'b0;
-      mask_dead_d = 1'b0;
-    end
-
-    // A row write frees its entry and the dead ones ahead of it. Dead entries at the head go once answered.
-    if (old_take) begin
-      old_head_d = old_head_q + old_ptr_t'(match_distance) + 1'b1;
-    end else if (old_count != '0 && old_dead_q[old_head_q[OLD_W-1:0]] &&
-                 old_arrived_q[old_head_q[OLD_W-1:0]]) begin
-      old_head_d = old_head_q + 1'b1;
-    end
-
-    if (ask_row) begin
-      old_dead_d[old_tail_q[OLD_W-1:0]] = dead_slots[tgt.slot];
-      old_arrived_d[old_tail_q[OLD_W-1:0]] = 1'b0;
-      old_tail_d = old_tail_q + 1'b1;
-    end
-    if (ask_mask) begin
-      mask_pend_d   = 1'b1;
-      mask_before_d = old_tail_q - old_arrive_d;
-      mask_dead_d   = dead_slots[tgt.slot];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ask_row) begin
-      old_slot_q[old_tail_q[OLD_W-1:0]] <= tgt.slot;
-      old_row_q[old_tail_q[OLD_W-1:0]]  <= tgt.rows_seen[2:0];
-      old_act_q[old_tail_q[OLD_W-1:0]]  <= tgt_act;
-    end
-    if (rsp_row) begin
-      old_data_q[old_arrive_q[OLD_W-1:0]] <= vrf_rd_rsp_data_i;
-    end
-  end
+  lcr_vseq_grp_old u_old (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .target_valid_i    (tgt_issue || tgt_next),
+      .target_slot_i     (tgt.slot),
+      .target_mask_ok_i  (tgt.mask_ok),
+      .target_vmask_i    (tgt.op.vmask),
+      .target_vd_old_i   (tgt.op.vd_old),
+      .target_row_i      (tgt.rows_seen),
+      .target_act_i      (tgt_act),
+      .row_step_o        (row_step),
+      .dead_slots_i      (dead_slots),
+      .rd_allow_i        (rd_allow_i),
+      .reg_pending_i     (reg_pending_i),
+      .vrf_rd_valid_o    (vrf_rd_valid_o),
+      .vrf_rd_ready_i    (vrf_rd_ready_i),
+      .vrf_rd_o          (vrf_rd_o),
+      .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
+      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .mask_answer_o     (rsp_mask),
+      .mask_use_o        (mask_use),
+      .mask_reg_o        (mask_reg),
+      .merge_slot_i      (res_acc.grp.slot),
+      .merge_row_i       (row_idx),
+      .merge_data_i      (row),
+      .merge_take_i      (old_take),
+      .old_found_o       (old_found),
+      .old_ready_o       (old_ready),
+      .merged_o          (merged),
+      .busy_o            (old_busy)
+  );
 
   assign rewind_o = res_live && (res_retry || res_fault || res_old_missing);
   assign rewind_slot_o = res_acc.grp.slot;
@@ -788,37 +656,21 @@ module lcr_vseq_grp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q       <= '0;
-      next_q        <= '0;
-      epoch_q       <= '0;
-      wait_q        <= 1'b0;
-      timer_q       <= '0;
-      live_q        <= '0;
-      inflight_q    <= '0;
-      old_dead_q    <= '0;
-      old_arrived_q <= '0;
-      old_head_q    <= '0;
-      old_tail_q    <= '0;
-      old_arrive_q  <= '0;
-      mask_pend_q   <= 1'b0;
-      mask_before_q <= '0;
-      mask_dead_q   <= 1'b0;
+      issue_q    <= '0;
+      next_q     <= '0;
+      epoch_q    <= '0;
+      wait_q     <= 1'b0;
+      timer_q    <= '0;
+      live_q     <= '0;
+      inflight_q <= '0;
     end else begin
-      issue_q       <= issue_d;
-      next_q        <= next_d;
-      epoch_q       <= epoch_d;
-      wait_q        <= wait_d;
-      timer_q       <= timer_d;
-      live_q        <= live_d;
-      inflight_q    <= {inflight_q[2:0], fire};
-      old_dead_q    <= old_dead_d;
-      old_arrived_q <= old_arrived_d;
-      old_head_q    <= old_head_d;
-      old_tail_q    <= old_tail_d;
-      old_arrive_q  <= old_arrive_d;
-      mask_pend_q   <= mask_pend_d;
-      mask_before_q <= mask_before_d;
-      mask_dead_q   <= mask_dead_d;
+      issue_q    <= issue_d;
+      next_q     <= next_d;
+      epoch_q    <= epoch_d;
+      wait_q     <= wait_d;
+      timer_q    <= timer_d;
+      live_q     <= live_d;
+      inflight_q <= {inflight_q[2:0], fire};
     end
   end
 
@@ -828,8 +680,7 @@ module lcr_vseq_grp
   end
 
   assign epoch_o = epoch_q;
-  assign busy_o = issue_q.valid || next_q.valid || inflight_q != '0 || wr_valid_q || done_q ||
-      rd_valid_q || mask_pend_q || old_count != '0;
+  assign busy_o = issue_q.valid || next_q.valid || inflight_q != '0 || wr_valid_q || done_q || old_busy;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
@@ -843,12 +694,7 @@ module lcr_vseq_grp
   `LCR_ASSERT(a_ghost_alone, !(res_ghost && lane_any))
   `LCR_ASSERT(a_split_together, lane_any && res_acc.grp.split |-> res_valid_i == 2'b11)
   `LCR_ASSERT(a_row_in_group, row_write |-> res_acc.grp.left >= GWORDS_W'(1))
-  `LCR_ASSERT(a_merge_has_old, old_take |-> old_found && old_arrived_q[old_match])
   `LCR_ASSERT(a_merge_has_entry, res_live && res_acc.grp.merge |-> old_found)
-  `LCR_ASSERT(a_old_bounded, old_count <= old_ptr_t'(OLD_DEPTH))
-  `LCR_ASSERT(a_old_answers_asked, rsp_row |-> old_arrive_q != old_tail_q)
-  `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
-  `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
   `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, vrf_rd_valid_o, done_o, rewind_o,
                                       busy_o})
 
@@ -860,8 +706,6 @@ module lcr_vseq_grp
   `LCR_COVER(c_retry, res_live && res_retry && !res_fault)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_carry, row_write && res_acc.grp.rot != '0)
-  `LCR_COVER(c_merge, old_take)
-  `LCR_COVER(c_mask_read, rsp_mask)
   `LCR_COVER(c_waits_old_row, issue_q.valid && !wait_q && issue_q.mask_ok && !row_ready)
   `LCR_COVER(c_old_missing, res_old_missing)
 

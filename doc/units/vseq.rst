@@ -20,9 +20,15 @@ The unit is split into these modules:
    * - ``lcr_vseq``
      - operation slots, start conditions, ``op_done``, the fault record and the ordering taps
    * - ``lcr_vseq_gen``
-     - element sequencer: register rows, VRF reads, element and address generation, rewind, VRF writes
+     - element sequencer: states, access queue, outcomes, rewind, row write order and CSB write register
+   * - ``lcr_vseq_gen_elem``
+     - the element sequencer's next two positions and the addresses of their accesses
+   * - ``lcr_vseq_gen_vrf``
+     - the element sequencer's VRF reads, its mask, index and row buffers and its row write data
    * - ``lcr_vseq_grp``
      - group engine: issue and next contexts, windows, rewind, carry register and row writes
+   * - ``lcr_vseq_grp_old``
+     - the group engine's register reader, its old-row queue and the merge of old bytes into a row
    * - ``lcr_vseq_gst``
      - group store engine: row reads, window ring, window issue, rewind, CSB write register and fallback
    * - ``lcr_vseq_lane``
