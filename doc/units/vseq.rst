@@ -137,9 +137,11 @@ The other cases around a running vector operation need nothing new:
 Group engine
 ------------
 
-The engine holds two contexts. The issue context sends one window a cycle, and the next context holds the decoded
-following group load, which moves into the issue context in the cycle its predecessor sends its last window. The
-next operation's first window therefore leaves in the cycle after the last window of the current one.
+The engine holds two contexts. The issue context works out one window a cycle and writes it into the window
+register (stage VR), from which the window enters L0 in the next cycle (V0, see Requests into L0). The next context
+holds the decoded following group load, which moves into the issue context in the cycle its predecessor writes its
+last window. The next operation's first window is therefore written while the last window of the current one
+enters L0, and follows it in the next cycle.
 
 Each context holds the operation's active byte range, ``lo`` = ``vstart x dbytes`` and ``hi`` =
 ``evl x dbytes``, and its mask register when ``vm`` = 0. Destination byte d of row r (d = 32r + b) is active when
@@ -152,18 +154,21 @@ window of a base that is not a multiple of 8 reads one word. A window that stays
 pipe 1 when a replay holds pipe 0, and reads its words from the four banks of one sub-bank in one pass. A window
 that crosses a line is split: pipe 0 takes the words in the first line and pipe 1 those in the second, in the same
 cycle, so the window needs both pipes free. Each half is translated, checked against PMP and PMA word by word, and
-searched in the SQ and the CSB with the mask of its active bytes, which the window carries as ``act``. Any
-overlap makes the window retry. A half whose words hold no active byte is not issued, so a split window with one
-such half takes one pipe, pipe 0 for the low half and pipe 1 for the high one. The active masks of rows w and
-w - 1 are kept in flops beside the issue context and stepped with each window, so the halves and their pipes are
-decided from flops. A rewind or a mask answer costs one cycle to work them out again. A window with no active byte at all is a ghost. It takes no pipe and passes through a
-four-stage shift register of the engine, so its outcome (done, no data) arrives in issue order with the others.
-Ghosts keep the row writes of wholly inactive rows on the normal path.
+searched in the SQ and the CSB with the mask of its active bytes, which the window carries as ``act``. Any overlap
+makes the window retry. A half whose words hold no active byte is not issued, so a split window with one such half
+takes one pipe, as a window within one line does. The active masks of rows w and w - 1 are kept in flops beside the
+issue context and stepped with each window written. The halves, the pipes that they need and the line address of
+the high half are worked out from these flops and the context in VR and written with the window. A rewind or a mask
+answer costs one cycle to work the masks out again. A window with no active byte at all is a ghost. It is written
+like any window, takes no pipe in V0 and passes from there through a four-stage shift register of the engine, so
+its outcome (done, no data) arrives in issue order with the others. Ghosts keep the row writes of wholly inactive
+rows on the normal path.
 
-Outcomes come back in issue order and are registered once after V3, so the engine acts on them four cycles after issue. A window that must retry rewinds the issue context to
-itself from the context copy that it carries, bumps the epoch so that every later window is dropped, and clears the
-start of every younger group load, which starts again from its first window. It then waits for its wake as an
-element access does.
+Outcomes come back in issue order and are registered once after V3, so the engine acts on them four cycles after
+the window entered L0. A window that must retry rewinds the issue context to itself from the context copy that it
+carries, empties the window register, bumps the epoch so that every later window is dropped, and clears the start
+of every younger group load, which starts again from its first window. It then waits for its wake as an element
+access does.
 
 With ``o`` = base mod 8, window w holds the memory bytes of destination bytes 32w - o to 32w - o + 31. Each window
 is rotated right by ``o`` bytes. With ``o`` = 0 the rotated window is register w. Otherwise register w - 1 takes its
@@ -185,6 +190,29 @@ eight-entry old-row queue, with its slot, row and active mask, and reads ``vd_ol
 the entries in request order. One mask read is in flight at a time, and its answer is recognized by the count of
 row reads issued before it.
 
+The reader takes each row in two stages, so that the old-row queue is written from flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - R0
+     - pick the context (issue first) and its next row, work out the row's active mask and ``vd_old + r``, and
+       write them with the slot into the reader register
+   * - R1
+     - from the reader register alone: pass a row whose mask is all ones, or allocate its entry and offer its
+       read once the port is free, the queue has room and the register is not pending. The context's count of
+       rows seen steps here.
+
+R0 writes the register when it is empty or when its row leaves R1 in the same cycle. It keeps the order of the
+reader, the rows of the issue context and then those of the next context, and counts the row in the register as
+seen, so the reader still passes one row a cycle. The mask read is decided from the contexts without the
+register, and a context that waits for its mask has no row in R0 or R1. A kill of the register's slot, a rewind of
+the engine and a fallback empty the register. The first row of a context after its mask answer, after a rewind or
+after a cycle with the register empty therefore spends one cycle in R0 before its read is offered.
+
 The reader may run ahead of an older group load that writes the register it wants, because ``vd_old`` of one load
 is often the destination of the load before it. The top therefore keeps a count of the registers each slot has
 written (a group load writes them in order) and gives the engine a registered vector of the registers that a
@@ -198,13 +226,13 @@ and written again while an operation that reads it is in flight, so the value is
 or loses its start, before the answer arrives is dropped, and a context that still needs the mask reads it
 again.
 
-A window that completes a row with an entry (row w, or row w - 1 for an offset base) is issued once the entry
-exists. When the window's outcome arrives and the entry has no data yet, the window retries at once like a bank
-conflict, so the row write never waits. The row write takes active bytes from the window and the rest from the
-entry, and frees every entry up to it. A retry or fault that takes the start from younger group loads marks their
-entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead entries still take
-their responses and are freed at the head. A retry that rewinds to a slot that is no longer in the issue context
-reads its mask again.
+A window that completes a row with an entry (row w, or row w - 1 for an offset base) is written into the window
+register once the entry exists. When the window's outcome arrives and the entry has no data yet, the window retries
+at once like a bank conflict, so the row write never waits. The row write takes active bytes from the window and
+the rest from the entry, and frees every entry up to it. A retry or fault that takes the start from younger group
+loads marks their entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead
+entries still take their responses and are freed at the head. A retry that rewinds to a slot that is no longer in
+the issue context reads its mask again.
 
 Errors in windows
 ~~~~~~~~~~~~~~~~~
@@ -331,7 +359,7 @@ register is still written once.
 The start and the operation's operands are taken into registers a cycle before they are decoded, because the start
 decision in ``lcr_vseq`` is a long path. Every address add of the sequencer (the element steps, the ``vstart``
 steps and the access addresses) is a log-depth prefix adder (``lcr_prefix_add``) whose levels are kept through
-synthesis, because synthesis otherwise builds a ripple chain wherever the path shows some slack.
+synthesis, because the plain operator missed the clock there (see Timing under Lanes).
 
 VRF reads
 ~~~~~~~~~
@@ -366,12 +394,16 @@ parity steers 64 bits rather than a 256-bit buffer. The byte and parity of the n
 it are worked out from the next element number and registered, so the buffer muxes are steered from flops.
 Elements below ``vstart`` are not visited.
 
-The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access goes down pipe 0, or pipe 1
-when a replay pick holds pipe 0. With one pipe held only the older access issues. Two accesses whose words lie on one sub-bank in different rows (equal address bits 7, 6, 4 and 3,
-and different bits from 5 up) are not paired: the older goes alone and the younger waits for the next cycle. A
-conflict in the cache would retry the older access of the pair, the cache gives the next conflict to the pipe that
-lost, and a stale access still in flight can take that turn, so the same pair could lose forever. Both lanes take
-the same number of cycles, so two outcomes in one cycle always come from one pair, lane 0 the older.
+The access queue is the sequencer's request register (see Requests into L0). Accesses are worked out and written
+into it in VR and enter L0 from it in V0. The older access of a pair goes down pipe 0 and the younger down pipe 1.
+A single access goes down pipe 0, or pipe 1 when a replay pick holds pipe 0. When only pipe 1 is held the older
+access of a pair goes alone, and when pipe 0 is held the pair waits, because pipe 1's register holds the younger
+access. Two accesses whose words lie on one sub-bank in different rows (equal address bits 7, 6, 4 and 3, and
+different bits from 5 up) are not paired: the older goes alone and the younger waits for the next cycle. This
+conflict is decided in VR from the two addresses and kept in a flop beside the pair. A conflict in the cache
+would retry the older access of the pair, the cache gives the next conflict to the pipe that lost, and a stale
+access still in flight can take that turn, so the same pair could lose forever. Both lanes take the same number
+of cycles, so two outcomes in one cycle always come from one pair, lane 0 the older.
 
 Every access carries its element, field, row, element address, row buffer byte and an epoch. Outcomes are taken in
 issue order, the older of a pair first. When an access must retry, the generator rewinds to it and bumps the
@@ -397,16 +429,15 @@ field of the stop element takes ``vd_old``. A store that stops ends at once.
 Lanes
 -----
 
-A lane carries either an element access or one half of a window. Element accesses enter the lanes as described
-under Element pairs. A lane takes the L0 slot of its pipe only when
-no replay pick holds it, and the pipe's ``ld_issue_ready_o`` is
-held low in that cycle. The pipe then has a bubble that travels down with the access, and the top selects the
-lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check, the cache load request and the
-SQ and CSB search (V2), and the error event (V3). The DTLB port is selected by the lane's stage valid, not by the
-request valid, so the epoch check stays out of the DTLB's address path. The V2 requests are not selected at all.
-The lane and the pipe each drive their cache request, SQ search and CSB search from registers that are loaded
-every cycle and hold zero while the stage is empty, and the top merges the two by an OR. The cache request, the SQ
-search and the CSB search each have their own copy of the translated address.
+A lane carries either an element access or one half of a window. It takes the L0 slot of its pipe from the
+request registers of the engine that runs (see Requests into L0), only when no replay pick holds it, and the
+pipe's ``ld_issue_ready_o`` is held low in that cycle. The pipe then has a bubble that travels down with the
+access, and the top selects the lane's requests into the tag read (V0), the DTLB port (V1), the PMP and PMA check,
+the cache load request and the SQ and CSB search (V2), and the error event (V3). The DTLB port is selected by the
+lane's stage valid, not by the request valid, so the epoch check stays out of the DTLB's address path. The V2
+requests are not selected at all. The lane and the pipe each drive their cache request, SQ search and CSB search
+from registers that are loaded every cycle and hold zero while the stage is empty, and the top merges the two by
+an OR. The cache request, the SQ search and the CSB search each have their own copy of the translated address.
 
 .. list-table::
    :header-rows: 1
@@ -414,8 +445,10 @@ search and the CSB search each have their own copy of the translated address.
 
    * - Stage
      - Work
+   * - VR
+     - the engine writes the access or window into its request register, with its misalignment
    * - V0
-     - misalignment check, tag read request
+     - tag read request from the request register
    * - V1
      - DTLB lookup with ``ACC_LOAD`` or ``ACC_STORE``
    * - V2
@@ -447,7 +480,9 @@ The cache load request of V2 is decided at the end of V1 from the DTLB answer al
 arbitration starts from a flop. It does not wait for the PMP and PMA verdict or for the epoch check of V2. A
 request that fails one of them still reads the tags and data, and the lane marks it denied to the cache in V3, so
 it never allocates an MSHR. Its outcome is the access fault, or nothing for a stale access. The SQ and CSB search
-has no side effects and does not wait for the verdict either.
+has no side effects and does not wait for the verdict either. Its answers are registered at the V2/V3 edge as
+they arrive (the SQ's replay flag and byte mask, the CSB's byte mask and the two window overlap flags) and reduced
+to one overlap flag in V3.
 
 An element access that reads a correctable word flips the bit that the word's syndrome names in V3 and completes,
 because a retry would meet a stuck bit again. Only an uncorrectable word faults.
@@ -456,6 +491,165 @@ Both engines take the lane outcomes from a register after V3, so the RAM read, t
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
 raises no error event, because it is dropped and its next pass raises it. For the same reason the younger access of
 a pair raises none when the older one in lane 0 does not complete.
+
+Requests into L0
+~~~~~~~~~~~~~~~~
+
+Every tag RAM input that a lane drives (the read valid, the set and the banks) comes from a flop through one
+select, the L0 select of its pipe, and flops steer that select. The engines therefore work out their accesses a
+cycle ahead, in VR, and keep them in request registers. In V0 a request enters L0 when no replay pick holds its
+pipe. ``lcr_replay`` registers the pick a cycle earlier, so the take, ``ld_issue_ready_o``, the L0 select and the
+engine's own next state start from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Stage
+     - Group engine
+     - Element sequencer
+   * - VR
+     - window of the issue context: its words, halves and active bytes, the line address of a high half and the
+       pipes that it needs, written into the window register when that is empty or taken in this cycle
+     - next two positions, their addresses, misalignment and pair conflict, written into the access queue behind
+       the entries that stay
+   * - V0
+     - window register offered to L0, a ghost leaves it without a pipe
+     - access queue offered to L0
+   * - V1 to V3
+     - lanes
+     - lanes
+   * - after V3
+     - outcome register, then rewind or row write
+     - outcome register, then rewind or row buffer write
+
+Each engine keeps one request per pipe. Pipe 0's request is the older access, the low half of a window with
+active bytes in both halves, or the one half of any other window. Pipe 1's request is the younger access of a
+pair or the high half of a window with active bytes in both halves, and otherwise a copy of pipe 0's request, so
+that a request that fits either pipe can go down pipe 1 without a select on its data. A register holds zero while
+it is empty. Its valid is reset by ``rst_ni``, and its payload is written in every cycle, with zero while it is
+empty, so the payload is zero from the first clock edge in reset on. Only one engine runs at a time, so the lane's
+V0 input is the OR of the engines' registers for its pipe, and the group store engine's windows must reach the
+lanes from a register in the same way. The group engine is not idle (see Start conditions) while its window
+register or its reader register holds a row or window. Flags written with the request say which pipes it needs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Request
+     - Taken in V0
+   * - element access alone, window with one half to read (within one line, or split with one half inactive)
+     - down pipe 0 when no replay pick holds it, else down pipe 1 when that is free
+   * - split window with active bytes in both halves
+     - down both pipes when neither is held
+   * - element pair
+     - both accesses when neither pipe is held and the pair does not conflict, else the older access alone down
+       pipe 0 when that is free
+   * - ghost window
+     - at once, without a pipe
+
+A request that is not taken stays in its register and is offered again in the next cycle. An engine writes a new
+request only into a register that is empty or taken in the same cycle, and the element sequencer moves the younger
+access of a pair into pipe 0's register when the older one leaves alone. Other events meet the registered request
+as follows:
+
+- Retry or fault. The outcome that rewinds an engine empties its request registers in the cycle in which it
+  rewinds the engine and bumps the epoch. A request taken in that cycle carries the old epoch and is dropped in V1,
+  before its DTLB lookup. The first request after the rewind is written in the next cycle at the earliest.
+- Flush. A flush empties the requests of killed slots, the window register when its slot is killed and the access
+  queue when the running operation is. A request taken in the flush cycle itself enters L0 like an access already
+  in a lane, and is dropped in V1 (element access, whose epoch the abort bumped) or in V3 (window of a killed slot,
+  by the live check).
+- Replay. A replay pick takes its pipe's L0 in its cycle, and a request that needs that pipe waits in its
+  register.
+- Second context. The next context moves into the issue context in the cycle in which the issue context's last
+  window is written, so group loads follow each other without a gap. A last window that a replay holds back keeps
+  the next operation's first window behind it.
+
+These are the cycles that the registered requests cost:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 65 35
+
+   * - Event
+     - Cost
+   * - a stream of windows, or of element pairs, with no replay pick
+     - none, one window or two accesses a cycle
+   * - a group load that starts into an idle group engine
+     - one cycle before its first window
+   * - a rewind of the group engine
+     - one cycle, since the window is written after the active masks are worked out again
+   * - a rewind of the element sequencer
+     - none, since its accesses were already queued a cycle ahead
+   * - a replay pick on pipe 0 alone while an element pair waits
+     - one cycle for that pair
+   * - the first old row of a context after its mask answer, a rewind or an idle reader (R0)
+     - one cycle
+
+The throughput tests run their operations back to back on hits without scalar loads, so these costs fall only on
+the rare starts into an idle engine, rewinds and mask answers. ``top_vec_throughput``,
+``top_vec_partial_throughput`` and ``top_vec_elem_rate`` measure whether the window rate, the 24 B a cycle and the
+element rates still hold.
+
+Timing
+~~~~~~
+
+``make synth`` of the RTL before the registered requests missed 2.5 ns at the slow corner by 256 ps. Its failing
+endpoints in this unit were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 10 44
+
+   * - Path
+     - Slack (ps)
+     - With the registered requests
+   * - group engine issue context, through the window's halves, the pipe choice and the lane input select, into the
+       address pins of pipe 0's tag RAM copy (pipe 1's copy -142.6)
+     - -256.1
+     - gone, the set comes from the window register through the L0 select
+   * - group engine issue context, through the reader's choice of context and the row's active mask, into the
+       old-row queue (active masks -105.0, rows and slots -81.4, arrival flags -79.2)
+     - -105.0
+     - gone, R1 writes the queue from the reader register
+   * - lane's V2 line mask register, through the SQ search, into its V3 overlap flag
+     - -27.3
+     - the answers are registered before they are reduced
+   * - slot start in ``lcr_vseq`` into the group engine's next context
+     - -3.6
+     - not changed here
+
+Synthesized alone (``make pnr-synth PNR_TOP=lcr_vseq_grp``), the group engine takes 1.46 ns from its issue context
+to the high half's address at its output, most of it in the add of the next line, which moves into VR with the
+rest of the window. Its failing paths (-83.3 ps) start at the outcome inputs, which the unit's port delays give
+30% of the period and which come from the outcome register inside the block.
+
+The element sequencer keeps its log-depth prefix adders (``lcr_prefix_add``), whose levels are kept through
+synthesis, and the carry-save step of the indexed addresses, because the plain operator missed there. We
+synthesized the sequencer alone (``make pnr-synth PNR_TOP=lcr_vseq_gen``) three ways and timed the paths between
+its registers on each netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Adds
+     - Access queue slack (ps)
+     - Element address slack (ps)
+   * - prefix adders and carry-save step, as built
+     - 281.3
+     - 65.6
+   * - operator for every add
+     - 15.8
+     - -1.4
+   * - operator for the access addresses, prefix adders for the element steps
+     - -4.1
+     - 484.9
+
+The pair conflict compare of VR takes its time from the access queue's margin. The group engine and the lanes use
+the operator for their adds (the next window, the next line and the word addresses).
 
 Faults
 ------
@@ -480,3 +674,6 @@ Not built yet
 
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
+- The request registers (Requests into L0), the reader register (Register reads) and the registered overlap
+  answers of the lanes are not yet in the RTL. It still works out each window in the cycle in which the window
+  enters L0, and still picks the element sequencer's pipe 1 access and its pair conflict behind the access queue.
