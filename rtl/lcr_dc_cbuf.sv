@@ -82,6 +82,18 @@ module lcr_dc_cbuf
     logic [WORD_CW_W-1:0] data;
   } scrub_t;
 
+  // Array writes of one cycle
+  typedef struct packed {
+    logic                   fill_valid;
+    logic [SET_W-1:0]       fill_set;
+    logic [WAY_W-1:0]       fill_way;
+    logic                   fill_beat;
+    logic [1:0]             drain_valid;
+    logic [1:0][SET_W-1:0]  drain_set;
+    logic [1:0][WAY_W-1:0]  drain_way;
+    logic [1:0][WORD_W-1:0] drain_word;
+  } writes_t;
+
   function automatic logic two_words(logic [BYTE_OFF_W-1:0] offset, lcr_size_e size);
     case (size)
       SIZE_B:  return 1'b0;
@@ -102,50 +114,21 @@ module lcr_dc_cbuf
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A fill beat or a drain write reaches this word in this cycle.
-  function automatic logic written(
-      place_t place, logic fill_valid, logic [SET_W-1:0] fill_set, logic [WAY_W-1:0] fill_way,
-      logic fill_beat, logic [1:0] drain_valid, logic [1:0][SET_W-1:0] drain_set,
-      logic [1:0][WAY_W-1:0] drain_way, logic [1:0][WORD_W-1:0] drain_word);
+  // A fill beat or a drain write reaches this word.
+  function automatic logic written(place_t place, writes_t writes);
     logic hit;
-    hit = fill_valid && fill_set == place.set && fill_way == place.way &&
-        fill_beat == place.word[WORD_W-1];
+    hit = writes.fill_valid && writes.fill_set == place.set && writes.fill_way == place.way &&
+        writes.fill_beat == place.word[WORD_W-1];
     for (int slot = 0; slot < 2; slot++) begin
-      hit |= drain_valid[slot] && drain_set[slot] == place.set && drain_way[slot] == place.way &&
-          drain_word[slot] == place.word;
+      hit |= writes.drain_valid[slot] && writes.drain_set[slot] == place.set &&
+          writes.drain_way[slot] == place.way && writes.drain_word[slot] == place.word;
     end
     return hit;
   endfunction
 
-  function automatic logic hit_word(
-      access_t access, logic fill_valid, logic [SET_W-1:0] fill_set, logic [WAY_W-1:0] fill_way,
-      logic fill_beat, logic [1:0] drain_valid, logic [1:0][SET_W-1:0] drain_set,
-      logic [1:0][WAY_W-1:0] drain_way, logic [1:0][WORD_W-1:0] drain_word);
-    return written(
-        place_of(
-            access, 1'b0
-        ),
-        fill_valid,
-        fill_set,
-        fill_way,
-        fill_beat,
-        drain_valid,
-        drain_set,
-        drain_way,
-        drain_word
-    ) || (access.two && written(
-        place_of(
-            access, 1'b1
-        ),
-        fill_valid,
-        fill_set,
-        fill_way,
-        fill_beat,
-        drain_valid,
-        drain_set,
-        drain_way,
-        drain_word
-    ));
+  function automatic logic hit_word(access_t access, writes_t writes);
+    return written(place_of(access, 1'b0), writes) ||
+        (access.two && written(place_of(access, 1'b1), writes));
   endfunction
 
   // REGISTERED WRITES
@@ -177,6 +160,40 @@ module lcr_dc_cbuf
     last_drain_set_q  <= drain_wr_set_i;
     last_drain_way_q  <= drain_wr_way_i;
     last_drain_word_q <= drain_wr_word_i;
+  end
+
+  // Write views
+  writes_t now_writes;
+  writes_t last_writes;
+  writes_t fill_now_writes;
+  writes_t drain_last_writes;
+
+  assign now_writes = '{
+          fill_valid: fill_wr_valid_i,
+          fill_set: fill_wr_set_i,
+          fill_way: fill_wr_way_i,
+          fill_beat: fill_wr_beat_i,
+          drain_valid: drain_wr_valid_i,
+          drain_set: drain_wr_set_i,
+          drain_way: drain_wr_way_i,
+          drain_word: drain_wr_word_i
+      };
+  assign last_writes = '{
+          fill_valid: last_fill_valid_q,
+          fill_set: last_fill_set_q,
+          fill_way: last_fill_way_q,
+          fill_beat: last_fill_beat_q,
+          drain_valid: last_drain_valid_q,
+          drain_set: last_drain_set_q,
+          drain_way: last_drain_way_q,
+          drain_word: last_drain_word_q
+      };
+
+  always_comb begin
+    fill_now_writes = now_writes;
+    fill_now_writes.drain_valid = '0;
+    drain_last_writes = last_writes;
+    drain_last_writes.fill_valid = 1'b0;
   end
 
   // PER PIPE
@@ -216,25 +233,9 @@ module lcr_dc_cbuf
     // takes the written bytes from the CSB, which frees the entry only after its write, and an atomic's
     // write comes from the ROB head, whose SQ entry replays every younger load of the word.
     assign hold_keep[pipe] = hold_valid_q[pipe] && !hit_word(
-        hold_access_q[pipe],
-        fill_wr_valid_i,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        2'b00,
-        drain_wr_set_i,
-        drain_wr_way_i,
-        drain_wr_word_i
+        hold_access_q[pipe], fill_now_writes
     ) && !hit_word(
-        hold_access_q[pipe],
-        1'b0,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        last_drain_valid_q,
-        last_drain_set_q,
-        last_drain_way_q,
-        last_drain_word_q
+        hold_access_q[pipe], drain_last_writes
     );
 
     assign ld_serve_o[pipe] = ld_req_i[pipe].valid && hold_keep[pipe] &&
@@ -245,37 +246,13 @@ module lcr_dc_cbuf
 
     // Capture
     assign capture[pipe] = l3_read_q[pipe] && ld_ce_i[pipe] && !ld_ue_i[pipe] && !hit_word(
-        l3_access_q[pipe],
-        fill_wr_valid_i,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        2'b00,
-        drain_wr_set_i,
-        drain_wr_way_i,
-        drain_wr_word_i
+        l3_access_q[pipe], fill_now_writes
     );
 
     assign l4_keep[pipe] = l4_valid_q[pipe] && !hit_word(
-        l4_access_q[pipe],
-        fill_wr_valid_i,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        2'b00,
-        drain_wr_set_i,
-        drain_wr_way_i,
-        drain_wr_word_i
+        l4_access_q[pipe], fill_now_writes
     ) && !hit_word(
-        l4_access_q[pipe],
-        1'b0,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        last_drain_valid_q,
-        last_drain_set_q,
-        last_drain_way_q,
-        last_drain_word_q
+        l4_access_q[pipe], drain_last_writes
     );
 
     // Correct
@@ -388,57 +365,15 @@ module lcr_dc_cbuf
     second_push = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       second_new[pipe] = l4_valid_q[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]) &&
-          !written(
-        place_of(
-          l4_access_q[pipe], 1'b1
-        ),
-        last_fill_valid_q,
-        last_fill_set_q,
-        last_fill_way_q,
-        last_fill_beat_q,
-        last_drain_valid_q,
-        last_drain_set_q,
-        last_drain_way_q,
-        last_drain_word_q
-      );
-      second_old[pipe] = second_valid_q[pipe] && !written(
-        second_q[pipe].place,
-        last_fill_valid_q,
-        last_fill_set_q,
-        last_fill_way_q,
-        last_fill_beat_q,
-        last_drain_valid_q,
-        last_drain_set_q,
-        last_drain_way_q,
-        last_drain_word_q
-      );
-      second_live[pipe] = second_old[pipe] && !written(
-        second_q[pipe].place,
-        fill_wr_valid_i,
-        fill_wr_set_i,
-        fill_wr_way_i,
-        fill_wr_beat_i,
-        drain_wr_valid_i,
-        drain_wr_set_i,
-        drain_wr_way_i,
-        drain_wr_word_i
-      );
+          !written(place_of(l4_access_q[pipe], 1'b1), last_writes);
+      second_old[pipe] = second_valid_q[pipe] && !written(second_q[pipe].place, last_writes);
+      second_live[pipe] = second_old[pipe] && !written(second_q[pipe].place, now_writes);
       for (int half = 1; half >= 0; half--) begin
         if (l4_valid_q[pipe] && corrected_error[pipe][half] &&
             (half == 0 || l4_access_q[pipe].two)) begin
           push[pipe] = 1'b1;
           push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
-          push_entry[pipe].live = !written(
-            push_entry[pipe].place,
-            last_fill_valid_q,
-            last_fill_set_q,
-            last_fill_way_q,
-            last_fill_beat_q,
-            last_drain_valid_q,
-            last_drain_set_q,
-            last_drain_way_q,
-            last_drain_word_q
-          );
+          push_entry[pipe].live = !written(push_entry[pipe].place, last_writes);
           push_entry[pipe].data = corrected[pipe][half];
         end
       end
@@ -456,25 +391,9 @@ module lcr_dc_cbuf
 
   assign head = queue_q[head_q];
   assign head_live = head.live && !written(
-      head.place,
-      fill_wr_valid_i,
-      fill_wr_set_i,
-      fill_wr_way_i,
-      fill_wr_beat_i,
-      drain_wr_valid_i,
-      drain_wr_set_i,
-      drain_wr_way_i,
-      drain_wr_word_i
+      head.place, now_writes
   ) && !written(
-      head.place,
-      last_fill_valid_q,
-      last_fill_set_q,
-      last_fill_way_q,
-      last_fill_beat_q,
-      last_drain_valid_q,
-      last_drain_set_q,
-      last_drain_way_q,
-      last_drain_word_q
+      head.place, last_writes
   );
 
   // The head waits in the queue while it passes the control pipe. A dead head leaves at once.
@@ -524,17 +443,7 @@ module lcr_dc_cbuf
   // Entries are left unreset, queue_used_q guards them. Every write drops the words it reaches.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < SCRUB_DEPTH; entry++) begin
-      if (written(
-              queue_q[entry].place,
-              last_fill_valid_q,
-              last_fill_set_q,
-              last_fill_way_q,
-              last_fill_beat_q,
-              last_drain_valid_q,
-              last_drain_set_q,
-              last_drain_way_q,
-              last_drain_word_q
-          )) begin
+      if (written(queue_q[entry].place, last_writes)) begin
         queue_q[entry].live <= 1'b0;
       end
     end
@@ -551,17 +460,7 @@ module lcr_dc_cbuf
     if (in_flight_q && scrub_done_i) begin
       write_q <= head;
       write_q.live <= head_live;
-    end else if (write_valid_q && written(
-            write_q.place,
-            fill_wr_valid_i,
-            fill_wr_set_i,
-            fill_wr_way_i,
-            fill_wr_beat_i,
-            drain_wr_valid_i,
-            drain_wr_set_i,
-            drain_wr_way_i,
-            drain_wr_word_i
-        )) begin
+    end else if (write_valid_q && written(write_q.place, now_writes)) begin
       write_q.live <= 1'b0;
     end
   end
