@@ -19,7 +19,7 @@ Units
      - widths, enums and structs shared by every unit, PMA table
    * - ``lcr_issue``, ``lcr_agu``
      - L0 source select (replay before new issue), address add, misalignment detection
-   * - ``lcr_ldpipe``, ``lcr_stpipe``
+   * - ``lcr_ldpipe``, ``lcr_ldpipe_front``, ``lcr_ldpipe_result``, ``lcr_stpipe``
      - the load pipes L0 to L3 and the store-address pipe S0 to S3
    * - ``lcr_dtlb``, ``lcr_pmp_cfg``, ``lcr_pmp``, ``lcr_pma``
      - 48-entry DTLB with four walks and SFENCE.VMA, registered PMP decode, PMP and PMA checks

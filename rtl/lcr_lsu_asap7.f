@@ -16,6 +16,9 @@ rtl/lcr_issue.sv
 rtl/lcr_pmp_cfg.sv
 rtl/lcr_pmp.sv
 rtl/lcr_pma.sv
+rtl/lcr_ldpipe_pkg.sv
+rtl/lcr_ldpipe_front.sv
+rtl/lcr_ldpipe_result.sv
 rtl/lcr_ldpipe.sv
 rtl/lcr_stpipe.sv
 rtl/lcr_dtlb_walk.sv

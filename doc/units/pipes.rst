@@ -16,7 +16,14 @@ end of cycle t+3, and a dependent can issue in t+4.
    * - ``lcr_agu``
      - base plus sign-extended offset, byte mask, misalignment and line crossing
    * - ``lcr_ldpipe``
-     - L0 to L3 of one load pipe, with ``lcr_issue``, ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
+     - stage registers, L1 and L2 of one load pipe, with ``lcr_pmp`` and ``lcr_pma`` inside
+   * - ``lcr_ldpipe_front``
+     - L0 of a load pipe (source select, address, split halves, tag read), with ``lcr_issue`` and ``lcr_agu``
+       inside
+   * - ``lcr_ldpipe_result``
+     - L3 of a load pipe (byte merge, extension, outcome, split buffer and the results of the pass)
+   * - ``lcr_ldpipe_pkg``
+     - stage records and the outcome helpers that the three share
    * - ``lcr_stpipe``
      - S0 to S3 of the store-address pipe, with ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
 

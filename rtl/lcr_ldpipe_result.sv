@@ -1,0 +1,288 @@
+// L3 of one load pipe: byte merge, extension, outcome and the results it drives.
+module lcr_ldpipe_result
+  import lcr_pkg::*;
+  import lcr_ldpipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic   l3_valid_i,  // the stage holds a load
+    input logic   l3_live_i,   // and no flush kills it
+    input l3_op_t l3_i,
+
+    // DATA SOURCES
+    input lcr_dc_ld_data_t dc_ld_data_i,
+    input logic            dc_mshr_wait_i,
+    input miss_wake_t      dc_mshr_id_i,
+    input logic            dc_mshr_busy_i,
+    input xword_t          sq_fwd_data_i,
+    input xword_t          io_data_i,
+    input logic            io_denied_i,
+
+    // SPLIT BUFFER
+    output va_t split_va_o,
+
+    // UNCACHED TAKE AND RELEASE
+    output logic      io_take_valid_o,
+    output lq_idx_t   io_take_lq_idx_o,
+    output rob_idx_t  io_take_rob_idx_o,
+    output pa_t       io_take_pa_o,
+    output lcr_size_e io_take_size_o,
+    output logic      io_release_o,
+
+    // RESULTS
+    output lcr_ld_result_t       ld_result_o,
+    output logic           [2:0] ld_result_src_o,      // data sources {CSB, SQ, cache}
+    output sq_idx_t              ld_result_fwd_idx_o,  // youngest older store of the SQ search
+    output lcr_err_event_t       err_event_o,          // array error on the bytes used
+    output logic                 fault_wr_valid_o,
+    output lq_idx_t              fault_wr_lq_idx_o,
+    output lcr_cause_e           fault_wr_cause_o,
+    output xword_t               fault_wr_tval_o,
+    output logic                 ld_cancel_valid_o,
+    output rob_idx_t             ld_cancel_rob_idx_o,
+    output logic                 ld_wb_valid_o,
+    output lcr_ld_wb_t           ld_wb_o
+);
+
+  `include "lcr_assert.svh"
+
+  // MERGE
+  fwd_bytes_t sq_view;
+  byte_mask_t sq_bytes;
+  byte_mask_t csb_bytes;
+  byte_mask_t cache_bytes;
+  logic       need_cache;
+  xword_t     merged;
+  xword_t     value;
+  xword_t     extended;
+  logic       fwd_poison;
+  verdict_t   pass_verdict;
+  verdict_t   l3_verdict;
+
+  // The uncached response enters as SQ bytes that cover the load, which keeps it off the RAM path.
+  always_comb begin
+    sq_view.mask   = l3_i.sq_mask;
+    sq_view.data   = sq_fwd_data_i;
+    sq_view.poison = l3_i.sq_poison;
+    if (l3_i.uncached) begin
+      sq_view.mask   = '1;
+      sq_view.data   = io_denied_i ? '0 : io_data_i;
+      sq_view.poison = 1'b0;
+    end
+  end
+
+  assign sq_bytes = sq_view.mask & l3_i.op.byte_mask;
+  assign csb_bytes = l3_i.csb.mask & ~sq_view.mask & l3_i.op.byte_mask;
+  assign cache_bytes = l3_i.op.byte_mask & ~(sq_view.mask | l3_i.csb.mask);
+  assign need_cache = |cache_bytes;
+  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && l3_i.csb.poison);
+
+  // Cache bytes, CSB bytes over them, SQ bytes over those
+  always_comb begin
+    for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
+      if (sq_view.mask[index]) begin
+        merged[8*index+:8] = sq_view.data[8*index+:8];
+      end else if (l3_i.csb.mask[index]) begin
+        merged[8*index+:8] = l3_i.csb.data[8*index+:8];
+      end else begin
+        merged[8*index+:8] = dc_ld_data_i.data[8*index+:8];
+      end
+    end
+  end
+
+  // Sign or zero extension
+  // The L3 fields are not reset, so the size is decoded only while the stage holds a load. The valid
+  // bit joins the flops on the select side and not the data.
+  always_comb begin
+    extended = value;
+    if (l3_valid_i) begin
+      unique case (l3_i.op.size)
+        SIZE_B: extended = {{(XLEN - 8) {!l3_i.op.zero_ext && value[7]}}, value[7:0]};
+        SIZE_H: extended = {{(XLEN - 16) {!l3_i.op.zero_ext && value[15]}}, value[15:0]};
+        SIZE_W: extended = {{(XLEN - 32) {!l3_i.op.zero_ext && value[31]}}, value[31:0]};
+        SIZE_D: extended = value;
+      endcase
+    end
+  end
+
+  // OUTCOME
+  // A correctable data error replays at once. The cache keeps the corrected words for that pass,
+  // so a stuck bit cannot hold the load. A tag error replays while the cache repairs the row.
+  always_comb begin
+    pass_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
+    pass_verdict.poison = fwd_poison;
+    if (l3_i.early.decided) begin
+      pass_verdict = l3_i.early;
+    end else if (l3_i.uncached) begin
+      if (io_denied_i) begin
+        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
+      end
+    end else if (l3_i.sq_replay) begin
+      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_i.sq_wait_idx), CAUSE_NONE);
+    end else if (need_cache) begin
+      if (l3_i.tag_busy) begin
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+      end else if (l3_i.tag_error) begin
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+      end else if (!l3_i.hit && dc_mshr_busy_i) begin
+        pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
+      end else if (!l3_i.hit && dc_mshr_wait_i) begin
+        pass_verdict = verdict(LD_REPLAY, RP_MSHR, wake_tag_t'(dc_mshr_id_i), CAUSE_NONE);
+      end else if (!l3_i.hit) begin
+        pass_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
+      end else if (!l3_i.granted) begin
+        pass_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
+      end else if (dc_ld_data_i.ue) begin
+        pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+      end else if (dc_ld_data_i.ce) begin
+        pass_verdict = verdict(LD_REPLAY, RP_ECC, '0, CAUSE_NONE);
+      end
+    end
+
+    // Poisoned store bytes are taken like an uncorrectable word, so a poisoned value never commits
+    // without its exception.
+    if (!l3_i.early.decided && pass_verdict.outcome == LD_DONE && fwd_poison) begin
+      pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
+    end
+  end
+
+  // SPLIT LOADS
+  // The low half parks its bytes in the pipe's split buffer and replays at once for the high half,
+  // which runs on the same pipe and merges them. Only the ROB head splits, so one buffer a pipe is
+  // enough. A poisoned half has already faulted, so the buffer holds clean bytes only.
+  xword_t split_data_q;
+  va_t split_va_q;
+  logic split_low_done;
+  xword_t low_shifted;
+  xword_t high_shifted;
+  logic [3:0] low_count;
+
+  assign split_low_done = l3_i.op.split && !l3_i.op.split_high && !l3_i.early.decided &&
+      pass_verdict.outcome == LD_DONE;
+
+  always_ff @(posedge clk_i) begin
+    if (l3_live_i && split_low_done) begin
+      split_data_q <= merged;
+      split_va_q   <= next_line_va(l3_i.op.va[VA_W-1:LINE_OFF_W]);
+    end
+  end
+
+  assign split_va_o = split_va_q;
+
+  assign low_shifted = split_data_q >> {l3_i.load_offset[1:0], 3'b000};
+  assign high_shifted = merged << {low_count, 3'b000};
+  assign low_count = 4'd8 - 4'(l3_i.load_offset);
+
+  always_comb begin
+    value = merged;
+    if (l3_i.op.split_high) begin
+      for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
+        value[8*index+:8] = (4'(index) < low_count) ? low_shifted[8*index+:8] : high_shifted[8*index+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    l3_verdict = pass_verdict;
+    if (split_low_done) begin
+      l3_verdict = verdict(LD_REPLAY, RP_SPLIT, '0, CAUSE_NONE);
+    end
+  end
+
+  // RESULTS
+  always_comb begin
+    ld_result_o          = '0;
+    ld_result_o.valid    = l3_live_i;
+    ld_result_o.lq_idx   = l3_i.op.lq_idx;
+    ld_result_o.outcome  = l3_verdict.outcome;
+    ld_result_o.reason   = l3_verdict.reason;
+    ld_result_o.wake_tag = l3_verdict.wake_tag;
+    ld_result_o.cause    = l3_verdict.cause;
+    ld_result_o.poison   = l3_verdict.poison;
+  end
+
+  assign ld_result_src_o = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
+  assign ld_result_fwd_idx_o = l3_i.sq_wait_idx;
+
+  // ERROR EVENT
+  always_comb begin
+    err_event_o = '0;
+    err_event_o.valid         = l3_live_i && !l3_i.early.decided && !l3_i.sq_replay && need_cache &&
+        !l3_i.tag_busy && l3_i.hit && l3_i.granted && (dc_ld_data_i.ce || dc_ld_data_i.ue);
+    err_event_o.uncorrectable = dc_ld_data_i.ue;
+    err_event_o.source = ERR_SRC_LOAD;
+    err_event_o.syndrome = dc_ld_data_i.syndrome;
+    // The log records the 8-byte word in error, the second one of a load that spans two.
+    err_event_o.paddr = {
+      l3_i.op.pa[PA_W-1:LINE_OFF_W],
+      l3_i.op.pa[LINE_OFF_W-1:3] + 3'(dc_ld_data_i.error_word),
+      3'b000
+    };
+  end
+
+  // UNCACHED TAKE AND RELEASE
+  assign io_take_valid_o = l3_live_i && l3_i.io_start;
+  assign io_take_lq_idx_o = l3_i.op.lq_idx;
+  assign io_take_rob_idx_o = l3_i.op.rob_idx;
+  assign io_take_pa_o = l3_i.op.pa;
+  assign io_take_size_o = l3_i.op.size;
+  assign io_release_o = l3_live_i && l3_i.uncached;
+
+  assign fault_wr_valid_o = l3_live_i && l3_verdict.outcome == LD_FAULT;
+  assign fault_wr_lq_idx_o = l3_i.op.lq_idx;
+  assign fault_wr_cause_o = l3_verdict.cause;
+  assign fault_wr_tval_o = l3_i.op.va;
+
+  assign ld_cancel_valid_o = l3_live_i && l3_verdict.outcome == LD_REPLAY;
+  assign ld_cancel_rob_idx_o = l3_i.op.rob_idx;
+
+  // Ops settled before L3 read no data, so their value is forced to zero.
+  assign ld_wb_valid_o = l3_live_i && l3_verdict.outcome != LD_REPLAY;
+  assign ld_wb_o.rob_idx = l3_i.op.rob_idx;
+  assign ld_wb_o.lq_idx = l3_i.op.lq_idx;
+  assign ld_wb_o.data = l3_i.early.decided ? '0 : extended;
+  assign ld_wb_o.poison = l3_verdict.poison;
+  assign ld_wb_o.fault = l3_verdict.outcome == LD_FAULT;
+
+  // ASSERTIONS
+`ifndef LCR_SYNTHESIS
+  logic unused_bits;
+  assign unused_bits = l3_verdict.decided;
+`endif
+
+  `LCR_ASSERT(a_result_matches, ld_result_o.valid == (ld_wb_valid_o || ld_cancel_valid_o))
+  `LCR_ASSERT(a_wb_or_cancel, !(ld_wb_valid_o && ld_cancel_valid_o))
+  `LCR_ASSERT(a_fault_is_wb, fault_wr_valid_o |-> ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison)
+  `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
+  `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> ld_result_o.reason != RP_NONE)
+  `LCR_ASSERT(a_dc_miss_kind, l3_valid_i |-> !(dc_mshr_wait_i && dc_mshr_busy_i))
+
+  `LCR_COVER(c_replay_ecc, ld_cancel_valid_o && ld_result_o.reason == RP_ECC)
+  `LCR_COVER(c_replay_tag_error,
+             ld_cancel_valid_o && ld_result_o.reason == RP_TAG && l3_i.tag_error)
+
+  // Uncached loads
+  `LCR_ASSERT(a_take_replays,
+              io_take_valid_o |-> ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_ASSERT(a_release_writes_back, io_release_o |-> ld_wb_valid_o && !need_cache)
+
+  `LCR_COVER(c_poisoned_base,
+             ld_wb_valid_o && l3_i.early.decided && ld_wb_o.poison && !ld_wb_o.fault)
+  `LCR_COVER(c_split_low, ld_cancel_valid_o && ld_result_o.reason == RP_SPLIT)
+  `LCR_COVER(c_split_done, ld_wb_valid_o && l3_i.op.split_high && !ld_wb_o.fault)
+  `LCR_COVER(c_split_high_fault, fault_wr_valid_o && l3_i.op.split_high)
+  `LCR_COVER(c_page_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_PAGE)
+  `LCR_COVER(c_access_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_ACCESS)
+  `LCR_COVER(c_full_forward, ld_wb_valid_o && !need_cache && |sq_bytes)
+  `LCR_COVER(c_three_sources, ld_wb_valid_o && need_cache && |sq_bytes && |csb_bytes)
+  `LCR_COVER(c_replay_tlb, ld_cancel_valid_o && ld_result_o.reason == RP_TLB)
+  `LCR_COVER(c_replay_store, ld_cancel_valid_o && ld_result_o.reason == RP_STORE)
+  `LCR_COVER(c_replay_bank, ld_cancel_valid_o && ld_result_o.reason == RP_BANK)
+  `LCR_COVER(c_replay_fence, ld_cancel_valid_o && ld_result_o.reason == RP_FENCE)
+  `LCR_COVER(c_replay_head, ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_COVER(c_uncached_take, io_take_valid_o)
+  `LCR_COVER(c_uncached_done, io_release_o && !ld_wb_o.fault)
+  `LCR_COVER(c_uncached_denied, io_release_o && ld_wb_o.fault)
+
+endmodule
