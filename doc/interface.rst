@@ -118,10 +118,11 @@ Issue
      - Meaning
    * - ``ld_issue_valid_i[p]``, ``ld_issue_ready_o[p]``, ``ld_issue_i[p]``
      - in/out
-     - load pipe p. LQ index, base register value, 12-bit immediate, poison of the base.
+     - load pipe p. LQ index, ROB index, size, ``zero_ext``, base register value, 12-bit immediate, poison of the
+       base.
    * - ``sta_issue_*``
      - in/out
-     - store-address pipe. SQ index, base, immediate, poison of the base.
+     - store-address pipe. SQ index, ROB index, operation, size, base, immediate, poison of the base.
    * - ``std_issue_*``
      - in/out
      - store data. SQ index, 64-bit data (the low bytes are used), poison. Ready is high whenever the LSU is out
@@ -135,7 +136,8 @@ An operation is issued once on its port, two or more cycles after the cycle in w
 cycle where a replay or a vector access takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
 and store data may arrive in either order and in any cycles after dispatch. The address is ``base + sext(imm)``. An
 issue in a flush cycle for an operation that the flush kills is dropped. Issuing an operation that is not dispatched
-or already killed is a protocol error and is checked by an assertion.
+or already killed is a protocol error and is checked by an assertion. The ROB index, size, ``zero_ext`` and
+operation of an issue must be those of its dispatch, which an assertion also checks.
 
 A load whose base is poisoned does not access memory. It writes back with ``poison`` set and no fault. A store whose
 base is poisoned completes with its address unknown to forwarding, and its data poison travels with the store.
@@ -159,11 +161,22 @@ Load writeback
    * - ``ld_wb_valid_o[p]``, ``ld_wb_o[p]``
      - out
      - L3. ROB index, LQ index, 64-bit extended value, ``poison``, ``fault``.
+   * - ``ld_late_cancel_valid_o[p]``, ``ld_late_cancel_rob_idx_o[p]``
+     - out
+     - L4. The writeback of the last cycle on pipe p, of this ROB index, used a word with a memory error and is
+       void.
 
 Every wakeup is followed two cycles later by exactly one writeback or cancel of the same ROB index on the same pipe,
-unless a flush kills the load in between, in which case neither appears. Each load that is not killed writes back
-exactly once. A load issued in cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue
-in cycle t+4 (load-to-use of four cycles).
+unless a flush kills the load in between, in which case it may be missing (see Flush). A load issued in
+cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue in cycle t+4 (load-to-use of
+four cycles).
+
+A writeback in cycle w with ``poison`` clear may be followed in cycle w+1 by a late cancel of the same ROB index on
+the same pipe. That writeback is then void. Its value must not be kept, and an operation that was issued on it must
+not complete with it, including one issued in cycle w+1. The load writes back again later, after a new wakeup, and
+a writeback with ``poison`` or ``fault`` set is never cancelled. A writeback that no late cancel follows in cycle
+w+1 is final, and each load that is not killed has exactly one final writeback. Because the late cancel can only
+come in cycle w+1, the ROB must not commit the load before cycle w+2.
 
 ``poison`` is set when the value must not be used: the load faulted or had a poisoned base. A load that finds an
 uncorrectable error, or takes any byte from poisoned store data in the SQ or the CSB, faults with hardware error
@@ -191,7 +204,8 @@ Store and operation completion
      - LR, SC and AMO results, fence done, vector operation done with ``vl_trim`` and the trimmed ``vl``.
 
 Each store is reported exactly once unless it is killed. The ROB commits a store only after that report and a load
-only after its writeback, and commits a fence, atomic or vector operation only after its ``op_done``.
+only from the second cycle after its final writeback (see Load writeback), and commits a fence, atomic or vector
+operation only after its ``op_done``.
 
 Commit and head
 ---------------
@@ -243,8 +257,8 @@ Flush
 
 The LSU registers ``rob_head_i``, the commit counts and the flush before it acts on them, so it applies each of
 them one cycle after the ROB drives it. Outputs for an operation that a flush in cycle t kills (a wakeup,
-writeback, cancel, store or operation done, head fault or non-speculative request) can still appear in cycles t
-and t+1 and never from cycle t+2 on. The ROB ignores those.
+writeback, cancel, late cancel, store or operation done, head fault or non-speculative request) can still appear
+in cycles t and t+1 and never from cycle t+2 on. The ROB ignores those.
 
 ``flush_valid_i`` with ``flush_rob_idx_i`` kills every operation at or younger than that index that is not yet
 committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
@@ -988,16 +1002,19 @@ Loads
 ~~~~~
 
 A load that reads a correctable word from the cache still returns the correct value, with ``poison`` and ``fault``
-clear. It writes back at most 6 cycles later than the same load would without the error. We count from the cycle
-in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of its ``ld_wb_valid_o[p]``,
-which is 3 cycles for a hit without an error. The design takes 4 extra cycles (7 in all) whatever the other pipe
-does, because the corrected word is held in a buffer of the load's own pipe and its second pass takes it from
-there with the highest replay priority and needs no data RAM. So a stuck bit, which shows the same error on every
-read, never stops a load from completing. The load's first pass is cancelled (``ld_cancel``) in the usual way.
+clear. Its final writeback comes at most 6 cycles later than the same load's writeback would without the error. We
+count from the cycle in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of
+its final ``ld_wb_valid_o[p]``, which is 3 cycles for a hit without an error. The design takes 5 extra cycles (8 in
+all) whatever the other pipe does, because the corrected word is held in a buffer of the load's own pipe and its
+second pass takes it from there with the highest replay priority and needs no data RAM. So a stuck bit, which shows
+the same error on every read, never stops a load from completing. The first pass writes back the bytes as read, and
+the late cancel of the next cycle voids that writeback.
 
-A load that reads an uncorrectable word writes back with ``poison`` and ``fault`` set and no value, and traps at
-the ROB head with cause 19 (hardware error) and tval = VA. Only words whose bytes the load uses count. A byte taken
-from the SQ or the CSB hides the cache byte under it, and a load that the SQ and CSB cover completely sees no error.
+A load that reads an uncorrectable word traps at the ROB head with cause 19 (hardware error) and tval = VA. Its
+first pass writes back the bytes as read and is voided by a late cancel in the next cycle, as above, and its second
+pass writes back with ``poison`` and ``fault`` set and no value, 5 cycles after the first. Only words whose bytes
+the load uses count. A byte taken from the SQ or the CSB hides the cache byte under it, and a load that the SQ and
+CSB cover completely sees no error.
 
 After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
 the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
@@ -1007,8 +1024,8 @@ instead, as is the second word of a load when the same pipe corrects two words o
 second word has entered the queue. A second read of a word after its scrub sees no error unless the bit is stuck.
 A scrub is not an event and is invisible at the ports.
 
-A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
-The scrub of the word still happens.
+A flush that kills a load with a correctable or uncorrectable error, also in the cycle of its second pass, leaves no
+state for it. The scrub of a corrected word still happens.
 
 Vector accesses
 ~~~~~~~~~~~~~~~
@@ -1110,6 +1127,8 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
      - one event per pass, uncorrected when a used word is uncorrectable. Syndrome and address of the first used
        word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
        a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
+       The event occurs in the cycle after the pass's writeback or cancel. A pass that a flush kills before that
+       cycle logs nothing, and one killed in that cycle is logged.
    * - 1
      - read of a partial store, and the read of an AMO, LR or SC
      - one event per word read with an error, uncorrected when it is uncorrectable. An atomic reads its one word
@@ -1232,6 +1251,8 @@ Where requests meet
        then fetched again like any absent line.
    * - correctable errors on both pipes in one cycle
      - each pipe keeps its own buffer, and both loads complete within the same bound
+   * - a writeback on a pipe and the late cancel of that pipe's writeback of the cycle before
+     - both appear in the cycle, each with its own ROB index
    * - load and older stores to overlapping bytes in the SQ
      - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
        otherwise the load replays until its data arrives or it leaves the SQ. A split store leaves the SQ with its
