@@ -20,7 +20,7 @@ Units
    * - ``lcr_issue``, ``lcr_agu``
      - L0 source select (replay before new issue), address add, misalignment detection
    * - ``lcr_ldpipe``, ``lcr_ldpipe_front``, ``lcr_ldpipe_result``, ``lcr_stpipe``
-     - the load pipes L0 to L3 and the store-address pipe S0 to S3
+     - the load pipes L0 to L4 and the store-address pipe S0 to S3
    * - ``lcr_dtlb``, ``lcr_pmp_cfg``, ``lcr_pmp``, ``lcr_pma``
      - 48-entry DTLB with four walks and SFENCE.VMA, registered PMP decode, PMP and PMA checks
    * - ``lcr_lq``, ``lcr_replay``, ``lcr_fault``
@@ -47,8 +47,8 @@ Units
 Load pipe
 ---------
 
-Both load pipes are identical. A load writes back or cancels at the end of L3, four cycles after issue, and L4
-settles what L3 could not know from its registers.
+Both load pipes are identical. A load writes back or cancels at the end of L3, four cycles after issue, and L4 acts
+on the SECDED status that L3 registered.
 
 .. list-table::
    :header-rows: 1
@@ -58,20 +58,19 @@ settles what L3 could not know from its registers.
      - Work
    * - L0
      - source select (a replay pick registered in the previous cycle beats new issue), 64-bit address add, tag RAM
-       read on VA[11:6], DTLB request and RAM forecast registered in their units
+       read request on VA[11:6]
    * - L1
-     - DTLB lookup beside the tag RAM output, tag compare and data RAM grant registered in the cache, PA written
-       into the LQ entry, early wakeup, SQ and CSB search requests registered
+     - DTLB lookup beside the tag RAM read, early wakeup, PA written into the LQ entry
    * - L2
-     - data RAM read from registered pins, PMP and PMA check, SQ and CSB forwarding search, cache response
+     - PMP and PMA check, way compare, SQ and CSB forwarding search, sub-bank grant
    * - L3
-     - SECDED decode into a register, byte align, merge of forwarded bytes, extension, writeback or cancel from
-       registered state
+     - data RAM read, byte align, merge of forwarded bytes with the SQ's verdict read from its register, extension,
+       writeback or cancel, SECDED status registered
    * - L4
      - late cancel of a writeback that used a word in error, result to the LQ, fault record, error event
 
-A replay skips the add and takes its address from the LQ. The store-address pipe runs S0 (add, DTLB request), S1
-(DTLB), S2 (PMP, PMA and SQ address write) and S3.
+A replay skips the add and takes its address from the LQ. The store-address pipe runs S0 (add), S1 (DTLB), S2
+(PMP, PMA and SQ address write) and S3.
 
 Unit notes
 ----------
@@ -125,8 +124,9 @@ produced it.
   (``units/vseq.rst``). A vector store starts only with the CSB empty, so a stream of vector stores is bounded by
   the drain of 16 B a cycle and the wait at the ROB head, not by the window rate. There is no store throughput
   target.
-- Correctable error. Detect in L3, act on the registered status in L4, correct into the buffer, replay through L0 to
-  L2 and take the word from the buffer in L3: 5 extra cycles against the limit of 6.
-- Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read and the tag compares
-  behind it, L2 the PMP compares and a 48-entry youngest-older select, L3 a RAM read with alignment and SECDED into
-  a register. Any path over 2.5 ns at the slow corner is split in RTL.
+- Correctable error. L3 registers the decode status, and L4 voids the writeback, replays the load and has the
+  buffer correct the word. The second pass takes the word from the buffer in its L3, 5 cycles later than the first,
+  against the limit of 6.
+- Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a
+  48-entry youngest-older select, L3 a RAM read with alignment and merge, whose SECDED status goes only into a
+  register. Any path over 2.5 ns at the slow corner is split in RTL.

@@ -118,11 +118,10 @@ Issue
      - Meaning
    * - ``ld_issue_valid_i[p]``, ``ld_issue_ready_o[p]``, ``ld_issue_i[p]``
      - in/out
-     - load pipe p. LQ index, ROB index, size, ``zero_ext``, base register value, 12-bit immediate, poison of the
-       base.
+     - load pipe p. LQ index, base register value, 12-bit immediate, poison of the base.
    * - ``sta_issue_*``
      - in/out
-     - store-address pipe. SQ index, ROB index, operation, size, base, immediate, poison of the base.
+     - store-address pipe. SQ index, base, immediate, poison of the base.
    * - ``std_issue_*``
      - in/out
      - store data. SQ index, 64-bit data (the low bytes are used), poison. Ready is high whenever the LSU is out
@@ -136,8 +135,7 @@ An operation is issued once on its port, two or more cycles after the cycle in w
 cycle where a replay or a vector access takes pipe p, so issue can be refused for any number of cycles while replays run. Store address
 and store data may arrive in either order and in any cycles after dispatch. The address is ``base + sext(imm)``. An
 issue in a flush cycle for an operation that the flush kills is dropped. Issuing an operation that is not dispatched
-or already killed is a protocol error and is checked by an assertion. The ROB index, size, ``zero_ext`` and
-operation of an issue must be those of its dispatch, which an assertion also checks.
+or already killed is a protocol error and is checked by an assertion.
 
 A load whose base is poisoned does not access memory. It writes back with ``poison`` set and no fault. A store whose
 base is poisoned completes with its address unknown to forwarding, and its data poison travels with the store.
@@ -167,16 +165,19 @@ Load writeback
        void.
 
 Every wakeup is followed two cycles later by exactly one writeback or cancel of the same ROB index on the same pipe,
-unless a flush kills the load in between, in which case it may be missing (see Flush). A load issued in
-cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue in cycle t+4 (load-to-use of
-four cycles).
+unless a flush kills the load in between, in which case neither appears. A load issued in cycle t writes back at the
+earliest in cycle t+3, so a dependent operation can issue in cycle t+4 (load-to-use of four cycles).
 
 A writeback in cycle w with ``poison`` clear may be followed in cycle w+1 by a late cancel of the same ROB index on
-the same pipe. That writeback is then void. Its value must not be kept, and an operation that was issued on it must
-not complete with it, including one issued in cycle w+1. The load writes back again later, after a new wakeup, and
-a writeback with ``poison`` or ``fault`` set is never cancelled. A writeback that no late cancel follows in cycle
-w+1 is final, and each load that is not killed has exactly one final writeback. Because the late cancel can only
-come in cycle w+1, the ROB must not commit the load before cycle w+2.
+the same pipe. The pipe sends it when the writeback used a cache word with a correctable or uncorrectable error,
+which it learns only after the writeback. That writeback is then void. Its value must not be kept, and an operation
+that was issued on it must not complete with it, including one issued in cycle w+1. The load writes back again
+later, after a new wakeup. A writeback with ``poison`` or ``fault`` set is never cancelled. A writeback that no late
+cancel follows in cycle w+1 is final, and each load that is not killed has exactly one final writeback. The ROB
+must not commit a load before cycle w+2, where w is the cycle of its final writeback.
+
+The fault of a load is recorded in the cycle after its final writeback, so the head fault report for a load that
+wrote back with ``fault`` in cycle w comes at the earliest in cycle w+3.
 
 ``poison`` is set when the value must not be used: the load faulted or had a poisoned base. A load that finds an
 uncorrectable error, or takes any byte from poisoned store data in the SQ or the CSB, faults with hardware error
@@ -284,9 +285,9 @@ store's ``st_done`` and the load reaches the ROB head only after the store commi
 faults again.
 
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
-than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
-completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``. For an older vector
-operation either report comes before its ``op_done``.
+than the store's ``st_done``, and a load-load report comes no later than the cycle after the older load's
+writeback, or after the completion of one half of an older split load, or, for an older LR, before the LR's
+``op_done``. For an older vector operation either report comes before its ``op_done``.
 
 Store-load order
 ~~~~~~~~~~~~~~~~
@@ -303,7 +304,8 @@ following hold:
 - at least one byte of the load (of either half of a split load) has the same physical address as a byte of the
   store,
 - the load has taken its data, which means that in that cycle it had completed (with or without a fault), or it
-  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A load that faulted
+  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A pass whose writeback a
+  late cancel then voids counts as one that completes the load. A load that faulted
   on an uncorrectable cache word under the store's bytes is refetched and forwards, and a refetch of any other
   fault faults again. The event of the first read stays in the error log,
 - the data came from a source older than the store. The cache and the CSB are always older. An SQ forward counts
@@ -334,12 +336,13 @@ Two loads of one address must not see the stores of other harts out of order. Ev
 that line, loads in L1 to L3 included. A probe that finds its line absent in a set that has lost a way to tag
 errors (see Memory errors) marks the loads of its line as well, unless it waited for the release-ack of its line,
 because the lost way may have held that line. The mark is cleared when the load starts a new pass, with one
-exception. The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that
-pass can return the corrected bytes of the first pass, which were read before the probe.
+exception. The second pass of a load whose first pass read a word in error (see Memory errors) keeps the mark,
+because that pass can return the corrected bytes of the first pass, which were read before the probe.
 
 When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
-marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a violator, and the oldest one is
-reported in cycle t. The granularity is the line, so two loads of different bytes of one line can be replayed
+marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a
+violator, and the oldest one is reported no later than cycle t+1. A writeback that a late cancel then voids counts
+as a completion. The granularity is the line, so two loads of different bytes of one line can be replayed
 without need. A marked load that waits for a replay is not a violator, because it reads again.
 
 Either half of a split load takes part with its own line. A half completes when it has taken its data without a
@@ -1127,8 +1130,8 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
      - one event per pass, uncorrected when a used word is uncorrectable. Syndrome and address of the first used
        word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
        a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
-       The event occurs in the cycle after the pass's writeback or cancel. A pass that a flush kills before that
-       cycle logs nothing, and one killed in that cycle is logged.
+       The event occurs in the cycle after the pass's writeback or cancel in cycle w, and is dropped when a flush
+       that kills the load comes in cycle w or earlier.
    * - 1
      - read of a partial store, and the read of an AMO, LR or SC
      - one event per word read with an error, uncorrected when it is uncorrectable. An atomic reads its one word
@@ -1148,8 +1151,9 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
 A scrub, the repair write of a tag row and a load pass that sees a tag error are not events. A load with a tag error
 can cause several repairs of its set when errors keep appearing, and each logs an event.
 
-An event reaches the registers three cycles after it occurs (see below). Up to five events can occur in one cycle
-(two load passes, a store or atomic read, a line read half and a tag repair), and all of them are counted.
+An event reaches the registers three cycles after it occurs (see below). Up to seven events can occur in one cycle
+(two load passes, two vector accesses, a store or atomic read, a line read half and a tag repair), and all of them
+are counted.
 
 APB error log
 -------------
