@@ -19,8 +19,8 @@ Units
      - widths, enums and structs shared by every unit, PMA table
    * - ``lcr_issue``, ``lcr_agu``
      - L0 source select (replay before new issue), address add, misalignment detection
-   * - ``lcr_ldpipe``, ``lcr_stpipe``
-     - the load pipes L0 to L3 and the store-address pipe S0 to S3
+   * - ``lcr_ldpipe``, ``lcr_ldpipe_front``, ``lcr_ldpipe_result``, ``lcr_stpipe``
+     - the load pipes L0 to L4 and the store-address pipe S0 to S3
    * - ``lcr_dtlb``, ``lcr_pmp_cfg``, ``lcr_pmp``, ``lcr_pma``
      - 48-entry DTLB with four walks and SFENCE.VMA, registered PMP decode, PMP and PMA checks
    * - ``lcr_lq``, ``lcr_replay``, ``lcr_fault``
@@ -47,7 +47,8 @@ Units
 Load pipe
 ---------
 
-Both load pipes are identical and four stages long.
+Both load pipes are identical. A load writes back or cancels at the end of L3, four cycles after issue, and L4 acts
+on the SECDED status that L3 registered.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +64,10 @@ Both load pipes are identical and four stages long.
    * - L2
      - PMP and PMA check, way compare, SQ and CSB forwarding search, sub-bank grant
    * - L3
-     - data RAM read, SECDED check, byte align, merge of forwarded bytes, extension, writeback or cancel
+     - data RAM read, byte align, merge of forwarded bytes with the SQ's verdict read from its register, extension,
+       writeback or cancel, SECDED status registered
+   * - L4
+     - late cancel of a writeback that used a word in error, result to the LQ, fault record, error event
 
 A replay skips the add and takes its address from the LQ. The store-address pipe runs S0 (add), S1 (DTLB), S2
 (PMP, PMA and SQ address write) and S3.
@@ -120,8 +124,9 @@ produced it.
   (``units/vseq.rst``). A vector store starts only with the CSB empty, so a stream of vector stores is bounded by
   the drain of 16 B a cycle and the wait at the ROB head, not by the window rate. There is no store throughput
   target.
-- Correctable error. Detect in L3, correct in L4, replay through L1 and L2 and take the word from the correction
-  buffer in L3: about 4 extra cycles against the limit of 6.
+- Correctable error. L3 registers the decode status, and L4 voids the writeback, replays the load and has the
+  buffer correct the word. The second pass takes the word from the buffer in its L3, 5 cycles later than the first,
+  against the limit of 6.
 - Timing. A 64-bit add takes about 1.3 ns in L0. L1 holds a 48-entry CAM beside a RAM read, L2 the compares and a
-  48-entry youngest-older select, L3 a RAM read with SECDED and alignment. Any path over 2.5 ns at the slow corner
-  is split in RTL.
+  48-entry youngest-older select, L3 a RAM read with alignment and merge, whose SECDED status goes only into a
+  register. Any path over 2.5 ns at the slow corner is split in RTL.

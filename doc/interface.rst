@@ -159,11 +159,25 @@ Load writeback
    * - ``ld_wb_valid_o[p]``, ``ld_wb_o[p]``
      - out
      - L3. ROB index, LQ index, 64-bit extended value, ``poison``, ``fault``.
+   * - ``ld_late_cancel_valid_o[p]``, ``ld_late_cancel_rob_idx_o[p]``
+     - out
+     - L4. The writeback of the last cycle on pipe p, of this ROB index, used a word with a memory error and is
+       void.
 
 Every wakeup is followed two cycles later by exactly one writeback or cancel of the same ROB index on the same pipe,
-unless a flush kills the load in between, in which case neither appears. Each load that is not killed writes back
-exactly once. A load issued in cycle t writes back at the earliest in cycle t+3, so a dependent operation can issue
-in cycle t+4 (load-to-use of four cycles).
+unless a flush kills the load in between, in which case neither appears. A load issued in cycle t writes back at the
+earliest in cycle t+3, so a dependent operation can issue in cycle t+4 (load-to-use of four cycles).
+
+A writeback in cycle w with ``poison`` clear may be followed in cycle w+1 by a late cancel of the same ROB index on
+the same pipe. The pipe sends it when the writeback used a cache word with a correctable or uncorrectable error,
+which it learns only after the writeback. That writeback is then void. Its value must not be kept, and an operation
+that was issued on it must not complete with it, including one issued in cycle w+1. The load writes back again
+later, after a new wakeup. A writeback with ``poison`` or ``fault`` set is never cancelled. A writeback that no late
+cancel follows in cycle w+1 is final, and each load that is not killed has exactly one final writeback. The ROB
+must not commit a load before cycle w+2, where w is the cycle of its final writeback.
+
+The fault of a load is recorded in the cycle after its final writeback, so the head fault report for a load that
+wrote back with ``fault`` in cycle w comes at the earliest in cycle w+3.
 
 ``poison`` is set when the value must not be used: the load faulted or had a poisoned base. A load that finds an
 uncorrectable error, or takes any byte from poisoned store data in the SQ or the CSB, faults with hardware error
@@ -191,7 +205,8 @@ Store and operation completion
      - LR, SC and AMO results, fence done, vector operation done with ``vl_trim`` and the trimmed ``vl``.
 
 Each store is reported exactly once unless it is killed. The ROB commits a store only after that report and a load
-only after its writeback, and commits a fence, atomic or vector operation only after its ``op_done``.
+only from the second cycle after its final writeback (see Load writeback), and commits a fence, atomic or vector
+operation only after its ``op_done``.
 
 Commit and head
 ---------------
@@ -243,8 +258,8 @@ Flush
 
 The LSU registers ``rob_head_i``, the commit counts and the flush before it acts on them, so it applies each of
 them one cycle after the ROB drives it. Outputs for an operation that a flush in cycle t kills (a wakeup,
-writeback, cancel, store or operation done, head fault or non-speculative request) can still appear in cycles t
-and t+1 and never from cycle t+2 on. The ROB ignores those.
+writeback, cancel, late cancel, store or operation done, head fault or non-speculative request) can still appear
+in cycles t and t+1 and never from cycle t+2 on. The ROB ignores those.
 
 ``flush_valid_i`` with ``flush_rob_idx_i`` kills every operation at or younger than that index that is not yet
 committed. LQ and SQ tails roll back, pipe stages are killed and the vector sequencer stops. A write in the
@@ -270,9 +285,9 @@ store's ``st_done`` and the load reaches the ROB head only after the store commi
 faults again.
 
 The report is never later than the cycle in which the load could first commit. A store-load report comes no later
-than the store's ``st_done``, and a load-load report comes in the cycle of the older load's writeback, or of the
-completion of one half of an older split load, or, for an older LR, before the LR's ``op_done``. For an older vector
-operation either report comes before its ``op_done``.
+than the store's ``st_done``, and a load-load report comes no later than the cycle after the older load's
+writeback, or after the completion of one half of an older split load, or, for an older LR, before the LR's
+``op_done``. For an older vector operation either report comes before its ``op_done``.
 
 Store-load order
 ~~~~~~~~~~~~~~~~
@@ -289,7 +304,8 @@ following hold:
 - at least one byte of the load (of either half of a split load) has the same physical address as a byte of the
   store,
 - the load has taken its data, which means that in that cycle it had completed (with or without a fault), or it
-  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A load that faulted
+  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A pass whose writeback a
+  late cancel then voids counts as one that completes the load. A load that faulted
   on an uncorrectable cache word under the store's bytes is refetched and forwards, and a refetch of any other
   fault faults again. The event of the first read stays in the error log,
 - the data came from a source older than the store. The cache and the CSB are always older. An SQ forward counts
@@ -320,12 +336,13 @@ Two loads of one address must not see the stores of other harts out of order. Ev
 that line, loads in L1 to L3 included. A probe that finds its line absent in a set that has lost a way to tag
 errors (see Memory errors) marks the loads of its line as well, unless it waited for the release-ack of its line,
 because the lost way may have held that line. The mark is cleared when the load starts a new pass, with one
-exception. The second pass of a load that read a correctable word (see Memory errors) keeps the mark, because that
-pass can return the corrected bytes of the first pass, which were read before the probe.
+exception. The second pass of a load whose first pass read a word in error (see Memory errors) keeps the mark,
+because that pass can return the corrected bytes of the first pass, which were read before the probe.
 
 When a load completes (writes back without a fault) in cycle t, every younger live load that a probe or eviction
-marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a violator, and the oldest one is
-reported in cycle t. The granularity is the line, so two loads of different bytes of one line can be replayed
+marked before cycle t, and that lies in the same 64-byte line and has completed or is in flight in a pipe is a
+violator, and the oldest one is reported no later than cycle t+1. A writeback that a late cancel then voids counts
+as a completion. The granularity is the line, so two loads of different bytes of one line can be replayed
 without need. A marked load that waits for a replay is not a violator, because it reads again.
 
 Either half of a split load takes part with its own line. A half completes when it has taken its data without a
@@ -1030,16 +1047,19 @@ Loads
 ~~~~~
 
 A load that reads a correctable word from the cache still returns the correct value, with ``poison`` and ``fault``
-clear. It writes back at most 6 cycles later than the same load would without the error. We count from the cycle
-in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of its ``ld_wb_valid_o[p]``,
-which is 3 cycles for a hit without an error. The design takes 4 extra cycles (7 in all) whatever the other pipe
-does, because the corrected word is held in a buffer of the load's own pipe and its second pass takes it from
-there with the highest replay priority and needs no data RAM. So a stuck bit, which shows the same error on every
-read, never stops a load from completing. The load's first pass is cancelled (``ld_cancel``) in the usual way.
+clear. Its final writeback comes at most 6 cycles later than the same load's writeback would without the error. We
+count from the cycle in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of
+its final ``ld_wb_valid_o[p]``, which is 3 cycles for a hit without an error. The design takes 5 extra cycles (8 in
+all) whatever the other pipe does, because the corrected word is held in a buffer of the load's own pipe and its
+second pass takes it from there with the highest replay priority and needs no data RAM. So a stuck bit, which shows
+the same error on every read, never stops a load from completing. The first pass writes back the bytes as read, and
+the late cancel of the next cycle voids that writeback.
 
-A load that reads an uncorrectable word writes back with ``poison`` and ``fault`` set and no value, and traps at
-the ROB head with cause 19 (hardware error) and tval = VA. Only words whose bytes the load uses count. A byte taken
-from the SQ or the CSB hides the cache byte under it, and a load that the SQ and CSB cover completely sees no error.
+A load that reads an uncorrectable word traps at the ROB head with cause 19 (hardware error) and tval = VA. Its
+first pass writes back the bytes as read and is voided by a late cancel in the next cycle, as above, and its second
+pass writes back with ``poison`` and ``fault`` set and no value, 5 cycles after the first. Only words whose bytes
+the load uses count. A byte taken from the SQ or the CSB hides the cache byte under it, and a load that the SQ and
+CSB cover completely sees no error.
 
 After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
 the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
@@ -1049,8 +1069,8 @@ instead, as is the second word of a load when the same pipe corrects two words o
 second word has entered the queue. A second read of a word after its scrub sees no error unless the bit is stuck.
 A scrub is not an event and is invisible at the ports.
 
-A flush that kills a load with a correctable error, also in the cycle of its second pass, leaves no state for it.
-The scrub of the word still happens.
+A flush that kills a load with a correctable or uncorrectable error, also in the cycle of its second pass, leaves no
+state for it. The scrub of a corrected word still happens.
 
 Vector accesses
 ~~~~~~~~~~~~~~~
@@ -1152,6 +1172,8 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
      - one event per pass, uncorrected when a used word is uncorrectable. Syndrome and address of the first used
        word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
        a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
+       The event occurs in the cycle after the pass's writeback or cancel in cycle w, and is dropped when a flush
+       that kills the load comes in cycle w or earlier.
    * - 1
      - read of a partial store, and the read of an AMO, LR or SC
      - one event per word read with an error, uncorrected when it is uncorrectable. An atomic reads its one word
@@ -1171,8 +1193,9 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
 A scrub, the repair write of a tag row and a load pass that sees a tag error are not events. A load with a tag error
 can cause several repairs of its set when errors keep appearing, and each logs an event.
 
-An event reaches the registers three cycles after it occurs (see below). Up to five events can occur in one cycle
-(two load passes, a store or atomic read, a line read half and a tag repair), and all of them are counted.
+An event reaches the registers three cycles after it occurs (see below). Up to seven events can occur in one cycle
+(two load passes, two vector accesses, a store or atomic read, a line read half and a tag repair), and all of them
+are counted.
 
 APB error log
 -------------
@@ -1274,6 +1297,8 @@ Where requests meet
        then fetched again like any absent line.
    * - correctable errors on both pipes in one cycle
      - each pipe keeps its own buffer, and both loads complete within the same bound
+   * - a writeback on a pipe and the late cancel of that pipe's writeback of the cycle before
+     - both appear in the cycle, each with its own ROB index
    * - load and older stores to overlapping bytes in the SQ
      - the youngest older overlapping store decides: it forwards when it covers every load byte and has data,
        otherwise the load replays until its data arrives or it leaves the SQ. A split store leaves the SQ with its

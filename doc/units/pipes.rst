@@ -3,7 +3,9 @@ Load and store-address pipes
 
 The two load pipes are identical instances of ``lcr_ldpipe``, and the store-address pipe is ``lcr_stpipe``. Every
 stage ends in a register and no stage ever stalls, so a load that enters L0 in cycle t writes back or cancels at the
-end of cycle t+3, and a dependent can issue in t+4.
+end of cycle t+3, and a dependent can issue in t+4. The SECDED status of the data RAM read takes no part in that
+writeback. L3 registers it, and L4 in cycle t+4 acts on the registered status alone. L4 voids a writeback that used
+a word in error and reports the outcome of the pass to the load queue, the fault tracker and the error log.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +18,15 @@ end of cycle t+3, and a dependent can issue in t+4.
    * - ``lcr_agu``
      - base plus sign-extended offset, byte mask, misalignment and line crossing
    * - ``lcr_ldpipe``
-     - L0 to L3 of one load pipe, with ``lcr_issue``, ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
+     - stage registers, L1 and L2 of one load pipe, with ``lcr_pmp`` and ``lcr_pma`` inside
+   * - ``lcr_ldpipe_front``
+     - L0 of a load pipe (source select, address, split halves, tag read), with ``lcr_issue`` and ``lcr_agu``
+       inside
+   * - ``lcr_ldpipe_result``
+     - L3 and L4 of a load pipe (byte merge, extension, outcome, split buffer, the L3/L4 register and the results
+       of the pass)
+   * - ``lcr_ldpipe_pkg``
+     - stage records and the outcome helpers that the three share
    * - ``lcr_stpipe``
      - S0 to S3 of the store-address pipe, with ``lcr_agu``, ``lcr_pmp`` and ``lcr_pma`` inside
 
@@ -38,7 +48,9 @@ Load pipe
      - PMP and PMA check, cache request, SQ and CSB forwarding search, verdict of the checks that need no
        response
    * - L3
-     - byte merge, extension, outcome, writeback or cancel, LQ result, fault write
+     - byte merge, extension, outcome, writeback or cancel, decode status of the RAM words registered
+   * - L4
+     - late cancel of a writeback that used a word in error, LQ result, fault record, error event
 
 The replay pick of the pipe, registered by ``lcr_replay`` one cycle earlier, always takes L0. New issue is accepted
 only in a cycle without a pick, so ``ld_issue_ready_o`` is low whenever ``replay_pick_i.valid`` is high, and also
@@ -61,20 +73,57 @@ the PMP compares and the sub-bank arbitration behind the request do not fit in o
 registers whether PMP denied a load that made a request and drives it to the cache in L3 (``dc_deny_o``), where it
 stops the miss allocation of that load and its hit from ending a post-grant probe hold. So no miss is ever
 requested for a denied or uncached address. A denied load may still read the tags and a sub-bank, and a correctable
-error it meets is corrected and scrubbed like any other, but its outcome is the access fault of row 8. The
-forwarding request goes to the SQ and the CSB for each translated load. The responses of both are registered at the
-L2/L3 edge with the checks so far. The SQ's forwarded bytes arrive in L3 on ``sq_fwd_data_i``, because the SQ reads
-them from the picked entry in that cycle.
+error it meets is corrected and scrubbed like any other, but its outcome is the access fault of row 8.
+
+The forwarding request goes to the SQ and the CSB for each translated load. The CSB's response is registered at the
+L2/L3 edge with the checks so far. The SQ registers its own response at the end of L2 (``units/sq_csb.rst``), and
+L3 reads the mask, poison, replay and ``wait_idx`` of the search from that register on ``sq_fwd_rsp_i``. The
+forwarded bytes arrive beside them on ``sq_fwd_data_i``, because the SQ reads them from the picked entry in that
+cycle. The pipe keeps no copy of the SQ's response.
 
 In L3 the result bytes are merged as follows: the cache bytes, then the CSB bytes over them, then the SQ bytes over
 those. A load that the SQ and CSB cover completely completes without the cache, even when the cache missed or the
 tag port was busy. The merged bytes are sign or zero extended by size and ``zero_ext``.
 
+L3 decides the outcome from the L2/L3 register, the SQ's response register, the uncached response and the cache's
+miss outcome, but not from the decode status of the data RAM words (``ce``, ``ue``, ``syndrome`` and ``error_word``
+of ``dc_ld_data_i``). A pass that takes any byte from the data RAM, which is a granted hit that the correction
+buffer does not serve, therefore writes back on trust. The status goes into the L3/L4 register together with the L3
+verdict, the LQ and ROB indices, the VA, the PA, the data sources and whether the pass used RAM words. Every other
+outcome of L3 is final.
+
+Late stage
+~~~~~~~~~~
+
+L4 acts on the L3/L4 register only:
+
+- A pass that wrote back on trust with ``poison`` clear, and whose registered status shows ``ce`` or ``ue``, ends
+  as a replay with ``RP_ECC``. ``ld_late_cancel`` names its ROB index in this cycle. The low half of a split load
+  in the same case ends with ``RP_ECC`` in place of ``RP_SPLIT``, and needs no late cancel because it did not
+  write back.
+- Every other pass keeps its L3 verdict.
+- ``ld_result`` carries the outcome, reason, wake tag, cause and poison to the LQ and ``lcr_replay``, with the data
+  sources and the SQ store found. A fault writes its record (``lq_idx``, cause, tval = VA of the pass) to
+  ``lcr_fault``.
+- A pass that read a word in error from the RAM reports its error event (source 0, syndrome and PA of the first
+  used word with a nonzero syndrome).
+
+Each pipe's event goes to an error log port of its own, apart from the vector lane beside that pipe. A lane access
+that takes the L0 slot right after a scalar load reports in its V3, the cycle of that load's L4, so the two can
+meet. The log therefore takes seven ports instead of five.
+
+``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
+only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
+load and die in the same flush. In L3 each load that is still live gives exactly one of ``ld_wb`` and
+``ld_cancel``. In L4 it gives ``ld_result``, and at most one late cancel, which only follows a writeback with
+``poison`` clear.
+
 Outcome
 ~~~~~~~
 
-The first row that matches decides. Rows 1 to 9 are decided in L2 and registered. Rows 11 to 18 apply only when
-some byte of the load comes from the cache.
+The first row that matches decides. Rows 1 to 9 are decided in L2 and registered, and rows 10 to 17 and 20 to 22
+in L3. Rows 18 and 19 are decided in L4 from the registered decode status, and they replace an L3 outcome of done
+(row 22) or of a split low half (row 21). Rows 11 to 19 apply only when some byte of the load comes from the cache.
 
 .. list-table::
    :header-rows: 1
@@ -133,36 +182,48 @@ some byte of the load comes from the cache.
      - hit without ``granted``
      - replay ``RP_BANK``
    * - 17
-     - data ``ue``
+     - served by the correction buffer with an uncorrectable mark
      - fault ``CAUSE_HW_ERROR``
    * - 18
-     - data ``ce``
-     - replay ``RP_ECC``. The cache keeps the corrected words for the next pass.
+     - data ``ue`` (L4)
+     - replay ``RP_ECC``. The buffer keeps an uncorrectable mark for the next pass.
    * - 19
+     - data ``ce`` (L4)
+     - replay ``RP_ECC``. The buffer keeps the corrected words for the next pass.
+   * - 20
      - a used SQ or CSB byte came from poisoned store data
      - fault ``CAUSE_HW_ERROR``
-   * - 20
+   * - 21
      - low half of a split load, otherwise
      - replay ``RP_SPLIT``, bytes kept in the split buffer
-   * - 21
+   * - 22
      - otherwise
      - done
 
-Each outcome drives the outputs of L3 as follows:
+Row 20 is known in L3 and therefore takes effect before rows 18 and 19. A load that takes a poisoned SQ or CSB byte
+faults in L3 with the hardware error cause, and when it also read a word in error its event is still logged in L4.
+
+Each outcome drives the outputs as follows:
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 16 42 42
 
    * - Outcome
-     - Outputs
+     - L3
+     - L4
    * - done
-     - ``ld_wb`` with the data, poison set only by row 1. ``ld_result`` ``LD_DONE``.
+     - ``ld_wb`` with the data, ``poison`` set only by row 1
+     - ``ld_result`` ``LD_DONE``
+   * - done, then row 18 or 19
+     - ``ld_wb`` with the bytes as read
+     - ``ld_late_cancel`` with the ROB index. ``ld_result`` ``LD_REPLAY`` with ``RP_ECC``.
    * - fault
-     - ``ld_wb`` with data zero, poison and fault set. ``ld_result`` ``LD_FAULT`` with the cause. Fault write of
-       ``lq_idx``, cause and tval = VA.
+     - ``ld_wb`` with data zero, ``poison`` and ``fault`` set
+     - ``ld_result`` ``LD_FAULT`` with the cause. Fault record of ``lq_idx``, cause and tval.
    * - replay
-     - ``ld_cancel`` with the ROB index. ``ld_result`` ``LD_REPLAY`` with reason and wake tag. No writeback.
+     - ``ld_cancel`` with the ROB index
+     - ``ld_result`` ``LD_REPLAY`` with reason and wake tag
 
 Split loads
 ~~~~~~~~~~~
@@ -186,32 +247,94 @@ doubleword that holds it, so that PMP sees no 4-byte grain the half does not tou
      - the load's line plus one, computed by the low half in L3 and kept in the split buffer, so the increment
        stays out of L0
 
-The low half ends with ``RP_SPLIT``, which is ready at once, and leaves its bytes in the pipe's split buffer. The
-LQ sets split_high and the entry's replays stay on the same pipe, so the high half finds the buffer there. It merges
-the low bytes (shifted by VA[1:0]) below its own and writes back. A fault in either half writes back at once with
-tval = the VA of the pass, which is the load's VA for the low half and the line boundary for the high half. Because
-only the ROB head splits, one buffer a pipe is enough, and no split load can break store-load or load-load order.
+The low half ends with ``RP_SPLIT``, which is ready at once, and leaves its bytes in the pipe's split buffer in L3.
+When L4 finds an error in a word of the low half, the half ends with ``RP_ECC`` instead and runs again, and that
+pass writes the buffer again. The high half is issued only after an ``RP_SPLIT`` result, so it never merges the
+bytes of a pass that had an error. The LQ sets split_high and the entry's replays stay on the same pipe, so the
+high half finds the buffer there. It merges the low bytes (shifted by VA[1:0]) below its own and writes back. A
+fault in either half writes back at once with tval = the VA of the pass, which is the load's VA for the low half
+and the line boundary for the high half. Because only the ROB head splits, one buffer a pipe is enough, and no
+split load can break store-load or load-load order.
 
 Every split pass translates, because the halves can lie in different pages, and writes the LQ with the load's own
 VA and the PA of the half. The ordering checks see the PA of the last pass.
 
-``err_event_o`` reports a load pass on error log port p when a row from 12 on is reached with a data ``ce`` or
-``ue``, that is, when the pass read words with an error from the RAM. A pass served by the correction buffer reads
-clean words and reports nothing.
+Correction buffer
+~~~~~~~~~~~~~~~~~
 
-``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
-only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
-load and die in the same flush. In L3 each load that is still live gives exactly one of ``ld_wb`` and
-``ld_cancel``, and ``ld_result.valid`` is high in the same cycle.
+Each load pipe keeps one entry in ``lcr_dc_cbuf`` for the words of a load that read a word in error, and the entry
+follows the registered status. The buffer's L3/L4 register takes the raw words and the place (line, way, first
+word, word count) of every granted RAM read of its pipe, with their status, whatever that status is. No decoder
+output therefore reaches a register enable. In L4 a pass with a correctable word and no uncorrectable one has its
+words corrected and written into the entry, and its first corrected word goes to the scrub queue. A pass with an
+uncorrectable word writes the entry as a mark without words, and that word is never scrubbed.
+
+The second pass is served in its L2 when its line, first word and word count equal the entry's and its tag compare
+hits the entry's way, or when its tags are busy or in error and cannot tell. The response then reports a granted
+hit, and in L3 the words come from the buffer's output register. A pass served with an uncorrectable mark faults
+with ``CAUSE_HW_ERROR`` in its L3, from the registered serve. It writes back with ``poison`` and ``fault`` set and
+no value, and L4 writes its fault record. A served pass reads no RAM word and logs no event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - First pass
+     - Buffer and second pass
+   * - t
+     - L3. Bytes written back on trust. Words and status registered.
+     -
+   * - t+1
+     - L4. ``ld_late_cancel``, ``RP_ECC`` result, error event.
+     - Words corrected and written into the entry. ``lcr_replay`` registers the pick.
+   * - t+2
+     -
+     - Held. Second pass in L0.
+   * - t+3
+     -
+     - Held. L1.
+   * - t+4
+     -
+     - Held. L2, served, and the held words move to the output register.
+   * - t+5
+     -
+     - L3. The words come from the buffer, and the load writes back for good.
+
+A load issued in cycle t-3 therefore writes back for good in t+5, 5 cycles later than without the error, against
+the limit of 6. The entry is held for three cycles, one more than before, because the second pass reaches L2 one
+cycle later. A pass of the pipe that matches the entry in its L2 at t+2 or t+3 is served too and reads the same
+corrected words. Fill beats and writes of either drain slot clear the entry from the L3 read on, as before. A new
+capture on the same pipe replaces it, and the load whose words it held then reads the RAM again on its next pass
+and replays once more. A flush does not clear the buffer, and the scrub of a word corrected for a killed load still
+happens.
+
+Load queue
+~~~~~~~~~~
+
+The LQ and ``lcr_replay`` receive the result of a pass in L4, one cycle later than before. This changes three of
+their rules (``units/lq.rst``):
+
+- ``lcr_replay`` checks a replay result against the wake events of one more past cycle, because a pass may have
+  looked up its resource four cycles before it reports.
+- The store-load check must know, for a load in L3 in the cycle of the store's S2, whether the pass writes back and
+  where its bytes came from, before the LQ entry holds the result. The pipe drives this in L3 from registered state
+  (``l3_valid_o``, ``l3_lq_idx_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``). ``l3_done_o`` is set for a
+  pass that writes back or ends the low half of a split load.
+- The load-load check of an older load is gated by ``l3_done_o`` in place of the L3 result.
+
+A pass that L4 turns into an ``RP_ECC`` replay has then counted as done for both checks, which costs at most the
+refetch of a younger load.
 
 Flush
 ~~~~~
 
 An op is killed when ``flush_valid_i`` is high and ``rob_at_or_younger(rob_idx, flush_rob_idx_i, rob_head_i)``. It
-leaves the pipe in the stage where it is killed. A load killed in L1 makes no LQ address write, and a load killed
-in any stage up to L3 gives no writeback, cancel, LQ result or fault write. The tag read, the DTLB lookup and the
-cache and forwarding requests of a load killed in that cycle are still sent, to keep the flush compare off those
-paths. Their answers are dropped, and a DTLB miss of a killed load may still start a walk.
+leaves the pipe in the stage where it is killed. A load killed in L1 makes no LQ address write, a load killed in any
+stage up to L3 gives no writeback or cancel, and a load killed in any stage up to L4 gives no late cancel, LQ
+result, fault record or error event. The tag read, the DTLB lookup and the cache and forwarding requests of a load
+killed in that cycle are still sent, to keep the flush compare off those paths. Their answers are dropped, and a
+DTLB miss of a killed load may still start a walk.
 
 Store-address pipe
 ~~~~~~~~~~~~~~~~~~
@@ -278,18 +401,39 @@ made whenever the cause is not ``CAUSE_NONE``, and also for an I/O store with ``
 holds its VA if the put is denied at the head. A poisoned base can only come from an older load that traps, so
 the store never commits, and the poison flag tells the SQ to treat the address as unknown for good.
 
+Rates
+~~~~~
+
+- Load-to-use on a hit stays four cycles on either pipe. Nothing in L0 to L3 waits for the decode status, and a
+  store address in the same cycle or a vector operation in flight changes nothing for a load.
+- A correctable error costs 5 extra cycles (see Correction buffer), against the limit of 6.
+- The RAM arbitration, the drain and the forecast stay as they are, and so does the slot that each pass takes. A
+  replay reports one cycle later, which lengthens its loop by a cycle without taking another slot. A load can also
+  keep its LQ entry one cycle longer, because the ROB commits it one cycle later. The load rate of 1.92 a cycle
+  (``make test``, ``top_throughput``) leaves room for that against the target of 1.8.
+
 Timing
 ~~~~~~
 
-We synthesized both pipes alone at 2.5 ns with 750 ps of input and output delay on every port. The paths that
-came close are these:
+``make synth`` of the block misses 2.5 ns at the slow corner. One of its failing paths runs from a data RAM's read
+port through the SECDED flags, the L3 outcome and the fault write into the tval records of ``lcr_fault`` (-192 ps
+on 141 endpoints). With the status registered at the end of L3, that path ends in the L3/L4 register, and the fault
+write of L4 starts from flops. No failing path of that run starts at the tag RAMs, so the load tag copies are left
+to the cache as they are (``units/dcache.rst``). The other failing paths start in the vector group engine.
+
+We synthesized the load pipe alone after the split (``make pnr-synth PNR_TOP=lcr_ldpipe``), at 2.5 ns with 750 ps
+of input and output delay on every port. It meets with 71 ps, and its worst endpoints are ``dc_tag_req_o`` and
+``ld_wb_o``. The paths that came close in earlier runs of both pipes alone are these:
 
 - L0, the issue port through the address add into the L0/L1 register. The offset is added to the low 12 bits
-  only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. The
-  store pipe's S0 add starts from the issue register.
+  only, and the upper 52 bits are base, base + 1 or base - 1, picked by the low carry and the offset sign. Each
+  level of the increment and decrement prefixes is kept, because synthesis otherwise folds the prefix into a chain
+  whenever the path shows some slack. The store pipe's S0 add starts from the issue register.
 - L0, the issue port's ``lq_idx`` through the LQ read into the VA and tag set selects. The high half of a split
   load is told from the LQ VA and size alone, not from the add, and its VA comes from the split buffer. An
   increment of the LQ VA in L0 synthesized into a ripple chain across the VA.
+- L0, the issue port through the LQ read of the size and the split decision into the drain's load forecast. The
+  tag read carries the banks of the access, and the spill into a second bank is decided last.
 - L2, PMP on the registered PA. The CSR side of every compare comes from ``lcr_pmp_cfg``, and PMP stays off the
   cache request valid, so the cache's RAM arbitration starts after the PMA check only.
 - L2, the PA bits fan out to the tag compares, the SQ and CSB searches and the checks. The L1/L2 register keeps
@@ -298,22 +442,49 @@ came close are these:
   requests by an OR rather than a select on the lane's stage valid. The byte mask of the access within its line
   is built in L1 from the page offset and the access size and registered with the search request
   (``line_mask``), so the searches need no shifter.
-- L0, the issue port through the LQ read of the size and the split decision into the drain's load forecast. The
-  tag read carries the banks of the access, and the spill into a second bank is decided last.
-- L0, the upper 52 bits of the address add. Each level of the increment and decrement prefixes is kept, because
-  synthesis otherwise folds the prefix into a chain whenever the path shows some slack.
 - S2, CSR inputs through PMP and PMA to the cause and I/O flag of the SQ address write, met with 1 ps by the layout
   estimate. Inside the block the SQ registers that write, so the real budget is larger than in this run.
-- L2, the SQ's youngest-older select into the L2/L3 register (inside ``lcr_sq``). The SQ's data mux and byte
+- L2, the SQ's youngest-older select, which now ends in the SQ's response register. The SQ's data mux and byte
   shift run in L3 beside the RAM read.
-- L3, the data RAM read, SECDED check and align in the cache, then the merge and extension here. ``ld_wb_o``
-  leaves the block combinationally at the end of L3.
+- L3, the data RAM read and align in the cache, then the merge and extension here. ``ld_wb_o`` leaves the block
+  combinationally at the end of L3, and no part of the L3 outcome waits for the SECDED flags.
+
+Timing exceptions
+^^^^^^^^^^^^^^^^^
+
+Every input of an SRAM macro is to come from flops through at most one select among registered sources. Three
+inputs that a load pipe drives do not meet this rule, and we leave them as they are. Each of them would need its
+decision a cycle earlier, which a load can only have with a fifth cycle of load-to-use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - RAM input
+     - Path
+     - ``make synth`` of the present RTL
+   * - tag RAM address and read enable of the pipe's copy
+     - L0, the issue operands or the replay VA through the source select and the address add (VA[11:6]) into the
+       tag read request
+     - misses by 256 ps at these pins, on a path from the vector group engine. No failing path starts in a
+       load pipe.
+   * - data RAM row address
+     - L2, the registered tag row through the way compare and encode into the last level of the row mux
+     - meets, not among the failing endpoints
+   * - data RAM enable and address select
+     - L2, the pipe's request valid, which holds the PMA check of the registered PA, and the line compare of a
+       shared read into the grants
+     - meets, not among the failing endpoints
+
+Each exception stands only while ``make synth`` of the final RTL shows its endpoints meeting 2.5 ns at the slow
+corner.
 
 Reset
 ~~~~~
 
 The valid bit of every stage is reset, and the payload registers are not, because their valid bit guards them.
-Both issue readies are low in reset and in the first cycle after it.
+Both issue readies are low in reset and in the first cycle after it. The valid bit of L4 is reset like the others,
+and the correction buffers start empty.
 
 Load pipe ports
 ~~~~~~~~~~~~~~~
@@ -346,6 +517,12 @@ Load pipe ports
      - in
      - L0
      - fields of the entry of ``replay_pick_i``, combinational, used only on a replay
+   * - ``dc_tag_req_o``
+     - out
+     - L0
+     - tag read request, for every pass without a poisoned base, with the offset in the line and the size of the
+       access, from which the cache forecasts the RAMs that the load will request in L2. A crossing load that waits
+       for the ROB head reads the tags too and makes no cache request, which keeps the LQ read off the RAM enable.
    * - ``lq_addr_wr_valid_o``, ``_idx_o``, ``_va_o``, ``_pa_o``, ``_pa_valid_o``
      - out
      - L1
@@ -354,64 +531,75 @@ Load pipe ports
      - out/in
      - L1
      - DTLB lookup, answer combinational in the same cycle
-   * - ``pmp_cfg_i``
-     - in
-     - L2
-     - decoded PMP entries
-   * - ``dc_deny_o``
-     - out
-     - L3
-     - the cache request made in L2 failed PMP, so the cache allocates no MSHR for it
-   * - ``dc_tag_req_o``
-     - out
-     - L0
-     - tag read request, for every pass without a poisoned base, with the offset in the line and the size of the
-       access, from which the cache forecasts the RAMs that the load will request in L2. A crossing load that waits
-       for the ROB head reads the tags too and makes no cache request, which keeps the LQ read off the RAM enable.
-   * - ``dc_ld_req_o``, ``dc_ld_rsp_i``
-     - out/in
-     - L2
-     - cache request and response, combinational
-   * - ``dc_ld_data_i``
-     - in
-     - L3
-     - cache data of the load granted in L2
-   * - ``fwd_req_o``, ``sq_fwd_rsp_i``, ``csb_fwd_rsp_i``
-     - out/in
-     - L2
-     - forwarding search, one request to the SQ and the CSB
-   * - ``sq_fwd_data_i``
-     - in
-     - L3
-     - the SQ bytes of the search made in L2
    * - ``fence_block_valid_i``, ``fence_block_rob_i``
      - in
      - L1
      - oldest fence that holds younger loads
-   * - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``
-     - in
-     - all
-     - flush and age reference
-   * - ``ld_result_o``, ``ld_result_src_o``, ``ld_result_fwd_idx_o``
-     - out
-     - L3
-     - outcome to the LQ and ``lcr_replay``, data sources and the SQ store found
-   * - ``l2_valid_o``, ``l2_lq_idx_o``
-     - out
-     - L2
-     - load in L2, for the store-load check
-   * - ``fault_wr_valid_o``, ``_lq_idx_o``, ``_cause_o``, ``_tval_o``
-     - out
-     - L3
-     - fault record to ``lcr_fault``
    * - ``ld_wakeup_valid_o``, ``ld_wakeup_rob_idx_o``
      - out
      - L1
      - early wakeup, registered state only
+   * - ``pmp_cfg_i``
+     - in
+     - L2
+     - decoded PMP entries
+   * - ``dc_ld_req_o``, ``dc_ld_rsp_i``
+     - out/in
+     - L2
+     - cache request and response, combinational
+   * - ``fwd_req_o``, ``csb_fwd_rsp_i``
+     - out/in
+     - L2
+     - forwarding search, one request to the SQ and the CSB, and the CSB's answer
+   * - ``l2_valid_o``, ``l2_lq_idx_o``
+     - out
+     - L2
+     - load in L2, for the store-load check
+   * - ``sq_fwd_rsp_i``, ``sq_fwd_data_i``
+     - in
+     - L3
+     - the SQ's answer to the search made in L2, from its response register, and the forwarded bytes
+   * - ``dc_ld_data_i``
+     - in
+     - L3
+     - cache data of the load granted in L2, and its decode status, which L3 only registers
+   * - ``dc_mshr_wait_i``, ``dc_mshr_id_i``, ``dc_mshr_busy_i``
+     - in
+     - L3
+     - miss outcome
+   * - ``dc_deny_o``
+     - out
+     - L3
+     - the cache request made in L2 failed PMP, so the cache allocates no MSHR for it
    * - ``ld_cancel_valid_o``, ``ld_cancel_rob_idx_o``, ``ld_wb_valid_o``, ``ld_wb_o``
      - out
      - L3
      - cancel or writeback
+   * - ``l3_valid_o``, ``l3_lq_idx_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``
+     - out
+     - L3
+     - load in L3, whether the pass writes back or ends a split low half, its data sources and the SQ store found,
+       for the ordering checks
+   * - ``ld_late_cancel_valid_o``, ``ld_late_cancel_rob_idx_o``
+     - out
+     - L4
+     - the writeback of the last cycle used a word in error and is void
+   * - ``ld_result_o``, ``ld_result_src_o``, ``ld_result_fwd_idx_o``
+     - out
+     - L4
+     - outcome to the LQ and ``lcr_replay``, data sources and the SQ store found
+   * - ``fault_wr_valid_o``, ``_lq_idx_o``, ``_cause_o``, ``_tval_o``
+     - out
+     - L4
+     - fault record to ``lcr_fault``
+   * - ``err_event_o``
+     - out
+     - L4
+     - array error of the pass, to the pipe's own error log port
+   * - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``
+     - in
+     - all
+     - flush and age reference
 
 Store-address pipe ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,4 +653,7 @@ Store-address pipe ports
 Not built yet
 ~~~~~~~~~~~~~
 
-- Vector element groups, which do not enter the load pipes yet.
+- The late stage. The RTL still decides the data ``ce`` and ``ue`` rows in L3 from the cache's decode status,
+  reports the result, fault write and error event in L3, keeps its own copy of the SQ's response in the L2/L3
+  register and captures correctable words in the correction buffer from the unregistered status.
+
