@@ -35,7 +35,8 @@ Units
    * - ``lcr_amo``, ``lcr_dc_amo``
      - LR, SC and AMOs at the ROB head, reservation and AMO ALU, and their port into the cache on the drain lane's
        check and RAM slots
-   * - ``lcr_vseq``, ``lcr_vseq_gen``, ``lcr_vseq_grp``, ``lcr_vseq_gst``, ``lcr_vseq_lane``
+   * - ``lcr_vseq``, ``lcr_vseq_ctrl``, ``lcr_vseq_gen``, ``lcr_vseq_grp``, ``lcr_vseq_gst``, ``lcr_vseq_access``,
+       ``lcr_vseq_lane``
      - vector operation slots and start rules, the element sequence with its VRF reads and register rows, the
        group engine for 32-byte windows with two operation contexts, the group store engine that writes 32-byte
        windows into the CSB, and one access lane beside each load pipe

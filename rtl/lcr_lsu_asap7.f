@@ -49,5 +49,7 @@ rtl/lcr_prefix_add.sv
 rtl/lcr_vseq_gen.sv
 rtl/lcr_vseq_grp.sv
 rtl/lcr_vseq_gst.sv
+rtl/lcr_vseq_access.sv
+rtl/lcr_vseq_ctrl.sv
 rtl/lcr_vseq.sv
 rtl/lcr_lsu.sv

@@ -18,7 +18,12 @@ The unit is split into these modules:
    * - Module
      - Job
    * - ``lcr_vseq``
-     - operation slots, start conditions, ``op_done``, the fault record and the ordering taps
+     - the unit's ports, the VRF read and write ports shared by the engines, the CSB write port and the store
+       ordering search
+   * - ``lcr_vseq_ctrl``
+     - operation slots, start conditions, the non-speculative request, ``op_done`` and the fault record
+   * - ``lcr_vseq_access``
+     - load pipe slots of the engines, the two lanes, their outcome register and the load ordering taps
    * - ``lcr_vseq_gen``
      - element sequencer: register rows, VRF reads, element and address generation, rewind, VRF writes
    * - ``lcr_vseq_grp``
@@ -323,7 +328,7 @@ register is still written once.
      - wait until the CSB write register is empty, then end the operation
 
 The start and the operation's operands are taken into registers a cycle before they are decoded, because the start
-decision in ``lcr_vseq`` is a long path. Every address add of the sequencer (the element steps, the ``vstart``
+decision in ``lcr_vseq_ctrl`` is a long path. Every address add of the sequencer (the element steps, the ``vstart``
 steps and the access addresses) is a log-depth prefix adder (``lcr_prefix_add``) whose levels are kept through
 synthesis, because synthesis otherwise builds a ripple chain wherever the path shows some slack.
 
