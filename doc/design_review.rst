@@ -25,9 +25,15 @@ yet built.
    * - DR-02
      - A vector store at the head writes the CSB before a committed ``sb`` to the same byte.
      - data corruption
-     - A vector store starts only at the ROB head and once no committed store is left in the SQ or the CSB.
+     - A vector store starts only at the ROB head and once no committed store or barrier is left in the SQ. Its
+       accesses then enter the CSB behind every older entry and coalesce and drain as scalar stores do, so the
+       later bytes of an address win. A full CSB holds an access back for as long as it stays full.
      - ``top_vec_corner`` (a committed byte store held in the SQ behind a full CSB, then a vector store over the
-       byte, final memory), ``top_vec_random``
+       byte, final memory), ``top_vec_random``. For the start with older entries in the CSB, which is not built
+       yet: ``top_vec_store_full_csb`` (a vector store behind a full CSB), ``top_vec_store_over_scalar`` (a
+       vector store over bytes of an older scalar store still in the CSB), ``top_vec_store_refused`` (a window
+       refused for many cycles) and ``top_vec_store_refused_flush`` (a flush of younger operations and a fault of
+       a later window while a window is refused), none of them written yet.
    * - DR-03
      - A probe or eviction between the drain's tag check and its write loses the store.
      - data corruption

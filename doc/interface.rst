@@ -279,8 +279,8 @@ Store-load order
 
 A load takes its bytes from the youngest older store that wrote them, so it goes wrong when an older store's address
 becomes known only after the load has taken its data. The check runs in the cycle in which a store's address is
-written (S2 of the store-address pipe), or in which the CSB accepts the bytes of a vector store access (see Vector
-stores below). In that cycle the
+written (S2 of the store-address pipe), or in the cycle after the CSB accepts the bytes of a vector store access
+(see Vector stores below). In that cycle the
 store's bytes are compared with every live load that is younger in ROB order. A load is a violator when all of the
 following hold:
 
@@ -349,11 +349,13 @@ Vector stores
 ~~~~~~~~~~~~~
 
 A vector store writes its bytes into the CSB one access at a time. An access is one field of one element, or one
-window of a group store (see Group stores), and each access lies in one line. In the cycle the CSB accepts an
-access, its bytes are checked by the store-load rule above, with the vector store as the store. It runs at the ROB head, so every live load is younger. A load that took the bytes
-from the CSB counts as having an older source even when the vector store itself wrote them there, because a later
-access of the same store may write the same bytes again. The last report of a vector store comes before its
-``op_done``.
+window of a group store (see Group stores), and each access lies in one line. In the cycle after the CSB accepts an
+access, its bytes are checked by the store-load rule above, with the vector store as the store. It runs at the ROB
+head, so every live load is younger. A load that took the bytes from the CSB counts as having an older source even
+when the vector store itself wrote them there, because a later access of the same store may write the same bytes
+again. As for any store, a load in L2 in the check cycle counts, also one whose search has already found the bytes.
+The CSB may refuse an access for any number of cycles while it is full, and the access is checked only after it has
+been accepted. The last report of a vector store comes before its ``op_done``.
 
 Fences
 ------
@@ -666,8 +668,10 @@ or an AMO counts until it has written or failed, as it does for the store-load s
 no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no
-committed store is left in the SQ or the CSB. It raises ``nonspec_req_o`` as an uncached access does, and makes its
-first memory write only after ``nonspec_gnt_i``.
+committed store or W,W barrier is left in the SQ. Older stores still in the CSB do not hold it. It raises
+``nonspec_req_o`` as an uncached access does, and makes its first memory write only after ``nonspec_gnt_i``. Its
+bytes reach memory after those of every older store to the same byte, and after every store that an older W,W
+barrier orders before it.
 
 A load younger than a vector operation is not held by it. It may forward from older scalar stores and write back
 before the vector operation's ``op_done``. The ordering replay names a younger load that took bytes a vector store
@@ -719,8 +723,8 @@ never fault.
 
 Each window is translated as a store and checked against PMP and PMA on every 8-byte word that holds an active byte.
 A window that passes writes its active bytes into the CSB as one access, so the CSB and the store-load check see it
-as one store of those bytes. Windows are written in address order. Vector stores run at the ROB head with no older
-store left, so the order among their own accesses is not visible to loads of this hart.
+as one store of those bytes. Windows are written in address order. Vector stores run at the ROB head, so every live
+load is younger and the order among their own accesses is not visible to loads of this hart.
 
 A group store reads ``vmask`` when ``vm`` = 0, and every register of its store data group.
 
@@ -1291,8 +1295,12 @@ Where requests meet
      - the request drops and no message is sent
    * - a vector access and an older store to overlapping bytes in the SQ or the CSB
      - the access waits until the store has left the CSB. Nothing is forwarded.
-   * - a vector store at the ROB head and a committed scalar store in the SQ
-     - the vector store waits until the scalar store has left the SQ and the CSB
+   * - a vector store at the ROB head and a committed scalar store or W,W barrier in the SQ
+     - the vector store waits until the scalar store or barrier has left the SQ. It does not wait for the CSB.
+   * - a vector store access and bytes of an older store to the same address still in the CSB
+     - the vector store's bytes replace the older ones for every later load and in memory
+   * - a vector store access and a full CSB
+     - the access waits until the CSB has a free entry, for any number of cycles. Younger loads run on meanwhile.
    * - a vector operation and a younger scalar load
      - the load is not held. It may write back before the vector operation's ``op_done``.
    * - a vector store access entering the CSB and a younger load that has taken its data, overlapping

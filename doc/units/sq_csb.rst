@@ -289,10 +289,15 @@ Writes
 
 The write port takes one write a cycle of up to 32 bytes within one line, placed by a 64-bit byte mask. Byte k of
 ``wr_word_i`` lands on every line byte i with i mod 32 = k that the mask selects. Scalar stores come from the SQ
-move. Vector stores use the same port while no committed store is left in the SQ, so the two writers never meet.
-An element store writes one element field, and a group store window writes up to 32 bytes of one aligned half of
-a line. Vector writes are clean, take no barrier and never set ``wr_after_i``, and each is checked against younger
-loads by the vector sequencer in the cycle it is accepted.
+move. Vector stores use the same port. A vector store starts only when no committed entry is left in the SQ and
+nothing commits after it until its ``op_done``, so the two writers never meet. An element store writes one element
+field, and a group store window writes up to 32 bytes of one aligned half of a line. Vector writes are clean, take
+no barrier and never set ``wr_after_i``, and each is checked against younger loads by the vector sequencer in the
+cycle after it is accepted.
+
+A vector write may find older entries of any line in the CSB, from scalar stores, barriers and earlier vector
+stores. It is handled exactly as a scalar store of the same bytes, by the rules below, so the CSB needs no state of
+its own for vector stores.
 
 A store coalesces into the entry of its line that is valid, ``line_tail``, not fenced and not started. Otherwise
 it takes the lowest free entry, which becomes the ``line_tail`` of the line and records in ``wait`` every valid
@@ -312,8 +317,10 @@ written last, which holds the low half, so the low line is written to the cache 
 A barrier takes no entry. It sets ``fenced`` on every valid entry, so later stores neither coalesce into them nor
 drain before they are freed. A barrier into an empty CSB has no effect.
 
-``wr_ready_o`` is low for a store while all 16 entries are valid, even when the store could coalesce. Barriers are
-always accepted.
+``wr_ready_o`` is low while all 16 entries are valid, for every write, a store that could coalesce and a barrier
+included. It is the inverted AND of the valid flops, so no write input reaches it in the same cycle. A writer holds
+its write with the same payload until it is accepted, which can take any number of cycles. The CSB always frees an
+entry eventually, because no entry waits for anything outside the CSB and the cache.
 
 Drain
 ~~~~~
@@ -326,7 +333,9 @@ so the payload stays stable until ``drain_ready_i``. An entry is marked started 
 The entry written last is kept back from the pick while a store is written in the same cycle, from the SQ move or
 the vector sequencer. A run of stores to
 one line therefore coalesces, and the entry drains in the first cycle without a store write. A full CSB writes
-nothing, so this never holds the drain up.
+nothing, so this never holds the drain up. While a write is refused the entry written last can be picked, and the
+refused write then opens a new entry of its line that waits for it. The two halves of a line written by a group
+store behind a full CSB can therefore take two entries.
 
 Several entries may be in flight. ``lcr_drain_rsp_t`` with ``DRAIN_DONE`` frees the entry at the next edge and
 clears its bit in every ``wait`` set. ``DRAIN_NEED_M`` parks the entry until ``retry_i``, and younger entries of
@@ -347,9 +356,15 @@ the line whose mask holds that byte, using the age matrix. The bytes are then al
 byte came from an entry with its poison bit set. ``replay`` and ``wait_idx`` are always 0. The pipe merges SQ
 bytes over CSB bytes over cache bytes.
 
+The search runs in the load's L2 from the request register of the pipe or the vector lane, and the CSB registers
+its result at the end of that cycle: the aligned bytes, their mask and poison, and for a window half of a vector
+load the overlap bit of ``fwd_grp_overlap_o``. The pipe or lane reads the result in its L3 (V3) from these flops,
+so no path runs through the CSB from its request to its response. A search whose request is not valid leaves a
+zero result.
+
 An entry is freed only at the edge after ``DRAIN_DONE``, which the cache sends in the cycle of its last array
 write. A load that searched the CSB in an earlier cycle got the entry's bytes from the CSB, and a load that
-searches later reads the cache after the write. The pipes register search results at the end of L2, so the
+searches later reads the cache after the write. The result register is loaded at the end of L2, so the
 window cannot open.
 
 Requests that meet
@@ -362,6 +377,15 @@ Requests that meet
 * SQ move and CSB search in one cycle: the search sees the store in the SQ, and from the next cycle in the CSB.
 * Coalescing write and pick of the same entry in one cycle: the write lands first, and the offer from the next
   cycle carries it.
+* Vector write and a full CSB: refused. The sequencer holds the write until ``DRAIN_DONE`` frees an entry, and the
+  write can be accepted in the first cycle after the edge that frees it.
+* Vector write over bytes of an older entry of its line: it coalesces into that entry when the entry is the line's
+  tail, not fenced and not started, and its bytes replace the older ones. Otherwise it takes a new entry that waits
+  for every valid entry of the line, so the older bytes reach the cache first. The search returns the newer bytes
+  from the cycle after the write.
+* Vector write and a load search in one cycle: the search does not see the write. The load is in L3 when the
+  sequencer's ordering search runs in the next cycle, which reports it if that pass completes, and a pass that does
+  not complete reads again.
 * DONE of one entry and allocation in the same cycle: the new entry does not wait for the entry being freed.
 
 Reset
@@ -379,6 +403,9 @@ Not built
 * Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
   sequencer, as described under Writes. The rule that a vector store starts only with no committed store in the SQ
   is kept by the sequencer's start condition, not here.
+* The RTL does not yet build what Writes and Search describe for vector stores behind older entries: its
+  ``wr_ready_o`` still takes ``wr_barrier_i`` into account, its search result is not registered, and the vector
+  sequencer still starts a store only with the CSB empty.
 
 Ports of lcr_sq
 ---------------
@@ -502,13 +529,19 @@ Ports of lcr_csb
        k mod 32.
    * - ``wr_ready_o``
      - out
-     - low for a store while the CSB is full
+     - low while the CSB is full, for barriers as well. From the valid flops alone.
    * - ``fwd_req_i[2]``
      - in
      - L2 search requests
    * - ``fwd_rsp_o[2]``
      - out
-     - load-relative bytes found (combinational)
+     - load-relative bytes found by the search of the cycle before (L3), registered
+   * - ``fwd_grp_mask_i[2]``
+     - in
+     - active bytes of a vector window half in its line, with the L2 request
+   * - ``fwd_grp_overlap_o[2]``
+     - out
+     - a valid entry of the line holds one of those bytes, for the search of the cycle before (V3), registered
    * - ``drain_valid_o``, ``drain_o``
      - out
      - drain offer (``lcr_drain_req_t``), registered index

@@ -75,14 +75,27 @@ store is known only once its high half is written. An LR reads only at the ROB h
 rather than read a line that the LR then sees changed. Both are flops, so the start check is a range mask and an AND
 over 48 and 72 bits.
 
-A store starts when it is the ROB head and the SQ reports its stores drained. It then raises the non-speculative
-request and runs from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant
-that comes in the cycle of a flush of the store is dropped at the top and never reaches the sequencer. Requiring the
-CSB to be empty as well as the SQ is stronger than DR-02 needs, and costs only a few cycles at the head. A group
-store (see Group stores) raises the request in the same way and starts from the grant in the group store engine,
-with the element sequencer and the group engine idle. It reads nothing and issues nothing before the grant. A group
-store that falls back sets the grant flop again as it hands over, so its element run starts without a second
-request and without waiting for its own windows to leave the CSB. No store raises the request twice.
+A store starts when it is the ROB head, no committed entry is left in the SQ and no SQ entry commits in that cycle.
+Entries in the CSB do not hold it back, whatever their lines. It then raises the non-speculative request and runs
+from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant that comes in the
+cycle of a flush of the store is dropped at the top and never reaches the sequencer. A group store (see Group
+stores) raises the request in the same way and starts from the grant in the group store engine, with the element
+sequencer and the group engine idle. It reads nothing and issues nothing before the grant. A group store that falls
+back sets the grant flop again as it hands over, so its element run starts without a second request. No store
+raises the request twice.
+
+Two inputs give the SQ condition. ``sq_committed_i`` is set while the SQ head entry is committed and comes from the
+SQ's flops. ``commit_sq_cnt_i`` is the top's registered count of SQ commits. The count is needed because the
+registered ROB head names the vector store in the same cycle in which the count of the last older store arrives,
+one cycle before the SQ marks that store. A W,W barrier waiting in the SQ is a committed entry, so it enters the CSB
+before the vector store's first write. Both inputs only feed the request flop. Once the store is the ROB head with
+no committed entry, nothing older is left to commit and nothing younger commits before its ``op_done``, so the SQ
+offers no move until then and the sequencer has the CSB write port to itself.
+
+Older entries in the CSB are left to the CSB. A vector write is handled there as a scalar store of its bytes: it
+coalesces into the open entry of its line or takes a new entry that waits for the older entries of the line and for
+every fenced one, so the later bytes of an address reach the cache last. This is what DR-02 asks for, and the SQ
+condition above keeps every older store ahead of the vector store in the CSB.
 
 Younger loads
 -------------
@@ -106,16 +119,25 @@ count up to its V3, two cycles after the flush, but every entry it could name wa
 load allocated since then has no PA yet.
 
 A vector store runs at the ROB head, so every live load is younger than it, and loads that ran before it may hold
-bytes that it overwrites. Each element access searches the LQ in the cycle its bytes are accepted by the CSB, with
-the store's ROB index and SQ index and the access's line and byte mask, on the second ordering search port of the
-LQ (the first serves S2 of the store-address pipe). A window of a group store searches in the same way with its
-active bytes. The line and mask come from the CSB write register of the engine that runs the store, so the search
-starts from flops. The CSB takes one write a cycle, on a port that the SQ move shares, so one search port serves
-every store access, and a second CSB write port for vector stores would need a second search. The search follows
-the scalar rule. A load in L2 in that cycle has not seen the bytes and
-counts. A load in L1 searches the CSB in the next cycle and finds them. The last report of a store comes at least
-one cycle before its ``op_done``, because ``op_done`` waits for the write register to empty and then goes through
-the completion register.
+bytes that it overwrites. Each access of the store (an element field, or a window of a group store with its active
+bytes) searches the LQ in the cycle after the CSB accepts it, with the store's ROB index and SQ index and the
+access's line and byte mask, on the second ordering search port of the LQ (the first serves S2 of the
+store-address pipe). The top of the unit loads a search register with the line and mask of every write that the CSB
+accepts and drives the search from it. The search therefore starts from flops, and the CSB's ready never reaches
+the LQ in the cycle it is given. The CSB takes one write a cycle, on a port that the SQ move shares, so one search
+register and one search port serve every store access.
+
+The search follows the scalar rule, one cycle after the bytes arrive:
+
+- A load in L2 in the accept cycle has not seen the bytes. It is in L3 in the search cycle and counts if that pass
+  completes.
+- A load in L1 in the accept cycle finds the bytes in the CSB, but it is in L2 in the search cycle and counts all
+  the same. It is refetched without need. This costs at most the overlapping loads of one cycle per write.
+- A load in L0 or earlier in the accept cycle is not a violator.
+
+The LQ reports the oldest violator in the cycle after the search. The completion register is not sent in the
+cycle after a search, so ``op_done`` always comes after that report. An engine ends in the cycle after its last
+write is accepted, and ``op_done`` follows three cycles after that accept at the earliest.
 
 The other cases around a running vector operation need nothing new:
 
@@ -248,14 +270,16 @@ The engine has one context and works in three steps:
   it into ring entry ``w mod 8``. With ``o`` > 0 the last window is made from the last row alone, in a later cycle
   in which its own ring entry is free.
 - Issue. The oldest window not yet issued leaves once it is in the ring. A window with no active byte is passed
-  over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0. The active mask of
-  the next window is kept in a flop, so the pipe choice starts from flops.
+  over without a pipe. Any other window takes pipe 0, or pipe 1 when a replay holds pipe 0. The active mask and
+  the lane access of the next window are built a cycle ahead and kept in flops, so the pipe choice and the access
+  start from flops.
+- Write. Done windows go into the CSB write register in window order (see Writes and backpressure).
 
-The ring holds eight windows, from the oldest window that may still be issued again up to the newest one
-assembled. That is the oldest window of the current epoch in a lane, or the next window to issue when there is
-none, because only a window in a lane can rewind the issue. A window without an active byte therefore leaves the
-ring once every window before it is done. Rows are read up to eight windows ahead of the outcomes, which covers the
-four cycles from issue to outcome and a VRF answer a few cycles late.
+The ring holds eight windows, from the oldest window that has not yet gone into the write register up to the
+newest one assembled. Every window of a store keeps its own entry from assembly to its write, except that the ninth
+window of an offset base shares entry 0 and is assembled only once window 0 has gone into the write register. Rows
+are therefore read without waiting for ring space. Reading all rows at once covers the four cycles from issue to
+outcome, a VRF answer a few cycles late and a CSB that refuses writes.
 
 A window enters its lane as one access of ``SIZE_D`` at its first word with an active byte, with the words that
 hold active bytes in ``words`` and the window bytes in ``act``. The lane translates it with ``ACC_STORE`` in V1 and
@@ -263,33 +287,185 @@ checks PMP and PMA as a store on each of those words in V2. It makes no tag read
 CSB search, and comes back in V3 as done, retry or fault. Windows use the lanes' epoch input for window halves,
 which carries the store engine's epoch while it runs, because the two engines never run together.
 
-Outcomes come back in issue order through the outcome register. A done window loads the engine's CSB write register
-with its line, its active bytes shifted to their half of the line as the 64-bit mask, and its 32 bytes from the
-ring, and frees its ring entry. The register is offered to the CSB from the next cycle and drives the LQ search in
-the cycle the CSB accepts. The CSB is empty when a group store starts and its windows take at most 9 of the 16
-entries, so the CSB always accepts the register in the cycle after it is loaded and a done window never waits
-for it. An assertion checks this, and a later start rule that lets a group store begin with older lines in the
-CSB would need a retry on a full register. A window that retries rewinds the issue to itself and bumps the epoch,
-so every later window is dropped and issued again. A retry with an event wake waits for a wake or 16 cycles, as an
-element access does.
+Outcomes come back in issue order through the outcome register. A done window writes its line (PA[55:6]) and its
+half (PA[5]) into its ring entry and is then ready to write. A window that retries rewinds the issue to itself and
+bumps the epoch, so every later window is dropped and issued again. Windows before it that are done stay ready and
+are written. A retry with an event wake waits for a wake or 16 cycles, as an element access does.
 
-A window that faults stops the issue. Every older window has already reached the write register, since outcomes
-are in order. The engine waits until the lanes are empty, the write register has been accepted and its row reads
-are answered, and then hands the store back. The slot is marked to run in the element sequencer from the first
-element of the failing window, ``max(0, 32w - o) / dbytes``, or from ``vstart`` when that is later, and loses its
-start. The element sequencer then starts as for any store, from the row of that element, and finds the stop
-element, cause and ``tval``. No byte is written twice, because the failing window and the ones after it wrote
-nothing.
+A window that faults stops the issue. Every older window is done, since outcomes are in order, but some of them may
+still wait in the ring or in the write register. The engine goes on writing them, and hands the store back once the
+lanes are empty, every window before the failing one has been accepted by the CSB and its row reads are answered.
+The slot is marked to run in the element sequencer from the first element of the failing window,
+``max(0, 32w - o) / dbytes``, or from ``vstart`` when that is later, and loses its start. The element sequencer
+then starts as for any store, from the row of that element, and finds the stop element, cause and ``tval``. Its
+first write follows the last window into the CSB, because the hand-over waits for that window's accept. No byte is
+written twice, because the failing window and the ones after it wrote nothing.
 
-The engine ends with a done in the cycle after the last write register was accepted, once every window has been
-passed and the lanes are empty, and ``op_done`` follows through the completion register one cycle later. The LQ
-reports the last window's violators in the cycle after the accept, so they come before ``op_done``.
+The engine ends with a done in the cycle after its last window was accepted, once every window has been passed or
+written and the lanes are empty. ``op_done`` follows as described under Younger loads, after the LQ's report of the
+last window.
 
-The engine is idle only with no context, no window in a lane, an empty write register, and no VRF read held or
-unanswered. The top passes a VRF answer to the group store engine while it has reads unanswered and the element
-sequencer has none. Its reads start after the grant, and the element sequencer starts only once the engine is
-idle, so their answers never mix. The engine runs a store only after its grant, and a granted store is never
-flushed, so the engine has no kill path. An assertion checks that its slot is not killed.
+The engine is idle only with no context, no window in a lane or in the ring, an empty write register, and no VRF
+read held or unanswered. The top passes a VRF answer to the group store engine while it has reads unanswered and
+the element sequencer has none. Its reads start after the grant, and the element sequencer starts only once the
+engine is idle, so their answers never mix. The engine runs a store only after its grant, and a granted store is
+never flushed, so the engine has no kill path. An assertion checks that its slot is not killed.
+
+Writes and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine has one CSB write register, which takes one window a cycle in window order. It loads the oldest window
+that is ready to write when it is empty or the CSB accepts it in that cycle. The window comes from the outcome
+register when its outcome arrives in that cycle, and from its ring entry otherwise, so the register is loaded from
+flops through one select. The register holds the line, the active bytes shifted to their half of the line as the
+64-bit mask, and the 32 bytes of the window. The window then leaves the ring. A window without an active byte is
+passed over by the writer as it is by the issue, in the cycle it would have been loaded. The register is offered to
+the CSB from the next cycle, and the top loads the search register from it in the cycle the CSB accepts it.
+
+The CSB refuses a write while all 16 of its entries are valid, for any number of cycles. A refused window stays in
+the write register with its payload unchanged, and the windows behind it go on: they are issued, translated and
+checked, and their done outcomes wait in the ring. A store has at most nine windows, so all of them can be done and
+waiting. A refusal causes no retry and no second pass, so a long one takes no load pipe slots and no DTLB lookups.
+The CSB frees an entry without help from the store, because none of its entries waits for anything outside the CSB
+and the cache.
+
+The ring and the write register keep windows in order from outcome to CSB, so the windows of a store enter the CSB
+in address order whatever the refusals, as the interface requires.
+
+Stores and the CSB
+------------------
+
+A vector store can meet older entries of any line in the CSB and a CSB that refuses its writes. The cases that
+this brings are worked out below. They hold for element stores and group stores alike unless the row says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - vector store behind a full CSB
+     - The store starts once the SQ holds no committed entry, and its first write is refused. A group store goes on
+       issuing and collects done windows in its ring. The element sequencer keeps its write register full and
+       retries the next element outcome that finds it full in the next cycle, as for any element store. When
+       ``DRAIN_DONE`` frees an entry, ``wr_ready_o`` rises in the next cycle and the held write is accepted.
+   * - vector store over bytes of an older scalar store still in the CSB
+     - The write coalesces into the scalar store's entry if that entry is its line's tail, not fenced and not
+       started, and its bytes replace the older ones. Otherwise it takes a new entry that waits for every valid
+       entry of its line, so the cache receives the older bytes first. A vector write is clean and clears the
+       poison bits of the bytes it writes. A load that searches the CSB from the next cycle on takes the vector
+       store's bytes, because the search picks the youngest entry for each byte.
+   * - window refused for many cycles
+     - The write register holds. Later windows wait in the ring and the issue stops once every window has been
+       issued. There is no time-out. The store stays the ROB head and cannot be flushed. Younger loads run on,
+       and one that reads the refused window's bytes takes the older value and is reported by the search after
+       the accept.
+   * - flush during a refused window
+     - A granted store is never flushed. A flush of younger operations (a mispredict, or the ordering replay of a
+       load that this store's own search reported) kills younger slots and loads and leaves the engine, its ring
+       and its write register alone. A report for a load that the flush killed is ignored, as for any store. A
+       flush before the grant drops the request, and nothing has been read or written.
+   * - fault of a later window during a refused window
+     - The engine stops issuing, writes the done windows before the failing one as the CSB takes them, and hands
+       the store to the element sequencer only after the last of them has been accepted. The refused window
+       itself cannot fault, because only done windows are written.
+   * - W,W fence or FENCE.TSO between stores
+     - The barrier enters the CSB through the SQ move after the older store's commit and marks every valid entry
+       fenced. The vector store starts only once the barrier has left the SQ, so its writes neither coalesce into
+       nor drain before the older entries.
+   * - fence with predecessor W and successor R, FENCE.I or SFENCE.VMA between stores
+     - The fence completes only once the CSB is empty, so a vector store after it starts with an empty CSB. A vector
+       store before it finishes its writes before its ``op_done``, and the fence then waits for them to drain.
+   * - AMO, SC, LR or uncached access after a vector store
+     - It runs at the ROB head after the store's ``op_done`` and finds the store's bytes in the CSB as it would
+       find a scalar store's.
+   * - element store (strided, indexed, segment, or a base that is not a multiple of the element size)
+     - Same start rule, and at most one write a cycle through the element write register. Unlike a window, an
+       element outcome that finds the register still full retries, so an element store behind a full CSB takes a
+       load pipe slot every few cycles until the CSB accepts.
+   * - fallback of a faulting window
+     - The element run starts from the failing window's first element without a second request, and its first
+       write follows the last window's accept. It may meet a full CSB like any element store.
+   * - store-load search of each window
+     - In the cycle after the accept, from the search register (see Younger loads). Every window and every element
+       write is searched once, in write order.
+   * - younger load forwarding from the CSB
+     - A scalar load takes, per byte, the youngest CSB entry, an older scalar store's or the vector store's,
+       under SQ bytes of younger scalar stores. A load that read before the vector store's write is found by the
+       write's search. A younger vector load starts only after the store's ``op_done`` and waits, without forwarding,
+       until every CSB entry that overlaps its bytes has drained, older scalar entries included.
+
+Timing of the store path
+------------------------
+
+The group store engine reaches one RAM, and only structurally. A window enters a lane at V0, where the tag request
+takes its set from the access, but a store window never raises that request. The window's access leaves the engine
+from its own register, loaded a cycle ahead, and the lane input is chosen by the engine's busy flop, because the
+store engine runs alone. Its part of the path to the tag address is therefore a register and one select. The selects
+after the lane (between the lane and the pipe at the top, and among the tag ports in the cache) belong to the load
+path. The element sequencer and the group engine, whose accesses do read the tags, keep their present path. The CSB
+reaches no RAM: its entries are flops, and the drain lane takes each offer into its own slot registers.
+
+The following paths cross a unit of ours from an input port to an output port without a register. The first three
+are removed as described. The others remain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 20 36
+
+   * - Unit
+     - From
+     - To
+     - Change
+   * - ``lcr_vseq``
+     - ``csb_wr_ready_i``
+     - ``ord_search_o``
+     - the search register (see Younger loads)
+   * - ``lcr_csb``
+     - ``wr_barrier_i``
+     - ``wr_ready_o``
+     - the ready comes from the valid flops alone, and barriers wait while the CSB is full
+   * - ``lcr_csb``
+     - ``fwd_req_i``, ``fwd_grp_mask_i``
+     - ``fwd_rsp_o``, ``fwd_grp_overlap_o``
+     - the CSB registers the search result and the pipes and lanes read it in L3 and V3 (see the CSB note, Search)
+   * - ``lcr_vseq``
+     - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``, ``port_busy_i``
+     - ``op_done_valid_o``
+     - none. The top would have to order the done ports and drop a done of a killed operation.
+   * - ``lcr_vseq``
+     - ``pipe_busy_i``
+     - ``pipe_take_o``, ``dc_tag_req_o``
+     - none. All three engines take a pipe in the cycle the replay controller leaves it free, and a take
+       decided a cycle ahead needs a new rule between the replay controller, issue and the sequencer.
+   * - ``lcr_vseq``
+     - ``disp_i``, ``disp_fire_i``
+     - ``disp_ready_o``
+     - none. The count of free slots includes the group being registered at the top.
+   * - ``lcr_vseq``
+     - ``dc_ld_data_i``, ``dc_grp_data_i``, ``dc_mshr_busy_i``, ``csb_wr_ready_i``, ``flush_valid_i``,
+       ``flush_rob_idx_i``, ``rob_head_i``
+     - ``err_event_o``
+     - none. A lane's event is dropped when an outcome of the same cycle rewinds an engine, and the element
+       sequencer rewinds on a full write register and stops on a flush.
+
+Streams of vector stores
+------------------------
+
+A stream of vector stores is bounded by the time of each store at the ROB head, because stores run one at a time
+from their grant. Each store takes the request handshake, the start, its row reads, four cycles in the lanes, its
+writes at up to one window a cycle and the completion, and then its commit and the registered ROB head before the
+next store can ask for its grant. The drain writes at most two words, 16 B, a cycle, so no stream can stay above 16
+B a cycle once the CSB is full. A single store writes its windows at up to 32 B a cycle into free entries.
+
+For the mix of ``top_vec_store_throughput`` the README gives 7.11 B a cycle for each store alone from grant to
+``op_done``, about 17 cycles for the mean of 120 B. One more cycle for the search, and about six from ``op_done`` to
+the next grant (commit, registered ROB head, the SQ leave of the store's own entry and the request flop), give about
+5 B a cycle for the stream, against the 3.0 that the README gives for the RTL that waits for an empty CSB. This is
+our estimate from those figures, not a measurement. The drain's 16 B a cycle is then far off, and the CSB seldom
+fills in that test. Reading rows and translating windows before the grant would shorten each store. We leave it out,
+because a store can be flushed until its grant and the engine has no kill path.
 
 Element sequence of one operation
 ---------------------------------
@@ -479,3 +655,7 @@ Not built yet
 
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
+- Stores behind older CSB entries, as Start conditions, Younger loads, Group stores, Stores and the CSB and Timing
+  of the store path describe them, are not built. The RTL still starts a vector store only with the CSB empty,
+  searches the LQ in the cycle the CSB accepts a write, asserts that the CSB accepts every window in the cycle after
+  it is loaded, and selects the store engine's lane input by its take.
