@@ -58,5 +58,7 @@ rtl/lcr_vseq_gen.sv
 rtl/lcr_vseq_grp_old.sv
 rtl/lcr_vseq_grp.sv
 rtl/lcr_vseq_gst.sv
+rtl/lcr_vseq_access.sv
+rtl/lcr_vseq_ctrl.sv
 rtl/lcr_vseq.sv
 rtl/lcr_lsu.sv
