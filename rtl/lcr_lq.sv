@@ -101,28 +101,7 @@ module lcr_lq
 
   `include "lcr_assert.svh"
 
-  localparam int unsigned STEP_W = $clog2(DISPATCH_W + 1);
-  localparam int unsigned RING_SUM_W = LQ_IDX_W + 1;
   localparam int unsigned LQ_SLOTS = 1 << LQ_IDX_W;
-  localparam int unsigned COMMIT_SLOTS = 1 << COMMIT_CNT_W;
-
-  // Ring position plus a step of up to seven
-  function automatic lq_idx_t ring_add(lq_idx_t base, logic [STEP_W-1:0] step);
-    logic [RING_SUM_W-1:0] sum;
-    sum = {1'b0, base} + RING_SUM_W'(step);
-    if (sum >= RING_SUM_W'(LQ_DEPTH)) begin
-      sum = sum - RING_SUM_W'(LQ_DEPTH);
-    end
-    return sum[LQ_IDX_W-1:0];
-  endfunction
-
-  // Entries from first up to, not including, last
-  function automatic logic [LQ_CNT_W-1:0] ring_distance(lq_idx_t first, lq_idx_t last);
-    if (last >= first) begin
-      return LQ_CNT_W'(last - first);
-    end
-    return LQ_CNT_W'(LQ_DEPTH) - LQ_CNT_W'(first - last);
-  endfunction
 
   // CONTROL STATE
   logic [LQ_DEPTH-1:0] valid_q;
@@ -174,16 +153,39 @@ module lcr_lq
   sq_idx_t [LQ_DEPTH-1:0] fwd_idx_q;
   sq_idx_t [LQ_DEPTH-1:0] fwd_idx_d;
 
-  // POINTERS
+  // RING
   lq_idx_t head_q;
-  lq_idx_t head_d;
-  lq_idx_t tail;
-  lq_idx_t [DISPATCH_W-1:0] alloc_idx_q;  // tail, tail+1, tail+2, tail+3
-  lq_idx_t [DISPATCH_W-1:0] alloc_idx_d;
-  logic [LQ_CNT_W-1:0] free_q;
-  logic [LQ_CNT_W-1:0] free_d;
+  logic [LQ_DEPTH-1:0] from_head_q;
+  rob_idx_t head_rob_q;
+  logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] slot_entry;
+  logic [LQ_DEPTH-1:0] alloc_mask;
+  logic [LQ_DEPTH-1:0] commit_clear;
+  logic [LQ_DEPTH-1:0] kill;
 
-  assign tail = alloc_idx_q[0];
+  lcr_lq_ring u_ring (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .disp_i         (disp_i),
+      .disp_fire_i    (disp_fire_i),
+      .alloc_idx_o    (lq_alloc_idx_o),
+      .alloc_valid_o  (lq_alloc_valid_o),
+      .free_o         (lq_free_o),
+      .slot_entry_o   (slot_entry),
+      .alloc_o        (alloc_mask),
+      .valid_i        (valid_q),
+      .rob_idx_i      (rob_idx_q),
+      .rob_head_i     (rob_head_i),
+      .commit_lq_cnt_i(commit_lq_cnt_i),
+      .flush_valid_i  (flush_valid_i),
+      .flush_rob_idx_i(flush_rob_idx_i),
+      .kill_o         (kill),
+      .commit_clear_o (commit_clear),
+      .head_o         (head_q),
+      .from_head_o    (from_head_q),
+      .head_rob_idx_o (head_rob_q)
+  );
+
+  assign kill_o = kill;
 
   // READ VIEWS
   // Arrays read by index are padded with zero entries to a power of two, so an index past the last
@@ -213,227 +215,6 @@ module lcr_lq
   assign done_view      = $bits(done_view)'(done_q);
   assign faulted_view   = $bits(faulted_view)'(faulted_q);
   assign high_half_view = $bits(high_half_view)'(high_half_q);
-
-  // DISPATCH
-  // The entries at tail+k are decoded from registered pointers, and each load slot picks the
-  // decoded entry of its rank. Acceptance and flush gate only the valid bits. Payload is written
-  // into any free entry a load slot names, which is harmless because free payload is never read.
-  logic disp_accept;
-  logic [DISPATCH_W-1:0] slot_load;
-  logic [DISPATCH_W-1:0] slot_alloc;
-  logic [DISPATCH_W-1:0][STEP_W-1:0] slot_rank;
-  logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] rank_entry;
-  logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] slot_entry;
-  logic [STEP_W-1:0] load_count;
-  logic [STEP_W-1:0] alloc_count;
-
-  assign disp_accept = disp_fire_i && !flush_valid_i;
-  assign alloc_count = disp_accept ? load_count : '0;
-
-  always_comb begin
-    for (int k = 0; k < DISPATCH_W; k++) begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        rank_entry[k][i] = alloc_idx_q[k] == lq_idx_t'(i);
-      end
-    end
-  end
-
-  always_comb begin
-    load_count = '0;
-    for (int s = 0; s < DISPATCH_W; s++) begin
-      slot_load[s]  = disp_i[s].valid && disp_i[s].op inside {OP_LOAD, OP_VLOAD};
-      slot_alloc[s] = disp_accept && slot_load[s];
-      slot_rank[s]  = load_count;
-      load_count    = load_count + STEP_W'(slot_load[s]);
-    end
-  end
-
-  always_comb begin
-    slot_entry = '0;
-    for (int s = 0; s < DISPATCH_W; s++) begin
-      for (int k = 0; k <= s; k++) begin
-        if (slot_load[s] && slot_rank[s] == STEP_W'(k)) begin
-          slot_entry[s] = rank_entry[k];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < DISPATCH_W; k++) begin
-      lq_alloc_valid_o[k] = STEP_W'(k) < alloc_count;
-    end
-  end
-
-  // COMMIT
-  // The head is decoded once, and the entries at head+c are the decode rotated by c.
-  logic [LQ_DEPTH-1:0] head_entry;
-  logic [COMMIT_LQ_W:0][LQ_DEPTH-1:0] head_plus_entry;
-  logic [COMMIT_LQ_W-1:0] commit_slot;
-  lq_idx_t [COMMIT_LQ_W-1:0] commit_pos;
-
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      head_entry[i] = head_q == lq_idx_t'(i);
-    end
-    for (int c = 0; c <= COMMIT_LQ_W; c++) begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        head_plus_entry[c][i] = head_entry[(i+LQ_DEPTH-c)%LQ_DEPTH];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < COMMIT_LQ_W; k++) begin
-      commit_slot[k] = COMMIT_CNT_W'(k) < commit_lq_cnt_i;
-      commit_pos[k]  = ring_add(head_q, STEP_W'(k));
-    end
-  end
-
-  // FLUSH
-  // Every live entry is at or younger than the head entry, so ages are taken from the head entry's
-  // ROB index, which is registered. Each entry then needs only compares of its index with that one
-  // and with the flush index. A flush at or older than the head entry kills every entry.
-  logic [LQ_DEPTH-1:0] kill;
-  logic [LQ_DEPTH-1:0] kill_start;
-  logic any_kill;
-  rob_idx_t head_rob_q;  // ROB index of the head entry
-  rob_idx_t head_rob_d;
-  logic flush_kills_all;
-
-  assign flush_kills_all = rob_at_or_younger(head_rob_q, flush_rob_idx_i, rob_head_i);
-
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      kill[i] = flush_valid_i && valid_q[i] &&
-          (flush_kills_all || rob_at_or_younger(rob_idx_q[i], flush_rob_idx_i, head_rob_q));
-    end
-  end
-
-  // Killed entries form one run that ends at the tail. The run starts at a killed entry that is the
-  // head or follows a live entry, and that start becomes the new tail.
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      kill_start[i] = kill[i] && (lq_idx_t'(i) == head_q || !kill[(i+LQ_DEPTH-1)%LQ_DEPTH]);
-    end
-  end
-
-  // The youngest entry is killed whenever any entry is, so its own test gives the flush select
-  // without waiting for an OR over the queue. Its index, tail minus one, is kept in a register.
-  lq_idx_t youngest;
-  lq_idx_t youngest_q;
-  lq_idx_t youngest_d;
-  lq_idx_t rollback_youngest;
-
-  assign youngest = youngest_q;
-  assign any_kill = flush_valid_i && valid_view[youngest] && (flush_kills_all || rob_at_or_younger(
-      rob_idx_view[youngest], flush_rob_idx_i, head_rob_q
-  ));
-  assign kill_o = kill;
-
-  // POINTER UPDATE
-  // The rollback selects among values precomputed for every start of the killed run, commits
-  // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush, and none
-  // follows the count of loads dispatched, which arrives late from the dispatch register.
-  logic [LQ_DEPTH-1:0][LQ_CNT_W-1:0] free_after_rollback;  // if the killed run starts here
-  logic [(1 << STEP_W)-1:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
-  lq_idx_t [2*DISPATCH_W-1:0] tail_plus;
-  lq_idx_t [DISPATCH_W-1:0] rollback_idx;
-  logic [LQ_CNT_W-1:0] rollback_free;
-
-  always_comb begin
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      free_after_rollback[i] = LQ_CNT_W'(LQ_DEPTH) - ring_distance(head_q, lq_idx_t'(i)) +
-          LQ_CNT_W'(commit_lq_cnt_i);
-    end
-    for (int j = 0; j < 2 * DISPATCH_W; j++) begin
-      tail_plus[j] = ring_add(tail, STEP_W'(j));
-    end
-    for (int count = 0; count < (1 << STEP_W); count++) begin
-      free_after_alloc[count] = free_q + LQ_CNT_W'(commit_lq_cnt_i) - LQ_CNT_W'(count);
-    end
-  end
-
-  always_comb begin
-    rollback_idx = '0;
-    rollback_free = '0;
-    rollback_youngest = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (kill_start[i]) begin
-        rollback_free = rollback_free | free_after_rollback[i];
-        rollback_youngest = rollback_youngest | lq_idx_t'((i + LQ_DEPTH - 1) % LQ_DEPTH);
-        for (int k = 0; k < DISPATCH_W; k++) begin
-          rollback_idx[k] = rollback_idx[k] | lq_idx_t'((i + k) % LQ_DEPTH);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    head_d = ring_add(head_q, commit_lq_cnt_i);
-    for (int k = 0; k < DISPATCH_W; k++) begin
-      alloc_idx_d[k] = any_kill ? rollback_idx[k] : tail_plus[alloc_count+STEP_W'(k)];
-    end
-    if (any_kill) begin
-      free_d = rollback_free;
-    end else begin
-      free_d = free_after_alloc[alloc_count];
-    end
-    if (any_kill) begin
-      youngest_d = rollback_youngest;
-    end else if (alloc_count != '0) begin
-      youngest_d = tail_plus[alloc_count-STEP_W'(1)];
-    end else begin
-      youngest_d = youngest_q;
-    end
-  end
-
-  // ENTRIES AT OR ABOVE THE NEXT HEAD
-  logic [LQ_DEPTH-1:0] from_head_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      from_head_q <= '1;
-    end else begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        from_head_q[i] <= lq_idx_t'(i) >= head_d;
-      end
-    end
-  end
-
-  // HEAD ROB INDEX
-  // The next head is one of the five entries from the head on, or, when the queue runs empty, the
-  // first entry allocated in this cycle. Each candidate comes from registered state, and the commit
-  // count only selects among them.
-  rob_idx_t [COMMIT_SLOTS-1:0] next_head_rob;
-  logic [COMMIT_SLOTS-1:0] next_head_live;
-  rob_idx_t first_alloc_rob;
-
-  always_comb begin
-    next_head_rob  = '0;
-    next_head_live = '0;
-    for (int c = 0; c <= COMMIT_LQ_W; c++) begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (head_plus_entry[c][i]) begin
-          next_head_rob[c]  = next_head_rob[c] | rob_idx_q[i];
-          next_head_live[c] = next_head_live[c] | valid_q[i];
-        end
-      end
-    end
-    first_alloc_rob = '0;
-    for (int s = DISPATCH_W - 1; s >= 0; s--) begin
-      if (slot_alloc[s]) begin
-        first_alloc_rob = disp_i[s].rob_idx;
-      end
-    end
-    if (next_head_live[commit_lq_cnt_i]) begin
-      head_rob_d = next_head_rob[commit_lq_cnt_i];
-    end else if (alloc_count != '0) begin
-      head_rob_d = first_alloc_rob;
-    end else begin
-      head_rob_d = head_rob_q;
-    end
-  end
 
   // REPLAY CONTROLLER
   logic [LQ_DEPTH-1:0] wake;
@@ -472,25 +253,9 @@ module lcr_lq
   );
 
   // COMMIT AND FLUSH CLEAR
-  logic [LQ_DEPTH-1:0] commit_clear;
   logic [LQ_DEPTH-1:0] entry_stays;
-  logic [LQ_DEPTH-1:0] alloc_mask;
 
-  always_comb begin
-    commit_clear = '0;
-    for (int k = 0; k < COMMIT_LQ_W; k++) begin
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (commit_slot[k] && head_plus_entry[k][i]) begin
-          commit_clear[i] = 1'b1;
-        end
-      end
-    end
-    entry_stays = valid_q & ~commit_clear & ~kill;
-    alloc_mask  = '0;
-    for (int s = 0; s < DISPATCH_W; s++) begin
-      alloc_mask = alloc_mask | (slot_alloc[s] ? slot_entry[s] : '0);
-    end
-  end
+  assign entry_stays = valid_q & ~commit_clear & ~kill;
 
   // ENTRY UPDATE
   // Later steps override earlier ones on the same entry. Commit and kill are applied last, so a
@@ -676,12 +441,6 @@ module lcr_lq
       reason_q    <= {LQ_DEPTH{RP_NONE}};
       tag_q       <= '0;
       src_q       <= '0;
-      head_q      <= '0;
-      free_q      <= LQ_CNT_W'(LQ_DEPTH);
-      for (int k = 0; k < DISPATCH_W; k++) begin
-        alloc_idx_q[k] <= lq_idx_t'(k);
-      end
-      youngest_q <= lq_idx_t'(LQ_DEPTH - 1);
     end else begin
       valid_q     <= valid_d;
       issued_q    <= issued_d;
@@ -698,11 +457,6 @@ module lcr_lq
       reason_q    <= reason_d;
       tag_q       <= tag_d;
       src_q       <= src_d;
-      head_q      <= head_d;
-      head_rob_q  <= head_rob_d;
-      free_q      <= free_d;
-      alloc_idx_q <= alloc_idx_d;
-      youngest_q  <= youngest_d;
     end
   end
 
@@ -754,8 +508,6 @@ module lcr_lq
   );
 
   // OUTPUTS
-  assign lq_alloc_idx_o = alloc_idx_q;
-  assign lq_free_o      = free_q;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -784,35 +536,20 @@ module lcr_lq
   assign entry_mark_o     = mark_q;
 
   // ASSERTIONS
-  `LCR_ASSERT(any_kill_matches, any_kill == |kill)
-  `LCR_ASSERT(youngest_matches,
-              youngest_q == ((tail == '0) ? lq_idx_t'(LQ_DEPTH - 1) : tail - 1'b1))
-  `LCR_ASSERT(head_rob_matches, !valid_q[head_q] || head_rob_q == rob_idx_view[head_q])
-  `LCR_ASSERT(free_in_range, free_q <= LQ_CNT_W'(LQ_DEPTH))
-  `LCR_ASSERT(occupancy_matches, $countones(valid_q) == LQ_DEPTH - int'(free_q))
-  `LCR_ASSERT(tail_in_range, tail < LQ_IDX_W'(LQ_DEPTH))
-  `LCR_ASSERT(head_in_range, head_q < LQ_IDX_W'(LQ_DEPTH))
-  `LCR_ASSERT(head_valid_unless_empty, valid_q[head_q] == (free_q != LQ_CNT_W'(LQ_DEPTH)))
-  `LCR_ASSERT(alloc_fits, LQ_CNT_W'(alloc_count) <= free_q)
-  `LCR_ASSERT(commit_fits, LQ_CNT_W'(commit_lq_cnt_i) <= LQ_CNT_W'(LQ_DEPTH) - free_q)
-  `LCR_ASSERT(commit_le_width, commit_lq_cnt_i <= COMMIT_CNT_W'(COMMIT_LQ_W))
   `LCR_ASSERT(ready_is_idle, (ready_q & (inflight_q | waiting_q | done_q | ~valid_q)) == '0)
   `LCR_ASSERT(inflight_is_live, (inflight_q & (done_q | ~valid_q)) == '0)
   `LCR_ASSERT(waiting_is_live, (waiting_q & (inflight_q | done_q | ~valid_q)) == '0)
-  `LCR_ASSERT_KNOWN(free_known, free_q)
-  `LCR_ASSERT_KNOWN(alloc_idx_known, alloc_idx_q)
+`ifndef LCR_SYNTHESIS
+  logic [LQ_DEPTH-1:0] scalar_unfinished;  // scalar load without a clean result
 
-  for (genvar s = 0; s < DISPATCH_W; s++) begin : g_assert_slot
-    `LCR_ASSERT(alloc_into_free, !slot_alloc[s] || (slot_entry[s] & valid_q) == '0)
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      scalar_unfinished[i] = op_q[i] == OP_LOAD && !(done_q[i] && !poisoned_q[i]);
+    end
   end
 
-  for (genvar k = 0; k < COMMIT_LQ_W; k++) begin : g_assert_commit
-    `LCR_ASSERT(commit_live, !commit_slot[k] || valid_q[commit_pos[k]])
-    `LCR_ASSERT(commit_not_killed, !commit_slot[k] || !kill[commit_pos[k]])
-    `LCR_ASSERT(commit_scalar_done,
-                !commit_slot[k] || op_q[commit_pos[k]] != OP_LOAD ||
-                (done_q[commit_pos[k]] && !poisoned_q[commit_pos[k]]))
-  end
+  `LCR_ASSERT(commit_scalar_done, (commit_clear & scalar_unfinished) == '0)
+`endif
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_pipe
     `LCR_ASSERT(issue_first_pass,
@@ -844,11 +581,5 @@ module lcr_lq
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_cover_ecc_mark
     `LCR_COVER(mark_kept_by_ecc_pick, take_ecc[p] && mark_q[take_idx[p]])
   end
-  `LCR_COVER(queue_full, free_q == '0)
-  `LCR_COVER(tail_wraps, alloc_count != '0 && alloc_idx_d[0] < tail && !any_kill)
-  `LCR_COVER(commit_four, commit_lq_cnt_i == COMMIT_CNT_W'(COMMIT_LQ_W))
-  `LCR_COVER(flush_with_commit, any_kill && commit_lq_cnt_i != '0)
-  `LCR_COVER(flush_empties_queue, any_kill && alloc_idx_d[0] == head_q)
-  `LCR_COVER(dispatch_in_flush, disp_fire_i && flush_valid_i)
 
 endmodule

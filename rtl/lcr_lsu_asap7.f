@@ -22,9 +22,13 @@ rtl/lcr_dtlb_walk.sv
 rtl/lcr_dtlb.sv
 rtl/lcr_replay.sv
 rtl/lcr_ord.sv
+rtl/lcr_lq_ring.sv
 rtl/lcr_lq.sv
 rtl/lcr_fault.sv
 rtl/lcr_sq_fwd.sv
+rtl/lcr_sq_ring.sv
+rtl/lcr_sq_move.sv
+rtl/lcr_sq_commit.sv
 rtl/lcr_sq.sv
 rtl/lcr_csb_search.sv
 rtl/lcr_csb.sv

@@ -20,7 +20,7 @@ UNITS = {
     "wrappers": (("rtl/lcr_ecc_enc.sv", "rtl/lcr_ecc_dec.sv", "rtl/lcr_sram_1p.sv"), 2, 2),
     "dtlb": (("rtl/lcr_dtlb.sv", "rtl/lcr_dtlb_walk.sv", "rtl/lcr_pmp.sv", "rtl/lcr_pma.sv"), 3, 2),
     "dcache": (("rtl/lcr_dc*.sv",), 3, 3),
-    "lq": (("rtl/lcr_lq.sv", "rtl/lcr_replay.sv", "rtl/lcr_fault.sv"), 2, 3),
+    "lq": (("rtl/lcr_lq*.sv", "rtl/lcr_replay.sv", "rtl/lcr_fault.sv"), 2, 3),
     "sq": (("rtl/lcr_sq*.sv", "rtl/lcr_csb*.sv"), 3, 2),
     "pipes": (("rtl/lcr_issue.sv", "rtl/lcr_agu.sv", "rtl/lcr_ldpipe.sv", "rtl/lcr_stpipe.sv"), 2, 3),
     "atomics": (("rtl/lcr_amo.sv", "rtl/lcr_dc_amo.sv"), 1, 1),
