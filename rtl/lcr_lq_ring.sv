@@ -217,7 +217,7 @@ module lcr_lq_ring
   // included, and the dispatch step among tail+0 to tail+7. No adder follows the flush, and none
   // follows the count of loads dispatched, which arrives late from the dispatch register.
   logic [LQ_DEPTH-1:0][LQ_CNT_W-1:0] free_after_rollback;  // if the killed run starts here
-  logic [(1 << STEP_W)-1:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
+  logic [DISPATCH_W:0][LQ_CNT_W-1:0] free_after_alloc;  // if this many loads are allocated
   lq_idx_t [2*DISPATCH_W-1:0] tail_plus;
   lq_idx_t [DISPATCH_W-1:0] rollback_idx;
   logic [LQ_CNT_W-1:0] rollback_free;
@@ -230,7 +230,7 @@ module lcr_lq_ring
     for (int j = 0; j < 2 * DISPATCH_W; j++) begin
       tail_plus[j] = ring_add(tail, STEP_W'(j));
     end
-    for (int count = 0; count < (1 << STEP_W); count++) begin
+    for (int count = 0; count <= DISPATCH_W; count++) begin
       free_after_alloc[count] = free_q + LQ_CNT_W'(commit_lq_cnt_i) - LQ_CNT_W'(count);
     end
   end
@@ -250,15 +250,33 @@ module lcr_lq_ring
     end
   end
 
+  // The count of loads dispatched selects by AND-OR rather than by index, because the reference for the
+  // equivalence check reads an index only over the counts that it can reach and leaves the rest x.
+  logic [DISPATCH_W:0] alloc_onehot;
+  lq_idx_t [DISPATCH_W-1:0] tail_after_alloc;
+  logic [LQ_CNT_W-1:0] free_alloc;
+
+  always_comb begin
+    tail_after_alloc = '0;
+    free_alloc = '0;
+    for (int count = 0; count <= DISPATCH_W; count++) begin
+      alloc_onehot[count] = alloc_count == STEP_W'(count);
+      for (int k = 0; k < DISPATCH_W; k++) begin
+        tail_after_alloc[k] = tail_after_alloc[k] | (alloc_onehot[count] ? tail_plus[count+k] : '0);
+      end
+      free_alloc = free_alloc | (alloc_onehot[count] ? free_after_alloc[count] : '0);
+    end
+  end
+
   always_comb begin
     head_d = ring_add(head_q, commit_lq_cnt_i);
     for (int k = 0; k < DISPATCH_W; k++) begin
-      alloc_idx_d[k] = any_kill ? rollback_idx[k] : tail_plus[alloc_count+STEP_W'(k)];
+      alloc_idx_d[k] = any_kill ? rollback_idx[k] : tail_after_alloc[k];
     end
     if (any_kill) begin
       free_d = rollback_free;
     end else begin
-      free_d = free_after_alloc[alloc_count];
+      free_d = free_alloc;
     end
     if (any_kill) begin
       youngest_d = rollback_youngest;

@@ -73,16 +73,22 @@ module lcr_sq_ring
 
   // DISPATCH SLOTS
   logic [DISPATCH_W-1:0] slot_sq;
-  logic [DISPATCH_W-1:0][1:0] slot_rank;
+  logic [DISPATCH_W-1:0][DISPATCH_W-1:0] slot_rank;  // one-hot count of the SQ slots before each slot
   logic [2:0] alloc_count;
   logic disp_take;
 
+  // The rank selects by AND-OR rather than by index, because the reference for the equivalence check
+  // reads an index into the allocation registers only over the values that it can reach and leaves the
+  // rest x.
   always_comb begin
     alloc_count = '0;
     for (int k = 0; k < DISPATCH_W; k++) begin
       slot_sq[k] = disp_i[k].valid && disp_i[k].op != OP_LOAD && disp_i[k].op != OP_VLOAD;
-      slot_rank[k] = alloc_count[1:0];
-      tail_at_slot_o[k] = alloc_idx_q[alloc_count[1:0]];
+      tail_at_slot_o[k] = '0;
+      for (int r = 0; r < DISPATCH_W; r++) begin
+        slot_rank[k][r]   = alloc_count == 3'(r);
+        tail_at_slot_o[k] = tail_at_slot_o[k] | (slot_rank[k][r] ? alloc_idx_q[r] : '0);
+      end
       alloc_count = alloc_count + 3'(slot_sq[k]);
     end
   end
@@ -107,7 +113,10 @@ module lcr_sq_ring
     end
     named_o = '0;
     for (int k = 0; k < DISPATCH_W; k++) begin
-      slot_entry_o[k] = slot_sq[k] ? rank_entry[slot_rank[k]] : '0;
+      slot_entry_o[k] = '0;
+      for (int r = 0; r < DISPATCH_W; r++) begin
+        slot_entry_o[k] = slot_entry_o[k] | (slot_sq[k] && slot_rank[k][r] ? rank_entry[r] : '0);
+      end
       named_o = named_o | slot_entry_o[k];
     end
     alloc_o = disp_take ? named_o : '0;
