@@ -91,6 +91,281 @@ any unit sees them. Every unit therefore acts on the ROB one cycle late, consist
 pointer updates and PMP checks start from flops. The PMP entries are decoded into a second register one cycle
 later, which no operation can see, because the CSR state changes only with no memory operation in flight.
 
+Registered interfaces
+---------------------
+
+Each unit is laid out and timed alone with the block's port delays, 30% of the period on every input and output.
+A path that enters a unit and leaves it again in the same cycle is left 40% of the period inside that unit, however
+little logic it meets there, and in the block it runs through three units. We therefore keep every path between
+units to one boundary. It starts in a register of one unit and ends in a register of the next, and no combinational
+path crosses a unit from an input port to an output port. The top's registers of the ROB head, the commit counts,
+the flush, the CSR state and the dispatch group count as a unit of their own. The PMP and PMA checkers are
+combinational and sit inside L2 and S2 of the pipes that instantiate them, so they are not on an interface between
+units, although ``lcr_pmp`` is also laid out alone.
+
+The table lists the interfaces that each unit drives and where the register sits. "Driver" means that the signal
+leaves the driving unit straight from a register, and "receiver" that it goes straight into a register of the
+receiving unit. "Both" means logic on both sides, which then share the period. "Crosses" names the unit through
+which a path runs from an input to the output in one cycle. The rows of ``lcr_lq``, ``lcr_sq``, ``lcr_dtlb``,
+``lcr_uncached`` and ``lcr_amo`` give the design after the changes listed below, which are not built yet. The other
+rows were found in the present RTL, by tracing every output bit of each unit back through its logic to registers or
+input ports and every input of each unit at the top to the outputs that drive it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 44 28
+
+   * - Driver
+     - Receiver
+     - Signals
+     - Register
+   * - top registers
+     - every unit
+     - ROB head, commit counts, flush, CSR state, dispatch group
+     - driver
+   * - ``lcr_pmp_cfg``
+     - load pipes, store pipe, vector lanes
+     - decoded PMP entries
+     - driver
+   * - ``lcr_lq``
+     - load pipes
+     - replay pick, static fields of every entry
+     - driver
+   * - ``lcr_lq``
+     - load pipes
+     - VA, PA and split_high of the replay pick, read by the pick register inside the queue
+     - both
+   * - ``lcr_lq``
+     - fault tracker
+     - allocations and kills of the cycle before, head entry
+     - driver (head valid, done and faulted: both)
+   * - ``lcr_lq``
+     - vector sequencer
+     - head, allocation indices, done bits, replay pick
+     - driver (head valid: both)
+   * - ``lcr_lq``
+     - ROB
+     - ordering report from registered hit vectors
+     - both
+   * - ``lcr_sq``
+     - load pipes, vector lanes
+     - forwarding response and window overlap of the search of the cycle before
+     - driver
+   * - ``lcr_sq``
+     - load pipes
+     - forwarded bytes (L3), read by the registered pick
+     - both
+   * - ``lcr_sq``
+     - load pipes, vector sequencer
+     - fence block
+     - driver
+   * - ``lcr_sq``
+     - store pipe
+     - static fields of every entry
+     - driver
+   * - ``lcr_sq``
+     - LQ, vector sequencer
+     - allocation indices, wake events, drained flag
+     - driver
+   * - ``lcr_sq``
+     - fault tracker
+     - allocations and kills of the cycle before, denied put, oldest uncommitted entry
+     - driver (oldest uncommitted entry: both)
+   * - ``lcr_sq``
+     - atomics unit
+     - oldest uncommitted entry when it is an atomic, drained flag
+     - both (drained flag: driver)
+   * - ``lcr_sq``
+     - CSB
+     - move of the head entry, from the head copies
+     - both
+   * - ``lcr_sq``
+     - uncached unit
+     - store offer, answer acknowledge, drained flag
+     - driver (offer payload: both)
+   * - ``lcr_sq``
+     - DTLB
+     - drained flag
+     - driver
+   * - ``lcr_sq``
+     - ROB
+     - store done, fence done
+     - driver
+   * - ``lcr_dtlb``
+     - load pipes, store pipe, vector lanes
+     - entry state for the lookup in L1, S1 and V1, walk answer in L3
+     - driver
+   * - load pipes, store pipe, vector lanes
+     - ``lcr_dtlb``
+     - miss request of the L1 lookup, registered by the reader
+     - driver
+   * - ``lcr_dtlb``
+     - LQ, vector sequencer
+     - walk done
+     - driver
+   * - ``lcr_dtlb``
+     - walker, ROB
+     - walk request, SFENCE.VMA done
+     - both (SFENCE.VMA done: driver)
+   * - ``lcr_uncached``
+     - load pipes
+     - take allowed, load answer
+     - driver (load done: both)
+   * - ``lcr_uncached``
+     - SQ
+     - store answer, taken into a register by the SQ
+     - receiver
+   * - ``lcr_uncached``
+     - cache, ROB
+     - uncached acquire, non-speculative request
+     - both (the acquire then crosses ``lcr_dc``)
+   * - ``lcr_amo``
+     - SQ
+     - atomic done with its ROB index
+     - driver
+   * - ``lcr_amo``
+     - LQ, fault tracker
+     - LR check, atomic fault
+     - driver
+   * - ``lcr_amo``
+     - cache
+     - request, new word merged from the unit's own copy of the old word
+     - both
+   * - ``lcr_amo``
+     - ROB
+     - atomic ``op_done``, non-speculative request
+     - both
+   * - ``lcr_errlog``
+     - APB, interrupt
+     - read data, ready, error, interrupt
+     - driver
+   * - ``lcr_fault``
+     - ROB
+     - head fault report
+     - driver
+   * - ``lcr_fault``
+     - atomics unit
+     - cause of the oldest uncommitted SQ entry
+     - crosses ``lcr_fault``
+   * - load pipes
+     - LQ
+     - L2 index, address write (VA, PA), L3 result
+     - driver (address write valid and PA: crosses the pipe, L3 result: crosses the pipe)
+   * - load pipes
+     - SQ, CSB
+     - forwarding request in L2
+     - both
+   * - load pipes
+     - fault tracker, error log, uncached unit
+     - fault write and error event in L3, uncached take
+     - crosses the pipe (take payload: driver)
+   * - load pipes
+     - ROB
+     - wakeup (L1), issue ready, writeback and cancel (L3)
+     - driver (issue ready, writeback and cancel valid: crosses the pipe)
+   * - store pipe
+     - SQ, fault tracker, LQ
+     - address write, fault write and ordering search in S2
+     - crosses the pipe (index and PA: driver)
+   * - vector sequencer
+     - LQ
+     - ordering taps of V2 and V3, vector store search
+     - driver (V3 read flag: both, store search: crosses the sequencer)
+   * - vector sequencer
+     - SQ, CSB
+     - forwarding request and window bytes in V2
+     - driver (request: both)
+   * - vector sequencer
+     - fault tracker, error log
+     - vector fault, error event
+     - driver (fault valid and ROB index: both, error event: crosses the sequencer)
+   * - vector sequencer
+     - load pipes, LQ, ROB
+     - pipe take, dispatch ready, ``op_done``
+     - crosses the sequencer
+   * - vector sequencer
+     - VRF
+     - read and write requests
+     - both
+   * - ``lcr_csb``
+     - load pipes, vector lanes
+     - CSB search response
+     - crosses ``lcr_csb_search`` (receiver: register in the pipe)
+   * - ``lcr_csb``
+     - SQ, vector sequencer
+     - write ready, empty flag
+     - crosses ``lcr_csb`` (empty flag: both)
+   * - ``lcr_csb``
+     - cache
+     - drain offer
+     - driver (payload: both)
+   * - ``lcr_dc``
+     - load pipes, vector lanes
+     - L2 response to the request of the same cycle, MSHR wait and busy in L3
+     - crosses ``lcr_dc``
+   * - ``lcr_dc``
+     - load pipes, vector lanes
+     - L3 data
+     - both
+   * - ``lcr_dc``
+     - LQ, vector sequencer, atomics unit
+     - fill and MSHR wakes, probe and eviction marks
+     - driver (marks: both)
+   * - ``lcr_dc``
+     - CSB, SQ, uncached unit
+     - drain ready, response and retry, drain busy
+     - both (retry: driver, response: crosses ``lcr_dc``)
+   * - ``lcr_dc``
+     - error log
+     - error events
+     - both
+   * - ``lcr_dc``
+     - atomics unit
+     - old word, its flags, end of the atomic
+     - driver (flags: both, end: crosses ``lcr_dc``)
+   * - ``lcr_dc``
+     - uncached unit
+     - uncached grant, acquire ready
+     - crosses ``lcr_dc``
+   * - ``lcr_dc``
+     - L2
+     - acquire, grant-ack, probe-ack, release, link reset, channel readies
+     - both (grant-ack, release-ack ready: driver, acquire: crosses ``lcr_dc``)
+   * - load pipes, vector lanes
+     - ``lcr_dc``
+     - tag read request in L0
+     - crosses the pipe (from the issue port) and the sequencer
+   * - load pipes, vector lanes
+     - ``lcr_dc``
+     - load request in L2, deny in L3
+     - driver (the pipe's request: both)
+
+The changes behind those rows are these:
+
+- ``lcr_lq`` drives the static fields of every entry and reads the replay address fields by its own pick register,
+  registers its allocation report and kill vector, works out each load's SQ tail from ``sq_alloc_idx_o``, and
+  registers the load-load and LR hits before the oldest-violator select (``units/lq.rst``).
+- ``lcr_sq`` registers its forwarding response at the end of L2, drives the static fields of every entry for S0,
+  registers its allocation report, kill vector, drained flag and uncached store offer, takes the uncached answer
+  into a register, and checks the ROB index of an atomic's done itself (``units/sq_csb.rst``).
+- ``lcr_dtlb`` drives its entries (tags, ASID, page size, PPN and permissions) from their registers, and each
+  reader runs the lookup on them in L1 (S1, V1) beside the tag read, with the CSR state from the top's register.
+  The PA still reaches the LQ at the end of L1, so the load-to-use and the ordering checks do not change. The reader
+  registers a miss with its VPN, ASID and access, and the DTLB merges it or allocates a walk in L2, one port a cycle
+  in turn as before, and answers ``walk_id``, ``walk_full`` or ``retry`` from a register in L3, where the reader
+  decides rows 4 to 6 of its outcome. A registered miss whose page the DTLB has filled in the meantime is answered
+  with ``retry``. A hit on a failed-walk entry is reported in the same registered request, and the DTLB removes the
+  entry in L2, so a lookup in the cycle between also takes the fault, as two ports of one cycle do now. The lookup
+  logic grows from three copies to five, one for each load pipe, the store pipe and each vector lane, and the
+  entry bus is about 5,100 bits wide (48 entries of 107 bits).
+- ``lcr_uncached`` registers ``take_ok_o``, so an uncached load at the ROB head starts one cycle later, and two
+  with the SQ's registered drained flag.
+- ``lcr_amo`` drives ``atomic_done_o`` from its state register with the atomic's ROB index, and merges the result
+  into its own copy of the old word, registered in the first ``HELD`` cycle, instead of the cache's port. Neither
+  adds a cycle.
+
+The rows marked "crosses" in the other units remain, and each of those units needs the same kind of change.
+
 Budgets
 -------
 

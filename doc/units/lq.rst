@@ -84,19 +84,35 @@ Allocation
 ~~~~~~~~~~
 
 In a cycle with ``disp_fire_i`` and no flush, every valid dispatch slot that holds ``OP_LOAD`` or ``OP_VLOAD``
-takes an entry. The k-th such slot, counted from slot 0, takes ``lq_alloc_idx_o[k]``, and
-``lq_alloc_valid_o[k]`` is asserted in that cycle so that the fault tracker clears the record. The entry records
-``sq_tail_at_slot_i`` of its own slot. ``lq_alloc_idx_o`` holds tail, tail+1, tail+2 and tail+3 modulo 72 and
-``lq_free_o`` the number of free entries, both registered. The top must not fire more allocations than
-``lq_free_o``. A dispatch offered in a flush cycle is ignored.
+takes an entry. The k-th such slot, counted from slot 0, takes ``lq_alloc_idx_o[k]``. ``lq_alloc_idx_o`` holds
+tail, tail+1, tail+2 and tail+3 modulo 72 and ``lq_free_o`` the number of free entries, both registered. The top
+must not fire more allocations than ``lq_free_o``. A dispatch offered in a flush cycle is ignored.
+
+The entry records the SQ index that the first SQ operation at or after its slot receives. The queue works it out
+itself. When r slots before the load's slot hold neither ``OP_LOAD`` nor ``OP_VLOAD``, the index is
+``sq_alloc_idx_i[r]``, the SQ's registered allocation index of rank r. The count and the pick run beside the
+load's own rank, from the dispatch register and the SQ's registers, and end in the entry's payload register.
+
+The allocations reach the fault tracker one cycle later, from registers. In the cycle after an allocation,
+``lq_alloc_valid_o[k]`` is set for the k-th entry allocated in the cycle before and ``lq_alloc_entry_o[k]`` names
+it. The tracker clears the record in that cycle, as before, and needs no register of its own on these inputs.
 
 Pipe interface
 ~~~~~~~~~~~~~~
 
 A load first enters a pipe from the issue port. The pipe reports the accepted issue on ``issue_valid_i[p]`` in L0,
-which sets issued and inflight, binds the entry to pipe p and clears its mark. The two read ports return an entry's
-static fields, VA and PA combinationally from ``rd_idx_i`` for L0. At the end of L1 the pipe writes the VA and, if
-translated, the PA (``pa_wr_*``). From the next cycle the PA is visible to ordering searches.
+which sets issued and inflight, binds the entry to pipe p and clears its mark. At the end of L1 the pipe writes the
+VA and, if translated, the PA (``pa_wr_*``). From the next cycle the PA is visible to ordering searches.
+
+The queue answers no index that arrives in the same cycle. The pipe reads an entry in L0 in two ways:
+
+- Static fields. The queue drives the ROB index, size, zero extension and SQ tail of every entry straight from the
+  entry registers (``entry_rob_idx_o``, ``entry_size_o``, ``entry_zero_ext_o``, ``entry_sq_tail_o``), and each
+  pipe selects the entry of its L0 pass itself, by its replay pick or by the issue port's ``lq_idx``, so the 72 to
+  1 select sits in the pipe's L0 beside the logic that uses it.
+- Address fields of a replay. VA, PA, whether the PA is valid and split_high are read inside the queue by the pick
+  register of the pipe, the only index that a replay reads them by, and leave on ``rd_va_o``, ``rd_pa_o``,
+  ``rd_pa_valid_o`` and ``rd_split_high_o``. They arrive in L0 as before.
 
 L3 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
 
@@ -212,21 +228,54 @@ done and has no PA, so it is never a violator itself. A lane that carries a vect
 (``vec_l2_valid_i``) gives the LQ index of its operation (``vec_l2_lq_idx_i``), which takes the place of the pipe's
 L2 index in the younger mask. A scalar load never shares that stage with it, because the lane has taken the pipe's
 L0 slot. In V3 the access's line (``vec_l3_line_i``) and its read flag (``vec_l3_read_i``) come from the lane's
-flops, and every marked entry of the line in the mask that is done or in flight hits. The read flag is early, so
-the vector candidate bypasses the late L3 select, and an access that then faults on an uncorrectable word still
-reports. That costs at most a refetch of the younger load, and a trap kills it anyway.
+flops, and every marked entry of the line in the mask that is done or in flight hits. The read flag counts whatever
+the access's outcome, so an access that then faults on an uncorrectable word still reports. That costs at most a
+refetch of the younger load, and a trap kills it anyway.
 
 An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
 has read a clean word, with its line, and every marked entry of that line that is done or in flight hits. The LR is
 the ROB head, so every live entry is younger.
 
-Each of the four hit vectors (store-load, load-load per pipe, LR) goes through an oldest-first search from the LQ
-head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
-across the groups. The mask of entries at or above the head is a register, loaded from the next head, so the
-search starts from flops. The search gives the pick both as an index and as a one-hot vector, and the ROB index is
-read through the one-hot vector, with no decode of the index. Each candidate's age key (whether it lies at or above
-the head, and its index) and its ROB index are found before its valid, which comes late from L3, and the oldest valid candidate is reported. The flush is kept out of the select. A violator killed in the
-cycle of its report is reported anyway, which the ROB ignores.
+The load-load and LR hits are registered before they are reported. At the end of L3 (of V3 for a vector access,
+and of the cycle of ``lr_check_valid_i`` for an LR) each of the three hit vectors (load-load per pipe, LR) is
+registered together with its valid: the late outcome (``LD_DONE`` or ``RP_SPLIT``) with the check that the L3
+result carries the index seen in L2, the vector read flag, or the LR check. In the next cycle, called L4 below, a
+registered vector counts when its valid is set, and only for entries that are still valid. The store-load vector
+of S3 comes from registers as before.
+
+Each of the four hit vectors (store-load, load-load per pipe, LR) then goes through an oldest-first search from the
+LQ head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
+across the groups. The mask of entries at or above the head is a register, loaded from the next head, so the search
+starts from flops. The search gives the pick both as an index and as a one-hot vector, and the ROB index is read
+through the one-hot vector, with no decode of the index. The oldest candidate is reported. Every input of the select
+is a register of the queue, so ``ordrep_valid_o`` and ``ordrep_rob_idx_o`` depend on no input of the same cycle.
+The flush is kept out of the select. An older load killed in L2 or L3 gives no L3 result, so its hits do not count.
+One killed in L4 has had its hits registered, but every violator is younger and dies with it. A violator killed in
+the cycle of its report, or in the cycle before, is reported anyway, which the ROB ignores.
+
+The report comes as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Check
+     - Report
+   * - store-load, store address written in S2 in cycle t
+     - cycle t+1 (S3) as before, so no later than the store's ``st_done``
+   * - store-load, vector store access accepted by the CSB in cycle t
+     - cycle t+1, as before
+   * - load-load, older load in L3 in cycle t (writeback or the low half of a split load)
+     - cycle t+1 (L4), one cycle later than before
+   * - load-load, vector load access in V3 in cycle t
+     - cycle t+1, before the operation's ``op_done``, which leaves two or more cycles after its last V3
+   * - LR, ``lr_check_valid_i`` in cycle t
+     - cycle t+1, no later than the LR's ``op_done``
+
+Because the load-load report now comes one cycle after the older load's writeback, the younger load must not
+commit in the cycle of that writeback. The interface specification therefore has to say that the ROB commits a
+load at the earliest in the cycle after its writeback. A younger load commits no earlier than the older one, so the
+report is then never later than the cycle in which the younger load could first commit.
 
 Commit and flush
 ~~~~~~~~~~~~~~~~
@@ -235,9 +284,9 @@ Commit and flush
 poisoned.
 
 A flush kills every live entry whose ROB index is at or younger than ``flush_rob_idx_i``, in the flush cycle. The
-kill vector is output on ``kill_o`` for the fault tracker. The tail rolls back to the oldest killed entry, and the
-free count is recomputed from the entries that survive, less any committed in the same cycle. Commit and flush can
-meet in one cycle, because the committed entries are older than the flush.
+tail rolls back to the oldest killed entry, and the free count is recomputed from the entries that survive, less any
+committed in the same cycle. Commit and flush can meet in one cycle, because the committed entries are older than
+the flush. The kill vector is registered and reaches the fault tracker on ``kill_o`` in the cycle after the flush.
 
 Requests that meet on one entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,10 +313,13 @@ Fault tracker
 
 Each LQ and SQ entry has a record of a 5-bit cause and a 64-bit tval. A record holds a fault when its cause is not
 ``CAUSE_NONE``. It is written by a load ``LD_FAULT`` result (two ports, tval from ``ld_tval_i``) and by the store
-pipe in S2 (``st_fault_*``, one port). It is cleared when the flush kills it (``lq_kill_i`` and ``sq_kill_i``) and
-in the cycle after its entry is allocated (``lq_alloc_*`` and ``sq_alloc_*``, registered to keep dispatch off the
-record flops). A write in that cycle is applied after the allocation clear. The flush clears come after the
-writes, so a fault write in the flush cycle to a killed entry leaves nothing.
+pipe in S2 (``st_fault_*``, one port). It is cleared in the cycle after the flush that kills it (``lq_kill_i`` and
+``sq_kill_i``) and in the cycle after its entry is allocated (``lq_alloc_*`` and ``sq_alloc_*``). The queues
+register all four, so the tracker takes them straight into the record logic. A write in that cycle is applied after
+the allocation clear. The flush clears come after the writes, so a fault write in the flush cycle to a killed entry
+is gone one cycle later. No report reads the record in that cycle, because the head report needs a valid queue
+entry, and a killed entry is free from the cycle after the flush. No pass writes a killed entry after the flush
+cycle.
 
 The head report is registered. In cycle t the tracker looks at three candidates:
 
@@ -286,11 +338,33 @@ Reset
 ~~~~~
 
 Reset empties the queue (head 0, ``lq_alloc_idx_o`` 0 to 3, ``lq_free_o`` 72), clears every control bit and pick
-register and the event window, and sets every fault cause to ``CAUSE_NONE``. No report is valid in the first cycle
-after reset.
+register, the event window, the registered hit vectors and their valids, the allocation report and the kill
+vector, and sets every fault cause to ``CAUSE_NONE``. No report is valid in the first cycle after reset.
 
 Timing
 ~~~~~~
+
+Every output of ``lcr_lq`` comes from its registers, directly or through logic, and no input reaches an output in
+the same cycle. Each path that enters the queue ends in one of its registers, and each path that leaves it starts
+in one, so the port delays of the block leave the queue's own logic 70% of the period, and no path crosses the
+queue on its way between two other units. The outputs that were combinational from an input now come as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Output
+     - Source
+   * - ``entry_rob_idx_o``, ``entry_size_o``, ``entry_zero_ext_o``, ``entry_sq_tail_o``
+     - entry registers, in place of the read by ``rd_idx_i``
+   * - ``rd_va_o``, ``rd_pa_o``, ``rd_pa_valid_o``, ``rd_split_high_o``
+     - entry registers read by the pick register, in place of ``rd_replay_idx_i``
+   * - ``lq_alloc_valid_o``, ``lq_alloc_entry_o``
+     - registered, one cycle after the allocation
+   * - ``kill_o``
+     - registered, one cycle after the flush
+   * - ``ordrep_valid_o``, ``ordrep_rob_idx_o``
+     - select over registered hit vectors (load-load and LR one cycle later)
 
 The flush, commit and dispatch inputs arrive late in the cycle, so the logic behind them is kept short:
 
@@ -313,6 +387,14 @@ The flush, commit and dispatch inputs arrive late in the cycle, so the logic beh
 Arrays read by index (72 LQ and 48 SQ entries) are padded with zero entries to 128 and 64, so an index past the end
 reads zero in simulation and in the netlist alike.
 
+Not built
+~~~~~~~~~
+
+- The RTL does not yet drive the static fields of every entry, read the replay address fields by the pick
+  register, register the allocation report, the kill vector or the load-load and LR hits, or take
+  ``sq_alloc_idx_i``. It still reads by ``rd_idx_i`` and ``rd_replay_idx_i``, takes ``sq_tail_at_slot_i`` and
+  reports a load-load violation in the older load's L3.
+
 Ports of lcr_lq
 ~~~~~~~~~~~~~~~
 
@@ -326,33 +408,27 @@ Ports of lcr_lq
    * - ``disp_i[4]``, ``disp_fire_i``
      - in
      - dispatch group and its acceptance
-   * - ``sq_tail_at_slot_i[4]``
+   * - ``sq_alloc_idx_i[4]``
      - in
-     - SQ tail recorded by a load in that slot
+     - the SQ's registered allocation indices, from which each load slot takes its SQ tail
    * - ``lq_alloc_idx_o[4]``
      - out
      - registered, tail to tail+3
-   * - ``lq_alloc_valid_o[4]``
+   * - ``lq_alloc_valid_o[4]``, ``lq_alloc_entry_o[4]``
      - out
-     - k-th entry allocated in this cycle
+     - k-th entry allocated in the cycle before, registered
    * - ``lq_free_o``
      - out
      - registered free count, 0 to 72
    * - ``issue_valid_i[2]``, ``issue_lq_idx_i[2]``
      - in
      - first issue accepted in L0
-   * - ``rd_idx_i[2]``
-     - in
-     - read port index (L0)
-   * - ``rd_replay_idx_i[2]``
-     - in
-     - index of the registered replay pick (L0)
-   * - ``rd_rob_idx_o``, ``rd_op_o``, ``rd_size_o``, ``rd_zero_ext_o``, ``rd_sq_tail_o`` [2]
+   * - ``entry_rob_idx_o``, ``entry_size_o``, ``entry_zero_ext_o``, ``entry_sq_tail_o`` [72]
      - out
-     - entry fields, combinational from ``rd_idx_i``
+     - static fields of every entry, from the entry registers, selected by each pipe in L0
    * - ``rd_va_o``, ``rd_pa_o``, ``rd_pa_valid_o``, ``rd_split_high_o`` [2]
      - out
-     - address fields, combinational from ``rd_replay_idx_i``, since only replays use them
+     - address fields of the entry in each pipe's replay pick register (L0), since only replays use them
    * - ``pa_wr_valid_i``, ``pa_wr_lq_idx_i``, ``pa_wr_va_i``, ``pa_wr_pa_i``, ``pa_wr_ok_i`` [2]
      - in
      - address write at the end of L1, ok when translated
@@ -376,7 +452,7 @@ Ports of lcr_lq
      - an LR has read its line, from flops
    * - ``ordrep_valid_o``, ``ordrep_rob_idx_o``
      - out
-     - oldest violator of this cycle
+     - oldest violator, from registered hit vectors
    * - ``wake_i``
      - in
      - wake events (``lcr_wake_t``)
@@ -397,7 +473,7 @@ Ports of lcr_lq
      - flush of every operation at or younger than the index
    * - ``kill_o[72]``
      - out
-     - entries killed in this cycle
+     - entries killed in the cycle before, registered
    * - ``head_valid_o``, ``head_idx_o``, ``head_rob_idx_o``, ``head_done_o``, ``head_faulted_o``
      - out
      - head entry, from registered state
@@ -417,13 +493,13 @@ Ports of lcr_fault
      - Meaning
    * - ``lq_alloc_valid_i[4]``, ``lq_alloc_idx_i[4]``
      - in
-     - LQ entries allocated in this cycle
+     - LQ entries allocated in the cycle before, registered by the LQ
    * - ``sq_alloc_valid_i[4]``, ``sq_alloc_idx_i[4]``
      - in
-     - SQ entries allocated in this cycle
+     - SQ entries allocated in the cycle before, registered by the SQ
    * - ``lq_kill_i[72]``, ``sq_kill_i[48]``
      - in
-     - entries killed in this cycle, committed SQ entries never set
+     - entries killed in the cycle before, registered by the queues, committed SQ entries never set
    * - ``flush_valid_i``, ``flush_rob_idx_i``
      - in
      - flush, to drop a report of the head itself

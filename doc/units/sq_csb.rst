@@ -66,10 +66,13 @@ Dispatch
 ~~~~~~~~
 
 Every valid slot whose op is not ``OP_LOAD`` or ``OP_VLOAD`` takes an entry, in slot order. The k-th SQ op of the
-group gets ``sq_alloc_idx_o[k]``, which is a register holding tail + k modulo 48. ``sq_alloc_valid_o[k]`` is set
-for each rank that allocates this cycle. ``sq_tail_at_slot_o[k]`` is the index that the first SQ op at or after
-slot k would get. It is combinational from the registered indices and the slot kinds, and the LQ records it as the
-load's SQ tail. ``sq_free_o`` is registered.
+group gets ``sq_alloc_idx_o[k]``, which is a register holding tail + k modulo 48. ``sq_free_o`` is registered.
+
+The SQ does not drive the index that the first SQ op at or after a slot would get. The LQ and the vector sequencer
+work it out from ``sq_alloc_idx_o`` and the slot kinds of the dispatch group that they receive anyway, so that the
+dispatch register does not reach them through the SQ. The allocations reach the fault tracker one cycle
+later: in the cycle after an allocation, ``sq_alloc_valid_o[k]`` is set for the k-th entry allocated in the cycle
+before and ``sq_alloc_entry_o[k]`` names it, both from registers.
 
 A dispatch in a flush cycle is ignored. The top must not dispatch more SQ ops than ``sq_free_o``, and with the
 ready rule of four free entries a load is never dispatched into a full SQ. We rely on that, because a recorded tail
@@ -77,6 +80,10 @@ equal to the head then always means that no store is older than the load.
 
 The static fields of a dispatched op are written into the free entry its slot names whether or not the group is
 taken, so acceptance and the flush reach only the state bits. A free entry's fields are not read.
+
+The store-address pipe reads the ROB index, op and size of its store in S0. The SQ drives these fields of every
+entry straight from the entry registers (``entry_rob_o``, ``entry_op_o``, ``entry_size_o``), and the pipe selects
+the entry by the ``sq_idx`` in its issue register, so the 48 to 1 select sits in S0 beside the logic that uses it.
 
 Address, data and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -113,8 +120,10 @@ A done in the cycle of a flush that kills the store is still sent. The ROB ignor
 Forwarding search
 ~~~~~~~~~~~~~~~~~
 
-Each load pipe sends ``lcr_fwd_req_t`` in L2 and gets ``lcr_fwd_rsp_t`` in the same cycle. The stores older than
-the load are the entries from the head up to, but not including, the load's recorded SQ tail. A candidate entry
+Each load pipe sends ``lcr_fwd_req_t`` in L2, and each vector lane in V2. The SQ searches in that cycle and
+registers the response at the end of it, so ``lcr_fwd_rsp_t`` reaches the reader in L3 (V3), in the same cycle as
+the forwarded bytes on ``fwd_data_o``. The stores older than the load are the entries from the head up to, but not
+including, the load's recorded SQ tail. A candidate entry
 is valid, has its address, has no fault and writes memory (store, SC or AMO), and either its line equals the
 load's line and its mask shares a byte with the load, or its high half is written, ``high_line`` equals the load's
 line and ``high_mask`` shares a byte with it. A store covers the load when the half that matched holds every load
@@ -151,8 +160,35 @@ shift are registered, and in the next cycle a 48-input AND-OR reads the entry's 
 bytes aligns it, beside the cache's RAM read and ECC in the pipe's L3. The entry still holds the same bytes then,
 because store data is written once before the store can forward, and a new store in an entry that has left
 sends its data two or more cycles after its dispatch. An assertion compares the L3 bytes with those of the search cycle. The request must
-come straight from the L1/L2 register and the response must go straight into the L2/L3 register, because the
-compare, the window and the prefix OR fill most of L2.
+come straight from the reader's L1/L2 register. The compare, the window, the prefix OR and the one-hot picks then
+run from the request port into the SQ's response register, which holds mask, poison, replay, ``wait_idx`` and the
+vector window's overlap flag beside the data pick and shift. In the block's port budget that leaves the search 70%
+of the period, where it had 40% while the response left the SQ combinationally.
+
+The readers take the response in L3 as follows:
+
+- Load pipes. L3 takes mask, poison, replay and ``wait_idx`` from the SQ's register in place of its own L2/L3
+  copy of them. The byte merge, the SQ replay (``RP_STORE`` with ``wait_idx`` as the wake tag), the poison fault
+  and ``ld_result_fwd_idx`` were already worked out in L3 from a register, so a hit still writes back at the end
+  of L3 and the load-to-use stays at four cycles (issue in t, search in t+2, writeback in t+3).
+- Forwarding. The search still sees the SQ as it is in the L2 cycle, and the bytes still come from the picked
+  entry in L3, so a load forwards from exactly the stores it did before.
+- Partial overlap. The replay is decided in L3 from the registered response. Data written in the search cycle is
+  not seen, and its wake, which is registered, reaches the replay controller in the load's L3 cycle as before, so
+  the replay window still catches it.
+- Vector lanes. A lane ORs the SQ's part of the overlap (``fwd_grp_overlap_o`` for a window, replay or mask for an
+  element) into its own V3 register of the CSB's part, in V3 instead of V2.
+
+A flush meets the search as follows. A load killed in L1 or earlier makes no search. A load killed in L2 still
+sends its request, and the SQ registers a response that no L3 stage reads, because the pipe has dropped the load.
+A load killed in L3 uses neither the response nor the bytes. A store killed in the search cycle can still be found,
+but only by loads younger than it, which the same flush kills. The response register is reset and never cleared
+by the flush, which keeps the flush off the search path.
+
+The CSB search beside the SQ is unchanged. Its response still goes into the pipe's L2/L3 register, so the SQ and
+CSB bytes both come from registers in L3 and merge as before. Moving that register into ``lcr_csb_search`` in the
+same way would take the CSB's own search off a path that crosses the CSB, and the merge does not depend on where it
+sits.
 
 Commit, move and leave
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -202,13 +238,18 @@ ports, and assertions check them against the entry whenever the head is ready.
 Uncached stores
 ~~~~~~~~~~~~~~~
 
-An I/O store is performed before it commits. It is offered on ``io_st_valid_o`` when it is the oldest uncommitted
-entry, its ROB index equals ``rob_head_i``, its address and data are present without a fault, no committed entry
-is left and the CSB is empty. The uncached unit raises the non-speculative request, sends the put with the store's
-poison as ``corrupt``, and holds the answer on ``io_st_ready_i`` and ``io_st_denied_i``. The SQ takes it in a cycle
-without a store-data write (``io_st_ack_o``), reports it on ``st_done`` port 1 with ``fault`` set when denied, and
-passes a denial to the fault tracker, which turns the VA recorded in S2 into an access fault. The offer drops when
-the answer is taken or a flush kills the store, and it is not offered again until the store commits or dies. Each leaving entry raises
+An I/O store is performed before it commits. The offer on ``io_st_valid_o`` is registered. It is set in the cycle
+after one in which the store is the oldest uncommitted entry, its ROB index equals ``rob_head_i``, its address and
+data are present without a fault, no committed entry is left, the CSB is empty, the store is not killed and its
+answer has not come. The uncached unit raises the non-speculative request, sends the put with the store's poison
+as ``corrupt``, and holds the answer on ``io_st_ready_i`` and ``io_st_denied_i`` until ``io_st_ack_o``. The SQ
+takes the answer into a register in the cycle it arrives, whatever else happens in that cycle, and raises
+``io_st_ack_o`` from that register in the next cycle. It reports the answer on ``st_done`` port 1 with ``fault``
+set when denied, in the first cycle from then on without a report of the data side on that port, and passes a
+denial to the fault tracker in the same cycle from the same register (``io_denied_valid_o``). The tracker turns the
+VA recorded in S2 into an access fault. The offer drops in the cycle after the answer arrives or a flush kills the
+store, and the store is not offered again until it commits or dies. Each of these steps adds one cycle to an I/O
+store at the ROB head, and none of them is on a path of another kind of store. Each leaving entry raises
 ``wake_sq_leave`` one cycle later. The SQ entry is cleared at the same edge at which the CSB takes its bytes, so no
 search can miss them.
 
@@ -238,13 +279,23 @@ holds:
 Completion is registered, so ``op_done_valid_o`` (kind ``DONE_FENCE``) comes one cycle after the condition holds.
 Note that a committed fence ahead in the SQ also counts as a committed entry.
 
+An atomic is marked done by ``atomic_done_i``, which the atomics unit drives from its state register together with
+the ROB index of the atomic (``atomic_done_rob_i``). The SQ marks its oldest uncommitted entry done when that entry
+is an atomic with the same ROB index. The check sits where the entry is written, so that the atomics unit drives
+the done from its register and no path runs from the SQ's outputs through that unit back into the SQ.
+
 While a fence with succ R (or TSO) is live and not done, ``fence_block_valid_o`` and ``fence_block_rob_o`` name
 the oldest such fence, and the pipes replay younger loads with ``RP_FENCE``. The outputs are registered from the
 entry state, so they appear two cycles after the fence's dispatch (a younger load cannot reach L1 sooner) and
 drop two cycles after completion. ``wake_fence_done_o`` is delayed to the same cycle as the drop, so a woken load
 never meets the old block again.
 
-``stores_drained_o`` is set when the SQ holds no committed entry, the CSB is empty and nothing commits this cycle.
+``stores_drained_o`` is registered. It is set in the cycle after one in which the SQ holds no committed entry, the
+CSB is empty and nothing commits. Every reader (SFENCE.VMA in the DTLB, uncached loads, atomics and vector stores)
+is an operation at the ROB head, and the LSU sees the commit of the last older SQ entry at least one cycle before it
+sees that operation at the head, because both inputs are registered at the top. The flag is therefore already low
+in the first cycle in which a reader can look at it, and it goes high one cycle later than before once the CSB has
+drained.
 
 Flush
 ~~~~~
@@ -254,7 +305,7 @@ or younger than the flush index. Committed entries are never compared, because t
 reused after a wrap. The killed entries are the young end of the live run, so the new tail is the first killed
 entry (found as the one whose predecessor is not killed), or the commit pointer when all 48 entries are killed.
 The free count is rebuilt from the new tail and the head. ``sq_kill_o`` gives the killed entries to the fault
-tracker.
+tracker from a register, in the cycle after the flush.
 
 Committed store buffer
 ----------------------
@@ -368,8 +419,10 @@ Reset
 ~~~~~
 
 Valid, committed, address, data and done bits, the pointers, the allocation registers and every CSB state flop
-reset to zero, with the free count at 48. ``std_issue_ready_o`` is low in reset and rises one cycle after reset
-ends. Nothing is offered to the cache and no done is reported until ops arrive.
+reset to zero, with the free count at 48. So do the forwarding response registers, the allocation report, the kill
+vector, the drained flag and the uncached offer and answer registers. ``std_issue_ready_o`` is low in reset and
+rises one cycle after reset ends, and ``stores_drained_o`` rises in the same cycle. Nothing is offered to the cache
+and no done is reported until ops arrive.
 
 Not built
 ~~~~~~~~~
@@ -379,6 +432,9 @@ Not built
 * Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
   sequencer, as described under Writes. The rule that a vector store starts only with no committed store in the SQ
   is kept by the sequencer's start condition, not here.
+* The RTL does not yet register the forwarding response, the allocation report, the kill vector, the drained flag
+  or the uncached offer and answer, and it still reads the static fields for S0 by ``info_idx_i``, drives
+  ``sq_tail_at_slot_o`` and leaves the ROB index check of an atomic's done to the atomics unit.
 
 Ports of lcr_sq
 ---------------
@@ -395,25 +451,22 @@ Ports of lcr_sq
      - flush and ROB head
    * - ``sq_kill_o[48]``
      - out
-     - entries killed this cycle (combinational)
+     - entries killed in the cycle before, registered
    * - ``disp_i[4]``, ``disp_fire_i``
      - in
      - dispatch group and its acceptance
-   * - ``sq_alloc_valid_o[4]``, ``sq_alloc_idx_o[4]``
+   * - ``sq_alloc_idx_o[4]``
      - out
-     - k-th allocation this cycle, registered indices
-   * - ``sq_tail_at_slot_o[4]``
+     - index of the k-th allocation of this cycle, registered
+   * - ``sq_alloc_valid_o[4]``, ``sq_alloc_entry_o[4]``
      - out
-     - SQ tail seen by each slot (combinational)
+     - k-th entry allocated in the cycle before, registered
    * - ``sq_free_o``
      - out
      - free entries, registered
-   * - ``info_idx_i``
-     - in
-     - S0 read index
-   * - ``info_op_o``, ``info_size_o``, ``info_rob_idx_o``, ``info_amo_o``, ``info_aq_o``, ``info_rl_o``
+   * - ``entry_rob_o``, ``entry_op_o``, ``entry_size_o`` [48]
      - out
-     - static fields of that entry (combinational)
+     - static fields of every entry, from the entry registers, selected by the store-address pipe in S0
    * - ``addr_wr_valid_i``, ``addr_wr_idx_i``, ``addr_wr_pa_i``, ``addr_wr_size_i``, ``addr_wr_fault_i``,
        ``addr_wr_io_i``, ``addr_wr_split_i``, ``addr_wr_high_i``
      - in
@@ -439,10 +492,22 @@ Ports of lcr_sq
      - L2 search requests
    * - ``fwd_rsp_o[2]``
      - out
-     - search results (combinational), data zero
+     - results of the search of the cycle before, registered (L3), data zero
    * - ``fwd_data_o[2]``
      - out
      - forwarded bytes of the search of the cycle before, load-relative (L3)
+   * - ``fwd_grp_mask_i[2]``
+     - in
+     - bytes of a vector window, searched with the request (V2)
+   * - ``fwd_grp_overlap_o[2]``
+     - out
+     - the window overlapped an older store, registered (V3)
+   * - ``atomic_valid_o`` and the ``atomic_*`` fields
+     - out
+     - oldest uncommitted entry when it is an atomic not yet done (from registers)
+   * - ``atomic_done_i``, ``atomic_done_rob_i``
+     - in
+     - the atomics unit has finished the atomic with that ROB index
    * - ``op_done_valid_o``, ``op_done_o``
      - out
      - fence done, registered
@@ -451,7 +516,7 @@ Ports of lcr_sq
      - oldest fence holding younger loads, registered
    * - ``stores_drained_o``
      - out
-     - no committed entry, CSB empty, no commit this cycle
+     - no committed entry, CSB empty and no commit in the cycle before, registered
    * - ``wake_sq_data_valid_o``, ``wake_sq_data_idx_o``
      - out
      - data written, registered
@@ -477,13 +542,13 @@ Ports of lcr_sq
      - uncached store at the ROB head, data store-relative
    * - ``io_st_ready_i``, ``io_st_denied_i``
      - in
-     - its put is answered, and whether it was denied
+     - its put is answered, and whether it was denied, held until ``io_st_ack_o``
    * - ``io_st_ack_o``
      - out
-     - answer taken
+     - answer taken in the cycle before, registered
    * - ``io_denied_valid_o``, ``io_denied_idx_o``
      - out
-     - denied put, to the fault tracker
+     - denied put, to the fault tracker, registered
 
 Ports of lcr_csb
 ----------------
