@@ -517,8 +517,14 @@ module lcr_ldpipe
   // CACHE AND FORWARDING REQUESTS
   // PMP does not gate the cache request, because its compares and the sub-bank arbitration
   // behind the request do not fit in one cycle. The registered PMP result stops the miss
-  // allocation in L3 instead, so no miss is ever sent for a denied address.
+  // allocation in L3 instead, so no miss is ever sent for a denied address. A load that the SQ
+  // and CSB cover completely is denied as well, because it never waits for a fill.
   logic dc_deny_q;
+  logic fwd_covers;
+  logic pmp_deny_q;
+
+  assign fwd_covers = !sq_fwd_rsp_i.replay &&
+      ((sq_fwd_rsp_i.mask | csb_fwd_rsp_i.mask) & l2_q.byte_mask) == l2_q.byte_mask;
 
   assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io;
   assign dc_ld_req_o.paddr = l2_cache_pa_q;
@@ -593,9 +599,11 @@ module lcr_ldpipe
     if (!rst_ni) begin
       l3_valid_q <= 1'b0;
       dc_deny_q  <= 1'b0;
+      pmp_deny_q <= 1'b0;
     end else begin
       l3_valid_q <= l2_valid_q && !l2_kill;
-      dc_deny_q  <= dc_ld_req_o.valid && pmp_fault;
+      dc_deny_q  <= dc_ld_req_o.valid && (pmp_fault || fwd_covers);
+      pmp_deny_q <= dc_ld_req_o.valid && pmp_fault;
     end
   end
 
@@ -845,7 +853,7 @@ module lcr_ldpipe
   `LCR_ASSERT(a_high_half_at_head,
               l0_split_high |-> l0_replay_cross && lq_rd_rob_idx_i == rob_head_i && l0_split)
   `LCR_ASSERT(a_pa_copies, l2_valid_q |-> l2_cache_pa_q == l2_q.pa && l2_fwd_pa_q == l2_q.pa)
-  `LCR_ASSERT(a_denied_faults, dc_deny_o && l3_live |-> fault_wr_valid_o)
+  `LCR_ASSERT(a_denied_faults, pmp_deny_q && l3_live |-> fault_wr_valid_o)
 
   // Partner contracts
   `LCR_ASSERT(
