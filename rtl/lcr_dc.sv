@@ -14,6 +14,7 @@ module lcr_dc
     input  lcr_dc_tag_req_t  [LD_PIPES-1:0] ld_tag_req_i,    // L0
     input  lcr_dc_ld_req_t   [LD_PIPES-1:0] ld_req_i,        // L2
     input  lcr_dc_grp_req_t  [LD_PIPES-1:0] ld_grp_i,        // L2, vector window half
+    input  lq_idx_t          [LD_PIPES-1:0] ld_lq_idx_i,     // L2, for a vector access its op's
     output lcr_dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
     output logic             [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
     output lcr_dc_ld_data_t  [LD_PIPES-1:0] ld_data_o,       // L3
@@ -22,6 +23,7 @@ module lcr_dc
     output miss_wake_t       [LD_PIPES-1:0] ld_mshr_id_o,
     output logic             [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
     input  logic             [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
+    input  logic             [LQ_DEPTH-1:0] lq_kill_i,       // entries a flush kills
 
     // ERROR EVENTS, drain, line read and tag repair
     output lcr_err_event_t [2:0] err_event_o,
@@ -118,6 +120,7 @@ module lcr_dc
   lcr_size_e [LD_PIPES-1:0] ld_size;
   logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag;
   logic [LD_PIPES-1:0] l3_used_q;  // the pass in L3 read its line's data
+  lq_idx_t [LD_PIPES-1:0] l3_lq_q;
   logic [LD_PIPES-1:0][SET_W-1:0] l3_set;
   logic [LD_PIPES-1:0][WAY_W-1:0] l3_way;
 
@@ -142,7 +145,6 @@ module lcr_dc
   logic repair_ready;
   logic [SET_W-1:0] repair_set;
   logic repair_rd;
-  logic fill_rd;
   logic [LD_PIPES-1:0] ld_copy_valid;
   logic repair_bypass;
   logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row;
@@ -177,6 +179,12 @@ module lcr_dc
   logic [TAG_ROW_W-1:0] ctrl_row;
   logic [SET_W-1:0] ctrl_state_set;
   lcr_mesi_e [WAYS-1:0] ctrl_state;
+  lcr_mesi_e [WAYS-1:0] ctrl_c1_state;
+  logic fill_repair;
+  logic fill_pass;
+  logic probe_repair_valid;
+  logic probe_repair_ready;
+  logic [SET_W-1:0] probe_repair_set;
   logic tag_wr_valid;
   logic [SET_W-1:0] tag_wr_set;
   logic [TAG_ROW_W-1:0] tag_wr_row;
@@ -403,7 +411,6 @@ module lcr_dc
       .l3_way_o         (l3_way),
       .ctrl_rd_valid_i  (ctrl_rd_valid),
       .repair_rd_i      (repair_rd),
-      .fill_rd_i        (fill_rd),
       .copy_rd_set_i    (copy_rd_set),
       .ld_copy_valid_o  (ld_copy_valid),
       .ld_copy_row_o    (ld_copy_row),
@@ -411,6 +418,7 @@ module lcr_dc
       .ctrl_row_o       (ctrl_row),
       .ctrl_state_set_i (ctrl_state_set),
       .ctrl_state_o     (ctrl_state),
+      .ctrl_c1_state_o  (ctrl_c1_state),
       .tag_wr_valid_i   (tag_wr_valid),
       .tag_wr_set_i     (tag_wr_set),
       .tag_wr_row_i     (tag_wr_row),
@@ -694,7 +702,7 @@ module lcr_dc
       .scrub_wr_word_o    (scrub_wr_word),
       .scrub_wr_data_o    (scrub_wr_data),
       .scrub_wr_gnt_i     (scrub_wr_gnt),
-      .ctrl_repair_valid_i(tag_bad),
+      .ctrl_repair_valid_i(tag_bad && !probe_tag_bad),
       .ctrl_repair_set_i  (c2_set),
       .repair_valid_o     (repair_valid),
       .repair_set_o       (repair_set),
@@ -790,10 +798,12 @@ module lcr_dc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l3_used_q <= '0;
+      l3_lq_q   <= '0;
     end else begin
       for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
         l3_used_q[pipe] <= ld_rsp_o[pipe].granted;
       end
+      l3_lq_q <= ld_lq_idx_i;
     end
   end
 
@@ -805,79 +815,84 @@ module lcr_dc
   lcr_dc_ctrl #(
       .SLOT_W(SLOT_W)
   ) u_ctrl (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .fill_valid_i     (fill_valid),
-      .fill_ready_o     (fill_ready),
-      .fill_line_i      (fill_line),
-      .fill_way_i       (fill_way),
-      .fill_state_i     (fill_state),
-      .fill_done_o      (fill_done),
-      .fill_done_set_o  (fill_done_set),
-      .fill_done_way_o  (fill_done_way),
-      .probe_valid_i    (probe_ctrl_valid),
-      .probe_ready_o    (probe_ctrl_ready),
-      .probe_line_i     (probe_line),
-      .probe_op_i       (probe_ctrl_op),
-      .probe_cancel_i   (probe_cancel),
-      .probe_done_o     (probe_ctrl_done),
-      .probe_had_o      (probe_had),
-      .probe_set_o      (probe_set),
-      .probe_way_o      (probe_way),
-      .repair_valid_i   (repair_valid),
-      .repair_ready_o   (repair_ready),
-      .repair_set_i     (repair_set),
-      .repair_rd_o      (repair_rd),
-      .fill_rd_o        (fill_rd),
-      .copy_rd_set_o    (copy_rd_set),
-      .repair_bypass_o  (repair_bypass),
-      .repair_row_i     (repair_row),
-      .repair_error_i   (repair_error),
-      .repair_lost_i    (repair_lost),
-      .repair_syndrome_i(repair_syndrome),
-      .repair_tag_i     (repair_tag),
-      .lost_dirty_o     (lost_dirty),
-      .lost_any_o       (lost_any),
-      .tag_bad_o        (tag_bad),
-      .probe_tag_bad_o  (probe_tag_bad),
-      .tag_event_o      (err_event_o[2]),
-      .scrub_valid_i    (scrub_valid),
-      .scrub_ready_o    (scrub_ready),
-      .scrub_set_i      (scrub_set),
-      .scrub_way_i      (scrub_way),
-      .scrub_done_o     (scrub_done),
-      .scrub_present_o  (scrub_present),
-      .check_valid_i    (check_valid && !check_blocked),
-      .check_ready_o    (check_ready),
-      .check_slot_i     (check_slot),
-      .check_line_i     (check_line),
-      .result_valid_o   (result_valid),
-      .result_slot_o    (result_slot),
-      .result_hit_o     (result_hit),
-      .result_way_o     (result_way),
-      .miss_valid_o     (miss_valid),
-      .miss_line_o      (miss_line),
-      .miss_shared_o    (miss_shared),
-      .miss_way_o       (miss_way),
-      .c2_tag_o         (c2_tag),
-      .c2_valid_o       (c2_valid),
-      .c2_set_o         (c2_set),
-      .c2_match_o       (c2_match),
-      .c2_tag_match_o   (c2_tag_match),
-      .check_busy_o     (check_busy),
-      .check_busy_line_o(check_busy_line),
-      .tag_rd_valid_o   (ctrl_rd_valid),
-      .tag_rd_set_o     (ctrl_rd_set),
-      .tag_row_i        (ctrl_row),
-      .state_set_o      (ctrl_state_set),
-      .state_i          (ctrl_state),
-      .state_wr_valid_o (state_wr_valid[0]),
-      .state_wr_set_o   (state_wr_set[0]),
-      .state_wr_way_o   (state_wr_way[0]),
-      .state_wr_state_o (state_wr_state[0]),
-      .tag_wr_valid_o   (tag_wr_valid),
-      .tag_wr_set_o     (tag_wr_set),
-      .tag_wr_row_o     (tag_wr_row)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fill_valid_i        (fill_valid),
+      .fill_ready_o        (fill_ready),
+      .fill_line_i         (fill_line),
+      .fill_way_i          (fill_way),
+      .fill_state_i        (fill_state),
+      .fill_repair_i       (fill_repair),
+      .fill_done_o         (fill_done),
+      .fill_pass_o         (fill_pass),
+      .fill_done_set_o     (fill_done_set),
+      .fill_done_way_o     (fill_done_way),
+      .probe_valid_i       (probe_ctrl_valid),
+      .probe_ready_o       (probe_ctrl_ready),
+      .probe_line_i        (probe_line),
+      .probe_op_i          (probe_ctrl_op),
+      .probe_cancel_i      (probe_cancel),
+      .probe_done_o        (probe_ctrl_done),
+      .probe_had_o         (probe_had),
+      .probe_set_o         (probe_set),
+      .probe_way_o         (probe_way),
+      .probe_repair_valid_i(probe_repair_valid),
+      .probe_repair_ready_o(probe_repair_ready),
+      .probe_repair_set_i  (probe_repair_set),
+      .repair_valid_i      (repair_valid),
+      .repair_ready_o      (repair_ready),
+      .repair_set_i        (repair_set),
+      .repair_rd_o         (repair_rd),
+      .copy_rd_set_o       (copy_rd_set),
+      .repair_bypass_o     (repair_bypass),
+      .repair_row_i        (repair_row),
+      .repair_error_i      (repair_error),
+      .repair_lost_i       (repair_lost),
+      .repair_syndrome_i   (repair_syndrome),
+      .repair_tag_i        (repair_tag),
+      .lost_dirty_o        (lost_dirty),
+      .lost_any_o          (lost_any),
+      .tag_bad_o           (tag_bad),
+      .probe_tag_bad_o     (probe_tag_bad),
+      .tag_event_o         (err_event_o[2]),
+      .scrub_valid_i       (scrub_valid),
+      .scrub_ready_o       (scrub_ready),
+      .scrub_set_i         (scrub_set),
+      .scrub_way_i         (scrub_way),
+      .scrub_done_o        (scrub_done),
+      .scrub_present_o     (scrub_present),
+      .check_valid_i       (check_valid && !check_blocked),
+      .check_ready_o       (check_ready),
+      .check_slot_i        (check_slot),
+      .check_line_i        (check_line),
+      .result_valid_o      (result_valid),
+      .result_slot_o       (result_slot),
+      .result_hit_o        (result_hit),
+      .result_way_o        (result_way),
+      .miss_valid_o        (miss_valid),
+      .miss_line_o         (miss_line),
+      .miss_shared_o       (miss_shared),
+      .miss_way_o          (miss_way),
+      .c2_tag_o            (c2_tag),
+      .c2_valid_o          (c2_valid),
+      .c2_set_o            (c2_set),
+      .c2_match_o          (c2_match),
+      .c2_tag_match_o      (c2_tag_match),
+      .check_busy_o        (check_busy),
+      .check_busy_line_o   (check_busy_line),
+      .tag_rd_valid_o      (ctrl_rd_valid),
+      .tag_rd_set_o        (ctrl_rd_set),
+      .tag_row_i           (ctrl_row),
+      .state_set_o         (ctrl_state_set),
+      .c1_state_i          (ctrl_c1_state),
+      .state_i             (ctrl_state),
+      .state_wr_valid_o    (state_wr_valid[0]),
+      .state_wr_set_o      (state_wr_set[0]),
+      .state_wr_way_o      (state_wr_way[0]),
+      .state_wr_state_o    (state_wr_state[0]),
+      .tag_wr_valid_o      (tag_wr_valid),
+      .tag_wr_set_o        (tag_wr_set),
+      .tag_wr_row_o        (tag_wr_row)
   );
 
   assign lru_touch_valid = fill_done;
@@ -1062,7 +1077,9 @@ module lcr_dc
       .fill_line_o       (fill_line),
       .fill_way_o        (fill_way),
       .fill_state_o      (fill_state),
+      .fill_repair_o     (fill_repair),
       .fill_done_i       (fill_done),
+      .fill_pass_i       (fill_pass),
       .load_hit_i        (load_hit),
       .load_hit_set_i    (l3_set),
       .load_hit_way_i    (load_hit_way),
@@ -1072,6 +1089,9 @@ module lcr_dc
       .way_drop_i        (way_drop),
       .way_drop_set_i    (state_wr_set[0]),
       .way_drop_way_i    (state_wr_way[0]),
+      .load_leave_i      (l3_used_q | ld_deny_i),
+      .load_lq_i         (l3_lq_q),
+      .lq_kill_i         (lq_kill_i),
       .probe_wait_i      (probe_wait),
       .probe_line_i      (probe_line),
       .probe_held_o      (probe_held),
@@ -1213,6 +1233,10 @@ module lcr_dc
       .ctrl_had_i      (probe_had),
       .ctrl_set_i      (probe_set),
       .ctrl_way_i      (probe_way),
+      .ctrl_tag_bad_i  (probe_tag_bad),
+      .repair_valid_o  (probe_repair_valid),
+      .repair_ready_i  (probe_repair_ready),
+      .repair_set_o    (probe_repair_set),
       .read_valid_o    (probe_read_valid),
       .read_lost_o     (probe_read_lost),
       .read_set_o      (probe_read_set),

@@ -8,14 +8,16 @@ module lcr_dc_ctrl
     input logic rst_ni,
 
     // FILL TAG WRITE
-    input  logic                        fill_valid_i,
-    output logic                        fill_ready_o,
-    input  logic      [LINE_ADDR_W-1:0] fill_line_i,
-    input  logic      [      WAY_W-1:0] fill_way_i,
-    input  lcr_mesi_e                   fill_state_i,
-    output logic                        fill_done_o,      // C2, tag and state written
-    output logic      [      SET_W-1:0] fill_done_set_o,
-    output logic      [      WAY_W-1:0] fill_done_way_o,
+    input logic fill_valid_i,
+    output logic fill_ready_o,
+    input logic [LINE_ADDR_W-1:0] fill_line_i,
+    input logic [WAY_W-1:0] fill_way_i,
+    input lcr_mesi_e fill_state_i,
+    input logic fill_repair_i,  // marked, enters as a repair of its set
+    output logic fill_done_o,  // C2, tag and state written
+    output logic fill_pass_o,  // C2, the fill writes nothing and passes again
+    output logic [SET_W-1:0] fill_done_set_o,
+    output logic [WAY_W-1:0] fill_done_way_o,
 
     // PROBE
     input logic probe_valid_i,
@@ -29,12 +31,14 @@ module lcr_dc_ctrl
     output logic [WAY_W-1:0] probe_way_o,
 
     // TAG REPAIR
+    input logic probe_repair_valid_i,  // ahead of every other repair
+    output logic probe_repair_ready_o,
+    input logic [SET_W-1:0] probe_repair_set_i,
     input logic repair_valid_i,
     output logic repair_ready_o,
     input logic [SET_W-1:0] repair_set_i,
     output logic repair_rd_o,  // C0, all three copies read the set
-    output logic fill_rd_o,  // C0, load copies read the set where their pipe leaves them free
-    output logic [SET_W-1:0] copy_rd_set_o,  // C0, the set of a repair or fill read
+    output logic [SET_W-1:0] copy_rd_set_o,  // C0, the set of a repair read
     output logic repair_bypass_o,  // C1, the row written in C2 replaces all three
     input logic [TAG_ROW_W-1:0] repair_row_i,  // C1, the repaired row
     input logic [WAYS-1:0] repair_error_i,
@@ -85,6 +89,7 @@ module lcr_dc_ctrl
     output logic      [    SET_W-1:0] tag_rd_set_o,
     input  logic      [TAG_ROW_W-1:0] tag_row_i,
     output logic      [    SET_W-1:0] state_set_o,       // C1
+    input  lcr_mesi_e [     WAYS-1:0] c1_state_i,        // C1, state of the C1 set
     input  lcr_mesi_e [     WAYS-1:0] state_i,           // C2, state of the C2 set
     output logic                      state_wr_valid_o,
     output logic      [    SET_W-1:0] state_wr_set_o,
@@ -112,6 +117,7 @@ module lcr_dc_ctrl
     logic [LINE_ADDR_W-1:0] line;
     logic [WAY_W-1:0] way;  // fill way
     lcr_mesi_e state;  // fill state
+    logic repair;  // fill that repairs its set first
     lcr_prb_op_e probe_op;
   } ctrl_stage_t;
 
@@ -149,26 +155,54 @@ module lcr_dc_ctrl
   (* keep *) logic c1_bypass_q;
   (* keep *) logic c1_repair_bypass_q;
 
+  // A probe that was free to enter but lost C0 to a repair or fill goes first at the next open
+  // cycle, so that fills at the full grant rate cannot keep it out. The flag steers the others from
+  // a flop, and a cycle in which the probe is no longer free is lost.
+  logic probe_first_q;
+  logic c2_pass_q;  // fill in C2 passes again
+  logic c1_pass;
+  logic c1_drop;
+  logic others_open;
+  logic fill_open;
+
   assign c0_open = !c2_tag_write_q;
-  assign repair_ready_o = c0_open;
-  assign fill_ready_o = c0_open && !repair_valid_i;
-  assign probe_ready_o = c0_open && !repair_valid_i && !fill_valid_i;
-  assign scrub_ready_o = c0_open && !repair_valid_i && !fill_valid_i && !probe_valid_i;
-  assign check_ready_o = c0_open && !repair_valid_i && !fill_valid_i && !probe_valid_i &&
-      !scrub_valid_i;
+  assign others_open = c0_open && !probe_repair_valid_i && !probe_first_q;
+  assign fill_open = others_open && !c2_pass_q;
+  assign probe_repair_ready_o = c0_open;
+  assign repair_ready_o = others_open;
+  assign fill_ready_o = fill_open && !repair_valid_i;
+  assign probe_ready_o = c0_open && !probe_repair_valid_i &&
+      (probe_first_q || !repair_valid_i && !(fill_valid_i && !c2_pass_q));
+  assign scrub_ready_o = others_open && !repair_valid_i && !(fill_valid_i && !c2_pass_q) &&
+      !probe_valid_i;
+  assign check_ready_o = others_open && !repair_valid_i && !(fill_valid_i && !c2_pass_q) &&
+      !probe_valid_i && !scrub_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_first_q <= 1'b0;
+    end else if (c0_open) begin
+      probe_first_q <= probe_valid_i && !probe_ready_o && !probe_repair_valid_i;
+    end
+  end
 
   always_comb begin
     c0 = '0;
-    if (repair_valid_i && repair_ready_o) begin
+    if (probe_repair_valid_i && probe_repair_ready_o) begin
+      c0.valid = 1'b1;
+      c0.op    = CTRL_REPAIR;
+      c0.line  = LINE_ADDR_W'(probe_repair_set_i);
+    end else if (repair_valid_i && repair_ready_o) begin
       c0.valid = 1'b1;
       c0.op    = CTRL_REPAIR;
       c0.line  = LINE_ADDR_W'(repair_set_i);
     end else if (fill_valid_i && fill_ready_o) begin
-      c0.valid = 1'b1;
-      c0.op    = CTRL_FILL;
-      c0.line  = fill_line_i;
-      c0.way   = fill_way_i;
-      c0.state = fill_state_i;
+      c0.valid  = 1'b1;
+      c0.op     = CTRL_FILL;
+      c0.line   = fill_line_i;
+      c0.way    = fill_way_i;
+      c0.state  = fill_state_i;
+      c0.repair = fill_repair_i;
     end else if (probe_valid_i && probe_ready_o) begin
       c0.valid    = 1'b1;
       c0.op       = CTRL_PROBE;
@@ -193,16 +227,16 @@ module lcr_dc_ctrl
   logic [SET_W-1:0] other_rd_set;
 
   assign probe_take = probe_valid_i && probe_ready_o;
-  assign copy_rd_set_o = repair_valid_i ? repair_set_i : fill_line_i[SET_W-1:0];
-  assign other_rd_set = repair_valid_i || fill_valid_i ? copy_rd_set_o :
-      scrub_valid_i ? scrub_set_i : check_line_i[SET_W-1:0];
+  assign copy_rd_set_o = probe_repair_valid_i ? probe_repair_set_i :
+      repair_valid_i ? repair_set_i : fill_line_i[SET_W-1:0];
+  assign other_rd_set = probe_repair_valid_i || repair_valid_i || fill_valid_i && !c2_pass_q ?
+      copy_rd_set_o : scrub_valid_i ? scrub_set_i : check_line_i[SET_W-1:0];
 
   assign tag_rd_valid_o = c0.valid;
   assign tag_rd_set_o = probe_take ? probe_line_i[SET_W-1:0] : other_rd_set;
-  // A fill reads the load copies as well and writes back the repaired row, so that a bad way in
-  // the control copy does not spread to the load copies.
-  assign repair_rd_o = repair_valid_i && repair_ready_o;
-  assign fill_rd_o = fill_valid_i && fill_ready_o;
+  // Only a repair, or a marked fill that repairs first, reads the load copies.
+  assign repair_rd_o = probe_repair_valid_i && probe_repair_ready_o ||
+      repair_valid_i && repair_ready_o || fill_valid_i && fill_repair_i && fill_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +252,8 @@ module lcr_dc_ctrl
   // Both are decided a stage early and registered, because the write selects the port of the control copy
   // and the bypass selects some 1,200 row bits in front of the tag decoders. The bypass has one copy here
   // and one for the repair.
-  assign c1_tag_write = c1_q.valid && (c1_q.op == CTRL_FILL || c1_q.op == CTRL_REPAIR);
+  assign c1_tag_write = c1_q.valid && (c1_q.op == CTRL_REPAIR ||
+      c1_q.op == CTRL_FILL && !c1_drop && (c1_q.repair || !c1_pass));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,6 +314,35 @@ module lcr_dc_ctrl
     end
   end
 
+  // FILL PASS
+  // A fill must not copy a way that holds a line and is uncorrectable in the control copy to the
+  // load copies, because the next repair would then lose it. Such a fill writes nothing and passes
+  // again as a repair of its set that carries the fill. That pass writes the fill unless the
+  // repair still finds another lost way, which it drops as any repair does. A fill behind a pass
+  // is dropped in C1 to keep tag writes in queue order.
+  logic [WAYS-1:0] c1_other_valid;  // ways holding a line, the fill's own excluded
+  logic c2_drop_q;
+
+  always_comb begin
+    for (int way_index = 0; way_index < WAYS; way_index++) begin
+      c1_other_valid[way_index] = c1_state_i[way_index] != MESI_I && WAY_W'(way_index) != c1_q.way;
+    end
+  end
+
+  assign c1_drop = c1_q.valid && c1_q.op == CTRL_FILL && c2_pass_q;
+  assign c1_pass = c1_q.valid && c1_q.op == CTRL_FILL && !c1_drop && (c1_q.repair ?
+      (repair_lost_i & c1_other_valid) != '0 : (c1_double & c1_other_valid) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_pass_q <= 1'b0;
+      c2_drop_q <= 1'b0;
+    end else begin
+      c2_pass_q <= c1_pass;
+      c2_drop_q <= c1_drop;
+    end
+  end
+
   // Row and tags left unreset, c2_q.valid guards them. A repair carries its repaired row.
   logic c1_repair;
   logic [WAYS-1:0] c2_error_q;
@@ -287,6 +351,7 @@ module lcr_dc_ctrl
   logic [WAYS-1:0][TAG_W-1:0] c2_repair_tag_q;
 
   assign c1_repair = c1_q.valid && (c1_q.op == CTRL_REPAIR || c1_q.op == CTRL_FILL);
+  // A plain fill reads the control copy alone, which the repair logic then corrects.
 
   // C1 WRITE ROW
   // A fill's new way is merged into its row here rather than in C2, because the row that C2 writes is
@@ -342,7 +407,7 @@ module lcr_dc_ctrl
 
   assign way_state = present != '0 ? state_i[way] : MESI_I;
   assign hit = way_state == MESI_E || way_state == MESI_M;
-  assign c2_fill = c2_q.valid && c2_q.op == CTRL_FILL;
+  assign c2_fill = c2_q.valid && c2_q.op == CTRL_FILL && !c2_pass_q && !c2_drop_q;
   assign c2_probe = c2_q.valid && c2_q.op == CTRL_PROBE;
   assign c2_check = c2_q.valid && c2_q.op == CTRL_DRAIN_CHECK;
 
@@ -389,12 +454,18 @@ module lcr_dc_ctrl
   logic [WAY_W-1:0] repair_drop_way;
   logic [WAY_W-1:0] repair_report_way;
 
-  assign c2_repair = c2_q.valid && c2_q.op == CTRL_REPAIR;
+  // A marked fill repairs as well, and its own way is left to the fill.
+  logic c2_fill_repair;
+
+  assign c2_fill_repair = c2_q.valid && c2_q.op == CTRL_FILL && c2_q.repair && !c2_drop_q;
+  assign c2_repair = c2_q.valid && c2_q.op == CTRL_REPAIR || c2_fill_repair;
 
   always_comb begin
     for (int way_index = 0; way_index < WAYS; way_index++) begin
-      repair_bad[way_index]  = c2_error_q[way_index] && state_i[way_index] != MESI_I;
-      repair_lost[way_index] = c2_lost_q[way_index] && state_i[way_index] != MESI_I;
+      repair_bad[way_index] = c2_error_q[way_index] && state_i[way_index] != MESI_I &&
+          !(c2_fill_repair && WAY_W'(way_index) == c2_q.way);
+      repair_lost[way_index] = c2_lost_q[way_index] && state_i[way_index] != MESI_I &&
+          !(c2_fill_repair && WAY_W'(way_index) == c2_q.way);
     end
     repair_drop = repair_lost != '0;
     repair_drop_way = '0;
@@ -429,6 +500,7 @@ module lcr_dc_ctrl
   assign tag_wr_set_o = c2_set;
 
   assign fill_done_o = c2_fill;
+  assign fill_pass_o = c2_q.valid && c2_pass_q;
   assign fill_done_set_o = c2_set;
   assign fill_done_way_o = c2_q.way;
 
@@ -442,7 +514,7 @@ module lcr_dc_ctrl
       state_wr_valid_o = 1'b1;
       state_wr_way_o   = c2_q.way;
       state_wr_state_o = c2_q.state;
-    end else if (c2_repair) begin
+    end else if (c2_repair && !c2_drop_q) begin
       state_wr_valid_o = repair_drop;
       state_wr_way_o   = repair_drop_way;
       state_wr_state_o = MESI_I;
@@ -504,9 +576,16 @@ module lcr_dc_ctrl
   `LCR_ASSERT(a_read_set, tag_rd_valid_o |-> tag_rd_set_o == c0.line[SET_W-1:0])
   `LCR_ASSERT(
       a_copy_read,
-      repair_rd_o == (c0.valid && c0.op == CTRL_REPAIR) && fill_rd_o == (c0.valid && c0.op == CTRL_FILL))
-  `LCR_ASSERT(a_copy_read_set, repair_rd_o || fill_rd_o |-> copy_rd_set_o == tag_rd_set_o)
+      repair_rd_o == (c0.valid && (c0.op == CTRL_REPAIR || c0.op == CTRL_FILL && c0.repair)))
+  `LCR_ASSERT(a_copy_read_set, repair_rd_o |-> copy_rd_set_o == tag_rd_set_o)
   `LCR_ASSERT(a_tag_write_registered, tag_wr_valid_o == (c2_fill || c2_repair))
+  `LCR_ASSERT(a_pass_writes_no_fill, fill_pass_o |-> !fill_done_o)
+  `LCR_ASSERT(a_pass_lets_no_fill_in, c2_pass_q |-> !(c0.valid && c0.op == CTRL_FILL))
+  `LCR_COVER(c_fill_pass, fill_pass_o && !c2_q.repair)
+  `LCR_COVER(c_fill_repair_pass, fill_pass_o && c2_q.repair)
+  `LCR_COVER(c_fill_repair_writes, c2_fill && c2_q.repair)
+  `LCR_COVER(c_fill_dropped, c2_drop_q)
+  `LCR_COVER(c_probe_first, probe_first_q && probe_take)
   `LCR_ASSERT(
       a_bypass_registered,
       c1_bypass_q == (tag_wr_valid_o && tag_wr_set_o == c1_set) && repair_bypass_o == c1_bypass_q)

@@ -32,12 +32,14 @@ module lcr_dc_fill
     output logic [BANKS-1:0][WORD_CW_W-1:0] fill_wr_data_o,
 
     // FILL TAG WRITE
-    output logic                        fill_valid_o,
-    input  logic                        fill_ready_i,
-    output logic      [LINE_ADDR_W-1:0] fill_line_o,
-    output logic      [      WAY_W-1:0] fill_way_o,
-    output lcr_mesi_e                   fill_state_o,
-    input  logic                        fill_done_i,
+    output logic fill_valid_o,
+    input logic fill_ready_i,
+    output logic [LINE_ADDR_W-1:0] fill_line_o,
+    output logic [WAY_W-1:0] fill_way_o,
+    output lcr_mesi_e fill_state_o,
+    output logic fill_repair_o,  // marked, repairs its set first
+    input logic fill_done_i,
+    input logic fill_pass_i,  // C2, the oldest unwritten fill passes again
 
     // GRANT-ACK
     output logic      gack_valid_o,
@@ -54,12 +56,13 @@ module lcr_dc_fill
     input  logic       [  LD_PIPES-1:0][     FILL_W-1:0] join_index_i,
 
     // TAG WRITTEN, the line enters post-grant hold
-    output logic                   written_o,
-    output logic [LINE_ADDR_W-1:0] written_line_o,
-    output logic [      WAY_W-1:0] written_way_o,
-    output logic [    LOADS_W-1:0] written_loads_o,
-    output logic                   written_drain_o,
-    output logic [    LOADS_W-1:0] written_joins_o,  // joins of this cycle
+    output logic                         written_o,
+    output logic       [LINE_ADDR_W-1:0] written_line_o,
+    output logic       [      WAY_W-1:0] written_way_o,
+    output logic       [    LOADS_W-1:0] written_loads_o,
+    output logic                         written_drain_o,
+    output logic       [    LOADS_W-1:0] written_joins_o,  // joins of this cycle
+    output miss_wake_t                   written_wake_o,
 
     // WAKE
     output logic       fill_event_o,      // registered, waiting loads replay
@@ -114,6 +117,7 @@ module lcr_dc_fill
   logic [FILL_DEPTH-1:0] fill_valid_q;
   logic [FILL_DEPTH-1:0] fill_issued_q;
   logic [FILL_DEPTH-1:0] fill_written_q;
+  logic [FILL_DEPTH-1:0] fill_mark_q;  // passes again as a repair of its set
   fill_t fill_q[FILL_DEPTH];
   logic [FILL_W-1:0] fill_tail_q;
   logic [FILL_W-1:0] fill_issue_q;
@@ -204,6 +208,7 @@ module lcr_dc_fill
   assign fill_line_o = fill_q[fill_issue_q].line;
   assign fill_way_o = fill_q[fill_issue_q].way;
   assign fill_state_o = fill_q[fill_issue_q].state;
+  assign fill_repair_o = fill_mark_q[fill_issue_q];
 
   assign gack_valid_o = link_up_i && fill_valid_q[fill_head_q] && fill_written_q[fill_head_q];
   assign gack_o.sink = fill_q[fill_head_q].sink;
@@ -214,6 +219,7 @@ module lcr_dc_fill
       fill_valid_q   <= '0;
       fill_issued_q  <= '0;
       fill_written_q <= '0;
+      fill_mark_q    <= '0;
       fill_tail_q    <= '0;
       fill_issue_q   <= '0;
       fill_done_q    <= '0;
@@ -224,6 +230,7 @@ module lcr_dc_fill
         fill_valid_q[fill_tail_q]   <= 1'b1;
         fill_issued_q[fill_tail_q]  <= 1'b0;
         fill_written_q[fill_tail_q] <= 1'b0;
+        fill_mark_q[fill_tail_q]    <= 1'b0;
         fill_tail_q                 <= fill_tail_q + FILL_W'(1);
       end
       if (fill_valid_o && fill_ready_i) begin
@@ -232,7 +239,19 @@ module lcr_dc_fill
       end
       if (fill_done_i) begin
         fill_written_q[fill_done_q] <= 1'b1;
+        fill_mark_q[fill_done_q] <= 1'b0;
         fill_done_q <= fill_done_q + FILL_W'(1);
+      end
+      // The issue pointer goes back to the fill that passes, and the fills behind it, dropped in
+      // C1, are sent again after it.
+      if (fill_pass_i) begin
+        fill_mark_q[fill_done_q] <= 1'b1;
+        fill_issue_q <= fill_done_q;
+        for (int index = 0; index < FILL_DEPTH; index++) begin
+          if (!fill_written_q[index]) begin
+            fill_issued_q[index] <= 1'b0;
+          end
+        end
       end
       if (gack_fire) begin
         fill_valid_q[fill_head_q] <= 1'b0;
@@ -273,6 +292,7 @@ module lcr_dc_fill
   assign written_loads_o = fill_q[fill_done_q].loads;
   assign written_drain_o = fill_q[fill_done_q].drain_waiter;
   assign written_joins_o = add_loads('0, joins_of(join_i, join_index_i, fill_done_q));
+  assign written_wake_o = fill_q[fill_done_q].wake;
 
   // WAKE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,6 +322,9 @@ module lcr_dc_fill
       fill_done_i |-> fill_valid_q[fill_done_q] && fill_issued_q[fill_done_q] && !fill_written_q[fill_done_q])
   `LCR_ASSERT(a_fill_count, 32'(fill_count_q) == $countones(fill_valid_q))
   `LCR_ASSERT(a_hold_for_every_fill, fill_done_i |-> written_o)
+  `LCR_ASSERT(
+      a_pass_is_oldest_unwritten,
+      fill_pass_i |-> fill_valid_q[fill_done_q] && fill_issued_q[fill_done_q] && !fill_written_q[fill_done_q] && !fill_done_i && !(fill_valid_o && fill_ready_i))
   `LCR_COVER(c_grant_waits_for_victim, g1_stall)
 
 endmodule

@@ -12,12 +12,13 @@ module lcr_dc_hold
     input logic rst_ni,
 
     // NEW HOLD, at the fill tag write
-    input logic                   new_i,
-    input logic [LINE_ADDR_W-1:0] new_line_i,
-    input logic [      WAY_W-1:0] new_way_i,
-    input logic [    LOADS_W-1:0] new_loads_i,
-    input logic                   new_drain_i,
-    input logic [    LOADS_W-1:0] new_joins_i,  // joins of the tag write cycle
+    input logic                         new_i,
+    input logic       [LINE_ADDR_W-1:0] new_line_i,
+    input logic       [      WAY_W-1:0] new_way_i,
+    input logic       [    LOADS_W-1:0] new_loads_i,
+    input logic                         new_drain_i,
+    input logic       [    LOADS_W-1:0] new_joins_i,  // joins of the tag write cycle
+    input miss_wake_t                   new_wake_i,
 
     // HELD WAYS
     input  logic [VICTIM_PORTS-1:0][      SET_W-1:0] query_set_i,
@@ -39,6 +40,16 @@ module lcr_dc_hold
     input logic way_drop_i,  // C2, the control pipe writes a way I
     input logic [SET_W-1:0] way_drop_set_i,
     input logic [WAY_W-1:0] way_drop_way_i,
+
+    // WAITER TABLE, passes in L3 by load queue entry
+    input logic [LD_PIPES-1:0] wait_i,  // told to wait
+    input miss_wake_t [LD_PIPES-1:0] wait_wake_i,
+    input logic [LD_PIPES-1:0] leave_i,  // granted hit, or denied
+    input lq_idx_t [LD_PIPES-1:0] pass_lq_i,
+    input logic [LD_PIPES-1:0] pass_line_bit_i,  // PA[6]
+    input logic [LQ_DEPTH-1:0] lq_kill_i,
+    input logic [1:0] alloc_i,  // miss entry allocated
+    input miss_wake_t [1:0] alloc_wake_i,
 
     // PROBE
     input  logic                   probe_wait_i,
@@ -64,7 +75,14 @@ module lcr_dc_hold
     logic                   drain_wait;
     logic [TIMER_W-1:0]     timer;
     logic [AGE_W-1:0]       age;
+    miss_wake_t             wake;
   } hold_t;
+
+  typedef struct packed {
+    logic       valid;
+    miss_wake_t wake;
+    logic       line_bit;
+  } place_t;
 
   function automatic logic [LOADS_W-1:0] add_loads(logic [LOADS_W-1:0] count, int unsigned more);
     return (32'(count) + more > 2 ** LOADS_W - 1) ? '1 : count + LOADS_W'(more);
@@ -137,6 +155,7 @@ module lcr_dc_hold
   logic [HOLDS-1:0] hold_finish;
 
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
+  logic [HOLDS-1:0] waiters_gone;  // waiter table holds no place for the probed hold
 
   // Loads that join the fill in the cycle of its tag write are added to the new hold one cycle
   // later, which keeps the allocation lookups off the hold entries. No probe can meet the hold in
@@ -169,6 +188,9 @@ module lcr_dc_hold
             load_hit_way_i[pipe] == hold_q[index].way && hold_loads[index] != '0) begin
           hold_loads[index] = hold_loads[index] - LOADS_W'(1);
         end
+      end
+      if (waiters_gone[index]) begin
+        hold_loads[index] = '0;
       end
       hold_load_wait[index] = hold_loads[index] != '0;
       hold_drain_wait[index] = hold_q[index].drain_wait &&
@@ -215,6 +237,7 @@ module lcr_dc_hold
         hold_q[hold_ptr_q].drain_wait <= new_drain_i;
         hold_q[hold_ptr_q].timer <= '0;
         hold_q[hold_ptr_q].age <= '0;
+        hold_q[hold_ptr_q].wake <= new_wake_i;
         hold_ptr_q <= (hold_ptr_q == HOLD_W'(HOLDS - 1)) ? '0 : hold_ptr_q + HOLD_W'(1);
       end
     end
@@ -223,11 +246,14 @@ module lcr_dc_hold
   // PROBE
   // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
   // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
+  logic [HOLD_W-1:0] probe_index;
+
   always_comb begin
     probe_held_o = 1'b0;
     probe_held_drain_o = 1'b0;
     probe_held_loads_o = 1'b0;
     probe_held_way_o = '0;
+    probe_index = '0;
     for (int index = 0; index < HOLDS; index++) begin
       if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
         probe_held_o = 1'b1;
@@ -235,7 +261,132 @@ module lcr_dc_hold
         probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
             !hold_replaced[index];
         probe_held_way_o = hold_q[index].way;
+        probe_index = HOLD_W'(index);
       end
+    end
+  end
+
+  // WAITER TABLE
+  // Two places per load queue entry, each naming a fill that the entry's load waits for, with
+  // PA[6] of its line so that the halves of a split load keep one place each. The kill mask is
+  // registered, and a wait reported in the kill's cycle or the next is dropped with it.
+  place_t [LQ_DEPTH-1:0][1:0] place_q;
+  logic [LQ_DEPTH-1:0] older_q;  // the place written first
+  logic [LQ_DEPTH-1:0] kill_q;
+  logic [LD_PIPES-1:0] wait_place;
+
+  // Pipe 0 takes the place of the rule, and a wait of pipe 1 to the same entry takes the other.
+  function automatic logic pick_place(place_t [1:0] places, logic older, logic line_bit);
+    if (places[0].valid && places[0].line_bit == line_bit) return 1'b0;
+    if (places[1].valid && places[1].line_bit == line_bit) return 1'b1;
+    if (!places[0].valid) return 1'b0;
+    if (!places[1].valid) return 1'b1;
+    return older;
+  endfunction
+
+  logic same_entry_waits;
+
+  assign same_entry_waits = wait_i == '1 && pass_lq_i[0] == pass_lq_i[1];
+  assign wait_place[0] = pick_place(
+      place_q[pass_lq_i[0]], older_q[pass_lq_i[0]], pass_line_bit_i[0]
+  );
+  assign wait_place[1] = same_entry_waits ? !wait_place[0] : pick_place(
+      place_q[pass_lq_i[1]], older_q[pass_lq_i[1]], pass_line_bit_i[1]
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= lq_kill_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_q <= '0;
+      older_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+        for (int place = 0; place < 2; place++) begin
+          for (int slot = 0; slot < 2; slot++) begin
+            if (alloc_i[slot] && place_q[entry][place].wake == alloc_wake_i[slot]) begin
+              place_q[entry][place].valid <= 1'b0;
+            end
+          end
+          for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+            if (leave_i[pipe] && pass_lq_i[pipe] == lq_idx_t'(entry) &&
+                place_q[entry][place].line_bit == pass_line_bit_i[pipe]) begin
+              place_q[entry][place].valid <= 1'b0;
+            end
+          end
+        end
+        for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+          if (wait_i[pipe] && pass_lq_i[pipe] == lq_idx_t'(entry)) begin
+            place_q[entry][wait_place[pipe]].valid <= 1'b1;
+            place_q[entry][wait_place[pipe]].wake <= wait_wake_i[pipe];
+            place_q[entry][wait_place[pipe]].line_bit <= pass_line_bit_i[pipe];
+            older_q[entry] <= !wait_place[pipe];
+          end
+        end
+        if (same_entry_waits && pass_lq_i[0] == lq_idx_t'(entry)) begin
+          older_q[entry] <= wait_place[0];
+        end
+        if (kill_q[entry]) begin
+          place_q[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  // The probed hold's wake id is registered, compared with every place in the next cycle, and
+  // the result registered again. No load is told to wait while a probe waits on a held line, so
+  // the two cycles of delay lose no place.
+  logic compare_valid_q;
+  logic [HOLD_W-1:0] compare_index_q;
+  miss_wake_t compare_wake_q;
+  logic found_valid_q;
+  logic found_q;
+  logic [HOLD_W-1:0] found_index_q;
+  miss_wake_t found_wake_q;
+  logic found;
+
+  always_comb begin
+    found = 1'b0;
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      for (int place = 0; place < 2; place++) begin
+        if (place_q[entry][place].valid && place_q[entry][place].wake == compare_wake_q) begin
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q <= 1'b0;
+      compare_index_q <= '0;
+      compare_wake_q  <= '0;
+      found_valid_q   <= 1'b0;
+      found_q         <= 1'b0;
+      found_index_q   <= '0;
+      found_wake_q    <= '0;
+    end else begin
+      compare_valid_q <= probe_wait_i && probe_held_loads_o;
+      compare_index_q <= probe_index;
+      compare_wake_q  <= hold_q[probe_index].wake;
+      found_valid_q   <= compare_valid_q;
+      found_q         <= found;
+      found_index_q   <= compare_index_q;
+      found_wake_q    <= compare_wake_q;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < HOLDS; index++) begin
+      waiters_gone[index] = found_valid_q && !found_q && found_index_q == HOLD_W'(index) &&
+          hold_q[index].wake == found_wake_q && probe_wait_i &&
+          probe_line_i == hold_q[index].line;
     end
   end
 
@@ -243,6 +394,10 @@ module lcr_dc_hold
 
   // ASSERTIONS
   `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
+  `LCR_ASSERT(a_waits_take_two_places, same_entry_waits |-> wait_place[0] != wait_place[1])
+  `LCR_ASSERT(a_no_wait_under_held_probe, probe_wait_i && probe_held_o |-> wait_i == '0)
+  `LCR_COVER(c_waiters_gone, waiters_gone != '0)
+  `LCR_COVER(c_same_entry_waits, same_entry_waits)
   `LCR_COVER(c_hold_expires, hold_expired != '0)
   `LCR_COVER(c_hold_used, (hold_finish & ~hold_expired) != '0)
   `LCR_COVER(c_hold_aged, (hold_valid_q & hold_aged) != '0)

@@ -37,6 +37,10 @@ module lcr_dc_link
     input  lcr_mesi_e               ctrl_had_i,
     input  logic        [SET_W-1:0] ctrl_set_i,
     input  logic        [WAY_W-1:0] ctrl_way_i,
+    input  logic                    ctrl_tag_bad_i,  // C2, back to waiting behind a repair
+    output logic                    repair_valid_o,
+    input  logic                    repair_ready_i,
+    output logic        [SET_W-1:0] repair_set_o,
 
     // DATA OF AN M LINE
     output logic                                      read_valid_o,
@@ -109,6 +113,7 @@ module lcr_dc_link
   logic with_data;
   logic pack_fire;
   logic pack_last;
+  logic repair_q;
 
   assign prb_ready_o = up_q && state_q == PROBE_IDLE;
   assign held = release_hit_i || pinned_i || held_i || check_busy_i;
@@ -145,8 +150,14 @@ module lcr_dc_link
       urgent_q   <= 1'b0;
       released_q <= 1'b0;
       lost_q     <= 1'b0;
+      repair_q   <= 1'b0;
     end else begin
       urgent_q <= state_q == PROBE_WAIT && pinned_i;
+      if (ctrl_tag_bad_i) begin
+        repair_q <= 1'b1;
+      end else if (repair_ready_i) begin
+        repair_q <= 1'b0;
+      end
       if (state_q inside {PROBE_WAIT, PROBE_PIPE} && release_wait_i) begin
         released_q <= 1'b1;
       end
@@ -195,6 +206,13 @@ module lcr_dc_link
   end
 
   assign drain_urgent_o = urgent_q;
+
+  // TAG REPAIR
+  // A probe that found a valid way uncorrectable in the control copy asks for a repair of its set
+  // from its own register, which ranks above the loads' request, so no load repair can keep it
+  // waiting.
+  assign repair_valid_o = repair_q;
+  assign repair_set_o = probe_q.line[SET_W-1:0];
 
   // PROBE-ACK
   assign pack_valid_o = up_q && state_q == PROBE_SEND;
@@ -249,5 +267,7 @@ module lcr_dc_link
   `LCR_COVER(c_probe_released_in_lost_set,
              answer && ctrl_had_i == MESI_I && lost_set_i && released_q)
   `LCR_COVER(c_link_reset_wait, link_reset_req_o && !link_reset_ack_i)
+  `LCR_ASSERT(a_repair_while_waiting, repair_valid_o |-> state_q == PROBE_WAIT)
+  `LCR_COVER(c_probe_repair, repair_valid_o && repair_ready_i)
 
 endmodule

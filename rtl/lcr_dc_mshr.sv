@@ -74,7 +74,9 @@ module lcr_dc_mshr
     output logic      [LINE_ADDR_W-1:0] fill_line_o,
     output logic      [      WAY_W-1:0] fill_way_o,
     output lcr_mesi_e                   fill_state_o,
+    output logic                        fill_repair_o,
     input  logic                        fill_done_i,
+    input  logic                        fill_pass_i,
 
     // POST-GRANT HOLD
     input logic [LD_PIPES-1:0] load_hit_i,  // L3, a granted hit read the way
@@ -86,6 +88,9 @@ module lcr_dc_mshr
     input logic way_drop_i,  // C2, the control pipe writes a way I
     input logic [SET_W-1:0] way_drop_set_i,
     input logic [WAY_W-1:0] way_drop_way_i,
+    input logic [LD_PIPES-1:0] load_leave_i,  // L3, granted hit or denied
+    input lq_idx_t [LD_PIPES-1:0] load_lq_i,  // L3
+    input logic [LQ_DEPTH-1:0] lq_kill_i,
     input logic probe_wait_i,
     input logic [LINE_ADDR_W-1:0] probe_line_i,
     output logic probe_held_o,
@@ -161,6 +166,7 @@ module lcr_dc_mshr
   logic [LOADS_W-1:0] hold_new_loads;
   logic hold_new_drain;
   logic [LOADS_W-1:0] hold_new_joins;
+  miss_wake_t hold_new_wake;
 
   // FREE ENTRIES
   // Slot 0 takes the lowest free entry and slot 1 the highest.
@@ -519,7 +525,9 @@ module lcr_dc_mshr
       .fill_line_o       (fill_line_o),
       .fill_way_o        (fill_way_o),
       .fill_state_o      (fill_state_o),
+      .fill_repair_o     (fill_repair_o),
       .fill_done_i       (fill_done_i),
+      .fill_pass_i       (fill_pass_i),
       .gack_valid_o      (gack_valid_o),
       .gack_ready_i      (gack_ready_i),
       .gack_o            (gack_o),
@@ -536,6 +544,7 @@ module lcr_dc_mshr
       .written_loads_o   (hold_new_loads),
       .written_drain_o   (hold_new_drain),
       .written_joins_o   (hold_new_joins),
+      .written_wake_o    (hold_new_wake),
       .fill_event_o      (fill_event_o),
       .fill_event_mshr_o (fill_event_mshr_o)
   );
@@ -687,6 +696,15 @@ module lcr_dc_mshr
   end
 
   // POST-GRANT HOLD
+  logic [LD_PIPES-1:0] ld_line_bit;
+  miss_wake_t [1:0] slot_wake;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_line_bit
+    assign ld_line_bit[pipe] = ld_line_i[pipe][0];
+  end
+
+  assign slot_wake = {this_wake(gen_view, slot_id[1]), this_wake(gen_view, slot_id[0])};
+
   lcr_dc_hold #(
       .HOLDS      (HOLDS),
       .HOLD_CYCLES(HOLD_CYCLES),
@@ -701,6 +719,7 @@ module lcr_dc_mshr
       .new_loads_i         (hold_new_loads),
       .new_drain_i         (hold_new_drain),
       .new_joins_i         (hold_new_joins),
+      .new_wake_i          (hold_new_wake),
       .query_set_i         (query_set_i),
       .held_o              (held),
       .upgrade_line_i      (upgrade_line_i),
@@ -718,6 +737,14 @@ module lcr_dc_mshr
       .way_drop_i          (way_drop_i),
       .way_drop_set_i      (way_drop_set_i),
       .way_drop_way_i      (way_drop_way_i),
+      .wait_i              (ld_wait_o),
+      .wait_wake_i         (ld_mshr_o),
+      .leave_i             (load_leave_i),
+      .pass_lq_i           (load_lq_i),
+      .pass_line_bit_i     (ld_line_bit),
+      .lq_kill_i           (lq_kill_i),
+      .alloc_i             (slot_alloc),
+      .alloc_wake_i        (slot_wake),
       .probe_wait_i        (probe_wait_i),
       .probe_line_i        (probe_line_i),
       .probe_held_o        (probe_held_o),

@@ -25,13 +25,13 @@ module lcr_dc_tag
     // CONTROL PIPE
     input logic ctrl_rd_valid_i,
     input logic repair_rd_i,  // every copy reads copy_rd_set_i
-    input logic fill_rd_i,  // load copies read copy_rd_set_i where their loads leave them free
-    input logic [SET_W-1:0] copy_rd_set_i,  // ctrl_rd_set_i of a repair or fill, without the probe
+    input logic [SET_W-1:0] copy_rd_set_i,  // ctrl_rd_set_i of a repair, without the probe
     output logic [LD_PIPES-1:0] ld_copy_valid_o,  // C1, ld_copy_row_o holds the control op's set
     output logic [LD_PIPES-1:0][TAG_ROW_W-1:0] ld_copy_row_o,  // RAM outputs
     input logic [SET_W-1:0] ctrl_rd_set_i,
     output logic [TAG_ROW_W-1:0] ctrl_row_o,
     input logic [SET_W-1:0] ctrl_state_set_i,  // C1, the set whose state ctrl_state_o gives in C2
+    output lcr_mesi_e [WAYS-1:0] ctrl_c1_state_o,  // C1, that state with this cycle's writes
     output lcr_mesi_e [WAYS-1:0] ctrl_state_o,
     input logic tag_wr_valid_i,
     input logic [SET_W-1:0] tag_wr_set_i,
@@ -95,10 +95,8 @@ module lcr_dc_tag
   // TAG RAMS
   // A tag write goes to all three copies at once, so no load reads tags in that cycle.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_load_port
-    // A load of the same set shares the read. A repair blocks any other load in L0, and a fill
-    // leaves the copy to it.
-    assign copy_take[pipe] = repair_rd_i || (fill_rd_i && (!ld_tag_req_i[pipe].valid ||
-        ld_tag_req_i[pipe].set == copy_rd_set_i));
+    // A load of the same set shares the read, and a repair blocks any other load in L0.
+    assign copy_take[pipe] = repair_rd_i;
     assign copy_block[pipe] = repair_rd_i && ld_tag_req_i[pipe].set != copy_rd_set_i;
     assign ram_req[pipe] = tag_wr_valid_i || copy_take[pipe] || ld_tag_req_i[pipe].valid;
     assign ram_addr[pipe] = tag_wr_valid_i ? tag_wr_set_i :
@@ -244,6 +242,7 @@ module lcr_dc_tag
   end
 
   assign ctrl_state_o = ctrl_state_q;
+  assign ctrl_c1_state_o = ctrl_state_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,8 +360,7 @@ module lcr_dc_tag
 
   `LCR_ASSERT(a_ctrl_state_registered, ctrl_state_o == state_q[ctrl_state_set_q])
 `endif
-  `LCR_ASSERT(a_copy_read_set,
-              repair_rd_i || fill_rd_i |-> ctrl_rd_valid_i && copy_rd_set_i == ctrl_rd_set_i)
+  `LCR_ASSERT(a_copy_read_set, repair_rd_i |-> ctrl_rd_valid_i && copy_rd_set_i == ctrl_rd_set_i)
   for (genvar a = 0; a < STATE_PORTS; a++) begin : g_state_checks
     for (genvar b = a + 1; b < STATE_PORTS; b++) begin : g_pair
       `LCR_ASSERT(a_state_writes_differ,

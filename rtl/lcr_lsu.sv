@@ -945,6 +945,11 @@ module lcr_lsu
   );
 
   // L1 DATA CACHE
+  lq_idx_t [LD_PIPES-1:0] dc_lq_idx;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_dc_lq_idx
+    assign dc_lq_idx[pipe] = vec_ord_l2_valid[pipe] ? vec_ord_l2_lq_idx[pipe] : ld_l2_lq_idx[pipe];
+  end
 
   lcr_dc u_dc (
       .err_event_o      (err_event[ERR_PORTS-1:LD_PIPES]),
@@ -961,6 +966,8 @@ module lcr_lsu
       .ld_mshr_id_o     (dc_mshr_id),
       .ld_mshr_busy_o   (dc_mshr_busy),
       .ld_deny_i        (dc_deny),
+      .ld_lq_idx_i      (dc_lq_idx),
+      .lq_kill_i        (lq_kill),
       .drain_req_valid_i(drain_valid),
       .drain_req_ready_o(drain_ready),
       .drain_req_i      (drain_req),
