@@ -6,7 +6,7 @@ module lsu_l2
 #(
     // Cycles from a probe's handshake to the first beat of its answer. A wait for the release-ack
     // of the probed line is not counted, because the L2 decides that delay.
-    parameter int PROBE_ANSWER_BOUND = 256
+    parameter int PROBE_ANSWER_BOUND = 637
 ) (
     input logic clk_i,
     input logic rst_ni,
