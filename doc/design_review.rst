@@ -726,3 +726,63 @@ correction buffer serves, tracker replacement during the wait, reset and vector 
      - ``top_hold_lost_way`` covers the tag repair case. The other cases and a test of the counted worst case
        near 125 cycles are still missing.
      - ``top_hold_lost_way``
+
+Review of the fill repair and the hold end
+------------------------------------------
+
+A fill that finds a valid way uncorrectable in the control copy passes again as a repair of its set, the hold
+tracker keeps a waiter table that ends a probed hold once no load waits for the line, and the interface bounds a
+probe's answer at 637 cycles. The change was reviewed from the documents before its RTL was written, by a reviewer
+who had no part in it. The reviewer worked repairs racing fills, passing fills ahead of other fills, flushes in the
+cycle of a grant, wake id reuse, split and vector waits, vector rewinds and the parts of the answer bound, and found
+no fault in them beyond these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11-1
+     - A load of the bytes of a store that waits in the CSB for its line's ACQ_M joins that miss and is told to
+       wait, then completes from the CSB. Its place and its unit of the count stay, so a probe after the grant-ack
+       waits the whole 128 cycles.
+     - lost performance
+     - The load pipe denies a load that the store queue and the CSB cover completely, from the registered
+       forwarding result, so its miss neither allocates nor joins. A denied pass also clears its entry's place of
+       the same line bit, which covers a load that waited before its store data came.
+     - not tested by a directed test (``top_forward`` and ``top_random`` pass)
+   * - R11-2
+     - Loads that ask for repairs of 40 other sets refill the repair request register each time it empties, so a
+       probe's request for its own set is dropped round after round, past the 10 cycles a round of the bound.
+     - progress
+     - The probe register holds the probe's own repair request, which ranks above the register of the loads'
+       requests in C0.
+     - not tested by a directed test (``top_fill_tag_repair`` and ``top_hold_lost_way`` pass)
+   * - R11-3
+     - Under two stuck bits in the control copy of a dirty way, the fill that follows its repair can take C0 too
+       late for the bypass, find the way bad again and pass again, and with a probe at each marked repair it never
+       writes. The fill queue then stops every grant.
+     - hang
+     - The marked pass is a repair that carries the fill. Its C2 writes the repaired row with the fill's way, state
+       and LRU and raises the fill event, unless the row still holds another lost way, which it drops before
+       passing again.
+     - ``top_fill_tag_repair`` (without stuck bits). No test holds a stuck pair.
+   * - R11-4
+     - The two halves of a vector window that crosses a line can both be told to wait in one cycle for one load
+       queue entry, and the place rule was written for one write.
+     - clarity
+     - Pipe 0 takes the place that the rule gives and pipe 1 takes the other. An assertion checks that the two
+       writes land in different places.
+     - the waiter table's assertion, in every top-level test
+   * - R11-5
+     - Nothing checks that beat 1 of a grant follows beat 0 in the next cycle, so an L2 model given gaps would
+       stretch holds without a failing test.
+     - test gap
+     - Not fixed yet. An assertion at the grant input of the fill queue, that a beat-0 handshake is followed by
+       beat 1 of the same source in the next cycle, would fail ``top_r10_3``, whose L2 model leaves gaps between
+       the beats on purpose. It can land once that test turns the assertion off.
+     - not tested

@@ -810,9 +810,14 @@ Probe answer time
 
 The LSU offers the first beat of a probe's answer at most 637 cycles after the probe's handshake. When the LSU sends a
 release of the probed line before it answers, the probe waits for the release-ack (rule 2 of the coherence protocol),
-and the 637 cycles count from that release-ack instead. The L2 model is to check this on every probe, which it does
-not do yet. The bound holds while the L2 keeps the probe-ack channel ready, as it must, and while no bit of a tag RAM
-is stuck. A probe in flight when ``rst_ni`` falls is dropped by the link reset and has no answer.
+and the 637 cycles count from that release-ack instead. The L2 model checks this on every probe. The bound holds
+while the L2 keeps the probe-ack channel ready, as it must, and while no bit of a tag RAM is stuck. A probe in flight
+when ``rst_ni`` falls is dropped by the link reset and has no answer.
+
+A probe that waits only because loads of this hart wait for its line (the post-grant hold) is answered sooner once
+none of them waits any more. When the last such load is flushed in cycle t (the cycle in which the ROB drives
+``flush_valid_i``), the first beat of the answer is offered by cycle t + 25, or 24 cycles after the probe's
+handshake when that is later, as long as no pin, release or drain tag check of the line holds the probe meanwhile.
 
 The bound is the sum of the longest waits that the design allows a probe, in the order in which they can follow
 each other (L1 data cache, Answer bound):

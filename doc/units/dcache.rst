@@ -161,11 +161,13 @@ Control pipe
 
 The control pipe has three stages, plus C3 for a drain miss, and takes one op a cycle:
 
-- C0 selects the op and reads the control copy of the tags. The priority is tag repair, fill tag write, probe, data
-  scrub, then the drain's tag check, except that a probe which lost C0 in a cycle in which it was free to enter
-  goes first at the next open cycle (see Probes). C0 is idle while C2 writes a tag row, because the copy has a
-  single port. A tag repair reads all three copies, so no load of another set reads tags in its C0 cycle. A fill
-  reads the control copy alone.
+- C0 selects the op and reads the control copy of the tags. The priority is the waiting probe's own tag repair,
+  the repair asked for by loads and drain checks, fill tag write, probe, data scrub, then the drain's tag check.
+  A probe which lost C0 to a repair or a fill in a cycle in which it was free to enter sets a flag and goes first
+  at the next open cycle, behind its own repair only. The flag steers the other ops from a flop, so that cycle is
+  lost when the probe is no longer free. C0 is idle while C2 writes a tag row, because the copy has a single port.
+  A tag repair reads all three copies, so no load of another set reads tags in its C0 cycle. A fill reads the
+  control copy alone, unless it repairs first (see Tag repair).
 - C1 decodes all eight ways of the RAM output and compares the corrected tags with the op's line. When C2 writes
   the same set in this cycle, the new row is taken instead of the RAM output, so two fills of one set keep each
   other's way. A way with an uncorrectable tag never matches. For a fill, C1 also decides whether it must pass
@@ -265,32 +267,37 @@ clean one. The fill reports no event and drops no way.
 
 A way that holds a line and is uncorrectable in the control copy must never reach the load copies, because the
 next repair would then find it bad in all three and lose it. A fill that finds such a way, other than its own,
-therefore writes nothing and passes again after a repair of its set:
+therefore writes nothing and passes again as a repair of its set that carries the fill:
 
-#. C1 checks each way against the state of the set, read from the flops in C1 with the control pipe's own C2 state
-   write merged in. An eviction's state write of the same cycle is left out. It writes only I, and it can cause a
-   needless pass but never a missed one. A way that a fill in C2 makes valid arrives through the bypass with a fresh
+#. C1 checks each way against the state of the set, read from the flops in C1 with every state write of that cycle
+   merged in, as for the C2 state read. A way that a fill in C2 makes valid arrives through the bypass with a fresh
    codeword and cannot be bad.
 #. The fill's C2 writes no tag, state or LRU and raises no fill event. A fill that entered C0 behind it is dropped
    in its C1 in the same way, and no fill enters C0 in that cycle.
 #. In that C2 the fill queue moves its issue pointer back to the oldest fill whose tag is not written, which is
    this one, and marks that entry.
-#. A marked entry at the head of the queue enters C0 as a tag repair of its set, at the fill's rank, and loses its
-   mark. The fill itself follows at the next open cycle. Its C1 takes the repaired row through the bypass, and it
-   writes as usual.
+#. A marked entry enters C0 at the fill's rank as a repair of its set. It reads all three copies, and C1 merges the
+   fill's way into the repaired row. Its C2 writes that row to all three copies, reports the tag event, and writes
+   the fill's state and LRU and raises the fill event, as a fill does. The entry then loses its mark.
+#. When the repaired row still holds a lost way other than the fill's own, the marked pass instead writes the lowest
+   such way I, as any repair does, and passes again with its mark kept.
 
 The decision is made in C1 and registered with the C2 tag write and bypass flags, and the tag write enable stays a
 flop. A fill that finds no bad way never reads a load copy and never waits, and the fill rate does not change. A fill
-that finds one pays about four cycles, and one more pass for every further lost way, because a repair drops one lost
-way at a time.
+that finds one pays one more pass through the control pipe (about four cycles), and one more for every further lost
+way, because a repair drops one lost way at a time. Because the repair carries the fill, the fill needs no later
+lookup of the control copy, and a way with stuck bits in that copy cannot send it round again.
 
 We worked through these cases:
 
 - A tag repair racing a fill. A repair of the set in C2 while the fill is in C1 hands the fill its row through the
   bypass and its state write through the merge. A way that it repaired or dropped then causes no pass. A repair that a
-  load asked for while a marked fill waits goes first, because repairs rank above fills, and the fill's own repair
-  then rewrites the same row. A repair in C0 while a fill that passes again is in C1 reads the RAMs, because that fill
-  writes nothing.
+  load asked for while a marked fill waits goes first, because repairs rank above fills, and the marked pass then
+  repairs the same row again. A repair in C0 while a fill that passes again is in C1 reads the RAMs, because that
+  fill writes nothing.
+- A stuck pair under a dirty way. Way 3 holds line A in M, two bits of its control copy are stuck, and the load copies
+  are clean. Every fill into the set finds way 3 bad and passes once. Its marked pass takes way 3 from a load copy
+  and writes the fill in the same C2, whatever enters C0 around it, so no fill waits for a probe or another repair.
 - Both load copies busy for many cycles. The fill no longer needs them. Its repair takes all three copies for one C0
   cycle like any repair, and loads of other sets that read tags in that cycle replay with ``RP_TAG``. The delay does
   not depend on how busy the pipes are.
@@ -304,8 +311,10 @@ We worked through these cases:
 
 The control pipe asks for a repair as well. A probe or drain check that finds its line in no way while a valid way
 of the control copy is uncorrectable may be looking for that way, so it does not act on the miss: the probe goes
-back to waiting (as if cancelled) and the drain check answers NEED_M without taking a miss. The repair then takes
-C0 ahead of both, and its tag write pulses ``retry_o``.
+back to waiting (as if cancelled) and the drain check answers NEED_M without taking a miss. The drain check's
+request goes into the register of the loads' requests. The probe's request is held in the probe register and
+ranks above that register, so loads that keep asking for repairs of other sets cannot hold it back. The repair then
+takes C0 ahead of both, and its tag write pulses ``retry_o``.
 
 When the lost way was in M, the set is marked in a 64-bit lost-set register, which only ``rst_ni`` clears. Every
 grant beat written into a marked set is stored with ``ECC72_POISON_CHECK``, as a corrupt beat would be. A probe
@@ -692,9 +701,17 @@ that the entry's load waits for. The cache gets the load queue entry of every pa
 
 - A pass that is told to wait in L3 writes its wake id and bit 6 of its line address into a place of its entry: the
   place that holds the same bit, else a free place, else the older place. The second place serves the two halves of
-  a split load, whose lines always differ in that bit, and the two lanes of a vector operation.
-- A place is cleared when a granted hit of its entry reads the way of the hold with that wake id, when its entry is
-  killed, and when the miss entry of that wake id is allocated again, which clears every place still naming the id.
+  a split load, whose lines always differ in that bit, and the two lanes of a vector operation. When both pipes
+  write one entry in a cycle (the two halves of a vector window that crosses a line), pipe 0 takes the place that
+  the rule gives and pipe 1 takes the other, which an assertion checks.
+- A place is cleared when a pass of its entry with the same line bit leaves the cache in L3, either as a granted
+  hit or denied (``ld_deny_i``), because such a pass never waits for that fill again. Places are also cleared when
+  their entry is killed, and when a miss entry is allocated under a wake id, generation included, which clears
+  every place still naming that id. A place naming the entry's previous generation, whose fill may still be
+  queued, is kept.
+- The load pipe denies a load that the store queue and the CSB cover completely, from the registered forwarding
+  result, so such a load neither allocates nor joins a miss and writes no place, and a later pass of a load that
+  waited and is now forwarded clears its place.
 - A replaced place counts as a load that has left, because that load no longer waits for the fill.
 - The kill mask is registered on entry and applied in the next cycle, and a write of that cycle to a killed entry is
   dropped. A wait reported in the cycle of its flush or in the cycle after is therefore never kept. Otherwise a write
@@ -724,6 +741,10 @@ We worked through these cases:
   access reads it. The access misses again, which costs time but never data. A hold that the full hold tracker
   replaces ends early as before, and the places naming it clear when its wake id is allocated again. A hold still
   live under an id that is allocated again loses its places in the same way.
+- A store and a forwarded load. A store to absent line X waits in the CSB while the drain's ACQ_M is out, and a
+  younger load of the same bytes is covered by the CSB. Its pass is denied, so it takes no place and adds nothing
+  to the count, and a probe of X after the grant-ack waits only for the drain part. Had it been told to wait before
+  the store data arrived, its forwarded pass clears its place, and the probe's compare finds none.
 - A probe that arrives before the last load leaves. Of two waiting loads, one reads the line, which takes the count to
   one and clears its place, and then the probe arrives and waits. If the other load reads the line, the count reaches
   zero and the hold ends as before. If it is flushed in cycle f instead, its place clears in f+1, the compare in f+2
@@ -813,8 +834,9 @@ The parts of the bound come from the design as follows:
 - An atomic starts only with the drain lane empty. Its pin, the LR hold of 64 cycles and a following SC included,
   needs fewer cycles than the drain's 272 and meets the same refusals.
 - A probe that finds its line absent beside a valid way that is uncorrectable in the control copy goes back to waiting
-  and asks for a repair. A round takes at most 10 cycles, which covers a second try when the repair request register
-  held another set. Each repair clears or drops one way, and the eight ways cost at most 80 cycles.
+  and asks for a repair from its own register, which enters C0 first. The repair takes C0 within three cycles, the
+  probe follows within five more behind its tag write and one op of higher rank, and a round takes at most 10
+  cycles. Each repair clears or drops one way, and the eight ways cost at most 80 cycles.
 - After its last wait the probe is in C2 within 5 cycles: one op ahead of it in C0, two cycles of tag writes, then
   C1 and C2.
 - The line read of an M line waits for at most one victim line already in the engine and takes 16 cycles to the
@@ -955,8 +977,9 @@ Every output is driven from flops or combinationally from flops and the inputs n
        ``ld_mshr_wait_o`` is refused (RP_MSHR_FULL).
    * - ``ld_deny_i[2]``
      - in
-     - L3, the request of the previous cycle was denied (PMP, or for a vector lane also PMA or a stale epoch).
-       Its miss allocates nothing, and its hit does not end a post-grant probe hold.
+     - L3, the request of the previous cycle was denied (PMP, the store queue and the CSB cover every byte, or for
+       a vector lane also PMA or a stale epoch). Its miss allocates nothing, its hit does not count for a post-grant
+       hold, and it clears its entry's waiter place (see Waiting loads).
    * - ``ld_data_o[2]``
      - out
      - L3 data of a load granted in the previous cycle
@@ -1037,7 +1060,7 @@ Not built yet
 ~~~~~~~~~~~~~
 
 - Line reads correct words for probes and releases but do not write them back.
-- The RTL does not have these parts of this note yet: the fill that passes again after a repair and reads no load
-  copy, the L1 decode of the load copies, the waiter table, the probe's C0 priority, the miss and scrub stalls
-  under a probe waiting on a pinned line and the grant pause for a probe's line read. Until then the RTL behaves as
-  the known issues of the block describe.
+- The RTL does not have these parts of this note yet: the L1 decode of the load copies, the miss and scrub stalls
+  under a probe waiting on a pinned line and the grant pause for a probe's line read. Until then the answer bound
+  rests on the drain entries, scrubs and victim line reads that a run happens to meet, and the L2 model checks it
+  on every probe.
