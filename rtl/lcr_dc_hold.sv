@@ -247,6 +247,7 @@ module lcr_dc_hold
   // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
   // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
   logic [HOLD_W-1:0] probe_index;
+  miss_wake_t probe_wake;
 
   always_comb begin
     probe_held_o = 1'b0;
@@ -254,6 +255,7 @@ module lcr_dc_hold
     probe_held_loads_o = 1'b0;
     probe_held_way_o = '0;
     probe_index = '0;
+    probe_wake = '0;
     for (int index = 0; index < HOLDS; index++) begin
       if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
         probe_held_o = 1'b1;
@@ -262,6 +264,7 @@ module lcr_dc_hold
             !hold_replaced[index];
         probe_held_way_o = hold_q[index].way;
         probe_index = HOLD_W'(index);
+        probe_wake = hold_q[index].wake;
       end
     end
   end
@@ -287,11 +290,26 @@ module lcr_dc_hold
   logic same_entry_waits;
 
   assign same_entry_waits = wait_i == '1 && pass_lq_i[0] == pass_lq_i[1];
-  assign wait_place[0] = pick_place(
-      place_q[pass_lq_i[0]], older_q[pass_lq_i[0]], pass_line_bit_i[0]
-  );
+  // The entry is selected over the table alone, so that no read passes its end.
+  place_t [LD_PIPES-1:0][1:0] pass_places;
+  logic [LD_PIPES-1:0] pass_older;
+
+  always_comb begin
+    pass_places = '0;
+    pass_older  = '0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+        if (pass_lq_i[pipe] == lq_idx_t'(entry)) begin
+          pass_places[pipe] = place_q[entry];
+          pass_older[pipe]  = older_q[entry];
+        end
+      end
+    end
+  end
+
+  assign wait_place[0] = pick_place(pass_places[0], pass_older[0], pass_line_bit_i[0]);
   assign wait_place[1] = same_entry_waits ? !wait_place[0] : pick_place(
-      place_q[pass_lq_i[1]], older_q[pass_lq_i[1]], pass_line_bit_i[1]
+      pass_places[1], pass_older[1], pass_line_bit_i[1]
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,7 +392,7 @@ module lcr_dc_hold
     end else begin
       compare_valid_q <= probe_wait_i && probe_held_loads_o;
       compare_index_q <= probe_index;
-      compare_wake_q  <= hold_q[probe_index].wake;
+      compare_wake_q  <= probe_wake;
       found_valid_q   <= compare_valid_q;
       found_q         <= found;
       found_index_q   <= compare_index_q;
