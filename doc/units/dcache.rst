@@ -930,11 +930,12 @@ We expect these paths to be the tightest:
 Reset
 ~~~~~
 
-Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control pipe, the miss entries
-and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire and fill queues with
-their pass-again marks, the hold tracker, the waiter table, the held-line flags, the probe's C0 priority flag, the
-grant pause, the write-back buffer and the probe register. RAM contents are not reset, and a way's state guards
-its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle after it.
+Reset sets every state to I and clears the LRU, the drain slots, the word window, the load forecast, the control
+pipe, the miss entries and their generation bits, the MSHR busy flags and table, the held acquire offer, the acquire
+and fill queues with their pass-again marks, the hold tracker, the waiter table, the held-line flags, the probe's C0
+priority flag and repair request, the grant pause, the write-back buffer and the probe register. RAM contents are
+not reset, and a way's state guards its tag and data. ``drain_req_ready_o`` is low in reset and in the first cycle
+after it.
 The link stays idle until the link reset ends.
 
 Ports
