@@ -483,7 +483,7 @@ module lcr_ord
   `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
   `LCR_ASSERT_ONEHOT0(one_winner, wins)
   `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |wins)
-  `LCR_ASSERT(head_in_range, head_i < LQ_IDX_W'(LQ_DEPTH))
+  `LCR_ASSERT(head_in_range, head_i <= LQ_IDX_W'(LQ_DEPTH - 1))
   `LCR_ASSERT(from_head_matches, from_head_i == from_head_now)
   for (genvar c = 0; c < CANDIDATES; c++) begin : g_assert_candidate
     `LCR_ASSERT(onehot_matches_index,

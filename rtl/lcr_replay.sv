@@ -291,7 +291,7 @@ module lcr_replay
 
   // ASSERTIONS
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_pipe
-    `LCR_ASSERT(pick_in_range, !pick_d[p].valid || pick_d[p].lq_idx < LQ_IDX_W'(LQ_DEPTH))
+    `LCR_ASSERT(pick_in_range, !pick_d[p].valid || pick_d[p].lq_idx <= LQ_IDX_W'(LQ_DEPTH - 1))
     `LCR_ASSERT(pick_bound_to_pipe, !pick_d[p].valid || pipe_i[pick_d[p].lq_idx] == PIPE_W'(p))
     `LCR_ASSERT(pick_not_killed, !pick_d[p].valid || !kill_i[pick_d[p].lq_idx])
     `LCR_ASSERT(store_tag_in_range,
