@@ -43,11 +43,20 @@ ci:
 	echo "ci: all steps took $$(($$(date +%s) - start)) s"
 
 # LINT
+# Both builds are also linted at the small configuration of the proofs. Casts that widen at full size keep
+# the same width there, so slang's useless-cast warning is off for those runs.
+SMALL_LINT_WAIVERS := $(LINT_WAIVERS) rtl/lint_waivers_small.vlt
+
 lint:
 	verilator --lint-only -Wall +incdir+rtl --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
 	verilator --lint-only -Wall +incdir+rtl +define+LCR_ASAP7 --top-module $(TOP) $(LINT_WAIVERS) -f $(ASAP7_LIST)
+	verilator --lint-only -Wall +incdir+rtl +define+LCR_SMALL --top-module $(TOP) $(SMALL_LINT_WAIVERS) -f $(RTL_LIST)
+	verilator --lint-only -Wall +incdir+rtl +define+LCR_SMALL +define+LCR_ASAP7 --top-module $(TOP) \
+	  $(SMALL_LINT_WAIVERS) -f $(ASAP7_LIST)
 	slang -Wextra -Werror -I rtl --top $(TOP) -f $(RTL_LIST)
 	slang -Wextra -Werror -I rtl -DLCR_ASAP7 --top $(TOP) -f $(ASAP7_LIST)
+	slang -Wextra -Werror -Wno-useless-cast -I rtl -DLCR_SMALL --top $(TOP) -f $(RTL_LIST)
+	slang -Wextra -Werror -Wno-useless-cast -I rtl -DLCR_SMALL -DLCR_ASAP7 --top $(TOP) -f $(ASAP7_LIST)
 
 # TESTS
 test: spike-streams

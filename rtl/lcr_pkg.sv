@@ -12,18 +12,29 @@ package lcr_pkg;
   localparam int unsigned LD_PIPES = 2;
   localparam int unsigned TLB_PORTS = 3;  // two load pipes, store-address pipe
 
+`ifdef LCR_SMALL
+  // Small configuration of the proofs and the reduced layout
+  localparam int unsigned LQ_DEPTH = 8;
+  localparam int unsigned SQ_DEPTH = 4;
+  localparam int unsigned CSB_DEPTH = 2;
+  localparam int unsigned MSHR_NUM = 2;
+  localparam int unsigned MISS_ENTRIES = 3;  // MSHRs plus entries waiting for one
+  localparam int unsigned DTLB_ENTRIES = 4;
+`else
   localparam int unsigned LQ_DEPTH = 72;
-  localparam int unsigned LQ_IDX_W = 7;
-  localparam int unsigned LQ_CNT_W = 7;  // free count 0..72
   localparam int unsigned SQ_DEPTH = 48;
-  localparam int unsigned SQ_IDX_W = 6;
-  localparam int unsigned SQ_CNT_W = 6;  // free count 0..48
   localparam int unsigned CSB_DEPTH = 16;
-  localparam int unsigned CSB_IDX_W = 4;
   localparam int unsigned MSHR_NUM = 16;
-  localparam int unsigned MSHR_IDX_W = 4;
   localparam int unsigned MISS_ENTRIES = 20;  // MSHRs plus entries waiting for one
-  localparam int unsigned MISS_IDX_W = 5;
+  localparam int unsigned DTLB_ENTRIES = 48;
+`endif
+  localparam int unsigned LQ_IDX_W = $clog2(LQ_DEPTH);
+  localparam int unsigned LQ_CNT_W = $clog2(LQ_DEPTH + 1);  // free count 0..LQ_DEPTH
+  localparam int unsigned SQ_IDX_W = $clog2(SQ_DEPTH);
+  localparam int unsigned SQ_CNT_W = $clog2(SQ_DEPTH + 1);  // free count 0..SQ_DEPTH
+  localparam int unsigned CSB_IDX_W = $clog2(CSB_DEPTH);
+  localparam int unsigned MSHR_IDX_W = $clog2(MSHR_NUM);
+  localparam int unsigned MISS_IDX_W = $clog2(MISS_ENTRIES);
   localparam int unsigned MISS_WAKE_W = MISS_IDX_W + 1;  // generation bit over the entry
   localparam int unsigned WBB_NUM = 4;
 
@@ -52,7 +63,6 @@ package lcr_pkg;
   localparam int unsigned VPN_W = 36;  // VA[47:12]
   localparam int unsigned PPN_W = 44;  // PA[55:12]
   localparam int unsigned ASID_W = 16;
-  localparam int unsigned DTLB_ENTRIES = 48;
   localparam int unsigned WALKS = 4;
   localparam int unsigned WALK_ID_W = 2;
   localparam int unsigned PMP_NUM = 16;
@@ -68,9 +78,9 @@ package lcr_pkg;
   localparam int unsigned BEAT_W = 256;
   localparam int unsigned BEAT_ECC_W = 32;  // one (72,64) check byte a word
   localparam int unsigned BEATS_PER_LINE = 2;
-  localparam int unsigned SOURCE_W = 5;  // MSHR 0..15, 16 for the uncached slot
+  localparam int unsigned SOURCE_W = $clog2(MSHR_NUM + 1);  // one a MSHR, then the uncached slot
   localparam int unsigned SINK_W = 6;
-  localparam logic [SOURCE_W-1:0] SOURCE_UNCACHED = SOURCE_W'(16);
+  localparam logic [SOURCE_W-1:0] SOURCE_UNCACHED = SOURCE_W'(MSHR_NUM);
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
