@@ -170,6 +170,69 @@ module lcr_csb_props
     end
   end
 
+  // CACHE BOUNDS
+  // The cache accepts an offer within READY_BOUND cycles, answers an accepted entry within ANSWER_BOUND, sends
+  // the retry of a parked entry within RETRY_BOUND, and answers an entry that it parked once with DRAIN_DONE.
+  // The proof assumes these. The simulator checks progress only while the cache kept them.
+  localparam int unsigned READY_BOUND = lcr_props_pkg::CSB_READY_BOUND;
+  localparam int unsigned ANSWER_BOUND = lcr_props_pkg::CSB_ANSWER_BOUND;
+  localparam int unsigned RETRY_BOUND = lcr_props_pkg::CSB_RETRY_BOUND;
+  localparam int unsigned DRAIN_BOUND = lcr_props_pkg::CSB_DRAIN_BOUND;
+
+  typedef logic [5:0] wait_t;
+
+  wait_t      ready_wait_q;
+  wait_t      retry_wait_q;
+  wait_t      answer_wait_q [CSB_DEPTH];
+  entry_vec_t parked_once_q;
+  logic       cache_late;
+  logic       cache_late_q;
+  logic       second_need_m;
+
+  assign second_need_m = need_m && parked_once_q[drain_rsp_i.csb_idx];
+
+  always_comb begin
+    cache_late = ready_wait_q > wait_t'(READY_BOUND) || retry_wait_q > wait_t'(RETRY_BOUND) || second_need_m;
+    for (int e = 0; e < CSB_DEPTH; e++) begin
+      cache_late = cache_late || answer_wait_q[e] > wait_t'(ANSWER_BOUND);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_wait_q  <= '0;
+      retry_wait_q  <= '0;
+      parked_once_q <= '0;
+      cache_late_q  <= 1'b0;
+      for (int e = 0; e < CSB_DEPTH; e++) answer_wait_q[e] <= '0;
+    end else begin
+      if (!drain_valid_o || drain_ready_i) ready_wait_q <= '0;
+      else if (ready_wait_q != '1) ready_wait_q <= ready_wait_q + 1'b1;
+      if (parked_q == '0 || retry_i) retry_wait_q <= '0;
+      else if (retry_wait_q != '1) retry_wait_q <= retry_wait_q + 1'b1;
+      for (int e = 0; e < CSB_DEPTH; e++) begin
+        if (!inflight_q[e] || (drain_rsp_i.valid && drain_rsp_i.csb_idx == CSB_IDX_W'(e))) begin
+          answer_wait_q[e] <= '0;
+        end else if (answer_wait_q[e] != '1) begin
+          answer_wait_q[e] <= answer_wait_q[e] + 1'b1;
+        end
+      end
+      if (need_m) parked_once_q[drain_rsp_i.csb_idx] <= 1'b1;
+      if (done) parked_once_q[drain_rsp_i.csb_idx] <= 1'b0;
+      if (csb_empty_o) cache_late_q <= 1'b0;
+      else if (cache_late) cache_late_q <= 1'b1;
+    end
+  end
+
+  // QUIET CYCLES
+  logic [7:0] quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet_q <= '0;
+    else if (wr_valid_i || csb_empty_o) quiet_q <= '0;
+    else if (quiet_q != '1) quiet_q <= quiet_q + 1'b1;
+  end
+
   // OFFER WAIT
   logic       offer_stall;
   logic [3:0] stall_cycles_q;
@@ -209,6 +272,10 @@ module lcr_csb_props
       !drain_rsp_i.valid || inflight_q[drain_rsp_i.csb_idx]);
   m_rsp_status :
   assume property (@(posedge clk_i) !drain_rsp_i.valid || done || need_m);
+`ifndef LCR_FORMAL_ORDER
+  m_cache_bounds :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !cache_late);
+`endif
 `else
   a_rsp_inflight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -218,6 +285,7 @@ module lcr_csb_props
 `endif
 
   // PROPERTIES
+`ifndef LCR_FORMAL_PROGRESS
   // Each written version of a byte reaches the cache at most once, in write order.
   a_drain_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !tracking)
@@ -236,6 +304,39 @@ module lcr_csb_props
   // A buffer with nothing at the cache and nothing parked offers an entry within the bound.
   a_offer_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stall_cycles_q <= OFFER_BOUND);
+`endif
+
+  // The buffer is empty at most DRAIN_BOUND cycles after the last write.
+`ifndef LCR_FORMAL_ORDER
+  a_drain_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csb_empty_o || cache_late_q || quiet_q < DRAIN_BOUND);
+`endif
+
+  // COVERS
+  // Every entry full, and full again after each entry drained and was written anew
+  entry_vec_t drained_after_full_q;
+  logic       full_seen_q;
+  logic       full;
+
+  assign full = !wr_ready_o && !wr_barrier_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_after_full_q <= '0;
+      full_seen_q          <= 1'b0;
+    end else begin
+      if (done && full_seen_q) drained_after_full_q[drain_rsp_i.csb_idx] <= 1'b1;
+      if (full) full_seen_q <= 1'b1;
+    end
+  end
+
+  c_drain_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !csb_empty_o && quiet_q == DRAIN_BOUND - 1);
+  c_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full);
+  c_reused_then_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full && drained_after_full_q == '1);
 
 `ifndef FORMAL
   // REPORT
