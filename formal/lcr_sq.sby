@@ -1,13 +1,17 @@
-# Store queue at full size (48 entries), bounded at 7 cycles from reset
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 7
+bmc: mode bmc
+cover: mode cover
+depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit=100000 -D FORMAL -D LCR_SYNTHESIS -I rtl rtl/lcr_pkg.sv rtl/lcr_sq_fwd.sv rtl/lcr_sq.sv formal/lcr_sq_props.sv formal/lcr_sq_top.sv --top lcr_sq_top
+read_slang --unroll-limit=100000 -D FORMAL -D LCR_SYNTHESIS -D LCR_SMALL -I rtl rtl/lcr_pkg.sv rtl/lcr_sq_fwd.sv rtl/lcr_sq.sv formal/lcr_sq_props.sv formal/lcr_sq_top.sv --top lcr_sq_top
 prep -top lcr_sq_top
 flatten
 async2sync

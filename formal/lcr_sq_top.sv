@@ -23,6 +23,7 @@ module lcr_sq_top
     input logic [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,
     input logic atomic_done_i,
     input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
+    input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,
     input logic csb_empty_i,
     input logic csb_wr_ready_i,
     input logic io_st_ready_i,
@@ -135,6 +136,8 @@ module lcr_sq_top
       .fwd_req_i(fwd_req_i),
       .fwd_rsp_o(fwd_rsp),
       .fwd_data_o(),
+      .fwd_grp_mask_i(fwd_grp_mask_i),
+      .fwd_grp_overlap_o(),
       .op_done_valid_o(op_done_valid),
       .op_done_o(op_done),
       .fence_block_valid_o(fence_block_valid),
@@ -186,7 +189,10 @@ module lcr_sq_top
       .io_st_valid_o(io_st_valid),
       .io_st_ready_i(io_st_ready_i),
       .atomic_valid_o(atomic_valid),
-      .atomic_done_i(atomic_done_i)
+      .atomic_done_i(atomic_done_i),
+      .op_done_valid_o(op_done_valid),
+      .op_done_o(op_done),
+      .csb_empty_i(csb_empty_i)
   );
 
 endmodule
