@@ -13,5 +13,12 @@ dv/tb/lsu_apb.sv
 dv/tb/lsu_ram_access.sv
 dv/tb/lsu_cover.sv
 dv/tb/lsu_order_tap.sv
+formal/lcr_props_pkg.sv
+formal/lcr_csb_props.sv
+formal/lcr_sq_props.sv
+formal/lcr_errlog_props.sv
+dv/tb/lsu_props_csb.sv
+dv/tb/lsu_props_sq.sv
+dv/tb/lsu_props_errlog.sv
 dv/tb/tb_lsu.sv
 dv/perf/lsu_perf_probe.sv

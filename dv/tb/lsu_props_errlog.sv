@@ -1,4 +1,4 @@
-// Binds the error log's APB properties into every instance.
+// Binds the error log APB properties into the testbench.
 bind lcr_errlog lcr_errlog_props u_errlog_props (
     .clk_i    (clk_i),
     .presetn_i(presetn_i),
