@@ -19,6 +19,7 @@ formal/lcr_sq_props.sv
 formal/lcr_errlog_props.sv
 dv/tb/lsu_props_csb.sv
 dv/tb/lsu_props_sq.sv
+dv/tb/lsu_props_mshr.sv
 dv/tb/lsu_props_errlog.sv
 dv/tb/tb_lsu.sv
 dv/perf/lsu_perf_probe.sv
