@@ -29,15 +29,15 @@ MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr model \
-  format-check clean check-flow-home
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal formal-ci synth pnr-synth \
+  pnr model format-check clean check-flow-home
 
 # CI
 # The Verilator build inside test is the longest step, so lint, elab and the proofs run beside it. The
 # mutants then take their unmutated results from the simulator runs of test, which ran the same sources.
 ci:
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) lint elab formal coverage && \
+	$(MAKE) --no-print-directory --output-sync=target -j $(JOBS) lint elab formal-ci coverage && \
 	echo "ci: lint, elab, formal, test and coverage took $$(($$(date +%s) - start)) s" && \
 	$(MAKE) --no-print-directory mutants MUTANT_BASE=$(BUILD)/test/sim && \
 	echo "ci: all steps took $$(($$(date +%s) - start)) s"
@@ -110,9 +110,15 @@ mutants-all:
 	SIM_RUN=$(SIM_RUN) JOBS=$(JOBS) scripts/mutants_run.sh $(MUTANTS) $(TEST_LIST) $(BUILD)/mutants all
 
 # FORMAL
-# Every task of every proof under formal/, four at a time, each cut off after FORMAL_TIMEOUT seconds
+# Every task of every proof under formal/, four at a time, each cut off after FORMAL_TIMEOUT seconds. CI runs
+# formal-ci, which leaves out the tasks of FORMAL_SLOW because they take longer than its half hour allows.
+FORMAL_SLOW :=
+
 formal:
 	FORMAL_JOBS=4 scripts/formal_run.sh $(BUILD)/formal
+
+formal-ci:
+	FORMAL_JOBS=4 FORMAL_SKIP="$(FORMAL_SLOW)" scripts/formal_run.sh $(BUILD)/formal
 
 # SYNTHESIS FRONT END
 elab:

@@ -41,6 +41,10 @@ for file in $files; do
   }
   [ -n "$tasks" ] || tasks=-
   for task in $tasks; do
+    name=$(basename "$file" .sby)$([ "$task" = - ] || echo "_$task")
+    case " ${FORMAL_SKIP:-} " in
+      *" $name "*) echo "formal: $name left out" >&2; continue ;;
+    esac
     list+=("$file" "$([ "$task" = - ] || echo "$task")")
   done
 done
