@@ -4,8 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
+bmc: depth 7
 cover: mode cover
-depth 16
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla

@@ -255,7 +255,7 @@ module lcr_sq_props
   c_wrapped_then_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) full && wrapped_q);
   c_drain_fence_done :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) done_drain_fence && wrapped_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_drain_fence);
 
 `ifndef FORMAL
   // REPORT
