@@ -59,14 +59,11 @@ module lsu_props_csb
   assert property (@(posedge clk_i) disable iff (!rst_ni || !u_props.tracking)
       csb_empty_o |-> u_props.last_done_q == u_props.written_q);
 
-  // An accepted entry is answered before the cache accepts it again.
-  for (genvar e = 0; e < CSB_DEPTH; e++) begin : g_entry
-    p_answer_before_offer :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        accept && drain_o.csb_idx == CSB_IDX_W'(e) |=>
-        !(accept && drain_o.csb_idx == CSB_IDX_W'(e)) until
-        (drain_rsp_i.valid && drain_rsp_i.csb_idx == CSB_IDX_W'(e)));
-  end
+  // An entry is accepted again only after its answer.
+  p_answer_before_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> !u_props.inflight_q[drain_o.csb_idx] ||
+      (drain_rsp_i.valid && drain_rsp_i.csb_idx == drain_o.csb_idx));
 
   // PROGRESS
   p_drain_progress :

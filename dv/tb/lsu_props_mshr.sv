@@ -113,15 +113,11 @@ module lsu_props_mshr
   p_gack_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gack_fire |-> gack_due_q[gack_o.sink]);
 
-  property gack_within_bound;
-    logic [SINK_W-1:0] sink;
-    (last_beat,
-    sink = gnt_i.sink
-    ) |-> ##[1:GACK_BOUND] gack_fire && gack_o.sink == sink;
-  endproperty
-
-  p_gack_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gack_within_bound);
+  for (genvar k = 0; k < SINKS; k++) begin : g_sink
+    p_gack_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        last_beat && gnt_i.sink == SINK_W'(k) |-> ##[1:GACK_BOUND] gack_fire && gack_o.sink == SINK_W'(k));
+  end
 
   // WAKES
   // Every load that waits on a wake id sees a fill event with that id within the bound.
