@@ -88,11 +88,11 @@ layout, simulation and equivalence tools is in `tools/`, whose README gives thei
 
 ```
 make ci        # lint, elab, formal, test and coverage side by side, then mutants: the CI test command
-make lint      # Verilator -Wall and slang on both shipped builds
+make lint      # Verilator -Wall and slang on both shipped builds, at full size and at LCR_SMALL
 make test      # unit and top-level tests on the simulator and under Verilator
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults of the units whose tests pass
-make formal    # SymbiYosys proofs under formal/
+make formal    # SymbiYosys proofs under formal/ (make ci runs make formal-ci, which leaves out FORMAL_SLOW)
 make coverage  # make test, then line and branch coverage of the RTL and the test plan's cover points from its
                # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
@@ -131,7 +131,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
-| Formal proofs, bounded at full size | 3 of 3 pass: store buffer (depth 8), store queue (7), error log port (24) | | `make formal` |
+| Formal proofs, bounded, queues at `LCR_SMALL` | 7 of 7 tasks pass in 261 s under a load average of about 100: store buffer order (depth 14, twice), drain bound of 30 cycles (depth 40) and covers (40), store queue (depth 7) and covers (12), error log port at full size (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 ### Layout
@@ -273,9 +273,17 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
   synthesized netlist has not run a top-level test, and no netlist has been started from X to check that every
   control output is known after reset.
-- `make formal` holds bounded proofs of the committed store buffer (8 cycles from reset), the store queue (7
-  cycles) and the error log's APB port (24 cycles), at full size, because deeper runs of the two queues are too
-  slow and induction did not close. The MSHRs (one MSHR per line, freeing within a bound) have no proof yet.
+- The proofs of `make formal` are bounded, and none closes by induction. The store buffer proofs run at the small
+  configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep enough that their
+  covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7, because deeper runs
+  take many minutes a step, and its cover first wraps the queue at step 9, so its wrapped states are checked in
+  simulation only. The miss path properties run in simulation only. Cache ownership, the ordering report, SQ
+  forwarding and load progress have no property yet. The drain bound of the store buffer assumes a cache that
+  answers within 2 cycles, which the real cache does not, so its testbench form checks nothing in the top tests.
+- At the small configuration the group store engine's assertion that the CSB never fills (`a_csb_never_full`)
+  fails in twelve vector tests, because it holds only with more entries than a vector store needs, and
+  `top_vec_mask_flush` hangs. The throughput tests miss their targets there, and some directed tests do not
+  reach their cases.
 - The error log stays at 82% of its lines and 65% of its branches in `make coverage`, most of the gap from
   Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
