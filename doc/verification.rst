@@ -1120,161 +1120,277 @@ Formal
 ------
 
 ``make formal`` runs every task of every ``.sby`` file under ``formal/`` with SymbiYosys, four at a time, each
-cut off after 600 seconds (``FORMAL_TIMEOUT``), which leaves room for a loaded machine. A task passes only when
-SymbiYosys reports PASS. A failure, an error, a time-out or an undecided proof fails the target. The summary is
-written to ``build/formal/summary.txt``.
+cut off after ``FORMAL_TIMEOUT`` seconds (600 by default). A task passes only when SymbiYosys reports PASS. A
+failure, an error, a time-out or an undecided proof fails the target. The summary is written to
+``build/formal/summary.txt``. ``make ci`` runs ``make formal-ci``, which leaves out the tasks named in
+``FORMAL_SLOW`` in the Makefile because they do not fit into the half hour of CI.
 
-Each proof has a harness module that instantiates the unit with a checker module. The same checker is bound into
-every instance of the unit in the top-level testbench by ``formal/files_sim.f``, which adds it to
-``dv/tb/files.f``. The properties are concurrent assertions of one expression each, sampled on the clock, and
-history lives in registers of the checker, because the proof front end does not take implications or sequences.
+Small configuration
+~~~~~~~~~~~~~~~~~~~
 
-The store buffer checker follows one byte of one line. In the proof both are free and taken in the reset cycle,
-and every write of that byte carries its write number as data, so a drained byte names the write it came from.
-In the simulator the checker follows the first byte written after reset and recovers the write number from the
-values written. The cache side is free except that it answers only entries it accepted and has not answered, with
-``DRAIN_DONE`` or ``DRAIN_NEED_M``, and the high half of a split store follows a store at once.
+The queue proofs run at the small configuration of ``rtl/lcr_pkg.sv``, which is selected by defining
+``LCR_SMALL``. Index and count widths, and the source width of the L2 link, are derived from the sizes below.
+The set count stays at 64 because no proof of the cache arrays has been made. ``make lint`` runs Verilator and
+slang on both builds at the small configuration too. Its waivers are in ``rtl/lint_waivers_small.vlt``, and
+slang's useless-cast warning is off there because casts that widen at full size keep their width.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 14 8 8 16 14
+   :widths: 40 20 20
 
-   * - Property
-     - Unit
-     - Size
+   * - Size
+     - Full
+     - Small
+   * - LQ entries (``LQ_DEPTH``)
+     - 72
+     - 8
+   * - SQ entries (``SQ_DEPTH``)
+     - 48
+     - 4
+   * - CSB entries (``CSB_DEPTH``)
+     - 16
+     - 2
+   * - MSHRs (``MSHR_NUM``)
+     - 16
+     - 2
+   * - Miss entries (``MISS_ENTRIES``)
+     - 20
+     - 3
+   * - DTLB entries (``DTLB_ENTRIES``)
+     - 48
+     - 4
+
+Note that every small depth is a power of two, so a ring pointer there wraps by itself, and a fault in the wrap
+compare of a full-size ring (48 or 72 entries) is not seen by these proofs.
+
+We ran every top-level test of ``dv/tests.list`` on the simulator at the small configuration
+(``tools/sim_run.sh`` with ``+define+LCR_SMALL`` after the row's plusargs). 95 of 118 passed. The
+others fail for these reasons:
+
+- Four tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
+  ``top_vec_partial_throughput``, ``top_vec_elem_rate``).
+- Six directed tests do not reach their case (``top_coh_cases``, ``top_sfence_walks``, ``top_split_csb_full``,
+  ``top_vec_store_order``, ``top_vec_load_pass``, ``top_vec_load_pass_planted``).
+- Twelve vector tests fail ``a_csb_never_full`` in ``lcr_vseq_gst``. The group store engine takes it that the CSB
+  always has room for its windows, which holds at 16 entries but not at 2.
+- ``top_vec_mask_flush`` stops at its watchdog after 400,000 cycles. We have not looked into it.
+
+Most of these runs were made before the checkers below were bound into the testbench. With the checkers,
+``top_random``, ``top_random_2``, ``top_flush_committed``, ``top_fence``, ``top_drain_probe`` and ``top_forward``
+pass at the small configuration.
+
+Checkers
+~~~~~~~~
+
+Each proof has a harness (``formal/lcr_<unit>_top.sv``) that instantiates the unit with a checker
+(``formal/lcr_<unit>_props.sv``). The checker holds the shadow state and the assertions in the form the proof
+front end takes, a clocked assertion of one expression. ``dv/tb/lsu_props_<unit>.sv`` binds the same checker into
+every instance of the unit in the top-level testbench and adds each property again as concurrent SVA with
+implications, sequences and ``$past``, so every top-level test runs both forms. The bounds that the two share are
+in ``formal/lcr_props_pkg.sv``. The checkers read unit ports only, and the testbench forms read the checker's own
+registers.
+
+Store buffer
+~~~~~~~~~~~~
+
+The store buffer checker follows one byte of one line through ``lcr_csb``. Every write of that byte carries its
+write number as data, so a drained byte names the write it came from. The harness restricts lines to four values,
+because the buffer only compares lines, and fixes the byte per task (byte 5 in ``order_low``, byte 58 in
+``order_high``, one in each half of the 32-byte write word), because every byte lane is the same logic and a free
+byte kept the data of all 64 lanes in the model. In simulation the checker follows the first byte written after
+reset and recovers the write number from the values written.
+
+The cache side is assumed to answer only entries it accepted and has not answered, with ``DRAIN_DONE`` or
+``DRAIN_NEED_M``, and the high half of a split store follows a store at once. The progress task also assumes that
+the cache accepts an offer within 1 cycle, answers within 2 cycles of accepting, sends ``retry_i`` within 2 cycles
+of a ``DRAIN_NEED_M``, and answers ``DRAIN_DONE`` to an entry it has parked once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 50 16
+
+   * - Task
      - Mode
      - Depth
-     - Result
-     - Make target
-   * - ``a_drain_in_order``: a drained version of a byte is newer than the last one drained and no newer than
-       the last one written, so no store reaches the cache twice or out of order
-     - ``lcr_csb``
-     - 16 entries (full size)
+     - Properties and covers
+     - Time
+   * - ``order_low``, ``order_high``
      - BMC
+     - 14
+     - ``a_drain_in_order`` (a drained version of the byte is newer than the last one drained and no newer than
+       the last one written), ``a_drain_not_lost`` (an empty buffer has drained the last version written),
+       ``a_offer_version_known``, ``a_offer_progress`` (an idle buffer offers within 2 cycles)
+     - 84 s and 94 s
+   * - ``progress``
+     - BMC
+     - 40
+     - ``a_drain_progress``: the buffer is empty at most 30 cycles after the last write
+     - 138 s
+   * - ``cover``
+     - cover
+     - 40
+     - ``c_full`` (step 4), ``c_reused_then_full`` (both entries drained and written again, full again, step 9),
+       ``c_drain_bound`` (still holding data 29 cycles after the last write, step 33)
+     - 205 s
+
+The bound of 30 is tight. A cover of a buffer that still holds data 30 cycles after its last write was not
+reached in 44 steps. Together ``a_drain_in_order`` and ``a_drain_not_lost`` say that every written version of
+every byte reaches the cache exactly once and in program order, within the depth.
+
+Store queue
+~~~~~~~~~~~
+
+The store queue checker counts live uncommitted and committed entries from the allocation, kill, commit and leave
+ports, and keeps the ROB index, the kind and the commit state of each entry. In the proof the ROB side is
+constrained: ROB indices are given out in dispatch order from a head that stays where reset left it, a flush
+names an index between the head and the next index to be given out, the ROB commits at most two stores and never
+more than are live and uncommitted, and dispatch waits for four free entries. The testbench checks the commit
+rule as ``a_commit_live`` against its ROB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 50 16
+
+   * - Task
+     - Mode
+     - Depth
+     - Properties and covers
+     - Time
+   * - ``bmc``
+     - BMC
+     - 7
+     - ``a_leave_in_order`` (entries leave in ring order from index 0 after reset), ``a_leave_committed``,
+       ``a_kill_uncommitted`` (a flush kills no entry committed before or in its own cycle),
+       ``a_commit_sees_entry``, ``a_no_alloc_in_flush``, ``a_alloc_consecutive``, ``a_live_bounded`` (at most
+       ``SQ_DEPTH`` live entries, one more while a leave is seen a cycle late), ``a_fence_after_drain`` (a fence
+       that waits for older stores is done only if, in the cycle before its ``op_done``, no committed store was
+       left in the SQ and ``csb_empty_i`` was high)
+     - 157 s
+   * - ``cover``
+     - cover
+     - 12
+     - ``c_full`` (step 3), ``c_drain_fence_done`` (step 4), ``c_wrapped_then_full`` (full again after the leave
+       pointer passed the last entry, step 9)
+     - 116 s
+
+The store queue proof does not reach its wrap. Step 7 of the BMC had not finished after more than three
+minutes, and induction (ABC's PDR) timed out on every property, so the wrapped states of the queue are checked
+only by the testbench forms in simulation.
+
+Error log
+~~~~~~~~~
+
+The error log checker sees only the APB port, at full size. In the proof the requester keeps to APB: nothing is
+selected while ``presetn_i`` is low, and every setup phase is followed by its access phase with the same request.
+Events and ``rst_ni`` are free. It is a BMC of depth 24 with ``a_ready_in_reset``, ``a_ready_in_access``,
+``a_prot_error``, ``a_count_read_ok``, ``a_error_data_zero`` and the two count checks ``a_ce_count_monotone`` and
+``a_ue_count_monotone`` (a count read again with no write to it in between is no smaller). Induction with a depth
+of 6 did not close on the count properties, because the last value read is not tied to the count register.
+
+Miss path in simulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/lsu_props_mshr.sv`` checks the acquire, grant and grant-ack channels and the load waits at the ports of
+``lcr_dc_mshr`` in every top-level test. It has no proof yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``p_one_acquire_per_line``
+     - No acquire names a line whose earlier acquire has not had its last grant beat.
+   * - ``p_source_free``
+     - An acquire uses an MSHR source whose last grant is complete (the last beat may be in the same cycle).
+   * - ``p_grant_for_acquire``
+     - Each beat of a grant arrives once, for an open acquire of its source.
+   * - ``p_gack_once``, ``p_gack_bound``
+     - Every grant gets one grant-ack, after its last beat and within 64 cycles of it.
+   * - ``p_fill_wakes``
+     - Every wake id that a load is told to wait on sees its fill event within 1,000 cycles.
+
+Coverage of the requested properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Status
+   * - No two MSHRs for one line, one grant and one grant-ack an acquire, no fill lost, grant-ack within a bound
+       of the last beat
+     - Simulation only (``lsu_props_mshr``). The MSHR is free at its last beat by design, so the bound is checked
+       on the grant-ack.
+   * - Store, drain and AMO data written only into a line in M, a line in one way of its set, no use of a line
+       after a probe to S or I, releases with the latest data
+     - Not checked
+   * - An ordering report for the oldest overlapping younger load within a bound, no report without one, probe
+       marks on every loaded LQ entry of the line
+     - Not checked
+   * - Each CSB entry drains exactly once, bytes of one address in program order
+     - Proved to depth 14 (store buffer), in simulation as ``p_drain_in_order``, ``p_drain_not_lost`` and
+       ``p_answer_before_offer``
+   * - A fence completes only after every older store has drained
+     - Proved to depth 7 (store queue) for fences that wait for older stores, in simulation as
+       ``p_fence_after_drain``
+   * - The SQ forwards only from the youngest older overlapping store and replays on a partial overlap
+     - Not checked
+   * - A load in the LQ completes or is replayed within a bound
+     - Not checked
+   * - The CSB drains within a bound after its last commit
+     - Proved to depth 40 with a bound of 30 cycles under the cache bounds above. The testbench form
+       ``p_drain_progress`` applies only while the cache keeps those bounds, and in ``top_random`` (seed 11) it
+       never did (an offer waited up to 12 cycles and answers more than 63), so in simulation this property is
+       not checked in practice.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault was applied to a copy of ``rtl/`` and the named task run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 25 15
+
+   * - Fault
+     - Task
+     - Failing property
+     - Step
+   * - ``lcr_csb``: a new entry does not wait for older entries of its line (``same_line`` left out of
+       ``wait_d``)
+     - ``lcr_csb`` ``order_low``
+     - ``a_drain_in_order``
      - 8
-     - passes
-     - ``make formal``
-   * - ``a_drain_not_lost``: an empty buffer has drained the last version written
-     - ``lcr_csb``
-     - 16 entries
-     - BMC
-     - 8
-     - passes
-     - ``make formal``
-   * - ``a_offer_version_known``: an accepted offer carries a version that was written
-     - ``lcr_csb``
-     - 16 entries
-     - BMC
-     - 8
-     - passes
-     - ``make formal``
-   * - ``a_offer_progress``: with nothing at the cache, nothing parked and no write, a non-empty buffer offers an
-       entry within 2 cycles
-     - ``lcr_csb``
-     - 16 entries
-     - BMC
-     - 8
-     - passes
-     - ``make formal``
-   * - ``a_leave_in_order``: entries leave the store queue in ring order from index 0 after reset
-     - ``lcr_sq``
-     - 48 entries (full size)
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_leave_committed``: only committed entries leave
-     - ``lcr_sq``
-     - 48 entries
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_kill_uncommitted``: a flush kills no more entries than are live and uncommitted after the cycle's
-       commits
-     - ``lcr_sq``
-     - 48 entries
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_commit_sees_entry``: a commit finds a live uncommitted entry
-     - ``lcr_sq``
-     - 48 entries
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_no_alloc_in_flush``, ``a_alloc_consecutive``: nothing is allocated in a flush cycle, and the ranks of
-       one cycle take consecutive entries
-     - ``lcr_sq``
-     - 48 entries
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_live_bounded``: the live entries never exceed 48, with one more allowed because a leave is seen a cycle
-       late
-     - ``lcr_sq``
-     - 48 entries
-     - BMC
-     - 7
-     - passes
-     - ``make formal``
-   * - ``a_ready_in_reset``, ``a_ready_in_access``: ``pready_o`` is low while ``presetn_i`` is low and high in
-       every access phase
-     - ``lcr_errlog``
-     - full size
-     - BMC
-     - 24
-     - passes
-     - ``make formal``
-   * - ``a_prot_error``, ``a_count_read_ok``, ``a_error_data_zero``: an access without ``pprot_i[0]`` is an error,
-       a count read is not, and error and write responses return zero data
-     - ``lcr_errlog``
-     - full size
-     - BMC
-     - 24
-     - passes
-     - ``make formal``
-   * - ``a_ce_count_monotone``, ``a_ue_count_monotone``: a count read again with no write to it in between is no
-       smaller
-     - ``lcr_errlog``
-     - full size
-     - BMC
-     - 24
-     - passes
-     - ``make formal``
+   * - ``lcr_csb``: a store coalesces into an entry that is already offered (``!started_q[e]`` left out of
+       ``merge_hit``)
+     - ``lcr_csb`` ``order_high``
+     - ``a_drain_not_lost``
+     - 6
+   * - ``lcr_csb``: ``retry_i`` no longer releases parked entries
+     - ``lcr_csb`` ``progress``
+     - ``a_drain_progress``
+     - 33
+   * - ``lcr_sq``: a fence that waits for older stores completes with stores left in the CSB (``csb_empty_i``
+       left out of ``fence_finish``)
+     - ``lcr_sq`` ``bmc``
+     - ``a_fence_after_drain``
+     - 4
 
-A copy of the buffer with one planted fault, in which a ``DRAIN_NEED_M`` answer frees the entry, fails
-``a_drain_not_lost`` at depth 6. The store queue checker counts live uncommitted and committed entries from the allocation, kill, commit and leave
-ports. In the proof the ROB side is constrained: ROB indices are given out in dispatch order from a head that
-stays where reset left it, a flush names an index between the head and the next index to be given out, the ROB
-commits at most two stores and never more than are live and uncommitted, and dispatch waits for four free entries.
-The simulator checks the commit rule as ``a_commit_live`` against the testbench's ROB.
+A copy of ``lcr_dc_mshr`` whose fill event names the wrong wake id (``fill_event_mshr_o`` with its low bit
+flipped) fails ``p_fill_wakes`` in ``top_random`` (seed 11) before the testbench watchdog sees the hang.
 
-The error log checker sees only the APB port. In the proof the requester keeps to APB: nothing is selected while
-``presetn_i`` is low, and every setup phase is followed by its access phase with the same request. Events and
-``rst_ni`` are free. Induction with a depth of 6 did not close on the count properties, because the last value
-read is not tied to the count register, so the error log is checked to a bound as well.
+The faults of the earlier full-size runs (a ``DRAIN_NEED_M`` answer that frees the entry, a flush that kills
+entries committed in its own cycle, a corrected count that holds only the last cycle) were not run again at the
+small configuration.
 
-Depth counts cycles from the reset cycle. Neither unit has a size parameter, so both are proved at full size, and
-their data fields keep the bounds short. For the store buffer, depth 9 took about two minutes of solver time with
-Bitwuzla, and Yices did not finish it in three. The store queue's last step at depth 8 had not finished after a
-minute. An induction run (ABC's PDR) on the store buffer was stopped unfinished after about a quarter of an hour.
+Run time
+~~~~~~~~
 
-The store buffer and store queue checkers run in ``top_random`` (seed 11) and ``top_flush_committed`` (seed 4)
-through ``formal/files_sim.f`` and pass there. In those runs 1,319 and 163 store queue entries left in order, but
-the store buffer checker tracked a single byte, written once in each, so it adds little beyond showing that the
-properties hold in the full block. The error log checker runs in ``top_errlog`` (seed 51), which passes with 32
-count reads checked.
-
-A copy of the store queue with one planted fault, in which a flush also kills entries committed in its own cycle,
-fails ``a_kill_uncommitted`` at depth 3. A copy of the error log whose corrected count holds only the events of
-the last cycle fails ``a_ce_count_monotone`` at depth 9.
-
-On this machine ``make formal`` took 79 seconds with the three proofs run in parallel (store buffer 29 seconds,
-store queue 79 seconds, error log 12 seconds), and 152 seconds under a heavier load from other jobs.
+``make formal`` passed all seven tasks in 261 s, four at a time, on a machine whose load average was about 100 on
+8 cores. The times in the tables above come from that run, and the error log took 110 s of it. No task is slow
+enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs them all.
 
 Mutants
 -------
