@@ -52,6 +52,7 @@ module lsu_perf_probe
 
 endmodule
 
+`ifndef LCR_GATES
 bind lcr_lsu lsu_perf_probe u_perf_probe (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -60,3 +61,4 @@ bind lcr_lsu lsu_perf_probe u_perf_probe (
     .drain_valid(drain_valid),
     .drain_ready(drain_ready)
 );
+`endif

@@ -16,7 +16,9 @@ module lsu_lq_tap
   end
 endmodule
 
+`ifndef LCR_GATES
 bind lcr_lq lsu_lq_tap u_order_tap (
     .wake_i       (wake_i),
     .flush_valid_i(flush_valid_i)
 );
+`endif

@@ -27,6 +27,7 @@ module lsu_ram_access
   logic    [TAG_ROW_W-1:0] value;
   logic    [TAG_ROW_W-1:0] word;
 
+`ifndef LCR_GATES
   for (genvar r = 0; r < DATA_RAM_NUM; r++) begin : g_data
     always @(negedge clk_i) begin
       if (request && !is_tag && index == r) begin
@@ -57,6 +58,16 @@ module lsu_ram_access
       end
     end
   end
+`else
+  // A flat netlist has no RAM wrapper to reach, so a test that asks for one fails.
+  always @(negedge clk_i) begin
+    if (request) begin
+      $error("[%m] the cache arrays have no test access in the netlist");
+      word = '0;
+      request = 0;
+    end
+  end
+`endif
 
   task automatic run(input bit tag_array, input int ram, input int ram_row, input ram_op_e ram_op,
                      input logic [TAG_ROW_W-1:0] bits, input logic [TAG_ROW_W-1:0] stuck_bits,

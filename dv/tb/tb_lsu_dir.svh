@@ -132,6 +132,7 @@ longint unsigned ram_write_cycles[int][$];  // by 256 * RAM + row
 longint unsigned ecc_l3_cycle = 0;  // first L3 result with a correctable-error replay
 bit ram_watch = 0;
 
+`ifndef LCR_GATES
 for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ram_watch
   always @(negedge clk) begin
     if (rst_n && ram_watch && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i &&
@@ -149,6 +150,7 @@ always @(negedge clk) begin
     end
   end
 end
+`endif
 
 // A word of a dirty line holds one flipped bit. A store to the word commits, and a younger load of the word
 // is issued a swept number of cycles later, so that the drain's write of the word falls before, in and after
@@ -820,6 +822,7 @@ int ue_row = 0;
 int unsigned reads_out_at_ue = 0;
 
 // Only the first read of the word in a round counts, which is the window's.
+`ifndef LCR_GATES
 for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ue_watch
   always @(negedge clk) begin
     if (rst_n && ue_watch && r == ue_ram && u_dut.u_dc.u_data.g_ram[r].u_ram.req_i &&
@@ -830,6 +833,7 @@ for (genvar r = 0; r < BANKS * SUBBANKS; r++) begin : g_ue_watch
     end
   end
 end
+`endif
 
 // A masked group load of four registers meets an uncorrectable word with active elements in its first
 // window, while the register file answers one read in seven cycles on average, so the reads of its old rows

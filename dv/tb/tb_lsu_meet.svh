@@ -96,6 +96,7 @@ longint unsigned pass_after_leave_cycle[int];
 longint unsigned last_wb_cycle[int];
 
 always @(posedge clk) begin
+`ifndef LCR_GATES
   if (rst_n && split_sq_idx >= 0) begin
     if (u_dut.sq_csb_wr_valid && int'(u_dut.u_sq.head_q) == split_sq_idx) begin
       if (!u_dut.sq_csb_wr_after && u_dut.csb_wr_ready && split_low_move_cycle == 0)
@@ -117,6 +118,7 @@ always @(posedge clk) begin
       end
     end
   end
+`endif
   if (rst_n)
     for (int p = 0; p < LD_PIPES; p++)
     if (ld_wb_valid[p] && u_rob.rob[ld_wb[p].rob_idx] != null &&
@@ -208,6 +210,7 @@ int handoff_seqs[$];
 bit handoff_next;
 logic [LINE_ADDR_W-1:0] handoff_line;
 
+`ifndef LCR_GATES
 always @(posedge clk) begin
   if (!rst_n) handoff_next = 0;
   else begin
@@ -228,6 +231,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // Probe answers by line, and cycles in which a probe keeps an atomic's tag check back
 longint unsigned pack_cycle[longint unsigned];
@@ -236,7 +240,9 @@ int unsigned atomic_checks_blocked;
 always @(posedge clk) begin
   if (rst_n) begin
     if (pack_valid && pack_ready) pack_cycle[longint'(pack.line)] = cycle;
+`ifndef LCR_GATES
     if (u_dut.u_dc.u_amo.state_q == 4'd1 && u_dut.u_dc.check_blocked) atomic_checks_blocked++;
+`endif
   end
 end
 

@@ -9,6 +9,7 @@ localparam longint unsigned EDGE_VA = 64'h4500_0000;  // a mapped page ahead of 
 // its replay really happened.
 int unsigned replays[lcr_replay_e];
 
+`ifndef LCR_GATES
 always @(posedge clk) begin
   if (rst_n) begin
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -19,6 +20,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 function automatic int unsigned replay_count(lcr_replay_e reason);
   return replays.exists(reason) ? replays[reason] : 0;

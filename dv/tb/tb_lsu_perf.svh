@@ -116,7 +116,11 @@ end
 task automatic start_slot_count();
   slot_counts = '{default: 0};
   slots_counting = 1;
+`ifndef LCR_GATES
   u_dut.u_perf_probe.counting = 1;
+`else
+  fail("the perf probe is not in the netlist");
+`endif
 endtask
 
 // Prints where every lost load slot went. Cancels that the ports do not explain as a conflict
@@ -129,8 +133,12 @@ task automatic report_load_slots();
   longint unsigned idle;
   longint unsigned lost;
   slots_counting = 0;
+`ifndef LCR_GATES
   u_dut.u_perf_probe.counting = 0;
   bank_replays = u_dut.u_perf_probe.replays_by_reason[RP_BANK];
+`else
+  bank_replays = 0;
+`endif
   drain_cancels = (bank_replays > slot_counts.conflict_cancels) ?
       bank_replays - slot_counts.conflict_cancels : 0;
   other_cancels = (slot_counts.cancels > slot_counts.conflict_cancels + drain_cancels) ?
@@ -151,6 +159,7 @@ task automatic report_load_slots();
       "PERF lost_issue_model %0d (operand delay %0d, ready load not offered %0d, none dispatched %0d)",
       slot_counts.idle_operand_delay + slot_counts.idle_not_picked + slot_counts.idle_not_dispatched,
       slot_counts.idle_operand_delay, slot_counts.idle_not_picked, slot_counts.idle_not_dispatched);
+`ifndef LCR_GATES
   for (int reason = 0; reason < 16; reason++) begin
     lcr_replay_e named = lcr_replay_e'(reason);
     if (u_dut.u_perf_probe.replays_by_reason[reason] > 0)
@@ -160,6 +169,7 @@ task automatic report_load_slots();
           u_dut.u_perf_probe.replays_by_reason[reason]
       );
   end
+`endif
   // Every pass ends in a writeback or a cancel, apart from those in the pipe at the window edges.
   check(
       slot_counts.new_issues + slot_counts.replay_passes <=

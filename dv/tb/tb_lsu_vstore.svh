@@ -11,16 +11,22 @@ longint unsigned store_lane_cycles[$];  // cycles in which a vector access holds
 
 // Store buffer occupancy from the perf probe, printed when a window closes. It is a report and checks nothing.
 task automatic csb_window_open();
+`ifndef LCR_GATES
   u_dut.u_perf_probe.cycles = 0;
   u_dut.u_perf_probe.conflict_cycles = 0;
   u_dut.u_perf_probe.csb_sum = 0;
   u_dut.u_perf_probe.csb_full = 0;
   u_dut.u_perf_probe.drains = 0;
   u_dut.u_perf_probe.counting = 1;
+`else
+  fail("the perf probe is not in the netlist");
+`endif
 endtask
 
 task automatic csb_window_close();
+`ifndef LCR_GATES
   u_dut.u_perf_probe.counting = 0;
+`endif
   @(posedge clk);
   @(posedge clk);
 endtask
