@@ -2,6 +2,10 @@
 # Runs one test from the repository root: FILELIST TOP SEED [PLUSARGS...]
 SIM_RUN := tools/sim_run.sh
 
+# NETLIST SIMULATION
+# Runs one test of a netlist with the cell models of CELL_MODELS: FILELIST TOP SEED NETLIST [PLUSARGS...]
+GATE_SIM := tools/gate_sim.sh
+
 # SYNTHESIS FRONT END
 # Refuses latches, loops, undriven and multiply driven nets: LOG TOP FILELIST [DEFINES...]
 ELAB := tools/elab.sh
