@@ -29,7 +29,7 @@ MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr model \
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr gates model \
   format-check clean check-flow-home
 
 # CI
@@ -186,6 +186,17 @@ pnr: pnr-synth
 	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v || status=1; \
 	exit $$status
 endif
+
+# NETLIST SIMULATION
+# The netlist of make synth runs the rows of dv/gate/tests.list with the ASAP7 cell models and our macro
+# models, from the simulator's unknown start state. GATE_NETLIST may name another netlist of the block.
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gates: check-flow-home
+	GATE_SIM=$(GATE_SIM) CELL_MODELS="$(CELL_MODELS)" scripts/gates_run.sh dv/gate/tests.list $(GATE_NETLIST) \
+	  $(BUILD)/gates
 
 # PROTOCOL MODELS
 ifneq ($(wildcard model/model.mk),)
