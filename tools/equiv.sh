@@ -26,18 +26,16 @@ gatesyn ref --top "$top" "${libs[@]}" "${boxes[@]}" --findings "$work/findings.t
   exit 1
 }
 
-# golden_x free makes the netlist agree with every value that an x of the reference can take. An x that the
-# RTL leaves to synthesis (an index past the end of an array, say) needs dont_care instead, which lets any
-# value pass there, so the findings that name one are printed and the pass line names the weaker claim.
+# golden_x free makes the netlist agree with every value that an x of the reference can take, and is never
+# relaxed. An x that the RTL leaves to synthesis therefore fails the proof, so the findings that name one are
+# printed to point at the RTL.
 if grep -q '^stop' "$work/findings.txt"; then
   cat "$work/findings.txt"
   echo "equiv: no reference of $top was written" >&2
   exit 1
 fi
-golden_x=free
 if grep -E -q '^(x|z|undriven|full_case|parallel_case) ' "$work/findings.txt"; then
-  golden_x=dont_care
-  echo "equiv: the reference of $top holds values left to synthesis, so its x are don't-care:"
+  echo "equiv: the reference of $top holds values left to synthesis:"
   grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/findings.txt"
 fi
 
@@ -48,26 +46,29 @@ if ! grep -E -q '^ *input( \[[0-9:]+\])? clk_i;' "$work/in/reference.v"; then
   clocks="[]"
 fi
 quoted() { printf "'%s', " "$@" | sed 's/, $//'; }
-cat >"$work/job.yaml" <<JOB
+write_job() {
+  cat >"$work/$1" <<JOB
 input_paths:
   - ['in/reference.v', 'in/reference.v.boxes']
-  - ['in/netlist.v', 'in/reference.v.boxes']
+  - ['in/$2', 'in/reference.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$(quoted $SYNTH_LIBS)]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: $clocks
 hints: ['in/stages']
 budget_wall_s: ${EQUIV_WALL:-3600}
 threads: ${SYNTH_THREADS:-2}
-report_json: report.json
-log_file: eqcheck.log
+report_json: $3.json
+log_file: $3.log
 JOB
+}
 
 # CHECK
 # Only exit 0 is a proof. A real difference can also end as 2, no answer.
+write_job job.yaml netlist.v eqcheck
 cd "$work" || exit 1
 eqcheck --config job.yaml >run.log 2>&1
 status=$?
@@ -77,3 +78,30 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 echo "equiv: $top proved equal to its RTL"
+
+# ONE CHANGED CELL
+# A copy of the netlist with one AND2 turned into an OR2 must be refused (exit 1). A change can fall on logic
+# that nothing observes, so up to three cells are tried in turn, and only a refusal passes.
+[ "${EQUIV_PLANT:-1}" = 1 ] || exit 0
+for nth in 1 2 3; do
+  awk -v nth="$nth" '/^ *AND2x2_ASAP7_75t_R / && ++seen == nth { sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R") } 1' \
+    in/netlist.v >in/planted.v
+  if cmp -s in/netlist.v in/planted.v; then
+    echo "equiv: the netlist of $top has no AND2x2 cell number $nth to change" >&2
+    exit 1
+  fi
+  write_job planted.yaml planted.v planted
+  eqcheck --config planted.yaml >planted_run.log 2>&1
+  status=$?
+  if [ "$status" -eq 1 ]; then
+    echo "equiv: a copy with AND2x2 cell number $nth turned into OR2x2 was refused"
+    exit 0
+  fi
+  if [ "$status" -ne 0 ]; then
+    echo "equiv: the changed copy got no answer (exit code $status, see $work/planted_run.log)" >&2
+    exit 1
+  fi
+  echo "equiv: AND2x2 cell number $nth turned into OR2x2 changed nothing that is seen"
+done
+echo "equiv: no changed copy of $top was refused" >&2
+exit 1
