@@ -29,7 +29,7 @@ MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr gates model \
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr pnr-units gates model \
   format-check clean check-flow-home
 
 # CI
@@ -135,40 +135,33 @@ synth: check-flow-home
 	  { echo "synth: negative setup slack, see $(BUILD)/synth/report.txt" >&2; exit 1; }
 
 # LAYOUT
-# The whole block is far past what the flow routes here in hours, so make pnr takes the units of PNR_UNITS
-# in turn, and make pnr PNR_TOP=lcr_errlog one of them, each from the same file list, config and SDC. The
-# router gets PNR_JOBS cores. PNR_UTILIZATION, or PNR_UTILIZATION_<unit>, lowers the core utilization for a
-# unit whose pins do not fit around its cells.
+# make pnr lays out the whole block, and make pnr PNR_TOP=lcr_errlog one unit, each synthesized alone from the
+# same file list and taken through the stock flow with one config and SDC. make pnr-units lays out the units of
+# PNR_UNITS in turn. PNR_SMALL=1 builds the reduced sizes of LCR_SMALL into a folder of its own. The router gets
+# PNR_JOBS cores. PNR_UTILIZATION, or PNR_UTILIZATION_<unit>, lowers the core utilization for a unit whose pins
+# do not fit around its cells.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
 PNR_UNITS = lcr_errlog lcr_pmp lcr_dtlb lcr_sq lcr_lq
 PNR_UTILIZATION_lcr_pmp = 20
-PNR_TOP ?=
+PNR_TOP ?= $(TOP)
+PNR_SMALL ?=
 PNR_JOBS ?= 2
 PNR_UTILIZATION ?= $(PNR_UTILIZATION_$(PNR_TOP))
-PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP)$(if $(PNR_SMALL),_small))
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_TOP)/base
 
+pnr-synth pnr: export SYNTH_DEFINES = LCR_SYNTHESIS LCR_ASAP7 $(if $(PNR_SMALL),LCR_SMALL)
 pnr-synth pnr: export SYNTH_TOP = $(PNR_TOP)
 pnr-synth: export SYNTH_THREADS = $(PNR_JOBS)
 pnr-synth pnr: export SYNTH_OUT = $(PNR_BUILD)/synth
 pnr-synth: export SYNTH_SAME_POLARITY = 1
 pnr-synth: check-flow-home
-	@test -n "$(PNR_TOP)" || { echo "pnr-synth: PNR_TOP must name a unit" >&2; exit 1; }
 	rm -rf $(PNR_BUILD)
 	mkdir -p $(PNR_BUILD)/synth
 	$(call SYNTH,$(PNR_BUILD)/synth) >$(PNR_BUILD)/synth/report.txt 2>$(PNR_BUILD)/synth/synth.log || \
 	  { cat $(PNR_BUILD)/synth/synth.log; exit 1; }
 	@cat $(PNR_BUILD)/synth/summary.txt
 
-ifeq ($(PNR_TOP),)
-pnr:
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  echo "pnr: $$unit"; \
-	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || { status=1; echo "pnr: $$unit FAILED"; }; \
-	done; \
-	exit $$status
-else
 pnr: pnr-synth
 	@test -x "$(ROUTER)" || { echo "pnr: the router is not installed" >&2; exit 1; }
 	mkdir -p $(PNR_RESULTS)
@@ -185,7 +178,14 @@ pnr: pnr-synth
 	  scripts/pnr_check.sh $(PNR_BUILD) $(PNR_TOP) $(ROUTER) || status=1; \
 	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v || status=1; \
 	exit $$status
-endif
+
+pnr-units:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || { status=1; echo "pnr: $$unit FAILED"; }; \
+	done; \
+	exit $$status
 
 # NETLIST SIMULATION
 # The netlist of make synth runs the rows of dv/gate/tests.list with the ASAP7 cell models and our macro
