@@ -1368,6 +1368,90 @@ All runs merged                   4528/4564        1682/1720         43 files
   ``return`` arms above), ``lcr_dc_cbuf`` (135/141 and 43/49) and ``lcr_dc_link`` (60/61 and 31/33). The two line
   points of ``lcr_ecc_pkg`` are never hit. Every other file reaches 97% of its lines and of its branches.
 
+Netlist checks
+--------------
+
+``make gates`` runs the netlist of the whole block that ``make synth`` writes (``build/synth/lcr_lsu.v``, or the
+file named by ``GATE_NETLIST``) in the simulator, outside CI. The netlist is read with the ASAP7 standard cell
+models of the platform, where they lie, and our own macro models of ``rtl/asap7``. The cells run without their
+specify blocks, so with zero delay, and the simulator starts every flop and every macro row at x. The rows of
+``dv/gate/tests.list`` run one after the other, and each must end without an error and print ``TEST PASSED``. A
+missing netlist fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Run
+     - Bench
+     - Checks
+   * - ``gate_random``
+     - ``tb_lsu``, ``+test=random``, seed 11
+     - The traffic of ``top_random`` (3,000 loads, stores and fences with misses, probes, wrong paths and
+       flushes) against the reference model, the port checks of the testbench and the final memory, as on the RTL.
+   * - ``gate_reset_x``
+     - ``tb_lsu_reset_x``
+     - Resets from the unknown start, with ``rst_ni`` released first.
+   * - ``gate_reset_x_apb``
+     - ``tb_lsu_reset_x``, ``+apb_first``
+     - The same with ``presetn_i`` released first.
+
+The random run builds the testbench with ``LCR_GATES``, which leaves out its reads of design internals: the RAM
+access taps, the replay, split and atomics observers of the directed tests, the order tap and the perf probe. A
+test that asks for the RAM access or the perf probe fails on the netlist. The RTL assertions are not in the
+netlist, but those of the macro models run. The random draws of the testbench depend on the processes of the
+whole design, so seed 11 sends other traffic to the netlist than to the RTL (1,604 loads and 1,287 stores
+committed against 1,660 and 1,257).
+
+Resets from x
+~~~~~~~~~~~~~
+
+``tb_lsu_reset_x`` (``dv/gate``) holds every valid input low and every payload input at x while its valid is low.
+``rob_head_i``, the commit counts and ``csr_i`` are held at zero. Its L2 side acknowledges the link reset five
+cycles after the request. Both resets fall one time step after the start, before the first clock edge. After 8
+cycles one reset is released and 8 cycles later the other, then the block idles for 300 cycles. Then
+``presetn_i`` alone is asserted for 8 cycles, then ``rst_ni`` alone, each followed by 300 idle cycles. After every
+release of ``presetn_i`` the bench reads ``ID`` and ``CTRL`` and makes an unprivileged read, which must end with
+``pslverr_o``.
+
+The checked control outputs are every ``*_valid_o`` and every ``*_ready_o`` of the LSU ports (``disp_ready_o``
+included), ``head_fault_valid_o``, ``nonspec_req_o``, ``ordrep_valid_o``, ``sfence_done_o``, ``link_reset_req_o``,
+``pready_o``, ``pslverr_o`` and ``err_irq_o``. The rules are:
+
+- Every checked output is known at every falling clock edge from the first one after both resets fall, in reset
+  and after each release. The bound after a release is therefore zero cycles.
+- While ``rst_ni`` is low every valid and ready output of the LSU ports is low, and while ``presetn_i`` is low
+  ``pready_o`` and ``err_irq_o`` are low.
+- ``link_reset_req_o`` rises within 16 cycles of the ``rst_ni`` release and falls after the acknowledge.
+- Before the resets fall at least one checked output must be unknown, so a simulator that started the flops at
+  zero fails the run.
+
+A copy of the netlist whose ``pready_o`` flop had its clock, reset and set tied off failed ``gate_reset_x`` with
+an unknown output in the first cycle. With only its reset and set tied off it failed with ``pready_o`` high in
+``presetn_i`` reset.
+
+Results
+~~~~~~~
+
+On the netlist of ``make synth`` (666,594 cells), with other jobs loading every core:
+
+====================  ===================================================  =========
+Run                   Result                                               Wall time
+====================  ===================================================  =========
+``gate_random``       passes, 219,078 checks, 1,815 grants and 308 probes  558 s
+``gate_reset_x``      passes, 1,046 checks over 972 cycles                 19 s
+``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 15 s
+====================  ===================================================  =========
+
+Equivalence
+~~~~~~~~~~~
+
+``make pnr`` proves each routed netlist equal to the RTL of its top. Every x of the RTL reference must be matched
+for each value that it can take, never taken as don't-care, so an x that the RTL leaves to synthesis fails the
+proof. After each proof a copy of the netlist with one AND2 cell turned into an OR2 must be refused, with up to
+three cells tried in turn, so the check is seen to find a one-cell fault in every run. On the routed
+``lcr_errlog`` (``make pnr PNR_TOP=lcr_errlog``) the proof passed and the first changed copy was refused.
+
 Continuous integration
 ----------------------
 
