@@ -29,8 +29,8 @@ MACRO_LIBS = $(MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
 
-.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr pnr-units gates model \
-  format-check clean check-flow-home
+.PHONY: ci lint test coverage coverage-report spike-streams elab mutants mutants-all formal synth pnr-synth pnr \
+  pnr-units gates model format-check clean check-flow-home
 
 # CI
 # The Verilator build inside test is the longest step, so lint, elab and the proofs run beside it. The
