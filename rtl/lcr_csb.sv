@@ -20,9 +20,9 @@ module lcr_csb
 
     // FORWARDING SEARCH (L2)
     input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
-    output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
+    output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,  // L3, registered
     input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,  // vector window bytes
-    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,
+    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,  // L3, registered
 
     // DRAIN
     output logic           drain_valid_o,
@@ -272,16 +272,10 @@ module lcr_csb
         .poison_i(poison_q),
         .older_i (older_q),
         .req_i   (fwd_req_i[p]),
-        .rsp_o   (fwd_rsp_o[p])
+        .rsp_o   (fwd_rsp_o[p]),
+        .grp_mask_i(fwd_grp_mask_i[p]),
+        .grp_overlap_o(fwd_grp_overlap_o[p])
     );
-
-    always_comb begin
-      fwd_grp_overlap_o[p] = 1'b0;
-      for (int e = 0; e < CSB_DEPTH; e++) begin
-        fwd_grp_overlap_o[p] = fwd_grp_overlap_o[p] | (fwd_req_i[p].valid && valid_q[e] &&
-            line_q[e] == fwd_req_i[p].paddr[PA_W-1:LINE_OFF_W] && |(mask_q[e] & fwd_grp_mask_i[p]));
-      end
-    end
   end
 
   // ASSERTIONS

@@ -18,7 +18,11 @@ module lcr_csb_search
     /* verilator lint_off UNUSEDSIGNAL */
     input  lcr_fwd_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lcr_fwd_rsp_t rsp_o
+    output lcr_fwd_rsp_t rsp_o,  // registered, answer to the search of the cycle before (L3)
+
+    // VECTOR WINDOW, same line as the request
+    input  logic [LINE_BYTES-1:0] grp_mask_i,
+    output logic                  grp_overlap_o  // registered, as rsp_o
 );
 
   `include "lcr_assert.svh"
@@ -98,16 +102,47 @@ module lcr_csb_search
   end
 
   // LOAD-RELATIVE RESULT
+  lcr_fwd_rsp_t rsp;
+
   always_comb begin
-    rsp_o = '0;
+    rsp = '0;
     for (int i = 0; i < WORD_BYTES; i++) begin
       logic [3:0] slot;
       slot = 4'(load_byte) + 4'(i);
-      rsp_o.mask[i] = size_mask[i] && window_found[slot];
-      rsp_o.data[8*i+:8] = window_byte[slot];
-      rsp_o.poison = rsp_o.poison | (rsp_o.mask[i] & window_poison[slot]);
+      rsp.mask[i] = size_mask[i] && window_found[slot];
+      rsp.data[8*i+:8] = window_byte[slot];
+      rsp.poison = rsp.poison | (rsp.mask[i] & window_poison[slot]);
     end
   end
+
+  // WINDOW OVERLAP
+  logic grp_overlap;
+
+  always_comb begin
+    grp_overlap = 1'b0;
+    for (int e = 0; e < CSB_DEPTH; e++) begin
+      grp_overlap = grp_overlap | (req_i.valid && valid_i[e] && line_i[e] == load_line &&
+          |(mask_i[e] & grp_mask_i));
+    end
+  end
+
+  // ANSWER REGISTER
+  // The reader takes the answer in L3 straight from these flops, so no path crosses the CSB.
+  lcr_fwd_rsp_t rsp_q;
+  logic grp_overlap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q         <= '0;
+      grp_overlap_q <= 1'b0;
+    end else begin
+      rsp_q         <= rsp;
+      grp_overlap_q <= grp_overlap;
+    end
+  end
+
+  assign rsp_o         = rsp_q;
+  assign grp_overlap_o = grp_overlap_q;
 
   // ASSERTIONS
   for (genvar b = 0; b < WINDOW; b++) begin : g_check

@@ -55,9 +55,9 @@ module lcr_ldpipe
     // FORWARDING, L2
     output lcr_fwd_req_t fwd_req_o,
     output pa_t          csb_fwd_paddr_o,  // own copy of the address for the CSB
-    input  lcr_fwd_rsp_t sq_fwd_rsp_i,
+    input  lcr_fwd_rsp_t sq_fwd_rsp_i,     // L3, registered answer of the search made in L2
     input  xword_t       sq_fwd_data_i,    // L3, the SQ bytes of the search made in L2
-    input  lcr_fwd_rsp_t csb_fwd_rsp_i,
+    input  lcr_fwd_rsp_t csb_fwd_rsp_i,    // L3, registered as sq_fwd_rsp_i
 
     // FENCE AND FLUSH
     input logic     fence_block_valid_i,
@@ -296,14 +296,9 @@ module lcr_ldpipe
   // CACHE AND FORWARDING REQUESTS
   // PMP does not gate the cache request, because its compares and the sub-bank arbitration
   // behind the request do not fit in one cycle. The registered PMP result stops the miss
-  // allocation in L3 instead, so no miss is ever sent for a denied address. A load that the SQ
-  // and CSB cover completely is denied as well, because it never waits for a fill.
-  logic dc_deny_q;
-  logic fwd_covers;
+  // allocation in L3 instead, so no miss is ever sent for a denied address.
+  logic dc_req_q;
   logic pmp_deny_q;
-
-  assign fwd_covers = !sq_fwd_rsp_i.replay &&
-      ((sq_fwd_rsp_i.mask | csb_fwd_rsp_i.mask) & l2_q.op.byte_mask) == l2_q.op.byte_mask;
 
   assign dc_ld_req_o.valid = l2_access && !pma_denied && !pma_attr.io;
   assign dc_ld_req_o.paddr = l2_cache_pa_q;
@@ -351,13 +346,6 @@ module lcr_ldpipe
     l3_d.op          = l2_q.op;
     l3_d.load_offset = l2_q.load_offset;
     l3_d.early       = l2_early;
-    l3_d.sq_mask     = sq_fwd_rsp_i.mask;
-    l3_d.sq_poison   = sq_fwd_rsp_i.poison;
-    l3_d.sq_replay   = sq_fwd_rsp_i.replay;
-    l3_d.sq_wait_idx = sq_fwd_rsp_i.wait_idx;
-    l3_d.csb.mask    = csb_fwd_rsp_i.mask;
-    l3_d.csb.data    = csb_fwd_rsp_i.data;
-    l3_d.csb.poison  = csb_fwd_rsp_i.poison;
     l3_d.tag_busy    = dc_ld_rsp_i.tag_busy;
     l3_d.tag_error   = dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
     l3_d.hit         = dc_ld_rsp_i.hit;
@@ -369,16 +357,14 @@ module lcr_ldpipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l3_valid_q <= 1'b0;
-      dc_deny_q  <= 1'b0;
+      dc_req_q   <= 1'b0;
       pmp_deny_q <= 1'b0;
     end else begin
       l3_valid_q <= l2_valid_q && !l2_kill;
-      dc_deny_q  <= dc_ld_req_o.valid && (pmp_fault || fwd_covers);
+      dc_req_q   <= dc_ld_req_o.valid;
       pmp_deny_q <= dc_ld_req_o.valid && pmp_fault;
     end
   end
-
-  assign dc_deny_o = dc_deny_q;
 
   always_ff @(posedge clk_i) begin
     if (l2_valid_q) begin
@@ -393,6 +379,15 @@ module lcr_ldpipe
   assign l3_kill = killed(l3_q.op.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
   assign l3_live = l3_valid_q && !l3_kill;
 
+  // L3 DENY
+  // A load that the SQ and CSB cover completely never waits for a fill, so its miss is denied too.
+  // The answers come from the queues' registers, so the compare runs in L3 in front of the cache.
+  logic fwd_covers;
+
+  assign fwd_covers = !sq_fwd_rsp_i.replay &&
+      ((sq_fwd_rsp_i.mask | csb_fwd_rsp_i.mask) & l3_q.op.byte_mask) == l3_q.op.byte_mask;
+  assign dc_deny_o = pmp_deny_q || (dc_req_q && fwd_covers);
+
   lcr_ldpipe_result u_result (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -403,6 +398,8 @@ module lcr_ldpipe
       .dc_mshr_wait_i     (dc_mshr_wait_i),
       .dc_mshr_id_i       (dc_mshr_id_i),
       .dc_mshr_busy_i     (dc_mshr_busy_i),
+      .sq_fwd_rsp_i       (sq_fwd_rsp_i),
+      .csb_fwd_rsp_i      (csb_fwd_rsp_i),
       .sq_fwd_data_i      (sq_fwd_data_i),
       .io_data_i          (io_data_i),
       .io_denied_i        (io_denied_i),
@@ -434,14 +431,13 @@ module lcr_ldpipe
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{dc_ld_rsp_i.way, csb_fwd_rsp_i.wait_idx, sq_fwd_rsp_i.data,
-                           pma_attr.atomic, pma_attr.writable};
+  assign unused_bits = ^{dc_ld_rsp_i.way, pma_attr.atomic, pma_attr.writable};
 `endif
 
   `LCR_ASSERT_KNOWN(a_tlb_rsp_known, tlb_req_o.valid ? {tlb_rsp_i.hit, tlb_rsp_i.miss} : '0)
   `LCR_ASSERT_KNOWN(a_dc_rsp_known, dc_ld_req_o.valid ? {dc_ld_rsp_i.hit, dc_ld_rsp_i.granted} : '0)
-  `LCR_ASSERT_KNOWN(a_sq_rsp_known, fwd_req_o.valid ? {sq_fwd_rsp_i.mask, sq_fwd_rsp_i.replay} : '0)
-  `LCR_ASSERT_KNOWN(a_csb_rsp_known, fwd_req_o.valid ? csb_fwd_rsp_i.mask : '0)
+  `LCR_ASSERT_KNOWN(a_sq_rsp_known, l3_valid_q ? {sq_fwd_rsp_i.mask, sq_fwd_rsp_i.replay} : '0)
+  `LCR_ASSERT_KNOWN(a_csb_rsp_known, l3_valid_q ? csb_fwd_rsp_i.mask : '0)
   `LCR_ASSERT_KNOWN(a_wb_known, ld_wb_valid_o ? ld_wb_o : '0)
   `LCR_ASSERT_KNOWN(a_outputs_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
                                       lq_addr_wr_valid_o, fault_wr_valid_o, ld_result_o.valid})
@@ -468,8 +464,8 @@ module lcr_ldpipe
   `LCR_ASSERT(a_dc_hit_state, dc_ld_req_o.valid && dc_ld_rsp_i.hit |-> dc_ld_rsp_i.state != MESI_I)
   `LCR_ASSERT(
       a_sq_fwd_whole,
-      fwd_req_o.valid && !sq_fwd_rsp_i.replay && |sq_fwd_rsp_i.mask |-> (sq_fwd_rsp_i.mask & l2_q.op.byte_mask) == l2_q.op.byte_mask)
-  `LCR_ASSERT(a_csb_no_replay, fwd_req_o.valid |-> !csb_fwd_rsp_i.replay)
+      l3_valid_q && !sq_fwd_rsp_i.replay && |sq_fwd_rsp_i.mask |-> (sq_fwd_rsp_i.mask & l3_q.op.byte_mask) == l3_q.op.byte_mask)
+  `LCR_ASSERT(a_csb_no_replay, !csb_fwd_rsp_i.replay)
 
   `LCR_COVER(
       c_split_waits_for_head,

@@ -15,6 +15,11 @@ module lcr_ldpipe_result
     input logic            dc_mshr_wait_i,
     input miss_wake_t      dc_mshr_id_i,
     input logic            dc_mshr_busy_i,
+    // The SQ and the CSB register their answers, so they are read here as they arrive.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lcr_fwd_rsp_t    sq_fwd_rsp_i,
+    input lcr_fwd_rsp_t    csb_fwd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input xword_t          sq_fwd_data_i,
     input xword_t          io_data_i,
     input logic            io_denied_i,
@@ -62,9 +67,9 @@ module lcr_ldpipe_result
 
   // The uncached response enters as SQ bytes that cover the load, which keeps it off the RAM path.
   always_comb begin
-    sq_view.mask   = l3_i.sq_mask;
+    sq_view.mask   = sq_fwd_rsp_i.mask;
     sq_view.data   = sq_fwd_data_i;
-    sq_view.poison = l3_i.sq_poison;
+    sq_view.poison = sq_fwd_rsp_i.poison;
     if (l3_i.uncached) begin
       sq_view.mask   = '1;
       sq_view.data   = io_denied_i ? '0 : io_data_i;
@@ -73,18 +78,18 @@ module lcr_ldpipe_result
   end
 
   assign sq_bytes = sq_view.mask & l3_i.op.byte_mask;
-  assign csb_bytes = l3_i.csb.mask & ~sq_view.mask & l3_i.op.byte_mask;
-  assign cache_bytes = l3_i.op.byte_mask & ~(sq_view.mask | l3_i.csb.mask);
+  assign csb_bytes = csb_fwd_rsp_i.mask & ~sq_view.mask & l3_i.op.byte_mask;
+  assign cache_bytes = l3_i.op.byte_mask & ~(sq_view.mask | csb_fwd_rsp_i.mask);
   assign need_cache = |cache_bytes;
-  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && l3_i.csb.poison);
+  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && csb_fwd_rsp_i.poison);
 
   // Cache bytes, CSB bytes over them, SQ bytes over those
   always_comb begin
     for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
       if (sq_view.mask[index]) begin
         merged[8*index+:8] = sq_view.data[8*index+:8];
-      end else if (l3_i.csb.mask[index]) begin
-        merged[8*index+:8] = l3_i.csb.data[8*index+:8];
+      end else if (csb_fwd_rsp_i.mask[index]) begin
+        merged[8*index+:8] = csb_fwd_rsp_i.data[8*index+:8];
       end else begin
         merged[8*index+:8] = dc_ld_data_i.data[8*index+:8];
       end
@@ -118,8 +123,8 @@ module lcr_ldpipe_result
       if (io_denied_i) begin
         pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
       end
-    end else if (l3_i.sq_replay) begin
-      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_i.sq_wait_idx), CAUSE_NONE);
+    end else if (sq_fwd_rsp_i.replay) begin
+      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(sq_fwd_rsp_i.wait_idx), CAUSE_NONE);
     end else if (need_cache) begin
       if (l3_i.tag_busy) begin
         pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
@@ -203,12 +208,12 @@ module lcr_ldpipe_result
   end
 
   assign ld_result_src_o = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
-  assign ld_result_fwd_idx_o = l3_i.sq_wait_idx;
+  assign ld_result_fwd_idx_o = sq_fwd_rsp_i.wait_idx;
 
   // ERROR EVENT
   always_comb begin
     err_event_o = '0;
-    err_event_o.valid         = l3_live_i && !l3_i.early.decided && !l3_i.sq_replay && need_cache &&
+    err_event_o.valid         = l3_live_i && !l3_i.early.decided && !sq_fwd_rsp_i.replay && need_cache &&
         !l3_i.tag_busy && l3_i.hit && l3_i.granted && (dc_ld_data_i.ce || dc_ld_data_i.ue);
     err_event_o.uncorrectable = dc_ld_data_i.ue;
     err_event_o.source = ERR_SRC_LOAD;

@@ -71,10 +71,10 @@ module lcr_sq
 
     // FORWARDING SEARCH (L2)
     input lcr_fwd_req_t [LD_PIPES-1:0] fwd_req_i,
-    output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,
+    output lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_rsp_o,  // L3, registered answer of the search made in L2
     output xword_t [LD_PIPES-1:0] fwd_data_o,  // L3, forwarded bytes of the search of the cycle before
     input logic [LD_PIPES-1:0][LINE_BYTES-1:0] fwd_grp_mask_i,  // vector window bytes
-    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,
+    output logic [LD_PIPES-1:0] fwd_grp_overlap_o,  // L3, registered as fwd_rsp_o
 
     // FENCES
     output logic         op_done_valid_o,
@@ -690,7 +690,7 @@ module lcr_sq
 
   `LCR_COVER(SqFlushAfterCommit, flush_valid_i && |kill && has_committed)
   `LCR_COVER(SqDoneBothPorts, &st_done_valid_o)
-  `LCR_COVER(SqFwdData, fwd_req_i[0].valid && |fwd_rsp_o[0].mask)
-  `LCR_COVER(SqFwdReplay, fwd_req_i[0].valid && fwd_rsp_o[0].replay)
+  `LCR_COVER(SqFwdData, |fwd_rsp_o[0].mask)
+  `LCR_COVER(SqFwdReplay, fwd_rsp_o[0].replay)
 
 endmodule

@@ -24,12 +24,12 @@ module lcr_sq_fwd
     /* verilator lint_off UNUSEDSIGNAL */
     input  lcr_fwd_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lcr_fwd_rsp_t rsp_o,  // data zero, see data_o
+    output lcr_fwd_rsp_t rsp_o,  // registered, answer to the search of the cycle before (L3)
     output xword_t       data_o, // forwarded bytes of the search of the cycle before (L3)
 
     // VECTOR WINDOW, same line and age window as the request
     input  logic [LINE_BYTES-1:0] grp_mask_i,
-    output logic                  grp_overlap_o
+    output logic                  grp_overlap_o  // registered, as rsp_o
 );
 
   `include "lcr_assert.svh"
@@ -99,7 +99,9 @@ module lcr_sq_fwd
     older = overlap & in_window;
   end
 
-  assign grp_overlap_o = req_i.valid && |(grp_hit & in_window);
+  logic grp_overlap;
+
+  assign grp_overlap = req_i.valid && |(grp_hit & in_window);
 
   // YOUNGEST OLDER STORE
   // Stores below the tail are younger than those above it when the window wraps.
@@ -137,36 +139,48 @@ module lcr_sq_fwd
   end
 
   // RESPONSE
+  lcr_fwd_rsp_t rsp;
+
   always_comb begin
-    rsp_o = '0;
+    rsp = '0;
     if (req_i.valid && |older) begin
-      rsp_o.wait_idx = pick_idx;
+      rsp.wait_idx = pick_idx;
       if (pick_fwd_ok) begin
-        rsp_o.mask   = size_mask;
-        rsp_o.poison = pick_poison;
+        rsp.mask   = size_mask;
+        rsp.poison = pick_poison;
       end else begin
-        rsp_o.replay = 1'b1;
+        rsp.replay = 1'b1;
       end
     end
   end
 
-  // DATA IN L3
-  // The one-hot pick and the shift are registered, and the 48-input data mux and the shift run in L3 beside
-  // the cache read. A store's data is written once before it can forward, and the next store in the entry
-  // sends its data two or more cycles after its dispatch, so the entry holds the same bytes in L3.
+  // ANSWER AND DATA IN L3
+  // The answer, the one-hot pick and the shift are registered, and the 48-input data mux and the shift run in
+  // L3 beside the cache read. The reader takes the answer straight from these flops. A store's data is written
+  // once before it can forward, and the next store in the entry sends its data two or more cycles after its
+  // dispatch, so the entry holds the same bytes in L3.
   logic [SQ_DEPTH-1:0] pick_data_q;
   logic [2:0] shift_q;
+  lcr_fwd_rsp_t rsp_q;
+  logic grp_overlap_q;
   xword_t l3_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_data_q <= '0;
-      shift_q     <= '0;
+      pick_data_q   <= '0;
+      shift_q       <= '0;
+      rsp_q         <= '0;
+      grp_overlap_q <= 1'b0;
     end else begin
-      pick_data_q <= pick_data_ok;
-      shift_q     <= shift;
+      pick_data_q   <= pick_data_ok;
+      shift_q       <= shift;
+      rsp_q         <= rsp;
+      grp_overlap_q <= grp_overlap;
     end
   end
+
+  assign rsp_o         = rsp_q;
+  assign grp_overlap_o = grp_overlap_q;
 
   always_comb begin
     l3_data = '0;
@@ -180,7 +194,7 @@ module lcr_sq_fwd
   // ASSERTIONS
   `LCR_ASSERT_ONEHOT0(SqFwdPickOneHot, pick)
   `LCR_ASSERT(SqFwdPickWhenOlder, req_i.valid |-> |older == |pick)
-  `LCR_ASSERT(SqFwdReplayOrData, !(rsp_o.replay && |rsp_o.mask))
+  `LCR_ASSERT(SqFwdReplayOrData, !(rsp.replay && |rsp.mask))
   for (genvar e = 0; e < SQ_DEPTH; e++) begin : g_assert_head
     `LCR_ASSERT(SqFwdAboveHead, above_head_i[e] == (SQ_IDX_W'(e) >= head_i))
   end

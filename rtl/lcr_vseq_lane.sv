@@ -36,18 +36,18 @@ module lcr_vseq_lane
     output pa_t                           csb_fwd_paddr_o,   // own copy of the address for the CSB
     /* verilator lint_off UNUSEDSIGNAL */
     // Any overlap makes the access wait, so the forwarded bytes are not read.
-    input  lcr_fwd_rsp_t                  sq_fwd_rsp_i,
-    input  lcr_fwd_rsp_t                  csb_fwd_rsp_i,
+    input  lcr_fwd_rsp_t                  sq_fwd_rsp_i,      // V3, registered by the queue
+    input  lcr_fwd_rsp_t                  csb_fwd_rsp_i,     // V3, registered by the CSB
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         [LINE_BYTES-1:0] fwd_grp_mask_o,
-    input  logic                          sq_grp_overlap_i,
-    input  logic                          csb_grp_overlap_i,
+    input  logic                          sq_grp_overlap_i,  // V3, registered by the queue
+    input  logic                          csb_grp_overlap_i, // V3, registered by the CSB
 
     // OUTCOME, V3
     output logic v1_busy_o,  // the V1 request carries this lane's payload
     output logic v2_busy_o,  // the V2 requests carry this lane's payload
     output logic out_valid_o,
-    output logic out_read_o,  // a live load access read the cache, before its error check
+    output logic out_read_o,  // a live load access reached the cache, before the overlap and error checks
     output lcr_vacc_t out_acc_o,
     output lcr_vres_t out_res_o,
     output logic [3:0][XLEN-1:0] out_grp_data_o,  // window half at its window words
@@ -333,7 +333,6 @@ module lcr_vseq_lane
   lcr_vacc_t v3_q;
   verdict_t  v3_early_q;
   pa_t       v3_pa_q;
-  logic      v3_overlap_q;
   logic      v3_tag_busy_q;
   logic      v3_tag_error_q;
   logic      v3_hit_q;
@@ -349,18 +348,11 @@ module lcr_vseq_lane
     end
   end
 
-  logic v2_overlap;
-
-  // A window half waits only on its active bytes, which its own mask covers, first word included.
-  assign v2_overlap = v2_q.grp.valid ? sq_grp_overlap_i || csb_grp_overlap_i :
-      sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
-
   always_ff @(posedge clk_i) begin
     if (v2_valid_q) begin
       v3_q           <= v2_q;
       v3_early_q     <= v2_early;
       v3_pa_q        <= v2_tlb_q.paddr;
-      v3_overlap_q   <= v2_overlap;
       v3_tag_busy_q  <= dc_ld_rsp_i.tag_busy;
       v3_tag_error_q <= dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
       v3_hit_q       <= dc_ld_rsp_i.hit;
@@ -368,18 +360,26 @@ module lcr_vseq_lane
     end
   end
 
+  // V3 OVERLAP
+  // A window half waits only on its active bytes, which its own mask covers, first word included.
+  logic v3_overlap;
+
+  assign v3_overlap = v3_q.grp.valid ? sq_grp_overlap_i || csb_grp_overlap_i :
+      sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
+
   // V3 OUTCOME
   // A tag error retries after the cache has repaired the row. A correctable word is used corrected,
   // because a retry would read a stuck bit again, and only an uncorrectable word faults.
   verdict_t v3_verdict;
   logic     v3_read;
+  logic     v3_cache_read;
   logic     v3_data_ue;
 
   always_comb begin
     v3_verdict = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
     if (v3_early_q.decided) begin
       v3_verdict = v3_early_q;
-    end else if (v3_overlap_q) begin
+    end else if (v3_overlap) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (v3_tag_busy_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
@@ -409,9 +409,9 @@ module lcr_vseq_lane
 
   assign v3_data_ue = v3_q.grp.valid ? |(dc_grp_data_i.ue & v3_used) : dc_ld_data_i.ue;
 
-  assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
-      !v3_early_q.decided && !v3_overlap_q &&
-      !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
+  assign v3_cache_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
+      !v3_early_q.decided && !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
+  assign v3_read = v3_cache_read && !v3_overlap;
 
   // Element correction
   // An element lies in one aligned word, so the syndrome is that word's and its flipped bit is moved
@@ -427,7 +427,9 @@ module lcr_vseq_lane
 
   assign dc_deny_o = dc_deny_q;
   assign out_valid_o = v3_valid_q;
-  assign out_read_o = v3_read;
+  // The ordering flag leaves out the store overlap, which the queues answer only in V3. An access that
+  // then waits on a store reports as if it had read, which costs at most a refetch of the younger load.
+  assign out_read_o = v3_cache_read;
   assign out_acc_o = v3_q;
   assign out_res_o.outcome = v3_verdict.outcome;
   assign out_res_o.wake = v3_verdict.wake;
@@ -514,8 +516,8 @@ module lcr_vseq_lane
               out_valid_o && out_res_o.outcome == VOUT_FAULT |-> out_res_o.cause != CAUSE_NONE)
 
   `LCR_COVER(c_load_done, v3_read && v3_verdict.outcome == VOUT_DONE)
-  `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap_q)
-  `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_hit_q)
+  `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap)
+  `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap && !v3_hit_q)
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
   `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
   `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
@@ -523,11 +525,11 @@ module lcr_vseq_lane
       a_grp_event_outcome,
       err_event_o.valid && v3_q.grp.valid |-> v3_verdict.outcome == (err_event_o.uncorrectable ? VOUT_FAULT : VOUT_DONE))
   `LCR_COVER(c_tag_error_retry,
-             v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_tag_busy_q && v3_tag_error_q)
+             v3_valid_q && !v3_early_q.decided && !v3_overlap && !v3_tag_busy_q && v3_tag_error_q)
   `LCR_COVER(c_element_corrected,
              v3_read && !v3_q.grp.valid && dc_ld_data_i.ce && v3_verdict.outcome == VOUT_DONE)
   `LCR_COVER(c_group_corrected,
              v3_read && v3_q.grp.valid && grp_ce_valid && v3_verdict.outcome == VOUT_DONE)
-  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap_q)
+  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap)
 
 endmodule

@@ -119,7 +119,7 @@ own line. We keep the LQ index of each access's operation in two flops per lane,
 (element accesses) or from the window's slot (group loads). In V2 the index goes to ``lcr_ord`` beside the pipe's
 L2 index, where it selects the younger entries, and in V3 the access's line and its read flag follow. A window that
 crosses a line checks each half on its own pipe. A read that is then dropped (the other half of its window fails,
-an older access rewinds, the access faults on an uncorrectable word) still counts, which can only report a load
+an older access rewinds, the access waits on an older store or faults on an uncorrectable word) still counts, which can only report a load
 that did not need it. An access whose epoch is stale does not count. A window of a killed group load can still
 count up to its V3, two cycles after the flush, but every entry it could name was killed by the same flush, and a
 load allocated since then has no PA yet.

@@ -1199,25 +1199,85 @@ module tb_lcr_sq_csb;
     end
   endtask
 
-  // The SQ gives the forwarded bytes of a search one cycle later, in the load's L3.
-  logic [LD_PIPES-1:0] fwd_data_pending = '0;
-  lcr_fwd_rsp_t [LD_PIPES-1:0] fwd_data_expected;
+  // Both queues answer a search one cycle later, in the load's L3, from their own registers. The
+  // expected answer is taken from the model in the search cycle and compared in the next one.
+  logic [LD_PIPES-1:0] answer_pending = '0;
+  lcr_fwd_req_t [LD_PIPES-1:0] pending_req;
+  lcr_fwd_rsp_t [LD_PIPES-1:0] pending_sq;
+  lcr_fwd_rsp_t [LD_PIPES-1:0] pending_csb;
+  logic [LD_PIPES-1:0] pending_poison_must;
+  logic [LD_PIPES-1:0] pending_poison_may;
+
+  task automatic check_answers();
+    for (int p = 0; p < LD_PIPES; p++) begin
+      lcr_fwd_req_t req;
+      lcr_fwd_rsp_t exp_sq;
+      lcr_fwd_rsp_t exp_csb;
+      if (!answer_pending[p]) continue;
+      answer_pending[p] = 1'b0;
+      req = pending_req[p];
+      exp_sq = pending_sq[p];
+      exp_csb = pending_csb[p];
+      checks++;
+      if (sq_fwd_rsp[p].mask != exp_sq.mask || sq_fwd_rsp[p].replay != exp_sq.replay ||
+          (exp_sq.replay && sq_fwd_rsp[p].wait_idx != exp_sq.wait_idx) ||
+          (exp_sq.mask != 0 && (sq_fwd_rsp[p].poison != exp_sq.poison)))
+        fail($sformatf(
+             "SQ search pipe %0d pa %h size %0d tail %0d: mask %h replay %0b wait %0d poison %0b, expected mask %h replay %0b wait %0d poison %0b",
+             p,
+             req.paddr,
+             nbytes(
+                 req.size
+             ),
+             req.sq_tail,
+             sq_fwd_rsp[p].mask,
+             sq_fwd_rsp[p].replay,
+             sq_fwd_rsp[p].wait_idx,
+             sq_fwd_rsp[p].poison,
+             exp_sq.mask,
+             exp_sq.replay,
+             exp_sq.wait_idx,
+             exp_sq.poison
+             ));
+      for (int b = 0; b < 8; b++)
+      if (exp_sq.mask[b] && sq_fwd_data[p][8*b+:8] !== exp_sq.data[8*b+:8])
+        fail($sformatf(
+             "SQ search pipe %0d byte %0d in L3: %h, expected %h", p, b, sq_fwd_data[p][8*b+:8], exp_sq.data[8*b+:8]
+             ));
+
+      checks++;
+      if (csb_fwd_rsp[p].mask != exp_csb.mask || csb_fwd_rsp[p].replay)
+        fail($sformatf(
+             "CSB search pipe %0d pa %h size %0d: mask %h replay %0b, expected mask %h",
+             p,
+             req.paddr,
+             nbytes(
+                 req.size
+             ),
+             csb_fwd_rsp[p].mask,
+             csb_fwd_rsp[p].replay,
+             exp_csb.mask
+             ));
+      for (int b = 0; b < 8; b++)
+      if (exp_csb.mask[b] && csb_fwd_rsp[p].data[8*b+:8] !== exp_csb.data[8*b+:8])
+        fail($sformatf(
+             "CSB search pipe %0d pa %h byte %0d: %h, expected %h",
+             p,
+             req.paddr,
+             b,
+             csb_fwd_rsp[p].data[8*b+:8],
+             exp_csb.data[8*b+:8]
+             ));
+      if (exp_csb.mask != 0 && ((pending_poison_must[p] && !csb_fwd_rsp[p].poison) ||
+                                (!pending_poison_may[p] && csb_fwd_rsp[p].poison)))
+        fail($sformatf(
+             "CSB search pipe %0d poison %0b, expected %0b", p, csb_fwd_rsp[p].poison, pending_poison_must[p]
+             ));
+    end
+  endtask
 
   task automatic check_search();
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (fwd_data_pending[p])
-        for (int b = 0; b < 8; b++)
-        if (fwd_data_expected[p].mask[b] &&
-            sq_fwd_data[p][8*b+:8] !== fwd_data_expected[p].data[8*b+:8])
-          fail($sformatf(
-               "SQ search pipe %0d byte %0d in L3: %h, expected %h",
-               p,
-               b,
-               sq_fwd_data[p][8*b+:8],
-               fwd_data_expected[p].data[8*b+:8]
-               ));
-      fwd_data_pending[p] = 1'b0;
-    end
+    check_answers();
     for (int p = 0; p < LD_PIPES; p++) begin
       lcr_fwd_rsp_t exp_sq;
       lcr_fwd_rsp_t exp_csb;
@@ -1229,36 +1289,13 @@ module tb_lcr_sq_csb;
       if (j < 0) continue;
       if (flush_valid && rob_at_or_younger(rob_q[j].rob, flush_rob_idx, rob_head)) continue;
       expect_sq_fwd(fwd_req[p], exp_sq, kind);
-      checks++;
-      if (sq_fwd_rsp[p].mask != exp_sq.mask || sq_fwd_rsp[p].replay != exp_sq.replay ||
-          (exp_sq.replay && sq_fwd_rsp[p].wait_idx != exp_sq.wait_idx) ||
-          (exp_sq.mask != 0 && (sq_fwd_rsp[p].poison != exp_sq.poison)))
-        fail($sformatf(
-             "SQ search pipe %0d pa %h size %0d tail %0d: mask %h replay %0b wait %0d poison %0b, expected mask %h replay %0b wait %0d poison %0b",
-             p,
-             fwd_req[p].paddr,
-             nbytes(
-                 fwd_req[p].size
-             ),
-             fwd_req[p].sq_tail,
-             sq_fwd_rsp[p].mask,
-             sq_fwd_rsp[p].replay,
-             sq_fwd_rsp[p].wait_idx,
-             sq_fwd_rsp[p].poison,
-             exp_sq.mask,
-             exp_sq.replay,
-             exp_sq.wait_idx,
-             exp_sq.poison
-             ));
-      if (trace && (sq_fwd_rsp[p].mask != exp_sq.mask || sq_fwd_rsp[p].replay != exp_sq.replay))
+      if (trace && kind != 0)
         for (int k = 0; k < sq_count_m; k++) begin
           int i = wrap_sq(sq_head_m + k);
           $display("    sq[%0d] op%0d rob%0d c%0b a%0b pa %h/%0d f%0b d%0b", i, sq_model[i].op,
                    sq_model[i].rob, sq_model[i].committed, sq_model[i].addr_valid, sq_model[i].pa,
                    nbytes(sq_model[i].size), sq_model[i].fault, sq_model[i].data_valid);
         end
-      fwd_data_pending[p]  = exp_sq.mask != '0;
-      fwd_data_expected[p] = exp_sq;
       case (kind)
         0: cov_fwd_none++;
         1: cov_fwd_full++;
@@ -1279,34 +1316,14 @@ module tb_lcr_sq_csb;
       end
 
       expect_csb_fwd(fwd_req[p], exp_csb, poison_must, poison_may, sources);
-      checks++;
-      if (csb_fwd_rsp[p].mask != exp_csb.mask || csb_fwd_rsp[p].replay)
-        fail($sformatf(
-             "CSB search pipe %0d pa %h size %0d: mask %h replay %0b, expected mask %h",
-             p,
-             fwd_req[p].paddr,
-             nbytes(
-                 fwd_req[p].size
-             ),
-             csb_fwd_rsp[p].mask,
-             csb_fwd_rsp[p].replay,
-             exp_csb.mask
-             ));
-      for (int b = 0; b < 8; b++)
-      if (exp_csb.mask[b] && csb_fwd_rsp[p].data[8*b+:8] !== exp_csb.data[8*b+:8])
-        fail($sformatf(
-             "CSB search pipe %0d pa %h byte %0d: %h, expected %h",
-             p,
-             fwd_req[p].paddr,
-             b,
-             csb_fwd_rsp[p].data[8*b+:8],
-             exp_csb.data[8*b+:8]
-             ));
-      if (exp_csb.mask != 0 && ((poison_must && !csb_fwd_rsp[p].poison) || (!poison_may && csb_fwd_rsp[p].poison)))
-        fail($sformatf(
-             "CSB search pipe %0d poison %0b, expected %0b", p, csb_fwd_rsp[p].poison, poison_must
-             ));
       if (sources > 1) cov_csb_multi++;
+
+      answer_pending[p] = 1'b1;
+      pending_req[p] = fwd_req[p];
+      pending_sq[p] = exp_sq;
+      pending_csb[p] = exp_csb;
+      pending_poison_must[p] = poison_must;
+      pending_poison_may[p] = poison_may;
     end
   endtask
 
