@@ -337,8 +337,9 @@ module lcr_lq_ring
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      free_q <= LQ_CNT_W'(LQ_DEPTH);
+      head_q     <= '0;
+      head_rob_q <= '0;
+      free_q     <= LQ_CNT_W'(LQ_DEPTH);
       for (int k = 0; k < DISPATCH_W; k++) begin
         alloc_idx_q[k] <= lq_idx_t'(k);
       end
