@@ -86,6 +86,7 @@ module lcr_ldpipe
     output sq_idx_t              ld_result_fwd_idx_o,  // youngest older store of the SQ search
     output logic                 l2_valid_o,           // load in L2, for the ordering check
     output lq_idx_t              l2_lq_idx_o,
+    output lcr_ord_load_t        l3_load_o,            // load with an address in L3, from flops
     output lcr_err_event_t       err_event_o,          // L3 array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
@@ -427,6 +428,13 @@ module lcr_ldpipe
   // ORDERING TAP
   assign l2_valid_o  = l2_valid_q;
   assign l2_lq_idx_o = l2_q.op.lq_idx;
+
+  // A pass decided before the cache has no data to check.
+  assign l3_load_o.valid   = l3_valid_q && !l3_q.early.decided;
+  assign l3_load_o.lq_idx  = l3_q.op.lq_idx;
+  assign l3_load_o.rob_idx = l3_q.op.rob_idx;
+  assign l3_load_o.pa      = l3_q.op.pa;
+  assign l3_load_o.size    = l3_q.op.size;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS

@@ -54,6 +54,7 @@ module lcr_lq
     // ORDERING CHECKS
     input  logic            [   LD_PIPES-1:0] l2_valid_i,
     input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
+    input  lcr_ord_load_t   [   LD_PIPES-1:0] l3_load_i,         // load with its data in L3, from flops
     input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
     input  lcr_ord_search_t                   ord_vec_search_i,  // vector store accesses
     input  logic                              lr_check_valid_i,  // LR read its word, from flops
@@ -493,6 +494,7 @@ module lcr_lq
       .fwd_idx_i          (fwd_idx_q),
       .l2_valid_i         (l2_valid_i),
       .l2_lq_idx_i        (l2_lq_idx_i),
+      .l3_load_i          (l3_load_i),
       .ld_result_i        (ld_result_i),
       .ld_result_src_i    (ld_result_src_i),
       .ld_result_fwd_idx_i(ld_result_fwd_idx_i),

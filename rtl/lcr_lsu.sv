@@ -342,6 +342,7 @@ module lcr_lsu
   sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
   logic [LD_PIPES-1:0] ld_l2_valid;
   lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
+  lcr_ord_load_t [LD_PIPES-1:0] ld_l3_load;
   lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
@@ -536,6 +537,7 @@ module lcr_lsu
       .ld_result_fwd_idx_i(ld_result_fwd_idx),
       .l2_valid_i         (ld_l2_valid),
       .l2_lq_idx_i        (ld_l2_lq_idx),
+      .l3_load_i          (ld_l3_load),
       .ord_st_search_i    (st_ord_search),
       .ord_vec_search_i   (vec_ord_search),
       .lr_check_valid_i   (lr_check_valid),
@@ -637,6 +639,7 @@ module lcr_lsu
         .ld_result_fwd_idx_o  (ld_result_fwd_idx[pipe]),
         .l2_valid_o           (ld_l2_valid[pipe]),
         .l2_lq_idx_o          (ld_l2_lq_idx[pipe]),
+        .l3_load_o            (ld_l3_load[pipe]),
         .err_event_o          (pipe_err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),

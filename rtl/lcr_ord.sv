@@ -31,6 +31,7 @@ module lcr_ord
     // LOADS IN L2 AND L3
     input logic           [LD_PIPES-1:0]            l2_valid_i,
     input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
+    input lcr_ord_load_t  [LD_PIPES-1:0]            l3_load_i,  // from the pipe's flops
     input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
     input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
     input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
@@ -56,57 +57,11 @@ module lcr_ord
   `include "lcr_assert.svh"
 
   localparam int unsigned WORDS = LINE_BYTES / 8;
-  localparam int unsigned KEY_W = LQ_IDX_W + 1;  // {below the head, index}, lower is older
   localparam int unsigned GROUP_W = 8;
   localparam int unsigned GROUPS = LQ_DEPTH / GROUP_W;
-  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
-  localparam int unsigned LR_CAND = LD_PIPES + 1;
-  localparam int unsigned CANDIDATES = LD_PIPES + 2;  // store-load, load-load per pipe, LR
 
-  // Lowest set bit as {found, index}. Each group of eight and then the group are picked one-hot, with
-  // every choice made from an OR of the bits below it, so no step waits for the previous one.
-  function automatic logic [LQ_IDX_W:0] first_set(logic [LQ_DEPTH-1:0] bits);
-    logic [GROUPS-1:0] group_any;
-    logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_first;
-    logic [LQ_IDX_W-1:0] idx;
-    logic below;
-    idx = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = |bits[g*GROUP_W+:GROUP_W];
-      group_first[g] = '0;
-      below = 1'b0;
-      for (int b = 0; b < GROUP_W; b++) begin
-        if (bits[g*GROUP_W+b] && !below) begin
-          group_first[g] = group_first[g] | GROUP_IDX_W'(b);
-        end
-        below = below | bits[g*GROUP_W+b];
-      end
-    end
-    below = 1'b0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_any[g] && !below) begin
-        idx = idx | (LQ_IDX_W'(g * GROUP_W) | LQ_IDX_W'(group_first[g]));
-      end
-      below = below | group_any[g];
-    end
-    return {|group_any, idx};
-  endfunction
-
-  // Oldest set entry, counted from the head: the lowest at or above the head, else the lowest. The
-  // result is {found, at or above the head, index}.
-  function automatic logic [LQ_IDX_W+1:0] oldest(logic [LQ_DEPTH-1:0] hits,
-                                                 logic [LQ_DEPTH-1:0] upper_half);
-    logic found_upper;
-    logic found_any;
-    lq_idx_t upper;
-    lq_idx_t lowest;
-    {found_upper, upper} = first_set(hits & upper_half);
-    {found_any, lowest}  = first_set(hits);
-    return {found_any, found_upper, found_upper ? upper : lowest};
-  endfunction
-
-  // Oldest set entry as a one-hot vector, found beside its index so that the ROB index read needs no
-  // decode of the index.
+  // Lowest set bit as a one-hot vector. Each group of eight and then the group are picked with every
+  // choice made from an OR of the bits below it, so no step waits for the previous one.
   function automatic logic [LQ_DEPTH-1:0] lowest_onehot(logic [LQ_DEPTH-1:0] bits);
     logic [LQ_DEPTH-1:0] result;
     logic below_group;
@@ -201,6 +156,39 @@ module lcr_ord
     end
   end
 
+  // STORE-LOAD, LOADS IN L3
+  // A load in L3 has its data, but its result may reach the entry only after the next edge. It is
+  // compared by its own address and ROB index and counts whatever its outcome, so the check does not
+  // depend on the stage in which the pipe writes the queue.
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] l3_hit;
+
+  always_comb begin
+    l3_hit = '0;
+    for (int k = 0; k < SEARCHES; k++) begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        logic [WORDS-1:0][7:0] store_words;
+        logic [15:0] bytes;
+        logic [2:0] word;
+        logic [7:0] next_word;
+        rob_idx_t age;
+        logic hit;
+        store_words = search_i[k].mask;
+        age = l3_load_i[p].rob_idx - rob_head_i;
+        bytes = ((16'd1 << (1 << l3_load_i[p].size)) - 16'd1) << l3_load_i[p].pa[2:0];
+        word = l3_load_i[p].pa[LINE_OFF_W-1:3];
+        next_word = (word == 3'(WORDS - 1)) ? 8'h00 : store_words[word+3'd1];
+        hit = l3_load_i[p].valid && (|(store_words[word] & bytes[7:0]) | |(next_word & bytes[15:8])) &&
+            l3_load_i[p].pa[PA_W-1:LINE_OFF_W] == search_i[k].line &&
+            age > search_age[k];
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+          if (hit && l3_load_i[p].lq_idx == lq_idx_t'(i)) begin
+            l3_hit[k][i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // STORE-LOAD SOURCE AGE
   // A load that forwarded everything from the SQ is stale only when its store is older than the
   // checked one. This is worked out in S2 and registered, so that S3 starts the oldest-violator select
@@ -232,6 +220,7 @@ module lcr_ord
   // S2/S3 REGISTER
   logic [SEARCHES-1:0] search_valid_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] store_hit_q;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] l3_hit_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source_q;
   logic [LQ_DEPTH-1:0] in_l2_q;
 
@@ -247,20 +236,21 @@ module lcr_ord
 
   always_ff @(posedge clk_i) begin
     store_hit_q    <= store_hit;
+    l3_hit_q       <= l3_hit;
     older_source_q <= older_source;
     in_l2_q        <= in_l2;
   end
 
   // STORE-LOAD, SECOND CYCLE
-  // Loads from the L2 stage are in L3 now and are taken whatever their outcome.
+  // Loads from the L2 and L3 stages are taken whatever their outcome.
   logic [LQ_DEPTH-1:0] store_violator;
 
   always_comb begin
     store_violator = '0;
     for (int k = 0; k < SEARCHES; k++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
-            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source_q[k][i])))) begin
+        if (search_valid_q[k] && valid_i[i] && (l3_hit_q[k][i] || (store_hit_q[k][i] &&
+            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source_q[k][i])))))) begin
           store_violator[i] = 1'b1;
         end
       end
@@ -340,14 +330,13 @@ module lcr_ord
 
   // LOAD-LOAD, L3
   // A load completing in L3 finds the younger marked loads of its line that have taken data. The
-  // low half of a split load counts as a completion of its own line. Only the late outcome gates the
-  // search result.
+  // low half of a split load counts as a completion of its own line.
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
   logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line_l3;
+  logic [LD_PIPES-1:0] load_found;
 
   // VECTOR LOAD, V3
-  // The access's line comes from the lane's flops, and its read flag is early, so a vector candidate
-  // never waits for the late L3 outcome below.
+  // The access's line and its read flag come from the lane's flops.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       older_line_l3[p] = older_vec_q[p] ? vec_l3_line_i[p] : older_line_q[p];
@@ -360,6 +349,11 @@ module lcr_ord
         load_violator[p][i] = mark_i[i] && may_have_data[i] && younger_q[p][i] &&
             pa_i[i][PA_W-1:LINE_OFF_W] == older_line_l3[p];
       end
+      load_found[p] = older_vec_q[p] ? vec_l3_read_i[p] :
+          older_seen_q[p] && older_translated_q[p] && ld_result_i[p].valid &&
+          ld_result_i[p].lq_idx == older_idx_q[p] &&
+          (ld_result_i[p].outcome == LD_DONE ||
+           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
     end
   end
 
@@ -373,103 +367,54 @@ module lcr_ord
     end
   end
 
+  // L3/L4 REGISTER
+  // The load-load and LR hits are registered with their valids, so the report of a completion in L3
+  // comes one cycle later and the select below reads only flops.
+  logic [LD_PIPES-1:0] load_found_q;
+  logic [LD_PIPES-1:0] load_vec_q;  // the hits of a vector access
+  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator_q;
+  logic lr_found_q;
+  logic [LQ_DEPTH-1:0] lr_violator_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_found_q    <= '0;
+      load_vec_q      <= '0;
+      load_violator_q <= '0;
+      lr_found_q      <= 1'b0;
+      lr_violator_q   <= '0;
+    end else begin
+      load_found_q    <= load_found;
+      load_vec_q      <= older_vec_q;
+      load_violator_q <= load_violator;
+      lr_found_q      <= lr_check_valid_i;
+      lr_violator_q   <= lr_violator;
+    end
+  end
+
   // OLDEST VIOLATOR
-  // Each candidate's age key and ROB index are found before its valid, which comes late from L3.
-  logic [CANDIDATES-1:0] candidate_found;
-  logic [CANDIDATES-1:0] candidate_upper;
-  logic [CANDIDATES-1:0] candidate_valid;
-  lq_idx_t [CANDIDATES-1:0] candidate_idx;
-  logic [CANDIDATES-1:0][KEY_W-1:0] candidate_key;
-  rob_idx_t [CANDIDATES-1:0] candidate_rob;
-  logic [CANDIDATES-1:0][LQ_DEPTH-1:0] candidate_onehot;
+  // Every hit vector comes from flops, and an entry killed or freed since its hit no longer counts.
+  logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_candidate;
+  logic [LQ_DEPTH-1:0] lr_candidate;
+  logic [LQ_DEPTH-1:0] violator;
+  logic [LQ_DEPTH-1:0] report_onehot;
 
   always_comb begin
-    {candidate_found[0], candidate_upper[0], candidate_idx[0]} = oldest(store_violator, from_head);
+    violator = store_violator;
     for (int p = 0; p < LD_PIPES; p++) begin
-      {candidate_found[p+1], candidate_upper[p+1], candidate_idx[p+1]} =
-          oldest(load_violator[p], from_head);
+      load_candidate[p] = load_found_q[p] ? load_violator_q[p] & valid_i : '0;
+      violator = violator | load_candidate[p];
     end
-    {candidate_found[LR_CAND], candidate_upper[LR_CAND], candidate_idx[LR_CAND]} =
-        oldest(lr_violator, from_head);
-    candidate_onehot[0] = oldest_onehot(store_violator, from_head);
-    for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_onehot[p+1] = oldest_onehot(load_violator[p], from_head);
-    end
-    candidate_onehot[LR_CAND] = oldest_onehot(lr_violator, from_head);
-    for (int c = 0; c < CANDIDATES; c++) begin
-      candidate_key[c] = {!candidate_upper[c], candidate_idx[c]};
-      candidate_rob[c] = '0;
-      for (int i = 0; i < LQ_DEPTH; i++) begin
-        candidate_rob[c] = candidate_rob[c] | ({ROB_IDX_W{candidate_onehot[c][i]}} & rob_idx_i[i]);
-      end
+    lr_candidate = lr_found_q ? lr_violator_q & valid_i : '0;
+    violator = violator | lr_candidate;
+    report_onehot = oldest_onehot(violator, from_head);
+    ordrep_rob_idx_o = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      ordrep_rob_idx_o = ordrep_rob_idx_o | ({ROB_IDX_W{report_onehot[i]}} & rob_idx_i[i]);
     end
   end
 
-  // Whether each pipe's load completes comes late from L3, so the report is worked out for each
-  // combination of the two and picked by them at the very end.
-  localparam int unsigned COMBOS = 1 << LD_PIPES;
-
-  logic [CANDIDATES-1:0] candidate_early;  // valid but for the L3 outcome
-  logic [  LD_PIPES-1:0] l3_completes;
-
-  always_comb begin
-    candidate_early[0] = candidate_found[0];
-    for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_early[p+1] = candidate_found[p+1] && (older_vec_q[p] ? vec_l3_read_i[p] :
-          older_seen_q[p] && older_translated_q[p] && ld_result_i[p].lq_idx == older_idx_q[p]);
-      l3_completes[p] = ld_result_i[p].valid &&
-          (ld_result_i[p].outcome == LD_DONE ||
-           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
-    end
-    candidate_early[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
-    candidate_valid = candidate_early;
-    for (int p = 0; p < LD_PIPES; p++) begin
-      candidate_valid[p+1] = candidate_early[p+1] && (l3_completes[p] || older_vec_q[p]);
-    end
-  end
-
-  // Candidate c goes ahead of d when it is older, or the same entry with the lower number.
-  logic [CANDIDATES-1:0][CANDIDATES-1:0] ahead;
-  logic [COMBOS-1:0][CANDIDATES-1:0] combo_wins;
-  rob_idx_t [COMBOS-1:0] combo_rob;
-  lq_idx_t [COMBOS-1:0] combo_idx;
-
-  always_comb begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      for (int d = 0; d < CANDIDATES; d++) begin
-        ahead[c][d] = c < d ? candidate_key[c] <= candidate_key[d] : candidate_key[c] < candidate_key[d];
-      end
-    end
-    for (int m = 0; m < COMBOS; m++) begin
-      logic [CANDIDATES-1:0] assumed;
-      assumed = candidate_early;
-      for (int p = 0; p < LD_PIPES; p++) begin
-        assumed[p+1] = candidate_early[p+1] && (m[p] || older_vec_q[p]);
-      end
-      combo_rob[m] = '0;
-      combo_idx[m] = '0;
-      for (int c = 0; c < CANDIDATES; c++) begin
-        combo_wins[m][c] = assumed[c];
-        for (int d = 0; d < CANDIDATES; d++) begin
-          if (d != c && assumed[d] && !ahead[c][d]) begin
-            combo_wins[m][c] = 1'b0;
-          end
-        end
-        if (combo_wins[m][c]) begin
-          combo_rob[m] = combo_rob[m] | candidate_rob[c];
-          combo_idx[m] = combo_idx[m] | candidate_idx[c];
-        end
-      end
-    end
-  end
-
-  logic [CANDIDATES-1:0] wins;
-  lq_idx_t report_idx;
-
-  assign ordrep_valid_o   = |candidate_valid;
-  assign ordrep_rob_idx_o = combo_rob[l3_completes];
-  assign wins             = combo_wins[l3_completes];
-  assign report_idx       = combo_idx[l3_completes];
+  assign ordrep_valid_o = |violator;
 
   // ASSERTIONS
   logic [LQ_DEPTH-1:0] from_head_now;
@@ -480,28 +425,25 @@ module lcr_ord
     end
   end
 
-  `LCR_ASSERT(report_is_live, !ordrep_valid_o || valid_i[report_idx])
-  `LCR_ASSERT_ONEHOT0(one_winner, wins)
-  `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |wins)
+  `LCR_ASSERT(report_is_live, !ordrep_valid_o || |(report_onehot & valid_i))
+  `LCR_ASSERT_ONEHOT0(one_winner, report_onehot)
+  `LCR_ASSERT(winner_when_valid, ordrep_valid_o == |report_onehot)
   `LCR_ASSERT(head_in_range, head_i <= LQ_IDX_W'(LQ_DEPTH - 1))
   `LCR_ASSERT(from_head_matches, from_head_i == from_head_now)
-  for (genvar c = 0; c < CANDIDATES; c++) begin : g_assert_candidate
-    `LCR_ASSERT(onehot_matches_index,
-                !candidate_early[c] || candidate_onehot[c] == LQ_DEPTH'(1) << candidate_idx[c])
-  end
-  `LCR_COVER(store_load_violation, candidate_valid[0])
-  `LCR_COVER(load_load_violation, |candidate_valid[LD_PIPES:1])
-  `LCR_COVER(lr_violation, candidate_valid[LR_CAND])
+  `LCR_COVER(store_load_violation, |store_violator)
+  `LCR_COVER(load_load_violation, |load_candidate)
+  `LCR_COVER(lr_violation, |lr_candidate)
   `LCR_COVER(two_searches, &search_valid_q)
-  `LCR_COVER(violations_meet, candidate_valid[0] && |candidate_valid[LD_PIPES:1])
+  `LCR_COVER(violations_meet, |store_violator && |load_candidate)
   `LCR_COVER(violator_from_l2, |(store_violator & in_l2_q))
+  `LCR_COVER(violator_from_l3, search_valid_q[0] && |(l3_hit_q[0] & valid_i & ~store_hit_q[0]))
   `LCR_COVER(faulted_violator, |(store_violator & faulted_i))
   `LCR_COVER(forward_from_younger_store,
              |(store_hit_q[0] & done_i & ~store_violator & ~in_l2_q) && search_valid_q[0])
   `LCR_ASSERT_KNOWN(report_known, ordrep_valid_o)
   `LCR_ASSERT(vector_access_alone, (vec_l2_valid_i & l2_valid_i) == '0)
   `LCR_ASSERT(vector_read_alone, (older_vec_q & older_seen_q) == '0)
-  `LCR_COVER(vector_load_load_violation, |(candidate_valid[LD_PIPES:1] & older_vec_q))
+  `LCR_COVER(vector_load_load_violation, |(load_found_q & load_vec_q) && |load_candidate)
   `LCR_COVER(vector_store_load_violation,
              search_valid_q[1] && !search_valid_q[0] && |store_violator)
 

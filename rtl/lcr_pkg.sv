@@ -620,6 +620,15 @@ package lcr_pkg;
     logic [LINE_BYTES-1:0]  mask;     // store bytes within the line
   } lcr_ord_search_t;
 
+  // A load in L3 of a pipe that has its data, checked by its own address and ROB index.
+  typedef struct packed {
+    logic      valid;
+    lq_idx_t   lq_idx;
+    rob_idx_t  rob_idx;
+    pa_t       pa;
+    lcr_size_e size;
+  } lcr_ord_load_t;
+
   // INTERNAL: FORWARDING SEARCH (L2)
   typedef struct packed {
     logic                  valid;

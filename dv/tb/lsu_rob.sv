@@ -86,6 +86,7 @@ module lsu_rob
     longint unsigned sta_issue_edge;
     longint unsigned st_done_edge;
     bit wb_done;
+    longint unsigned wb_edge;
     bit wb_fault;
     bit wb_poison;
     longint unsigned wb_data;
@@ -314,8 +315,8 @@ module lsu_rob
       if (entry.op.kind == K_LR && entry.nonspec_granted &&
           (!entry.op_done || entry.done_edge == cycle))
         return 1;
-      for (int p = 0; p < LD_PIPES; p++)
-      if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
+      // A completing load reports the younger loads of its line in the cycle after its writeback.
+      if (entry.op.kind == K_LOAD && entry.wb_done && cycle <= entry.wb_edge + 1) return 1;
       // Each half of an older split load reports when it completes, before the load writes back.
       if (entry.op.kind == K_LOAD && entry.ld_issued && !entry.wb_done &&
           (entry.op.va() & 64'h3f) + entry.op.bytes() > 64)
@@ -760,6 +761,7 @@ module lsu_rob
                     ));
             check_load_after_acquire(idx, wb_i[p]);
             entry.wb_done   = 1;
+            entry.wb_edge   = cycle;
             entry.wb_data   = wb_i[p].data;
             entry.wb_poison = wb_i[p].poison;
             entry.wb_fault  = wb_i[p].fault;
@@ -979,7 +981,8 @@ module lsu_rob
       if (ordrep_pending && idx == ordrep_idx) break;
       case (entry.op.kind)
         K_NOP: take = 1;
-        K_LOAD: take = entry.wb_done && !entry.wb_fault && lq_count < COMMIT_LQ_W;
+        // A load commits no earlier than the second cycle after its writeback.
+        K_LOAD: take = entry.wb_done && cycle > entry.wb_edge && !entry.wb_fault && lq_count < COMMIT_LQ_W;
         K_STORE: take = entry.st_done && !entry.st_fault && sq_count < COMMIT_SQ_W;
         K_FENCE, K_LR, K_SC, K_AMO:
         take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;

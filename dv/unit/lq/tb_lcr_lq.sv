@@ -121,6 +121,7 @@ module tb_lcr_lq;
       .ld_result_fwd_idx_i('0),
       .l2_valid_i('0),
       .l2_lq_idx_i('0),
+      .l3_load_i('0),
       .ord_st_search_i('0),
       .ord_vec_search_i('0),
       .lr_check_valid_i(1'b0),
