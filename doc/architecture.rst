@@ -111,10 +111,11 @@ units, although ``lcr_pmp`` is also laid out alone.
 The table lists the interfaces that each unit drives and where the register sits. "Driver" means that the signal
 leaves the driving unit straight from a register, and "receiver" that it goes straight into a register of the
 receiving unit. "Both" means logic on both sides, which then share the period. "Crosses" names the unit through
-which a path runs from an input to the output in one cycle. The rows of ``lcr_lq``, ``lcr_sq``, ``lcr_dtlb``,
-``lcr_uncached`` and ``lcr_amo`` give the design after the changes listed below, which are not built yet. The other
-rows were found in the present RTL, by tracing every output bit of each unit back through its logic to registers or
-input ports and every input of each unit at the top to the outputs that drive it.
+which a path runs from an input to the output in one cycle. The rows of ``lcr_dtlb``, ``lcr_uncached`` and
+``lcr_amo`` give the design after the changes listed below, which are not built yet. The other rows were found in
+the present RTL, by tracing every output bit of each unit back through its logic to registers or input ports and
+every input of each unit at the top to the outputs that drive it. For ``lcr_sq`` the trace agrees with the paths
+that synthesis of the unit alone reports.
 
 .. list-table::
    :header-rows: 1
@@ -134,16 +135,16 @@ input ports and every input of each unit at the top to the outputs that drive it
      - driver
    * - ``lcr_lq``
      - load pipes
-     - replay pick, static fields of every entry
+     - replay pick
      - driver
    * - ``lcr_lq``
      - load pipes
-     - VA, PA and split_high of the replay pick, read by the pick register inside the queue
-     - both
+     - static fields read by the pipe's L0 index, VA, PA and split_high read by its replay index
+     - crosses ``lcr_lq``
    * - ``lcr_lq``
      - fault tracker
-     - allocations and kills of the cycle before, head entry
-     - driver (head valid, done and faulted: both)
+     - allocations and kills of this cycle, head entry
+     - crosses ``lcr_lq`` (head entry: driver, head valid, done and faulted: both)
    * - ``lcr_lq``
      - vector sequencer
      - head, allocation indices, done bits, replay pick
@@ -166,20 +167,20 @@ input ports and every input of each unit at the top to the outputs that drive it
      - driver
    * - ``lcr_sq``
      - store pipe
-     - static fields of every entry
-     - driver
+     - static fields read by the S0 index
+     - crosses ``lcr_sq``
    * - ``lcr_sq``
      - LQ, vector sequencer
-     - allocation indices, wake events, drained flag
-     - driver
+     - allocation indices, SQ tail of each dispatch slot, wake events, drained flag
+     - driver (SQ tail of each slot, drained flag: crosses ``lcr_sq``)
    * - ``lcr_sq``
      - fault tracker
-     - allocations and kills of the cycle before, denied put, oldest uncommitted entry
-     - driver (oldest uncommitted entry: both)
+     - allocations and kills of this cycle, denied put, oldest uncommitted entry
+     - crosses ``lcr_sq`` (oldest uncommitted entry: both)
    * - ``lcr_sq``
      - atomics unit
      - oldest uncommitted entry when it is an atomic, drained flag
-     - both (drained flag: driver)
+     - both (drained flag: crosses ``lcr_sq``)
    * - ``lcr_sq``
      - CSB
      - move of the head entry, from the head copies
@@ -187,11 +188,11 @@ input ports and every input of each unit at the top to the outputs that drive it
    * - ``lcr_sq``
      - uncached unit
      - store offer, answer acknowledge, drained flag
-     - driver (offer payload: both)
+     - crosses ``lcr_sq`` (store offer: both)
    * - ``lcr_sq``
      - DTLB
      - drained flag
-     - driver
+     - crosses ``lcr_sq``
    * - ``lcr_sq``
      - ROB
      - store done, fence done
@@ -261,6 +262,10 @@ input ports and every input of each unit at the top to the outputs that drive it
      - forwarding request in L2
      - both
    * - load pipes
+     - LQ
+     - load in L3 for the store-load check
+     - driver
+   * - load pipes
      - fault tracker, error log, uncached unit
      - fault write and error event in L3, uncached take
      - crosses the pipe (take payload: driver)
@@ -294,8 +299,8 @@ input ports and every input of each unit at the top to the outputs that drive it
      - both
    * - ``lcr_csb``
      - load pipes, vector lanes
-     - CSB search response
-     - crosses ``lcr_csb_search`` (receiver: register in the pipe)
+     - search response and window overlap of the search of the cycle before
+     - driver
    * - ``lcr_csb``
      - SQ, vector sequencer
      - write ready, empty flag
@@ -343,16 +348,20 @@ input ports and every input of each unit at the top to the outputs that drive it
    * - load pipes, vector lanes
      - ``lcr_dc``
      - load request in L2, deny in L3
-     - driver (the pipe's request: both)
+     - driver (the pipe's request: both, the pipe's deny of a fully forwarded load: crosses the pipe)
 
-The changes behind those rows are these:
+The queues register the SQ and CSB forwarding answers and the hit vectors of the ordering report, so those rows
+no longer cross a unit. The queues' rows marked "crosses" become driver rows after these changes, which are not
+built yet:
 
 - ``lcr_lq`` drives the static fields of every entry and reads the replay address fields by its own pick register,
-  registers its allocation report and kill vector, works out each load's SQ tail from ``sq_alloc_idx_o``, and
-  registers the load-load and LR hits before the oldest-violator select (``units/lq.rst``).
-- ``lcr_sq`` registers its forwarding response at the end of L2, drives the static fields of every entry for S0,
-  registers its allocation report, kill vector, drained flag and uncached store offer, takes the uncached answer
-  into a register, and checks the ROB index of an atomic's done itself (``units/sq_csb.rst``).
+  registers its allocation report and kill vector, and works out each load's SQ tail from ``sq_alloc_idx_o``
+  (``units/lq.rst``).
+- ``lcr_sq`` drives the static fields of every entry for S0, registers its allocation report, kill vector, drained
+  flag and uncached store offer, takes the uncached answer into a register, and checks the ROB index of an
+  atomic's done itself (``units/sq_csb.rst``).
+
+The changes behind the rows of the other planned units are these:
 - ``lcr_dtlb`` drives its entries (tags, ASID, page size, PPN and permissions) from their registers, and each
   reader runs the lookup on them in L1 (S1, V1) beside the tag read, with the CSR state from the top's register.
   The PA still reaches the LQ at the end of L1, so the load-to-use and the ordering checks do not change. The reader

@@ -304,8 +304,8 @@ following hold:
 - at least one byte of the load (of either half of a split load) has the same physical address as a byte of the
   store,
 - the load has taken its data, which means that in that cycle it had completed (with or without a fault), or it
-  was in L3 of a load pipe in a pass that completes it, or it was in L2 of a load pipe. A pass whose writeback a
-  late cancel then voids counts as one that completes the load. A load that faulted
+  was in L3 of a load pipe with a translated address, or it was in L2 of a load pipe. A load in L3 counts whatever
+  that pass turns out to be, so a pass that replays can be reported too. A load that faulted
   on an uncorrectable cache word under the store's bytes is refetched and forwards, and a refetch of any other
   fault faults again. The event of the first read stays in the error log,
 - the data came from a source older than the store. The cache and the CSB are always older. An SQ forward counts
@@ -352,14 +352,14 @@ poisoned base has no address and takes no part in either check.
 A vector load counts as an older load of every line that it reads. When one of its accesses (one field of one
 element, or the part of a group load's window that lies in one line) reads the cache in cycle t, every younger live
 load that a probe or eviction marked before cycle t, and that lies in that line and has completed or is in flight
-in a pipe, is a violator, and the oldest one is reported in cycle t. An access that reads the cache and is then
-retried or faults on an uncorrectable word counts too. A vector load is never a violator itself, because it reads
+in a pipe, is a violator, and the oldest one is reported no later than cycle t+1. An access that reads the cache
+and is then retried, waits on an older store or faults on an uncorrectable word counts too. A vector load is never a violator itself, because it reads
 only after every older load has written back and no older LR is left.
 
 An LR counts as an older load of its line. It reads its word at the ROB head after its non-speculative grant, and in
 the cycle after that read every live load that a probe or eviction marked before then, and that lies in the LR's
-line and has completed or is in flight in a pipe, is a violator. The oldest one is reported in that cycle, which
-comes before the LR's ``op_done``. The line is held from the LR's tag check to the end of its hold, so no probe of it
+line and has completed or is in flight in a pipe, is a violator. The oldest one is reported in the next cycle, no
+later than the LR's ``op_done``. The line is held from the LR's tag check to the end of its hold, so no probe of it
 falls between the read and the check. An LR that reads an uncorrectable word checks nothing, because it traps.
 
 Vector stores

@@ -1161,7 +1161,8 @@ contract, reading only the module's ports.
    * - Test
      - Scope
    * - ``sq_csb_unit``
-     - SQ and CSB together: allocation, address and data in either order, store done once, every forwarding case,
+     - SQ and CSB together: allocation, address and data in either order, store done once, every forwarding case
+       with the answers of both queues checked one cycle after the search,
        commit and move order, flush with committed stores behind a full CSB and ROB index wrap, coalescing,
        barriers, NEED_M, fences, final memory in program order per address.
    * - ``dtlb_unit``
@@ -1171,6 +1172,12 @@ contract, reading only the module's ports.
    * - ``lq_unit``
      - LQ, replay and fault tracker: allocation, read ports, every wake condition with its event before and after
        the pass, picks cycle by cycle, commit, flush with rollback, fault records and the head report.
+   * - ``ord_unit``
+     - Ordering checks of the LQ alone, directed: a load in L3 whose entry shows neither done nor in flight under
+       an older, a younger and a neighbouring store, completed loads by data source and forwarding store age, the
+       oldest of three violators across the ring end, load-load after a completion, a replay and a kill of the
+       younger load, and an LR read, each report checked in its cycle. Written by the queue's designer, with
+       expected reports from the interface specification.
    * - ``pmp_unit``
      - PMP decode and check against a byte-wise model of the privileged spec: random entries of every mode
        clustered so that they overlap, meet and cross, TOR ranges that are empty or inverted, locked entries,

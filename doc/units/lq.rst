@@ -208,14 +208,31 @@ Ordering checks
   vector store element or window in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
-  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
-  the store is also found here. The cache and the CSB are always older. An SQ-only source is older when the
+  pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. The load in L3 of each pipe
+  (``l3_load_i``) is compared by its own PA, size and ROB index in the same way and marked by its LQ index, as
+  described below. Whether each entry's source is older than the store is also found here. The cache and the CSB
+  are always older. An SQ-only source is older when the
   forwarding store lies further back from the load's SQ tail than the checked store. A load in L3 at t writes its
   sources at the end of t, so its result's sources (``ld_result_src_i``, ``ld_result_fwd_idx_i``) are taken in
   place of the entry's, whatever its outcome. Hits, source ages, search valids and the L2 marks are registered.
-- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done and either faulted or had a
-  source older than the store. Loads that were in L3 at t have written their result at the end of t, so the
-  registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
+- S3 (cycle t+1). A hit counts when its load was in L2 or L3 at t, whatever that pass turned out to be, or when it
+  is now done and either faulted or had a source older than the store. The oldest-violator select therefore
+  starts from flops.
+
+A load has its data from L3 on, but its entry shows it done only after the pipe has written its result. We
+therefore do not take the entry state as proof for a load in a pipe. The pipe presents every load that is in L3
+with a translated address on ``l3_load_i`` (valid, LQ index, ROB index, PA and size), from its own L2/L3
+register, and the check takes it whatever the entry says. This makes the following a contract of the port:
+
+- In every cycle, each load that has taken its data and whose result has not been written into its LQ entry by
+  the end of that cycle must appear on ``l3_load_i`` or on ``l2_valid_i``. A pass that was decided before the
+  cache (TLB miss, page or access fault, fence, line cross, poisoned base) has no data and is left out.
+- A store address written in any cycle then sees every younger load that already has data, either by that input
+  or by the done state of its entry.
+- If the result write moves from L3 to a later stage (L4), the loads in the stages before the write must be
+  presented as well, with the same fields.
+
+A load in L3 is counted even when the pass replays, which at most refetches it once more than needed.
 
 The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
 in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
@@ -229,8 +246,9 @@ done and has no PA, so it is never a violator itself. A lane that carries a vect
 L2 index in the younger mask. A scalar load never shares that stage with it, because the lane has taken the pipe's
 L0 slot. In V3 the access's line (``vec_l3_line_i``) and its read flag (``vec_l3_read_i``) come from the lane's
 flops, and every marked entry of the line in the mask that is done or in flight hits. The read flag counts whatever
-the access's outcome, so an access that then faults on an uncorrectable word still reports. That costs at most a
-refetch of the younger load, and a trap kills it anyway.
+the access's outcome, so an access that then faults on an uncorrectable word, or waits on an older store that the
+SQ or CSB answers only in V3, still reports. That costs at most a refetch of the younger load, and a trap kills it
+anyway.
 
 An LR's read is checked the same way. ``lcr_amo`` raises ``lr_check_valid_i`` from a flop in the cycle after the LR
 has read a clean word, with its line, and every marked entry of that line that is done or in flight hits. The LR is
@@ -243,12 +261,12 @@ result carries the index seen in L2, the vector read flag, or the LR check. In t
 registered vector counts when its valid is set, and only for entries that are still valid. The store-load vector
 of S3 comes from registers as before.
 
-Each of the four hit vectors (store-load, load-load per pipe, LR) then goes through an oldest-first search from the
+The four hit vectors (store-load, load-load per pipe, LR) are ORed and go through one oldest-first search from the
 LQ head, which picks the lowest set bit at or above the head, else the lowest, each in groups of eight and then
 across the groups. The mask of entries at or above the head is a register, loaded from the next head, so the search
-starts from flops. The search gives the pick both as an index and as a one-hot vector, and the ROB index is read
-through the one-hot vector, with no decode of the index. The oldest candidate is reported. Every input of the select
-is a register of the queue, so ``ordrep_valid_o`` and ``ordrep_rob_idx_o`` depend on no input of the same cycle.
+starts from flops. The search gives the pick as a one-hot vector, and the ROB index is read through it. Every input
+of the select is a register of the queue, so ``ordrep_valid_o`` and ``ordrep_rob_idx_o`` depend on no input of the
+same cycle.
 The flush is kept out of the select. An older load killed in L2 or L3 gives no L3 result, so its hits do not count.
 One killed in L4 has had its hits registered, but every violator is younger and dies with it. A violator killed in
 the cycle of its report, or in the cycle before, is reported anyway, which the ROB ignores.
@@ -391,9 +409,8 @@ Not built
 ~~~~~~~~~
 
 - The RTL does not yet drive the static fields of every entry, read the replay address fields by the pick
-  register, register the allocation report, the kill vector or the load-load and LR hits, or take
-  ``sq_alloc_idx_i``. It still reads by ``rd_idx_i`` and ``rd_replay_idx_i``, takes ``sq_tail_at_slot_i`` and
-  reports a load-load violation in the older load's L3.
+  register, register the allocation report or the kill vector, or take ``sq_alloc_idx_i``. It still reads by
+  ``rd_idx_i`` and ``rd_replay_idx_i`` and takes ``sq_tail_at_slot_i``.
 
 Ports of lcr_lq
 ~~~~~~~~~~~~~~~
@@ -438,6 +455,9 @@ Ports of lcr_lq
    * - ``l2_valid_i[2]``, ``l2_lq_idx_i[2]``
      - in
      - load in L2 of each pipe, for the store-load check
+   * - ``l3_load_i[2]``
+     - in
+     - load with a translated address in L3 of each pipe (``lcr_ord_load_t``), from the pipe's flops
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
      - store lines to check (``lcr_ord_search_t``), from S2 and from vector store elements and windows entering the CSB

@@ -171,13 +171,18 @@ The readers take the response in L3 as follows:
   copy of them. The byte merge, the SQ replay (``RP_STORE`` with ``wait_idx`` as the wake tag), the poison fault
   and ``ld_result_fwd_idx`` were already worked out in L3 from a register, so a hit still writes back at the end
   of L3 and the load-to-use stays at four cycles (issue in t, search in t+2, writeback in t+3).
+- Cache deny. A load that the SQ and CSB answers cover completely must not allocate or join a miss. The pipe
+  compares the two registered masks with the load's bytes in L3 and raises ``dc_deny_o`` in that cycle, which is
+  the cycle in which the cache reads it. This compare runs from the queues' flops through the pipe into the
+  cache, so that one signal still crosses the pipe.
 - Forwarding. The search still sees the SQ as it is in the L2 cycle, and the bytes still come from the picked
   entry in L3, so a load forwards from exactly the stores it did before.
 - Partial overlap. The replay is decided in L3 from the registered response. Data written in the search cycle is
   not seen, and its wake, which is registered, reaches the replay controller in the load's L3 cycle as before, so
   the replay window still catches it.
-- Vector lanes. A lane ORs the SQ's part of the overlap (``fwd_grp_overlap_o`` for a window, replay or mask for an
-  element) into its own V3 register of the CSB's part, in V3 instead of V2.
+- Vector lanes. A lane takes the overlap in V3 from both registered answers (``fwd_grp_overlap_o`` for a window,
+  replay or mask for an element). Its flag for the LQ's load-load check leaves the overlap out, so that flag
+  still comes from the lane's flops.
 
 A flush meets the search as follows. A load killed in L1 or earlier makes no search. A load killed in L2 still
 sends its request, and the SQ registers a response that no L3 stage reads, because the pipe has dropped the load.
@@ -185,10 +190,9 @@ A load killed in L3 uses neither the response nor the bytes. A store killed in t
 but only by loads younger than it, which the same flush kills. The response register is reset and never cleared
 by the flush, which keeps the flush off the search path.
 
-The CSB search beside the SQ is unchanged. Its response still goes into the pipe's L2/L3 register, so the SQ and
-CSB bytes both come from registers in L3 and merge as before. Moving that register into ``lcr_csb_search`` in the
-same way would take the CSB's own search off a path that crosses the CSB, and the merge does not depend on where it
-sits.
+The CSB search beside the SQ registers its answer in the same way (see Search below), and the pipe's L2/L3
+register no longer holds a copy of either answer. The SQ and CSB bytes both come from registers in L3 and merge as
+before.
 
 Commit, move and leave
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -456,12 +460,12 @@ Not built
 * Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
   sequencer, as described under Writes. The rule that a vector store starts only with no committed store in the SQ
   is kept by the sequencer's start condition, not here.
-* The RTL does not yet build what Writes and Search describe for vector stores behind older entries: its
-  ``wr_ready_o`` still takes ``wr_barrier_i`` into account, its search result is not registered, and the vector
-  sequencer still starts a store only with the CSB empty.
-* The RTL does not yet register the forwarding response, the allocation report, the kill vector, the drained flag
-  or the uncached offer and answer, and it still reads the static fields for S0 by ``info_idx_i``, drives
-  ``sq_tail_at_slot_o`` and leaves the ROB index check of an atomic's done to the atomics unit.
+* The RTL does not yet build what Writes describes for vector stores behind older entries: its ``wr_ready_o``
+  still takes ``wr_barrier_i`` into account, and the vector sequencer still starts a store only with the CSB
+  empty.
+* The RTL does not yet register the allocation report, the kill vector, the drained flag or the uncached offer and
+  answer, and it still reads the static fields for S0 by ``info_idx_i``, drives ``sq_tail_at_slot_o`` and leaves
+  the ROB index check of an atomic's done to the atomics unit.
 
 Ports of lcr_sq
 ---------------

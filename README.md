@@ -263,11 +263,31 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The review of the held-line priority (R10) was made from the documents after its RTL. `make synth` of the
   final RTL shows no failing path through the held-line compare or the way state check in front of the drain's
   RAM address select (R10-9).
-- The routed store queue misses 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
-  forwarding search from `fwd_req_i` to `fwd_rsp_o`, which crosses the unit without a register and gets 40% of
-  the period from the port delays. The routed load queue missed by 316 ps (`make pnr PNR_TOP=lcr_lq`), from
-  `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`, which also crosses the unit, on the RTL
-  before the load queue's latest timing changes, which have not been laid out.
+- The routed store queue missed 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
+  forwarding search from `fwd_req_i` to `fwd_rsp_o`, which then crossed the unit. The routed load queue missed by
+  316 ps (`make pnr PNR_TOP=lcr_lq`), from `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`. Both
+  paths now end in registers of the queue, and neither queue has been laid out since. Synthesis of `lcr_sq` alone
+  (`make pnr-synth PNR_TOP=lcr_sq`) estimates 51 ps of slack at 2.5 ns, with the forwarding search ending in the
+  answer register and the worst path running from the flush input to `io_st_ack_o`.
+- Paths that still cross a queue in one cycle, each because the registered form described in the unit notes is
+  not built yet:
+  - `lcr_lq` reads an entry's static fields by the pipe's L0 index (`rd_idx_i`) and its VA, PA and split_high by
+    the replay index (`rd_replay_idx_i`), because the entry field outputs and the read by the pick register are
+    not built.
+  - `lcr_lq` reports the allocations of the cycle (`lq_alloc_valid_o`) from the dispatch inputs and the kills
+    (`kill_o`) from the flush inputs, because the registered allocation report and kill vector are not built.
+  - `lcr_sq` does the same with `sq_alloc_valid_o`, `sq_kill_o` and `sq_tail_at_slot_o`, because its registered
+    allocation report and kill vector and the LQ's own SQ tail are not built.
+  - `lcr_sq` answers the store pipe's S0 read (`info_idx_i` to `info_*`) in the same cycle, because the static
+    fields of every entry are not driven to the pipe.
+  - `lcr_sq` drives `stores_drained_o` from `csb_empty_i` and `commit_sq_cnt_i`, because the drained flag is not
+    registered.
+  - `lcr_sq` drives `io_st_ack_o` and `io_denied_valid_o` from the uncached answer and the flush, because the
+    uncached answer is not taken into a register.
+  - `lcr_csb` drives `wr_ready_o` from `wr_barrier_i`, because the vector store write port still takes the barrier
+    into account.
+  - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
+    fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
 - Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
   650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
   their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
