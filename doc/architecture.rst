@@ -114,8 +114,8 @@ receiving unit. "Both" means logic on both sides, which then share the period. "
 which a path runs from an input to the output in one cycle. The rows of ``lcr_dtlb``, ``lcr_uncached`` and
 ``lcr_amo`` give the design after the changes listed below, which are not built yet. The other rows were found in
 the present RTL, by tracing every output bit of each unit back through its logic to registers or input ports and
-every input of each unit at the top to the outputs that drive it. For ``lcr_sq`` the trace agrees with the paths
-that synthesis of the unit alone reports.
+every input of each unit at the top to the outputs that drive it. For ``lcr_lq`` and ``lcr_sq`` the trace agrees
+with the paths that synthesis of the unit alone reports.
 
 .. list-table::
    :header-rows: 1

@@ -266,16 +266,19 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The routed store queue missed 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
   forwarding search from `fwd_req_i` to `fwd_rsp_o`, which then crossed the unit. The routed load queue missed by
   316 ps (`make pnr PNR_TOP=lcr_lq`), from `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`. Both
-  paths now end in registers of the queue, and neither queue has been laid out since. Synthesis of `lcr_sq` alone
-  (`make pnr-synth PNR_TOP=lcr_sq`) estimates 51 ps of slack at 2.5 ns, with the forwarding search ending in the
-  answer register and the worst path running from the flush input to `io_st_ack_o`.
+  paths now end in registers of the queue, and neither queue has been laid out since. Synthesis of each queue
+  alone (`make pnr-synth`) estimates 51 ps of slack at 2.5 ns for `lcr_sq`, whose worst path runs from the flush
+  input to `io_st_ack_o`, and 16 ps for `lcr_lq`, whose worst path runs from `rob_head_i` to `kill_o`. The SQ's
+  forwarding search ends in its answer register, and the LQ's ordering report starts from its registered hit
+  vectors. `lcr_csb` alone meets 2.5 ns by 1 ps in the same estimate, on its search into the answer register.
 - Paths that still cross a queue in one cycle, each because the registered form described in the unit notes is
   not built yet:
   - `lcr_lq` reads an entry's static fields by the pipe's L0 index (`rd_idx_i`) and its VA, PA and split_high by
     the replay index (`rd_replay_idx_i`), because the entry field outputs and the read by the pick register are
     not built.
   - `lcr_lq` reports the allocations of the cycle (`lq_alloc_valid_o`) from the dispatch inputs and the kills
-    (`kill_o`) from the flush inputs, because the registered allocation report and kill vector are not built.
+    (`kill_o`) from the flush inputs and `rob_head_i`, because the registered allocation report and kill vector
+    are not built.
   - `lcr_sq` does the same with `sq_alloc_valid_o`, `sq_kill_o` and `sq_tail_at_slot_o`, because its registered
     allocation report and kill vector and the LQ's own SQ tail are not built.
   - `lcr_sq` answers the store pipe's S0 read (`info_idx_i` to `info_*`) in the same cycle, because the static
