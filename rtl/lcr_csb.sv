@@ -102,10 +102,11 @@ module lcr_csb
   entry_vec_t write_en;
   logic full;
 
+  // The ready comes from the valid flops alone, so a barrier waits while the CSB is full as a store does.
   assign full       = &valid_q;
-  assign wr_ready_o = wr_barrier_i || !full;
+  assign wr_ready_o = !full;
   assign store_wr   = wr_valid_i && !wr_barrier_i && !full;
-  assign barrier_wr = wr_valid_i && wr_barrier_i;
+  assign barrier_wr = wr_valid_i && wr_barrier_i && !full;
 
   always_comb begin
     for (int e = 0; e < CSB_DEPTH; e++) begin
@@ -303,6 +304,7 @@ module lcr_csb
   `LCR_COVER(CsbPassParked, accept && |parked_q)
   `LCR_COVER(CsbRetry, retry_i && |parked_q)
   `LCR_COVER(CsbFullStall, wr_valid_i && !wr_barrier_i && full)
+  `LCR_COVER(CsbBarrierWaits, wr_valid_i && wr_barrier_i && full)
   `LCR_COVER(CsbTwoInflight, $countones(inflight_q) >= 2)
 
 endmodule
