@@ -277,6 +277,7 @@ module lcr_lsu
   logic fence_block_valid;
   rob_idx_t fence_block_rob;
   logic stores_drained;
+  logic sq_committed;
   lcr_walk_done_t walk_done;
   lcr_tlb_req_t [TLB_PORTS-1:0] tlb_req;
   lcr_tlb_rsp_t [TLB_PORTS-1:0] tlb_rsp;
@@ -786,6 +787,7 @@ module lcr_lsu
       .fence_block_valid_o            (fence_block_valid),
       .fence_block_rob_o              (fence_block_rob),
       .stores_drained_o               (stores_drained),
+      .sq_committed_o                 (sq_committed),
       .wake_sq_data_valid_o           (wake.sq_data_valid[0]),
       .wake_sq_data_idx_o             (wake.sq_data_idx[0]),
       .wake_sq_leave_valid_o          (wake.sq_leave_valid),
@@ -851,7 +853,8 @@ module lcr_lsu
       .sq_uncommitted_idx_i  (sq_head_uncommitted_idx),
       .sq_addr_wr_valid_i    (sq_addr_wr_valid_whole),
       .sq_addr_wr_idx_i      (sq_addr_wr_idx),
-      .stores_drained_i      (stores_drained),
+      .sq_committed_i        (sq_committed),
+      .commit_sq_cnt_i       (commit_sq_cnt_q),
       .fence_block_valid_i   (fence_block_valid),
       .fence_block_rob_i     (fence_block_rob),
       .nonspec_req_o         (vec_nonspec_req),

@@ -82,6 +82,7 @@ module lcr_sq
     output logic         fence_block_valid_o,
     output rob_idx_t     fence_block_rob_o,
     output logic         stores_drained_o,
+    output logic         sq_committed_o,    // the head entry is committed, from a flop
 
     // WAKE EVENTS
     output logic    wake_sq_data_valid_o,
@@ -637,6 +638,8 @@ module lcr_sq
         .grp_overlap_o(fwd_grp_overlap_o[p])
     );
   end
+
+  assign sq_committed_o = has_committed;
 
   // DATA WAKE
   logic data_wake_q;

@@ -37,7 +37,8 @@ module lcr_vseq
     input sq_idx_t                 sq_uncommitted_idx_i,
     input logic                    sq_addr_wr_valid_i,
     input sq_idx_t                 sq_addr_wr_idx_i,
-    input logic                    stores_drained_i,
+    input logic                    sq_committed_i,          // from the SQ's flops
+    input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
     input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
     input rob_idx_t                fence_block_rob_i,
 
@@ -218,7 +219,9 @@ module lcr_vseq
       .sq_uncommitted_idx_i  (sq_uncommitted_idx_i),
       .sq_addr_wr_valid_i    (sq_addr_wr_valid_i),
       .sq_addr_wr_idx_i      (sq_addr_wr_idx_i),
-      .stores_drained_i      (stores_drained_i),
+      .sq_committed_i        (sq_committed_i),
+      .commit_sq_cnt_i       (commit_sq_cnt_i),
+      .csb_ready_i           (csb_wr_ready_i),
       .fence_block_valid_i   (fence_block_valid_i),
       .fence_block_rob_i     (fence_block_rob_i),
       .nonspec_req_o         (nonspec_req_o),
@@ -505,17 +508,37 @@ module lcr_vseq
       {(CSB_WR_BYTES / (XLEN / 8)) {gen_csb_wr_word}};
 
   // STORE ORDERING SEARCH
-  // A store access searches the LQ in the cycle the CSB takes its bytes. The store is the head slot
-  // until its done, which follows the last write.
-  assign store_search = csb_wr_valid_o && csb_wr_ready_i;
+  // A store access searches the LQ in the cycle after the CSB takes its bytes, from a register, so the
+  // CSB's ready never reaches the LQ. The store is the head slot until its done, which waits for the
+  // cycle after the last search.
+  logic search_valid_q;
+  logic [LINE_ADDR_W-1:0] search_line_q;
+  logic [LINE_BYTES-1:0] search_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_valid_q <= 1'b0;
+    end else begin
+      search_valid_q <= csb_wr_valid_o && csb_wr_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (csb_wr_valid_o && csb_wr_ready_i) begin
+      search_line_q <= csb_wr_line_o;
+      search_mask_q <= csb_wr_mask_o;
+    end
+  end
+
+  assign store_search = search_valid_q;
 
   always_comb begin
     ord_search_o         = '0;
-    ord_search_o.valid   = store_search;
+    ord_search_o.valid   = search_valid_q;
     ord_search_o.rob_idx = head_rob_idx;
     ord_search_o.sq_idx  = head_sq_idx;
-    ord_search_o.line    = csb_wr_line_o;
-    ord_search_o.mask    = csb_wr_mask_o;
+    ord_search_o.line    = search_line_q;
+    ord_search_o.mask    = search_mask_q;
   end
 
   // ASSERTIONS

@@ -35,7 +35,9 @@ module lcr_vseq_ctrl
     input sq_idx_t                 sq_uncommitted_idx_i,
     input logic                    sq_addr_wr_valid_i,
     input sq_idx_t                 sq_addr_wr_idx_i,
-    input logic                    stores_drained_i,
+    input logic                    sq_committed_i,          // from the SQ's flops
+    input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
+    input logic                    csb_ready_i,             // the CSB has a free entry
     input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
     input rob_idx_t                fence_block_rob_i,
 
@@ -50,7 +52,7 @@ module lcr_vseq_ctrl
     output sq_idx_t                    head_sq_idx_o,
     output lq_idx_t  [     VSLOTS-1:0] slot_lq_idx_o,
     output logic     [(1<<VREG_W)-1:0] reg_pending_o,   // registers a load has still to write
-    input  logic                       store_search_i,  // a store access enters the CSB
+    input  logic                       store_search_i,  // a store access searches the LQ
 
     // HEAD OPERATION
     output logic                      head_store_o,
@@ -377,7 +379,10 @@ module lcr_vseq_ctrl
     end
   end
 
-  assign store_ok = rob_q[head_q] == rob_head_i && stores_drained_i;
+  // Older entries in the CSB do not hold a store back, but a full CSB holds its request. The ROB can then
+  // still take an interrupt while the first entry drains, and the first write after the grant finds room.
+  assign store_ok = rob_q[head_q] == rob_head_i && !sq_committed_i && commit_sq_cnt_i == '0 &&
+      csb_ready_i;
 
   // GROUP STORES
   // Vector stores of the group load forms with an aligned base run as windows at the ROB head.
@@ -450,19 +455,23 @@ module lcr_vseq_ctrl
   logic [VL_W-1:0] fault_vstart_q;
   logic trim;
   logic send;
+  logic search_q;  // a store search ran in the cycle before
 
   assign trim = gen_fault_i && head_desc.ff && head_desc.mode == VMODE_UNIT && !head_store &&
       gen_elem_i != '0;
   assign grp_finish = head_valid && grp_q[head_q] && grp_done_q[head_q] && !pend_q && !gen_done_i &&
       !head_killed;
-  assign send = pend_q && !port_busy_i && !head_killed;
+  // The LQ reports the violators of a search in the next cycle, so the done waits for that cycle.
+  assign send = pend_q && !port_busy_i && !head_killed && !search_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q     <= 1'b0;
       fault_q    <= 1'b0;
       finished_q <= 1'b0;
+      search_q   <= 1'b0;
     end else begin
+      search_q <= store_search_i;
       if (head_killed || (flush_valid_i && !head_valid)) begin
         pend_q     <= 1'b0;
         fault_q    <= 1'b0;
@@ -764,6 +773,9 @@ module lcr_vseq_ctrl
   `LCR_COVER(c_store_start, gen_start && head_store)
   `LCR_COVER(c_load_waits_older, ready_to_start && !head_store && !load_ok)
   `LCR_COVER(c_done_waits_port, pend_q && port_busy_i)
+  `LCR_COVER(c_done_waits_search, pend_q && search_q)
+  `LCR_COVER(c_store_waits_full_csb,
+             ready_to_start && head_store && !granted && !csb_ready_i && rob_q[head_q] == rob_head_i)
   `LCR_COVER(c_flush_running, head_killed && gen_busy_i)
   `LCR_COVER(c_group_start_behind, grp_start && cand != head_q)
   `LCR_COVER(c_group_fallback_start, gen_start && slow_q[head_q])

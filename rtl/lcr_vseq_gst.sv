@@ -122,11 +122,14 @@ module lcr_vseq_gst
   logic [WIN_BYTES-1:0] prev_act_q;
   logic [RING-1:0][VLEN-1:0] ring_data_q;
   logic [RING-1:0][WIN_BYTES-1:0] ring_act_q;
+  logic [RING-1:0][LINE_ADDR_W-1:0] ring_line_q;
+  logic [RING-1:0] ring_half_q;
+  logic [RING-1:0] ring_ready_q, ring_ready_d;  // done or passed over, waiting for the writer
 
   // ISSUE AND OUTCOMES
   win_t iss_q, iss_d;  // next window to issue
   va_t iss_va_q, iss_va_d;
-  win_t fin_q, fin_d;  // oldest window that may still be issued again
+  win_t wr_q, wr_d;  // next window to write
   logic [2:0] live_q, live_d;  // windows of the current epoch in the lanes
   win_t stop_q, stop_d;
   epoch_t epoch_q, epoch_d;
@@ -182,7 +185,7 @@ module lcr_vseq_gst
 
   win_t held;  // windows in the ring
 
-  assign held = asm_q - fin_q;
+  assign held = asm_q - wr_q;
   assign asm_last = state_q == ST_RUN && rot_q != '0 && asm_q == rows_q && asm_q < windows_q &&
       32'(held) < RING;
   assign asm_fire = (state_q == ST_RUN && rsp_row) || asm_last;
@@ -284,8 +287,6 @@ module lcr_vseq_gst
   assign res_acc = res_valid_i[0] ? res_acc_i[0] : res_acc_i[1];
   assign res = res_valid_i[0] ? res_i[0] : res_i[1];
   assign res_live = res_any && res_acc.epoch == epoch_q && state_q == ST_RUN;
-  // The CSB is empty when a group store starts, and its windows fill at most 9 of the 16 entries, so the
-  // write register is always accepted in the cycle after it is loaded.
   assign res_done = res_live && res.outcome == VOUT_DONE;
   assign res_rewind = res_live && res.outcome == VOUT_RETRY;
 
@@ -309,9 +310,58 @@ module lcr_vseq_gst
 
   always_ff @(posedge clk_i) begin
     if (res_done) begin
-      cw_line_q <= res.pa[PA_W-1:LINE_OFF_W];
-      cw_mask_q <= res.pa[5] ? {res_acc.grp.act, 32'd0} : {32'd0, res_acc.grp.act};
-      cw_word_q <= ring_data_q[res_acc.grp.win[RING_W-1:0]];
+      ring_line_q[res_acc.grp.win[RING_W-1:0]] <= res.pa[PA_W-1:LINE_OFF_W];
+      ring_half_q[res_acc.grp.win[RING_W-1:0]] <= res.pa[5];
+    end
+  end
+
+  // WRITES
+  // Windows go into the write register in window order, one a cycle, whenever it is empty or the CSB
+  // takes it. A window is taken from the outcome register in the cycle its outcome arrives, and from its
+  // ring entry once it has waited. A window without an active byte is passed over in its turn.
+  logic wr_arrives;
+  logic wr_ready;
+  logic wr_ghost;
+  logic wr_take;
+  logic wr_load;
+  logic [LINE_ADDR_W-1:0] wr_line;
+  logic wr_half;
+  logic [WIN_BYTES-1:0] wr_act;
+
+  assign wr_arrives = res_done && res_acc.grp.win == wr_q;
+  assign wr_ready = state_q != ST_IDLE && wr_q < asm_q &&
+      (ring_ready_q[wr_q[RING_W-1:0]] || wr_arrives);
+  assign wr_act = ring_act_q[wr_q[RING_W-1:0]];
+  assign wr_ghost = wr_act == '0;
+  assign wr_take = wr_ready && (!cw_valid_q || csb_wr_ready_i);
+  assign wr_load = wr_take && !wr_ghost;
+  assign wr_line = wr_arrives ? res.pa[PA_W-1:LINE_OFF_W] : ring_line_q[wr_q[RING_W-1:0]];
+  assign wr_half = wr_arrives ? res.pa[5] : ring_half_q[wr_q[RING_W-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (wr_load) begin
+      cw_line_q <= wr_line;
+      cw_mask_q <= wr_half ? {wr_act, 32'd0} : {32'd0, wr_act};
+      cw_word_q <= ring_data_q[wr_q[RING_W-1:0]];
+    end
+  end
+
+  always_comb begin
+    ring_ready_d = ring_ready_q;
+    if (asm_fire) begin
+      ring_ready_d[asm_q[RING_W-1:0]] = 1'b0;
+    end
+    if (step && iss_ghost) begin
+      ring_ready_d[iss_q[RING_W-1:0]] = 1'b1;
+    end
+    if (res_done) begin
+      ring_ready_d[res_acc.grp.win[RING_W-1:0]] = 1'b1;
+    end
+    if (wr_take) begin
+      ring_ready_d[wr_q[RING_W-1:0]] = 1'b0;
+    end
+    if (state_q == ST_IDLE) begin
+      ring_ready_d = '0;
     end
   end
 
@@ -335,12 +385,12 @@ module lcr_vseq_gst
     asm_d        = asm_q + win_t'(asm_fire);
     iss_d        = iss_q;
     iss_va_d     = iss_va_q;
-    fin_d        = fin_q;
+    wr_d         = wr_q + win_t'(wr_take);
     stop_d       = stop_q;
     epoch_d      = epoch_q;
     wait_d       = wait_q;
     timer_d      = timer_q;
-    cw_valid_d   = (cw_valid_q && !csb_wr_ready_i) || res_done;
+    cw_valid_d   = (cw_valid_q && !csb_wr_ready_i) || wr_load;
     done_o       = 1'b0;
     fallback_o   = 1'b0;
 
@@ -372,19 +422,12 @@ module lcr_vseq_gst
     end
 
     // outcomes
-    // A window leaves the ring with its done, and a window without an active byte once every window
-    // before it is done, because only a window in a lane can rewind the issue.
+    // A done window waits in its ring entry until the writer takes it, so a retry rewinds only the
+    // issue.
     live_d = live_q + 3'(take != '0) - 3'(res_done);
-    if (res_done) begin
-      fin_d = res_acc.grp.win + 1'b1;
-    end
-    if (live_d == '0) begin
-      fin_d = iss_d;
-    end
     if (res_rewind) begin
       iss_d    = res_acc.grp.win;
       iss_va_d = res_acc.grp.win_va;
-      fin_d    = res_acc.grp.win;
       live_d   = '0;
       epoch_d  = epoch_q + 1'b1;
       wait_d   = res.wake == VWAKE_EVENT;
@@ -408,20 +451,20 @@ module lcr_vseq_gst
           asm_d        = '0;
           iss_d        = '0;
           iss_va_d     = {start_base_q[VA_W-1:5], 5'd0};
-          fin_d        = '0;
+          wr_d         = '0;
           live_d       = '0;
           stop_d       = '0;
           wait_d       = 1'b0;
         end
       end
       ST_RUN: begin
-        if (iss_q == windows_q && drained) begin
+        if (wr_q == windows_q && drained) begin
           done_o  = 1'b1;
           state_d = ST_IDLE;
         end
       end
       ST_STOP: begin
-        if (drained) begin
+        if (wr_q == stop_q && drained) begin
           fallback_o = 1'b1;
           state_d    = ST_IDLE;
         end
@@ -448,7 +491,8 @@ module lcr_vseq_gst
       due_q        <= '0;
       asm_q        <= '0;
       iss_q        <= '0;
-      fin_q        <= '0;
+      wr_q         <= '0;
+      ring_ready_q <= '0;
       live_q       <= '0;
       stop_q       <= '0;
       epoch_q      <= '0;
@@ -466,7 +510,8 @@ module lcr_vseq_gst
       due_q        <= due_d;
       asm_q        <= asm_d;
       iss_q        <= iss_d;
-      fin_q        <= fin_d;
+      wr_q         <= wr_d;
+      ring_ready_q <= ring_ready_d;
       live_q       <= live_d;
       stop_q       <= stop_d;
       epoch_q      <= epoch_d;
@@ -515,16 +560,17 @@ module lcr_vseq_gst
   `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
   `LCR_ASSERT(a_ring_bound, state_q != ST_IDLE |-> 32'(held) <= RING)
   `LCR_ASSERT(a_ring_order,
-              state_q == ST_RUN |-> fin_q <= iss_q && iss_q <= asm_q && asm_q <= windows_q)
+              state_q == ST_RUN |-> wr_q <= iss_q && iss_q <= asm_q && asm_q <= windows_q)
   `LCR_ASSERT(a_reads_in_group, state_q != ST_IDLE |-> rd_row_q <= rows_q && 32'(rows_q) <= RING)
   `LCR_ASSERT(a_window_in_group, take != '0 |-> iss_q < windows_q)
-  `LCR_ASSERT(a_done_in_ring, res_done |-> res_acc.grp.win >= fin_q && res_acc.grp.win < asm_q)
+  `LCR_ASSERT(a_done_in_ring, res_done |-> res_acc.grp.win >= wr_q && res_acc.grp.win < asm_q)
+  `LCR_ASSERT(a_write_issued, wr_ready |-> wr_q < iss_q)
+  `LCR_ASSERT(a_stop_written_before, state_q == ST_STOP |-> wr_q <= stop_q)
   `LCR_ASSERT(a_no_answer_unasked, vrf_rd_rsp_valid_i |-> due_q != '0)
   `LCR_ASSERT(a_due_bound, 32'(due_q) <= RING + 1)
   `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
   `LCR_ASSERT(a_store_mask, csb_wr_valid_o |-> csb_wr_mask_o != '0)
-  `LCR_ASSERT(a_one_write_a_window, res_done |=> cw_valid_q)
-  `LCR_ASSERT(a_csb_never_full, cw_valid_q |-> csb_wr_ready_i)
+  `LCR_ASSERT(a_one_write_a_window, wr_load |=> cw_valid_q)
   `LCR_ASSERT(a_live_bound, live_q <= 3'd4 && (live_q == '0 || inflight_q != '0))
   `LCR_ASSERT(a_issue_mask, iss_ready |-> iss_act_q == ring_act_q[iss_q[RING_W-1:0]])
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
@@ -537,7 +583,11 @@ module lcr_vseq_gst
   `LCR_COVER(c_ghost, step && iss_ghost)
   `LCR_COVER(c_behind_replay, take == 2'b10)
   `LCR_COVER(c_retry, res_rewind)
-  `LCR_COVER(c_back_to_back_writes, res_done && cw_valid_q)
+  `LCR_COVER(c_back_to_back_writes, wr_load && cw_valid_q)
+  `LCR_COVER(c_refused, cw_valid_q && !csb_wr_ready_i)
+  `LCR_COVER(c_write_from_ring, wr_load && !wr_arrives)
+  `LCR_COVER(c_ring_waits_full, cw_valid_q && !csb_wr_ready_i && 32'(held) == RING)
+  `LCR_COVER(c_fault_while_refused, res_fault && cw_valid_q && !csb_wr_ready_i)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_last_window_waits,
              state_q == ST_RUN && rot_q != '0 && asm_q == rows_q && 32'(held) >= RING)

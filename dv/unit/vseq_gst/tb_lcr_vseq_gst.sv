@@ -4,7 +4,7 @@ module tb_lcr_vseq_gst;
   import lcr_vseq_pkg::*;
 
   localparam int unsigned OPS = 600;
-  localparam int unsigned OP_TIMEOUT = 3000;
+  localparam int unsigned OP_TIMEOUT = 20000;
   localparam int unsigned LANE_CYCLES = 4;  // issue to outcome, as through V1 to V3 and the outcome register
 
   logic clk;
@@ -42,6 +42,7 @@ module tb_lcr_vseq_gst;
   logic                              rsp_valid;
   logic            [       VLEN-1:0] rsp_data;
   logic                              csb_valid;
+  logic                              csb_ready;
   logic            [LINE_ADDR_W-1:0] csb_line;
   logic            [ LINE_BYTES-1:0] csb_mask;
   csb_word_t                         csb_word;
@@ -78,7 +79,7 @@ module tb_lcr_vseq_gst;
       .vrf_rd_rsp_valid_i(rsp_valid),
       .vrf_rd_rsp_data_i (rsp_data),
       .csb_wr_valid_o    (csb_valid),
-      .csb_wr_ready_i    (1'b1),
+      .csb_wr_ready_i    (csb_ready),
       .csb_wr_line_o     (csb_line),
       .csb_wr_mask_o     (csb_mask),
       .csb_wr_word_o     (csb_word),
@@ -109,6 +110,8 @@ module tb_lcr_vseq_gst;
   int op_vmask;
   longint unsigned fault_va;  // windows at or above it fault, as at an unmapped page
   int retry_pct;
+  int refuse_pct;  // chance that a full CSB starts in a cycle
+  int refuse_max;  // longest run of refused cycles
 
   function automatic bit active(int m);
     if (m < 0 || m >= op_rows * 32 || m < op_lo || m >= op_hi) return 0;
@@ -190,11 +193,36 @@ module tb_lcr_vseq_gst;
   end
 
   // CSB MODEL
+  // The CSB is full for runs of 1 to refuse_max cycles, and takes a write in any other cycle. Windows
+  // must arrive in address order.
   logic [7:0] mem[longint unsigned];
   bit written[longint unsigned];
+  int refused_left;
+  longint unsigned refused_cycles;
+  int faults_while_refused;
+  longint unsigned last_write;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      refused_left = 0;
+    end else if (refused_left > 0) begin
+      refused_left--;
+    end else if ($urandom_range(0, 99) < refuse_pct) begin
+      refused_left = $urandom_range(1, refuse_max);
+    end
+    csb_ready <= refused_left == 0;
+  end
 
   always @(posedge clk) begin
-    if (rst_n && csb_valid) begin
+    if (rst_n && csb_valid && !csb_ready) refused_cycles++;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++)
+      if (rst_n && res_valid[pipe] && res[pipe].outcome == VOUT_FAULT && csb_valid && !csb_ready)
+        faults_while_refused++;
+    if (rst_n && csb_valid && csb_ready) begin
+      automatic longint unsigned window = {csb_line, 6'd0} + (csb_mask[31:0] == '0 ? 32 : 0);
+      if (written.size() > 0 && window <= last_write)
+        fail($sformatf("window %h written after window %h", window, last_write));
+      last_write = window;
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (csb_mask[b]) begin
           automatic longint unsigned address = {csb_line, 6'(b)};
@@ -276,6 +304,11 @@ module tb_lcr_vseq_gst;
     rd_ready = 1'b0;
     rsp_valid = 1'b0;
     res_valid = '0;
+    csb_ready = 1'b1;
+    refuse_pct = 0;
+    refuse_max = 1;
+    refused_cycles = 0;
+    faults_while_refused = 0;
     pipe_busy = '0;
     wake = 1'b0;
     for (int r = 0; r < (1 << VREG_W); r++) begin
@@ -317,6 +350,24 @@ module tb_lcr_vseq_gst;
       fault_va = $urandom_range(0, 2) == 0 ?
           op_base - op_base % 32 + 32 * $urandom_range(0, op_rows) : '1;
       retry_pct = $urandom_range(0, 1) ? 0 : $urandom_range(5, 30);
+      case ($urandom_range(0, 3))
+        0: begin
+          refuse_pct = 0;
+          refuse_max = 1;
+        end
+        1: begin
+          refuse_pct = 30;
+          refuse_max = 3;
+        end
+        2: begin
+          refuse_pct = 10;
+          refuse_max = 60;
+        end
+        default: begin
+          refuse_pct = 50;
+          refuse_max = 200;
+        end
+      endcase
       mem.delete();
       written.delete();
 
@@ -359,8 +410,11 @@ module tb_lcr_vseq_gst;
       else done_ops++;
     end
 
-    $display("group stores: %0d done, %0d handed over", done_ops, fallbacks);
+    $display("group stores: %0d done, %0d handed over, %0d cycles with a write refused, %0d faults then",
+             done_ops, fallbacks, refused_cycles, faults_while_refused);
     if (done_ops == 0 || fallbacks == 0) fail("no done or no hand-over reached");
+    if (refused_cycles == 0) fail("no write was refused");
+    if (faults_while_refused == 0) fail("no window faulted while a write was refused");
     if (errors == 0) $display("TEST PASSED %0d checks", checks);
     else $display("TEST FAILED %0d errors in %0d checks", errors, checks);
     $finish;
