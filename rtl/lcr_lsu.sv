@@ -299,6 +299,7 @@ module lcr_lsu
   pa_t [LD_PIPES-1:0] vec_csb_fwd_paddr;
   lcr_fwd_req_t [LD_PIPES-1:0] csb_fwd_req;
   lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
+  lcr_err_event_t [LD_PIPES-1:0] pipe_err_event_q;
   lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
   lcr_dc_grp_req_t [LD_PIPES-1:0] vec_grp_req;
   lcr_dc_grp_req_t [LD_PIPES-1:0] dc_grp_req;
@@ -666,7 +667,17 @@ module lcr_lsu
     assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
-    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
+    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event_q[pipe];
+  end
+
+  // The sequencer registers its lane events, so the pipes' events take a register as well and the two never
+  // meet on one port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_err_event_q <= '0;
+    end else begin
+      pipe_err_event_q <= pipe_err_event;
+    end
   end
 
   // STORE-ADDRESS PIPE

@@ -190,6 +190,7 @@ module lcr_vseq
   lcr_vrf_wr_t grp_wr;
   logic gen_rewind;
 
+  lcr_err_event_t [LD_PIPES-1:0] lane_err_event;
   logic [LD_PIPES-1:0] out_valid;
   lcr_vacc_t [LD_PIPES-1:0] out_acc;
   lcr_vres_t [LD_PIPES-1:0] out_res;
@@ -484,7 +485,7 @@ module lcr_vseq
       .fwd_grp_mask_o   (fwd_grp_mask_o),
       .sq_grp_overlap_i (sq_grp_overlap_i),
       .csb_grp_overlap_i(csb_grp_overlap_i),
-      .err_event_o      (err_event_o),
+      .err_event_o      (lane_err_event),
       .v1_busy_o        (v1_busy_o),
       .v2_busy_o        (v2_busy_o),
       .out_valid_o      (out_valid),
@@ -540,6 +541,21 @@ module lcr_vseq
     ord_search_o.line    = search_line_q;
     ord_search_o.mask    = search_mask_q;
   end
+
+  // ERROR EVENTS
+  // Registered, so no input of the unit reaches the error log in the cycle it arrives. The top
+  // registers the pipes' own events in the same way, because both share a log port per pipe.
+  lcr_err_event_t [LD_PIPES-1:0] err_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_event_q <= '0;
+    end else begin
+      err_event_q <= lane_err_event;
+    end
+  end
+
+  assign err_event_o = err_event_q;
 
   // ASSERTIONS
   `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
