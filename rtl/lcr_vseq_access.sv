@@ -152,6 +152,21 @@ module lcr_vseq_access
   assign out_grp_data_o = out_grp_data_q;
 
   // LANES
+  // A store window never reads the tags, so the tag set is taken from the load engines' accesses alone.
+  // The store engine's lane input is chosen by its busy flop, so neither its access nor its take reaches
+  // the tag RAM's address pins.
+  lcr_vacc_t [LD_PIPES-1:0] load_acc;
+  lcr_dc_tag_req_t [LD_PIPES-1:0] lane_tag_req;
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tag
+    assign load_acc[pipe] = grp_take_i[pipe] ? grp_acc_i[pipe] : gen_acc[pipe];
+
+    always_comb begin
+      dc_tag_req_o[pipe]     = lane_tag_req[pipe];
+      dc_tag_req_o[pipe].set = load_acc[pipe].va[LINE_OFF_W+:SET_W];
+    end
+  end
+
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_lane
     lcr_vseq_lane #(
         .PMA_REGIONS(PMA_REGIONS)
@@ -159,10 +174,10 @@ module lcr_vseq_access
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .in_valid_i(pipe_take_o[pipe]),
-        .in_i(gst_take_i[pipe] ? gst_acc_i : grp_take_i[pipe] ? grp_acc_i[pipe] : gen_acc[pipe]),
+        .in_i(gst_busy_i ? gst_acc_i : load_acc[pipe]),
         .epoch_i(epoch_i),
         .grp_epoch_i(gst_busy_i ? gst_epoch_i : grp_epoch_i),
-        .dc_tag_req_o(dc_tag_req_o[pipe]),
+        .dc_tag_req_o(lane_tag_req[pipe]),
         .tlb_req_o(tlb_req_o[pipe]),
         .tlb_rsp_i(tlb_rsp_i[pipe]),
         .pmp_cfg_i(pmp_cfg_i),
@@ -236,7 +251,12 @@ module lcr_vseq_access
       a_pair_in_order,
       lane_valid == '1 && lane_grp == '0 |-> lane_acc[0].elem < lane_acc[1].elem || (lane_acc[0].elem == lane_acc[1].elem && lane_acc[0].field < lane_acc[1].field))
   `LCR_ASSERT(a_take_matches, $countones(gen_take) == $countones(acc_take))
-  `LCR_ASSERT(a_store_engine_alone, gst_busy_i |-> gen_take == '0)
+  `LCR_ASSERT(a_store_engine_alone, gst_busy_i |-> gen_take == '0 && grp_take_i == '0)
+  `LCR_ASSERT(a_store_take_busy, gst_take_i != '0 |-> gst_busy_i)
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tag_check
+    `LCR_ASSERT(a_tag_set_from_loads,
+                lane_tag_req[pipe].valid |-> lane_tag_req[pipe].set == dc_tag_req_o[pipe].set)
+  end
   `LCR_ASSERT_KNOWN(a_outputs_known, {pipe_take_o, ord_l2_valid_o, ord_l3_read_o})
   `LCR_ASSERT(a_read_follows_tap, (ord_l3_read_o & ~$past(tap_v2_q)) == '0)
   `LCR_ASSERT(a_tap_lane_valid, (tap_v2_q & ~v2_busy_o) == '0)
