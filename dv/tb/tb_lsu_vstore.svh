@@ -353,10 +353,12 @@ task automatic test_vec_store_throughput();
   stream_span = real'(last_done - first_grant + 1);
   $display("PERF vector_store_drain_share %0.3f (%0.2f B a cycle of the drain's bound of %0d)",
            stream_rate / DRAIN_BYTES_PER_CYCLE, stream_rate, DRAIN_BYTES_PER_CYCLE);
+  // Stores run one at a time from their grant, so the stream is bounded by the time at the ROB head unless the
+  // store buffer fills.
   $display(
-      "vector store stream bounded by: store buffer full %0.1f%% of cycles, stores waiting at the ROB head for an empty store buffer %0.1f%% of cycles, drain %0.3f lines a cycle",
+      "vector store stream bounded by: stores one at a time at the ROB head, %0.1f%% of cycles from grant to op_done and %0.1f%% from op_done to the next grant, store buffer full %0.1f%% of cycles, drain %0.3f lines a cycle",
+      100.0 * (stream_span - real'(gap_cycles)) / stream_span, 100.0 * real'(gap_cycles) / stream_span,
       stream_cycles > 0 ? 100.0 * real'(stream_csb_full) / real'(stream_cycles) : 0.0,
-      100.0 * real'(gap_cycles) / stream_span,
       stream_cycles > 0 ? real'(stream_drains) / real'(stream_cycles) : 0.0);
   check(stream_rate <= DRAIN_BYTES_PER_CYCLE, $sformatf(
         "%0.2f B a cycle of vector stores is above the drain's bound of %0d", stream_rate,
