@@ -204,8 +204,9 @@ Ordering checks
 ``lcr_ord`` reads the entry state and reports at most one load a cycle on ``ordrep_valid_o`` and
 ``ordrep_rob_idx_o``. The rules are those of the interface specification. The store-load check has two stages:
 
-- S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` for each
-  vector store element or window in the cycle the CSB accepts it) is compared with every entry that is valid, translated, and done without a fault or in flight.
+- S2 (cycle t). Each search (``ord_st_search_i`` from the store-address pipe, ``ord_vec_search_i`` from the vector
+  sequencer's search register in the cycle after the CSB accepts a vector store element or window) is compared
+  with every entry that is valid, translated, and done without a fault or in flight.
   The entry's bytes are its first word and the next one (``size`` from ``pa[2:0]``), so the test is two 8-bit ANDs
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
   pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
@@ -216,6 +217,11 @@ Ordering checks
 - S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done and either faulted or had a
   source older than the store. Loads that were in L3 at t have written their result at the end of t, so the
   registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
+
+A vector store search runs a cycle after the CSB took the bytes. A load in L3 at t was in L2 when they arrived, so
+its CSB search did not see them. Its source is the cache or the CSB, which count as older, and it is reported if
+that pass completes. A load in L2 at t found the bytes but is marked and reported all the same, at the cost of a
+refetch.
 
 The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
 in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
@@ -263,8 +269,8 @@ The report comes as follows:
      - Report
    * - store-load, store address written in S2 in cycle t
      - cycle t+1 (S3) as before, so no later than the store's ``st_done``
-   * - store-load, vector store access accepted by the CSB in cycle t
-     - cycle t+1, as before
+   * - store-load, vector store access accepted by the CSB in cycle t - 1, searched in cycle t
+     - cycle t+1, before the operation's ``op_done``, which leaves in cycle t+2 at the earliest
    * - load-load, older load in L3 in cycle t (writeback or the low half of a split load)
      - cycle t+1 (L4), one cycle later than before
    * - load-load, vector load access in V3 in cycle t
@@ -440,7 +446,8 @@ Ports of lcr_lq
      - load in L2 of each pipe, for the store-load check
    * - ``ord_st_search_i``, ``ord_vec_search_i``
      - in
-     - store lines to check (``lcr_ord_search_t``), from S2 and from vector store elements and windows entering the CSB
+     - store lines to check (``lcr_ord_search_t``), from S2 and, a cycle after the CSB accepts them, from vector
+       store elements and windows
    * - ``vec_l2_valid_i[2]``, ``vec_l2_lq_idx_i[2]``
      - in
      - vector load access in V2 of each pipe and the LQ index of its operation
