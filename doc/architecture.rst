@@ -397,9 +397,9 @@ produced it.
   is why the sequencer's group engine has two operation contexts. The target is 24. Loads that are not group
   loads run up to two element accesses a cycle, one per load pipe. Group stores are built to write up to one
   32-byte window a cycle into the CSB within one operation, and other stores one element access a cycle
-  (``units/vseq.rst``). A vector store starts only with the CSB empty, so a stream of vector stores is bounded by
-  the drain of 16 B a cycle and the wait at the ROB head, not by the window rate. There is no store throughput
-  target.
+  (``units/vseq.rst``). A vector store starts behind older CSB entries, but vector stores run one at a time from
+  their grant at the ROB head, so a stream of them is bounded by that time and, once the CSB fills, by the drain
+  of 16 B a cycle, not by the window rate. There is no store throughput target.
 - Correctable error. L3 registers the decode status, and L4 voids the writeback, replays the load and has the
   buffer correct the word. The second pass takes the word from the buffer in its L3, 5 cycles later than the first,
   against the limit of 6.

@@ -291,7 +291,7 @@ drop two cycles after completion. ``wake_fence_done_o`` is delayed to the same c
 never meets the old block again.
 
 ``stores_drained_o`` is registered. It is set in the cycle after one in which the SQ holds no committed entry, the
-CSB is empty and nothing commits. Every reader (SFENCE.VMA in the DTLB, uncached loads, atomics and vector stores)
+CSB is empty and nothing commits. Every reader (SFENCE.VMA in the DTLB, uncached loads and atomics)
 is an operation at the ROB head, and the LSU sees the commit of the last older SQ entry at least one cycle before it
 sees that operation at the head, because both inputs are registered at the top. The flag is therefore already low
 in the first cycle in which a reader can look at it, and it goes high one cycle later than before once the CSB has
@@ -456,9 +456,8 @@ Not built
 * Vector stores take an entry without an address and leave at commit. Their bytes reach the CSB from the vector
   sequencer, as described under Writes. The rule that a vector store starts only with no committed store in the SQ
   is kept by the sequencer's start condition, not here.
-* The RTL does not yet build what Writes and Search describe for vector stores behind older entries: its
-  ``wr_ready_o`` still takes ``wr_barrier_i`` into account, its search result is not registered, and the vector
-  sequencer still starts a store only with the CSB empty.
+* The CSB's search result is not registered yet, as Search describes it. The vector lanes register the CSB's
+  answers themselves until it is, and must stop doing so when it is.
 * The RTL does not yet register the forwarding response, the allocation report, the kill vector, the drained flag
   or the uncached offer and answer, and it still reads the static fields for S0 by ``info_idx_i``, drives
   ``sq_tail_at_slot_o`` and leaves the ROB index check of an atomic's done to the atomics unit.
@@ -544,6 +543,9 @@ Ports of lcr_sq
    * - ``stores_drained_o``
      - out
      - no committed entry, CSB empty and no commit in the cycle before, registered
+   * - ``sq_committed_o``
+     - out
+     - the head entry is committed, from a flop (the vector store's start)
    * - ``wake_sq_data_valid_o``, ``wake_sq_data_idx_o``
      - out
      - data written, registered

@@ -82,9 +82,12 @@ rather than read a line that the LR then sees changed. Both are flops, so the st
 over 48 and 72 bits.
 
 A store starts when it is the ROB head, no committed entry is left in the SQ and no SQ entry commits in that cycle.
-Entries in the CSB do not hold it back, whatever their lines. It then raises the non-speculative request and runs
-from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant that comes in the
-cycle of a flush of the store is dropped at the top and never reaches the sequencer. A group store (see Group
+Entries in the CSB do not hold it back, whatever their lines, but it raises the non-speculative request only while
+the CSB has a free entry (``csb_wr_ready_i``). The ROB can therefore still take an interrupt while a full CSB drains
+its first entry, and the store's first write finds room, because nothing else writes the CSB until its
+``op_done``. It then runs from the grant. The ROB grants once, so the grant is kept in a flop until the store
+starts. A grant that comes in the cycle of a flush of the store is dropped at the top and never reaches the
+sequencer. A group store (see Group
 stores) raises the request in the same way and starts from the grant in the group store engine, with the element
 sequencer and the group engine idle. It reads nothing and issues nothing before the grant. A group store that falls
 back sets the grant flop again as it hands over, so its element run starts without a second request. No store
@@ -366,6 +369,29 @@ and the cache.
 The ring and the write register keep windows in order from outcome to CSB, so the windows of a store enter the CSB
 in address order whatever the refusals, as the interface requires.
 
+A window that faults while an older window is refused loses nothing. The engine stops issuing and records the
+failing window, and the writer goes on taking the done windows before it from the ring as the CSB accepts them.
+The hand-over waits until the write pointer has reached the failing window and the write register is empty, so
+the element run starts at the first element that no accepted window holds.
+
+Interrupt latency
+~~~~~~~~~~~~~~~~~
+
+The ROB takes no interrupt from the grant of a vector store until its ``op_done``, so a refusal after the grant
+delays an interrupt by its length. Flushes of younger operations are not delayed, because they kill younger slots
+and loads in their own cycle and leave the store alone. The wait is bounded as follows:
+
+- Before the grant, a full CSB holds the request (see Start conditions), and the ROB is free to take an interrupt.
+- After the grant, only the store writes the CSB, which had a free entry at the grant. A write waits only while
+  all 16 entries are valid, and is accepted in the cycle after the edge at which ``DRAIN_DONE`` frees one.
+- A group store has at most nine windows, so it waits for at most eight entries to be freed. An element store
+  writes at most 256 element fields and waits for at most 255.
+
+The time to free an entry is the drain of one line: a few cycles when the line is held in M, and otherwise the
+L2's answer to the ``ACQ_M`` of its miss. No entry waits for anything outside the CSB and the cache, so the bound
+is eight such drains for a group store, on top of its time without refusals. An element store could already wait
+for a drain at each element before stores started behind older entries, and these entries add at most 15 drains.
+
 Stores and the CSB
 ------------------
 
@@ -380,7 +406,8 @@ otherwise.
    * - Case
      - Outcome
    * - vector store behind a full CSB
-     - The store starts once the SQ holds no committed entry, and its first write is refused. A group store goes on
+     - The store starts once the SQ holds no committed entry, and its request waits until the CSB has a free entry.
+       Its first write is accepted, and a later one is refused once the CSB fills again. A group store goes on
        issuing and collects done windows in its ring. The element sequencer keeps its write register full and
        retries the next element outcome that finds it full in the next cycle, as for any element store. When
        ``DRAIN_DONE`` frees an entry, ``wr_ready_o`` rises in the next cycle and the held write is accepted.
@@ -433,16 +460,17 @@ otherwise.
 Timing of the store path
 ------------------------
 
-The group store engine reaches one RAM, and only structurally. A window enters a lane at V0, where the tag request
-takes its set from the access, but a store window never raises that request. The window's access leaves the engine
-from its own register, loaded a cycle ahead, and the lane input is chosen by the engine's busy flop, because the
-store engine runs alone. Its part of the path to the tag address is therefore a register and one select. The selects
-after the lane (between the lane and the pipe at the top, and among the tag ports in the cache) belong to the load
-path. The element sequencer and the group engine, whose accesses do read the tags, keep their present path. The CSB
-reaches no RAM: its entries are flops, and the drain lane takes each offer into its own slot registers.
+The group store engine reaches no RAM. A store window never raises the tag request, and each lane takes the set
+of its tag request from the accesses of the group engine and the element sequencer alone, so the store engine's
+access does not reach the tag RAM's address pins even structurally. The lane input is chosen by the store engine's
+busy flop rather than by its take, because the store engine runs alone. The take depends on ``pipe_busy_i`` and
+therefore steers no select of the access. The access itself is worked out from the address and active mask of the
+next window, both flops. The element sequencer and the group engine, whose accesses do read the tags, keep their
+present path. The CSB reaches no RAM: its entries are flops, and the drain lane takes each offer into its own slot
+registers.
 
-The following paths cross a unit of ours from an input port to an output port without a register. The first three
-are removed as described. The others remain.
+The following paths crossed a unit of ours from an input port to an output port without a register. We found them
+by reading the RTL, and no timing run was made of this change.
 
 .. list-table::
    :header-rows: 1
@@ -455,34 +483,37 @@ are removed as described. The others remain.
    * - ``lcr_vseq``
      - ``csb_wr_ready_i``
      - ``ord_search_o``
-     - the search register (see Younger loads)
-   * - ``lcr_csb``
-     - ``wr_barrier_i``
-     - ``wr_ready_o``
-     - the ready comes from the valid flops alone, and barriers wait while the CSB is full
-   * - ``lcr_csb``
-     - ``fwd_req_i``, ``fwd_grp_mask_i``
-     - ``fwd_rsp_o``, ``fwd_grp_overlap_o``
-     - the CSB registers the search result and the pipes and lanes read it in L3 and V3 (see the CSB note, Search)
-   * - ``lcr_vseq``
-     - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``, ``port_busy_i``
-     - ``op_done_valid_o``
-     - none. The top would have to order the done ports and drop a done of a killed operation.
-   * - ``lcr_vseq``
-     - ``pipe_busy_i``
-     - ``pipe_take_o``, ``dc_tag_req_o``
-     - none. All three engines take a pipe in the cycle the replay controller leaves it free, and a take
-       decided a cycle ahead needs a new rule between the replay controller, issue and the sequencer.
-   * - ``lcr_vseq``
-     - ``disp_i``, ``disp_fire_i``
-     - ``disp_ready_o``
-     - none. The count of free slots includes the group being registered at the top.
+     - removed by the search register (see Younger loads)
    * - ``lcr_vseq``
      - ``dc_ld_data_i``, ``dc_grp_data_i``, ``dc_mshr_busy_i``, ``csb_wr_ready_i``, ``flush_valid_i``,
        ``flush_rob_idx_i``, ``rob_head_i``
      - ``err_event_o``
-     - none. A lane's event is dropped when an outcome of the same cycle rewinds an engine, and the element
-       sequencer rewinds on a full write register and stops on a flush.
+     - removed. The lane events are registered before ``err_event_o``, after the drop of an event whose outcome
+       rewinds an engine. The top registers the load pipes' own events as well, because a pipe and its lane share
+       one port of the error log and would otherwise meet in one cycle.
+   * - ``lcr_csb``
+     - ``wr_barrier_i``
+     - ``wr_ready_o``
+     - removed. The ready comes from the valid flops alone, and barriers wait while the CSB is full.
+   * - ``lcr_csb``
+     - ``fwd_req_i``, ``fwd_grp_mask_i``
+     - ``fwd_rsp_o``, ``fwd_grp_overlap_o``
+     - not built yet. The CSB is to register the search result, and the pipes and lanes then read it in L3 and V3
+       (see the CSB note, Search).
+   * - ``lcr_vseq``
+     - ``flush_valid_i``, ``flush_rob_idx_i``, ``rob_head_i``, ``port_busy_i``
+     - ``op_done_valid_o``
+     - remains. The top would have to order the done ports and drop a done of a killed operation.
+   * - ``lcr_vseq``
+     - ``pipe_busy_i``
+     - ``pipe_take_o``, ``dc_tag_req_o``
+     - remains for the element sequencer and the group engine. All engines take a pipe in the cycle the replay
+       controller leaves it free, and a take decided a cycle ahead needs a new rule between the replay controller,
+       issue and the sequencer.
+   * - ``lcr_vseq``
+     - ``disp_i``, ``disp_fire_i``
+     - ``disp_ready_o``
+     - remains. The count of free slots includes the group being registered at the top.
 
 Streams of vector stores
 ------------------------
@@ -493,13 +524,30 @@ writes at up to one window a cycle and the completion, and then its commit and t
 next store can ask for its grant. The drain writes at most two words, 16 B, a cycle, so no stream can stay above 16
 B a cycle once the CSB is full. A single store writes its windows at up to 32 B a cycle into free entries.
 
-For the mix of ``top_vec_store_throughput`` the README gives 7.11 B a cycle for each store alone from grant to
-``op_done``, about 17 cycles for the mean of 120 B. One more cycle for the search, and about six from ``op_done`` to
-the next grant (commit, registered ROB head, the SQ leave of the store's own entry and the request flop), give about
-5 B a cycle for the stream, against the 3.0 that the README gives for the RTL that waits for an empty CSB. This is
-our estimate from those figures, not a measurement. The drain's 16 B a cycle is then far off, and the CSB seldom
-fills in that test. Reading rows and translating windows before the grant would shorten each store. We leave it out,
-because a store can be flushed until its grant and the engine has no kill path.
+We measured the mix of ``top_vec_store_throughput`` on the simulator (``make test``). The figures are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure
+     - Stores behind older entries
+     - Stores on an empty CSB only
+   * - stream, from the first grant to the last ``op_done``
+     - 5.22 B a cycle
+     - 3.00 B a cycle
+   * - each store alone, from its grant to its ``op_done``
+     - 6.70 B a cycle
+     - 7.11 B a cycle
+   * - mean cycles from one store's ``op_done`` to the next store's grant
+     - 6.0
+     - 23.7
+
+The stream reaches a third of the drain's 16 B a cycle. The CSB is never full in it and holds 2.9 entries on
+average, so the time at the ROB head bounds it. The six cycles between stores are the commit, the registered ROB head, the SQ leave of
+the store's own entry and the request flop. A store alone is slower than before because its ``op_done`` now waits a
+cycle for the LQ's report of its last search. Reading rows and translating windows before the grant would shorten
+each store. We leave it out, because a store can be flushed until its grant and the engine has no kill path.
 
 Element sequence of one operation
 ---------------------------------
@@ -661,9 +709,10 @@ The cache load request of V2 is decided at the end of V1 from the DTLB answer al
 arbitration starts from a flop. It does not wait for the PMP and PMA verdict or for the epoch check of V2. A
 request that fails one of them still reads the tags and data, and the lane marks it denied to the cache in V3, so
 it never allocates an MSHR. Its outcome is the access fault, or nothing for a stale access. The SQ and CSB search
-has no side effects and does not wait for the verdict either. Its answers are registered at the V2/V3 edge as
-they arrive (the SQ's replay flag and byte mask, the CSB's byte mask and the two window overlap flags) and reduced
-to one overlap flag in V3.
+has no side effects and does not wait for the verdict either. The SQ's answers (its replay flag, its byte mask and
+its window overlap flag) are registered in the lane at the V2/V3 edge as they arrive. The CSB registers its own
+answers (the byte mask and the window overlap flag) at the same edge, so the lane reads them from the CSB's flops
+in V3 and must not register them a second time. Both are reduced to one overlap flag in V3.
 
 An element access that reads a correctable word flips the bit that the word's syndrome names in V3 and completes,
 because a retry would meet a stuck bit again. Only an uncorrectable word faults.
@@ -858,7 +907,6 @@ Not built yet
 - The request registers (Requests into L0), the reader register (Register reads) and the registered overlap
   answers of the lanes are not yet in the RTL. It still works out each window in the cycle in which the window
   enters L0, and still picks the element sequencer's pipe 1 access and its pair conflict behind the access queue.
-- Stores behind older CSB entries, as Start conditions, Younger loads, Group stores, Stores and the CSB and Timing
-  of the store path describe them, are not built. The RTL still starts a vector store only with the CSB empty,
-  searches the LQ in the cycle the CSB accepts a write, asserts that the CSB accepts every window in the cycle after
-  it is loaded, and selects the store engine's lane input by its take.
+- The CSB does not register its search result yet, so the lanes still register the CSB's answers together with
+  the SQ's at the V2/V3 edge. The two changes must land together, because an answer registered in both places
+  would reach V3 a cycle late and belong to the access before.
