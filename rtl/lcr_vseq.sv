@@ -222,7 +222,6 @@ module lcr_vseq
       .sq_addr_wr_idx_i      (sq_addr_wr_idx_i),
       .sq_committed_i        (sq_committed_i),
       .commit_sq_cnt_i       (commit_sq_cnt_i),
-      .csb_ready_i           (csb_wr_ready_i),
       .fence_block_valid_i   (fence_block_valid_i),
       .fence_block_rob_i     (fence_block_rob_i),
       .nonspec_req_o         (nonspec_req_o),
@@ -566,5 +565,6 @@ module lcr_vseq
                                       ord_search_o.valid})
 
   `LCR_COVER(c_store_search, ord_search_o.valid)
+  `LCR_COVER(c_store_granted_full_csb, nonspec_req_o && nonspec_gnt_i && !csb_wr_ready_i)
 
 endmodule

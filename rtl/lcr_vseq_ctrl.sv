@@ -37,7 +37,6 @@ module lcr_vseq_ctrl
     input sq_idx_t                 sq_addr_wr_idx_i,
     input logic                    sq_committed_i,          // from the SQ's flops
     input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
-    input logic                    csb_ready_i,             // the CSB has a free entry
     input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
     input rob_idx_t                fence_block_rob_i,
 
@@ -379,10 +378,8 @@ module lcr_vseq_ctrl
     end
   end
 
-  // Older entries in the CSB do not hold a store back, but a full CSB holds its request. The ROB can then
-  // still take an interrupt while the first entry drains, and the first write after the grant finds room.
-  assign store_ok = rob_q[head_q] == rob_head_i && !sq_committed_i && commit_sq_cnt_i == '0 &&
-      csb_ready_i;
+  // No committed store or barrier left in the SQ, whatever the CSB holds
+  assign store_ok = rob_q[head_q] == rob_head_i && !sq_committed_i && commit_sq_cnt_i == '0;
 
   // GROUP STORES
   // Vector stores of the group load forms with an aligned base run as windows at the ROB head.
@@ -774,8 +771,6 @@ module lcr_vseq_ctrl
   `LCR_COVER(c_load_waits_older, ready_to_start && !head_store && !load_ok)
   `LCR_COVER(c_done_waits_port, pend_q && port_busy_i)
   `LCR_COVER(c_done_waits_search, pend_q && search_q)
-  `LCR_COVER(c_store_waits_full_csb,
-             ready_to_start && head_store && !granted && !csb_ready_i && rob_q[head_q] == rob_head_i)
   `LCR_COVER(c_flush_running, head_killed && gen_busy_i)
   `LCR_COVER(c_group_start_behind, grp_start && cand != head_q)
   `LCR_COVER(c_group_fallback_start, gen_start && slow_q[head_q])
