@@ -686,8 +686,7 @@ no forwarding into vector loads.
 
 A vector store executes when it is the ROB head, every older vector operation has sent its ``op_done`` and no
 committed store or W,W barrier is left in the SQ. Older stores still in the CSB do not hold it. It raises
-``nonspec_req_o`` as an uncached access does, but not while all 16 CSB entries are valid, and makes its first
-memory write only after ``nonspec_gnt_i``. Its
+``nonspec_req_o`` as an uncached access does, and makes its first memory write only after ``nonspec_gnt_i``. Its
 bytes reach memory after those of every older store to the same byte, and after every store that an older W,W
 barrier orders before it.
 

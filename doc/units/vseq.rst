@@ -82,12 +82,9 @@ rather than read a line that the LR then sees changed. Both are flops, so the st
 over 48 and 72 bits.
 
 A store starts when it is the ROB head, no committed entry is left in the SQ and no SQ entry commits in that cycle.
-Entries in the CSB do not hold it back, whatever their lines, but it raises the non-speculative request only while
-the CSB has a free entry (``csb_wr_ready_i``). The ROB can therefore still take an interrupt while a full CSB drains
-its first entry, and the store's first write finds room, because nothing else writes the CSB until its
-``op_done``. It then runs from the grant. The ROB grants once, so the grant is kept in a flop until the store
-starts. A grant that comes in the cycle of a flush of the store is dropped at the top and never reaches the
-sequencer. A group store (see Group
+Entries in the CSB do not hold it back, whatever their lines. It then raises the non-speculative request and runs
+from the grant. The ROB grants once, so the grant is kept in a flop until the store starts. A grant that comes in the
+cycle of a flush of the store is dropped at the top and never reaches the sequencer. A group store (see Group
 stores) raises the request in the same way and starts from the grant in the group store engine, with the element
 sequencer and the group engine idle. It reads nothing and issues nothing before the grant. A group store that falls
 back sets the grant flop again as it hands over, so its element run starts without a second request. No store
@@ -381,16 +378,18 @@ The ROB takes no interrupt from the grant of a vector store until its ``op_done`
 delays an interrupt by its length. Flushes of younger operations are not delayed, because they kill younger slots
 and loads in their own cycle and leave the store alone. The wait is bounded as follows:
 
-- Before the grant, a full CSB holds the request (see Start conditions), and the ROB is free to take an interrupt.
-- After the grant, only the store writes the CSB, which had a free entry at the grant. A write waits only while
-  all 16 entries are valid, and is accepted in the cycle after the edge at which ``DRAIN_DONE`` frees one.
-- A group store has at most nine windows, so it waits for at most eight entries to be freed. An element store
-  writes at most 256 element fields and waits for at most 255.
+- After the grant, only the store writes the CSB. A write waits only while all 16 entries are valid, and is
+  accepted in the cycle after the edge at which ``DRAIN_DONE`` frees one.
+- Each access takes at most one entry. A group store has at most nine windows, so it waits for at most nine
+  entries to be freed. An element store writes at most 256 element fields and waits for at most 256.
+- The time to free an entry is the drain of one line: a few cycles when the line is held in M, and otherwise the
+  L2's answer to the ``ACQ_M`` of its miss. No entry waits for anything outside the CSB and the cache.
 
-The time to free an entry is the drain of one line: a few cycles when the line is held in M, and otherwise the
-L2's answer to the ``ACQ_M`` of its miss. No entry waits for anything outside the CSB and the cache, so the bound
-is eight such drains for a group store, on top of its time without refusals. An element store could already wait
-for a drain at each element before stores started behind older entries, and these entries add at most 15 drains.
+The bound is therefore nine line drains for a group store, on top of its time without refusals. An element store
+could already wait for a drain at each element before stores started behind older entries, and the older entries
+add at most 16 drains to it. We do not hold the request while the CSB is full. That would save one drain of the
+bound, but the store would then also wait for it before its row reads and translations, which overlap the drain
+as it is.
 
 Stores and the CSB
 ------------------
@@ -406,8 +405,7 @@ otherwise.
    * - Case
      - Outcome
    * - vector store behind a full CSB
-     - The store starts once the SQ holds no committed entry, and its request waits until the CSB has a free entry.
-       Its first write is accepted, and a later one is refused once the CSB fills again. A group store goes on
+     - The store starts once the SQ holds no committed entry, and its first write is refused. A group store goes on
        issuing and collects done windows in its ring. The element sequencer keeps its write register full and
        retries the next element outcome that finds it full in the next cycle, as for any element store. When
        ``DRAIN_DONE`` frees an entry, ``wr_ready_o`` rises in the next cycle and the held write is accepted.
