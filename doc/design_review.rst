@@ -29,11 +29,11 @@ yet built.
        accesses then enter the CSB behind every older entry and coalesce and drain as scalar stores do, so the
        later bytes of an address win. A full CSB holds an access back for as long as it stays full.
      - ``top_vec_corner`` (a committed byte store held in the SQ behind a full CSB, then a vector store over the
-       byte, final memory), ``top_vec_random``. For the start with older entries in the CSB, which is not built
-       yet: ``top_vec_store_full_csb`` (a vector store behind a full CSB), ``top_vec_store_over_scalar`` (a
-       vector store over bytes of an older scalar store still in the CSB), ``top_vec_store_refused`` (a window
-       refused for many cycles) and ``top_vec_store_refused_flush`` (a flush of younger operations and a fault of
-       a later window while a window is refused), none of them written yet.
+       byte, final memory), ``top_vec_random``, ``top_vec_store_full_csb`` (a vector store behind a full CSB),
+       ``top_vec_store_over_scalar`` (a vector store over bytes of an older scalar store still in the CSB),
+       ``top_vec_store_refused`` (windows behind a CSB kept full for hundreds of cycles),
+       ``top_vec_store_refused_flush`` (a flush of younger operations, or a fault of a later window, while the
+       store waits), ``vseq_gst_unit`` (refusals of 1 to 200 cycles at any window)
    * - DR-03
      - A probe or eviction between the drain's tag check and its write loses the store.
      - data corruption
@@ -792,3 +792,75 @@ no fault in them beyond these rows.
        beat 1 of the same source in the next cycle, would fail ``top_r10_3``, whose L2 model leaves gaps between
        the beats on purpose. It can land once that test turns the assertion off.
      - not tested
+
+Review of vector stores behind older CSB entries
+------------------------------------------------
+
+Vector stores now start once no committed store is left in the SQ, write into the CSB behind older entries and
+wait at any access while the CSB is full. The review of this design reported the findings below on the store path.
+The ring and writer of R13-1 replace two earlier fixes: a done window no longer always loads the write register
+(R9-2), and the assertion that the CSB accepts every window in the cycle after it is loaded (R9-3) is gone.
+``op_done`` now follows the LQ's report of the last search, two cycles after the engine's done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R13-1
+     - A group store window faults while an older done window waits in the write register that the CSB refuses.
+       If done windows went straight into the write register, or the store were handed over once its lanes are
+       empty, the waiting window would be overwritten or the element run would start past it, and its elements
+       would never be written.
+     - data corruption
+     - Done windows wait in their ring entries until the writer takes them in window order. The hand-over waits
+       until the writer has reached the failing window and the write register is empty. The element sequencer
+       already waits for its write register before it ends a faulted store.
+     - ``vseq_gst_unit`` (fails unless some window faults during a refusal), ``top_vec_store_refused_flush``
+       (odd rounds)
+   * - R13-2
+     - The CSB note has the CSB register its search result, and the vector note had the lane register the CSB's
+       answers again at the V2/V3 edge. Built as written, a lane would reduce in V3 the CSB answer of the access
+       before it and could read over bytes of an older store.
+     - data corruption
+     - The lane registers only the SQ's answers and reads the CSB's from the CSB's flops in V3. The CSB does not
+       register its result yet, so the lane still registers it, and the two changes must land together.
+     - not built. ``top_vec_group`` (group loads that meet an older store) runs the overlap path as it stands.
+   * - R13-4
+     - The group store engine's access reached the set of the tag RAM through the lane input select, which its
+       take steered from ``pipe_busy_i``, although a store window never reads the tags.
+     - timing
+     - Each lane takes its tag set from the load engines' accesses alone, and the store engine's lane input is
+       chosen by its busy flop. Assertions check that a store engine take comes only while it is busy and that no
+       other engine takes a pipe then.
+     - assertions in every vector test. No timing run was made.
+   * - R13-5
+     - ``err_event_o`` of the sequencer followed the cache data, the MSHR busy flag, the CSB ready, the flush and
+       the ROB head in the same cycle.
+     - timing
+     - The sequencer registers its lane events, and the top registers the load pipes' events too, so a pipe and
+       its lane never meet on one port of the error log. The paths that still cross the sequencer are listed in
+       the vector note (Timing of the store path): the done port from the flush, the ROB head and the port busy
+       flag, the take and tag request from ``pipe_busy_i``, and the dispatch ready.
+     - ``top_errlog``, ``top_ecc``, ``top_vec_mask_ecc``, ``top_random_ecc_1`` and ``top_random_ecc_2``
+   * - R13-6
+     - The LQ note still gave the search of a vector store access in the cycle the CSB accepts it, a cycle earlier
+       than the search register makes it.
+     - clarity
+     - The LQ note gives the search in the cycle after the accept and the report a cycle later, before
+       ``op_done``, and says which loads in L2 and L3 count.
+     - ``top_vec_store_order``, ``top_vec_load_pass``
+   * - R13-7
+     - A vector store granted behind a full CSB whose lines wait for slow ``ACQ_M`` answers holds every interrupt
+       until its last access is accepted, and the notes gave no bound.
+     - progress
+     - The vector note states the bound (Interrupt latency). After the grant a group store waits for at most nine
+       entries to drain and an element store for at most 256, each the drain of one line, because no CSB entry
+       waits for anything outside the CSB and the cache. Flushes of younger operations are never held.
+     - ``top_vec_store_refused`` and ``top_vec_store_full_csb`` print each store's cycles from grant to
+       ``op_done``, ``top_vec_store_refused_flush`` flushes during the wait. No test injects an interrupt while a
+       vector store waits.

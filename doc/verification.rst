@@ -785,9 +785,9 @@ indices. Register contents, masks and indices are random in every round.
        ``op_done``, and ``PERF vector_store_issue_bytes_per_cycle`` their bytes over the cycles from each store's
        first access to its last, which are the cycles in which a vector access holds a load pipe's issue ready
        low. The requirements set no vector store target. The stream is also given as a share of the drain's
-       bound of two 8-byte words a cycle (``PERF vector_store_drain_share``), with what bounds it: the share of
-       cycles in which the store buffer was full, the share in which a store waited at the ROB head for an empty
-       buffer, and the drain's lines a cycle. The only check on the figures is that the stream stays within the
+       bound of two 8-byte words a cycle (``PERF vector_store_drain_share``), with what bounds it: the shares of
+       cycles from each grant to its ``op_done`` and from each ``op_done`` to the next grant, the share in which the
+       store buffer was full, and the drain's lines a cycle. The only check on the figures is that the stream stays within the
        drain's bound. The mix is drawn from a seed of its own (``+mix_seed``, 1 by default), so processes that
        other tests add to the testbench leave it unchanged. The store buffer's occupancy in each part comes from
        the perf probe. Final memory.
@@ -825,8 +825,8 @@ indices. Register contents, masks and indices are random in every round.
        cycles, or are probed to S or I every 10 to 40 cycles while the stores wait to drain. Odd rounds take VRF
        reads in 30% of cycles and answer in 15%. Memory, completion and the loads held until ``op_done`` are
        checked as in ``top_vec_store_group``. The store buffer's occupancy and full share in each round come from
-       the perf probe and are not checked. Vector stores start only with an empty CSB, so the scalar stores fill
-       it before a vector store starts, and a vector store meets only its own entries parked for M. Fails unless
+       the perf probe and are not checked. Vector stores start behind older CSB entries, so a vector store can
+       meet the scalar stores' entries parked for M as well as its own. Fails unless
        some held load and some probe of a store line were reached.
    * - ``top_vec_store_full_csb``
      - Eight rounds of a vector store behind 20 scalar stores to lines out of the L1, whose ``ACQ_M`` grants
