@@ -75,7 +75,8 @@ Built and tested at the top level:
   windows.
 - Group stores (vector stores of the same forms) write aligned 32-byte windows into the CSB over a 32-byte write
   port, up to one window a cycle, from a ring of eight windows assembled from the store data rows read ahead. A
-  window that faults hands the store to the element sequencer from its first element.
+  window that faults hands the store to the element sequencer from its first element. Vector stores start behind
+  older CSB entries and wait at any window for as long as the CSB is full.
 
 The known issues below list every missing feature.
 
@@ -124,7 +125,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
-| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 3.00 (7.11 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 23.7 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
+| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -256 ps, total negative slack -31.6 ns (666,594 cells, 113,362 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
@@ -213,10 +214,14 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   accesses a cycle, one per load pipe, with one operation context, so each such op pays its mask and first row
   reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
   a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
-  element size) one element access a cycle. A vector store starts only at the ROB head with the CSB empty, so a
-  stream of vector stores is bounded by the drain and the wait at the head (`top_vec_store_throughput`). A group
-  load that meets a fault or an uncorrectable error runs again element by element from its first unwritten
-  register, and a group store from the first element of its failing window.
+  element size) one element access a cycle. Vector stores run one at a time from their grant at the ROB head, so
+  a stream of them reaches 5.22 B a cycle, a third of the drain's bound of 16 (`make test`,
+  `top_vec_store_throughput`). A group load that meets a fault or an uncorrectable error runs again element by
+  element from its first unwritten register, and a group store from the first element of its failing window.
+- A vector store granted behind a full CSB holds interrupts until its last access is accepted, for at most nine
+  line drains (group store) or 256 (element store), as the vector note states (R13-7 in
+  `doc/design_review.rst`). No test injects an interrupt while a vector store waits. The CSB does not register
+  its search result yet, so the vector lanes still register it (R13-2).
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
   `top_vec_store_group` and `top_vec_store_backpressure` aim at them, `vseq_gst_unit` runs the engine alone
   (written by its designer), and the other vector tests run every unit-stride, whole-register and mask store with
