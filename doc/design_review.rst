@@ -820,8 +820,9 @@ The ring and writer of R13-1 replace two earlier fixes: a done window no longer 
      - Done windows wait in their ring entries until the writer takes them in window order. The hand-over waits
        until the writer has reached the failing window and the write register is empty. The element sequencer
        already waits for its write register before it ends a faulted store.
-     - ``vseq_gst_unit`` (fails unless some window faults during a refusal), ``top_vec_store_refused_flush``
-       (odd rounds)
+     - ``vseq_gst_unit`` (103 windows fault during a refusal, and it fails unless some do). At the top,
+       ``top_vec_store_refused_flush`` faults a later window in odd rounds, but in its seed no fault met a
+       refusal (same monitor as R13-7).
    * - R13-2
      - The CSB note has the CSB register its search result, and the vector note had the lane register the CSB's
        answers again at the V2/V3 edge. Built as written, a lane would reduce in V3 the CSB answer of the access
@@ -861,6 +862,6 @@ The ring and writer of R13-1 replace two earlier fixes: a done window no longer 
      - The vector note states the bound (Interrupt latency). After the grant a group store waits for at most nine
        entries to drain and an element store for at most 256, each the drain of one line, because no CSB entry
        waits for anything outside the CSB and the cache. Flushes of younger operations are never held.
-     - ``top_vec_store_refused`` and ``top_vec_store_full_csb`` print each store's cycles from grant to
-       ``op_done``, ``top_vec_store_refused_flush`` flushes during the wait. No test injects an interrupt while a
-       vector store waits.
+     - ``top_vec_store_over_scalar`` refuses windows for up to 220 cycles (counted once by a monitor bound into
+       the engine, outside the suite), and ``top_vec_store_full_csb`` prints each store's cycles from grant to
+       ``op_done``. No test injects an interrupt, or flushes younger operations, while a window is refused.
