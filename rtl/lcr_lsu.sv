@@ -277,6 +277,7 @@ module lcr_lsu
   logic fence_block_valid;
   rob_idx_t fence_block_rob;
   logic stores_drained;
+  logic sq_committed;
   lcr_walk_done_t walk_done;
   lcr_tlb_req_t [TLB_PORTS-1:0] tlb_req;
   lcr_tlb_rsp_t [TLB_PORTS-1:0] tlb_rsp;
@@ -298,6 +299,7 @@ module lcr_lsu
   pa_t [LD_PIPES-1:0] vec_csb_fwd_paddr;
   lcr_fwd_req_t [LD_PIPES-1:0] csb_fwd_req;
   lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
+  lcr_err_event_t [LD_PIPES-1:0] pipe_err_event_q;
   lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
   lcr_dc_grp_req_t [LD_PIPES-1:0] vec_grp_req;
   lcr_dc_grp_req_t [LD_PIPES-1:0] dc_grp_req;
@@ -668,7 +670,17 @@ module lcr_lsu
     assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
-    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
+    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event_q[pipe];
+  end
+
+  // The sequencer registers its lane events, so the pipes' events take a register as well and the two never
+  // meet on one port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_err_event_q <= '0;
+    end else begin
+      pipe_err_event_q <= pipe_err_event;
+    end
   end
 
   // STORE-ADDRESS PIPE
@@ -789,6 +801,7 @@ module lcr_lsu
       .fence_block_valid_o            (fence_block_valid),
       .fence_block_rob_o              (fence_block_rob),
       .stores_drained_o               (stores_drained),
+      .sq_committed_o                 (sq_committed),
       .wake_sq_data_valid_o           (wake.sq_data_valid[0]),
       .wake_sq_data_idx_o             (wake.sq_data_idx[0]),
       .wake_sq_leave_valid_o          (wake.sq_leave_valid),
@@ -854,7 +867,8 @@ module lcr_lsu
       .sq_uncommitted_idx_i  (sq_head_uncommitted_idx),
       .sq_addr_wr_valid_i    (sq_addr_wr_valid_whole),
       .sq_addr_wr_idx_i      (sq_addr_wr_idx),
-      .stores_drained_i      (stores_drained),
+      .sq_committed_i        (sq_committed),
+      .commit_sq_cnt_i       (commit_sq_cnt_q),
       .fence_block_valid_i   (fence_block_valid),
       .fence_block_rob_i     (fence_block_rob),
       .nonspec_req_o         (vec_nonspec_req),
