@@ -828,9 +828,10 @@ The ring and writer of R13-1 replace two earlier fixes: a done window no longer 
        answers again at the V2/V3 edge. Built as written, a lane would reduce in V3 the CSB answer of the access
        before it and could read over bytes of an older store.
      - data corruption
-     - The lane registers only the SQ's answers and reads the CSB's from the CSB's flops in V3. The CSB does not
-       register its result yet, so the lane still registers it, and the two changes must land together.
-     - not built. ``top_vec_group`` (group loads that meet an older store) runs the overlap path as it stands.
+     - The SQ and the CSB each register their answers at the end of V2, and the lane reads both from their flops
+       in V3 without a register of its own.
+     - ``top_vec_group`` (group loads that meet an older store) and ``sq_csb_unit``, which checks each answer one
+       cycle after its search.
    * - R13-4
      - The group store engine's access reached the set of the tag RAM through the lane input select, which its
        take steered from ``pipe_busy_i``, although a store window never reads the tags.

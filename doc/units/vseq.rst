@@ -707,10 +707,9 @@ The cache load request of V2 is decided at the end of V1 from the DTLB answer al
 arbitration starts from a flop. It does not wait for the PMP and PMA verdict or for the epoch check of V2. A
 request that fails one of them still reads the tags and data, and the lane marks it denied to the cache in V3, so
 it never allocates an MSHR. Its outcome is the access fault, or nothing for a stale access. The SQ and CSB search
-has no side effects and does not wait for the verdict either. The SQ's answers (its replay flag, its byte mask and
-its window overlap flag) are registered in the lane at the V2/V3 edge as they arrive. The CSB registers its own
-answers (the byte mask and the window overlap flag) at the same edge, so the lane reads them from the CSB's flops
-in V3 and must not register them a second time. Both are reduced to one overlap flag in V3.
+has no side effects and does not wait for the verdict either. The SQ and the CSB register their answers (the
+replay flag, the byte mask and the window overlap flag) at the V2/V3 edge, so the lane reads them from the
+queues' flops in V3 and does not register them a second time. Both are reduced to one overlap flag in V3.
 
 An element access that reads a correctable word flips the bit that the word's syndrome names in V3 and completes,
 because a retry would meet a stuck bit again. Only an uncorrectable word faults.

@@ -220,8 +220,7 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   element from its first unwritten register, and a group store from the first element of its failing window.
 - A vector store granted behind a full CSB holds interrupts until its last access is accepted, for at most nine
   line drains (group store) or 256 (element store), as the vector note states (R13-7 in
-  `doc/design_review.rst`). No test injects an interrupt while a vector store waits. The CSB does not register
-  its search result yet, so the vector lanes still register it (R13-2).
+  `doc/design_review.rst`). No test injects an interrupt while a vector store waits.
 - The group stores were reviewed from the documents before their RTL was merged (R9 in `doc/design_review.rst`).
   `top_vec_store_group` and `top_vec_store_backpressure` aim at them, `vseq_gst_unit` runs the engine alone
   (written by its designer), and the other vector tests run every unit-stride, whole-register and mask store with
