@@ -17,6 +17,7 @@ formal/lcr_props_pkg.sv
 formal/lcr_csb_props.sv
 formal/lcr_sq_props.sv
 formal/lcr_errlog_props.sv
+formal/lcr_mshr_props.sv
 dv/tb/lsu_props_csb.sv
 dv/tb/lsu_props_sq.sv
 dv/tb/lsu_props_mshr.sv

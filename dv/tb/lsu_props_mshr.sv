@@ -4,9 +4,16 @@ module lsu_props_mshr
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic link_up_i,
 
     input logic       [LD_PIPES-1:0] ld_wait_o,
     input miss_wake_t [LD_PIPES-1:0] ld_mshr_o,
+
+    input logic      [1:0] evict_valid_o,
+    input lcr_mesi_e [1:0] evict_had_o,
+    input miss_idx_t [1:0] evict_mshr_o,
+    input logic            victim_read_done_i,
+    input miss_idx_t       victim_read_mshr_i,
 
     input logic      acq_valid_o,
     input logic      acq_ready_i,
@@ -18,9 +25,52 @@ module lsu_props_mshr
     input logic      gack_ready_i,
     input lcr_gack_t gack_o,
 
+    input logic fill_valid_o,
+    input logic fill_ready_i,
+    input logic fill_done_i,
+    input logic fill_pass_i,
+
+    input logic probe_wait_i,
+    input logic probe_held_o,
+
     input logic       fill_event_o,
-    input miss_wake_t fill_event_mshr_o
+    input miss_wake_t fill_event_mshr_o,
+
+    input logic acq_waiting_i
 );
+
+  // SHARED CHECKER
+  lcr_mshr_props u_props (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .link_up_i         (link_up_i),
+      .ld_wait_o         (ld_wait_o),
+      .ld_mshr_o         (ld_mshr_o),
+      .evict_valid_o     (evict_valid_o),
+      .evict_had_o       (evict_had_o),
+      .evict_mshr_o      (evict_mshr_o),
+      .victim_read_done_i(victim_read_done_i),
+      .victim_read_mshr_i(victim_read_mshr_i),
+      .acq_valid_o       (acq_valid_o),
+      .acq_ready_i       (acq_ready_i),
+      .acq_o             (acq_o),
+      .gnt_valid_i       (gnt_valid_i),
+      .gnt_ready_o       (gnt_ready_o),
+      .gnt_i             (gnt_i),
+      .gack_valid_o      (gack_valid_o),
+      .gack_ready_i      (gack_ready_i),
+      .gack_o            (gack_o),
+      .fill_valid_o      (fill_valid_o),
+      .fill_ready_i      (fill_ready_i),
+      .fill_done_i       (fill_done_i),
+      .fill_pass_i       (fill_pass_i),
+      .probe_wait_i      (probe_wait_i),
+      .probe_held_o      (probe_held_o),
+      .fill_event_o      (fill_event_o),
+      .fill_event_mshr_o (fill_event_mshr_o),
+      .acq_waiting_i     (acq_waiting_i),
+      .any_line_i        ('0)
+  );
 
   localparam int unsigned GACK_BOUND = lcr_props_pkg::MSHR_GACK_BOUND;
   localparam int unsigned WAKE_BOUND = lcr_props_pkg::MSHR_WAKE_BOUND;
@@ -96,9 +146,57 @@ module lsu_props_mshr
     end
   end
 
-  // One acquire at a time for a line, and a source only once the grant of its last acquire is complete
-  p_one_acquire_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acq_fire |-> line_open == '0);
+  // LINES WAITING FOR THEIR TAG WRITE
+  // Fills write their tags in the order of their last beats.
+  localparam int unsigned FILL_DEPTH = 4;
+
+  line_t [FILL_DEPTH-1:0] filling_line_q;
+  logic  [FILL_DEPTH-1:0] filling_q;
+  logic  [FILL_DEPTH-1:0] line_filling;
+
+  always_comb begin
+    for (int f = 0; f < FILL_DEPTH; f++) begin
+      line_filling[f] = filling_q[f] && filling_line_q[f] == acq_o.addr[PA_W-1:LINE_OFF_W];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q      <= '0;
+      filling_line_q <= '0;
+    end else begin
+      automatic logic  [FILL_DEPTH-1:0] valid = filling_q;
+      automatic line_t [FILL_DEPTH-1:0] lines = filling_line_q;
+      if (fill_done_i) begin
+        for (int f = 0; f < FILL_DEPTH - 1; f++) begin
+          valid[f] = valid[f+1];
+          lines[f] = lines[f+1];
+        end
+        valid[FILL_DEPTH-1] = 1'b0;
+      end
+      if (last_beat) begin
+        for (int f = FILL_DEPTH - 1; f >= 0; f--) begin
+          if (!valid[f] && (f == 0 || valid[f-1])) begin
+            valid[f] = 1'b1;
+            lines[f] = line_q[gnt_mshr];
+          end
+        end
+      end
+      filling_q      <= valid;
+      filling_line_q <= lines;
+    end
+  end
+
+  // No acquire names a line that another MSHR holds or whose tag write is still due, and a source is taken
+  // only once the grant of its last acquire is complete.
+  p_one_mshr_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acq_fire |-> line_open == '0 && line_filling == '0);
+
+  // An entry that waits for an MSHR is offered in the cycle in which one is free, also the cycle of a last
+  // beat.
+  p_mshr_free_at_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_up_i && acq_waiting_i && still_open != '1 && !(probe_wait_i && probe_held_o) |-> acq_valid_o);
 
   p_source_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -118,6 +216,23 @@ module lsu_props_mshr
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         last_beat && gnt_i.sink == SINK_W'(k) |-> ##[1:GACK_BOUND] gack_fire && gack_o.sink == SINK_W'(k));
   end
+
+  // FILL QUEUE
+  // A due tag write is offered at once, a written fill offers its grant-ack at once, and each tag write
+  // wakes its loads in the next cycle.
+  p_tag_write_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_up_i && u_props.pending_fills_q > u_props.issued_q |-> fill_valid_o);
+
+  p_gack_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_up_i && u_props.queued_q > u_props.pending_fills_q |-> gack_valid_o);
+
+  p_wake_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_done_i |=> fill_event_o);
+
+  p_wake_only_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_event_o |-> $past(fill_done_i));
 
   // WAKES
   // Every load that waits on a wake id sees a fill event with that id within the bound.
@@ -176,19 +291,32 @@ module lsu_props_mshr
 endmodule
 
 bind lcr_dc_mshr lsu_props_mshr u_lsu_props_mshr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ld_wait_o        (ld_wait_o),
-    .ld_mshr_o        (ld_mshr_o),
-    .acq_valid_o      (acq_valid_o),
-    .acq_ready_i      (acq_ready_i),
-    .acq_o            (acq_o),
-    .gnt_valid_i      (gnt_valid_i),
-    .gnt_ready_o      (gnt_ready_o),
-    .gnt_i            (gnt_i),
-    .gack_valid_o     (gack_valid_o),
-    .gack_ready_i     (gack_ready_i),
-    .gack_o           (gack_o),
-    .fill_event_o     (fill_event_o),
-    .fill_event_mshr_o(fill_event_mshr_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .link_up_i         (link_up_i),
+    .ld_wait_o         (ld_wait_o),
+    .ld_mshr_o         (ld_mshr_o),
+    .evict_valid_o     (evict_valid_o),
+    .evict_had_o       (evict_had_o),
+    .evict_mshr_o      (evict_mshr_o),
+    .victim_read_done_i(victim_read_done_i),
+    .victim_read_mshr_i(victim_read_mshr_i),
+    .acq_valid_o       (acq_valid_o),
+    .acq_ready_i       (acq_ready_i),
+    .acq_o             (acq_o),
+    .gnt_valid_i       (gnt_valid_i),
+    .gnt_ready_o       (gnt_ready_o),
+    .gnt_i             (gnt_i),
+    .gack_valid_o      (gack_valid_o),
+    .gack_ready_i      (gack_ready_i),
+    .gack_o            (gack_o),
+    .fill_valid_o      (fill_valid_o),
+    .fill_ready_i      (fill_ready_i),
+    .fill_done_i       (fill_done_i),
+    .fill_pass_i       (fill_pass_i),
+    .probe_wait_i      (probe_wait_i),
+    .probe_held_o      (probe_held_o),
+    .fill_event_o      (fill_event_o),
+    .fill_event_mshr_o (fill_event_mshr_o),
+    .acq_waiting_i     (acq_count_q != '0)
 );
