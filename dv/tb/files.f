@@ -22,5 +22,6 @@ dv/tb/lsu_props_csb.sv
 dv/tb/lsu_props_sq.sv
 dv/tb/lsu_props_mshr.sv
 dv/tb/lsu_props_errlog.sv
+dv/tb/lsu_props_own.sv
 dv/tb/tb_lsu.sv
 dv/perf/lsu_perf_probe.sv
