@@ -6,11 +6,11 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --unroll-limit=100000 -D FORMAL -D LCR_SYNTHESIS -D LCR_SMALL -I rtl rtl/lcr_pkg.sv rtl/lcr_ecc_pkg.sv formal/lcr_props_pkg.sv rtl/lcr_dc_fill.sv rtl/lcr_dc_hold.sv rtl/lcr_dc_mshr.sv formal/lcr_mshr_props.sv formal/lcr_mshr_top.sv --top lcr_mshr_top

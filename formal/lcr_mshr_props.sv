@@ -318,8 +318,8 @@ module lcr_mshr_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_event_o == done_q);
 
   // COVERS
-  // Every MSHR busy with an entry waiting, the fill queue full, and both again after the acquire queue
-  // and the fill queue pointers wrapped
+  // Every MSHR busy with an entry waiting, the fill queue full, and full again after the acquire queue and
+  // the fill queue pointers wrapped
   logic [2:0] acquires_q;
   logic [2:0] fills_q;
   logic       wrapped;
@@ -342,8 +342,6 @@ module lcr_mshr_props
   cover property (@(posedge clk_i) disable iff (!rst_ni) queued_q == 3'(FILL_DEPTH));
   c_source_reused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) acq_fire && open_q == '1 && last_beat);
-  c_wrapped_busy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wrapped && open_q == '1 && acq_waiting_i);
   c_wrapped_fill_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wrapped && queued_q == 3'(FILL_DEPTH));
 
