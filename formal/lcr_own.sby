@@ -10,7 +10,7 @@ cover: depth 6
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --unroll-limit=100000 -D FORMAL -D LCR_SYNTHESIS -D LCR_SMALL -I rtl rtl/lcr_pkg.sv rtl/lcr_ecc_pkg.sv rtl/lcr_ecc_enc.sv rtl/lcr_ecc_dec.sv rtl/lcr_dc_ctrl.sv formal/lcr_own_props.sv formal/lcr_own_top.sv --top lcr_own_top
