@@ -1201,8 +1201,8 @@ failure, an error, a time-out or an undecided proof fails the target. The summar
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
 
-The queue proofs run at the small configuration of ``rtl/lcr_pkg.sv``, which is selected by defining
-``LCR_SMALL``. Index and count widths, and the source width of the L2 link, are derived from the sizes below.
+The queue and miss path proofs run at the small configuration of ``rtl/lcr_pkg.sv``, which is selected by
+defining ``LCR_SMALL``. Index and count widths, and the source width of the L2 link, are derived from the sizes below.
 The set count stays at 64 because no proof of the cache arrays has been made. ``make lint`` runs Verilator and
 slang on both builds at the small configuration too. Its waivers are in ``rtl/lint_waivers_small.vlt``, and
 slang's useless-cast warning is off there because casts that widen at full size keep their width.
@@ -1260,8 +1260,8 @@ Each proof has a harness (``formal/lcr_<unit>_top.sv``) that instantiates the un
 front end takes, a clocked assertion of one expression. ``dv/tb/lsu_props_<unit>.sv`` binds the same checker into
 every instance of the unit in the top-level testbench and adds each property again as concurrent SVA with
 implications, sequences and ``$past``, so every top-level test runs both forms. The bounds that the two share are
-in ``formal/lcr_props_pkg.sv``. The checkers read unit ports only, and the testbench forms read the checker's own
-registers.
+in ``formal/lcr_props_pkg.sv``. The checkers read unit ports only, except that the miss path checker is told
+whether an entry waits in the acquire queue, and the testbench forms read the checker's own registers.
 
 Store buffer
 ~~~~~~~~~~~~
@@ -1293,18 +1293,18 @@ of a ``DRAIN_NEED_M``, and answers ``DRAIN_DONE`` to an entry it has parked once
      - ``a_drain_in_order`` (a drained version of the byte is newer than the last one drained and no newer than
        the last one written), ``a_drain_not_lost`` (an empty buffer has drained the last version written),
        ``a_offer_version_known``, ``a_offer_progress`` (an idle buffer offers within 2 cycles)
-     - 84 s and 94 s
+     - 44 s and 36 s
    * - ``progress``
      - BMC
      - 40
      - ``a_drain_progress``: the buffer is empty at most 30 cycles after the last write
-     - 138 s
+     - 53 s
    * - ``cover``
      - cover
      - 40
      - ``c_full`` (step 4), ``c_reused_then_full`` (both entries drained and written again, full again, step 9),
        ``c_drain_bound`` (still holding data 29 cycles after the last write, step 33)
-     - 205 s
+     - 71 s
 
 The bound of 30 is tight. A cover of a buffer that still holds data 30 cycles after its last write was not
 reached in 44 steps. Together ``a_drain_in_order`` and ``a_drain_not_lost`` say that every written version of
@@ -1338,13 +1338,13 @@ rule as ``a_commit_live`` against its ROB.
        ``SQ_DEPTH`` live entries, one more while a leave is seen a cycle late), ``a_fence_after_drain`` (a fence
        that waits for older stores is done only if, in the cycle before its ``op_done``, no committed store was
        left in the SQ and ``csb_empty_i`` was high)
-     - 157 s
+     - 48 s
    * - ``cover``
      - cover
      - 12
      - ``c_full`` (step 3), ``c_drain_fence_done`` (step 4), ``c_wrapped_then_full`` (full again after the leave
        pointer passed the last entry, step 9)
-     - 116 s
+     - 38 s
 
 The store queue proof does not reach its wrap. Step 7 of the BMC had not finished after more than three
 minutes, and induction (ABC's PDR) timed out on every property, so the wrapped states of the queue are checked
@@ -1360,11 +1360,23 @@ Events and ``rst_ni`` are free. It is a BMC of depth 24 with ``a_ready_in_reset`
 ``a_ue_count_monotone`` (a count read again with no write to it in between is no smaller). Induction with a depth
 of 6 did not close on the count properties, because the last value read is not tied to the count register.
 
-Miss path in simulation
-~~~~~~~~~~~~~~~~~~~~~~~
+Miss path
+~~~~~~~~~
 
-``dv/tb/lsu_props_mshr.sv`` checks the acquire, grant and grant-ack channels and the load waits at the ports of
-``lcr_dc_mshr`` in every top-level test. It has no proof yet.
+The miss path proof takes ``lcr_dc_mshr`` with its fill queue (``lcr_dc_fill``) at the small configuration: three
+miss entries, two MSHRs, a four-place acquire queue and a four-entry fill queue. The harness gives the loads, the
+drain miss and the victim ports four lines, two in each of two sets, and ways 0 and 1. The post-grant hold
+reaches these properties only through ``probe_held_o``, which the script cuts to a free input, so the proof holds
+for any pattern of probe waits. The link stays up.
+
+The L2 is a free stub constrained to the link rules. It grants only an MSHR that has an acquire outstanding,
+beat 0 first and beat 1 in the cycle after beat 0 is accepted, holds an offer stable until it is taken, grants
+M to ``ACQ_M`` and S or E to ``ACQ_S``, never sets ``denied``, and gives a sink (one of four) that is not waiting
+for a grant-ack. ``acq_ready_i`` and ``gack_ready_i`` are free. The control pipe may accept a fill in any cycle
+and later writes (``fill_done_i``) or passes (``fill_pass_i``) the oldest fill it accepted, a pass not in the
+cycle of an accept. The write-back buffer reads only M victims that were evicted. The checker keeps its own
+count of fills accepted and not yet written, and in simulation asserts as ``a_gnt_open`` that the testbench L2
+keeps its part.
 
 .. list-table::
    :header-rows: 1
@@ -1372,16 +1384,151 @@ Miss path in simulation
 
    * - Property
      - Rule
-   * - ``p_one_acquire_per_line``
-     - No acquire names a line whose earlier acquire has not had its last grant beat.
+   * - ``a_one_mshr_per_line``
+     - No acquire names a line that is outstanding under another MSHR or whose fill has not yet written its tag.
+       The proof follows one free line. The checker counts the fills ahead of it, because fills write their
+       tags in the order of their last beats.
+   * - ``a_source_free``
+     - An acquire takes an MSHR whose last grant beat has been accepted, at the latest in the same cycle.
+   * - ``a_mshr_free_at_last_beat``
+     - An MSHR frees in the cycle of its last beat. Whenever an entry waits in the acquire queue, an MSHR is free
+       by the link's events (its last beat may be in this cycle) and no probe waits on a held line, an acquire
+       is offered.
+   * - ``a_gack_once``
+     - Every grant-ack returns a sink whose last beat has been accepted and that has had no grant-ack since.
+   * - ``a_tag_write_offered``, ``a_gack_offered``
+     - A fill whose tag write is due is offered to the control pipe, and once the oldest fill is written its
+       grant-ack is offered, both in the same cycle.
+   * - ``a_wake_after_write``
+     - A fill event follows every tag write by exactly one cycle and never comes otherwise.
+
+The harness adds 39 invariant assertions that make these properties inductive. They tie the checker to the
+unit's state (its MSHRs, the line of the tracked MSHR, the fill queue and the counts) and state the unit's own
+rules: entries hold distinct lines, no entry holds the line of an unwritten fill, the two rings hold their entries
+between head and tail with written fills first, sinks of queued fills are distinct, and every wake id that a load
+waits on belongs to a live entry, to an unwritten fill or to the fill event of that cycle. The last one is the rule
+that no fill is lost. Because the invariants read signals inside the unit, they are kept in the harness and have
+no testbench form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 50 16
+
+   * - Task
+     - Mode
+     - Depth
+     - Result
+     - Time
+   * - ``prove``
+     - k-induction
+     - 3
+     - every property and invariant above proved for all depths
+     - 69 s
+   * - ``cover``
+     - cover
+     - 16
+     - ``c_mshrs_busy`` (both MSHRs busy with an entry waiting, step 5), ``c_source_reused`` (an acquire on the
+       MSHR of the last beat in its cycle, step 5), ``c_fill_full`` (four fills waiting for grant-acks, step 12),
+       ``c_wrapped_fill_full`` (the fill queue full again after more than four acquires and last beats, so both
+       rings wrapped, step 14)
+     - 73 s
+
+The bound on an MSHR is therefore zero cycles after its last beat. The bounds from the last beat to the grant-ack
+and from a load's wait to its fill event are not proved, because they depend on the L2, the control pipe and the
+write-back buffer. The proof shows that the unit itself adds no wait (the tag write and the grant-ack are offered
+in the cycle they are due, and the wake follows the tag write by one cycle), and the testbench checks the whole
+bounds in every top-level test.
+
+Miss path in simulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/lsu_props_mshr.sv`` binds the checker into ``lcr_dc_mshr`` of the top-level testbench, with the acquire
+queue count as ``acq_waiting_i``, and adds the properties below. The first-line tracking of the checker follows
+the line of the first acquire after reset there, so ``p_one_mshr_per_line`` checks every line instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``p_one_mshr_per_line``
+     - No acquire names a line whose earlier acquire has not had its last grant beat or whose fill has not
+       written its tag.
    * - ``p_source_free``
      - An acquire uses an MSHR source whose last grant is complete (the last beat may be in the same cycle).
+   * - ``p_mshr_free_at_last_beat``
+     - As ``a_mshr_free_at_last_beat``.
    * - ``p_grant_for_acquire``
      - Each beat of a grant arrives once, for an open acquire of its source.
    * - ``p_gack_once``, ``p_gack_bound``
      - Every grant gets one grant-ack, after its last beat and within 64 cycles of it.
+   * - ``p_tag_write_offered``, ``p_gack_offered``
+     - As ``a_tag_write_offered`` and ``a_gack_offered``.
+   * - ``p_wake_after_write``, ``p_wake_only_after_write``
+     - As ``a_wake_after_write``.
    * - ``p_fill_wakes``
      - Every wake id that a load is told to wait on sees its fill event within 1,000 cycles.
+
+Line ownership
+~~~~~~~~~~~~~~
+
+Every change of a way's state to E or M is made by the control pipe, so the ownership proof takes ``lcr_dc_ctrl``
+alone, with every input free (sixteen drain slots, as in the cache). ``state_i`` stands for the state of the C2
+set, whatever the tag side holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 50 16
+
+   * - Task
+     - Mode
+     - Depth
+     - Properties and covers
+     - Time
+   * - ``prove``
+     - k-induction
+     - 2
+     - ``a_state_write_c2_set`` (the pipe writes the state of its C2 set only), ``a_owner_from_fill`` (a state
+       write that takes a way from I or S to E or M is the tag write of a fill of that set and way),
+       ``a_hit_owned`` (a drain check reports a hit only on a way that is in M or is written M in the same
+       cycle)
+     - 9 s
+   * - ``cover``
+     - cover
+     - 6
+     - ``c_fill_raises``, ``c_hit_in_e`` (a hit on E, written M), ``c_probe_lowers`` (a probe takes M to S or
+       I), all at step 4
+     - 16 s
+
+The proof does not reach the drain lane and the atomic port, which write the data after the hit, or the pins
+that keep probes off a line between its hit and its write. Those are checked in simulation only, below.
+
+Line ownership in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/lsu_props_ctrl.sv`` binds the control pipe checker into ``lcr_dc_ctrl`` and adds ``p_state_write_c2_set``,
+``p_owner_from_fill`` and ``p_hit_owned``. ``dv/tb/lsu_props_own.sv`` is bound into ``lcr_dc`` and reads the way
+state of ``lcr_dc_tag`` by name, so it checks the data writes against the state that the tag side actually holds.
+It has no proof, because the rule spans the drain lane, the atomic port, the control pipe and the tag state, and
+the set count stays at 64 at the small configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``p_store_write_in_m``, ``p_store_write2_in_m``
+     - Every granted write of either drain slot, which carry all store, drain and atomic data, goes to a way in
+       M in that cycle.
+   * - ``p_owner_from_grant``
+     - A state write of the control pipe that takes a way from I or S to E or M is the tag write of a fill of
+       that set and way. With the rule above, a line that a probe took to S or I is written again only after a
+       new acquire has been granted.
+
+The rule that a line sits in at most one way of its set, and that no load hits a line after a probe took it to
+I, have no check of their own yet.
 
 Coverage of the requested properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1394,11 +1541,17 @@ Coverage of the requested properties
      - Status
    * - No two MSHRs for one line, one grant and one grant-ack an acquire, no fill lost, grant-ack within a bound
        of the last beat
-     - Simulation only (``lsu_props_mshr``). The MSHR is free at its last beat by design, so the bound is checked
-       on the grant-ack.
+     - Proved by k-induction (miss path) at the small configuration: one MSHR a line until the tag write, an
+       MSHR free in the cycle of its last beat, one grant-ack a grant, the tag write and grant-ack offered when
+       due, and every waited-on wake id live until its fill event. The bounds from the last beat to the
+       grant-ack and from a wait to the wake depend on the neighbours and are checked in simulation only
+       (``lsu_props_mshr``).
    * - Store, drain and AMO data written only into a line in M, a line in one way of its set, no use of a line
        after a probe to S or I, releases with the latest data
-     - Not checked
+     - Proved by k-induction for the control pipe (E or M only from a fill, a drain hit only on a way in M or
+       written M). Data writes only into M, across the drain lane and the atomic port, in simulation only
+       (``lsu_props_own``). A line in one way of its set, loads after a probe to I and releases are not
+       checked.
    * - An ordering report for the oldest overlapping younger load within a bound, no report without one, probe
        marks on every loaded LQ entry of the line
      - Not checked
@@ -1450,9 +1603,44 @@ Each fault was applied to a copy of ``rtl/`` and the named task run on it.
      - ``lcr_sq`` ``bmc``
      - ``a_fence_after_drain``
      - 4
+   * - ``lcr_dc_mshr``: no acquire is offered on the MSHR of a last beat when every MSHR is busy
+       (``source_reuse`` tied low)
+     - ``lcr_mshr`` ``prove``
+     - ``a_mshr_free_at_last_beat``
+     - 5
+   * - ``lcr_dc_mshr``: a miss never joins a fill whose tag is not yet written (``fill_hit`` tied low)
+     - ``lcr_mshr`` ``prove``
+     - the invariant that no entry holds the line of an unwritten fill
+     - 6
+   * - ``lcr_dc_fill``: the fill event names the wrong wake id (``fill_event_mshr_o`` with its low bit flipped)
+     - ``lcr_mshr`` ``prove``
+     - the invariant that every waited-on wake id is live
+     - 8
+   * - ``lcr_dc_ctrl``: a drain check hits a line in S (``MESI_S`` added to ``hit``)
+     - ``lcr_own`` ``prove``
+     - ``a_hit_owned``
+     - 4
+   * - ``lcr_dc_ctrl``: the same, with the E to M write of the drain check also taken from S
+       (``way_state != MESI_M`` in place of ``way_state == MESI_E``)
+     - ``lcr_own`` ``prove``
+     - ``a_owner_from_fill``
+     - 4
 
-A copy of ``lcr_dc_mshr`` whose fill event names the wrong wake id (``fill_event_mshr_o`` with its low bit
-flipped) fails ``p_fill_wakes`` in ``top_random`` (seed 11) before the testbench watchdog sees the hang.
+The miss path and ownership faults were run with the ``prove`` task changed to a BMC (depth 12 and 7), so that a
+failure comes with a trace from reset rather than from an arbitrary state.
+
+The testbench forms were checked the same way, each fault on a copy of ``rtl/`` with the whole testbench:
+
+- ``source_reuse`` tied low fails ``p_mshr_free_at_last_beat`` (and the checker's ``a_mshr_free_at_last_beat``)
+  in ``top_refill`` (seed 45).
+- ``fill_hit`` tied low fails ``p_one_mshr_per_line`` in ``top_random`` (seed 11), together with the L2 model's
+  count of acquires per line and the unit's own ``a_mshr_not_in_fill``.
+- A fill event that names the wrong wake id fails ``p_fill_wakes`` in ``top_random`` (seed 11) before the
+  testbench watchdog sees the hang.
+- ``lcr_dc_ctrl`` with a drain check that hits a line in S (``MESI_S`` added to ``hit``) fails
+  ``p_store_write_in_m`` in ``top_random`` (seed 11).
+- The same fault with the E to M write of the drain check also taken from S (``way_state != MESI_M`` in place of
+  ``way_state == MESI_E``, two lines) fails ``p_owner_from_grant`` in ``top_random`` (seed 11).
 
 The faults of the earlier full-size runs (a ``DRAIN_NEED_M`` answer that frees the entry, a flush that kills
 entries committed in its own cycle, a corrected count that holds only the last cycle) were not run again at the
@@ -1461,9 +1649,12 @@ small configuration.
 Run time
 ~~~~~~~~
 
-``make formal`` passed all seven tasks in 261 s, four at a time, on a machine whose load average was about 100 on
-8 cores. The times in the tables above come from that run, and the error log took 110 s of it. No task is slow
-enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs them all.
+``make formal`` passed all eleven tasks in 135 s, four at a time, on a machine whose load average was about 35 on
+8 cores. The times in the tables above come from that run, and the error log took 46 s of it. In an earlier run
+at a load average above 40, the two miss path tasks, then proved with yices and covered with bitwuzla to depth
+20, were cut off at 600 s. They now use bitwuzla for the proof and yices for the covers, which took 134 s and 36 s
+when run alone at that load. No task is slow enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs
+them all.
 
 Mutants
 -------
