@@ -1300,18 +1300,18 @@ of a ``DRAIN_NEED_M``, and answers ``DRAIN_DONE`` to an entry it has parked once
      - ``a_drain_in_order`` (a drained version of the byte is newer than the last one drained and no newer than
        the last one written), ``a_drain_not_lost`` (an empty buffer has drained the last version written),
        ``a_offer_version_known``, ``a_offer_progress`` (an idle buffer offers within 2 cycles)
-     - 44 s and 36 s
+     - 45 s and 42 s
    * - ``progress``
      - BMC
      - 40
      - ``a_drain_progress``: the buffer is empty at most 30 cycles after the last write
-     - 53 s
+     - 63 s
    * - ``cover``
      - cover
      - 40
      - ``c_full`` (step 4), ``c_reused_then_full`` (both entries drained and written again, full again, step 9),
        ``c_drain_bound`` (still holding data 29 cycles after the last write, step 33)
-     - 71 s
+     - 127 s
 
 The bound of 30 is tight. A cover of a buffer that still holds data 30 cycles after its last write was not
 reached in 44 steps. Together ``a_drain_in_order`` and ``a_drain_not_lost`` say that every written version of
@@ -1345,13 +1345,13 @@ rule as ``a_commit_live`` against its ROB.
        ``SQ_DEPTH`` live entries, one more while a leave is seen a cycle late), ``a_fence_after_drain`` (a fence
        that waits for older stores is done only if, in the cycle before its ``op_done``, no committed store was
        left in the SQ and ``csb_empty_i`` was high)
-     - 48 s
+     - 76 s
    * - ``cover``
      - cover
      - 12
      - ``c_full`` (step 3), ``c_drain_fence_done`` (step 4), ``c_wrapped_then_full`` (full again after the leave
        pointer passed the last entry, step 9)
-     - 38 s
+     - 70 s
 
 The store queue proof does not reach its wrap. Step 7 of the BMC had not finished after more than three
 minutes, and induction (ABC's PDR) timed out on every property, so the wrapped states of the queue are checked
@@ -1430,7 +1430,7 @@ no testbench form.
      - k-induction
      - 3
      - every property and invariant above proved for all depths
-     - 69 s
+     - 119 s
    * - ``cover``
      - cover
      - 16
@@ -1438,7 +1438,7 @@ no testbench form.
        MSHR of the last beat in its cycle, step 5), ``c_fill_full`` (four fills waiting for grant-acks, step 12),
        ``c_wrapped_fill_full`` (the fill queue full again after more than four acquires and last beats, so both
        rings wrapped, step 14)
-     - 73 s
+     - 121 s
 
 The bound on an MSHR is therefore zero cycles after its last beat. The bounds from the last beat to the grant-ack
 and from a load's wait to its fill event are not proved, because they depend on the L2, the control pipe and the
@@ -1500,13 +1500,13 @@ set, whatever the tag side holds.
        write that takes a way from I or S to E or M is the tag write of a fill of that set and way),
        ``a_hit_owned`` (a drain check reports a hit only on a way that is in M or is written M in the same
        cycle)
-     - 9 s
+     - 15 s
    * - ``cover``
      - cover
      - 6
      - ``c_fill_raises``, ``c_hit_in_e`` (a hit on E, written M), ``c_probe_lowers`` (a probe takes M to S or
        I), all at step 4
-     - 16 s
+     - 18 s
 
 The proof does not reach the drain lane and the atomic port, which write the data after the hit, or the pins
 that keep probes off a line between its hit and its write. Those are checked in simulation only, below.
@@ -1656,8 +1656,8 @@ small configuration.
 Run time
 ~~~~~~~~
 
-``make formal`` passed all eleven tasks in 135 s, four at a time, on a machine whose load average was about 35 on
-8 cores. The times in the tables above come from that run, and the error log took 46 s of it. In an earlier run
+``make formal`` passed all eleven tasks in 205 s, four at a time, on a machine whose load average was about 37 on
+8 cores. The times in the tables above come from that run, and the error log took 58 s of it. In an earlier run
 at a load average above 40, the two miss path tasks, then proved with yices and covered with bitwuzla to depth
 20, were cut off at 600 s. They now use bitwuzla for the proof and yices for the covers, which took 134 s and 36 s
 when run alone at that load. No task is slow enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs

@@ -131,7 +131,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
-| Formal proofs at `LCR_SMALL` | 11 of 11 tasks pass in 135 s under a load average of about 35: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
+| Formal proofs at `LCR_SMALL` | 11 of 11 tasks pass in 205 s under a load average of about 37: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 ### Layout
