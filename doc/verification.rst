@@ -1663,6 +1663,10 @@ at a load average above 40, the two miss path tasks, then proved with yices and 
 when run alone at that load. No task is slow enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs
 them all.
 
+The checkers added with the miss path and ownership proofs cost the top-level tests little. ``top_random``
+(seed 11) took 44.8 CPU-s on the simulator with them, build included, against 44.1 CPU-s with the testbench
+binds as they were before.
+
 Mutants
 -------
 
