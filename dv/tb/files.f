@@ -19,11 +19,13 @@ formal/lcr_sq_props.sv
 formal/lcr_errlog_props.sv
 formal/lcr_mshr_props.sv
 formal/lcr_own_props.sv
+formal/lcr_fwd_props.sv
 dv/tb/lsu_props_csb.sv
 dv/tb/lsu_props_sq.sv
 dv/tb/lsu_props_mshr.sv
 dv/tb/lsu_props_errlog.sv
 dv/tb/lsu_props_own.sv
 dv/tb/lsu_props_ctrl.sv
+dv/tb/lsu_props_fwd.sv
 dv/tb/tb_lsu.sv
 dv/perf/lsu_perf_probe.sv
