@@ -1208,7 +1208,7 @@ failure, an error, a time-out or an undecided proof fails the target. The summar
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
 
-The queue and miss path proofs run at the small configuration of ``rtl/lcr_pkg.sv``, which is selected by
+Every proof except the error log's runs at the small configuration of ``rtl/lcr_pkg.sv``, which is selected by
 defining ``LCR_SMALL``. Index and count widths, and the source width of the L2 link, are derived from the sizes below.
 The set count stays at 64 because no proof of the cache arrays has been made. ``make lint`` runs Verilator and
 slang on both builds at the small configuration too. Its waivers are in ``rtl/lint_waivers_small.vlt``, and
@@ -1300,18 +1300,18 @@ of a ``DRAIN_NEED_M``, and answers ``DRAIN_DONE`` to an entry it has parked once
      - ``a_drain_in_order`` (a drained version of the byte is newer than the last one drained and no newer than
        the last one written), ``a_drain_not_lost`` (an empty buffer has drained the last version written),
        ``a_offer_version_known``, ``a_offer_progress`` (an idle buffer offers within 2 cycles)
-     - 45 s and 42 s
+     - 17 s and 18 s
    * - ``progress``
      - BMC
      - 40
      - ``a_drain_progress``: the buffer is empty at most 30 cycles after the last write
-     - 63 s
+     - 19 s
    * - ``cover``
      - cover
      - 40
      - ``c_full`` (step 4), ``c_reused_then_full`` (both entries drained and written again, full again, step 9),
        ``c_drain_bound`` (still holding data 29 cycles after the last write, step 33)
-     - 127 s
+     - 38 s
 
 The bound of 30 is tight. A cover of a buffer that still holds data 30 cycles after its last write was not
 reached in 44 steps. Together ``a_drain_in_order`` and ``a_drain_not_lost`` say that every written version of
@@ -1345,17 +1345,58 @@ rule as ``a_commit_live`` against its ROB.
        ``SQ_DEPTH`` live entries, one more while a leave is seen a cycle late), ``a_fence_after_drain`` (a fence
        that waits for older stores is done only if, in the cycle before its ``op_done``, no committed store was
        left in the SQ and ``csb_empty_i`` was high)
-     - 76 s
+     - 31 s
    * - ``cover``
      - cover
      - 12
      - ``c_full`` (step 3), ``c_drain_fence_done`` (step 4), ``c_wrapped_then_full`` (full again after the leave
        pointer passed the last entry, step 9)
-     - 70 s
+     - 26 s
 
 The store queue proof does not reach its wrap. Step 7 of the BMC had not finished after more than three
 minutes, and induction (ABC's PDR) timed out on every property, so the wrapped states of the queue are checked
 only by the testbench forms in simulation.
+
+Store queue forwarding
+~~~~~~~~~~~~~~~~~~~~~~
+
+The forwarding proof takes one ``lcr_sq_fwd`` at the small configuration (four entries) with every entry input
+free, lines narrowed to four values and data left at zero. The harness assumes what the store queue guarantees:
+``above_head_i`` marks the entries at or above ``head_i``, and the two halves of a split store lie in different
+lines. Only loads that lie in one line are searched, with the line mask of their offset and size. The checker
+computes its own answer: among the entries whose distance from the head around the ring is below that of the
+load's ``sq_tail``, and that write a byte of the load in its line (either half), the one farthest from the head
+is the youngest older store. It forwards when it holds every byte of the load and its data, which gives the
+load's size mask and the store's poison, and otherwise the load replays. Both name that store in ``wait_idx``.
+Without such a store the answer is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 50 16
+
+   * - Task
+     - Mode
+     - Depth
+     - Properties and covers
+     - Time
+   * - ``prove``
+     - k-induction
+     - 2
+     - ``a_fwd_youngest``: the registered answer in L3 equals the checker's answer to the search of the cycle
+       before
+     - 4 s
+   * - ``cover``
+     - cover
+     - 4
+     - ``c_forward_past_older`` (a forward with more than one older overlapping store), ``c_partial_replay``
+       (a replay with more than one), ``c_wrapped_window`` (a forward while the older stores wrap past the last
+       entry), all at step 3
+     - 2 s
+
+The forwarded data, the halves of split loads and the vector window compare are not part of the proof. In the
+testbench ``dv/tb/lsu_props_fwd.sv`` binds the checker into both searches of ``lcr_sq`` and asserts the same rule
+as ``p_fwd_youngest`` for every load that lies in one line, at full size, where the ring of 48 entries is not a
+power of two.
 
 Error log
 ~~~~~~~~~
@@ -1430,7 +1471,7 @@ no testbench form.
      - k-induction
      - 3
      - every property and invariant above proved for all depths
-     - 119 s
+     - 41 s
    * - ``cover``
      - cover
      - 16
@@ -1438,7 +1479,7 @@ no testbench form.
        MSHR of the last beat in its cycle, step 5), ``c_fill_full`` (four fills waiting for grant-acks, step 12),
        ``c_wrapped_fill_full`` (the fill queue full again after more than four acquires and last beats, so both
        rings wrapped, step 14)
-     - 121 s
+     - 40 s
 
 The bound on an MSHR is therefore zero cycles after its last beat. The bounds from the last beat to the grant-ack
 and from a load's wait to its fill event are not proved, because they depend on the L2, the control pipe and the
@@ -1500,13 +1541,13 @@ set, whatever the tag side holds.
        write that takes a way from I or S to E or M is the tag write of a fill of that set and way),
        ``a_hit_owned`` (a drain check reports a hit only on a way that is in M or is written M in the same
        cycle)
-     - 15 s
+     - 4 s
    * - ``cover``
      - cover
      - 6
      - ``c_fill_raises``, ``c_hit_in_e`` (a hit on E, written M), ``c_probe_lowers`` (a probe takes M to S or
        I), all at step 4
-     - 18 s
+     - 7 s
 
 The proof does not reach the drain lane and the atomic port, which write the data after the hit, or the pins
 that keep probes off a line between its hit and its write. Those are checked in simulation only, below.
@@ -1569,7 +1610,9 @@ Coverage of the requested properties
      - Proved to depth 7 (store queue) for fences that wait for older stores, in simulation as
        ``p_fence_after_drain``
    * - The SQ forwards only from the youngest older overlapping store and replays on a partial overlap
-     - Not checked
+     - Proved by k-induction for the search (``lcr_sq_fwd``) at the small configuration, for loads within one
+       line, in simulation as ``p_fwd_youngest``. The data bytes and split loads are checked only by the
+       reference model.
    * - A load in the LQ completes or is replayed within a bound
      - Not checked
    * - The CSB drains within a bound after its last commit
@@ -1632,9 +1675,19 @@ Each fault was applied to a copy of ``rtl/`` and the named task run on it.
      - ``lcr_own`` ``prove``
      - ``a_owner_from_fill``
      - 4
+   * - ``lcr_sq_fwd``: the youngest older store is picked by index alone, not from the part of the window below
+       the tail first (``pick = highest(older)``)
+     - ``lcr_fwd`` ``prove``
+     - ``a_fwd_youngest``
+     - 3
+   * - ``lcr_sq_fwd``: a store that holds only part of the load forwards (``covered`` left out of
+       ``pick_data_ok``)
+     - ``lcr_fwd`` ``prove``
+     - ``a_fwd_youngest``
+     - 3
 
-The miss path and ownership faults were run with the ``prove`` task changed to a BMC (depth 12 and 7), so that a
-failure comes with a trace from reset rather than from an arbitrary state.
+The miss path, ownership and forwarding faults were run with the ``prove`` task changed to a BMC (depth 12, 7 and
+4), so that a failure comes with a trace from reset rather than from an arbitrary state.
 
 The testbench forms were checked the same way, each fault on a copy of ``rtl/`` with the whole testbench:
 
@@ -1656,8 +1709,9 @@ small configuration.
 Run time
 ~~~~~~~~
 
-``make formal`` passed all eleven tasks in 205 s, four at a time, on a machine whose load average was about 37 on
-8 cores. The times in the tables above come from that run, and the error log took 58 s of it. In an earlier run
+``make formal`` passed all thirteen tasks in 72 s, four at a time, on a machine whose load average was about 25 on
+8 cores. The times in the tables above come from that run, and the error log took 16 s of it. An earlier run of
+the first eleven tasks at a load average of about 37 took 205 s. In an earlier run
 at a load average above 40, the two miss path tasks, then proved with yices and covered with bitwuzla to depth
 20, were cut off at 600 s. They now use bitwuzla for the proof and yices for the covers, which took 134 s and 36 s
 when run alone at that load. No task is slow enough for ``FORMAL_SLOW`` at present, so ``make formal-ci`` runs

@@ -131,7 +131,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
-| Formal proofs at `LCR_SMALL` | 11 of 11 tasks pass in 205 s under a load average of about 37: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
+| Formal proofs at `LCR_SMALL` | 13 of 13 tasks pass in 72 s under a load average of about 25: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), SQ forwarding search by k-induction (2) and covers (4), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 ### Layout
@@ -296,17 +296,18 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
   synthesized netlist has not run a top-level test, and no netlist has been started from X to check that every
   control output is known after reset.
-- The miss path and ownership proofs close by induction, and the others are bounded. The store buffer proofs run at
-  the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep enough that
-  their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7, because deeper
-  runs take many minutes a step, and its cover first wraps the queue at step 9, so its wrapped states are checked in
-  simulation only. The miss path proof covers one MSHR a line, the MSHR free at its last beat, one grant-ack a grant
-  and no lost fill, but not the bounds from the last beat to the grant-ack and from a wait to the wake, which the
-  testbench checks. Cache ownership is proved for the control pipe alone (E or M only from a fill, a drain hit only
-  on a line in M), and that store data is written only into M is checked in simulation only. A line in one way of
-  its set, the ordering report, SQ forwarding and load progress have no property yet. The drain bound of the store
-  buffer assumes a cache that answers within 2 cycles, which the real cache does not, so its testbench form checks
-  nothing in the top tests.
+- The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
+  proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
+  enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
+  because deeper runs take many minutes a step, and its cover first wraps the queue at step 9, so its wrapped states
+  are checked in simulation only. The miss path proof covers one MSHR a line, the MSHR free at its last beat, one
+  grant-ack a grant and no lost fill, but not the bounds from the last beat to the grant-ack and from a wait to the
+  wake, which the testbench checks. Cache ownership is proved for the control pipe alone (E or M only from a fill, a
+  drain hit only on a line in M), and that store data is written only into M is checked in simulation only. SQ
+  forwarding is proved for the search alone and for loads within one line, without the forwarded data. A line in one
+  way of its set, the ordering report and load progress have no property yet. The drain bound of the store buffer
+  assumes a cache that answers within 2 cycles, which the real cache does not, so its testbench form checks nothing
+  in the top tests.
 - At the small configuration the group store engine's assertion that the CSB never fills (`a_csb_never_full`)
   fails in twelve vector tests, because it holds only with more entries than a vector store needs, and
   `top_vec_mask_flush` hangs. The throughput tests miss their targets there, and some directed tests do not
