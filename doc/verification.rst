@@ -1697,10 +1697,12 @@ The testbench forms were checked the same way, each fault on a copy of ``rtl/`` 
   count of acquires per line and the unit's own ``a_mshr_not_in_fill``.
 - A fill event that names the wrong wake id fails ``p_fill_wakes`` in ``top_random`` (seed 11) before the
   testbench watchdog sees the hang.
-- ``lcr_dc_ctrl`` with a drain check that hits a line in S (``MESI_S`` added to ``hit``) fails
-  ``p_store_write_in_m`` in ``top_random`` (seed 11).
+- ``lcr_dc_ctrl`` with a drain check that hits a line in S (``MESI_S`` added to ``hit``) fails ``p_hit_owned``
+  and then ``p_store_write_in_m`` in ``top_random`` (seed 11).
 - The same fault with the E to M write of the drain check also taken from S (``way_state != MESI_M`` in place of
   ``way_state == MESI_E``, two lines) fails ``p_owner_from_grant`` in ``top_random`` (seed 11).
+- ``lcr_sq_fwd`` forwarding from a store that holds only part of the load (``covered`` left out of
+  ``pick_data_ok``) fails ``p_fwd_youngest`` in ``top_forward`` (seed 2).
 
 The faults of the earlier full-size runs (a ``DRAIN_NEED_M`` answer that frees the entry, a flush that kills
 entries committed in its own cycle, a corrected count that holds only the last cycle) were not run again at the
