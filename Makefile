@@ -111,7 +111,7 @@ mutants-all:
 
 # FORMAL
 # Every task of every proof under formal/, four at a time, each cut off after FORMAL_TIMEOUT seconds. CI runs
-# formal-ci, which leaves out the tasks of FORMAL_SLOW because they take longer than its half hour allows.
+# formal-ci, which leaves out the tasks of FORMAL_SLOW because they take too long for its aim of about ten minutes.
 FORMAL_SLOW :=
 
 formal:
