@@ -18,6 +18,7 @@ module lcr_dc
     output lcr_dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
     output logic             [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
     output lcr_dc_ld_data_t  [LD_PIPES-1:0] ld_data_o,       // L3
+    output logic             [LD_PIPES-1:0] ld_marked_o,     // L3, served with an uncorrectable mark
     output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,   // L3
     output logic             [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
     output miss_wake_t       [LD_PIPES-1:0] ld_mshr_id_o,
@@ -128,6 +129,7 @@ module lcr_dc
   logic [LD_PIPES-1:0] serve;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word;
   logic [LD_PIPES-1:0] buf_valid;
+  logic [LD_PIPES-1:0] buf_marked;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] buf_word;
   logic scrub_valid;
   logic scrub_ready;
@@ -622,6 +624,8 @@ module lcr_dc
       .ld_grp_data_o    (ld_grp_data_o),
       .ld_word_o        (ld_word),
       .ld_buf_valid_i   (buf_valid),
+      .ld_buf_marked_i  (buf_marked),
+      .ld_marked_o      (ld_marked_o),
       .ld_buf_word_i    (buf_word),
       .scrub_wr_valid_i (scrub_wr_valid),
       .scrub_wr_set_i   (scrub_wr_set),
@@ -681,6 +685,7 @@ module lcr_dc
       .ld_ce_i            ({ld_data_o[1].ce, ld_data_o[0].ce}),
       .ld_ue_i            ({ld_data_o[1].ue, ld_data_o[0].ue}),
       .ld_buf_valid_o     (buf_valid),
+      .ld_buf_marked_o    (buf_marked),
       .ld_buf_word_o      (buf_word),
       .fill_wr_valid_i    (fill_wr_valid),
       .fill_wr_set_i      (fill_wr_set),

@@ -22,6 +22,7 @@ module lcr_dc_cbuf
     input  logic [LD_PIPES-1:0]                     ld_ce_i,
     input  logic [LD_PIPES-1:0]                     ld_ue_i,
     output logic [LD_PIPES-1:0]                     ld_buf_valid_o,
+    output logic [LD_PIPES-1:0]                     ld_buf_marked_o,
     output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_o,
 
     // ARRAY WRITES
@@ -197,24 +198,31 @@ module lcr_dc_cbuf
   end
 
   // PER PIPE
-  // The pass that reads a correctable word in L3 (cycle t) replays into L0 at t+1 and is in L2 at
-  // t+3. The words move along with it: raw in L4 (t+1), corrected and held at t+2 and t+3,
-  // compared in L2 and handed to the aligner in L3. A write to either word on the way drops them.
+  // The pass that reads the RAM in L3 (cycle t) has its raw words and status registered for L4
+  // (t+1), whatever the status is, so no decoder output reaches an enable. In L4 a correctable read
+  // is corrected into the entry, and an uncorrectable one leaves a mark without words. The entry is
+  // held at t+2 to t+4, and the second pass, in L0 at t+2, is served in its L2 at t+4 and takes the
+  // words in L3. A write to either word on the way drops them.
   logic [LD_PIPES-1:0] l3_read_q;
   access_t [LD_PIPES-1:0] l3_access_q;
-  logic [LD_PIPES-1:0] l4_valid_q;
+  logic [LD_PIPES-1:0] l4_read_q;
+  logic [LD_PIPES-1:0] l4_ce_q;
+  logic [LD_PIPES-1:0] l4_ue_q;
   access_t [LD_PIPES-1:0] l4_access_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] l4_word_q;
   logic [LD_PIPES-1:0] hold_valid_q;
-  logic [LD_PIPES-1:0] hold_last_q;  // second and last cycle of the hold
+  logic [LD_PIPES-1:0] hold_marked_q;
+  logic [LD_PIPES-1:0][1:0] hold_age_q;  // 2 in the last cycle of the hold
   access_t [LD_PIPES-1:0] hold_access_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] hold_word_q;
   logic [LD_PIPES-1:0] out_valid_q;
+  logic [LD_PIPES-1:0] out_marked_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] out_word_q;
 
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] corrected;
   logic [LD_PIPES-1:0][1:0] corrected_error;
-  logic [LD_PIPES-1:0] capture;
+  logic [LD_PIPES-1:0] capture;  // correctable words into the entry
+  logic [LD_PIPES-1:0] mark;  // uncorrectable mark into the entry
   logic [LD_PIPES-1:0] l4_keep;
   logic [LD_PIPES-1:0] hold_keep;
 
@@ -229,9 +237,10 @@ module lcr_dc_cbuf
     // Serve
     // The way must still hold the line, unless the tags cannot say so in this pass. Tags that
     // are busy or in error would otherwise replay the load past the limit. Drain writes are seen one
-    // cycle late, from L4 on. A drain write in the serving cycle itself is left out, because that pass
-    // takes the written bytes from the CSB, which frees the entry only after its write, and an atomic's
-    // write comes from the ROB head, whose SQ entry replays every younger load of the word.
+    // cycle late, so L4 and the three hold cycles check the writes of t to t+3. A drain write in the
+    // serving cycle itself is left out, because that pass takes the written bytes from the CSB,
+    // which frees the entry only after its write, and an atomic's write comes from the ROB head,
+    // whose SQ entry replays every younger load of the word.
     assign hold_keep[pipe] = hold_valid_q[pipe] && !hit_word(
         hold_access_q[pipe], fill_now_writes
     ) && !hit_word(
@@ -245,11 +254,10 @@ module lcr_dc_cbuf
          ld_tag_busy_i[pipe] || ld_tag_error_i[pipe]);
 
     // Capture
-    assign capture[pipe] = l3_read_q[pipe] && ld_ce_i[pipe] && !ld_ue_i[pipe] && !hit_word(
-        l3_access_q[pipe], fill_now_writes
-    );
+    assign capture[pipe] = l4_read_q[pipe] && l4_ce_q[pipe] && !l4_ue_q[pipe];
+    assign mark[pipe] = l4_read_q[pipe] && l4_ue_q[pipe];
 
-    assign l4_keep[pipe] = l4_valid_q[pipe] && !hit_word(
+    assign l4_keep[pipe] = (capture[pipe] || mark[pipe]) && !hit_word(
         l4_access_q[pipe], fill_now_writes
     ) && !hit_word(
         l4_access_q[pipe], drain_last_writes
@@ -281,16 +289,20 @@ module lcr_dc_cbuf
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         l3_read_q[pipe]    <= 1'b0;
-        l4_valid_q[pipe]   <= 1'b0;
+        l4_read_q[pipe]    <= 1'b0;
         hold_valid_q[pipe] <= 1'b0;
-        hold_last_q[pipe]  <= 1'b0;
+        hold_age_q[pipe]   <= '0;
         out_valid_q[pipe]  <= 1'b0;
       end else begin
-        l3_read_q[pipe]    <= ld_req_i[pipe].valid && ld_granted_i[pipe] && ld_hit_i[pipe] &&
+        l3_read_q[pipe] <= ld_req_i[pipe].valid && ld_granted_i[pipe] && ld_hit_i[pipe] &&
             !ld_serve_o[pipe];
-        l4_valid_q[pipe] <= capture[pipe];
-        hold_valid_q[pipe] <= l4_keep[pipe] || (hold_keep[pipe] && !hold_last_q[pipe]);
-        hold_last_q[pipe] <= !l4_keep[pipe] && hold_valid_q[pipe] && !hold_last_q[pipe];
+        l4_read_q[pipe] <= l3_read_q[pipe] && !hit_word(l3_access_q[pipe], fill_now_writes);
+        hold_valid_q[pipe] <= l4_keep[pipe] || (hold_keep[pipe] && hold_age_q[pipe] != 2'd2);
+        if (l4_keep[pipe]) begin
+          hold_age_q[pipe] <= '0;
+        end else if (hold_valid_q[pipe]) begin
+          hold_age_q[pipe] <= hold_age_q[pipe] + 2'd1;
+        end
         out_valid_q[pipe] <= ld_serve_o[pipe];
       end
     end
@@ -298,28 +310,38 @@ module lcr_dc_cbuf
     // Payload left unreset, the valid bits guard it
     always_ff @(posedge clk_i) begin
       l3_access_q[pipe] <= l2_access;
-      if (capture[pipe]) begin
+      if (l3_read_q[pipe]) begin
         l4_access_q[pipe] <= l3_access_q[pipe];
         l4_word_q[pipe]   <= ld_word_i[pipe];
+        l4_ce_q[pipe]     <= ld_ce_i[pipe];
+        l4_ue_q[pipe]     <= ld_ue_i[pipe];
       end
       if (l4_keep[pipe]) begin
         hold_access_q[pipe] <= l4_access_q[pipe];
         hold_word_q[pipe]   <= corrected[pipe];
+        hold_marked_q[pipe] <= mark[pipe];
       end
       if (ld_serve_o[pipe]) begin
-        out_word_q[pipe] <= hold_word_q[pipe];
+        out_word_q[pipe]   <= hold_word_q[pipe];
+        out_marked_q[pipe] <= hold_marked_q[pipe];
       end
     end
 
-    assign ld_buf_valid_o[pipe] = out_valid_q[pipe];
-    assign ld_buf_word_o[pipe]  = out_word_q[pipe];
+    assign ld_buf_valid_o[pipe]  = out_valid_q[pipe];
+    assign ld_buf_marked_o[pipe] = out_marked_q[pipe];
+    assign ld_buf_word_o[pipe]   = out_word_q[pipe];
 
-    `LCR_ASSERT(a_capture_granted, capture[pipe] |-> $past(ld_granted_i[pipe]))
+    `LCR_ASSERT(a_capture_granted, l4_read_q[pipe] |-> $past(ld_granted_i[pipe], 2))
+    `LCR_ASSERT(a_hold_three, hold_valid_q[pipe] |-> hold_age_q[pipe] <= 2'd2)
     `LCR_COVER(c_capture, capture[pipe])
+    `LCR_COVER(c_mark, mark[pipe])
     `LCR_COVER(c_serve, ld_serve_o[pipe])
+    `LCR_COVER(c_serve_last_hold, ld_serve_o[pipe] && hold_age_q[pipe] == 2'd2)
+    `LCR_COVER(c_serve_marked, ld_serve_o[pipe] && hold_marked_q[pipe])
     `LCR_COVER(c_serve_tag_busy, ld_serve_o[pipe] && ld_tag_busy_i[pipe])
     `LCR_COVER(c_serve_lost_ram, ld_serve_o[pipe] && !ld_granted_i[pipe])
-    `LCR_COVER(c_dropped_by_write, l4_valid_q[pipe] && !l4_keep[pipe])
+    `LCR_COVER(c_dropped_by_write, (capture[pipe] || mark[pipe]) && !l4_keep[pipe])
+    `LCR_COVER(c_replaced, l4_keep[pipe] && hold_valid_q[pipe])
   end
 
   // SCRUB QUEUE
@@ -364,12 +386,12 @@ module lcr_dc_cbuf
     push_entry = '0;
     second_push = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      second_new[pipe] = l4_valid_q[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]) &&
+      second_new[pipe] = capture[pipe] && l4_access_q[pipe].two && (&corrected_error[pipe]) &&
           !written(place_of(l4_access_q[pipe], 1'b1), last_writes);
       second_old[pipe] = second_valid_q[pipe] && !written(second_q[pipe].place, last_writes);
       second_live[pipe] = second_old[pipe] && !written(second_q[pipe].place, now_writes);
       for (int half = 1; half >= 0; half--) begin
-        if (l4_valid_q[pipe] && corrected_error[pipe][half] &&
+        if (capture[pipe] && corrected_error[pipe][half] &&
             (half == 0 || l4_access_q[pipe].two)) begin
           push[pipe] = 1'b1;
           push_entry[pipe].place = place_of(l4_access_q[pipe], 1'(half));
@@ -377,7 +399,7 @@ module lcr_dc_cbuf
           push_entry[pipe].data = corrected[pipe][half];
         end
       end
-      if (!l4_valid_q[pipe] && second_old[pipe]) begin
+      if (!capture[pipe] && second_old[pipe]) begin
         push[pipe] = 1'b1;
         second_push[pipe] = 1'b1;
         push_entry[pipe] = second_q[pipe];

@@ -27,6 +27,8 @@ module lcr_dc_data
     output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,
     output logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_o,  // RAM words read
     input logic [LD_PIPES-1:0] ld_buf_valid_i,  // words from the buffer
+    input logic [LD_PIPES-1:0] ld_buf_marked_i,  // uncorrectable mark, no words
+    output logic [LD_PIPES-1:0] ld_marked_o,  // served with the mark
     input logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_buf_word_i,
     output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,
 
@@ -451,8 +453,9 @@ module lcr_dc_data
   end
 
   // The load gets the raw bytes. A correctable error replays it, and the second pass takes the
-  // corrected words from the buffer in place of the RAM outputs. Window words are corrected here,
-  // because a vector retry comes back too late for the buffer.
+  // corrected words from the buffer in place of the RAM outputs. Buffer words carry no error, and
+  // a mark reads as uncorrectable for a lane access. Window words are corrected here, because a
+  // vector retry comes back too late for the buffer.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3
     logic [1:0][WORD_CW_W-1:0] word;
     logic [1:0][WORD_ECC_W-1:0] syndrome;
@@ -468,7 +471,8 @@ module lcr_dc_data
     assign ld_word_o[pipe][0] = ram_rdata[{l3_bank_q[pipe], l3_sub_q[pipe]}];
     assign ld_word_o[pipe][1] = ram_rdata[{l3_bank_q[pipe]+BANK_W'(1), l3_sub_q[pipe]}];
     assign word = ld_buf_valid_i[pipe] ? ld_buf_word_i[pipe] : ld_word_o[pipe];
-    assign used = {2{l3_valid_q[pipe] || ld_buf_valid_i[pipe]}} & {l3_two_q[pipe], 1'b1};
+    assign used = {2{l3_valid_q[pipe] && !ld_buf_valid_i[pipe]}} & {l3_two_q[pipe], 1'b1};
+    assign ld_marked_o[pipe] = ld_buf_valid_i[pipe] && ld_buf_marked_i[pipe];
 
     always_comb begin
       select_syndrome  = '0;
@@ -485,37 +489,14 @@ module lcr_dc_data
       end
     end
 
-    // Buffer words are decoded from their own flops, off the RAM path.
-    for (genvar half = 0; half < 2; half++) begin : g_word
-      logic [WORD_ECC_W-1:0] buf_syndrome;
-      logic [XLEN-1:0] buf_corrected;
-      logic buf_single;
-      logic buf_double;
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [WORD_ECC_W-1:0] corrected_check;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      lcr_ecc_dec #(
-          .DATA_W(XLEN)
-      ) u_buf_dec (
-          .data_i        (ld_buf_word_i[pipe][half][XLEN-1:0]),
-          .check_i       (ld_buf_word_i[pipe][half][WORD_CW_W-1:XLEN]),
-          .syndrome_o    (buf_syndrome),
-          .data_o        (buf_corrected),
-          .check_o       (corrected_check),
-          .single_error_o(buf_single),
-          .double_error_o(buf_double)
-      );
-
-      assign syndrome[half] = ld_buf_valid_i[pipe] ? buf_syndrome : select_syndrome[half];
-      assign corrected[half] = ld_buf_valid_i[pipe] ? buf_corrected : select_corrected[half];
-      assign single_error[half] = ld_buf_valid_i[pipe] ? buf_single : select_single[half];
-      assign double_error[half] = ld_buf_valid_i[pipe] ? buf_double : select_double[half];
-    end
+    assign syndrome = select_syndrome[1:0];
+    assign corrected = select_corrected[1:0];
+    assign single_error = select_single[1:0];
+    assign double_error = select_double[1:0];
 
     always_comb begin
       ld_data_o[pipe].data = XLEN'({word[1][XLEN-9:0], word[0][XLEN-1:0]} >> {l3_offset_q[pipe], 3'b000});
-      ld_data_o[pipe].ue = |(used & double_error);
+      ld_data_o[pipe].ue = |(used & double_error) || ld_marked_o[pipe];
       ld_data_o[pipe].ce = |(used & single_error) && !ld_data_o[pipe].ue;
       ld_data_o[pipe].syndrome = '0;
       ld_data_o[pipe].error_word = 1'b0;

@@ -1,4 +1,4 @@
-// One load pipe, from source select in L0 to writeback in L3.
+// One load pipe, from source select in L0 to writeback in L3 and the late stage L4.
 module lcr_ldpipe
   import lcr_pkg::*;
   import lcr_ldpipe_pkg::*;
@@ -47,6 +47,7 @@ module lcr_ldpipe
     input  lcr_dc_ld_rsp_t  dc_ld_rsp_i,     // L2
     /* verilator lint_on UNUSEDSIGNAL */
     input  lcr_dc_ld_data_t dc_ld_data_i,    // L3
+    input  logic            dc_ld_marked_i,  // L3, served with an uncorrectable mark
     input  logic            dc_mshr_wait_i,  // L3 miss outcome
     input  miss_wake_t      dc_mshr_id_i,
     input  logic            dc_mshr_busy_i,
@@ -80,25 +81,35 @@ module lcr_ldpipe
     output lcr_size_e io_take_size_o,
     output logic      io_release_o,       // L3
 
-    // RESULT, L3
+    // ORDERING TAPS
+    output logic       l2_valid_o,    // load in L2
+    output lq_idx_t    l2_lq_idx_o,
+    output lcr_ld_tap_t l3_tap_o,
+    output lcr_ld_tap_t l4_tap_o,
+    output logic       l3_done_o,     // the pass writes back or ends a split low half
+    output logic       l3_fault_o,
+    output logic [2:0] l3_src_o,      // data sources {CSB, SQ, cache}
+    output sq_idx_t    l3_fwd_idx_o,  // youngest older store of the SQ search
+
+    // RESULT, L4
     output lcr_ld_result_t       ld_result_o,
-    output logic           [2:0] ld_result_src_o,      // data sources {CSB, SQ, cache}
-    output sq_idx_t              ld_result_fwd_idx_o,  // youngest older store of the SQ search
-    output logic                 l2_valid_o,           // load in L2, for the ordering check
-    output lq_idx_t              l2_lq_idx_o,
-    output lcr_err_event_t       err_event_o,          // L3 array error on the bytes used
+    output logic           [2:0] ld_result_src_o,
+    output sq_idx_t              ld_result_fwd_idx_o,
+    output lcr_err_event_t       err_event_o,          // array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
     output lcr_cause_e           fault_wr_cause_o,
     output xword_t               fault_wr_tval_o,
 
     // WRITEBACK
-    output logic       ld_wakeup_valid_o,    // L1
+    output logic       ld_wakeup_valid_o,         // L1
     output rob_idx_t   ld_wakeup_rob_idx_o,
-    output logic       ld_cancel_valid_o,    // L3
+    output logic       ld_cancel_valid_o,         // L3
     output rob_idx_t   ld_cancel_rob_idx_o,
-    output logic       ld_wb_valid_o,        // L3
-    output lcr_ld_wb_t ld_wb_o
+    output logic       ld_wb_valid_o,             // L3
+    output lcr_ld_wb_t ld_wb_o,
+    output logic       ld_late_cancel_valid_o,    // L4
+    output rob_idx_t   ld_late_cancel_rob_idx_o
 );
 
   `include "lcr_assert.svh"
@@ -399,7 +410,11 @@ module lcr_ldpipe
       .l3_valid_i         (l3_valid_q),
       .l3_live_i          (l3_live),
       .l3_i               (l3_q),
+      .flush_valid_i      (flush_valid_i),
+      .flush_rob_idx_i    (flush_rob_idx_i),
+      .rob_head_i         (rob_head_i),
       .dc_ld_data_i       (dc_ld_data_i),
+      .dc_ld_marked_i     (dc_ld_marked_i),
       .dc_mshr_wait_i     (dc_mshr_wait_i),
       .dc_mshr_id_i       (dc_mshr_id_i),
       .dc_mshr_busy_i     (dc_mshr_busy_i),
@@ -413,23 +428,35 @@ module lcr_ldpipe
       .io_take_pa_o       (io_take_pa_o),
       .io_take_size_o     (io_take_size_o),
       .io_release_o       (io_release_o),
-      .ld_result_o        (ld_result_o),
-      .ld_result_src_o    (ld_result_src_o),
-      .ld_result_fwd_idx_o(ld_result_fwd_idx_o),
-      .err_event_o        (err_event_o),
-      .fault_wr_valid_o   (fault_wr_valid_o),
-      .fault_wr_lq_idx_o  (fault_wr_lq_idx_o),
-      .fault_wr_cause_o   (fault_wr_cause_o),
-      .fault_wr_tval_o    (fault_wr_tval_o),
-      .ld_cancel_valid_o  (ld_cancel_valid_o),
-      .ld_cancel_rob_idx_o(ld_cancel_rob_idx_o),
-      .ld_wb_valid_o      (ld_wb_valid_o),
-      .ld_wb_o            (ld_wb_o)
+      .ld_cancel_valid_o       (ld_cancel_valid_o),
+      .ld_cancel_rob_idx_o     (ld_cancel_rob_idx_o),
+      .ld_wb_valid_o           (ld_wb_valid_o),
+      .ld_wb_o                 (ld_wb_o),
+      .l3_done_o               (l3_done_o),
+      .l3_fault_o              (l3_fault_o),
+      .l3_src_o                (l3_src_o),
+      .l3_fwd_idx_o            (l3_fwd_idx_o),
+      .l4_tap_o                (l4_tap_o),
+      .ld_late_cancel_valid_o  (ld_late_cancel_valid_o),
+      .ld_late_cancel_rob_idx_o(ld_late_cancel_rob_idx_o),
+      .ld_result_o             (ld_result_o),
+      .ld_result_src_o         (ld_result_src_o),
+      .ld_result_fwd_idx_o     (ld_result_fwd_idx_o),
+      .err_event_o             (err_event_o),
+      .fault_wr_valid_o        (fault_wr_valid_o),
+      .fault_wr_lq_idx_o       (fault_wr_lq_idx_o),
+      .fault_wr_cause_o        (fault_wr_cause_o),
+      .fault_wr_tval_o         (fault_wr_tval_o)
   );
 
-  // ORDERING TAP
+  // ORDERING TAPS
   assign l2_valid_o  = l2_valid_q;
   assign l2_lq_idx_o = l2_q.op.lq_idx;
+  assign l3_tap_o.valid     = l3_live;
+  assign l3_tap_o.lq_idx    = l3_q.op.lq_idx;
+  assign l3_tap_o.rob_idx   = l3_q.op.rob_idx;
+  assign l3_tap_o.pa        = l3_q.op.pa;
+  assign l3_tap_o.byte_mask = l3_q.op.byte_mask;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
@@ -444,21 +471,24 @@ module lcr_ldpipe
   `LCR_ASSERT_KNOWN(a_csb_rsp_known, fwd_req_o.valid ? csb_fwd_rsp_i.mask : '0)
   `LCR_ASSERT_KNOWN(a_wb_known, ld_wb_valid_o ? ld_wb_o : '0)
   `LCR_ASSERT_KNOWN(a_outputs_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
-                                      lq_addr_wr_valid_o, fault_wr_valid_o, ld_result_o.valid})
+                                      lq_addr_wr_valid_o, fault_wr_valid_o, ld_result_o.valid,
+                                      ld_late_cancel_valid_o})
 
   // Issue at t, writeback or cancel at the end of t+3
   `LCR_ASSERT(
       a_load_to_use,
-      l0_valid && !l0_kill ##1 !l1_kill ##1 !l2_kill ##1 !l3_kill |-> (ld_wb_valid_o || ld_cancel_valid_o) && ld_result_o.lq_idx == $past
+      l0_valid && !l0_kill ##1 !l1_kill ##1 !l2_kill ##1 !l3_kill |-> (ld_wb_valid_o || ld_cancel_valid_o) && l3_tap_o.lq_idx == $past
       (lq_rd_idx_o, 3))
-  `LCR_ASSERT(a_result_age, ld_result_o.valid |-> $past(l0_valid, 3) && ld_wb_o.rob_idx == $past
+  `LCR_ASSERT(a_result_age, l3_tap_o.valid |-> $past(l0_valid, 3) && ld_wb_o.rob_idx == $past
                             (lq_rd_rob_idx_i, 3))
-  `LCR_ASSERT(a_woken_first, ld_result_o.valid |-> $past(ld_wakeup_valid_o, 2) && $past
+  `LCR_ASSERT(a_woken_first, l3_tap_o.valid |-> $past(ld_wakeup_valid_o, 2) && $past
                              (ld_wakeup_rob_idx_o, 2) == ld_cancel_rob_idx_o)
+  `LCR_ASSERT(a_result_in_l4, ld_result_o.valid |-> $past(l3_tap_o.valid) && ld_result_o.lq_idx == $past
+                              (l3_tap_o.lq_idx))
 
   `LCR_ASSERT(a_cache_after_checks, dc_ld_req_o.valid |-> fwd_req_o.valid)
   `LCR_ASSERT(a_pa_copies, l2_valid_q |-> l2_cache_pa_q == l2_q.op.pa && l2_fwd_pa_q == l2_q.op.pa)
-  `LCR_ASSERT(a_denied_faults, pmp_deny_q && l3_live |-> fault_wr_valid_o)
+  `LCR_ASSERT(a_denied_faults, pmp_deny_q && l3_live |-> ld_wb_valid_o && ld_wb_o.fault)
 
   // Partner contracts
   `LCR_ASSERT(
@@ -473,9 +503,9 @@ module lcr_ldpipe
 
   `LCR_COVER(
       c_split_waits_for_head,
-      ld_cancel_valid_o && l3_q.early.decided && ld_result_o.reason == RP_HEAD && l3_q.op.rob_idx != rob_head_i)
+      ld_cancel_valid_o && l3_q.early.decided && l3_q.early.reason == RP_HEAD && l3_q.op.rob_idx != rob_head_i)
   `LCR_COVER(c_io_spin,
-             ld_cancel_valid_o && ld_result_o.reason == RP_HEAD && l3_q.op.rob_idx == rob_head_i)
+             ld_cancel_valid_o && l3_q.early.reason == RP_HEAD && l3_q.op.rob_idx == rob_head_i)
   `LCR_COVER(c_flush_l2, l2_valid_q && l2_kill)
   `LCR_COVER(c_flush_l3, l3_valid_q && l3_kill)
 

@@ -82,6 +82,23 @@ package lcr_ldpipe_pkg;
     logic       uncached;     // completing pass, data from the uncached unit
   } l3_op_t;
 
+  // What L4 needs of a pass
+  typedef struct packed {
+    lq_idx_t               lq_idx;
+    rob_idx_t              rob_idx;
+    va_t                   va;
+    pa_t                   pa;
+    byte_mask_t            byte_mask;
+    verdict_t              verdict;     // of L3
+    logic [2:0]            src;         // data sources {CSB, SQ, cache}
+    sq_idx_t               fwd_idx;
+    logic                  ram_read;    // took bytes from a granted RAM read
+    logic                  ce;
+    logic                  ue;
+    logic [WORD_ECC_W-1:0] syndrome;
+    logic                  error_word;
+  } l4_op_t;
+
   function automatic logic killed(rob_idx_t rob_idx, logic flush_valid, rob_idx_t flush_rob_idx,
                                   rob_idx_t head);
     return flush_valid && rob_at_or_younger(rob_idx, flush_rob_idx, head);

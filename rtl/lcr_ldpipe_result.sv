@@ -1,4 +1,4 @@
-// L3 of one load pipe: byte merge, extension, outcome and the results it drives.
+// L3 and L4 of one load pipe: byte merge, extension, outcome, and the results of the pass.
 module lcr_ldpipe_result
   import lcr_pkg::*;
   import lcr_ldpipe_pkg::*;
@@ -10,8 +10,14 @@ module lcr_ldpipe_result
     input logic   l3_live_i,   // and no flush kills it
     input l3_op_t l3_i,
 
+    // FLUSH
+    input logic     flush_valid_i,
+    input rob_idx_t flush_rob_idx_i,
+    input rob_idx_t rob_head_i,
+
     // DATA SOURCES
     input lcr_dc_ld_data_t dc_ld_data_i,
+    input logic            dc_ld_marked_i,  // served with an uncorrectable mark
     input logic            dc_mshr_wait_i,
     input miss_wake_t      dc_mshr_id_i,
     input logic            dc_mshr_busy_i,
@@ -30,19 +36,28 @@ module lcr_ldpipe_result
     output lcr_size_e io_take_size_o,
     output logic      io_release_o,
 
-    // RESULTS
+    // L3 RESULTS
+    output logic       ld_cancel_valid_o,
+    output rob_idx_t   ld_cancel_rob_idx_o,
+    output logic       ld_wb_valid_o,
+    output lcr_ld_wb_t ld_wb_o,
+    output logic       l3_done_o,           // writes back or ends a split low half
+    output logic       l3_fault_o,
+    output logic [2:0] l3_src_o,            // data sources {CSB, SQ, cache}
+    output sq_idx_t    l3_fwd_idx_o,        // youngest older store of the SQ search
+    output lcr_ld_tap_t l4_tap_o,
+
+    // L4 RESULTS
+    output logic                 ld_late_cancel_valid_o,
+    output rob_idx_t             ld_late_cancel_rob_idx_o,
     output lcr_ld_result_t       ld_result_o,
-    output logic           [2:0] ld_result_src_o,      // data sources {CSB, SQ, cache}
-    output sq_idx_t              ld_result_fwd_idx_o,  // youngest older store of the SQ search
-    output lcr_err_event_t       err_event_o,          // array error on the bytes used
+    output logic           [2:0] ld_result_src_o,
+    output sq_idx_t              ld_result_fwd_idx_o,
+    output lcr_err_event_t       err_event_o,             // array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
     output lcr_cause_e           fault_wr_cause_o,
-    output xword_t               fault_wr_tval_o,
-    output logic                 ld_cancel_valid_o,
-    output rob_idx_t             ld_cancel_rob_idx_o,
-    output logic                 ld_wb_valid_o,
-    output lcr_ld_wb_t           ld_wb_o
+    output xword_t               fault_wr_tval_o
 );
 
   `include "lcr_assert.svh"
@@ -107,8 +122,8 @@ module lcr_ldpipe_result
   end
 
   // OUTCOME
-  // A correctable data error replays at once. The cache keeps the corrected words for that pass,
-  // so a stuck bit cannot hold the load. A tag error replays while the cache repairs the row.
+  // The RAM's decode status takes no part here. L4 voids a writeback that used a word in error. A
+  // tag error replays while the cache repairs the row.
   always_comb begin
     pass_verdict = verdict(LD_DONE, RP_NONE, '0, CAUSE_NONE);
     pass_verdict.poison = fwd_poison;
@@ -133,10 +148,8 @@ module lcr_ldpipe_result
         pass_verdict = verdict(LD_REPLAY, RP_MSHR_FULL, '0, CAUSE_NONE);
       end else if (!l3_i.granted) begin
         pass_verdict = verdict(LD_REPLAY, RP_BANK, '0, CAUSE_NONE);
-      end else if (dc_ld_data_i.ue) begin
+      end else if (dc_ld_marked_i) begin
         pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_HW_ERROR);
-      end else if (dc_ld_data_i.ce) begin
-        pass_verdict = verdict(LD_REPLAY, RP_ECC, '0, CAUSE_NONE);
       end
     end
 
@@ -190,37 +203,6 @@ module lcr_ldpipe_result
     end
   end
 
-  // RESULTS
-  always_comb begin
-    ld_result_o          = '0;
-    ld_result_o.valid    = l3_live_i;
-    ld_result_o.lq_idx   = l3_i.op.lq_idx;
-    ld_result_o.outcome  = l3_verdict.outcome;
-    ld_result_o.reason   = l3_verdict.reason;
-    ld_result_o.wake_tag = l3_verdict.wake_tag;
-    ld_result_o.cause    = l3_verdict.cause;
-    ld_result_o.poison   = l3_verdict.poison;
-  end
-
-  assign ld_result_src_o = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
-  assign ld_result_fwd_idx_o = l3_i.sq_wait_idx;
-
-  // ERROR EVENT
-  always_comb begin
-    err_event_o = '0;
-    err_event_o.valid         = l3_live_i && !l3_i.early.decided && !l3_i.sq_replay && need_cache &&
-        !l3_i.tag_busy && l3_i.hit && l3_i.granted && (dc_ld_data_i.ce || dc_ld_data_i.ue);
-    err_event_o.uncorrectable = dc_ld_data_i.ue;
-    err_event_o.source = ERR_SRC_LOAD;
-    err_event_o.syndrome = dc_ld_data_i.syndrome;
-    // The log records the 8-byte word in error, the second one of a load that spans two.
-    err_event_o.paddr = {
-      l3_i.op.pa[PA_W-1:LINE_OFF_W],
-      l3_i.op.pa[LINE_OFF_W-1:3] + 3'(dc_ld_data_i.error_word),
-      3'b000
-    };
-  end
-
   // UNCACHED TAKE AND RELEASE
   assign io_take_valid_o = l3_live_i && l3_i.io_start;
   assign io_take_lq_idx_o = l3_i.op.lq_idx;
@@ -229,10 +211,8 @@ module lcr_ldpipe_result
   assign io_take_size_o = l3_i.op.size;
   assign io_release_o = l3_live_i && l3_i.uncached;
 
-  assign fault_wr_valid_o = l3_live_i && l3_verdict.outcome == LD_FAULT;
-  assign fault_wr_lq_idx_o = l3_i.op.lq_idx;
-  assign fault_wr_cause_o = l3_verdict.cause;
-  assign fault_wr_tval_o = l3_i.op.va;
+  // L3 RESULTS
+  logic ram_read;
 
   assign ld_cancel_valid_o = l3_live_i && l3_verdict.outcome == LD_REPLAY;
   assign ld_cancel_rob_idx_o = l3_i.op.rob_idx;
@@ -245,42 +225,156 @@ module lcr_ldpipe_result
   assign ld_wb_o.poison = l3_verdict.poison;
   assign ld_wb_o.fault = l3_verdict.outcome == LD_FAULT;
 
+  assign l3_done_o = ld_wb_valid_o || (l3_live_i && split_low_done);
+  assign l3_fault_o = l3_verdict.outcome == LD_FAULT;
+  assign l3_src_o = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
+  assign l3_fwd_idx_o = l3_i.sq_wait_idx;
+
+  // A pass served by the buffer takes no RAM word, and its status is clear.
+  assign ram_read = !l3_i.early.decided && !l3_i.uncached && !l3_i.sq_replay && need_cache &&
+      !l3_i.tag_busy && l3_i.hit && l3_i.granted && !dc_ld_marked_i;
+
+  // L3/L4 REGISTER
+  logic   l4_valid_q;
+  l4_op_t l4_q;
+  l4_op_t l4_d;
+
+  always_comb begin
+    l4_d.lq_idx     = l3_i.op.lq_idx;
+    l4_d.rob_idx    = l3_i.op.rob_idx;
+    l4_d.va         = l3_i.op.va;
+    l4_d.pa         = l3_i.op.pa;
+    l4_d.byte_mask  = l3_i.op.byte_mask;
+    l4_d.verdict    = l3_verdict;
+    l4_d.src        = l3_src_o;
+    l4_d.fwd_idx    = l3_fwd_idx_o;
+    l4_d.ram_read   = ram_read;
+    l4_d.ce         = dc_ld_data_i.ce;
+    l4_d.ue         = dc_ld_data_i.ue;
+    l4_d.syndrome   = dc_ld_data_i.syndrome;
+    l4_d.error_word = dc_ld_data_i.error_word;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l4_valid_q <= 1'b0;
+    end else begin
+      l4_valid_q <= l3_live_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l3_valid_i) begin
+      l4_q <= l4_d;
+    end
+  end
+
+  // L4
+  // A writeback on trust that used a word in error is voided, and the pass replays with RP_ECC, as
+  // does a split low half in that case. The buffer holds the words or the mark for the next pass.
+  logic     l4_live;
+  logic     l4_error;
+  logic     l4_late;
+  verdict_t l4_verdict;
+
+  assign l4_live = l4_valid_q && !killed(l4_q.rob_idx, flush_valid_i, flush_rob_idx_i, rob_head_i);
+  assign l4_error = l4_q.ram_read && (l4_q.ce || l4_q.ue);
+  assign l4_late = l4_error && (l4_q.verdict.outcome == LD_DONE ||
+      (l4_q.verdict.outcome == LD_REPLAY && l4_q.verdict.reason == RP_SPLIT));
+
+  always_comb begin
+    l4_verdict = l4_q.verdict;
+    if (l4_late) begin
+      l4_verdict = verdict(LD_REPLAY, RP_ECC, '0, CAUSE_NONE);
+    end
+  end
+
+  assign ld_late_cancel_valid_o = l4_live && l4_late && l4_q.verdict.outcome == LD_DONE;
+  assign ld_late_cancel_rob_idx_o = l4_q.rob_idx;
+
+  always_comb begin
+    ld_result_o          = '0;
+    ld_result_o.valid    = l4_live;
+    ld_result_o.lq_idx   = l4_q.lq_idx;
+    ld_result_o.outcome  = l4_verdict.outcome;
+    ld_result_o.reason   = l4_verdict.reason;
+    ld_result_o.wake_tag = l4_verdict.wake_tag;
+    ld_result_o.cause    = l4_verdict.cause;
+    ld_result_o.poison   = l4_verdict.poison;
+  end
+
+  assign l4_tap_o.valid     = l4_live;
+  assign l4_tap_o.lq_idx    = l4_q.lq_idx;
+  assign l4_tap_o.rob_idx   = l4_q.rob_idx;
+  assign l4_tap_o.pa        = l4_q.pa;
+  assign l4_tap_o.byte_mask = l4_q.byte_mask;
+
+  assign ld_result_src_o = l4_q.src;
+  assign ld_result_fwd_idx_o = l4_q.fwd_idx;
+
+  assign fault_wr_valid_o = l4_live && l4_verdict.outcome == LD_FAULT;
+  assign fault_wr_lq_idx_o = l4_q.lq_idx;
+  assign fault_wr_cause_o = l4_verdict.cause;
+  assign fault_wr_tval_o = l4_q.va;
+
+  // Error event
+  always_comb begin
+    err_event_o = '0;
+    err_event_o.valid = l4_valid_q && l4_error;
+    err_event_o.uncorrectable = l4_q.ue;
+    err_event_o.source = ERR_SRC_LOAD;
+    err_event_o.syndrome = l4_q.syndrome;
+    // The log records the 8-byte word in error, the second one of a load that spans two.
+    err_event_o.paddr = {
+      l4_q.pa[PA_W-1:LINE_OFF_W], l4_q.pa[LINE_OFF_W-1:3] + 3'(l4_q.error_word), 3'b000
+    };
+  end
+
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = l3_verdict.decided;
+  assign unused_bits = ^{l3_verdict.decided, l4_verdict.decided};
 `endif
 
-  `LCR_ASSERT(a_result_matches, ld_result_o.valid == (ld_wb_valid_o || ld_cancel_valid_o))
   `LCR_ASSERT(a_wb_or_cancel, !(ld_wb_valid_o && ld_cancel_valid_o))
-  `LCR_ASSERT(a_fault_is_wb, fault_wr_valid_o |-> ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison)
-  `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
-  `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> ld_result_o.reason != RP_NONE)
+  `LCR_ASSERT(a_replay_reason, ld_cancel_valid_o |-> l3_verdict.reason != RP_NONE)
   `LCR_ASSERT(a_dc_miss_kind, l3_valid_i |-> !(dc_mshr_wait_i && dc_mshr_busy_i))
+  `LCR_ASSERT(a_fault_cause, fault_wr_valid_o |-> fault_wr_cause_o != CAUSE_NONE)
 
-  `LCR_COVER(c_replay_ecc, ld_cancel_valid_o && ld_result_o.reason == RP_ECC)
-  `LCR_COVER(c_replay_tag_error,
-             ld_cancel_valid_o && ld_result_o.reason == RP_TAG && l3_i.tag_error)
+  // L4 follows the writeback or cancel of the cycle before
+  `LCR_ASSERT(a_result_follows, ld_result_o.valid |-> $past(ld_wb_valid_o || ld_cancel_valid_o))
+  `LCR_ASSERT(a_fault_was_wb,
+              fault_wr_valid_o |-> $past(ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison))
+  `LCR_ASSERT(a_late_cancel_clean,
+              ld_late_cancel_valid_o |-> $past(ld_wb_valid_o && !ld_wb_o.poison && !ld_wb_o.fault) &&
+              $past(ld_wb_o.rob_idx) == ld_late_cancel_rob_idx_o)
+  `LCR_ASSERT(a_late_cancel_ecc,
+              ld_late_cancel_valid_o |-> ld_result_o.valid && ld_result_o.reason == RP_ECC)
+
+  `LCR_COVER(c_late_cancel_ce, ld_late_cancel_valid_o && l4_q.ce)
+  `LCR_COVER(c_late_cancel_ue, ld_late_cancel_valid_o && l4_q.ue)
+  `LCR_COVER(c_split_low_ecc, ld_result_o.valid && l4_late && !ld_late_cancel_valid_o)
+  `LCR_COVER(c_served_marked, ld_wb_valid_o && dc_ld_marked_i)
+  `LCR_COVER(c_replay_tag_error, ld_cancel_valid_o && l3_verdict.reason == RP_TAG && l3_i.tag_error)
 
   // Uncached loads
-  `LCR_ASSERT(a_take_replays,
-              io_take_valid_o |-> ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_ASSERT(a_take_replays, io_take_valid_o |-> ld_cancel_valid_o && l3_verdict.reason == RP_HEAD)
   `LCR_ASSERT(a_release_writes_back, io_release_o |-> ld_wb_valid_o && !need_cache)
 
   `LCR_COVER(c_poisoned_base,
              ld_wb_valid_o && l3_i.early.decided && ld_wb_o.poison && !ld_wb_o.fault)
-  `LCR_COVER(c_split_low, ld_cancel_valid_o && ld_result_o.reason == RP_SPLIT)
+  `LCR_COVER(c_split_low, ld_cancel_valid_o && l3_verdict.reason == RP_SPLIT)
   `LCR_COVER(c_split_done, ld_wb_valid_o && l3_i.op.split_high && !ld_wb_o.fault)
-  `LCR_COVER(c_split_high_fault, fault_wr_valid_o && l3_i.op.split_high)
+  `LCR_COVER(c_split_high_fault, ld_wb_valid_o && ld_wb_o.fault && l3_i.op.split_high)
   `LCR_COVER(c_page_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_PAGE)
   `LCR_COVER(c_access_fault, fault_wr_valid_o && fault_wr_cause_o == CAUSE_LD_ACCESS)
   `LCR_COVER(c_full_forward, ld_wb_valid_o && !need_cache && |sq_bytes)
   `LCR_COVER(c_three_sources, ld_wb_valid_o && need_cache && |sq_bytes && |csb_bytes)
-  `LCR_COVER(c_replay_tlb, ld_cancel_valid_o && ld_result_o.reason == RP_TLB)
-  `LCR_COVER(c_replay_store, ld_cancel_valid_o && ld_result_o.reason == RP_STORE)
-  `LCR_COVER(c_replay_bank, ld_cancel_valid_o && ld_result_o.reason == RP_BANK)
-  `LCR_COVER(c_replay_fence, ld_cancel_valid_o && ld_result_o.reason == RP_FENCE)
-  `LCR_COVER(c_replay_head, ld_cancel_valid_o && ld_result_o.reason == RP_HEAD)
+  `LCR_COVER(c_replay_tlb, ld_cancel_valid_o && l3_verdict.reason == RP_TLB)
+  `LCR_COVER(c_replay_store, ld_cancel_valid_o && l3_verdict.reason == RP_STORE)
+  `LCR_COVER(c_replay_bank, ld_cancel_valid_o && l3_verdict.reason == RP_BANK)
+  `LCR_COVER(c_replay_fence, ld_cancel_valid_o && l3_verdict.reason == RP_FENCE)
+  `LCR_COVER(c_replay_head, ld_cancel_valid_o && l3_verdict.reason == RP_HEAD)
   `LCR_COVER(c_uncached_take, io_take_valid_o)
   `LCR_COVER(c_uncached_done, io_release_o && !ld_wb_o.fault)
   `LCR_COVER(c_uncached_denied, io_release_o && ld_wb_o.fault)

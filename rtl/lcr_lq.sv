@@ -46,7 +46,7 @@ module lcr_lq
     input pa_t     [LD_PIPES-1:0] pa_wr_pa_i,
     input logic    [LD_PIPES-1:0] pa_wr_ok_i,      // translated
 
-    // RESULTS (L3)
+    // RESULTS (L4)
     input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
     input logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
     input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,  // youngest older store found
@@ -54,6 +54,12 @@ module lcr_lq
     // ORDERING CHECKS
     input  logic            [   LD_PIPES-1:0] l2_valid_i,
     input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
+    input  lcr_ld_tap_t     [   LD_PIPES-1:0] l3_tap_i,
+    input  lcr_ld_tap_t     [   LD_PIPES-1:0] l4_tap_i,
+    input  logic            [   LD_PIPES-1:0] l3_done_i,
+    input  logic            [   LD_PIPES-1:0] l3_fault_i,
+    input  logic [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
+    input  sq_idx_t         [   LD_PIPES-1:0] l3_fwd_idx_i,
     input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
     input  lcr_ord_search_t                   ord_vec_search_i,  // vector store accesses
     input  logic                              lr_check_valid_i,  // LR read its word, from flops
@@ -493,6 +499,12 @@ module lcr_lq
       .fwd_idx_i          (fwd_idx_q),
       .l2_valid_i         (l2_valid_i),
       .l2_lq_idx_i        (l2_lq_idx_i),
+      .l3_tap_i           (l3_tap_i),
+      .l4_tap_i           (l4_tap_i),
+      .l3_done_i          (l3_done_i),
+      .l3_fault_i         (l3_fault_i),
+      .l3_src_i           (l3_src_i),
+      .l3_fwd_idx_i       (l3_fwd_idx_i),
       .ld_result_i        (ld_result_i),
       .ld_result_src_i    (ld_result_src_i),
       .ld_result_fwd_idx_i(ld_result_fwd_idx_i),

@@ -36,6 +36,8 @@ module lcr_lsu
     output rob_idx_t   [LD_PIPES-1:0] ld_cancel_rob_idx_o,
     output logic       [LD_PIPES-1:0] ld_wb_valid_o,
     output lcr_ld_wb_t [LD_PIPES-1:0] ld_wb_o,
+    output logic       [LD_PIPES-1:0] ld_late_cancel_valid_o,
+    output rob_idx_t   [LD_PIPES-1:0] ld_late_cancel_rob_idx_o,
 
     // STORE AND OP COMPLETION
     output logic         [1:0] st_done_valid_o,
@@ -333,6 +335,7 @@ module lcr_lsu
   logic [LD_PIPES-1:0] pipe_dc_deny;
   logic [LD_PIPES-1:0] vec_dc_deny;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
+  logic [LD_PIPES-1:0] dc_ld_marked;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
   xword_t [LD_PIPES-1:0] sq_fwd_data;
@@ -342,6 +345,12 @@ module lcr_lsu
   sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
   logic [LD_PIPES-1:0] ld_l2_valid;
   lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
+  lcr_ld_tap_t [LD_PIPES-1:0] ld_l3_tap;
+  lcr_ld_tap_t [LD_PIPES-1:0] ld_l4_tap;
+  logic [LD_PIPES-1:0] ld_l3_done;
+  logic [LD_PIPES-1:0] ld_l3_fault;
+  logic [LD_PIPES-1:0][2:0] ld_l3_src;
+  sq_idx_t [LD_PIPES-1:0] ld_l3_fwd_idx;
   lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
@@ -536,6 +545,12 @@ module lcr_lsu
       .ld_result_fwd_idx_i(ld_result_fwd_idx),
       .l2_valid_i         (ld_l2_valid),
       .l2_lq_idx_i        (ld_l2_lq_idx),
+      .l3_tap_i           (ld_l3_tap),
+      .l4_tap_i           (ld_l4_tap),
+      .l3_done_i          (ld_l3_done),
+      .l3_fault_i         (ld_l3_fault),
+      .l3_src_i           (ld_l3_src),
+      .l3_fwd_idx_i       (ld_l3_fwd_idx),
       .ord_st_search_i    (st_ord_search),
       .ord_vec_search_i   (vec_ord_search),
       .lr_check_valid_i   (lr_check_valid),
@@ -606,6 +621,7 @@ module lcr_lsu
         .dc_ld_req_o          (pipe_ld_req[pipe]),
         .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
         .dc_ld_data_i         (dc_ld_data[pipe]),
+        .dc_ld_marked_i       (dc_ld_marked[pipe]),
         .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
         .dc_mshr_id_i         (dc_mshr_id[pipe]),
         .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
@@ -637,6 +653,12 @@ module lcr_lsu
         .ld_result_fwd_idx_o  (ld_result_fwd_idx[pipe]),
         .l2_valid_o           (ld_l2_valid[pipe]),
         .l2_lq_idx_o          (ld_l2_lq_idx[pipe]),
+        .l3_tap_o             (ld_l3_tap[pipe]),
+        .l4_tap_o             (ld_l4_tap[pipe]),
+        .l3_done_o            (ld_l3_done[pipe]),
+        .l3_fault_o           (ld_l3_fault[pipe]),
+        .l3_src_o             (ld_l3_src[pipe]),
+        .l3_fwd_idx_o         (ld_l3_fwd_idx[pipe]),
         .err_event_o          (pipe_err_event[pipe]),
         .fault_wr_valid_o     (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
@@ -647,7 +669,9 @@ module lcr_lsu
         .ld_cancel_valid_o    (ld_cancel_valid_o[pipe]),
         .ld_cancel_rob_idx_o  (ld_cancel_rob_idx_o[pipe]),
         .ld_wb_valid_o        (ld_wb_valid_o[pipe]),
-        .ld_wb_o              (ld_wb_o[pipe])
+        .ld_wb_o              (ld_wb_o[pipe]),
+        .ld_late_cancel_valid_o  (ld_late_cancel_valid_o[pipe]),
+        .ld_late_cancel_rob_idx_o(ld_late_cancel_rob_idx_o[pipe])
     );
   end
 
@@ -665,7 +689,27 @@ module lcr_lsu
     assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
-    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
+  end
+
+  // LOAD ERROR EVENTS
+  // A lane access reports in V3, one cycle before a scalar load of the same L0 slot would report in
+  // L4. The lane event is registered once more, so the two reports of a pipe always come from
+  // different slots of its L0 and share one log port.
+  lcr_err_event_t [LD_PIPES-1:0] vec_err_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_err_event_q <= '0;
+    end else begin
+      vec_err_event_q <= vec_err_event;
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_err_merge
+    assign err_event[pipe] = vec_err_event_q[pipe].valid ? vec_err_event_q[pipe] : pipe_err_event[pipe];
+
+    `LCR_ASSERT(a_one_load_event, !(vec_err_event_q[pipe].valid && pipe_err_event[pipe].valid))
+    `LCR_COVER(c_lane_event, vec_err_event_q[pipe].valid)
   end
 
   // STORE-ADDRESS PIPE
@@ -961,6 +1005,7 @@ module lcr_lsu
       .ld_rsp_o         (dc_ld_rsp),
       .ld_tag_busy_o    (dc_tag_busy),
       .ld_data_o        (dc_ld_data),
+      .ld_marked_o      (dc_ld_marked),
       .ld_grp_data_o    (dc_grp_data),
       .ld_mshr_wait_o   (dc_mshr_wait),
       .ld_mshr_id_o     (dc_mshr_id),
@@ -1205,9 +1250,9 @@ module lcr_lsu
   // The load-load check looks the completing load up while it is in L2.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3_after_l2
     `LCR_ASSERT(a_l3_after_l2,
-                ld_result[pipe].valid |-> $past(
+                ld_l3_tap[pipe].valid |-> $past(
                     ld_l2_valid[pipe]
-                ) && ld_result[pipe].lq_idx == $past(
+                ) && ld_l3_tap[pipe].lq_idx == $past(
                     ld_l2_lq_idx[pipe]
                 ))
   end
@@ -1230,6 +1275,7 @@ module lcr_lsu
   `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
                                     std_issue_ready_o})
   `LCR_ASSERT_KNOWN(a_valid_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
+                                    ld_late_cancel_valid_o,
                                     st_done_valid_o, op_done_valid_o, head_fault_valid_o,
                                     walk_req_valid_o, sfence_done_o})
 

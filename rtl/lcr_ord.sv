@@ -31,7 +31,13 @@ module lcr_ord
     // LOADS IN L2 AND L3
     input logic           [LD_PIPES-1:0]            l2_valid_i,
     input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
-    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
+    input lcr_ld_tap_t    [LD_PIPES-1:0]            l3_tap_i,
+    input lcr_ld_tap_t    [LD_PIPES-1:0]            l4_tap_i,
+    input logic           [LD_PIPES-1:0]            l3_done_i,      // writes back or ends a split low half
+    input logic           [LD_PIPES-1:0]            l3_fault_i,
+    input logic           [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
+    input sq_idx_t        [LD_PIPES-1:0]            l3_fwd_idx_i,
+    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,    // L4
     input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
     input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
 
@@ -204,13 +210,14 @@ module lcr_ord
   // STORE-LOAD SOURCE AGE
   // A load that forwarded everything from the SQ is stale only when its store is older than the
   // checked one. This is worked out in S2 and registered, so that S3 starts the oldest-violator select
-  // from flops. A load completing in L3 in this cycle
-  // writes its sources at this edge, so its result is taken instead of the queue state. The result
-  // is taken whatever its outcome, because S3 reads the age only for a load that is done, and a load
-  // that faulted counts whatever its source.
+  // from flops. A load in L4 in this cycle writes its sources at this edge, so its result is taken
+  // instead of the queue state. The result is taken whatever its outcome, because S3 reads the age
+  // only for a load that is done, and a load that faulted counts whatever its source. A load in L3
+  // is done only after S3, so its pass is judged here from the pipe's L3 outputs.
   logic [LQ_DEPTH-1:0][SRC_W-1:0] src_next;
   sq_idx_t [LQ_DEPTH-1:0] fwd_idx_next;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] l3_taken;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -225,6 +232,14 @@ module lcr_ord
       for (int k = 0; k < SEARCHES; k++) begin
         older_source[k][i] = src_next[i][0] || src_next[i][2] ||
             (src_next[i][1] && sq_further_back(sq_tail_i[i], fwd_idx_next[i], search_i[k].sq_idx));
+        l3_taken[k][i] = 1'b0;
+        for (int p = 0; p < LD_PIPES; p++) begin
+          if (l3_tap_i[p].valid && l3_done_i[p] && l3_tap_i[p].lq_idx == lq_idx_t'(i) &&
+              (l3_fault_i[p] || l3_src_i[p][0] || l3_src_i[p][2] ||
+               (l3_src_i[p][1] && sq_further_back(sq_tail_i[i], l3_fwd_idx_i[p], search_i[k].sq_idx)))) begin
+            l3_taken[k][i] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -233,6 +248,7 @@ module lcr_ord
   logic [SEARCHES-1:0] search_valid_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] store_hit_q;
   logic [SEARCHES-1:0][LQ_DEPTH-1:0] older_source_q;
+  logic [SEARCHES-1:0][LQ_DEPTH-1:0] l3_taken_q;
   logic [LQ_DEPTH-1:0] in_l2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,11 +264,13 @@ module lcr_ord
   always_ff @(posedge clk_i) begin
     store_hit_q    <= store_hit;
     older_source_q <= older_source;
+    l3_taken_q     <= l3_taken;
     in_l2_q        <= in_l2;
   end
 
   // STORE-LOAD, SECOND CYCLE
-  // Loads from the L2 stage are in L3 now and are taken whatever their outcome.
+  // Loads from the L2 stage are in L3 now and are taken whatever their outcome. Loads from L3 are
+  // in L4 and not yet done.
   logic [LQ_DEPTH-1:0] store_violator;
 
   always_comb begin
@@ -260,7 +278,8 @@ module lcr_ord
     for (int k = 0; k < SEARCHES; k++) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (search_valid_q[k] && store_hit_q[k][i] && valid_i[i] &&
-            (in_l2_q[i] || (done_i[i] && (faulted_i[i] || older_source_q[k][i])))) begin
+            (in_l2_q[i] || l3_taken_q[k][i] ||
+             (done_i[i] && (faulted_i[i] || older_source_q[k][i])))) begin
           store_violator[i] = 1'b1;
         end
       end
@@ -416,10 +435,8 @@ module lcr_ord
     candidate_early[0] = candidate_found[0];
     for (int p = 0; p < LD_PIPES; p++) begin
       candidate_early[p+1] = candidate_found[p+1] && (older_vec_q[p] ? vec_l3_read_i[p] :
-          older_seen_q[p] && older_translated_q[p] && ld_result_i[p].lq_idx == older_idx_q[p]);
-      l3_completes[p] = ld_result_i[p].valid &&
-          (ld_result_i[p].outcome == LD_DONE ||
-           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
+          older_seen_q[p] && older_translated_q[p] && l3_tap_i[p].lq_idx == older_idx_q[p]);
+      l3_completes[p] = l3_tap_i[p].valid && l3_done_i[p] && !l3_fault_i[p];
     end
     candidate_early[LR_CAND] = candidate_found[LR_CAND] && lr_check_valid_i;
     candidate_valid = candidate_early;
@@ -501,6 +518,24 @@ module lcr_ord
   `LCR_ASSERT_KNOWN(report_known, ordrep_valid_o)
   `LCR_ASSERT(vector_access_alone, (vec_l2_valid_i & l2_valid_i) == '0)
   `LCR_ASSERT(vector_read_alone, (older_vec_q & older_seen_q) == '0)
+
+  // The store compare reads the entry, so a pass in L3 or L4 must still be in flight there, with the
+  // address and bytes that it read.
+`ifndef LCR_SYNTHESIS
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_tap
+    for (genvar stage = 0; stage < 2; stage++) begin : g_stage
+      lcr_ld_tap_t tap;
+      logic [15:0] tap_bytes;
+      assign tap = (stage == 0) ? l3_tap_i[p] : l4_tap_i[p];
+      assign tap_bytes = {8'h00, tap.byte_mask} << tap.pa[2:0];
+
+      `LCR_ASSERT(tap_in_flight, tap.valid |-> valid_i[tap.lq_idx] && inflight_i[tap.lq_idx] &&
+                                 rob_idx_i[tap.lq_idx] == tap.rob_idx)
+      `LCR_ASSERT(tap_address, tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx] == tap.pa &&
+                               (tap_bytes & ~load_bytes[tap.lq_idx]) == '0)
+    end
+  end
+`endif
   `LCR_COVER(vector_load_load_violation, |(candidate_valid[LD_PIPES:1] & older_vec_q))
   `LCR_COVER(vector_store_load_violation,
              search_valid_q[1] && !search_valid_q[0] && |store_violator)

@@ -604,6 +604,15 @@ package lcr_pkg;
     logic            poison;
   } lcr_ld_result_t;
 
+  // A load pass in L3 or L4, for the ordering checks
+  typedef struct packed {
+    logic       valid;      // not killed
+    lq_idx_t    lq_idx;
+    rob_idx_t   rob_idx;
+    pa_t        pa;
+    logic [7:0] byte_mask;  // load-relative, from PA[2:0] up
+  } lcr_ld_tap_t;
+
   // Replay pick, registered one cycle ahead of the L0 slot it takes
   typedef struct packed {
     logic    valid;

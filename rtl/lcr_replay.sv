@@ -43,7 +43,7 @@ module lcr_replay
 
   `include "lcr_assert.svh"
 
-  localparam int unsigned WAKE_HISTORY = 3;
+  localparam int unsigned WAKE_HISTORY = 4;
   localparam int unsigned SQ_DATA_PORTS = 2;  // store-data wake slots of lcr_wake_t
   localparam int unsigned SQ_SLOTS = 1 << SQ_IDX_W;
   localparam int unsigned MISS_WAKES = 1 << MISS_WAKE_W;
@@ -141,7 +141,7 @@ module lcr_replay
   end
 
   // EVENT HISTORY
-  // A pass looks up its resource in L1 or L2 and reports in L3, so an event of the last three
+  // A pass looks up its resource in L1 or L2 and reports in L4, so an event of the last four
   // cycles may have come too late for it. A result naming such an event is ready at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,8 +160,8 @@ module lcr_replay
   end
 
   // REGISTERED REPLAY RESULTS
-  // The L3 outcome comes late from the data banks, so a replay result is written into the entry one
-  // cycle later. In that cycle it is checked against the events of its own cycle and the three
+  // The L4 outcome comes late from the data banks, so a replay result is written into the entry one
+  // cycle later. In that cycle it is checked against the events of its own cycle and the four
   // before, now all in the history, and a result ready at once is offered to the search, which keeps
   // the pick at t+2. Events of the later cycle, and the head condition, make it ready at the next
   // edge, as they would wake a waiting entry.
