@@ -34,6 +34,8 @@ module lsu_rob
     input rob_idx_t   [LD_PIPES-1:0] cancel_rob_idx_i,
     input logic       [LD_PIPES-1:0] wb_valid_i,
     input lcr_ld_wb_t [LD_PIPES-1:0] wb_i,
+    input logic       [LD_PIPES-1:0] late_cancel_valid_i,
+    input rob_idx_t   [LD_PIPES-1:0] late_cancel_rob_idx_i,
 
     input logic         [1:0] st_done_valid_i,
     input lcr_st_done_t [1:0] st_done_i,
@@ -86,6 +88,7 @@ module lsu_rob
     longint unsigned sta_issue_edge;
     longint unsigned st_done_edge;
     bit wb_done;
+    longint unsigned wb_edge;  // last writeback, voided or not
     bit wb_fault;
     bit wb_poison;
     longint unsigned wb_data;
@@ -119,6 +122,9 @@ module lsu_rob
   int unsigned inst_counter;
   int dispatch_count[int];
   wake_t wake_queue[LD_PIPES][$];
+  rob_idx_t last_wb_rob_idx[LD_PIPES];  // writeback of the cycle before, for the late cancel
+  bit last_wb_clean[LD_PIPES];
+  longint unsigned last_wb_edge[LD_PIPES];
 
   // LQ and SQ index prediction
   int lq_tail;
@@ -163,6 +169,7 @@ module lsu_rob
   longint unsigned loads_committed;
   longint unsigned stores_committed;
   longint unsigned cancels;
+  longint unsigned late_cancels;
   longint unsigned wakeups;
   longint unsigned traps;
   longint unsigned flushes;
@@ -316,6 +323,9 @@ module lsu_rob
         return 1;
       for (int p = 0; p < LD_PIPES; p++)
       if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
+      // The load-load report may come in the cycle after the older load's writeback.
+      if (entry.op.kind == K_LOAD && entry.ld_issued && entry.wb_edge != 0 && entry.wb_edge + 1 == cycle)
+        return 1;
       // Each half of an older split load reports when it completes, before the load writes back.
       if (entry.op.kind == K_LOAD && entry.ld_issued && !entry.wb_done &&
           (entry.op.va() & 64'h3f) + entry.op.bytes() > 64)
@@ -709,6 +719,23 @@ module lsu_rob
       check(!(wb_valid_i[p] && cancel_valid_i[p]), $sformatf(
             "pipe %0d: writeback and cancel in one cycle", p));
 
+      // Late cancel of the writeback of the cycle before
+      if (late_cancel_valid_i[p]) begin
+        rob_idx_t idx = late_cancel_rob_idx_i[p];
+        late_cancels++;
+        if (!(last_wb_edge[p] + 1 == cycle && last_wb_rob_idx[p] == idx && last_wb_clean[p]))
+          fail($sformatf(
+               "pipe %0d: late cancel of ROB %0d without a clean writeback of it in the cycle before", p,
+               idx));
+        else if (entry_state(idx, $sformatf("pipe %0d late cancel", p)) == 1) begin
+          rob_entry entry = rob[idx];
+          entry.wb_done   = 0;
+          entry.wb_data   = 0;
+          entry.wb_poison = 0;
+          entry.wb_fault  = 0;
+        end
+      end
+
       if (cancel_valid_i[p]) begin
         cancels++;
         if (!have_expected)
@@ -736,6 +763,9 @@ module lsu_rob
                 expected.rob_idx
                 ));
         have_expected = 0;
+        last_wb_edge[p] = cycle;
+        last_wb_rob_idx[p] = idx;
+        last_wb_clean[p] = !wb_i[p].poison && !wb_i[p].fault;
         if (state == 1) begin
           rob_entry entry = rob[idx];
           if (entry.op.kind != K_LOAD) fail($sformatf("writeback of ROB %0d, not a load", idx));
@@ -760,6 +790,7 @@ module lsu_rob
                     ));
             check_load_after_acquire(idx, wb_i[p]);
             entry.wb_done   = 1;
+            entry.wb_edge   = cycle;
             entry.wb_data   = wb_i[p].data;
             entry.wb_poison = wb_i[p].poison;
             entry.wb_fault  = wb_i[p].fault;
@@ -979,7 +1010,10 @@ module lsu_rob
       if (ordrep_pending && idx == ordrep_idx) break;
       case (entry.op.kind)
         K_NOP: take = 1;
-        K_LOAD: take = entry.wb_done && !entry.wb_fault && lq_count < COMMIT_LQ_W;
+        // A writeback in cycle w can still be voided by a late cancel in w+1.
+        K_LOAD:
+        take = entry.wb_done && cycle >= entry.wb_edge + 2 && !entry.wb_fault &&
+            lq_count < COMMIT_LQ_W;
         K_STORE: take = entry.st_done && !entry.st_fault && sq_count < COMMIT_SQ_W;
         K_FENCE, K_LR, K_SC, K_AMO:
         take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;

@@ -42,6 +42,8 @@ module tb_lsu;
   rob_idx_t        [    LD_PIPES-1:0] ld_cancel_rob_idx;
   logic            [    LD_PIPES-1:0] ld_wb_valid;
   lcr_ld_wb_t      [    LD_PIPES-1:0] ld_wb;
+  logic            [    LD_PIPES-1:0] ld_late_cancel_valid;
+  rob_idx_t        [    LD_PIPES-1:0] ld_late_cancel_rob_idx;
   logic            [             1:0] st_done_valid;
   lcr_st_done_t    [             1:0] st_done;
   logic                               op_done_valid;
@@ -150,6 +152,8 @@ module tb_lsu;
       .ld_cancel_rob_idx_o(ld_cancel_rob_idx),
       .ld_wb_valid_o      (ld_wb_valid),
       .ld_wb_o            (ld_wb),
+      .ld_late_cancel_valid_o  (ld_late_cancel_valid),
+      .ld_late_cancel_rob_idx_o(ld_late_cancel_rob_idx),
       .st_done_valid_o    (st_done_valid),
       .st_done_o          (st_done),
       .op_done_valid_o    (op_done_valid),
@@ -247,6 +251,8 @@ module tb_lsu;
       .cancel_rob_idx_i  (ld_cancel_rob_idx),
       .wb_valid_i        (ld_wb_valid),
       .wb_i              (ld_wb),
+      .late_cancel_valid_i  (ld_late_cancel_valid),
+      .late_cancel_rob_idx_i(ld_late_cancel_rob_idx),
       .st_done_valid_i   (st_done_valid),
       .st_done_i         (st_done),
       .op_done_valid_i   (op_done_valid),
@@ -420,6 +426,7 @@ module tb_lsu;
           "issue or dispatch ready in reset");
       check(
           !(ld_wakeup_valid != 0 || ld_cancel_valid != 0 || ld_wb_valid != 0 ||
+              ld_late_cancel_valid != 0 ||
               st_done_valid != 0 || op_done_valid || head_fault_valid || nonspec_req ||
               ordrep_valid || sfence_done || walk_req_valid || vrf_rd_valid || vrf_wr_valid),
           "valid output in reset");
@@ -437,6 +444,7 @@ module tb_lsu;
               ld_wakeup_valid,
               ld_cancel_valid,
               ld_wb_valid,
+              ld_late_cancel_valid,
               st_done_valid,
               op_done_valid,
               head_fault_valid,

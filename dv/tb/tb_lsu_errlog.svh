@@ -127,6 +127,8 @@ always @(posedge clk) begin
         watched_writebacks++;
         watched_wb = ld_wb[p];
       end
+      // A late cancel voids the writeback of the cycle before.
+      if (ld_late_cancel_valid[p]) watched_writebacks--;
     end
     if (head_fault_valid && !flush_valid && !flush_seen_q && !watched_fault_seen) begin
       watched_fault_seen = 1;
