@@ -194,12 +194,15 @@ Checks at commit
 - An ordering replay must name a live load that has issued. A store-load report needs an older store to one of
   the load's lines whose ``st_done`` came three or more cycles after the load first issued, or has not come yet,
   or an older SC or AMO to one of its lines whose address has issued. A load-load report needs the writeback of an
-  older load of one of its lines in the same cycle, an older LR of one of its lines that has its grant, or an
+  older load of one of its lines in the same cycle or the cycle before, an older LR of one of its lines that has its grant, or an
   older split load of one of its lines that has issued and not yet written back, because each half reports when it
   completes. Lines are compared by VA and by PA as the model translates them at the report. After a committed
   store to a PTE that a Spike stream names, and until the next SFENCE.VMA commits, the LSU may still translate with
   the old mapping, so two lines with the same offset in a page also count as meeting.
 - A load with a poisoned base must write back with poison and no fault. A faulting writeback must carry poison.
+- A late cancel must name the ROB index of a writeback on the same pipe in the cycle before, with ``poison`` and
+  ``fault`` clear. It voids that writeback, and the load must write back again. The ROB model commits a load no
+  earlier than two cycles after its final writeback, and its dependent store data waits as long.
 - An LR or AMO returns the model's old value, sign-extended, and the AMO's new value goes into the model. Bytes
   that other harts write are checked against their write log instead. An atomic reports once on ``op_done`` at
   the head, after its operands and, unless it faulted, after older stores have drained (the fence drain check). A faulted atomic reports poison and zero data, and one that faults at issue never raises
@@ -287,7 +290,8 @@ Decisions where the specification is silent
   lists this port as holding only for lines a test has lost, and poisons the line first when it lists the port as
   owner.
 - For the ECC tests the ROB model can keep a load to one pipe, issue it a set number of cycles after the address
-  issue of each older overlapping store, and flush from a chosen operation.
+  issue of each older overlapping store, and flush from a chosen operation. For the ordering tests it can also
+  hold a store's address until a set number of cycles after a younger load's first issue.
 - The specification gives no bound from a probe's handshake to its answer yet. The L2 model times every probe in
   every test from its handshake to the first beat of its answer, restarting at the release-ack when the probe
   waits for one, and fails the test past 256 cycles (the parameter ``PROBE_ANSWER_BOUND``, or
@@ -650,6 +654,13 @@ Tests
        passes are grouped by pipe and by what ran in the issue cycle (nothing, a store address, a vector
        operation), each group needs at least 16, and ``PERF load_to_use`` lines give each group's count and
        range. Cancelled passes are only counted.
+   * - ``top_late_order``
+     - Review case R12-1. An older 8-byte store and a load of the same bytes on a cached line, with the store's
+       address issued in the cycle of the load's issue or one to four cycles after it, on each pipe, in two
+       rounds. The store's S2 then finds the load in L3, in L4 or done in the LQ, after the load has read the old
+       bytes. Every such case must raise an ordering replay and the load must commit the model's value, and final
+       memory is compared. Fails unless cases with the load in L3, in L4 and done were seen on both pipes. With
+       the L3 term taken out of the store-load check, the load in L3 commits the old bytes.
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late

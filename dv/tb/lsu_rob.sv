@@ -383,6 +383,20 @@ module lsu_rob
     return 1;
   endfunction
 
+  // A store held for a younger load issues its address a set number of cycles after that load's first
+  // issue, so the load is further down its pipe when the store's ordering search comes.
+  function automatic bit store_may_issue(rob_entry store_entry);
+    int load_seq = store_after_load_of[store_entry.op.seq];
+    int gap = store_gap_of.exists(store_entry.op.seq) ? store_gap_of[store_entry.op.seq] : 0;
+    for (rob_idx_t i = head; i != tail; i++) begin
+      rob_entry entry = rob[i];
+      if (entry == null || entry.killed || entry.op.seq != load_seq) continue;
+      return entry.ld_issued && cycle >= entry.issue_edge + gap;
+    end
+    // The load has left the ROB or is being dispatched again after a flush.
+    return committed.exists(load_seq);
+  endfunction
+
   function automatic rob_entry pick(int port);
     rob_entry candidates[$];
     for (rob_idx_t i = head; i != tail; i++) begin
@@ -395,7 +409,10 @@ module lsu_rob
           if (load_pipe_of.exists(entry.op.seq) && load_pipe_of[entry.op.seq] != port) continue;
           if (!load_may_issue(i)) continue;
         end
-        2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
+        2: begin
+          if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
+          if (store_after_load_of.exists(entry.op.seq) && !store_may_issue(entry)) continue;
+        end
         default:
         if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued || !data_ready(
                 entry

@@ -76,6 +76,8 @@ package lsu_tb_pkg;
   int probe_on_grant_pct = 0;  // chance of a probe to I queued at the last beat of a grant
   int load_pipe_of[int];  // load pipe by program position, for loads that must use one pipe
   int load_gap_of[int];  // cycles a load waits after older overlapping store addresses, by position
+  int store_after_load_of[int];  // a store address issues only after this load's first issue, by position
+  int store_gap_of[int];  // and at least this many cycles after it
   bit flush_request = 0;  // the ROB model flushes from the op at flush_request_seq, then clears it
   int flush_request_seq;
 

@@ -1254,6 +1254,7 @@ module tb_lsu;
       "vec_elem_rate": test_vec_elem_rate();
       "vec_partial_throughput": test_vec_partial_throughput();
       "order_random": test_order_random(3000);
+      "late_order": test_late_order(2);
       "load_load": test_load_load(400);
       "ll_probe": test_ll_probe(48);
       "replay_bank": test_replay("bank");
