@@ -792,3 +792,72 @@ no fault in them beyond these rows.
        beat 1 of the same source in the next cycle, would fail ``top_r10_3``, whose L2 model leaves gaps between
        the beats on purpose. It can land once that test turns the assertion off.
      - not tested
+
+Review of the registered decode status
+--------------------------------------
+
+The data RAM's SECDED status is registered in L3, and a new stage L4 voids a writeback that used a word in error
+with a late cancel and reports the result, fault record, replay reason and error event from the registered status.
+A load still writes back in L3, and a correctable error costs 5 extra cycles. The plan was reviewed from the
+documents before its RTL was finished. The rows below are the findings that the RTL of this change answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12-1
+     - With the LQ result written in L4, an older store whose S2 comes while an overlapping younger load is in L3
+       with cache data finds the entry neither done nor in L2. The load is not reported and commits the old
+       bytes. A load in L4 in that cycle is done in the LQ only by S3.
+     - data corruption
+     - The pipe drives ``l3_tap_o`` with ``l3_done_o``, the data sources and the SQ store of the L3 pass, and the
+       store-load check takes such a load as it takes one from L2, judged by its L3 sources. A load in L4 is
+       done in the LQ by S3, and its sources come from ``ld_result``. ``l4_tap_o`` gives the same fields in L4.
+       An assertion checks that every live tap names an entry in flight with the same ROB index, PA and bytes.
+     - ``top_late_order`` (with the L3 term taken out, the load in L3 commits the old bytes),
+       ``top_order_random``
+   * - R12-3
+     - The plan did not say what the buffer's capture from registered words costs, nor what happens when a second
+       correctable read of the same pipe comes within the hold.
+     - clarity
+     - The unit note gives 613 flops a pipe, 5 of them added by the registered status. A second entry a pipe
+       would cost about 350 flops a pipe and is not built. A newer capture replaces the entry, and the first load
+       then takes one more pass.
+     - ``top_ecc`` (both pipes with errors), ``top_r10_4`` (two corrections on one pipe)
+   * - R12-4
+     - A lane access reports in V3, the cycle of the L4 of a load that took the L0 slot just before it, so the
+       plan gave the error log two more ports, seven in all, with wider counts and a wider record pick.
+     - area
+     - The lane's event is registered once more, so each report comes four cycles after the L0 slot of its pass
+       and the two of a pipe never meet. They share one port, and the log keeps five. An assertion checks that
+       the two are never valid together.
+     - the assertion, in every top-level test, ``top_errlog``, ``top_vec_element_ce``, ``top_vec_group_ce``
+   * - R12-5
+     - The correction buffer held its words for two cycles, while the second pass now reaches L2 three cycles
+       after the capture. The pass would miss the entry, read the RAM again and replay again, and a stuck bit
+       would never let the load complete.
+     - hang
+     - The entry is held from t+2 to t+4 by a 2-bit age, and the second pass is served in its L2 at t+4. An
+       assertion bounds the age, and a cover point marks a serve in the last cycle of the hold.
+     - ``top_ecc`` (stuck bit, 5 extra cycles on every load), ``top_ecc_mark``
+   * - R12-7
+     - The plan did not give the cost of a replay now that every result comes in L4.
+     - clarity
+     - The unit note gives it. A replay that is ready at once enters L0 six cycles after its pass, one more than
+       before, and an ``RP_ECC`` replay five. A late cancel costs the core the reissue of what it issued on the
+       voided value in the cycle after the writeback.
+     - ``top_throughput``, ``top_ecc``
+   * - R12-8
+     - The plan's flush rule dropped the error event of a pass killed in L4, while the interface logs it unless
+       the flush comes by the writeback cycle, so a stuck word met by a load flushed in that cycle was lost. A
+       lane event that met the pipe's event on a shared port would have been lost too.
+     - lost event
+     - The event is gated only by the flush up to L3, and the ports merge without loss (R12-4). A stuck word is
+       logged once for each load that reads it. A load whose entry is dropped by a write or a newer capture
+       before its second pass reads the word again and logs it again.
+     - ``top_ecc`` (stuck bit, six loads and six events, and the flush at the replay), ``top_errlog``

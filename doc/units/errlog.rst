@@ -37,7 +37,7 @@ Ports
    * - ``event_i[5]``
      - in
      - ``lcr_err_event_t`` from load pipe 0, load pipe 1, the drain lane, the line reads and the tag repair, in
-       that order
+       that order. The port of a load pipe also carries the events of the vector lane beside it.
 
 Event path
 ----------

@@ -108,15 +108,24 @@ L4 acts on the L3/L4 register only:
 - A pass that read a word in error from the RAM reports its error event (source 0, syndrome and PA of the first
   used word with a nonzero syndrome).
 
-Each pipe's event goes to an error log port of its own, apart from the vector lane beside that pipe. A lane access
-that takes the L0 slot right after a scalar load reports in its V3, the cycle of that load's L4, so the two can
-meet. The log therefore takes seven ports instead of five.
+The pipe and the vector lane beside it share one error log port. A lane access reports in its V3, which is the
+cycle of the L4 of a scalar load that took the L0 slot just before it, so the two reports could meet. The top
+therefore registers the lane's event once more before the merge. Each report then comes four cycles after the L0
+slot of its pass, and since a slot holds either a load or a lane access, the two never meet on the port. An
+assertion checks this. The lane's events reach the log one cycle later than before, and the log keeps its five
+ports.
 
 ``ld_wakeup`` is raised in L1 for each load in L1, whatever its later outcome. It comes from registered state
 only and is not held back by a flush in the same cycle, since all consumers of the wakeup are younger than the
 load and die in the same flush. In L3 each load that is still live gives exactly one of ``ld_wb`` and
 ``ld_cancel``. In L4 it gives ``ld_result``, and at most one late cancel, which only follows a writeback with
 ``poison`` clear.
+
+A replay that is ready at once now enters L0 six cycles after its pass did, one cycle later than when the result
+came in L3, because ``lcr_replay`` registers the L4 result before the search. An ``RP_ECC`` replay keeps five,
+because ``lcr_replay`` picks it from the L4 result directly. The core pays for a late cancel with the reissue of
+the operations it issued on the voided value in cycle w+1, and the load's final writeback comes five cycles after
+the voided one.
 
 Outcome
 ~~~~~~~
@@ -302,12 +311,25 @@ no value, and L4 writes its fault record. A served pass reads no RAM word and lo
      - L3. The words come from the buffer, and the load writes back for good.
 
 A load issued in cycle t-3 therefore writes back for good in t+5, 5 cycles later than without the error, against
-the limit of 6. The entry is held for three cycles, one more than before, because the second pass reaches L2 one
-cycle later. A pass of the pipe that matches the entry in its L2 at t+2 or t+3 is served too and reads the same
+the limit of 6. The entry is held for three cycles (t+2 to t+4), one more than before, because the second pass
+reaches L2 one cycle later. A pass of the pipe that matches the entry in its L2 at t+2 or t+3 is served too and reads the same
 corrected words. Fill beats and writes of either drain slot clear the entry from the L3 read on, as before. A new
 capture on the same pipe replaces it, and the load whose words it held then reads the RAM again on its next pass
 and replays once more. A flush does not clear the buffer, and the scrub of a word corrected for a killed load still
 happens.
+
+The buffer costs 613 flops a pipe: 58 for the L3 place, 204 for the L3/L4 register (two raw code words, place,
+read flag and status), 205 for the entry (two words, place, mark and a 2-bit age) and 146 for the output
+register. The registered status adds 5 of them a pipe (the ``ce`` and ``ue`` flops, the mark in the entry and the
+output, and one bit of age). A second entry a pipe, which would keep a load's words when another correctable read
+of the same pipe comes within the hold, would cost about 350 flops a pipe, so we keep one. That case costs the
+first load one more pass and is the correction-buffer row of the known issues.
+
+A stuck bit is logged once for each load that meets it. The first pass reads the RAM and logs one event in its
+L4, and the second pass is served from the buffer and logs nothing. The event of a pass is dropped only when a
+flush kills the load in L3 or earlier. A flush in the L4 cycle kills the late cancel, result and fault record but
+not the event, because the word was read. A load whose entry a write or a newer capture drops before its second
+pass reads the RAM again, and when the bit is stuck that pass logs a second event.
 
 Load queue
 ~~~~~~~~~~
@@ -319,20 +341,43 @@ their rules (``units/lq.rst``):
   looked up its resource four cycles before it reports.
 - The store-load check must know, for a load in L3 in the cycle of the store's S2, whether the pass writes back and
   where its bytes came from, before the LQ entry holds the result. The pipe drives this in L3 from registered state
-  (``l3_valid_o``, ``l3_lq_idx_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``). ``l3_done_o`` is set for a
-  pass that writes back or ends the low half of a split load.
+  (``l3_tap_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``). ``l3_done_o`` is set for a pass that writes back
+  or ends the low half of a split load.
 - The load-load check of an older load is gated by ``l3_done_o`` in place of the L3 result.
 
 A pass that L4 turns into an ``RP_ECC`` replay has then counted as done for both checks, which costs at most the
 refetch of a younger load.
+
+The taps ``l3_tap_o`` and ``l4_tap_o`` (``lcr_ld_tap_t``) give the LQ index, ROB index, PA and load-relative byte
+mask of the pass in L3 and in L4, valid while the pass is live. The store-load check covers a load that has taken
+its data as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Load in the store's S2 cycle
+     - Taken by
+   * - L2
+     - the L2 tap, whatever the outcome
+   * - L3
+     - ``l3_tap_o`` with ``l3_done_o``, and the sources and SQ store of the L3 pass
+   * - L4
+     - the LQ entry, which ``ld_result_o`` marks done at the end of that cycle, and the sources of the result
+   * - later
+     - the LQ entry
+
+The check compares the store with the entry's PA and size, which the pass wrote in L1, so the taps' address fields
+are not needed for it. An assertion checks that each live tap names an entry that is still in flight with the
+same ROB index and PA, and whose bytes cover those of the pass.
 
 Flush
 ~~~~~
 
 An op is killed when ``flush_valid_i`` is high and ``rob_at_or_younger(rob_idx, flush_rob_idx_i, rob_head_i)``. It
 leaves the pipe in the stage where it is killed. A load killed in L1 makes no LQ address write, a load killed in any
-stage up to L3 gives no writeback or cancel, and a load killed in any stage up to L4 gives no late cancel, LQ
-result, fault record or error event. The tag read, the DTLB lookup and the cache and forwarding requests of a load
+stage up to L3 gives no writeback, cancel or error event, and a load killed in any stage up to L4 gives no late
+cancel, LQ result or fault record. The tag read, the DTLB lookup and the cache and forwarding requests of a load
 killed in that cycle are still sent, to keep the flush compare off those paths. Their answers are dropped, and a
 DTLB miss of a killed load may still start a walk.
 
@@ -575,11 +620,15 @@ Load pipe ports
      - out
      - L3
      - cancel or writeback
-   * - ``l3_valid_o``, ``l3_lq_idx_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``
+   * - ``l3_tap_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``
      - out
      - L3
-     - load in L3, whether the pass writes back or ends a split low half, its data sources and the SQ store found,
-       for the ordering checks
+     - load in L3 (LQ and ROB index, PA, byte mask), whether the pass writes back or ends a split low half, its
+       data sources and the SQ store found, for the ordering checks
+   * - ``l4_tap_o``
+     - out
+     - L4
+     - load in L4, live, with the same fields as ``l3_tap_o``
    * - ``ld_late_cancel_valid_o``, ``ld_late_cancel_rob_idx_o``
      - out
      - L4
@@ -653,7 +702,5 @@ Store-address pipe ports
 Not built yet
 ~~~~~~~~~~~~~
 
-- The late stage. The RTL still decides the data ``ce`` and ``ue`` rows in L3 from the cache's decode status,
-  reports the result, fault write and error event in L3, keeps its own copy of the SQ's response in the L2/L3
-  register and captures correctable words in the correction buffer from the unregistered status.
+- The SQ's registered response. The RTL still keeps its own copy of the SQ's response in the L2/L3 register.
 
