@@ -1027,9 +1027,10 @@ module lsu_rob
       if (ordrep_pending && idx == ordrep_idx) break;
       case (entry.op.kind)
         K_NOP: take = 1;
-        // A writeback in cycle w can still be voided by a late cancel in w+1.
+        // A writeback in cycle w can still be voided by a late cancel in w+1, which is sampled one step
+        // later. The commit count goes out a cycle after the step, in w+2 at the earliest.
         K_LOAD:
-        take = entry.wb_done && cycle >= entry.wb_edge + 2 && !entry.wb_fault &&
+        take = entry.wb_done && cycle >= entry.wb_edge + 1 && !entry.wb_fault &&
             lq_count < COMMIT_LQ_W;
         K_STORE: take = entry.st_done && !entry.st_fault && sq_count < COMMIT_SQ_W;
         K_FENCE, K_LR, K_SC, K_AMO:

@@ -43,7 +43,8 @@ function automatic bit result_of(int seq, output longint unsigned value);
   for (rob_idx_t i = head; i != tail; i++) begin
     rob_entry entry = rob[i];
     if (entry == null || entry.killed || entry.wrong_path || entry.op.seq != seq) continue;
-    if (entry.op.kind == K_LOAD && entry.wb_done && cycle >= entry.wb_edge + 2 && !entry.wb_poison) begin
+    // A value is used only once no late cancel can void it, so its dependent issues in w+2 at the earliest.
+    if (entry.op.kind == K_LOAD && entry.wb_done && cycle >= entry.wb_edge + 1 && !entry.wb_poison) begin
       value = entry.wb_data;
       return 1;
     end

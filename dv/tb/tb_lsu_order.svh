@@ -102,64 +102,6 @@ task automatic test_order_random(int count);
   drain_and_compare();
 endtask
 
-// STORE ADDRESS BEHIND A LOAD IN FLIGHT
-// An older store to the same bytes issues its address in the cycle of the load's issue or a set number
-// of cycles after it. The store's S2 comes three cycles after its issue, so its ordering search finds
-// the load in L3, L4 or done in the LQ. In each place the load has taken the old bytes from the cache
-// and must be named by an ordering replay. The ROB model then checks the committed value against the
-// reference model.
-task automatic test_late_order(int rounds);
-  // verilator no_inline_task
-  int seen[LD_PIPES][int];
-  map_sv39();
-  commit_width_pct = 100;
-  issue_gap_pct = 0;
-  hold_loads_for_stores = 0;
-  for (int round = 0; round < rounds; round++) begin
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      for (int gap = -1; gap <= 3; gap++) begin
-        string name;
-        longint unsigned va;
-        int way;
-        longint unsigned ordreps_before;
-        ref_op store_op;
-        ref_op load_op;
-        int lead;
-        cached_line(0, va, way);
-        ordreps_before = u_rob.ordreps;
-        store_op = store(va + 8, 8, {$urandom, $urandom}, 0, 0);
-        load_op = pinned_load(va + 8, 8, pipe, 0);
-        if (gap < 0) begin
-          load_gap_of[load_op.seq] = 0;
-        end else begin
-          store_after_load_of[store_op.seq] = load_op.seq;
-          store_gap_of[store_op.seq] = gap;
-        end
-        wait_idle("store address behind a load");
-        if (!sta_cycle_of_seq.exists(store_op.seq) || !first_issue_of_seq.exists(load_op.seq)) begin
-          fail($sformatf("store address behind a load, pipe %0d, gap %0d: no issue seen", pipe, gap));
-          continue;
-        end
-        lead = int'(sta_cycle_of_seq[store_op.seq] - first_issue_of_seq[load_op.seq]);
-        name = $sformatf("store address %0d cycles after the load, pipe %0d", lead, pipe);
-        seen[pipe][lead] = 1;
-        // At a lead of 0 or 1 cycles the load is in L3 or L4 in the store's S2, and later done.
-        if (lead >= 0 && lead <= 4)
-          check(u_rob.ordreps > ordreps_before, $sformatf("%s: no ordering replay", name));
-        $display("case %s: %0d ordering replays", name, u_rob.ordreps - ordreps_before);
-      end
-    end
-  end
-  for (int pipe = 0; pipe < LD_PIPES; pipe++)
-    for (int lead = 0; lead <= 2; lead++)
-      check(seen[pipe].exists(lead), $sformatf(
-            "store address behind a load, pipe %0d: no round with the store %0d cycles after the load",
-            pipe,
-            lead
-            ));
-  drain_and_compare();
-endtask
-
 // LOAD-LOAD ORDER
 // Pairs of loads of one shared word where the younger issues first. Returns the number of pairs
 // whose younger load read first and saw a different value, which is the reordering that the

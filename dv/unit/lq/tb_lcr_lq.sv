@@ -8,7 +8,7 @@ module tb_lcr_lq;
   localparam int unsigned ROB_WINDOW = 240;
   localparam int unsigned SRC_W = 3;
   localparam int unsigned COMMIT_CNT_W = $clog2(COMMIT_LQ_W + 1);
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = 5;  // L0 to L4, the result in L4
   localparam int unsigned HOT_LINES = 6;
   localparam logic [LINE_ADDR_W-1:0] LINE_BASE = LINE_ADDR_W'(56'h00_0000_8001_2340 >> LINE_OFF_W);
   localparam int unsigned WAKE_POOL = 8;  // SQ indices used as wake tags
@@ -121,6 +121,12 @@ module tb_lcr_lq;
       .ld_result_fwd_idx_i('0),
       .l2_valid_i('0),
       .l2_lq_idx_i('0),
+      .l3_tap_i('0),
+      .l4_tap_i('0),
+      .l3_done_i('0),
+      .l3_fault_i('0),
+      .l3_src_i('0),
+      .l3_fwd_idx_i('0),
       .ord_st_search_i('0),
       .ord_vec_search_i('0),
       .lr_check_valid_i(1'b0),
@@ -227,7 +233,7 @@ module tb_lcr_lq;
   int               lq_tail;
   int               lq_count;
   lcr_replay_pick_t pick_q       [LD_PIPES];
-  lcr_wake_t        wake_hist    [       3];  // events of cycles t-1, t-2, t-3
+  lcr_wake_t        wake_hist    [       4];  // events of cycles t-1 to t-4
   lcr_cause_e       lq_cause     [LQ_DEPTH];
   xword_t           lq_tval      [LQ_DEPTH];
   lcr_cause_e       sq_cause     [SQ_DEPTH];
@@ -306,7 +312,7 @@ module tb_lcr_lq;
   int unsigned checks;
   int unsigned errors;
   int unsigned cov_wake[16];
-  int unsigned cov_window[4];
+  int unsigned cov_window[5];
   int unsigned cov_window_reason[16];
   int unsigned cov_ecc_pick;
   int unsigned cov_ecc_mark_kept;  // correctable-error pick of a marked entry
@@ -614,24 +620,24 @@ module tb_lcr_lq;
   task automatic gen_pipes();
     int chosen[LD_PIPES];
     for (int p = 0; p < int'(LD_PIPES); p++) begin
-      stage_t l3 = pipe_stage[p][3];
+      stage_t l4 = pipe_stage[p][STAGES-1];
       stage_t l1 = pipe_stage[p][1];
       chosen[p] = -1;
 
-      // L3 result
+      // L4 result
       ld_result[p] = lcr_ld_result_t'({$urandom, $urandom});
       ld_result[p].valid = 1'b0;
       ld_result_src[p] = SRC_W'($urandom);
       ld_tval[p] = {$urandom, $urandom};
-      if (l3.valid) begin
+      if (l4.valid) begin
         lcr_ld_result_t r = ld_result[p];
         r.valid  = 1'b1;
-        r.lq_idx = lq_idx_t'(l3.lq_idx);
-        if (forced.exists(l3.lq_idx)) begin
-          r.outcome  = forced[l3.lq_idx].outcome;
-          r.reason   = forced[l3.lq_idx].reason;
-          r.wake_tag = forced[l3.lq_idx].tag;
-          forced.delete(l3.lq_idx);
+        r.lq_idx = lq_idx_t'(l4.lq_idx);
+        if (forced.exists(l4.lq_idx)) begin
+          r.outcome  = forced[l4.lq_idx].outcome;
+          r.reason   = forced[l4.lq_idx].reason;
+          r.wake_tag = forced[l4.lq_idx].tag;
+          forced.delete(l4.lq_idx);
         end else if (chance(p_replay)) begin
           r.outcome  = LD_REPLAY;
           r.reason   = random_reason();
@@ -1056,7 +1062,7 @@ module tb_lcr_lq;
       end
     end
 
-    // L3 results
+    // L4 results
     for (int p = 0; p < int'(LD_PIPES); p++) begin
       lcr_ld_result_t r = ld_result[p];
       if (!r.valid) continue;
@@ -1083,7 +1089,7 @@ module tb_lcr_lq;
               hit = 1'b1;
               cov_window[0]++;
             end else begin
-              for (int h = 0; h < 3; h++) begin
+              for (int h = 0; h < 4; h++) begin
                 if (wake_match(r.reason, r.wake_tag, wake_hist[h])) begin
                   hit = 1'b1;
                   cov_window[h+1]++;
@@ -1206,6 +1212,7 @@ module tb_lcr_lq;
     report = rep;
 
     // Event window
+    wake_hist[3] = wake_hist[2];
     wake_hist[2] = wake_hist[1];
     wake_hist[1] = wake_hist[0];
     wake_hist[0] = wake;
@@ -1446,19 +1453,19 @@ module tb_lcr_lq;
       RP_FENCE: ev.fence_done = 1'b1;
       default: ;
     endcase
-    if (offset == -4) begin
+    if (offset == -5) begin
       event_at[cycle] = ev;
       step();
     end
 
-    // Issue now: L0 in this cycle, L3 three cycles later
-    result_cycle = cycle + 3;
-    if (offset > -4) event_at[result_cycle+offset] = ev;
+    // Issue now: L0 in this cycle, the result in L4 four cycles later
+    result_cycle = cycle + 4;
+    if (offset > -5) event_at[result_cycle+offset] = ev;
     else event_at[result_cycle+3] = ev;
     step_issue_on(pipe_sel, idx);
     if (reason == RP_ECC) expect_pick = result_cycle + 1;
-    else if (immediate(reason) || (offset >= -3 && offset <= 0)) expect_pick = result_cycle + 2;
-    else if (offset == -4) expect_pick = result_cycle + 5;
+    else if (immediate(reason) || (offset >= -4 && offset <= 0)) expect_pick = result_cycle + 2;
+    else if (offset == -5) expect_pick = result_cycle + 5;
     else expect_pick = result_cycle + offset + 2;
 
     // Run until the pick
@@ -1518,7 +1525,7 @@ module tb_lcr_lq;
   task automatic directed_wakes();
     lcr_replay_e reasons[] = '{RP_TLB, RP_WALK_FULL, RP_MSHR_FULL, RP_MSHR, RP_STORE, RP_FENCE};
     foreach (reasons[i]) begin
-      for (int offset = -4; offset <= 3; offset++) begin
+      for (int offset = -5; offset <= 3; offset++) begin
         directed_wake(reasons[i], offset, (i + offset + 8) % 2);
       end
     end
@@ -1629,8 +1636,9 @@ module tb_lcr_lq;
         cov_wake[RP_TLB], cov_wake[RP_WALK_FULL], cov_wake[RP_MSHR_FULL], cov_wake[RP_MSHR],
         cov_wake[RP_STORE], cov_wake[RP_FENCE], cov_head_wake);
     $display(
-        "ready at once by window: same %0d, t-1 %0d, t-2 %0d, t-3 %0d; ecc picks %0d, two picks %0d",
-        cov_window[0], cov_window[1], cov_window[2], cov_window[3], cov_ecc_pick, cov_two_picks);
+        "ready at once by window: same %0d, t-1 %0d, t-2 %0d, t-3 %0d, t-4 %0d; ecc picks %0d, two picks %0d",
+        cov_window[0], cov_window[1], cov_window[2], cov_window[3], cov_window[4], cov_ecc_pick,
+        cov_two_picks);
     $display(
         "flush %0d: dispatch %0d result %0d fault-write %0d pa %0d issue %0d pick %0d ecc %0d event %0d",
         cov_flush, cov_flush_dispatch, cov_flush_result, cov_flush_fault_write, cov_flush_pa,
