@@ -114,7 +114,7 @@ The queue answers no index that arrives in the same cycle. The pipe reads an ent
   register of the pipe, the only index that a replay reads them by, and leave on ``rd_va_o``, ``rd_pa_o``,
   ``rd_pa_valid_o`` and ``rd_split_high_o``. They arrive in L0 as before.
 
-L3 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
+L4 ends every pass with one ``lcr_ld_result_t`` per pipe, which clears inflight:
 
 - ``LD_DONE`` sets done, records poison, the data sources from ``ld_result_src_i`` and the SQ index from
   ``ld_result_fwd_idx_i``.
@@ -154,12 +154,12 @@ Each reason has one wake condition. Walk and SQ indices are taken from the low b
      - the entry's ROB index equals ``rob_head_i``
 
 A waiting entry becomes ready at the edge after a cycle in which its event occurs, or, for ``RP_HEAD``, in which
-``rob_head_i`` matches. The events are pulses, and a pass may have looked up its resource up to three cycles
-before it reports in L3. We therefore keep the events of the last three cycles. A replay result whose event occurred
-in its own cycle or in any of the three before it is ready at once. This can replay a load once more than needed,
+``rob_head_i`` matches. The events are pulses, and a pass may have looked up its resource up to four cycles
+before it reports in L4. We therefore keep the events of the last four cycles. A replay result whose event occurred
+in its own cycle or in any of the four before it is ready at once. This can replay a load once more than needed,
 but a wake is never lost. ``RP_HEAD`` is not checked against this window because its condition is a level.
 
-The outcome of a pass is known late in L3, so ``lcr_replay`` registers each replay result (other than
+The outcome of a pass is known late in L4, so ``lcr_replay`` registers each replay result (other than
 ``RP_ECC``) and writes waiting or ready into the entry in the next cycle. The window check is made in that next
 cycle too, against a history that keeps one cycle more, so the late reason and tag only enter a register. A result
 that is ready at once is also offered to that cycle's search directly, which keeps its pick at t+2. A result that waits becomes
@@ -173,7 +173,7 @@ Each cycle, every pipe picks the oldest ready entry bound to it, and the pick is
 ``replay_pick_o[p]`` for the L0 slot of the next cycle, where it has priority over the issue port. The picked entry
 becomes inflight at once, so it is not picked again. A correctable-error result skips the search. The result in
 cycle t of pipe p with ``RP_ECC`` is itself registered as that pipe's pick, so the load is in L0 at t+1 and in L3
-at t+4, which is 4 cycles later than the writeback it replaced. Any other ready-at-once result gives a pick in L0 at
+at t+4, which is 5 cycles later than the writeback it replaced. Any other ready-at-once result gives a pick in L0 at
 t+2 at the earliest. A waiting entry whose event occurs in cycle t is in L0 at t+2 at the earliest.
 
 The search over 72 entries must fit in one cycle. We split it at the head. One priority encoder finds the lowest
@@ -210,18 +210,22 @@ Ordering checks
   against the search mask beside the 50-bit line compare and an 8-bit ROB age compare. The loads in L2 of each
   pipe (``l2_valid_i``, ``l2_lq_idx_i``) are marked in the same cycle. Whether each entry's source is older than
   the store is also found here. The cache and the CSB are always older. An SQ-only source is older when the
-  forwarding store lies further back from the load's SQ tail than the checked store. A load in L3 at t writes its
+  forwarding store lies further back from the load's SQ tail than the checked store. A load in L4 at t writes its
   sources at the end of t, so its result's sources (``ld_result_src_i``, ``ld_result_fwd_idx_i``) are taken in
-  place of the entry's, whatever its outcome. Hits, source ages, search valids and the L2 marks are registered.
-- S3 (cycle t+1). A hit counts when its load was in L2 at t, or when it is now done and either faulted or had a
-  source older than the store. Loads that were in L3 at t have written their result at the end of t, so the
-  registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
+  place of the entry's, whatever its outcome. A load in L3 at t (``l3_tap_i``) whose pass completes it
+  (``l3_done_i``) is judged here from its L3 pass: it counts when it faulted (``l3_fault_i``) or its L3 sources
+  (``l3_src_i``, ``l3_fwd_idx_i``) are older than the store. Hits, source ages, the L3 verdicts, search valids and
+  the L2 marks are registered.
+- S3 (cycle t+1). A hit counts when its load was in L2 at t, when it was in L3 at t and counted there, or when it
+  is now done and either faulted or had a source older than the store. Loads that were in L4 at t have written
+  their result at the end of t, so the registered queue state gives their outcome. The oldest-violator select therefore starts from flops.
 
 The load-load check runs in L3 of the older load. Its line and translated bit are read from the queue while it is
 in L2, by the L2 index of its pipe, and registered together with a mask of the entries that lie after it in the
 ring. In L3 every marked entry of that line in the mask that is done or in flight hits. Entries allocated between
-L2 and L3 lie past the tail, so the mask already counts them as younger. Only the late outcome (``LD_DONE``, or the ``RP_SPLIT`` that ends a split
-load's low half) gates the found flag, together with a check that the L3 result carries the index seen in L2.
+L2 and L3 lie past the tail, so the mask already counts them as younger. The pipe's L3 tap gates the found flag: a
+pass that completes the load without a fault (``l3_done_i`` and not ``l3_fault_i``, which includes the
+``RP_SPLIT`` that ends a split load's low half), with a check that ``l3_tap_i`` carries the index seen in L2.
 
 A vector load takes part as the older load of each line that one of its accesses reads. Its LQ entry is never
 done and has no PA, so it is never a violator itself. A lane that carries a vector load access in V2 of pipe p
@@ -238,8 +242,8 @@ the ROB head, so every live entry is younger.
 
 The load-load and LR hits are registered before they are reported. At the end of L3 (of V3 for a vector access,
 and of the cycle of ``lr_check_valid_i`` for an LR) each of the three hit vectors (load-load per pipe, LR) is
-registered together with its valid: the late outcome (``LD_DONE`` or ``RP_SPLIT``) with the check that the L3
-result carries the index seen in L2, the vector read flag, or the LR check. In the next cycle, called L4 below, a
+registered together with its valid: the L3 completion with the check that ``l3_tap_i`` carries the index seen
+in L2, the vector read flag, or the LR check. In the next cycle, called L4 below, a
 registered vector counts when its valid is set, and only for entries that are still valid. The store-load vector
 of S3 comes from registers as before.
 
