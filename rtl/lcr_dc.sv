@@ -11,20 +11,20 @@ module lcr_dc
     /* verilator lint_on SYNCASYNCNET */
 
     // LOAD PIPES
-    input  lcr_dc_tag_req_t  [LD_PIPES-1:0] ld_tag_req_i,    // L0
-    input  lcr_dc_ld_req_t   [LD_PIPES-1:0] ld_req_i,        // L2
-    input  lcr_dc_grp_req_t  [LD_PIPES-1:0] ld_grp_i,        // L2, vector window half
-    input  lq_idx_t          [LD_PIPES-1:0] ld_lq_idx_i,     // L2, for a vector access its op's
-    output lcr_dc_ld_rsp_t   [LD_PIPES-1:0] ld_rsp_o,        // L2, without the miss outcome
-    output logic             [LD_PIPES-1:0] ld_tag_busy_o,   // L2, replay with RP_TAG
-    output lcr_dc_ld_data_t  [LD_PIPES-1:0] ld_data_o,       // L3
-    output logic             [LD_PIPES-1:0] ld_marked_o,     // L3, served with an uncorrectable mark
-    output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,   // L3
-    output logic             [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
-    output miss_wake_t       [LD_PIPES-1:0] ld_mshr_id_o,
-    output logic             [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
-    input  logic             [LD_PIPES-1:0] ld_deny_i,       // L3, the request of L2 failed PMP
-    input  logic             [LQ_DEPTH-1:0] lq_kill_i,       // entries a flush kills
+    input lcr_dc_tag_req_t [LD_PIPES-1:0] ld_tag_req_i,  // L0
+    input lcr_dc_ld_req_t [LD_PIPES-1:0] ld_req_i,  // L2
+    input lcr_dc_grp_req_t [LD_PIPES-1:0] ld_grp_i,  // L2, vector window half
+    input lq_idx_t [LD_PIPES-1:0] ld_lq_idx_i,  // L2, for a vector access its op's
+    output lcr_dc_ld_rsp_t [LD_PIPES-1:0] ld_rsp_o,  // L2, without the miss outcome
+    output logic [LD_PIPES-1:0] ld_tag_busy_o,  // L2, replay with RP_TAG
+    output lcr_dc_ld_data_t [LD_PIPES-1:0] ld_data_o,  // L3
+    output logic [LD_PIPES-1:0] ld_marked_o,  // L3, served with an uncorrectable mark
+    output lcr_dc_grp_data_t [LD_PIPES-1:0] ld_grp_data_o,  // L3
+    output logic [LD_PIPES-1:0] ld_mshr_wait_o,  // L3, miss waits for ld_mshr_id_o
+    output miss_wake_t [LD_PIPES-1:0] ld_mshr_id_o,
+    output logic [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
+    input logic [LD_PIPES-1:0] ld_deny_i,  // L3, the request of L2 failed PMP
+    input logic [LQ_DEPTH-1:0] lq_kill_i,  // entries a flush kills
 
     // ERROR EVENTS, drain, line read and tag repair
     output lcr_err_event_t [2:0] err_event_o,

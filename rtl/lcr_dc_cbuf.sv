@@ -18,7 +18,7 @@ module lcr_dc_cbuf
     output logic           [LD_PIPES-1:0]            ld_serve_o,      // buffer answers this pass
 
     // LOADS, L3
-    input  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_i,       // RAM words of the pass
+    input  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] ld_word_i,        // RAM words of the pass
     input  logic [LD_PIPES-1:0]                     ld_ce_i,
     input  logic [LD_PIPES-1:0]                     ld_ue_i,
     output logic [LD_PIPES-1:0]                     ld_buf_valid_o,

@@ -82,14 +82,14 @@ module lcr_ldpipe
     output logic      io_release_o,       // L3
 
     // ORDERING TAPS
-    output logic       l2_valid_o,    // load in L2
-    output lq_idx_t    l2_lq_idx_o,
-    output lcr_ld_tap_t l3_tap_o,
-    output lcr_ld_tap_t l4_tap_o,
-    output logic       l3_done_o,     // the pass writes back or ends a split low half
-    output logic       l3_fault_o,
-    output logic [2:0] l3_src_o,      // data sources {CSB, SQ, cache}
-    output sq_idx_t    l3_fwd_idx_o,  // youngest older store of the SQ search
+    output logic              l2_valid_o,   // load in L2
+    output lq_idx_t           l2_lq_idx_o,
+    output lcr_ld_tap_t       l3_tap_o,
+    output lcr_ld_tap_t       l4_tap_o,
+    output logic              l3_done_o,    // the pass writes back or ends a split low half
+    output logic              l3_fault_o,
+    output logic        [2:0] l3_src_o,     // data sources {CSB, SQ, cache}
+    output sq_idx_t           l3_fwd_idx_o, // youngest older store of the SQ search
 
     // RESULT, L4
     output lcr_ld_result_t       ld_result_o,
@@ -102,13 +102,13 @@ module lcr_ldpipe
     output xword_t               fault_wr_tval_o,
 
     // WRITEBACK
-    output logic       ld_wakeup_valid_o,         // L1
+    output logic       ld_wakeup_valid_o,        // L1
     output rob_idx_t   ld_wakeup_rob_idx_o,
-    output logic       ld_cancel_valid_o,         // L3
+    output logic       ld_cancel_valid_o,        // L3
     output rob_idx_t   ld_cancel_rob_idx_o,
-    output logic       ld_wb_valid_o,             // L3
+    output logic       ld_wb_valid_o,            // L3
     output lcr_ld_wb_t ld_wb_o,
-    output logic       ld_late_cancel_valid_o,    // L4
+    output logic       ld_late_cancel_valid_o,   // L4
     output rob_idx_t   ld_late_cancel_rob_idx_o
 );
 
@@ -405,29 +405,29 @@ module lcr_ldpipe
   assign l3_live = l3_valid_q && !l3_kill;
 
   lcr_ldpipe_result u_result (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .l3_valid_i         (l3_valid_q),
-      .l3_live_i          (l3_live),
-      .l3_i               (l3_q),
-      .flush_valid_i      (flush_valid_i),
-      .flush_rob_idx_i    (flush_rob_idx_i),
-      .rob_head_i         (rob_head_i),
-      .dc_ld_data_i       (dc_ld_data_i),
-      .dc_ld_marked_i     (dc_ld_marked_i),
-      .dc_mshr_wait_i     (dc_mshr_wait_i),
-      .dc_mshr_id_i       (dc_mshr_id_i),
-      .dc_mshr_busy_i     (dc_mshr_busy_i),
-      .sq_fwd_data_i      (sq_fwd_data_i),
-      .io_data_i          (io_data_i),
-      .io_denied_i        (io_denied_i),
-      .split_va_o         (split_va),
-      .io_take_valid_o    (io_take_valid_o),
-      .io_take_lq_idx_o   (io_take_lq_idx_o),
-      .io_take_rob_idx_o  (io_take_rob_idx_o),
-      .io_take_pa_o       (io_take_pa_o),
-      .io_take_size_o     (io_take_size_o),
-      .io_release_o       (io_release_o),
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .l3_valid_i              (l3_valid_q),
+      .l3_live_i               (l3_live),
+      .l3_i                    (l3_q),
+      .flush_valid_i           (flush_valid_i),
+      .flush_rob_idx_i         (flush_rob_idx_i),
+      .rob_head_i              (rob_head_i),
+      .dc_ld_data_i            (dc_ld_data_i),
+      .dc_ld_marked_i          (dc_ld_marked_i),
+      .dc_mshr_wait_i          (dc_mshr_wait_i),
+      .dc_mshr_id_i            (dc_mshr_id_i),
+      .dc_mshr_busy_i          (dc_mshr_busy_i),
+      .sq_fwd_data_i           (sq_fwd_data_i),
+      .io_data_i               (io_data_i),
+      .io_denied_i             (io_denied_i),
+      .split_va_o              (split_va),
+      .io_take_valid_o         (io_take_valid_o),
+      .io_take_lq_idx_o        (io_take_lq_idx_o),
+      .io_take_rob_idx_o       (io_take_rob_idx_o),
+      .io_take_pa_o            (io_take_pa_o),
+      .io_take_size_o          (io_take_size_o),
+      .io_release_o            (io_release_o),
       .ld_cancel_valid_o       (ld_cancel_valid_o),
       .ld_cancel_rob_idx_o     (ld_cancel_rob_idx_o),
       .ld_wb_valid_o           (ld_wb_valid_o),
@@ -450,8 +450,8 @@ module lcr_ldpipe
   );
 
   // ORDERING TAPS
-  assign l2_valid_o  = l2_valid_q;
-  assign l2_lq_idx_o = l2_q.op.lq_idx;
+  assign l2_valid_o         = l2_valid_q;
+  assign l2_lq_idx_o        = l2_q.op.lq_idx;
   assign l3_tap_o.valid     = l3_live;
   assign l3_tap_o.lq_idx    = l3_q.op.lq_idx;
   assign l3_tap_o.rob_idx   = l3_q.op.rob_idx;
@@ -483,8 +483,8 @@ module lcr_ldpipe
                             (lq_rd_rob_idx_i, 3))
   `LCR_ASSERT(a_woken_first, l3_tap_o.valid |-> $past(ld_wakeup_valid_o, 2) && $past
                              (ld_wakeup_rob_idx_o, 2) == ld_cancel_rob_idx_o)
-  `LCR_ASSERT(a_result_in_l4, ld_result_o.valid |-> $past(l3_tap_o.valid) && ld_result_o.lq_idx == $past
-                              (l3_tap_o.lq_idx))
+  `LCR_ASSERT(a_result_in_l4, ld_result_o.valid |-> $past(l3_tap_o.valid)
+                              && ld_result_o.lq_idx == $past(l3_tap_o.lq_idx))
 
   `LCR_ASSERT(a_cache_after_checks, dc_ld_req_o.valid |-> fwd_req_o.valid)
   `LCR_ASSERT(a_pa_copies, l2_valid_q |-> l2_cache_pa_q == l2_q.op.pa && l2_fwd_pa_q == l2_q.op.pa)

@@ -37,15 +37,15 @@ module lcr_ldpipe_result
     output logic      io_release_o,
 
     // L3 RESULTS
-    output logic       ld_cancel_valid_o,
-    output rob_idx_t   ld_cancel_rob_idx_o,
-    output logic       ld_wb_valid_o,
-    output lcr_ld_wb_t ld_wb_o,
-    output logic       l3_done_o,           // writes back or ends a split low half
-    output logic       l3_fault_o,
-    output logic [2:0] l3_src_o,            // data sources {CSB, SQ, cache}
-    output sq_idx_t    l3_fwd_idx_o,        // youngest older store of the SQ search
-    output lcr_ld_tap_t l4_tap_o,
+    output logic              ld_cancel_valid_o,
+    output rob_idx_t          ld_cancel_rob_idx_o,
+    output logic              ld_wb_valid_o,
+    output lcr_ld_wb_t        ld_wb_o,
+    output logic              l3_done_o,            // writes back or ends a split low half
+    output logic              l3_fault_o,
+    output logic        [2:0] l3_src_o,             // data sources {CSB, SQ, cache}
+    output sq_idx_t           l3_fwd_idx_o,         // youngest older store of the SQ search
+    output lcr_ld_tap_t       l4_tap_o,
 
     // L4 RESULTS
     output logic                 ld_late_cancel_valid_o,
@@ -53,7 +53,7 @@ module lcr_ldpipe_result
     output lcr_ld_result_t       ld_result_o,
     output logic           [2:0] ld_result_src_o,
     output sq_idx_t              ld_result_fwd_idx_o,
-    output lcr_err_event_t       err_event_o,             // array error on the bytes used
+    output lcr_err_event_t       err_event_o,               // array error on the bytes used
     output logic                 fault_wr_valid_o,
     output lq_idx_t              fault_wr_lq_idx_o,
     output lcr_cause_e           fault_wr_cause_o,
@@ -289,7 +289,7 @@ module lcr_ldpipe_result
     end
   end
 
-  assign ld_late_cancel_valid_o = l4_live && l4_late && l4_q.verdict.outcome == LD_DONE;
+  assign ld_late_cancel_valid_o   = l4_live && l4_late && l4_q.verdict.outcome == LD_DONE;
   assign ld_late_cancel_rob_idx_o = l4_q.rob_idx;
 
   always_comb begin
@@ -303,19 +303,19 @@ module lcr_ldpipe_result
     ld_result_o.poison   = l4_verdict.poison;
   end
 
-  assign l4_tap_o.valid     = l4_live;
-  assign l4_tap_o.lq_idx    = l4_q.lq_idx;
-  assign l4_tap_o.rob_idx   = l4_q.rob_idx;
-  assign l4_tap_o.pa        = l4_q.pa;
-  assign l4_tap_o.byte_mask = l4_q.byte_mask;
+  assign l4_tap_o.valid      = l4_live;
+  assign l4_tap_o.lq_idx     = l4_q.lq_idx;
+  assign l4_tap_o.rob_idx    = l4_q.rob_idx;
+  assign l4_tap_o.pa         = l4_q.pa;
+  assign l4_tap_o.byte_mask  = l4_q.byte_mask;
 
-  assign ld_result_src_o = l4_q.src;
+  assign ld_result_src_o     = l4_q.src;
   assign ld_result_fwd_idx_o = l4_q.fwd_idx;
 
-  assign fault_wr_valid_o = l4_live && l4_verdict.outcome == LD_FAULT;
-  assign fault_wr_lq_idx_o = l4_q.lq_idx;
-  assign fault_wr_cause_o = l4_verdict.cause;
-  assign fault_wr_tval_o = l4_q.va;
+  assign fault_wr_valid_o    = l4_live && l4_verdict.outcome == LD_FAULT;
+  assign fault_wr_lq_idx_o   = l4_q.lq_idx;
+  assign fault_wr_cause_o    = l4_verdict.cause;
+  assign fault_wr_tval_o     = l4_q.va;
 
   // Error event
   always_comb begin
@@ -343,11 +343,11 @@ module lcr_ldpipe_result
 
   // L4 follows the writeback or cancel of the cycle before
   `LCR_ASSERT(a_result_follows, ld_result_o.valid |-> $past(ld_wb_valid_o || ld_cancel_valid_o))
-  `LCR_ASSERT(a_fault_was_wb,
-              fault_wr_valid_o |-> $past(ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison))
-  `LCR_ASSERT(a_late_cancel_clean,
-              ld_late_cancel_valid_o |-> $past(ld_wb_valid_o && !ld_wb_o.poison && !ld_wb_o.fault) &&
-              $past(ld_wb_o.rob_idx) == ld_late_cancel_rob_idx_o)
+  `LCR_ASSERT(a_fault_was_wb, fault_wr_valid_o |-> $past
+                              (ld_wb_valid_o && ld_wb_o.fault && ld_wb_o.poison))
+  `LCR_ASSERT(a_late_cancel_clean, ld_late_cancel_valid_o |-> $past
+                                   (ld_wb_valid_o && !ld_wb_o.poison && !ld_wb_o.fault) && $past
+                                   (ld_wb_o.rob_idx) == ld_late_cancel_rob_idx_o)
   `LCR_ASSERT(a_late_cancel_ecc,
               ld_late_cancel_valid_o |-> ld_result_o.valid && ld_result_o.reason == RP_ECC)
 

@@ -52,20 +52,20 @@ module lcr_lq
     input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,  // youngest older store found
 
     // ORDERING CHECKS
-    input  logic            [   LD_PIPES-1:0] l2_valid_i,
-    input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
-    input  lcr_ld_tap_t     [   LD_PIPES-1:0] l3_tap_i,
-    input  lcr_ld_tap_t     [   LD_PIPES-1:0] l4_tap_i,
-    input  logic            [   LD_PIPES-1:0] l3_done_i,
-    input  logic            [   LD_PIPES-1:0] l3_fault_i,
-    input  logic [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
-    input  sq_idx_t         [   LD_PIPES-1:0] l3_fwd_idx_i,
-    input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
-    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store accesses
-    input  logic                              lr_check_valid_i,  // LR read its word, from flops
-    input  logic            [LINE_ADDR_W-1:0] lr_check_line_i,
-    output logic                              ordrep_valid_o,
-    output rob_idx_t                          ordrep_rob_idx_o,
+    input logic [LD_PIPES-1:0] l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] l2_lq_idx_i,
+    input lcr_ld_tap_t [LD_PIPES-1:0] l3_tap_i,
+    input lcr_ld_tap_t [LD_PIPES-1:0] l4_tap_i,
+    input logic [LD_PIPES-1:0] l3_done_i,
+    input logic [LD_PIPES-1:0] l3_fault_i,
+    input logic [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
+    input sq_idx_t [LD_PIPES-1:0] l3_fwd_idx_i,
+    input lcr_ord_search_t ord_st_search_i,  // store-address pipe, S2
+    input lcr_ord_search_t ord_vec_search_i,  // vector store accesses
+    input logic lr_check_valid_i,  // LR read its word, from flops
+    input logic [LINE_ADDR_W-1:0] lr_check_line_i,
+    output logic ordrep_valid_o,
+    output rob_idx_t ordrep_rob_idx_o,
 
     // VECTOR LOAD ACCESSES
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,

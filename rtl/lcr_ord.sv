@@ -29,17 +29,17 @@ module lcr_ord
     input sq_idx_t [LQ_DEPTH-1:0] fwd_idx_i,  // SQ entry a completed load forwarded from
 
     // LOADS IN L2 AND L3
-    input logic           [LD_PIPES-1:0]            l2_valid_i,
-    input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
-    input lcr_ld_tap_t    [LD_PIPES-1:0]            l3_tap_i,
-    input lcr_ld_tap_t    [LD_PIPES-1:0]            l4_tap_i,
-    input logic           [LD_PIPES-1:0]            l3_done_i,      // writes back or ends a split low half
-    input logic           [LD_PIPES-1:0]            l3_fault_i,
-    input logic           [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
-    input sq_idx_t        [LD_PIPES-1:0]            l3_fwd_idx_i,
-    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,    // L4
-    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
-    input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
+    input logic [LD_PIPES-1:0] l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] l2_lq_idx_i,
+    input lcr_ld_tap_t [LD_PIPES-1:0] l3_tap_i,
+    input lcr_ld_tap_t [LD_PIPES-1:0] l4_tap_i,
+    input logic [LD_PIPES-1:0] l3_done_i,  // writes back or ends a split low half
+    input logic [LD_PIPES-1:0] l3_fault_i,
+    input logic [LD_PIPES-1:0][SRC_W-1:0] l3_src_i,
+    input sq_idx_t [LD_PIPES-1:0] l3_fwd_idx_i,
+    input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,  // L4
+    input logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,
 
     // VECTOR LOAD ACCESSES, in place of the pipe's own load
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
@@ -236,7 +236,9 @@ module lcr_ord
         for (int p = 0; p < LD_PIPES; p++) begin
           if (l3_tap_i[p].valid && l3_done_i[p] && l3_tap_i[p].lq_idx == lq_idx_t'(i) &&
               (l3_fault_i[p] || l3_src_i[p][0] || l3_src_i[p][2] ||
-               (l3_src_i[p][1] && sq_further_back(sq_tail_i[i], l3_fwd_idx_i[p], search_i[k].sq_idx)))) begin
+               (l3_src_i[p][1] && sq_further_back(
+                  sq_tail_i[i], l3_fwd_idx_i[p], search_i[k].sq_idx
+              )))) begin
             l3_taken[k][i] = 1'b1;
           end
         end
@@ -529,9 +531,11 @@ module lcr_ord
       assign tap = (stage == 0) ? l3_tap_i[p] : l4_tap_i[p];
       assign tap_bytes = {8'h00, tap.byte_mask} << tap.pa[2:0];
 
-      `LCR_ASSERT(tap_in_flight, tap.valid |-> valid_i[tap.lq_idx] && inflight_i[tap.lq_idx] &&
+      `LCR_ASSERT(tap_in_flight,
+                  tap.valid |-> valid_i[tap.lq_idx] && inflight_i[tap.lq_idx] &&
                                  rob_idx_i[tap.lq_idx] == tap.rob_idx)
-      `LCR_ASSERT(tap_address, tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx] == tap.pa &&
+      `LCR_ASSERT(tap_address,
+                  tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx] == tap.pa &&
                                (tap_bytes & ~load_bytes[tap.lq_idx]) == '0)
     end
   end

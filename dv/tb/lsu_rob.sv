@@ -742,8 +742,10 @@ module lsu_rob
         late_cancels++;
         if (!(last_wb_edge[p] + 1 == cycle && last_wb_rob_idx[p] == idx && last_wb_clean[p]))
           fail($sformatf(
-               "pipe %0d: late cancel of ROB %0d without a clean writeback of it in the cycle before", p,
-               idx));
+               "pipe %0d: late cancel of ROB %0d without a clean writeback of it in the cycle before",
+               p,
+               idx
+               ));
         else if (entry_state(idx, $sformatf("pipe %0d late cancel", p)) == 1) begin
           rob_entry entry = rob[idx];
           entry.wb_done   = 0;

@@ -777,7 +777,8 @@ task automatic test_late_order(int rounds);
         end
         wait_idle("store address behind a load");
         if (!sta_cycle_of_seq.exists(store_op.seq) || !first_issue_of_seq.exists(load_op.seq)) begin
-          fail($sformatf("store address behind a load, pipe %0d, gap %0d: no issue seen", pipe, gap));
+          fail($sformatf("store address behind a load, pipe %0d, gap %0d: no issue seen", pipe, gap
+               ));
           continue;
         end
         lead = int'(sta_cycle_of_seq[store_op.seq] - first_issue_of_seq[load_op.seq]);
