@@ -818,7 +818,7 @@ documents before its RTL was finished. The rows below are the findings that the 
      - The pipe drives ``l3_tap_o`` with ``l3_done_o``, the data sources and the SQ store of the L3 pass, and the
        store-load check takes such a load as it takes one from L2, judged by its L3 sources. A load in L4 is
        done in the LQ by S3, and its sources come from ``ld_result``. ``l4_tap_o`` gives the same fields in L4.
-       An assertion checks that every live tap names an entry in flight with the same ROB index, PA and bytes.
+       An assertion checks that every live tap names an entry in flight with the same ROB index, size and PA word.
      - ``top_late_order`` (with the L3 term taken out, the load in L3 commits the old bytes),
        ``top_order_random``
    * - R12-3

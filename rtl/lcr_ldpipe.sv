@@ -450,13 +450,13 @@ module lcr_ldpipe
   );
 
   // ORDERING TAPS
-  assign l2_valid_o         = l2_valid_q;
-  assign l2_lq_idx_o        = l2_q.op.lq_idx;
-  assign l3_tap_o.valid     = l3_live;
-  assign l3_tap_o.lq_idx    = l3_q.op.lq_idx;
-  assign l3_tap_o.rob_idx   = l3_q.op.rob_idx;
-  assign l3_tap_o.pa        = l3_q.op.pa;
-  assign l3_tap_o.byte_mask = l3_q.op.byte_mask;
+  assign l2_valid_o       = l2_valid_q;
+  assign l2_lq_idx_o      = l2_q.op.lq_idx;
+  assign l3_tap_o.valid   = l3_live;
+  assign l3_tap_o.lq_idx  = l3_q.op.lq_idx;
+  assign l3_tap_o.rob_idx = l3_q.op.rob_idx;
+  assign l3_tap_o.pa      = l3_q.op.pa;
+  assign l3_tap_o.size    = l3_q.op.size;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS

@@ -88,7 +88,7 @@ package lcr_ldpipe_pkg;
     rob_idx_t              rob_idx;
     va_t                   va;
     pa_t                   pa;
-    byte_mask_t            byte_mask;
+    lcr_size_e             size;
     verdict_t              verdict;     // of L3
     logic [2:0]            src;         // data sources {CSB, SQ, cache}
     sq_idx_t               fwd_idx;

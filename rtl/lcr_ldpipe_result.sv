@@ -244,7 +244,7 @@ module lcr_ldpipe_result
     l4_d.rob_idx    = l3_i.op.rob_idx;
     l4_d.va         = l3_i.op.va;
     l4_d.pa         = l3_i.op.pa;
-    l4_d.byte_mask  = l3_i.op.byte_mask;
+    l4_d.size       = l3_i.op.size;
     l4_d.verdict    = l3_verdict;
     l4_d.src        = l3_src_o;
     l4_d.fwd_idx    = l3_fwd_idx_o;
@@ -307,7 +307,7 @@ module lcr_ldpipe_result
   assign l4_tap_o.lq_idx     = l4_q.lq_idx;
   assign l4_tap_o.rob_idx    = l4_q.rob_idx;
   assign l4_tap_o.pa         = l4_q.pa;
-  assign l4_tap_o.byte_mask  = l4_q.byte_mask;
+  assign l4_tap_o.size       = l4_q.size;
 
   assign ld_result_src_o     = l4_q.src;
   assign ld_result_fwd_idx_o = l4_q.fwd_idx;

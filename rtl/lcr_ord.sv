@@ -522,21 +522,19 @@ module lcr_ord
   `LCR_ASSERT(vector_read_alone, (older_vec_q & older_seen_q) == '0)
 
   // The store compare reads the entry, so a pass in L3 or L4 must still be in flight there, with the
-  // address and bytes that it read.
+  // word and size that it read. A split half reads its word from an address rounded down.
 `ifndef LCR_SYNTHESIS
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_tap
     for (genvar stage = 0; stage < 2; stage++) begin : g_stage
       lcr_ld_tap_t tap;
-      logic [15:0] tap_bytes;
       assign tap = (stage == 0) ? l3_tap_i[p] : l4_tap_i[p];
-      assign tap_bytes = {8'h00, tap.byte_mask} << tap.pa[2:0];
 
       `LCR_ASSERT(tap_in_flight,
                   tap.valid |-> valid_i[tap.lq_idx] && inflight_i[tap.lq_idx] &&
                                  rob_idx_i[tap.lq_idx] == tap.rob_idx)
       `LCR_ASSERT(tap_address,
-                  tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx] == tap.pa &&
-                               (tap_bytes & ~load_bytes[tap.lq_idx]) == '0)
+                  tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx][PA_W-1:3] == tap.pa[PA_W-1:3] &&
+                               size_i[tap.lq_idx] == tap.size)
     end
   end
 `endif

@@ -606,11 +606,11 @@ package lcr_pkg;
 
   // A load pass in L3 or L4, for the ordering checks
   typedef struct packed {
-    logic       valid;      // not killed
-    lq_idx_t    lq_idx;
-    rob_idx_t   rob_idx;
-    pa_t        pa;
-    logic [7:0] byte_mask;  // load-relative, from PA[2:0] up
+    logic      valid;    // not killed
+    lq_idx_t   lq_idx;
+    rob_idx_t  rob_idx;
+    pa_t       pa;
+    lcr_size_e size;     // of the load, with PA[2:0] it gives the bytes as in the entry
   } lcr_ld_tap_t;
 
   // Replay pick, registered one cycle ahead of the L0 slot it takes

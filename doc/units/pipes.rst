@@ -348,8 +348,8 @@ their rules (``units/lq.rst``):
 A pass that L4 turns into an ``RP_ECC`` replay has then counted as done for both checks, which costs at most the
 refetch of a younger load.
 
-The taps ``l3_tap_o`` and ``l4_tap_o`` (``lcr_ld_tap_t``) give the LQ index, ROB index, PA and load-relative byte
-mask of the pass in L3 and in L4, valid while the pass is live. The store-load check covers a load that has taken
+The taps ``l3_tap_o`` and ``l4_tap_o`` (``lcr_ld_tap_t``) give the LQ index, ROB index, PA and size of the pass in
+L3 and in L4, valid while the pass is live. The size and PA[2:0] give the load's bytes as the entry does. The store-load check covers a load that has taken
 its data as follows:
 
 .. list-table::
@@ -369,7 +369,8 @@ its data as follows:
 
 The check compares the store with the entry's PA and size, which the pass wrote in L1, so the taps' address fields
 are not needed for it. An assertion checks that each live tap names an entry that is still in flight with the
-same ROB index and PA, and whose bytes cover those of the pass.
+same ROB index, size and 8-byte word of the PA. The PA[2:0] of a split half can differ, because the half reads the
+aligned word or doubleword that holds its bytes.
 
 Flush
 ~~~~~
@@ -623,7 +624,7 @@ Load pipe ports
    * - ``l3_tap_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``
      - out
      - L3
-     - load in L3 (LQ and ROB index, PA, byte mask), whether the pass writes back or ends a split low half, its
+     - load in L3 (LQ and ROB index, PA, size), whether the pass writes back or ends a split low half, its
        data sources and the SQ store found, for the ordering checks
    * - ``l4_tap_o``
      - out
