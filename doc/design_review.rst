@@ -815,11 +815,11 @@ documents before its RTL was finished. The rows below are the findings that the 
        with cache data finds the entry neither done nor in L2. The load is not reported and commits the old
        bytes. A load in L4 in that cycle is done in the LQ only by S3.
      - data corruption
-     - The pipe drives ``l3_tap_o`` with ``l3_done_o``, the data sources and the SQ store of the L3 pass, and the
-       store-load check takes such a load as it takes one from L2, judged by its L3 sources. A load in L4 is
-       done in the LQ by S3, and its sources come from ``ld_result``. ``l4_tap_o`` gives the same fields in L4.
-       An assertion checks that every live tap names an entry in flight with the same ROB index, size and PA word.
-     - ``top_late_order`` (with the L3 term taken out, the load in L3 commits the old bytes),
+     - The pipe drives ``l3_load_o`` with the LQ and ROB index, PA and size of its L3 pass, and the store-load
+       check compares it by its own address, whatever its outcome. A load in L4 is done in the LQ by S3, and its
+       sources come from ``ld_result``. ``l4_load_o`` gives the same fields in L4. Assertions check that the
+       entry of a load in L3 or L4 is in flight with the same ROB index, size and PA word.
+     - ``top_late_order`` (with the L3 term of the check taken out, the load in L3 commits the old bytes),
        ``top_order_random``
    * - R12-3
      - The plan did not say what the buffer's capture from registered words costs, nor what happens when a second

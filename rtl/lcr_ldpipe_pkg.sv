@@ -69,11 +69,6 @@ package lcr_ldpipe_pkg;
     ld_op_t     op;
     logic [2:0] load_offset;
     verdict_t   early;
-    byte_mask_t sq_mask;
-    logic       sq_poison;
-    logic       sq_replay;
-    sq_idx_t    sq_wait_idx;
-    fwd_bytes_t csb;
     logic       tag_busy;
     logic       tag_error;
     logic       hit;
@@ -89,6 +84,7 @@ package lcr_ldpipe_pkg;
     va_t                   va;
     pa_t                   pa;
     lcr_size_e             size;
+    logic                  early;       // decided before the cache
     verdict_t              verdict;     // of L3
     logic [2:0]            src;         // data sources {CSB, SQ, cache}
     sq_idx_t               fwd_idx;

@@ -21,6 +21,11 @@ module lcr_ldpipe_result
     input logic            dc_mshr_wait_i,
     input miss_wake_t      dc_mshr_id_i,
     input logic            dc_mshr_busy_i,
+    // The SQ and the CSB register their answers, so they are read here as they arrive.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lcr_fwd_rsp_t    sq_fwd_rsp_i,
+    input lcr_fwd_rsp_t    csb_fwd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input xword_t          sq_fwd_data_i,
     input xword_t          io_data_i,
     input logic            io_denied_i,
@@ -37,15 +42,13 @@ module lcr_ldpipe_result
     output logic      io_release_o,
 
     // L3 RESULTS
-    output logic              ld_cancel_valid_o,
-    output rob_idx_t          ld_cancel_rob_idx_o,
-    output logic              ld_wb_valid_o,
-    output lcr_ld_wb_t        ld_wb_o,
-    output logic              l3_done_o,            // writes back or ends a split low half
-    output logic              l3_fault_o,
-    output logic        [2:0] l3_src_o,             // data sources {CSB, SQ, cache}
-    output sq_idx_t           l3_fwd_idx_o,         // youngest older store of the SQ search
-    output lcr_ld_tap_t       l4_tap_o,
+    output logic          ld_cancel_valid_o,
+    output rob_idx_t      ld_cancel_rob_idx_o,
+    output logic          ld_wb_valid_o,
+    output lcr_ld_wb_t    ld_wb_o,
+    output logic          l3_done_o,            // writes back or ends a split low half
+    output logic          l3_fault_o,
+    output lcr_ord_load_t l4_load_o,            // load with an address in L4, from flops
 
     // L4 RESULTS
     output logic                 ld_late_cancel_valid_o,
@@ -77,9 +80,9 @@ module lcr_ldpipe_result
 
   // The uncached response enters as SQ bytes that cover the load, which keeps it off the RAM path.
   always_comb begin
-    sq_view.mask   = l3_i.sq_mask;
+    sq_view.mask   = sq_fwd_rsp_i.mask;
     sq_view.data   = sq_fwd_data_i;
-    sq_view.poison = l3_i.sq_poison;
+    sq_view.poison = sq_fwd_rsp_i.poison;
     if (l3_i.uncached) begin
       sq_view.mask   = '1;
       sq_view.data   = io_denied_i ? '0 : io_data_i;
@@ -88,18 +91,18 @@ module lcr_ldpipe_result
   end
 
   assign sq_bytes = sq_view.mask & l3_i.op.byte_mask;
-  assign csb_bytes = l3_i.csb.mask & ~sq_view.mask & l3_i.op.byte_mask;
-  assign cache_bytes = l3_i.op.byte_mask & ~(sq_view.mask | l3_i.csb.mask);
+  assign csb_bytes = csb_fwd_rsp_i.mask & ~sq_view.mask & l3_i.op.byte_mask;
+  assign cache_bytes = l3_i.op.byte_mask & ~(sq_view.mask | csb_fwd_rsp_i.mask);
   assign need_cache = |cache_bytes;
-  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && l3_i.csb.poison);
+  assign fwd_poison = (|sq_bytes && sq_view.poison) || (|csb_bytes && csb_fwd_rsp_i.poison);
 
   // Cache bytes, CSB bytes over them, SQ bytes over those
   always_comb begin
     for (int unsigned index = 0; index < LOAD_BYTES; index++) begin
       if (sq_view.mask[index]) begin
         merged[8*index+:8] = sq_view.data[8*index+:8];
-      end else if (l3_i.csb.mask[index]) begin
-        merged[8*index+:8] = l3_i.csb.data[8*index+:8];
+      end else if (csb_fwd_rsp_i.mask[index]) begin
+        merged[8*index+:8] = csb_fwd_rsp_i.data[8*index+:8];
       end else begin
         merged[8*index+:8] = dc_ld_data_i.data[8*index+:8];
       end
@@ -133,8 +136,8 @@ module lcr_ldpipe_result
       if (io_denied_i) begin
         pass_verdict = verdict(LD_FAULT, RP_NONE, '0, CAUSE_LD_ACCESS);
       end
-    end else if (l3_i.sq_replay) begin
-      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(l3_i.sq_wait_idx), CAUSE_NONE);
+    end else if (sq_fwd_rsp_i.replay) begin
+      pass_verdict = verdict(LD_REPLAY, RP_STORE, wake_tag_t'(sq_fwd_rsp_i.wait_idx), CAUSE_NONE);
     end else if (need_cache) begin
       if (l3_i.tag_busy) begin
         pass_verdict = verdict(LD_REPLAY, RP_TAG, '0, CAUSE_NONE);
@@ -227,11 +230,9 @@ module lcr_ldpipe_result
 
   assign l3_done_o = ld_wb_valid_o || (l3_live_i && split_low_done);
   assign l3_fault_o = l3_verdict.outcome == LD_FAULT;
-  assign l3_src_o = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
-  assign l3_fwd_idx_o = l3_i.sq_wait_idx;
 
   // A pass served by the buffer takes no RAM word, and its status is clear.
-  assign ram_read = !l3_i.early.decided && !l3_i.uncached && !l3_i.sq_replay && need_cache &&
+  assign ram_read = !l3_i.early.decided && !l3_i.uncached && !sq_fwd_rsp_i.replay && need_cache &&
       !l3_i.tag_busy && l3_i.hit && l3_i.granted && !dc_ld_marked_i;
 
   // L3/L4 REGISTER
@@ -245,9 +246,10 @@ module lcr_ldpipe_result
     l4_d.va         = l3_i.op.va;
     l4_d.pa         = l3_i.op.pa;
     l4_d.size       = l3_i.op.size;
+    l4_d.early      = l3_i.early.decided;
     l4_d.verdict    = l3_verdict;
-    l4_d.src        = l3_src_o;
-    l4_d.fwd_idx    = l3_fwd_idx_o;
+    l4_d.src        = {|csb_bytes, |sq_bytes && !l3_i.uncached, need_cache};
+    l4_d.fwd_idx    = sq_fwd_rsp_i.wait_idx;
     l4_d.ram_read   = ram_read;
     l4_d.ce         = dc_ld_data_i.ce;
     l4_d.ue         = dc_ld_data_i.ue;
@@ -303,11 +305,12 @@ module lcr_ldpipe_result
     ld_result_o.poison   = l4_verdict.poison;
   end
 
-  assign l4_tap_o.valid      = l4_live;
-  assign l4_tap_o.lq_idx     = l4_q.lq_idx;
-  assign l4_tap_o.rob_idx    = l4_q.rob_idx;
-  assign l4_tap_o.pa         = l4_q.pa;
-  assign l4_tap_o.size       = l4_q.size;
+  // A pass decided before the cache has no data to check.
+  assign l4_load_o.valid     = l4_valid_q && !l4_q.early;
+  assign l4_load_o.lq_idx    = l4_q.lq_idx;
+  assign l4_load_o.rob_idx   = l4_q.rob_idx;
+  assign l4_load_o.pa        = l4_q.pa;
+  assign l4_load_o.size      = l4_q.size;
 
   assign ld_result_src_o     = l4_q.src;
   assign ld_result_fwd_idx_o = l4_q.fwd_idx;

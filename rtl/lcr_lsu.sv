@@ -345,12 +345,10 @@ module lcr_lsu
   sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
   logic [LD_PIPES-1:0] ld_l2_valid;
   lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
-  lcr_ld_tap_t [LD_PIPES-1:0] ld_l3_tap;
-  lcr_ld_tap_t [LD_PIPES-1:0] ld_l4_tap;
+  lcr_ord_load_t [LD_PIPES-1:0] ld_l3_load;
   logic [LD_PIPES-1:0] ld_l3_done;
   logic [LD_PIPES-1:0] ld_l3_fault;
-  logic [LD_PIPES-1:0][2:0] ld_l3_src;
-  sq_idx_t [LD_PIPES-1:0] ld_l3_fwd_idx;
+  lcr_ord_load_t [LD_PIPES-1:0] ld_l4_load;
   lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
@@ -545,12 +543,10 @@ module lcr_lsu
       .ld_result_fwd_idx_i(ld_result_fwd_idx),
       .l2_valid_i         (ld_l2_valid),
       .l2_lq_idx_i        (ld_l2_lq_idx),
-      .l3_tap_i           (ld_l3_tap),
-      .l4_tap_i           (ld_l4_tap),
+      .l3_load_i          (ld_l3_load),
       .l3_done_i          (ld_l3_done),
       .l3_fault_i         (ld_l3_fault),
-      .l3_src_i           (ld_l3_src),
-      .l3_fwd_idx_i       (ld_l3_fwd_idx),
+      .l4_load_i          (ld_l4_load),
       .ord_st_search_i    (st_ord_search),
       .ord_vec_search_i   (vec_ord_search),
       .lr_check_valid_i   (lr_check_valid),
@@ -653,12 +649,10 @@ module lcr_lsu
         .ld_result_fwd_idx_o     (ld_result_fwd_idx[pipe]),
         .l2_valid_o              (ld_l2_valid[pipe]),
         .l2_lq_idx_o             (ld_l2_lq_idx[pipe]),
-        .l3_tap_o                (ld_l3_tap[pipe]),
-        .l4_tap_o                (ld_l4_tap[pipe]),
+        .l3_load_o               (ld_l3_load[pipe]),
         .l3_done_o               (ld_l3_done[pipe]),
         .l3_fault_o              (ld_l3_fault[pipe]),
-        .l3_src_o                (ld_l3_src[pipe]),
-        .l3_fwd_idx_o            (ld_l3_fwd_idx[pipe]),
+        .l4_load_o               (ld_l4_load[pipe]),
         .err_event_o             (pipe_err_event[pipe]),
         .fault_wr_valid_o        (ld_fault_valid[pipe]),
         .fault_wr_lq_idx_o       (ld_fault_lq_idx[pipe]),
@@ -1250,9 +1244,9 @@ module lcr_lsu
   // The load-load check looks the completing load up while it is in L2.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3_after_l2
     `LCR_ASSERT(a_l3_after_l2,
-                ld_l3_tap[pipe].valid |-> $past(
+                ld_l3_load[pipe].valid |-> $past(
                     ld_l2_valid[pipe]
-                ) && ld_l3_tap[pipe].lq_idx == $past(
+                ) && ld_l3_load[pipe].lq_idx == $past(
                     ld_l2_lq_idx[pipe]
                 ))
   end

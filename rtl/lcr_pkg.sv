@@ -604,15 +604,6 @@ package lcr_pkg;
     logic            poison;
   } lcr_ld_result_t;
 
-  // A load pass in L3 or L4, for the ordering checks
-  typedef struct packed {
-    logic      valid;    // not killed
-    lq_idx_t   lq_idx;
-    rob_idx_t  rob_idx;
-    pa_t       pa;
-    lcr_size_e size;     // of the load, with PA[2:0] it gives the bytes as in the entry
-  } lcr_ld_tap_t;
-
   // Replay pick, registered one cycle ahead of the L0 slot it takes
   typedef struct packed {
     logic    valid;
@@ -628,6 +619,15 @@ package lcr_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [LINE_BYTES-1:0]  mask;     // store bytes within the line
   } lcr_ord_search_t;
+
+  // A load in L3 or L4 of a pipe that has its data, checked by its own address and ROB index.
+  typedef struct packed {
+    logic      valid;
+    lq_idx_t   lq_idx;
+    rob_idx_t  rob_idx;
+    pa_t       pa;
+    lcr_size_e size;
+  } lcr_ord_load_t;
 
   // INTERNAL: FORWARDING SEARCH (L2)
   typedef struct packed {

@@ -339,18 +339,15 @@ their rules (``units/lq.rst``):
 
 - ``lcr_replay`` checks a replay result against the wake events of one more past cycle, because a pass may have
   looked up its resource four cycles before it reports.
-- The store-load check must know, for a load in L3 in the cycle of the store's S2, whether the pass writes back and
-  where its bytes came from, before the LQ entry holds the result. The pipe drives this in L3 from registered state
-  (``l3_tap_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``). ``l3_done_o`` is set for a pass that writes back
-  or ends the low half of a split load.
-- The load-load check of an older load is gated by ``l3_done_o`` in place of the L3 result.
+- The store-load check must see a load in L3 in the cycle of the store's S2, before the LQ entry holds its result.
+  The pipe drives ``l3_load_o`` (``lcr_ord_load_t``: valid, LQ and ROB index, PA and size) from its L2/L3
+  register for every pass that was not decided before the cache, and the check compares it by its own address,
+  whatever its outcome.
+- The load-load check of an older load is gated by the L3 outcome, ``l3_done_o`` without ``l3_fault_o``, in place
+  of the L3 result. ``l3_done_o`` is set for a pass that writes back or ends the low half of a split load.
 
-A pass that L4 turns into an ``RP_ECC`` replay has then counted as done for both checks, which costs at most the
-refetch of a younger load.
-
-The taps ``l3_tap_o`` and ``l4_tap_o`` (``lcr_ld_tap_t``) give the LQ index, ROB index, PA and size of the pass in
-L3 and in L4, valid while the pass is live. The size and PA[2:0] give the load's bytes as the entry does. The store-load check covers a load that has taken
-its data as follows:
+A pass that L4 turns into an ``RP_ECC`` replay has then counted for both checks, which costs at most the refetch of
+a younger load. The store-load check covers a load that has taken its data as follows:
 
 .. list-table::
    :header-rows: 1
@@ -361,16 +358,17 @@ its data as follows:
    * - L2
      - the L2 tap, whatever the outcome
    * - L3
-     - ``l3_tap_o`` with ``l3_done_o``, and the sources and SQ store of the L3 pass
+     - ``l3_load_o``, whatever the outcome
    * - L4
      - the LQ entry, which ``ld_result_o`` marks done at the end of that cycle, and the sources of the result
    * - later
      - the LQ entry
 
-The check compares the store with the entry's PA and size, which the pass wrote in L1, so the taps' address fields
-are not needed for it. An assertion checks that each live tap names an entry that is still in flight with the
-same ROB index, size and 8-byte word of the PA. The PA[2:0] of a split half can differ, because the half reads the
-aligned word or doubleword that holds its bytes.
+For L4 and later the check compares the store with the entry's PA and size, which the pass wrote in L1. The pipe
+also drives ``l4_load_o`` with the fields of its L4 pass, and assertions in the ordering check use both ports to
+check that the entry of a load in L3 or L4 is still in flight with the same ROB index, size and 8-byte word of the
+PA. The PA[2:0] of a split half can differ, because the half reads the aligned word or doubleword that holds its
+bytes.
 
 Flush
 ~~~~~
@@ -621,15 +619,15 @@ Load pipe ports
      - out
      - L3
      - cancel or writeback
-   * - ``l3_tap_o``, ``l3_done_o``, ``l3_src_o``, ``l3_fwd_idx_o``
+   * - ``l3_load_o``, ``l3_done_o``, ``l3_fault_o``
      - out
      - L3
-     - load in L3 (LQ and ROB index, PA, size), whether the pass writes back or ends a split low half, its
-       data sources and the SQ store found, for the ordering checks
-   * - ``l4_tap_o``
+     - load in L3 with its LQ and ROB index, PA and size, whether the pass writes back or ends a split low half,
+       and whether it faults, for the ordering checks
+   * - ``l4_load_o``
      - out
      - L4
-     - load in L4, live, with the same fields as ``l3_tap_o``
+     - load in L4, with the same fields as ``l3_load_o``
    * - ``ld_late_cancel_valid_o``, ``ld_late_cancel_rob_idx_o``
      - out
      - L4
