@@ -1184,10 +1184,10 @@ contract, reading only the module's ports.
      - LQ, replay and fault tracker: allocation, read ports, every wake condition with its event before and after
        the pass, picks cycle by cycle, commit, flush with rollback, fault records and the head report.
    * - ``ord_unit``
-     - Ordering checks of the LQ alone, directed: a load in L3 whose entry shows neither done nor in flight under
-       an older, a younger and a neighbouring store, completed loads by data source and forwarding store age, the
-       oldest of three violators across the ring end, load-load after a completion, a replay and a kill of the
-       younger load, and an LR read, each report checked in its cycle. Written by the queue's designer, with
+     - Ordering checks of the LQ alone, directed: a load in L3 whose entry is in flight and not done under an
+       older, a younger and a neighbouring store, completed loads by data source and forwarding store age, the
+       oldest of three violators across the ring end, load-load after a completion in L3 with the result in L4,
+       a replay and a kill of the younger load, and an LR read, each report checked in its cycle. Written by the queue's designer, with
        expected reports from the interface specification.
    * - ``pmp_unit``
      - PMP decode and check against a byte-wise model of the privileged spec: random entries of every mode
