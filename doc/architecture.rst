@@ -255,24 +255,24 @@ with the paths that synthesis of the unit alone reports.
      - crosses ``lcr_fault``
    * - load pipes
      - LQ
-     - L2 index, address write (VA, PA), L3 result
-     - driver (address write valid and PA: crosses the pipe, L3 result: crosses the pipe)
+     - L2 index, address write (VA, PA), L4 result
+     - driver (address write valid and PA: crosses the pipe, L4 result valid: crosses the pipe from the flush)
    * - load pipes
      - SQ, CSB
      - forwarding request in L2
      - both
    * - load pipes
      - LQ
-     - load in L3 for the store-load check
-     - driver
+     - loads in L3 and L4 for the ordering checks, L3 outcome
+     - driver (L3 outcome: crosses the pipe)
    * - load pipes
      - fault tracker, error log, uncached unit
-     - fault write and error event in L3, uncached take
-     - crosses the pipe (take payload: driver)
+     - fault write and error event in L4, uncached take in L3
+     - driver (fault write valid and take valid: crosses the pipe)
    * - load pipes
      - ROB
-     - wakeup (L1), issue ready, writeback and cancel (L3)
-     - driver (issue ready, writeback and cancel valid: crosses the pipe)
+     - wakeup (L1), issue ready, writeback and cancel (L3), late cancel (L4)
+     - driver (issue ready, writeback, cancel and late cancel valid: crosses the pipe)
    * - store pipe
      - SQ, fault tracker, LQ
      - address write, fault write and ordering search in S2

@@ -697,9 +697,3 @@ Store-address pipe ports
      - in
      - all
      - flush and age reference
-
-Not built yet
-~~~~~~~~~~~~~
-
-- The SQ's registered response. The RTL still keeps its own copy of the SQ's response in the L2/L3 register.
-
