@@ -288,7 +288,7 @@ with the paths that synthesis of the unit alone reports.
    * - vector sequencer
      - fault tracker, error log
      - vector fault, error event
-     - driver (fault valid and ROB index: both, error event: crosses the sequencer)
+     - driver (fault valid and ROB index: both, error event: crosses the sequencer into a register at the top)
    * - vector sequencer
      - load pipes, LQ, ROB
      - pipe take, dispatch ready, ``op_done``
