@@ -46,21 +46,24 @@ module lcr_lq
     input pa_t     [LD_PIPES-1:0] pa_wr_pa_i,
     input logic    [LD_PIPES-1:0] pa_wr_ok_i,      // translated
 
-    // RESULTS (L3)
+    // RESULTS (L4)
     input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,
     input logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
     input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,  // youngest older store found
 
     // ORDERING CHECKS
-    input  logic            [   LD_PIPES-1:0] l2_valid_i,
-    input  lq_idx_t         [   LD_PIPES-1:0] l2_lq_idx_i,
-    input  lcr_ord_load_t   [   LD_PIPES-1:0] l3_load_i,         // load with its data in L3, from flops
-    input  lcr_ord_search_t                   ord_st_search_i,   // store-address pipe, S2
-    input  lcr_ord_search_t                   ord_vec_search_i,  // vector store accesses
-    input  logic                              lr_check_valid_i,  // LR read its word, from flops
-    input  logic            [LINE_ADDR_W-1:0] lr_check_line_i,
-    output logic                              ordrep_valid_o,
-    output rob_idx_t                          ordrep_rob_idx_o,
+    input logic [LD_PIPES-1:0] l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] l2_lq_idx_i,
+    input lcr_ord_load_t [LD_PIPES-1:0] l3_load_i,  // load with its data in L3, from flops
+    input logic [LD_PIPES-1:0] l3_done_i,  // the L3 pass completes the load
+    input logic [LD_PIPES-1:0] l3_fault_i,
+    input lcr_ord_load_t [LD_PIPES-1:0] l4_load_i,  // the same in L4
+    input lcr_ord_search_t ord_st_search_i,  // store-address pipe, S2
+    input lcr_ord_search_t ord_vec_search_i,  // vector store accesses
+    input logic lr_check_valid_i,  // LR read its word, from flops
+    input logic [LINE_ADDR_W-1:0] lr_check_line_i,
+    output logic ordrep_valid_o,
+    output rob_idx_t ordrep_rob_idx_o,
 
     // VECTOR LOAD ACCESSES
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
@@ -495,6 +498,9 @@ module lcr_lq
       .l2_valid_i         (l2_valid_i),
       .l2_lq_idx_i        (l2_lq_idx_i),
       .l3_load_i          (l3_load_i),
+      .l3_done_i          (l3_done_i),
+      .l3_fault_i         (l3_fault_i),
+      .l4_load_i          (l4_load_i),
       .ld_result_i        (ld_result_i),
       .ld_result_src_i    (ld_result_src_i),
       .ld_result_fwd_idx_i(ld_result_fwd_idx_i),

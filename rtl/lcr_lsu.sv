@@ -36,6 +36,8 @@ module lcr_lsu
     output rob_idx_t   [LD_PIPES-1:0] ld_cancel_rob_idx_o,
     output logic       [LD_PIPES-1:0] ld_wb_valid_o,
     output lcr_ld_wb_t [LD_PIPES-1:0] ld_wb_o,
+    output logic       [LD_PIPES-1:0] ld_late_cancel_valid_o,
+    output rob_idx_t   [LD_PIPES-1:0] ld_late_cancel_rob_idx_o,
 
     // STORE AND OP COMPLETION
     output logic         [1:0] st_done_valid_o,
@@ -299,7 +301,6 @@ module lcr_lsu
   pa_t [LD_PIPES-1:0] vec_csb_fwd_paddr;
   lcr_fwd_req_t [LD_PIPES-1:0] csb_fwd_req;
   lcr_err_event_t [LD_PIPES-1:0] pipe_err_event;
-  lcr_err_event_t [LD_PIPES-1:0] pipe_err_event_q;
   lcr_err_event_t [LD_PIPES-1:0] vec_err_event;
   lcr_dc_grp_req_t [LD_PIPES-1:0] vec_grp_req;
   lcr_dc_grp_req_t [LD_PIPES-1:0] dc_grp_req;
@@ -335,6 +336,7 @@ module lcr_lsu
   logic [LD_PIPES-1:0] pipe_dc_deny;
   logic [LD_PIPES-1:0] vec_dc_deny;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
+  logic [LD_PIPES-1:0] dc_ld_marked;
   lcr_fwd_req_t [LD_PIPES-1:0] fwd_req;
   lcr_fwd_rsp_t [LD_PIPES-1:0] sq_fwd_rsp;
   xword_t [LD_PIPES-1:0] sq_fwd_data;
@@ -345,6 +347,9 @@ module lcr_lsu
   logic [LD_PIPES-1:0] ld_l2_valid;
   lq_idx_t [LD_PIPES-1:0] ld_l2_lq_idx;
   lcr_ord_load_t [LD_PIPES-1:0] ld_l3_load;
+  logic [LD_PIPES-1:0] ld_l3_done;
+  logic [LD_PIPES-1:0] ld_l3_fault;
+  lcr_ord_load_t [LD_PIPES-1:0] ld_l4_load;
   lcr_ord_search_t st_ord_search;
   logic [LD_PIPES-1:0] ld_fault_valid;
   lq_idx_t [LD_PIPES-1:0] ld_fault_lq_idx;
@@ -540,6 +545,9 @@ module lcr_lsu
       .l2_valid_i         (ld_l2_valid),
       .l2_lq_idx_i        (ld_l2_lq_idx),
       .l3_load_i          (ld_l3_load),
+      .l3_done_i          (ld_l3_done),
+      .l3_fault_i         (ld_l3_fault),
+      .l4_load_i          (ld_l4_load),
       .ord_st_search_i    (st_ord_search),
       .ord_vec_search_i   (vec_ord_search),
       .lr_check_valid_i   (lr_check_valid),
@@ -583,76 +591,82 @@ module lcr_lsu
     lcr_ldpipe #(
         .PMA_REGIONS(PMA_REGIONS)
     ) u_ldpipe (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .replay_pick_i        (replay_pick[pipe]),
-        .ld_issue_valid_i     (ld_issue_valid_i[pipe] && !vec_take[pipe]),
-        .ld_issue_ready_o     (pipe_issue_ready[pipe]),
-        .ld_issue_i           (ld_issue_i[pipe]),
-        .lq_rd_idx_o          (lq_rd_idx[pipe]),
-        .lq_rd_rob_idx_i      (lq_rd_rob_idx[pipe]),
-        .lq_rd_size_i         (lq_rd_size[pipe]),
-        .lq_rd_zero_ext_i     (lq_rd_zero_ext[pipe]),
-        .lq_rd_sq_tail_i      (lq_rd_sq_tail[pipe]),
-        .lq_rd_va_i           (lq_rd_va[pipe]),
-        .lq_rd_pa_i           (lq_rd_pa[pipe]),
-        .lq_rd_pa_valid_i     (lq_rd_pa_valid[pipe]),
-        .lq_rd_split_high_i   (lq_rd_split_high[pipe]),
-        .lq_addr_wr_valid_o   (lq_addr_wr_valid[pipe]),
-        .lq_addr_wr_idx_o     (lq_addr_wr_idx[pipe]),
-        .lq_addr_wr_va_o      (lq_addr_wr_va[pipe]),
-        .lq_addr_wr_pa_o      (lq_addr_wr_pa[pipe]),
-        .lq_addr_wr_pa_valid_o(lq_addr_wr_pa_valid[pipe]),
-        .tlb_req_o            (pipe_tlb_req[pipe]),
-        .tlb_rsp_i            (tlb_rsp[pipe]),
-        .pmp_cfg_i            (pmp_cfg),
-        .dc_tag_req_o         (pipe_tag_req[pipe]),
-        .dc_ld_req_o          (pipe_ld_req[pipe]),
-        .dc_ld_rsp_i          (dc_ld_rsp_busy[pipe]),
-        .dc_ld_data_i         (dc_ld_data[pipe]),
-        .dc_mshr_wait_i       (dc_mshr_wait[pipe]),
-        .dc_mshr_id_i         (dc_mshr_id[pipe]),
-        .dc_mshr_busy_i       (dc_mshr_busy[pipe]),
-        .dc_deny_o            (pipe_dc_deny[pipe]),
-        .fwd_req_o            (pipe_fwd_req[pipe]),
-        .csb_fwd_paddr_o      (pipe_csb_fwd_paddr[pipe]),
-        .sq_fwd_rsp_i         (sq_fwd_rsp[pipe]),
-        .sq_fwd_data_i        (sq_fwd_data[pipe]),
-        .csb_fwd_rsp_i        (csb_fwd_rsp[pipe]),
-        .fence_block_valid_i  (fence_block_valid),
-        .fence_block_rob_i    (fence_block_rob),
-        .flush_valid_i        (flush_valid_q),
-        .flush_rob_idx_i      (flush_rob_idx_q),
-        .rob_head_i           (rob_head_q),
-        .io_take_ok_i         (io_take_ok),
-        .io_done_i            (io_done),
-        .io_lq_idx_i          (io_lq_idx),
-        .io_rob_idx_i         (io_rob_idx),
-        .io_data_i            (io_data),
-        .io_denied_i          (io_denied),
-        .io_take_valid_o      (io_take_valid[pipe]),
-        .io_take_lq_idx_o     (io_take_lq_idx[pipe]),
-        .io_take_rob_idx_o    (io_take_rob_idx[pipe]),
-        .io_take_pa_o         (io_take_pa[pipe]),
-        .io_take_size_o       (io_take_size[pipe]),
-        .io_release_o         (io_release[pipe]),
-        .ld_result_o          (ld_result[pipe]),
-        .ld_result_src_o      (ld_result_src[pipe]),
-        .ld_result_fwd_idx_o  (ld_result_fwd_idx[pipe]),
-        .l2_valid_o           (ld_l2_valid[pipe]),
-        .l2_lq_idx_o          (ld_l2_lq_idx[pipe]),
-        .l3_load_o            (ld_l3_load[pipe]),
-        .err_event_o          (pipe_err_event[pipe]),
-        .fault_wr_valid_o     (ld_fault_valid[pipe]),
-        .fault_wr_lq_idx_o    (ld_fault_lq_idx[pipe]),
-        .fault_wr_cause_o     (ld_fault_cause[pipe]),
-        .fault_wr_tval_o      (ld_fault_tval[pipe]),
-        .ld_wakeup_valid_o    (ld_wakeup_valid_o[pipe]),
-        .ld_wakeup_rob_idx_o  (ld_wakeup_rob_idx_o[pipe]),
-        .ld_cancel_valid_o    (ld_cancel_valid_o[pipe]),
-        .ld_cancel_rob_idx_o  (ld_cancel_rob_idx_o[pipe]),
-        .ld_wb_valid_o        (ld_wb_valid_o[pipe]),
-        .ld_wb_o              (ld_wb_o[pipe])
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni),
+        .replay_pick_i           (replay_pick[pipe]),
+        .ld_issue_valid_i        (ld_issue_valid_i[pipe] && !vec_take[pipe]),
+        .ld_issue_ready_o        (pipe_issue_ready[pipe]),
+        .ld_issue_i              (ld_issue_i[pipe]),
+        .lq_rd_idx_o             (lq_rd_idx[pipe]),
+        .lq_rd_rob_idx_i         (lq_rd_rob_idx[pipe]),
+        .lq_rd_size_i            (lq_rd_size[pipe]),
+        .lq_rd_zero_ext_i        (lq_rd_zero_ext[pipe]),
+        .lq_rd_sq_tail_i         (lq_rd_sq_tail[pipe]),
+        .lq_rd_va_i              (lq_rd_va[pipe]),
+        .lq_rd_pa_i              (lq_rd_pa[pipe]),
+        .lq_rd_pa_valid_i        (lq_rd_pa_valid[pipe]),
+        .lq_rd_split_high_i      (lq_rd_split_high[pipe]),
+        .lq_addr_wr_valid_o      (lq_addr_wr_valid[pipe]),
+        .lq_addr_wr_idx_o        (lq_addr_wr_idx[pipe]),
+        .lq_addr_wr_va_o         (lq_addr_wr_va[pipe]),
+        .lq_addr_wr_pa_o         (lq_addr_wr_pa[pipe]),
+        .lq_addr_wr_pa_valid_o   (lq_addr_wr_pa_valid[pipe]),
+        .tlb_req_o               (pipe_tlb_req[pipe]),
+        .tlb_rsp_i               (tlb_rsp[pipe]),
+        .pmp_cfg_i               (pmp_cfg),
+        .dc_tag_req_o            (pipe_tag_req[pipe]),
+        .dc_ld_req_o             (pipe_ld_req[pipe]),
+        .dc_ld_rsp_i             (dc_ld_rsp_busy[pipe]),
+        .dc_ld_data_i            (dc_ld_data[pipe]),
+        .dc_ld_marked_i          (dc_ld_marked[pipe]),
+        .dc_mshr_wait_i          (dc_mshr_wait[pipe]),
+        .dc_mshr_id_i            (dc_mshr_id[pipe]),
+        .dc_mshr_busy_i          (dc_mshr_busy[pipe]),
+        .dc_deny_o               (pipe_dc_deny[pipe]),
+        .fwd_req_o               (pipe_fwd_req[pipe]),
+        .csb_fwd_paddr_o         (pipe_csb_fwd_paddr[pipe]),
+        .sq_fwd_rsp_i            (sq_fwd_rsp[pipe]),
+        .sq_fwd_data_i           (sq_fwd_data[pipe]),
+        .csb_fwd_rsp_i           (csb_fwd_rsp[pipe]),
+        .fence_block_valid_i     (fence_block_valid),
+        .fence_block_rob_i       (fence_block_rob),
+        .flush_valid_i           (flush_valid_q),
+        .flush_rob_idx_i         (flush_rob_idx_q),
+        .rob_head_i              (rob_head_q),
+        .io_take_ok_i            (io_take_ok),
+        .io_done_i               (io_done),
+        .io_lq_idx_i             (io_lq_idx),
+        .io_rob_idx_i            (io_rob_idx),
+        .io_data_i               (io_data),
+        .io_denied_i             (io_denied),
+        .io_take_valid_o         (io_take_valid[pipe]),
+        .io_take_lq_idx_o        (io_take_lq_idx[pipe]),
+        .io_take_rob_idx_o       (io_take_rob_idx[pipe]),
+        .io_take_pa_o            (io_take_pa[pipe]),
+        .io_take_size_o          (io_take_size[pipe]),
+        .io_release_o            (io_release[pipe]),
+        .ld_result_o             (ld_result[pipe]),
+        .ld_result_src_o         (ld_result_src[pipe]),
+        .ld_result_fwd_idx_o     (ld_result_fwd_idx[pipe]),
+        .l2_valid_o              (ld_l2_valid[pipe]),
+        .l2_lq_idx_o             (ld_l2_lq_idx[pipe]),
+        .l3_load_o               (ld_l3_load[pipe]),
+        .l3_done_o               (ld_l3_done[pipe]),
+        .l3_fault_o              (ld_l3_fault[pipe]),
+        .l4_load_o               (ld_l4_load[pipe]),
+        .err_event_o             (pipe_err_event[pipe]),
+        .fault_wr_valid_o        (ld_fault_valid[pipe]),
+        .fault_wr_lq_idx_o       (ld_fault_lq_idx[pipe]),
+        .fault_wr_cause_o        (ld_fault_cause[pipe]),
+        .fault_wr_tval_o         (ld_fault_tval[pipe]),
+        .ld_wakeup_valid_o       (ld_wakeup_valid_o[pipe]),
+        .ld_wakeup_rob_idx_o     (ld_wakeup_rob_idx_o[pipe]),
+        .ld_cancel_valid_o       (ld_cancel_valid_o[pipe]),
+        .ld_cancel_rob_idx_o     (ld_cancel_rob_idx_o[pipe]),
+        .ld_wb_valid_o           (ld_wb_valid_o[pipe]),
+        .ld_wb_o                 (ld_wb_o[pipe]),
+        .ld_late_cancel_valid_o  (ld_late_cancel_valid_o[pipe]),
+        .ld_late_cancel_rob_idx_o(ld_late_cancel_rob_idx_o[pipe])
     );
   end
 
@@ -670,17 +684,16 @@ module lcr_lsu
     assign dc_grp_req[pipe] = vec_grp_req[pipe];
     assign dc_deny[pipe] = pipe_dc_deny[pipe] || vec_dc_deny[pipe];
     assign fwd_grp_mask[pipe] = vec_fwd_grp_mask[pipe];
-    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event_q[pipe];
   end
 
-  // The sequencer registers its lane events, so the pipes' events take a register as well and the two never
-  // meet on one port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pipe_err_event_q <= '0;
-    end else begin
-      pipe_err_event_q <= pipe_err_event;
-    end
+  // LOAD ERROR EVENTS
+  // The sequencer registers its lane events (V4), and the pipes send theirs from L4, so the two reports of a
+  // pipe come from the same slot of its L0, which holds one access, and share one log port.
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_err_merge
+    assign err_event[pipe] = vec_err_event[pipe].valid ? vec_err_event[pipe] : pipe_err_event[pipe];
+
+    `LCR_ASSERT(a_one_load_event, !(vec_err_event[pipe].valid && pipe_err_event[pipe].valid))
+    `LCR_COVER(c_lane_event, vec_err_event[pipe].valid)
   end
 
   // STORE-ADDRESS PIPE
@@ -978,6 +991,7 @@ module lcr_lsu
       .ld_rsp_o         (dc_ld_rsp),
       .ld_tag_busy_o    (dc_tag_busy),
       .ld_data_o        (dc_ld_data),
+      .ld_marked_o      (dc_ld_marked),
       .ld_grp_data_o    (dc_grp_data),
       .ld_mshr_wait_o   (dc_mshr_wait),
       .ld_mshr_id_o     (dc_mshr_id),
@@ -1222,9 +1236,9 @@ module lcr_lsu
   // The load-load check looks the completing load up while it is in L2.
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_l3_after_l2
     `LCR_ASSERT(a_l3_after_l2,
-                ld_result[pipe].valid |-> $past(
+                ld_l3_load[pipe].valid |-> $past(
                     ld_l2_valid[pipe]
-                ) && ld_result[pipe].lq_idx == $past(
+                ) && ld_l3_load[pipe].lq_idx == $past(
                     ld_l2_lq_idx[pipe]
                 ))
   end
@@ -1247,7 +1261,7 @@ module lcr_lsu
   `LCR_ASSERT_KNOWN(a_ready_known, {disp_ready_o, ld_issue_ready_o, sta_issue_ready_o,
                                     std_issue_ready_o})
   `LCR_ASSERT_KNOWN(a_valid_known, {ld_wb_valid_o, ld_cancel_valid_o, ld_wakeup_valid_o,
-                                    st_done_valid_o, op_done_valid_o, head_fault_valid_o,
-                                    walk_req_valid_o, sfence_done_o})
+                                    ld_late_cancel_valid_o, st_done_valid_o, op_done_valid_o,
+                                    head_fault_valid_o, walk_req_valid_o, sfence_done_o})
 
 endmodule

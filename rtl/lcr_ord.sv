@@ -28,13 +28,16 @@ module lcr_ord
     input sq_idx_t [LQ_DEPTH-1:0] sq_tail_i,
     input sq_idx_t [LQ_DEPTH-1:0] fwd_idx_i,  // SQ entry a completed load forwarded from
 
-    // LOADS IN L2 AND L3
-    input logic           [LD_PIPES-1:0]            l2_valid_i,
-    input lq_idx_t        [LD_PIPES-1:0]            l2_lq_idx_i,
-    input lcr_ord_load_t  [LD_PIPES-1:0]            l3_load_i,  // from the pipe's flops
-    input lcr_ld_result_t [LD_PIPES-1:0]            ld_result_i,
-    input logic           [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
-    input sq_idx_t        [LD_PIPES-1:0]            ld_result_fwd_idx_i,
+    // LOADS IN L2 TO L4
+    input logic [LD_PIPES-1:0] l2_valid_i,
+    input lq_idx_t [LD_PIPES-1:0] l2_lq_idx_i,
+    input lcr_ord_load_t [LD_PIPES-1:0] l3_load_i,  // from the pipe's flops
+    input logic [LD_PIPES-1:0] l3_done_i,  // the L3 pass completes the load
+    input logic [LD_PIPES-1:0] l3_fault_i,
+    input lcr_ord_load_t [LD_PIPES-1:0] l4_load_i,
+    input lcr_ld_result_t [LD_PIPES-1:0] ld_result_i,  // L4
+    input logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src_i,
+    input sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx_i,
 
     // VECTOR LOAD ACCESSES, in place of the pipe's own load
     input logic    [LD_PIPES-1:0]                  vec_l2_valid_i,
@@ -192,8 +195,8 @@ module lcr_ord
   // STORE-LOAD SOURCE AGE
   // A load that forwarded everything from the SQ is stale only when its store is older than the
   // checked one. This is worked out in S2 and registered, so that S3 starts the oldest-violator select
-  // from flops. A load completing in L3 in this cycle
-  // writes its sources at this edge, so its result is taken instead of the queue state. The result
+  // from flops. A load in L4 in this cycle writes its sources at this edge, so its result is taken
+  // instead of the queue state. The result
   // is taken whatever its outcome, because S3 reads the age only for a load that is done, and a load
   // that faulted counts whatever its source.
   logic [LQ_DEPTH-1:0][SRC_W-1:0] src_next;
@@ -330,7 +333,8 @@ module lcr_ord
 
   // LOAD-LOAD, L3
   // A load completing in L3 finds the younger marked loads of its line that have taken data. The
-  // low half of a split load counts as a completion of its own line.
+  // low half of a split load counts as a completion of its own line. The result reaches the queue
+  // only in L4, so the pipe's L3 outcome gates the search.
   logic [LD_PIPES-1:0][LQ_DEPTH-1:0] load_violator;
   logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] older_line_l3;
   logic [LD_PIPES-1:0] load_found;
@@ -350,10 +354,8 @@ module lcr_ord
             pa_i[i][PA_W-1:LINE_OFF_W] == older_line_l3[p];
       end
       load_found[p] = older_vec_q[p] ? vec_l3_read_i[p] :
-          older_seen_q[p] && older_translated_q[p] && ld_result_i[p].valid &&
-          ld_result_i[p].lq_idx == older_idx_q[p] &&
-          (ld_result_i[p].outcome == LD_DONE ||
-           (ld_result_i[p].outcome == LD_REPLAY && ld_result_i[p].reason == RP_SPLIT));
+          older_seen_q[p] && older_translated_q[p] && l3_load_i[p].valid && l3_done_i[p] &&
+          !l3_fault_i[p] && l3_load_i[p].lq_idx == older_idx_q[p];
     end
   end
 
@@ -446,5 +448,23 @@ module lcr_ord
   `LCR_COVER(vector_load_load_violation, |(load_found_q & load_vec_q) && |load_candidate)
   `LCR_COVER(vector_store_load_violation,
              search_valid_q[1] && !search_valid_q[0] && |store_violator)
+
+  // A load in L4 is checked through its entry, which must still be in flight with the ROB index,
+  // size and 8-byte word of the pass. A split half reads its word from an address rounded down.
+`ifndef LCR_SYNTHESIS
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_load_taps
+    for (genvar stage = 0; stage < 2; stage++) begin : g_stage
+      lcr_ord_load_t tap;
+      assign tap = (stage == 0) ? l3_load_i[p] : l4_load_i[p];
+
+      `LCR_ASSERT(tap_in_flight,
+                  tap.valid |-> valid_i[tap.lq_idx] && inflight_i[tap.lq_idx] &&
+                                 rob_idx_i[tap.lq_idx] == tap.rob_idx)
+      `LCR_ASSERT(tap_address,
+                  tap.valid && pa_valid_i[tap.lq_idx] |-> pa_i[tap.lq_idx][PA_W-1:3] == tap.pa[PA_W-1:3] &&
+                               size_i[tap.lq_idx] == tap.size)
+    end
+  end
+`endif
 
 endmodule

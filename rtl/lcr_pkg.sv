@@ -620,7 +620,7 @@ package lcr_pkg;
     logic [LINE_BYTES-1:0]  mask;     // store bytes within the line
   } lcr_ord_search_t;
 
-  // A load in L3 of a pipe that has its data, checked by its own address and ROB index.
+  // A load in L3 or L4 of a pipe that has its data, checked by its own address and ROB index.
   typedef struct packed {
     logic      valid;
     lq_idx_t   lq_idx;

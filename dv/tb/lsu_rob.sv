@@ -34,6 +34,8 @@ module lsu_rob
     input rob_idx_t   [LD_PIPES-1:0] cancel_rob_idx_i,
     input logic       [LD_PIPES-1:0] wb_valid_i,
     input lcr_ld_wb_t [LD_PIPES-1:0] wb_i,
+    input logic       [LD_PIPES-1:0] late_cancel_valid_i,
+    input rob_idx_t   [LD_PIPES-1:0] late_cancel_rob_idx_i,
 
     input logic         [1:0] st_done_valid_i,
     input lcr_st_done_t [1:0] st_done_i,
@@ -86,7 +88,7 @@ module lsu_rob
     longint unsigned sta_issue_edge;
     longint unsigned st_done_edge;
     bit wb_done;
-    longint unsigned wb_edge;
+    longint unsigned wb_edge;  // last writeback, voided or not
     bit wb_fault;
     bit wb_poison;
     longint unsigned wb_data;
@@ -120,6 +122,9 @@ module lsu_rob
   int unsigned inst_counter;
   int dispatch_count[int];
   wake_t wake_queue[LD_PIPES][$];
+  rob_idx_t last_wb_rob_idx[LD_PIPES];  // writeback of the cycle before, for the late cancel
+  bit last_wb_clean[LD_PIPES];
+  longint unsigned last_wb_edge[LD_PIPES];
 
   // LQ and SQ index prediction
   int lq_tail;
@@ -164,6 +169,7 @@ module lsu_rob
   longint unsigned loads_committed;
   longint unsigned stores_committed;
   longint unsigned cancels;
+  longint unsigned late_cancels;
   longint unsigned wakeups;
   longint unsigned traps;
   longint unsigned flushes;
@@ -315,8 +321,11 @@ module lsu_rob
       if (entry.op.kind == K_LR && entry.nonspec_granted &&
           (!entry.op_done || entry.done_edge == cycle))
         return 1;
-      // A completing load reports the younger loads of its line in the cycle after its writeback.
-      if (entry.op.kind == K_LOAD && entry.wb_done && cycle <= entry.wb_edge + 1) return 1;
+      for (int p = 0; p < LD_PIPES; p++)
+      if (entry.op.kind == K_LOAD && wb_valid_i[p] && wb_i[p].rob_idx == i) return 1;
+      // The load-load report may come in the cycle after the older load's writeback.
+      if (entry.op.kind == K_LOAD && entry.ld_issued && entry.wb_edge != 0 && entry.wb_edge + 1 == cycle)
+        return 1;
       // Each half of an older split load reports when it completes, before the load writes back.
       if (entry.op.kind == K_LOAD && entry.ld_issued && !entry.wb_done &&
           (entry.op.va() & 64'h3f) + entry.op.bytes() > 64)
@@ -374,6 +383,20 @@ module lsu_rob
     return 1;
   endfunction
 
+  // A store held for a younger load issues its address a set number of cycles after that load's first
+  // issue, so the load is further down its pipe when the store's ordering search comes.
+  function automatic bit store_may_issue(rob_entry store_entry);
+    int load_seq = store_after_load_of[store_entry.op.seq];
+    int gap = store_gap_of.exists(store_entry.op.seq) ? store_gap_of[store_entry.op.seq] : 0;
+    for (rob_idx_t i = head; i != tail; i++) begin
+      rob_entry entry = rob[i];
+      if (entry == null || entry.killed || entry.op.seq != load_seq) continue;
+      return entry.ld_issued && cycle >= entry.issue_edge + gap;
+    end
+    // The load has left the ROB or is being dispatched again after a flush.
+    return committed.exists(load_seq);
+  endfunction
+
   function automatic rob_entry pick(int port);
     rob_entry candidates[$];
     for (rob_idx_t i = head; i != tail; i++) begin
@@ -386,7 +409,10 @@ module lsu_rob
           if (load_pipe_of.exists(entry.op.seq) && load_pipe_of[entry.op.seq] != port) continue;
           if (!load_may_issue(i)) continue;
         end
-        2: if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
+        2: begin
+          if (!(entry.op.kind inside {K_STORE, K_LR, K_SC, K_AMO}) || entry.sta_issued) continue;
+          if (store_after_load_of.exists(entry.op.seq) && !store_may_issue(entry)) continue;
+        end
         default:
         if (!(entry.op.kind inside {K_STORE, K_SC, K_AMO}) || entry.std_issued || !data_ready(
                 entry
@@ -710,6 +736,25 @@ module lsu_rob
       check(!(wb_valid_i[p] && cancel_valid_i[p]), $sformatf(
             "pipe %0d: writeback and cancel in one cycle", p));
 
+      // Late cancel of the writeback of the cycle before
+      if (late_cancel_valid_i[p]) begin
+        rob_idx_t idx = late_cancel_rob_idx_i[p];
+        late_cancels++;
+        if (!(last_wb_edge[p] + 1 == cycle && last_wb_rob_idx[p] == idx && last_wb_clean[p]))
+          fail($sformatf(
+               "pipe %0d: late cancel of ROB %0d without a clean writeback of it in the cycle before",
+               p,
+               idx
+               ));
+        else if (entry_state(idx, $sformatf("pipe %0d late cancel", p)) == 1) begin
+          rob_entry entry = rob[idx];
+          entry.wb_done   = 0;
+          entry.wb_data   = 0;
+          entry.wb_poison = 0;
+          entry.wb_fault  = 0;
+        end
+      end
+
       if (cancel_valid_i[p]) begin
         cancels++;
         if (!have_expected)
@@ -737,6 +782,9 @@ module lsu_rob
                 expected.rob_idx
                 ));
         have_expected = 0;
+        last_wb_edge[p] = cycle;
+        last_wb_rob_idx[p] = idx;
+        last_wb_clean[p] = !wb_i[p].poison && !wb_i[p].fault;
         if (state == 1) begin
           rob_entry entry = rob[idx];
           if (entry.op.kind != K_LOAD) fail($sformatf("writeback of ROB %0d, not a load", idx));
@@ -981,8 +1029,11 @@ module lsu_rob
       if (ordrep_pending && idx == ordrep_idx) break;
       case (entry.op.kind)
         K_NOP: take = 1;
-        // A load commits no earlier than the second cycle after its writeback.
-        K_LOAD: take = entry.wb_done && cycle > entry.wb_edge && !entry.wb_fault && lq_count < COMMIT_LQ_W;
+        // A writeback in cycle w can still be voided by a late cancel in w+1, which is sampled one step
+        // later. The commit count goes out a cycle after the step, in w+2 at the earliest.
+        K_LOAD:
+        take = entry.wb_done && cycle >= entry.wb_edge + 1 && !entry.wb_fault &&
+            lq_count < COMMIT_LQ_W;
         K_STORE: take = entry.st_done && !entry.st_fault && sq_count < COMMIT_SQ_W;
         K_FENCE, K_LR, K_SC, K_AMO:
         take = entry.op_done && !entry.op_fault && sq_count < COMMIT_SQ_W;

@@ -34,6 +34,9 @@ module tb_lcr_ord;
   logic [LD_PIPES-1:0] l2_valid;
   lq_idx_t [LD_PIPES-1:0] l2_lq_idx;
   lcr_ord_load_t [LD_PIPES-1:0] l3_load;
+  logic [LD_PIPES-1:0] l3_done;
+  logic [LD_PIPES-1:0] l3_fault;
+  lcr_ord_load_t [LD_PIPES-1:0] l4_load;
   lcr_ld_result_t [LD_PIPES-1:0] ld_result;
   logic [LD_PIPES-1:0][SRC_W-1:0] ld_result_src;
   sq_idx_t [LD_PIPES-1:0] ld_result_fwd_idx;
@@ -68,6 +71,9 @@ module tb_lcr_ord;
       .l2_valid_i         (l2_valid),
       .l2_lq_idx_i        (l2_lq_idx),
       .l3_load_i          (l3_load),
+      .l3_done_i          (l3_done),
+      .l3_fault_i         (l3_fault),
+      .l4_load_i          (l4_load),
       .ld_result_i        (ld_result),
       .ld_result_src_i    (ld_result_src),
       .ld_result_fwd_idx_i(ld_result_fwd_idx),
@@ -109,6 +115,9 @@ module tb_lcr_ord;
     l2_valid = '0;
     l2_lq_idx = '0;
     l3_load = '0;
+    l3_done = '0;
+    l3_fault = '0;
+    l4_load = '0;
     ld_result = '0;
     ld_result_src = '0;
     ld_result_fwd_idx = '0;
@@ -157,22 +166,34 @@ module tb_lcr_ord;
     #1;
     checks++;
     if (ordrep_valid !== want || (want && ordrep_rob_idx !== want_rob))
-      fail($sformatf("%s: report %0b ROB %0d, expected %0b ROB %0d", name, ordrep_valid, ordrep_rob_idx,
-                     want, want_rob));
+      fail($sformatf(
+           "%s: report %0b ROB %0d, expected %0b ROB %0d",
+           name,
+           ordrep_valid,
+           ordrep_rob_idx,
+           want,
+           want_rob
+           ));
   endtask
 
   // STORE-LOAD, LOAD IN L3
-  // The load has its data in L3 when the store address is written, and its entry shows it neither done
-  // nor in flight in the next cycle, as when the result reaches the queue a stage later.
-  task automatic load_in_l3(string name, rob_idx_t store_rob, int store_offset, logic l3_valid, logic want);
+  // The load has its data in L3 when the store address is written, and its entry is still in flight
+  // and not done in the next cycle, because its result reaches the queue in L4.
+  task automatic load_in_l3(string name, rob_idx_t store_rob, int store_offset, logic l3_valid,
+                            logic want);
     clear_all();
     set_head(0, 8'd10);
     add_load(5, 8'd20, 16, SIZE_W, 1'b0, '0);
-    inflight[5] = 1'b0;
-    l3_load[1] = '{valid: l3_valid, lq_idx: lq_idx_t'(5), rob_idx: 8'd20, pa: line_pa(16), size: SIZE_W};
+    l3_load[1] = '{
+        valid: l3_valid,
+        lq_idx: lq_idx_t'(5),
+        rob_idx: 8'd20,
+        pa: line_pa(16),
+        size: SIZE_W
+    };
     store_search(0, store_rob, sq_idx_t'(3), store_offset, 4);
     tick();
-    search = '0;
+    search  = '0;
     l3_load = '0;
     expect_report(name, want, 8'd20);
     tick();
@@ -180,7 +201,8 @@ module tb_lcr_ord;
   endtask
 
   // STORE-LOAD, COMPLETED LOAD
-  task automatic completed_load(string name, logic [SRC_W-1:0] sources, sq_idx_t forward_idx, logic want);
+  task automatic completed_load(string name, logic [SRC_W-1:0] sources, sq_idx_t forward_idx,
+                                logic want);
     clear_all();
     set_head(0, 8'd10);
     add_load(7, 8'd30, 8, SIZE_D, 1'b1, sources);
@@ -206,8 +228,8 @@ module tb_lcr_ord;
   endtask
 
   // LOAD-LOAD
-  // The older load is in L2 in cycle t and completes in L3 in t+1. The younger marked load of its line
-  // that has its data is reported no later than t+2.
+  // The older load is in L2 in cycle t, completes in L3 in t+1 and gives its result in L4 in t+2. The
+  // younger marked load of its line that has its data is reported no later than t+2.
   task automatic load_load(string name, lcr_ld_outcome_e outcome, logic kill_younger, logic want);
     clear_all();
     set_head(0, 8'd40);
@@ -218,22 +240,34 @@ module tb_lcr_ord;
     l2_lq_idx[0] = lq_idx_t'(2);
     tick();
     l2_valid = '0;
+    l3_load[0] = '{
+        valid: 1'b1,
+        lq_idx: lq_idx_t'(2),
+        rob_idx: 8'd45,
+        pa: line_pa(0),
+        size: SIZE_D
+    };
+    l3_done[0] = outcome == LD_DONE;
+    tick();
+    l3_load = '0;
+    l3_done = '0;
+    l4_load[0] = '{
+        valid: 1'b1,
+        lq_idx: lq_idx_t'(2),
+        rob_idx: 8'd45,
+        pa: line_pa(0),
+        size: SIZE_D
+    };
     ld_result[0].valid = 1'b1;
     ld_result[0].lq_idx = lq_idx_t'(2);
     ld_result[0].outcome = outcome;
     ld_result[0].reason = RP_BANK;
     ld_result_src[0] = SRC_CACHE;
-    tick();
-    ld_result = '0;
-    if (outcome == LD_DONE) begin
-      done[2] = 1'b1;
-      inflight[2] = 1'b0;
-      src[2] = SRC_CACHE;
-    end else begin
-      inflight[2] = 1'b0;
-    end
     if (kill_younger) valid[3] = 1'b0;
     expect_report(name, want, 8'd46);
+    tick();
+    ld_result = '0;
+    l4_load   = '0;
   endtask
 
   // LR
@@ -266,8 +300,10 @@ module tb_lcr_ord;
     load_in_l3("no load in L3", 8'd15, 18, 1'b0, 1'b0);
 
     completed_load("load done from the cache", SRC_CACHE, '0, 1'b1);
-    completed_load("load forwarded from a store older than the checked one", SRC_SQ, sq_idx_t'(4), 1'b1);
-    completed_load("load forwarded from a store younger than the checked one", SRC_SQ, sq_idx_t'(9), 1'b0);
+    completed_load("load forwarded from a store older than the checked one", SRC_SQ, sq_idx_t'(4),
+                   1'b1);
+    completed_load("load forwarded from a store younger than the checked one", SRC_SQ, sq_idx_t'(9),
+                   1'b0);
 
     oldest_across_wrap();
 
