@@ -338,6 +338,14 @@ module tb_lsu;
 
   lsu_ram_access u_ram_access (.clk_i(clk));
 
+  // VECTOR DESCRIPTORS AT DISPATCH
+  lsu_vec_legal u_vec_legal (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .disp_i      (disp),
+      .disp_ready_i(disp_ready)
+  );
+
   // HANDSHAKES DRIVEN BY THE LSU
   lsu_hs_check #(
       .WIDTH($bits(lcr_acq_t)),
