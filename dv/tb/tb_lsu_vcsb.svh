@@ -24,6 +24,23 @@ function automatic void report_vector_store(string name, ref_vop op);
   check(op.committed || op.trapped, $sformatf("%s: %s neither committed nor trapped", name, op.vtext()));
 endfunction
 
+// Cycles of a round with the store at the ROB head and the store buffer full, before and after its grant
+typedef struct {
+  int unsigned at_head;
+  int unsigned granted;
+} full_head_t;
+
+task automatic count_full_head(ref_vop op, ref bit stop, inout full_head_t counts);
+  while (!stop) begin
+    @(negedge clk);
+    if (rst_n && &u_dut.u_perf_probe.csb_valid && u_rob.rob[u_rob.head] != null &&
+        u_rob.rob[u_rob.head].op == op && !op.committed) begin
+      counts.at_head++;
+      if (grant_cycle_of_seq.exists(op.seq)) counts.granted++;
+    end
+  end
+endtask
+
 function automatic void slow_write_link();
   commit_width_pct = 100;
   acq_ready_pct = 100;
@@ -33,6 +50,7 @@ endfunction
 // A vector store right behind 20 scalar stores that fill the buffer, as a group store or element by element
 task automatic test_vec_store_full_csb(int rounds);
   // verilator no_inline_task
+  full_head_t full = '{0, 0};
   map_vec();
   start_store_monitors();
   slow_write_link();
@@ -46,14 +64,31 @@ task automatic test_vec_store_full_csb(int rounds);
     first = program_ops.size();
     slow_scalar_stores(20);
     if (round % 2 == 0) op = big_group_store(area, 8192);
-    else op = vop(1, VMODE_STRIDED, urange(0, 3), 0, 8, area + 8 * urange(0, 64), 8, 0, 1, 0, 72);
+    else begin
+      int eew = urange(0, 3);
+      op = vop(1, VMODE_STRIDED, eew, 0, vlmax_of(eew, 0) < 8 ? vlmax_of(eew, 0) : 8,
+               area + 8 * urange(0, 64), 8, 0, 1, 0, 72);
+    end
     younger_loads(op, 0, 4, 1, 300, loads);
     held_loads(op, 0, 2, loads);
     csb_window_open();
-    run_store_batch(first, name);
+    begin
+      bit stop = 0;
+      fork
+        count_full_head(op, stop, full);
+        begin
+          run_store_batch(first, name);
+          stop = 1;
+        end
+      join
+    end
     csb_window_close();
     report_vector_store(name, op);
   end
+  $display("full store buffer: %0d cycles with the vector store at the ROB head and the buffer full, %0d of them after its grant",
+           full.at_head, full.granted);
+  expect_reached("cycles with a vector store at the ROB head behind a full store buffer", 0,
+                 full.at_head);
   u_l2.grant_latency_m = -1;
   check_vec_ops_ended();
   vec_report();
