@@ -48,7 +48,7 @@ module lsu_vec_legal
     if (rst_ni && disp_ready_i) begin
       for (int slot = 0; slot < DISPATCH_W; slot++) begin
         if (disp_i[slot].valid && disp_i[slot].op inside {OP_VLOAD, OP_VSTORE}) begin
-          string rule = broken_rule(disp_i[slot].vec, disp_i[slot].op == OP_VSTORE);
+          automatic string rule = broken_rule(disp_i[slot].vec, disp_i[slot].op == OP_VSTORE);
           checked++;
           check(rule == "", $sformatf(
                 "illegal vector descriptor dispatched at ROB %0d: %s (mode %0d eew %0d sew %0d vlmul %0d nf %0d vl %0d)",
@@ -65,5 +65,7 @@ module lsu_vec_legal
       end
     end
   end
+
+  final $display("[%m] %0d vector descriptors checked at dispatch", checked);
 
 endmodule
