@@ -710,3 +710,115 @@ task automatic test_io_store(int rounds);
   check(u_rob.traps == 2 * rounds, $sformatf("%0d traps, expected %0d", u_rob.traps, 2 * rounds));
   drain_and_compare();
 endtask
+
+// STORE ADDRESS AROUND A LOAD'S WRITEBACK
+// A store S whose address is held back, then a younger hit load L of some of S's bytes on a chosen pipe. Once L
+// issues, S is released at an offset from L's issue, so S's address handshake lands from a few cycles before
+// L's writeback to a few after it. From three cycles before the writeback on, L has taken its data when S is
+// written, so an ordering report naming L must follow. The ROB model checks L's committed value.
+localparam int LATE_FIRST = -3;  // store handshake minus load writeback, first offset that must report
+localparam int LATE_LAST = 3;
+localparam int LATE_HOLD = 1_000_000;  // issue delay that keeps S back until the load issues
+
+typedef struct {
+  longint unsigned load_issue;
+  longint unsigned load_wb;
+  longint unsigned store_issue;
+  longint unsigned report;
+} late_round_t;
+
+// Port events of one round, sampled between edges, until the ROB is idle
+task automatic watch_late_round(ref_op store_op, ref_op load_op, int pipe, int release_offset,
+                                ref bit stop, output late_round_t seen);
+  seen = '{0, 0, 0, 0};
+  while (!stop) begin
+    @(negedge clk);
+    if (!rst_n) continue;
+    if (seen.load_issue == 0 && ld_issue_valid[pipe] && ld_issue_ready[pipe] &&
+        u_rob.ld_offer[pipe] != null && u_rob.ld_offer[pipe].op == load_op) begin
+      seen.load_issue = cycle;
+      for (int i = 0; i < 256; i++)
+        if (u_rob.rob[i] != null && u_rob.rob[i].op == store_op && !u_rob.rob[i].killed)
+          u_rob.rob[i].ready_edge = cycle + release_offset;
+    end
+    for (int p = 0; p < LD_PIPES; p++)
+      if (seen.load_wb == 0 && ld_wb_valid[p] && seq_of_rob(ld_wb[p].rob_idx) == load_op.seq)
+        seen.load_wb = cycle;
+    if (seen.store_issue == 0 && sta_issue_valid && sta_issue_ready && u_rob.sta_offer != null &&
+        u_rob.sta_offer.op == store_op)
+      seen.store_issue = cycle;
+    if (seen.report == 0 && seen.store_issue != 0 && ordrep_valid &&
+        seq_of_rob(ordrep_rob_idx) == load_op.seq)
+      seen.report = cycle;
+  end
+endtask
+
+task automatic test_store_load_late(int rounds);
+  // verilator no_inline_task
+  int unsigned reported[LD_PIPES][int];
+  int unsigned missed[LD_PIPES][int];
+  longint unsigned hot[$];
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  for (int i = 0; i < 16; i++) hot.push_back(lines[i]);
+  foreach (hot[i]) void'(load(hot[i], 8, 0, 0, 0));
+  wait_idle("warming up");
+
+  for (int round = 0; round < rounds; round++) begin
+    int pipe = round % LD_PIPES;
+    int release_offset = int'(urange(0, 8));
+    longint unsigned line_va = hot[round%hot.size()];
+    int store_bytes = 1 << urange(0, 3);
+    int store_offset = store_bytes * urange(0, 64 / store_bytes - 1);
+    int load_bytes = 1 << urange(0, 3);
+    int load_offset = (store_offset + urange(0, store_bytes - 1)) & ~(load_bytes - 1);
+    string name = $sformatf("late store address, round %0d pipe %0d", round, pipe);
+    ref_op store_op = store(line_va + store_offset, store_bytes, {$urandom, $urandom}, LATE_HOLD, 0);
+    ref_op load_op = pinned_load(line_va + load_offset, load_bytes, pipe, 1);
+    late_round_t seen;
+    int offset;
+    bit stop = 0;
+    load_op.gap = 0;
+
+    fork
+      watch_late_round(store_op, load_op, pipe, release_offset, stop, seen);
+      begin
+        wait_idle(name);
+        stop = 1;
+      end
+    join
+
+    check(seen.load_issue != 0 && seen.store_issue != 0, $sformatf(
+          "%s: load issued at %0d, store address at %0d", name, seen.load_issue, seen.store_issue));
+    if (seen.load_wb == 0 || seen.store_issue == 0) continue;
+    offset = int'(longint'(seen.store_issue) - longint'(seen.load_wb));
+    if (offset < LATE_FIRST || offset > LATE_LAST) continue;
+    if (seen.report != 0) begin
+      reported[pipe][offset] = reported[pipe].exists(offset) ? reported[pipe][offset] + 1 : 1;
+    end else begin
+      missed[pipe][offset] = missed[pipe].exists(offset) ? missed[pipe][offset] + 1 : 1;
+      fail($sformatf(
+           "%s: store address at cycle %0d, %0d cycles after the load's writeback, and no ordering report named %s",
+           name,
+           seen.store_issue,
+           offset,
+           load_op.text()
+           ));
+    end
+  end
+
+  for (int pipe = 0; pipe < LD_PIPES; pipe++)
+    for (int offset = LATE_FIRST; offset <= LATE_LAST; offset++) begin
+      int unsigned hits = reported[pipe].exists(offset) ? reported[pipe][offset] : 0;
+      int unsigned misses = missed[pipe].exists(offset) ? missed[pipe][offset] : 0;
+      $display("late store address, pipe %0d, offset %0d: %0d reported, %0d missed", pipe, offset, hits,
+               misses);
+      if (offset >= 0)
+        expect_reached($sformatf("store address %0d cycles after a writeback on pipe %0d", offset, pipe), 0,
+                       hits + misses);
+    end
+  drain_and_compare();
+endtask
