@@ -273,3 +273,111 @@ task automatic test_probe_flushed_hold(int rounds);
            FLUSHED_HOLD_ANSWER);
   drain_and_compare();
 endtask
+
+// A PROBE OF A LINE WHOSE LOADS WERE SERVED BY THE STORE BUFFER
+// A store S to an absent line X commits and waits in the store buffer while the drain's ACQ_M for X is out. Younger
+// loads of S's bytes issue meanwhile and are covered by S, or take S's bytes and read the rest of their word from
+// the cache. In the fourth kind the load issues before S's data, so it may be told to wait for X before it is
+// forwarded. Another hart's probe of X follows the grant-ack of X's first grant. A load that S covers does not wait for X, so the probe
+// must not sit out the whole post-grant hold, and it must be answered within the bound of 637 cycles.
+localparam int FORWARDED_WRITE_GRANT = 150;  // ACQ_M to last grant beat
+localparam int FORWARDED_ANSWER_LIMIT = 128;  // HOLD_CYCLES, handshake to answer
+
+typedef enum int {
+  FORWARD_ONE,  // one load that S covers
+  FORWARD_BOTH_PIPES,  // a covered load on each pipe
+  FORWARD_PART,  // a load of S's four bytes and four bytes of the cache
+  FORWARD_LATE_DATA  // a covered load that issues before S's data
+} forwarded_kind_e;
+
+task automatic forwarded_round(string name, forwarded_kind_e kind, output int waited, output bit reached);
+  longint unsigned x = fresh_line();
+  longint unsigned line = line_pa(x);
+  int word = urange(0, WORDS_PER_LINE - 1);
+  int store_bytes = (kind == FORWARD_PART) ? 4 : 8;
+  int store_offset = 8 * word + ((kind == FORWARD_PART) ? 4 * urange(0, 1) : 0);
+  ref_op loads[$];
+  ref_op none[$];
+  held_round_t result;
+  longint unsigned acquired = 0;
+  longint unsigned data_issued = 0;
+  longint unsigned issued[$];
+  bit stop = 0;
+  ref_op store_op = store(x + store_offset, store_bytes, {$urandom, $urandom}, 0, 0);
+
+  case (kind)
+    FORWARD_ONE: loads.push_back(load(x + store_offset + 4 * urange(0, 1), 4, 0, urange(30, 60), 0));
+    FORWARD_BOTH_PIPES: begin
+      loads.push_back(pinned_load(x + store_offset, 8, 0, urange(30, 60)));
+      loads.push_back(pinned_load(x + store_offset + 2 * urange(0, 3), 2, 1, urange(30, 60)));
+    end
+    FORWARD_PART: loads.push_back(load(x + 8 * word, 8, 0, urange(30, 60), 0));
+    default: begin
+      store_op.data_delay = 60;
+      loads.push_back(load(x + store_offset + 4 * urange(0, 1), 4, 0, urange(1, 4), 0));
+    end
+  endcase
+
+  fork
+    begin
+      run_held_round(name, line, loads, none, result);
+      stop = 1;
+    end
+    while (!stop) begin
+      @(negedge clk);
+      if (!rst_n) continue;
+      if (acquired == 0 && acq_valid && acq_ready && acq.op == ACQ_M && longint'(acq.addr >> 6) == line)
+        acquired = cycle;
+      if (data_issued == 0 && std_issue_valid && std_issue_ready && u_rob.std_offer != null &&
+          u_rob.std_offer.op == store_op)
+        data_issued = cycle;
+      for (int p = 0; p < LD_PIPES; p++)
+        foreach (loads[k])
+          if (ld_issue_valid[p] && ld_issue_ready[p] && u_rob.ld_offer[p] != null &&
+              u_rob.ld_offer[p].op == loads[k])
+            issued.push_back(cycle);
+    end
+  join
+
+  // The case of the kind: a load issued while the ACQ_M was out, or before S's data
+  reached = 0;
+  foreach (issued[i])
+    if (kind == FORWARD_LATE_DATA) reached |= data_issued != 0 && issued[i] < data_issued;
+    else reached |= acquired != 0 && issued[i] > acquired && issued[i] < result.granted;
+  waited = (result.probe_answered > result.probe_taken) ? int'(result.probe_answered - result.probe_taken) : -1;
+  check(waited >= 0 && waited <= FORWARDED_ANSWER_LIMIT, $sformatf(
+        "%s: probe of X answered %0d cycles after its handshake, limit %0d (ACQ_M at %0d, grant %0d)",
+        name,
+        waited,
+        FORWARDED_ANSWER_LIMIT,
+        acquired,
+        result.granted
+        ));
+endtask
+
+task automatic test_probe_forwarded_waiter(int rounds);
+  // verilator no_inline_task
+  int worst = 0;
+  int unsigned reached[4] = '{0, 0, 0, 0};
+  string kinds[4] = '{
+      "one covered load", "a covered load on each pipe", "a load of S and the cache", "a load ahead of S's data"
+  };
+  map_sv39();
+  held_link();
+  u_l2.grant_latency_m = FORWARDED_WRITE_GRANT;
+  for (int round = 0; round < rounds; round++) begin
+    forwarded_kind_e kind = forwarded_kind_e'(round % 4);
+    int waited;
+    bit case_reached;
+    forwarded_round($sformatf("forwarded waiter round %0d (%s)", round, kinds[kind]), kind, waited,
+                    case_reached);
+    if (waited > worst) worst = waited;
+    if (case_reached) reached[kind]++;
+  end
+  u_l2.grant_latency_m = -1;
+  $display("PERF forwarded_waiter_probe_answer %0d cycles (worst of %0d rounds) limit %0d", worst, rounds,
+           FORWARDED_ANSWER_LIMIT);
+  foreach (reached[kind])
+    expect_reached($sformatf("forwarded waiter, %s", kinds[kind]), 0, reached[kind]);
+  drain_and_compare();
+endtask
