@@ -1305,6 +1305,7 @@ module tb_lsu;
       "vec_store_refused": test_vec_store_refused(6);
       "vec_store_refused_flush": test_vec_store_refused_flush(8);
       "probe_forwarded_waiter": test_probe_forwarded_waiter(16);
+      "probe_repair_bound": test_probe_repair_bound(8);
       "store_load_late": test_store_load_late(96);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));

@@ -118,3 +118,118 @@ task automatic test_fill_tag_repair(int rounds);
                  reached[1]);
   drain_and_compare();
 endtask
+
+// A PROBE WHOSE OWN SET NEEDS A REPAIR
+// Line A is dirty in set S, and two bits of its tag are flipped in the control copy alone. Meanwhile both load pipes
+// stream hits of lines in many other sets, and before each load one bit of that line's tag is flipped in the pipe's
+// own copy, so the loads keep asking for repairs of other sets. Another hart's probe of A must find A through the
+// repair of S and be answered within the bound of 637 cycles, with A's data.
+localparam int REPAIR_OTHER_SETS = 32;  // sets 32 to 63 take the stream, A lives below
+localparam int REPAIR_PROBE_BOUND = 637;
+localparam int REPAIR_PROBE_TIMEOUT = 4000;
+
+task automatic repair_storm(longint unsigned other_va[$], int other_way[$], ref bit stop);
+  while (!stop) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      int k = urange(0, other_va.size() - 1);
+      flip_tag(p, line_pa(other_va[k]), other_way[k], urange(0, TAG_CW_W - 1));
+      void'(pinned_load(other_va[k] + 8 * urange(0, WORDS_PER_LINE - 1), 8, p, 0));
+    end
+  end
+endtask
+
+task automatic probe_repair_round(string name, longint unsigned other_va[$], int other_way[$], output int waited,
+                                  output int tag_replays);
+  int set = urange(0, SETS - REPAIR_OTHER_SETS - 1);
+  longint unsigned a_va = fresh_in_set(set);
+  longint unsigned a_line = line_pa(a_va);
+  int way;
+  logic [TAG_ROW_W-1:0] load_row;
+  logic [TAG_ROW_W-1:0] control_row;
+  longint unsigned taken = 0;
+  longint unsigned answered = 0;
+  int unsigned replays_at_handshake = 0;
+  bit stop = 0;
+  log_state_t log;
+
+  own_line(a_va, 1);
+  find_way(a_line, way);
+  clear_log();
+  flip_tag(CONTROL_COPY, a_line, way, urange(0, TAG_W / 2 - 1), urange(TAG_W / 2, TAG_CW_W - 1));
+
+  fork
+    repair_storm(other_va, other_way, stop);
+    begin
+      repeat (20) @(posedge clk);
+      probe_queue.push_back('{a_line, PRB_TO_I, 0});
+      for (int n = 0; n < REPAIR_PROBE_TIMEOUT && answered == 0; n++) begin
+        @(negedge clk);
+        if (taken == 0 && prb_valid && prb_ready && longint'(prb.line) == a_line) begin
+          taken = cycle;
+          replays_at_handshake = replay_count(RP_TAG);
+        end
+        if (taken != 0 && pack_valid && pack_ready && longint'(pack.line) == a_line) answered = cycle;
+      end
+      tag_replays = int'(replay_count(RP_TAG) - replays_at_handshake);
+      stop = 1;
+    end
+  join
+  wait_idle(name);
+
+  waited = (answered != 0) ? int'(answered - taken) : -1;
+  check(taken != 0 && answered != 0 && waited <= REPAIR_PROBE_BOUND, $sformatf(
+        "%s: probe of A taken at %0d and answered at %0d, bound %0d", name, taken, answered,
+        REPAIR_PROBE_BOUND));
+  read_tag_row(0, a_line, load_row);
+  read_tag_row(CONTROL_COPY, a_line, control_row);
+  check(control_row[TAG_CW_W*way+:TAG_CW_W] == load_row[TAG_CW_W*way+:TAG_CW_W], $sformatf(
+        "%s: way %0d of set %0d holds %h in the control copy and %h in load copy 0 after the probe",
+        name,
+        way,
+        set,
+        control_row[TAG_CW_W*way+:TAG_CW_W],
+        load_row[TAG_CW_W*way+:TAG_CW_W]
+        ));
+  repeat (ECC_SETTLE) @(posedge clk);
+  read_log(log);
+  check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
+  $display("%s: A in way %0d of set %0d, probe answered after %0d cycles, %0d tag replays of other sets meanwhile",
+           name, way, set, waited, tag_replays);
+endtask
+
+task automatic test_probe_repair_bound(int rounds);
+  // verilator no_inline_task
+  longint unsigned other_va[$];
+  int other_way[$];
+  int worst = 0;
+  int unsigned crowded = 0;
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  issue_delay_max = 0;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  grant_jitter = 0;
+  grant_latency = 10;
+  probe_pct = 0;
+  u_apb.irq_allowed = 1;
+  for (int set = SETS - REPAIR_OTHER_SETS; set < SETS; set++) other_va.push_back(fresh_in_set(set));
+  foreach (other_va[k]) void'(load(other_va[k], 8, 0, 0, 0));
+  wait_idle("warming up");
+  foreach (other_va[k]) begin
+    int way;
+    find_way(line_pa(other_va[k]), way);
+    other_way.push_back(way);
+  end
+  for (int round = 0; round < rounds; round++) begin
+    int waited;
+    int tag_replays;
+    probe_repair_round($sformatf("probe repair round %0d", round), other_va, other_way, waited, tag_replays);
+    if (waited > worst) worst = waited;
+    if (tag_replays > 0) crowded++;
+  end
+  $display("PERF probe_repair_answer %0d cycles (worst of %0d rounds) bound %0d", worst, rounds,
+           REPAIR_PROBE_BOUND);
+  expect_reached("probes of a set in need of repair while loads asked for repairs of other sets", 0, crowded);
+  drain_and_compare();
+endtask
