@@ -1307,6 +1307,7 @@ module tb_lsu;
       "probe_forwarded_waiter": test_probe_forwarded_waiter(16);
       "probe_repair_bound": test_probe_repair_bound(8);
       "store_load_late": test_store_load_late(96);
+      "ecc_same_pipe": test_ecc_same_pipe(16);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

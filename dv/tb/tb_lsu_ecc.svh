@@ -1038,3 +1038,130 @@ task automatic test_ecc();
   $display("PERF ecc_extra_cycles_worst %0d limit %0d", int'(worst_extra_cycles), ECC_EXTRA_LIMIT);
   drain_and_compare();
 endtask
+
+// CORRECTABLE ERRORS AND BACK-TO-BACK LOADS ON ONE PIPE
+// A burst of hit loads on one pipe, issued in consecutive cycles, reads one or two words with a single-bit error
+// beside clean words of the same line. A flipped word is surely in error only for the burst's first read of it,
+// and a stuck word for every read. Each such load must complete within the extra cycles of the specification.
+typedef enum int {
+  BURST_FLIP,  // one flipped word
+  BURST_STUCK,  // one stuck word
+  BURST_FLIP_TWO,  // two flipped words
+  BURST_STUCK_TWO  // two stuck words in different RAMs
+} burst_kind_e;
+
+task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output int worst);
+  longint unsigned va;
+  int way;
+  int words[3];
+  int error_words[$];
+  int order[$];
+  ref_op ops[$];
+  bit bounded[$];
+  int stuck_loads = 0;
+  bit stuck = kind inside {BURST_STUCK, BURST_STUCK_TWO};
+  log_state_t log;
+  worst = 0;
+
+  cached_line(0, va, way);
+  words[0] = urange(0, WORDS_PER_LINE - 1);
+  words[1] = (words[0] + 1 + urange(0, 2)) % WORDS_PER_LINE;  // another bank
+  words[2] = (words[0] + 4) % WORDS_PER_LINE;  // same bank, other row
+  error_words.push_back(words[0]);
+  if (kind inside {BURST_FLIP_TWO, BURST_STUCK_TWO}) error_words.push_back(words[1]);
+  case (kind)
+    BURST_FLIP: order = '{0, 0, 1, 0, 2, 1, 0};
+    BURST_STUCK: order = '{0, 0, 1, 0, 2, 0, 2};
+    default: order = '{0, 1, 0, 1, 2, 0, 1};
+  endcase
+
+  clear_log();
+  foreach (error_words[i]) begin
+    longint unsigned pa = pa_of(va) + 8 * error_words[i];
+    int bit_index = urange(0, WORD_CW_W - 1);
+    if (stuck) begin
+      logic [WORD_CW_W-1:0] code;
+      read_word(pa, way, code);
+      u_ram_access.stick_data(data_ram_of(pa), data_row_of(pa, way), TAG_ROW_W'(1) << bit_index,
+                              ~TAG_ROW_W'(code));
+    end else flip_word(pa, way, bit_index);
+  end
+
+  foreach (order[k]) begin
+    ref_op op = pinned_load(va + 8 * words[order[k]], 8, pipe, 1);
+    op.gap = 0;
+    ops.push_back(op);
+  end
+  wait_idle(name);
+
+  // Which loads must have met an error: every load of a stuck word, the first read of a flipped one
+  foreach (ops[k]) bounded.push_back(0);
+  foreach (error_words[i]) begin
+    int first = -1;
+    foreach (ops[k]) begin
+      if (words[order[k]] != error_words[i]) continue;
+      if (stuck) begin
+        bounded[k] = 1;
+        stuck_loads++;
+      end else if (first < 0 || first_issue_of_seq[ops[k].seq] < first_issue_of_seq[ops[first].seq]) first = k;
+    end
+    if (first >= 0) bounded[first] = 1;
+  end
+
+  foreach (ops[k]) begin
+    int latency = latency_of(ops[k]);
+    check(u_rob.load_values.exists(ops[k].seq), $sformatf("%s: load %0d did not commit", name, k));
+    check(pipe_of_seq.exists(ops[k].seq) && pipe_of_seq[ops[k].seq] == pipe, $sformatf(
+          "%s: load %0d wrote back on another pipe than it issued on", name, k));
+    $display("%s: load %0d of word %0d issued at %0d, %0d cycles%s", name, k, words[order[k]],
+             first_issue_of_seq[ops[k].seq], latency, bounded[k] ? ", met an error" : "");
+    if (!bounded[k]) continue;
+    if (latency > worst) worst = latency;
+    check(latency >= 0 && latency - HIT_LATENCY <= ECC_EXTRA_LIMIT, $sformatf(
+          "%s: load %0d of word %0d with a correctable error took %0d cycles, limit %0d",
+          name,
+          k,
+          words[order[k]],
+          latency,
+          HIT_LATENCY + ECC_EXTRA_LIMIT
+          ));
+  end
+
+  // One corrected event for each load that meets an error
+  repeat (ECC_SETTLE) @(posedge clk);
+  read_log(log);
+  check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
+  if (stuck)
+    check(log.ce_count == stuck_loads, $sformatf(
+          "%s: CE_COUNT %0d, expected one event for each of the %0d loads of a stuck word",
+          name,
+          log.ce_count,
+          stuck_loads
+          ));
+  else
+    check(log.ce_count >= error_words.size() && log.ce_count <= ops.size(), $sformatf(
+          "%s: CE_COUNT %0d with %0d flipped words", name, log.ce_count, error_words.size()));
+  if (stuck)
+    foreach (error_words[i]) u_ram_access.release_data(data_ram_of(pa_of(va) + 8 * error_words[i]));
+endtask
+
+task automatic test_ecc_same_pipe(int rounds);
+  // verilator no_inline_task
+  int worst = 0;
+  string kinds[4] = '{"one flipped word", "one stuck word", "two flipped words", "two stuck words"};
+  map_sv39();
+  commit_width_pct = 100;
+  issue_gap_pct = 0;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int pipe = round % LD_PIPES;
+    burst_kind_e kind = burst_kind_e'((round / LD_PIPES) % 4);
+    int round_worst;
+    ecc_burst_round($sformatf("same-pipe burst round %0d, pipe %0d, %s", round, pipe, kinds[kind]), pipe,
+                    kind, round_worst);
+    if (round_worst > worst) worst = round_worst;
+  end
+  $display("PERF ecc_same_pipe_cycles_worst %0d limit %0d", worst, HIT_LATENCY + ECC_EXTRA_LIMIT);
+  drain_and_compare();
+endtask
