@@ -1304,6 +1304,7 @@ module tb_lsu;
       "vec_store_over_scalar": test_vec_store_over_scalar(12);
       "vec_store_refused": test_vec_store_refused(6);
       "vec_store_refused_flush": test_vec_store_refused_flush(8);
+      "vec_store_refused_fault": test_vec_store_refused_fault(8);
       "probe_forwarded_waiter": test_probe_forwarded_waiter(16);
       "probe_repair_bound": test_probe_repair_bound(8);
       "store_load_late": test_store_load_late(96);

@@ -244,3 +244,149 @@ task automatic test_vec_store_refused_flush(int rounds);
   vec_report();
   drain_and_compare();
 endtask
+
+// A FAULT THAT ARRIVES WHILE WINDOWS ARE REFUSED
+// A store of 32 doublewords behind 24 slow scalar stores, as a group store in even rounds and a strided store in odd
+// ones, crosses into a page for which the walker answers with a page fault. Its earlier windows or elements wait
+// for room in the full store buffer while the walk of the later page is answered. The store must trap at the first
+// element of that page with every earlier element written. A fence drains them, another hart then overwrites some
+// of their bytes, and the store is restarted from its vstart. Memory must keep the other hart's bytes, which shows
+// that no earlier element was written a second time.
+localparam int REFUSED_FAULT_OTHER_BYTES = 12;  // bytes of earlier elements that another hart writes
+
+typedef struct {
+  int unsigned faults_while_full;  // page fault answers for the store while it ran with the buffer full
+  int unsigned faults;
+  int unsigned head_before_request;  // cycles at the ROB head before its first request, with a full buffer
+} refused_fault_t;
+
+task automatic watch_refused_fault(ref_vop op, longint unsigned page, ref bit stop, inout refused_fault_t seen);
+  logic [VPN_W-1:0] vpn_of_walk[WALKS];
+  bit requested = 0;
+  while (!stop) begin
+    @(negedge clk);
+    if (!rst_n) continue;
+    if (walk_req_valid && walk_req_ready) vpn_of_walk[walk_req.id] = walk_req.vpn;
+    if (u_rob.rob[u_rob.head] != null && u_rob.rob[u_rob.head].op == op) begin
+      requested |= nonspec_req && nonspec_rob_idx == u_rob.head;
+`ifndef LCR_GATES
+      if (!requested && &u_dut.u_perf_probe.csb_valid) seen.head_before_request++;
+`endif
+    end
+    if (walk_rsp_valid && walk_rsp.page_fault && longint'(vpn_of_walk[walk_rsp.id]) == (page >> 12)) begin
+      bit running = grant_cycle_of_seq.exists(op.seq) && !op_done_cycle_of_seq.exists(op.seq);
+      seen.faults++;
+`ifndef LCR_GATES
+      if (running && &u_dut.u_perf_probe.csb_valid) seen.faults_while_full++;
+`endif
+    end
+  end
+endtask
+
+task automatic test_vec_store_refused_fault(int rounds);
+  // verilator no_inline_task
+  refused_fault_t seen = '{0, 0, 0};
+  map_vec();
+  start_store_monitors();
+  slow_write_link();
+  for (int round = 0; round < rounds; round++) begin
+    bit group = round % 2 == 0;
+    string name = $sformatf("%s store faulting behind refused windows, round %0d", group ? "group" : "strided",
+                            round);
+    longint unsigned page = fault_page();
+    int target = urange(4, 31);
+    longint unsigned stride = group ? 8 : 8 * urange(2, 3);
+    int first;
+    ref_vop op;
+    ref_vop again;
+    ref_vresult expected;
+    ref_op loads[$];
+    longint unsigned other_pa[$];
+    byte unsigned other_value[$];
+    bit other_line[longint unsigned];
+    bit other_byte[longint unsigned];
+    bit stop = 0;
+
+    // The page of the faulting elements is mapped, and the walker reports a page fault for it until the handler
+    // maps it again.
+    pages.map(page, 0, PAIR_PA + (page - PAIR_VA), RWAD);
+    pages.inject(page, 0, 1, 0);
+
+    randomize_vregs();
+    first = program_ops.size();
+    slow_scalar_stores(CSB_DEPTH - round / 2 % 2);
+    if (group) op = unit_store(3, 3, vlmax_of(3, 3), page - 8 * target, data_group(8), 1, 0, 0);
+    else
+      op = vop(1, VMODE_STRIDED, 3, 3, vlmax_of(3, 3), page - stride * target, data_group(8), 0, 1, 0, stride, 0,
+               0, 0, -1, 0);
+    expected = vmodel.execute(op);
+    check(expected.fault && expected.cause == CAUSE_ST_PAGE && expected.vstart == target, $sformatf(
+          "%s: the model expects cause %0d at %0d, not a page fault at %0d",
+          name,
+          expected.cause,
+          expected.vstart,
+          target
+          ));
+    add_fix(op, page);
+    younger_loads(op, page, 4, 1, 400, loads);
+    void'(fence(4'b0011, 4'b0011));
+    fork
+      watch_refused_fault(op, page, stop, seen);
+      begin
+        run_store_batch(first, name);
+        stop = 1;
+      end
+    join
+    check(op.trapped && op.trap_vstart == target, $sformatf(
+          "%s: %s trapped %b at vstart %0d, expected %0d", name, op.vtext(), op.trapped, op.trap_vstart, target));
+    report_vector_store(name, op);
+
+    // Another hart writes bytes of earlier elements, taking their lines from this L1 first.
+    for (int n = 0; n < REFUSED_FAULT_OTHER_BYTES && expected.store_pa.size() > 0; n++) begin
+      longint unsigned pa = expected.store_pa[urange(0, expected.store_pa.size() - 1)];
+      if (other_byte.exists(pa)) continue;
+      other_byte[pa] = 1;
+      if (!other_line.exists(pa >> 6)) begin
+        other_line[pa>>6] = 1;
+        probe_line(pa >> 6, PRB_TO_I);
+      end
+      other_pa.push_back(pa);
+      other_value.push_back(l2_mem.read(pa) ^ 8'(8'ha5 + n));
+      model.other_write(pa, other_value[$]);
+      l2_mem.write(pa, other_value[$]);
+    end
+
+    // Restart from vstart
+    first = program_ops.size();
+    void'(sfence_vma(1, 1, 0, 0));
+    again = op.vcopy();
+    again.vstart = target;
+    again.gap = 0;
+    void'(push(again));
+    void'(fence(4'b0011, 4'b0011));
+    run_store_batch(first, {name, ", restart"});
+    check(again.committed, $sformatf("%s: the restart did not commit", name));
+    foreach (other_line[line]) probe_line(line, PRB_TO_I);
+    foreach (other_pa[n])
+      check(l2_mem.read(other_pa[n]) == other_value[n] && ref_memory.read(other_pa[n]) == other_value[n],
+            $sformatf(
+            "%s: byte %h of an element below vstart holds %h after the restart, the other hart wrote %h",
+            name,
+            other_pa[n],
+            l2_mem.read(
+                other_pa[n]
+            ),
+            other_value[n]
+            ));
+  end
+  u_l2.grant_latency_m = -1;
+  $display("refused windows with a fault: %0d page fault answers for the stores, %0d of them with the buffer full",
+           seen.faults, seen.faults_while_full);
+  $display("refused windows with a fault: %0d cycles with a store at the ROB head before its first request and a full buffer",
+           seen.head_before_request);
+  expect_reached("page faults of a later element answered while the store ran against a full store buffer", 0,
+                 seen.faults_while_full);
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
