@@ -278,8 +278,9 @@ endtask
 // A store S to an absent line X commits and waits in the store buffer while the drain's ACQ_M for X is out. Younger
 // loads of S's bytes issue meanwhile and are covered by S, or take S's bytes and read the rest of their word from
 // the cache. In the fourth kind the load issues before S's data, so it may be told to wait for X before it is
-// forwarded. Another hart's probe of X follows the grant-ack of X's first grant. A load that S covers does not wait for X, so the probe
-// must not sit out the whole post-grant hold, and it must be answered within the bound of 637 cycles.
+// forwarded. Another hart's probe of X follows the grant-ack of X's first grant. A load that S covers does not
+// wait for X, so the probe must not sit out the whole post-grant hold, and it must be answered within the bound
+// of 637 cycles.
 localparam int FORWARDED_WRITE_GRANT = 150;  // ACQ_M to last grant beat
 localparam int FORWARDED_ANSWER_LIMIT = 128;  // HOLD_CYCLES, handshake to answer
 
@@ -339,7 +340,7 @@ task automatic forwarded_round(string name, forwarded_kind_e kind, output int wa
     end
   join
 
-  // The case of the kind: a load issued while the ACQ_M was out, or before S's data
+  // Case of the kind reached
   reached = 0;
   foreach (issued[i])
     if (kind == FORWARD_LATE_DATA) reached |= data_issued != 0 && issued[i] < data_issued;
