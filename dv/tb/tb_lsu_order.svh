@@ -715,7 +715,8 @@ endtask
 // A store S whose address is held back, then a younger hit load L of some of S's bytes on a chosen pipe. Once L
 // issues, S is released at an offset from L's issue, so S's address handshake lands from a few cycles before
 // L's writeback to a few after it. From three cycles before the writeback on, L has taken its data when S is
-// written, so an ordering report naming L must follow. The ROB model checks L's committed value.
+// written, so an ordering report naming L must follow, no later than S's st_done. The ROB model checks L's
+// committed value.
 localparam int LATE_FIRST = -3;  // store handshake minus load writeback, first offset that must report
 localparam int LATE_LAST = 3;
 localparam int LATE_HOLD = 1_000_000;  // issue delay that keeps S back until the load issues
@@ -724,13 +725,14 @@ typedef struct {
   longint unsigned load_issue;
   longint unsigned load_wb;
   longint unsigned store_issue;
+  longint unsigned store_done;
   longint unsigned report;
 } late_round_t;
 
 // Port events of one round, sampled between edges, until the ROB is idle
 task automatic watch_late_round(ref_op store_op, ref_op load_op, int pipe, int release_offset,
                                 ref bit stop, output late_round_t seen);
-  seen = '{0, 0, 0, 0};
+  seen = '{0, 0, 0, 0, 0};
   while (!stop) begin
     @(negedge clk);
     if (!rst_n) continue;
@@ -747,6 +749,9 @@ task automatic watch_late_round(ref_op store_op, ref_op load_op, int pipe, int r
     if (seen.store_issue == 0 && sta_issue_valid && sta_issue_ready && u_rob.sta_offer != null &&
         u_rob.sta_offer.op == store_op)
       seen.store_issue = cycle;
+    for (int s = 0; s < 2; s++)
+      if (seen.store_done == 0 && st_done_valid[s] && seq_of_rob(st_done[s].rob_idx) == store_op.seq)
+        seen.store_done = cycle;
     if (seen.report == 0 && seen.store_issue != 0 && ordrep_valid &&
         seq_of_rob(ordrep_rob_idx) == load_op.seq)
       seen.report = cycle;
@@ -798,6 +803,9 @@ task automatic test_store_load_late(int rounds);
     if (offset < LATE_FIRST || offset > LATE_LAST) continue;
     if (seen.report != 0) begin
       reported[pipe][offset] = reported[pipe].exists(offset) ? reported[pipe][offset] + 1 : 1;
+      check(seen.store_done != 0 && seen.report <= seen.store_done, $sformatf(
+            "%s: ordering report at cycle %0d, after the store's st_done at %0d", name, seen.report,
+            seen.store_done));
     end else begin
       missed[pipe][offset] = missed[pipe].exists(offset) ? missed[pipe][offset] + 1 : 1;
       fail($sformatf(
