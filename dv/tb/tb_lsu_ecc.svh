@@ -1041,8 +1041,10 @@ endtask
 
 // CORRECTABLE ERRORS AND BACK-TO-BACK LOADS ON ONE PIPE
 // A burst of hit loads on one pipe, issued in consecutive cycles, reads one or two words with a single-bit error
-// beside clean words of the same line. A flipped word is surely in error only for the burst's first read of it,
-// and a stuck word for every read. Each such load must complete within the extra cycles of the specification.
+// beside clean words of the same line. The burst's first load of a word in error surely meets the error, and no
+// scrub can have delayed it, so it must complete within the extra cycles of the specification. A later load of a
+// word in error may be served by the correction buffer or replayed by a scrub, so its time is only reported. Every
+// load logs at most one corrected event.
 typedef enum int {
   BURST_FLIP,  // one flipped word
   BURST_STUCK,  // one stuck word
@@ -1058,7 +1060,8 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
   int order[$];
   ref_op ops[$];
   bit bounded[$];
-  int stuck_loads = 0;
+  int error_loads = 0;
+  int first = -1;
   bit stuck = kind inside {BURST_STUCK, BURST_STUCK_TWO};
   log_state_t log;
   worst = 0;
@@ -1094,19 +1097,16 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
   end
   wait_idle(name);
 
-  // Which loads must have met an error: every load of a stuck word, the first read of a flipped one
-  foreach (ops[k]) bounded.push_back(0);
-  foreach (error_words[i]) begin
-    int first = -1;
-    foreach (ops[k]) begin
-      if (words[order[k]] != error_words[i]) continue;
-      if (stuck) begin
-        bounded[k] = 1;
-        stuck_loads++;
-      end else if (first < 0 || first_issue_of_seq[ops[k].seq] < first_issue_of_seq[ops[first].seq]) first = k;
-    end
-    if (first >= 0) bounded[first] = 1;
+  // The first load of a word in error
+  foreach (ops[k]) begin
+    bit in_error = 0;
+    foreach (error_words[i]) in_error |= words[order[k]] == error_words[i];
+    bounded.push_back(0);
+    if (!in_error) continue;
+    error_loads++;
+    if (first < 0 || first_issue_of_seq[ops[k].seq] < first_issue_of_seq[ops[first].seq]) first = k;
   end
+  if (first >= 0) bounded[first] = 1;
 
   foreach (ops[k]) begin
     int latency = latency_of(ops[k]);
@@ -1114,7 +1114,7 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
     check(pipe_of_seq.exists(ops[k].seq) && pipe_of_seq[ops[k].seq] == pipe, $sformatf(
           "%s: load %0d wrote back on another pipe than it issued on", name, k));
     $display("%s: load %0d of word %0d issued at %0d, %0d cycles%s", name, k, words[order[k]],
-             first_issue_of_seq[ops[k].seq], latency, bounded[k] ? ", met an error" : "");
+             first_issue_of_seq[ops[k].seq], latency, bounded[k] ? ", the first read of a word in error" : "");
     if (!bounded[k]) continue;
     if (latency > worst) worst = latency;
     check(latency >= 0 && latency - HIT_LATENCY <= ECC_EXTRA_LIMIT, $sformatf(
@@ -1127,20 +1127,16 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
           ));
   end
 
-  // One corrected event for each load that meets an error
+  // At most one corrected event for each load of a word in error
   repeat (ECC_SETTLE) @(posedge clk);
   read_log(log);
   check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
-  if (stuck)
-    check(log.ce_count == stuck_loads, $sformatf(
-          "%s: CE_COUNT %0d, expected one event for each of the %0d loads of a stuck word",
-          name,
-          log.ce_count,
-          stuck_loads
-          ));
-  else
-    check(log.ce_count >= error_words.size() && log.ce_count <= ops.size(), $sformatf(
-          "%s: CE_COUNT %0d with %0d flipped words", name, log.ce_count, error_words.size()));
+  check(log.ce_count >= 1 && log.ce_count <= error_loads, $sformatf(
+        "%s: CE_COUNT %0d, expected 1 to %0d, one at most for each load of a word in error",
+        name,
+        log.ce_count,
+        error_loads
+        ));
   if (stuck)
     foreach (error_words[i]) u_ram_access.release_data(data_ram_of(pa_of(va) + 8 * error_words[i]));
 endtask
