@@ -344,6 +344,14 @@ module tb_lsu;
 
   lsu_ram_access u_ram_access (.clk_i(clk));
 
+  // VECTOR DESCRIPTORS AT DISPATCH
+  lsu_vec_legal u_vec_legal (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .disp_i      (disp),
+      .disp_ready_i(disp_ready)
+  );
+
   // HANDSHAKES DRIVEN BY THE LSU
   lsu_hs_check #(
       .WIDTH($bits(lcr_acq_t)),
@@ -1305,6 +1313,11 @@ module tb_lsu;
       "vec_store_over_scalar": test_vec_store_over_scalar(12);
       "vec_store_refused": test_vec_store_refused(6);
       "vec_store_refused_flush": test_vec_store_refused_flush(8);
+      "vec_store_refused_fault": test_vec_store_refused_fault(8);
+      "probe_forwarded_waiter": test_probe_forwarded_waiter(16);
+      "probe_repair_bound": test_probe_repair_bound(8);
+      "store_load_late": test_store_load_late(96);
+      "ecc_same_pipe": test_ecc_same_pipe(16);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
