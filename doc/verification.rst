@@ -637,7 +637,6 @@ Tests
      - Review case R10-5. Six rounds in which two loads of line X miss and are flushed while X's acquire is out,
        and loads of another line take their places. X's fill still completes, and the L2 model probes X after
        its grant-ack. With no waiting load left the probe must be answered within 32 cycles of its handshake.
-       Listed as failing: the present RTL holds it for the whole 128 cycles.
    * - ``top_fill_tag_repair``
      - Eight rounds, clean and dirty in turn. Line L sits in way w of a set, and two bits of its tag are flipped
        in the control copy alone. Both load pipes then stream hits of other sets at two loads a cycle, on banks
@@ -645,8 +644,7 @@ Tests
        its acquire, so that the fill's tag write falls inside the stream. Both load copies must still hold L's
        tag as before the fill, loads of L on both pipes must commit the model's values, no uncorrected event may
        be logged, and a dirty L must reach memory through a probe, not marked corrupt. Fails unless the new
-       line went into another way in some clean and some dirty round. Listed as failing on the present RTL,
-       where the fill copies the bad way into both load copies.
+       line went into another way in some clean and some dirty round.
    * - ``top_load_to_use``
      - Hits on 16 warm lines, pinned to each pipe in turn: alone, then beside a stream of store addresses with
        every port busy, then younger than group loads, strided loads and group stores in flight. Every pass
@@ -661,6 +659,23 @@ Tests
        bytes. Every such case must raise an ordering replay and the load must commit the model's value, and final
        memory is compared. Fails unless cases with the load in L3, in L4 and done were seen on both pipes. With
        the L3 term taken out of the store-load check, the load in L3 commits the old bytes.
+   * - ``top_store_load_late``
+     - Hits on each pipe, each followed by an older store to the same bytes whose address is issued from 0 to 3
+       cycles after the load's writeback. An ordering report naming the load must come no later than the
+       store's ``st_done``, and the committed value and final memory must match the model. With the ROB model
+       told to drop ordering reports (``+ignore_ordrep``) the test fails on committed values.
+   * - ``top_ecc_same_pipe``
+     - A cached line with single-bit errors in two words, and back-to-back hit loads on one pipe that read the
+       words in error and others. The first load of a word in error must write back finally within 9 cycles of
+       its issue (3 plus the 6 extra allowed) and log at most one corrected event, and every load must commit the
+       model's value.
+   * - ``top_probe_forwarded_waiter``
+     - Review case R11-1. A load of bytes of a store that waits in the CSB for its line's ``ACQ_M`` joins that
+       miss, and a probe of the line follows the grant-ack. The probe must be answered before the whole hold of
+       128 cycles has passed, and values and final memory must match the model.
+   * - ``top_probe_repair_bound``
+     - Review case R11-2. Loads ask for tag repairs of many other sets while a probe's own set needs a repair.
+       The probe must be answered within the bound of ``doc/interface.rst``, and values must match the model.
    * - ``top_vec_mask_flush``
      - Review case R8-1. Group load X writes ``v0`` (physical P) and masked group load A under it reads P, with the
        read held by ``vrf_rd_ready`` low in even rounds and taken but not answered in odd ones. A store with late
@@ -842,10 +857,9 @@ indices. Register contents, masks and indices are random in every round.
    * - ``top_vec_store_full_csb``
      - Eight rounds of a vector store behind 20 scalar stores to lines out of the L1, whose ``ACQ_M`` grants
        come 200 cycles after the acquire, so the store buffer is full when the vector store reaches the head.
-       Even rounds use a group store of four or eight registers, odd rounds a strided store of eight elements.
-       Younger loads of its bytes, some held until its ``op_done``. Values, traps and final memory. Listed as
-       failing: in the last round a strided store loses its elements 4 to 7 and the final FENCE rw,rw completes
-       before they drain.
+       Even rounds use a group store of four or eight registers, odd rounds a strided store of up to eight
+       elements, within VLMAX. Younger loads of its bytes, some held until its ``op_done``. Values, traps and
+       final memory. Fails unless some cycles had the vector store at the ROB head and the buffer full.
    * - ``top_vec_store_over_scalar``
      - Twelve rounds in which six scalar stores write bytes inside a group store's span on lines out of the L1,
        then 2 or 12 more scalar stores to other such lines, then the group store, then two scalar stores of
@@ -861,6 +875,12 @@ indices. Register contents, masks and indices are random in every round.
        non-speculative grant, which must not touch the store. Odd rounds place the store so that element 4 to 31
        is the first in an unmapped page: it must trap there with the model's ``vstart``, and its restart must
        leave the bytes of an unfaulted run. Fails unless some flush was made.
+   * - ``top_vec_store_refused_fault``
+     - 15 or 16 older scalar stores whose write grants take 200 cycles fill the store buffer, and a group or
+       strided store of 32 elements follows, whose element 4 to 31 is the first of a page that the walker faults.
+       The store must trap there with the model's ``vstart``, every earlier element must reach memory exactly
+       once, and the restart must leave the bytes of an unfaulted run. Fails unless the fault arrived while a
+       window of the store was refused by a full buffer.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
