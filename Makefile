@@ -161,7 +161,10 @@ PNR_UTILIZATION_lcr_pmp = 20
 PNR_TOP ?= $(TOP)
 PNR_SMALL ?=
 PNR_JOBS ?= 2
-PNR_UTILIZATION ?= $(PNR_UTILIZATION_$(PNR_TOP))
+# At the reduced sizes the cache keeps its full-size macros while the logic shrinks, and at 40% the rows left
+# between the macros were too short to carry the power grid, so the whole block takes 30%.
+PNR_UTILIZATION_lcr_lsu_small = 30
+PNR_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)$(if $(PNR_SMALL),_small)),$(PNR_UTILIZATION_$(PNR_TOP)))
 PNR_BUILD = $(abspath $(BUILD)/pnr/$(PNR_TOP)$(if $(PNR_SMALL),_small))
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/$(PNR_TOP)/base
 
