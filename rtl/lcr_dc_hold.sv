@@ -90,7 +90,7 @@ module lcr_dc_hold
 
   logic [HOLDS-1:0] hold_valid_q;
   hold_t hold_q[HOLDS];
-  logic [HOLD_W-1:0] hold_ptr_q;
+  logic [HOLD_W-1:0] new_index;
 
   // HELD WAYS
   // A held way is never a victim. An upgrade keeps its line in its way, so a hold on that same
@@ -139,12 +139,53 @@ module lcr_dc_hold
     end
   end
 
+  // NEW HOLD PLACE
+  // A new hold takes the lowest free entry. Only with every entry taken does it replace one, the
+  // oldest by age, because a hold replaced early lets a probe take a line that its drain or loads
+  // have not used yet.
+  localparam int unsigned TREE = 2 ** HOLD_W;
+
+  logic free_found;
+  logic [HOLD_W-1:0] free_index;
+  logic [2*TREE-1:1][HOLD_W-1:0] tree_index;
+  logic [2*TREE-1:1][AGE_W-1:0] tree_age;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_index = '0;
+    for (int index = HOLDS - 1; index >= 0; index--) begin
+      if (!hold_valid_q[index]) begin
+        free_found = 1'b1;
+        free_index = HOLD_W'(index);
+      end
+    end
+  end
+
+  always_comb begin
+    tree_index = '0;
+    tree_age   = '0;
+    for (int index = 0; index < HOLDS; index++) begin
+      tree_index[TREE+index] = HOLD_W'(index);
+      tree_age[TREE+index]   = hold_q[index].age;
+    end
+    for (int node = TREE - 1; node >= 1; node--) begin
+      if (tree_age[2*node+1] > tree_age[2*node]) begin
+        tree_index[node] = tree_index[2*node+1];
+        tree_age[node]   = tree_age[2*node+1];
+      end else begin
+        tree_index[node] = tree_index[2*node];
+        tree_age[node]   = tree_age[2*node];
+      end
+    end
+  end
+
+  assign new_index = free_found ? free_index : tree_index[1];
+
   // HOLD TRACKER
   // A filled line that some op waits for holds probes until a load hits it and, for a drain
   // miss, until the drain's tag check hits it. The timer counts only cycles in which a probe
-  // waits for the line. With every entry taken, a new hold replaces the oldest one. A hold whose
-  // ops were all flushed would otherwise keep its way out of victim choice until it is replaced,
-  // so every hold also ends HOLD_AGE cycles after its fill.
+  // waits for the line. A hold whose ops were all flushed would otherwise keep its way out of
+  // victim choice until it is replaced, so every hold also ends HOLD_AGE cycles after its fill.
   logic [HOLDS-1:0] hold_load_wait;
   logic [HOLDS-1:0] hold_drain_wait;
   logic [HOLDS-1:0] hold_probed;
@@ -171,7 +212,7 @@ module lcr_dc_hold
       late_join_count_q <= '0;
     end else begin
       late_join_valid_q <= new_i;
-      late_join_index_q <= hold_ptr_q;
+      late_join_index_q <= new_index;
       late_join_count_q <= new_joins_i;
     end
   end
@@ -201,7 +242,7 @@ module lcr_dc_hold
       hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
       hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
           way_drop_way_i == hold_q[index].way;
-      hold_replaced[index] = new_i && hold_ptr_q == HOLD_W'(index);
+      hold_replaced[index] = new_i && new_index == HOLD_W'(index);
       hold_finish[index] = hold_valid_q[index] &&
           (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
            hold_aged[index] || hold_dropped[index]);
@@ -211,7 +252,6 @@ module lcr_dc_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= '0;
-      hold_ptr_q   <= '0;
       for (int index = 0; index < HOLDS; index++) begin
         hold_q[index] <= '0;
       end
@@ -230,15 +270,14 @@ module lcr_dc_hold
         end
       end
       if (new_i) begin
-        hold_valid_q[hold_ptr_q] <= 1'b1;
-        hold_q[hold_ptr_q].line <= new_line_i;
-        hold_q[hold_ptr_q].way <= new_way_i;
-        hold_q[hold_ptr_q].loads <= new_loads_i;
-        hold_q[hold_ptr_q].drain_wait <= new_drain_i;
-        hold_q[hold_ptr_q].timer <= '0;
-        hold_q[hold_ptr_q].age <= '0;
-        hold_q[hold_ptr_q].wake <= new_wake_i;
-        hold_ptr_q <= (hold_ptr_q == HOLD_W'(HOLDS - 1)) ? '0 : hold_ptr_q + HOLD_W'(1);
+        hold_valid_q[new_index] <= 1'b1;
+        hold_q[new_index].line <= new_line_i;
+        hold_q[new_index].way <= new_way_i;
+        hold_q[new_index].loads <= new_loads_i;
+        hold_q[new_index].drain_wait <= new_drain_i;
+        hold_q[new_index].timer <= '0;
+        hold_q[new_index].age <= '0;
+        hold_q[new_index].wake <= new_wake_i;
       end
     end
   end
@@ -411,7 +450,9 @@ module lcr_dc_hold
   assign hold_end_o = hold_finish != '0;
 
   // ASSERTIONS
-  `LCR_ASSERT(a_hold_ptr_in_range, 32'(hold_ptr_q) < HOLDS)
+  `LCR_ASSERT(a_new_index_in_range, 32'(new_index) < HOLDS)
+  `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
+  `LCR_COVER(c_hold_replaced, new_i && hold_valid_q == '1)
   `LCR_ASSERT(a_waits_take_two_places, same_entry_waits |-> wait_place[0] != wait_place[1])
   `LCR_ASSERT(a_no_wait_under_held_probe, probe_wait_i && probe_held_o |-> wait_i == '0)
   `LCR_COVER(c_waiters_gone, waiters_gone != '0)
