@@ -678,8 +678,12 @@ line starts unless the drain is the op the hold waits for.
 Note that the cache cannot tell a waiting load from another load of the same line, so a load that reads the line
 ahead of a waiting one also takes one off the count. It is told to wait only once per fill, because a stale fill
 event no longer wakes it (see Wake ids), except in the double reuse case described there. A waiting load that is
-flushed never reads the line and stays in the count, and only the waiter table ends its hold early. When all 24
-tracker entries are in use, a new hold replaces the oldest one, which then ends early.
+flushed never reads the line and stays in the count, and only the waiter table ends its hold early.
+
+A new hold takes the lowest free tracker entry. Only when all 24 entries are in use does it replace the oldest one
+by age, which then ends early, and an assertion checks that no live hold is replaced while an entry is free. Before
+this rule, a new hold took the next entry in turn and could replace a drain's hold with most entries free. A probe
+then took the line before the drain wrote it, and the drain acquired it again (``top_probe_on_grant``).
 
 The tracker also asserts that no miss allocates a line that has a live hold, so no hold outlives the way it names.
 
