@@ -116,7 +116,8 @@ module lcr_vseq_grp
   logic [2:0] high_count;
   logic last_window;
   logic [LD_PIPES-1:0] take;
-  logic fire;
+  logic write;  // VR, the issue context writes its window
+  logic leave;  // V0, the window register empties
 
   assign first_word = issue_q.va[5:3];
   assign count = issue_q.left > GWORDS_W'(4) ? 3'd4 : 3'(issue_q.left);
@@ -189,27 +190,6 @@ module lcr_vseq_grp
   assign both_halves = low_any && high_any;
   assign lone_high = !low_any && high_any;
 
-  // Halves with an active byte take a pipe each, a window with none takes no pipe.
-  always_comb begin
-    take = '0;
-    if (issue_ok && !ghost) begin
-      // The low half goes down pipe 0 and the high half down pipe 1, so the pipes' addresses do not
-      // wait for the halves' active bytes. Only a window within one line may take pipe 1 alone.
-      if (both_halves) begin
-        take = pipe_busy_i == '0 ? 2'b11 : 2'b00;
-      end else if (lone_high) begin
-        take = pipe_busy_i[1] ? 2'b00 : 2'b10;
-      end else if (!pipe_busy_i[0]) begin
-        take = 2'b01;
-      end else if (!pipe_busy_i[1] && !split) begin
-        take = 2'b10;
-      end
-    end
-  end
-
-  assign fire   = issue_ok && (ghost || take != '0);
-  assign take_o = take;
-
   function automatic logic [3:0] run(logic [2:0] words);
     return 4'((5'd1 << words) - 5'd1);
   endfunction
@@ -239,9 +219,75 @@ module lcr_vseq_grp
     high_acc.va = {issue_q.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
     high_acc.grp.words = run(high_count);
     high_acc.grp.pos = 2'(low_count);
-    acc_o[0] = low_acc;
-    acc_o[1] = split ? high_acc : low_acc;
   end
+
+  // WINDOW REGISTER
+  // The window enters L0 from here, so the tag RAM inputs see a flop through the pipe's L0 select. Pipe 0's
+  // request is the low half of a window with active bytes in both halves, or the one half to read. Pipe 1's
+  // is the high half of the former and a copy of pipe 0's otherwise, so either pipe takes it unselected. The
+  // payload is zero while the register is empty, because the lanes OR it with the element sequencer's.
+  logic win_valid_q, win_valid_d;
+  logic win_ghost_q, win_ghost_d;
+  logic win_both_q, win_both_d;
+  logic [VSLOT_W-1:0] win_slot_q, win_slot_d;
+  lcr_vacc_t [LD_PIPES-1:0] win_acc_q, win_acc_d;
+  logic restart;  // an outcome rewinds the engine
+
+  always_comb begin
+    take = '0;
+    if (win_valid_q && !win_ghost_q) begin
+      if (win_both_q) begin
+        take = pipe_busy_i == '0 ? 2'b11 : 2'b00;
+      end else if (!pipe_busy_i[0]) begin
+        take = 2'b01;
+      end else if (!pipe_busy_i[1]) begin
+        take = 2'b10;
+      end
+    end
+  end
+
+  assign leave  = win_valid_q && (win_ghost_q || take != '0);
+  assign write  = issue_ok && (!win_valid_q || leave) && !restart;
+  assign take_o = take;
+
+  always_comb begin
+    win_valid_d = win_valid_q && !leave;
+    win_ghost_d = win_ghost_q;
+    win_both_d  = win_both_q;
+    win_slot_d  = win_slot_q;
+    win_acc_d   = leave ? '0 : win_acc_q;
+    if (write) begin
+      win_valid_d  = 1'b1;
+      win_ghost_d  = ghost;
+      win_both_d   = both_halves;
+      win_slot_d   = issue_q.slot;
+      win_acc_d[0] = lone_high ? high_acc : low_acc;
+      win_acc_d[1] = split && !ghost ? high_acc : win_acc_d[0];
+    end
+    if (restart || kill_i[win_slot_d]) begin
+      win_valid_d = 1'b0;
+    end
+    if (!win_valid_d) begin
+      win_acc_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+    end else begin
+      win_valid_q <= win_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    win_ghost_q <= win_ghost_d;
+    win_both_q  <= win_both_d;
+    win_slot_q  <= win_slot_d;
+    win_acc_q   <= win_acc_d;
+  end
+
+  assign acc_o = win_acc_q;
 
   // GHOST WINDOWS
   // A window without an active byte takes the lanes' latency in a shift register, so outcomes stay in
@@ -253,12 +299,12 @@ module lcr_vseq_grp
     if (!rst_ni) begin
       ghost_valid_q <= '0;
     end else begin
-      ghost_valid_q <= {ghost_valid_q[GHOST_STAGES-2:0], fire && ghost};
+      ghost_valid_q <= {ghost_valid_q[GHOST_STAGES-2:0], leave && win_ghost_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ghost_acc_q <= {ghost_acc_q[GHOST_STAGES-2:0], low_acc};
+    ghost_acc_q <= {ghost_acc_q[GHOST_STAGES-2:0], win_acc_q[0]};
   end
 
   // OUTCOME OF A WINDOW
@@ -464,7 +510,7 @@ module lcr_vseq_grp
   logic mask_share;
   context_t mask_holder;
 
-  assign next_move = !issue_q.valid || (fire && last_window);
+  assign next_move = !issue_q.valid || (write && last_window);
   assign mask_holder = next_move ? next_rd : issue_rd;
   assign mask_share  = mask_holder.valid && !mask_holder.op.vm && mask_holder.mask_ok &&
       mask_holder.op.vmask == start_op_i.vmask;
@@ -479,7 +525,7 @@ module lcr_vseq_grp
     timer_d      = timer_q;
     live_d       = live_q;
 
-    if (fire) begin
+    if (write) begin
       issue_d.va   = issue_q.va + va_t'(WIN_BYTES);
       issue_d.left = issue_q.left - GWORDS_W'(count);
       issue_d.win  = issue_q.win + 1'b1;
@@ -513,7 +559,7 @@ module lcr_vseq_grp
 
     // A retry rewinds to its window, and a fault hands the operation to the element sequencer.
     // Either way every younger group load starts again later.
-    if (res_live && (res_retry || res_fault || res_old_missing)) begin
+    if (restart) begin
       epoch_d = epoch_q + 1'b1;
       issue_d = res_fault ? '0 : from_window;
       mask_issue_d = mask_issue_q;
@@ -551,7 +597,6 @@ module lcr_vseq_grp
 
   // Mask register of the next context. The start comes late from the slot queue, so the value is chosen
   // apart for a start and for no start, and the start picks between the two last, in front of 256 bits.
-  logic restart;
   logic start_share;
   logic start_answer;
   logic stay_answer;
@@ -578,13 +623,13 @@ module lcr_vseq_grp
     act_ok_d   = act_ok_q;
     act_cur_d  = act_cur_q;
     act_prev_d = act_prev_q;
-    if (res_live && (res_retry || res_fault || res_old_missing)) begin
+    if (restart) begin
       act_ok_d = 1'b0;
     end else if (next_move) begin
       act_ok_d   = next_q.mask_ok;
       act_cur_d  = act_first;
       act_prev_d = '0;
-    end else if (fire) begin
+    end else if (write) begin
       act_cur_d  = act_ahead;
       act_prev_d = act_cur_q;
     end else if (!act_ok_q) begin
@@ -614,7 +659,7 @@ module lcr_vseq_grp
   // Entries of killed slots, of every younger load on a retry and of the window's own load on a fault
   logic [VSLOTS-1:0] dead_slots;
 
-  assign dead_slots = kill_i | (res_live && (res_retry || res_fault || res_old_missing) ? younger : '0) |
+  assign dead_slots = kill_i | (restart ? younger : '0) |
       (res_live && res_fault ? VSLOTS'(1) << res_acc.grp.slot : '0);
 
   lcr_vseq_grp_old u_old (
@@ -649,7 +694,7 @@ module lcr_vseq_grp
       .busy_o            (old_busy)
   );
 
-  assign rewind_o = res_live && (res_retry || res_fault || res_old_missing);
+  assign rewind_o = restart;
   assign rewind_slot_o = res_acc.grp.slot;
   assign fallback_o = res_live && res_fault;
   assign fallback_row_o = row_idx;
@@ -670,7 +715,7 @@ module lcr_vseq_grp
       wait_q     <= wait_d;
       timer_q    <= timer_d;
       live_q     <= live_d;
-      inflight_q <= {inflight_q[2:0], fire};
+      inflight_q <= {inflight_q[2:0], leave};
     end
   end
 
@@ -680,7 +725,8 @@ module lcr_vseq_grp
   end
 
   assign epoch_o = epoch_q;
-  assign busy_o = issue_q.valid || next_q.valid || inflight_q != '0 || wr_valid_q || done_q || old_busy;
+  assign busy_o = issue_q.valid || next_q.valid || win_valid_q || inflight_q != '0 || wr_valid_q || done_q ||
+      old_busy;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
@@ -689,7 +735,9 @@ module lcr_vseq_grp
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
-  `LCR_ASSERT(a_split_both, fire && both_halves |-> take == 2'b11)
+  `LCR_ASSERT(a_split_both, leave && win_both_q |-> take == 2'b11)
+  `LCR_ASSERT(a_window_zero_when_empty, !win_valid_q |-> win_acc_q == '0)
+  `LCR_ASSERT(a_window_in_context, write |-> !win_valid_q || leave)
   `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
   `LCR_ASSERT(a_ghost_alone, !(res_ghost && lane_any))
   `LCR_ASSERT(a_split_together, lane_any && res_acc.grp.split |-> res_valid_i == 2'b11)
@@ -698,11 +746,13 @@ module lcr_vseq_grp
   `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, vrf_rd_valid_o, done_o, rewind_o,
                                       busy_o})
 
-  `LCR_COVER(c_split, fire && both_halves)
-  `LCR_COVER(c_lone_half, fire && split && !both_halves && !ghost)
-  `LCR_COVER(c_ghost, fire && ghost)
-  `LCR_COVER(c_behind_replay, fire && take == 2'b10)
-  `LCR_COVER(c_back_to_back, fire && last_window && next_q.valid)
+  `LCR_COVER(c_split, write && both_halves)
+  `LCR_COVER(c_lone_half, write && split && !both_halves && !ghost)
+  `LCR_COVER(c_lone_high_pipe0, leave && take == 2'b01 && win_acc_q[0].grp.pos != '0)
+  `LCR_COVER(c_ghost, write && ghost)
+  `LCR_COVER(c_behind_replay, leave && take == 2'b10)
+  `LCR_COVER(c_window_waits, win_valid_q && !leave)
+  `LCR_COVER(c_back_to_back, write && last_window && next_q.valid)
   `LCR_COVER(c_retry, res_live && res_retry && !res_fault)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_carry, row_write && res_acc.grp.rot != '0)
