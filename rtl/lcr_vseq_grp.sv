@@ -98,7 +98,10 @@ module lcr_vseq_grp
   endfunction
 
   context_t issue_q, issue_d;
+  context_t issue_rd;  // with the reader's step of this cycle
   context_t next_q, next_d;
+  context_t next_stay;  // without a start
+  context_t next_rd;
   logic [VLEN-1:0] mask_issue_q, mask_issue_d;
   logic [VLEN-1:0] mask_next_q, mask_next_d;
   epoch_t epoch_q, epoch_d;
@@ -108,6 +111,12 @@ module lcr_vseq_grp
   logic [3:0] inflight_q;  // windows in V1 to V3 and the outcome register
 
   // WINDOW OF THE ISSUE CONTEXT
+  // While the issue context is empty, the next context writes its first window in the cycle in which it
+  // moves, so a group load that starts into an idle engine loses no cycle.
+  context_t cur;
+  logic [VLEN-1:0] cur_mask;
+  logic cur_act_ok;
+  logic [3:0] cur_seen;  // rows of the context with an old entry, or needing none
   logic [2:0] first_word;
   logic [2:0] count;  // words of this window
   logic [3:0] end_word;
@@ -119,13 +128,13 @@ module lcr_vseq_grp
   logic write;  // VR, the issue context writes its window
   logic leave;  // V0, the window register empties
 
-  assign first_word = issue_q.va[5:3];
-  assign count = issue_q.left > GWORDS_W'(4) ? 3'd4 : 3'(issue_q.left);
+  assign first_word = cur.va[5:3];
+  assign count = cur.left > GWORDS_W'(4) ? 3'd4 : 3'(cur.left);
   assign end_word = {1'b0, first_word} + {1'b0, count};
   assign split = end_word > 4'd8;
   assign low_count = split ? 3'(4'd8 - {1'b0, first_word}) : count;
   assign high_count = count - low_count;
-  assign last_window = issue_q.left <= GWORDS_W'(4);
+  assign last_window = cur.left <= GWORDS_W'(4);
 
   // Window w holds row w, and with an offset base the top of row w - 1 below it.
   logic [WIN_BYTES-1:0] act_cur;
@@ -145,47 +154,52 @@ module lcr_vseq_grp
   logic lone_high;
 
   // The active masks of rows w and w - 1 are kept in flops, so the window's halves and their pipes are
-  // decided from flops. They are worked out again in one cycle after a rewind or a mask answer.
+  // decided from flops. A mask answer for the issue context loads them at once, and after a rewind they are
+  // worked out again in one cycle.
   logic act_ok_q, act_ok_d;
   logic [WIN_BYTES-1:0] act_cur_q, act_cur_d;
   logic [WIN_BYTES-1:0] act_prev_q, act_prev_d;
   logic [WIN_BYTES-1:0] act_ahead;  // row w + 1, or row w while the flops are stale
   logic [WIN_BYTES-1:0] act_behind;  // row w - 1
   logic [WIN_BYTES-1:0] act_first;  // row 0 of the next context
+  logic [WIN_BYTES-1:0] answer_cur;  // rows w and w - 1 from a mask answer
+  logic [WIN_BYTES-1:0] answer_prev;
 
-  assign act_cur  = act_cur_q;
-  assign act_prev = act_prev_q;
+  assign cur        = issue_q.valid ? issue_q : next_q;
+  assign cur_mask   = issue_q.valid ? mask_issue_q : mask_next_q;
+  assign cur_act_ok = issue_q.valid ? act_ok_q : next_q.mask_ok;
+  assign act_cur    = issue_q.valid ? act_cur_q : act_first;
+  assign act_prev   = issue_q.valid ? act_prev_q : '0;
 
   always_comb begin
-    act_ahead = row_act(
-      issue_q.op.vm,
-      issue_q.op.dlog,
-      issue_q.op.lo,
-      issue_q.op.hi,
-      mask_issue_q,
-      act_ok_q ? issue_q.win + 1'b1 : issue_q.win
-    );
+    act_ahead = row_act(cur.op.vm, cur.op.dlog, cur.op.lo, cur.op.hi, cur_mask,
+                        cur_act_ok ? cur.win + 1'b1 : cur.win);
     act_behind = issue_q.win == '0 ? '0 : row_act(issue_q.op.vm, issue_q.op.dlog, issue_q.op.lo,
                                                   issue_q.op.hi, mask_issue_q, issue_q.win - 1'b1);
     act_first = row_act(next_q.op.vm, next_q.op.dlog, next_q.op.lo, next_q.op.hi, mask_next_q, '0);
+    answer_cur = row_act(cur.op.vm, cur.op.dlog, cur.op.lo, cur.op.hi, vrf_rd_rsp_data_i, cur.win);
+    answer_prev = cur.win == '0 ? '0 :
+        row_act(cur.op.vm, cur.op.dlog, cur.op.lo, cur.op.hi, vrf_rd_rsp_data_i, cur.win - 1'b1);
   end
 
   always_comb begin
     logic [2*WIN_BYTES-1:0] pair;
     pair = {act_cur, act_prev};
-    win_act = WIN_BYTES'(pair >> (WIN_BYTES - 32'(issue_q.rot)));
+    win_act = WIN_BYTES'(pair >> (WIN_BYTES - 32'(cur.rot)));
     low_bytes = WIN_BYTES'((33'd1 << (8 * 32'(low_count))) - 33'd1);
     low_any = |(win_act & low_bytes);
     high_any = split && |(win_act & ~low_bytes);
-    completes_row = !(issue_q.rot != '0 && issue_q.win == '0);
-    done_row = issue_q.rot != '0 ? issue_q.win - 1'b1 : issue_q.win;
-    done_act = issue_q.rot != '0 ? act_prev : act_cur;
+    completes_row = !(cur.rot != '0 && cur.win == '0);
+    done_row = cur.rot != '0 ? cur.win - 1'b1 : cur.win;
+    done_act = cur.rot != '0 ? act_prev : act_cur;
     merge = completes_row && done_act != '1;
   end
 
-  // The row that this window completes must have its old entry, whose data may still be on the way.
-  assign row_ready = !completes_row || issue_q.rows_seen > done_row;
-  assign issue_ok = issue_q.valid && !wait_q && issue_q.mask_ok && act_ok_q && row_ready;
+  // The row that this window completes must have its old entry, whose data may still be on the way. An entry
+  // that R1 allocates in this cycle counts, so the first window of a load does not wait a cycle behind R0.
+  assign cur_seen = issue_q.valid ? issue_rd.rows_seen : next_rd.rows_seen;
+  assign row_ready = !completes_row || cur_seen > done_row;
+  assign issue_ok = cur.valid && !wait_q && cur.mask_ok && cur_act_ok && row_ready;
   assign ghost = !low_any && !high_any;
   assign both_halves = low_any && high_any;
   assign lone_high = !low_any && high_any;
@@ -201,22 +215,22 @@ module lcr_vseq_grp
     low_acc = '0;
     low_acc.epoch = epoch_q;
     low_acc.size = SIZE_D;
-    low_acc.sq_tail = issue_q.sq_tail;
-    low_acc.va = issue_q.va;
-    low_acc.elem_va = issue_q.va;
+    low_acc.sq_tail = cur.sq_tail;
+    low_acc.va = cur.va;
+    low_acc.elem_va = cur.va;
     low_acc.grp.valid = 1'b1;
     low_acc.grp.split = both_halves;
-    low_acc.grp.slot = issue_q.slot;
-    low_acc.grp.vd = issue_q.vd;
-    low_acc.grp.rot = issue_q.rot;
-    low_acc.grp.left = issue_q.left;
-    low_acc.grp.win = issue_q.win;
-    low_acc.grp.win_va = issue_q.va;
+    low_acc.grp.slot = cur.slot;
+    low_acc.grp.vd = cur.vd;
+    low_acc.grp.rot = cur.rot;
+    low_acc.grp.left = cur.left;
+    low_acc.grp.win = cur.win;
+    low_acc.grp.win_va = cur.va;
     low_acc.grp.act = win_act;
     low_acc.grp.merge = merge;
     low_acc.grp.words = run(low_count);
     high_acc = low_acc;
-    high_acc.va = {issue_q.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+    high_acc.va = {cur.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
     high_acc.grp.words = run(high_count);
     high_acc.grp.pos = 2'(low_count);
   end
@@ -260,7 +274,7 @@ module lcr_vseq_grp
       win_valid_d  = 1'b1;
       win_ghost_d  = ghost;
       win_both_d   = both_halves;
-      win_slot_d   = issue_q.slot;
+      win_slot_d   = cur.slot;
       win_acc_d[0] = lone_high ? high_acc : low_acc;
       win_acc_d[1] = split && !ghost ? high_acc : win_acc_d[0];
     end
@@ -424,35 +438,49 @@ module lcr_vseq_grp
   assign done_slot_o = done_slot_q;
 
   // REGISTER READER
-  // The reader serves the issue context first, then the next context.
+  // R0 picks the issue context first, then the next context, and writes the row into the reader register.
+  // A row in the register counts as seen for R0, and the context's count steps when the row leaves R1.
   logic tgt_issue;
   logic tgt_next;
   context_t tgt;
+  logic [3:0] tgt_row;
+  logic tgt_answer;
   logic [VLEN-1:0] tgt_mask;
   logic [WIN_BYTES-1:0] tgt_act;
   logic row_step;
-  logic rsp_mask;
+  logic reader_valid;
+  logic [VSLOT_W-1:0] reader_slot;
+  logic issue_held;
+  logic next_held;
+  logic [3:0] issue_seen;
+  logic [3:0] next_seen;
   logic mask_use;
   logic [VREG_W-1:0] mask_reg;
   logic old_busy;
 
-  assign tgt_issue = issue_q.valid && (!issue_q.mask_ok || issue_q.rows_seen < issue_q.rows);
-  assign tgt_next = !tgt_issue && next_q.valid && (!next_q.mask_ok || next_q.rows_seen < next_q.rows);
+  assign issue_held = reader_valid && issue_q.valid && issue_q.slot == reader_slot;
+  assign next_held = reader_valid && next_q.valid && next_q.slot == reader_slot;
+  assign issue_seen = issue_q.rows_seen + 4'(issue_held);
+  assign next_seen = next_q.rows_seen + 4'(next_held);
+  assign tgt_issue = issue_q.valid && (!issue_q.mask_ok || issue_seen < issue_q.rows);
+  assign tgt_next = !tgt_issue && next_q.valid && (!next_q.mask_ok || next_seen < next_q.rows);
   assign tgt = tgt_issue ? issue_q : next_q;
-  assign tgt_mask = tgt_issue ? mask_issue_q : mask_next_q;
-  assign tgt_act = row_act(tgt.op.vm, tgt.op.dlog, tgt.op.lo, tgt.op.hi, tgt_mask, tgt.rows_seen);
+  assign tgt_row = tgt_issue ? issue_seen : next_seen;
+  // A row can enter R0 in the cycle its mask arrives, so a masked load does not wait a second cycle for it.
+  // A rewound context that has seen all its rows wants the mask alone.
+  assign tgt_answer = mask_use && !tgt.mask_ok && tgt.op.vmask == mask_reg && tgt_row < tgt.rows;
+  assign tgt_mask = tgt_answer ? vrf_rd_rsp_data_i : tgt_issue ? mask_issue_q : mask_next_q;
+  assign tgt_act = row_act(tgt.op.vm, tgt.op.dlog, tgt.op.lo, tgt.op.hi, tgt_mask, tgt_row);
 
-  // Reader steps in the context it serves
-  context_t issue_rd;
-  context_t next_rd;
+  // Reader steps in the context whose row leaves R1
 
   always_comb begin
     issue_rd = issue_q;
     next_rd  = next_q;
-    if (tgt_issue) begin
+    if (issue_held) begin
       issue_rd.rows_seen = issue_q.rows_seen + 4'(row_step);
     end
-    if (tgt_next) begin
+    if (next_held) begin
       next_rd.rows_seen = next_q.rows_seen + 4'(row_step);
     end
   end
@@ -518,31 +546,29 @@ module lcr_vseq_grp
 
   always_comb begin
     issue_d      = issue_rd;
-    next_d       = next_rd;
+    next_stay    = next_rd;
     mask_issue_d = mask_issue_q;
     epoch_d      = epoch_q;
     wait_d       = wait_q;
     timer_d      = timer_q;
     live_d       = live_q;
 
-    if (write) begin
-      issue_d.va   = issue_q.va + va_t'(WIN_BYTES);
-      issue_d.left = issue_q.left - GWORDS_W'(count);
-      issue_d.win  = issue_q.win + 1'b1;
-    end
     if (next_move) begin
       issue_d      = next_rd;
       mask_issue_d = mask_next_q;
-      next_d       = '0;
+      next_stay    = '0;
+    end
+    if (write && !last_window) begin
+      issue_d.va   = cur.va + va_t'(WIN_BYTES);
+      issue_d.left = cur.left - GWORDS_W'(count);
+      issue_d.win  = cur.win + 1'b1;
+    end
+    // a load of one window written from the next context
+    if (write && last_window && !issue_q.valid) begin
+      issue_d.valid = 1'b0;
     end
     if (start_i) begin
-      next_d = started;
       live_d[start_slot_i] = 1'b1;
-      // An older operation in flight with the same mask register has read the same value, because the
-      // register cannot be renamed away while that operation is in flight.
-      if (!start_op_i.vm && mask_share) begin
-        next_d.mask_ok = 1'b1;
-      end
     end
 
     if (done_q) begin
@@ -563,7 +589,7 @@ module lcr_vseq_grp
       epoch_d = epoch_q + 1'b1;
       issue_d = res_fault ? '0 : from_window;
       mask_issue_d = mask_issue_q;
-      next_d = '0;
+      next_stay = '0;
       live_d = live_d & ~younger;
       wait_d = res_retry && !res_fault && res_event;
       timer_d = '1;
@@ -580,8 +606,8 @@ module lcr_vseq_grp
         issue_d.mask_ok = 1'b1;
         mask_issue_d    = vrf_rd_rsp_data_i;
       end
-      if (next_d.valid && !next_d.mask_ok && next_d.op.vmask == mask_reg) begin
-        next_d.mask_ok = 1'b1;
+      if (next_stay.valid && !next_stay.mask_ok && next_stay.op.vmask == mask_reg) begin
+        next_stay.mask_ok = 1'b1;
       end
     end
 
@@ -589,8 +615,8 @@ module lcr_vseq_grp
     if (issue_d.valid && kill_i[issue_d.slot]) begin
       issue_d.valid = 1'b0;
     end
-    if (next_d.valid && kill_i[next_d.slot]) begin
-      next_d.valid = 1'b0;
+    if (next_stay.valid && kill_i[next_stay.slot]) begin
+      next_stay.valid = 1'b0;
     end
     live_d = live_d & ~kill_i;
   end
@@ -610,6 +636,21 @@ module lcr_vseq_grp
       next_rd.op.vmask == mask_reg;
   assign mask_issue_before = next_move ? mask_next_q : mask_issue_q;
 
+  // The next context is worked out apart for a start and for no start as well, because the start comes late.
+  // An older operation in flight with the same mask register has read the same value, because the register
+  // cannot be renamed away while that operation is in flight.
+  context_t next_start;
+
+  always_comb begin
+    next_start = started;
+    next_start.mask_ok = start_op_i.vm || start_share || start_answer;
+    if (restart || kill_i[start_slot_i]) begin
+      next_start.valid = 1'b0;
+    end
+  end
+
+  assign next_d = start_i ? next_start : next_stay;
+
   always_comb begin
     if (start_i) begin
       mask_next_d = start_share ? mask_issue_before : start_answer ? vrf_rd_rsp_data_i : mask_next_q;
@@ -619,25 +660,39 @@ module lcr_vseq_grp
   end
 
   // Active masks of the issue context
+  // Their values do not depend on a rewind, which only clears act_ok, so the outcome and the flush reach the
+  // flops through the last gate alone.
+  logic write_ahead;  // write, before any rewind of this cycle
+  logic move_ahead;
+  logic cur_answer;  // the mask answer serves the context that writes windows
+
+  assign write_ahead = issue_ok && (!win_valid_q || leave);
+  assign move_ahead  = !issue_q.valid || (write_ahead && last_window);
+  assign cur_answer  = mask_use && cur.valid && !cur.mask_ok && cur.op.vmask == mask_reg;
+
   always_comb begin
     act_ok_d   = act_ok_q;
     act_cur_d  = act_cur_q;
     act_prev_d = act_prev_q;
-    if (restart) begin
-      act_ok_d = 1'b0;
-    end else if (next_move) begin
+    if (write_ahead && !last_window) begin
+      act_ok_d   = 1'b1;
+      act_cur_d  = act_ahead;
+      act_prev_d = act_cur;
+    end else if (move_ahead) begin
       act_ok_d   = next_q.mask_ok;
       act_cur_d  = act_first;
       act_prev_d = '0;
-    end else if (write) begin
-      act_cur_d  = act_ahead;
-      act_prev_d = act_cur_q;
     end else if (!act_ok_q) begin
       act_ok_d   = issue_q.mask_ok;
       act_cur_d  = act_ahead;
       act_prev_d = act_behind;
     end
-    if (rsp_mask && issue_d.valid && !issue_q.mask_ok) begin
+    if (cur_answer) begin
+      act_ok_d   = 1'b1;
+      act_cur_d  = answer_cur;
+      act_prev_d = answer_prev;
+    end
+    if (restart) begin
       act_ok_d = 1'b0;
     end
   end
@@ -667,12 +722,15 @@ module lcr_vseq_grp
       .rst_ni            (rst_ni),
       .target_valid_i    (tgt_issue || tgt_next),
       .target_slot_i     (tgt.slot),
-      .target_mask_ok_i  (tgt.mask_ok),
+      .target_mask_ok_i  (tgt.mask_ok || tgt_answer),
       .target_vmask_i    (tgt.op.vmask),
       .target_vd_old_i   (tgt.op.vd_old),
-      .target_row_i      (tgt.rows_seen),
+      .target_row_i      (tgt_row),
       .target_act_i      (tgt_act),
       .row_step_o        (row_step),
+      .reader_valid_o    (reader_valid),
+      .reader_slot_o     (reader_slot),
+      .flush_i           (restart),
       .dead_slots_i      (dead_slots),
       .rd_allow_i        (rd_allow_i),
       .reg_pending_i     (reg_pending_i),
@@ -681,7 +739,6 @@ module lcr_vseq_grp
       .vrf_rd_o          (vrf_rd_o),
       .vrf_rd_rsp_valid_i(vrf_rd_rsp_valid_i),
       .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
-      .mask_answer_o     (rsp_mask),
       .mask_use_o        (mask_use),
       .mask_reg_o        (mask_reg),
       .merge_slot_i      (res_acc.grp.slot),
@@ -731,18 +788,21 @@ module lcr_vseq_grp
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{res_acc, res_ghost, tgt, mask_holder};
+  assign unused_bits = ^{res_acc, res_ghost, tgt, mask_holder, tgt_next, cur};
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
   `LCR_ASSERT(a_split_both, leave && win_both_q |-> take == 2'b11)
   `LCR_ASSERT(a_window_zero_when_empty, !win_valid_q |-> win_acc_q == '0)
+  `LCR_ASSERT(a_window_slot, win_valid_q |-> win_acc_q[0].grp.slot == win_slot_q)
   `LCR_ASSERT(a_window_in_context, write |-> !win_valid_q || leave)
   `LCR_ASSERT(a_result_in_flight, res_any |-> inflight_q[3])
   `LCR_ASSERT(a_ghost_alone, !(res_ghost && lane_any))
   `LCR_ASSERT(a_split_together, lane_any && res_acc.grp.split |-> res_valid_i == 2'b11)
   `LCR_ASSERT(a_row_in_group, row_write |-> res_acc.grp.left >= GWORDS_W'(1))
   `LCR_ASSERT(a_merge_has_entry, res_live && res_acc.grp.merge |-> old_found)
+  `LCR_ASSERT(a_reader_row_in_group,
+              (tgt_issue || tgt_next) && (tgt.mask_ok || tgt_answer) |-> tgt_row < tgt.rows)
   `LCR_ASSERT_KNOWN(a_outputs_known, {take_o, vrf_wr_valid_o, vrf_rd_valid_o, done_o, rewind_o,
                                       busy_o})
 
@@ -756,7 +816,7 @@ module lcr_vseq_grp
   `LCR_COVER(c_retry, res_live && res_retry && !res_fault)
   `LCR_COVER(c_fallback, fallback_o)
   `LCR_COVER(c_carry, row_write && res_acc.grp.rot != '0)
-  `LCR_COVER(c_waits_old_row, issue_q.valid && !wait_q && issue_q.mask_ok && !row_ready)
+  `LCR_COVER(c_waits_old_row, cur.valid && !wait_q && cur.mask_ok && !row_ready)
   `LCR_COVER(c_old_missing, res_old_missing)
 
 endmodule

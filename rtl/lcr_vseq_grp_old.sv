@@ -14,7 +14,10 @@ module lcr_vseq_grp_old
     input  logic [ VREG_W-1:0] target_vd_old_i,
     input  logic [        3:0] target_row_i,      // next row of the context
     input  logic [  VLENB-1:0] target_act_i,      // active bytes of that row
-    output logic               row_step_o,        // the row is read or needs no read
+    output logic               row_step_o,        // the register's row is read or needs none
+    output logic               reader_valid_o,
+    output logic [VSLOT_W-1:0] reader_slot_o,
+    input  logic               flush_i,           // the engine rewinds
     input  logic [ VSLOTS-1:0] dead_slots_i,
 
     // VRF READ, while the element sequencer leaves the port alone
@@ -27,8 +30,7 @@ module lcr_vseq_grp_old
     input logic [VLEN-1:0] vrf_rd_rsp_data_i,
 
     // MASK ANSWER
-    output logic              mask_answer_o,  // the response is the mask
-    output logic              mask_use_o,     // and its operation still wants it
+    output logic              mask_use_o,  // the answer is the mask, still wanted
     output logic [VREG_W-1:0] mask_reg_o,
 
     // ROW MERGE
@@ -122,26 +124,59 @@ module lcr_vseq_grp_old
   logic ask_mask;
   logic ask_row;
   logic pass_row;
-  logic [VREG_W-1:0] target_old_reg;
 
-  assign target_old_reg = target_vd_old_i + VREG_W'(target_row_i);
+  // READER REGISTER
+  // R0 writes the next row here, and R1 reads it or passes it from these flops alone, so the old-row queue
+  // is written from flops.
+  logic reader_valid_q, reader_valid_d;
+  logic [VSLOT_W-1:0] reader_slot_q;
+  logic [2:0] reader_row_q;
+  logic [VLENB-1:0] reader_act_q;
+  logic [VREG_W-1:0] reader_reg_q;
+  logic reader_leave;
+  logic reader_load;
+
+  assign pass_row = reader_valid_q && reader_act_q == '1;
+  assign ask_row = reader_valid_q && !pass_row && rd_free && old_count != old_ptr_t'(OLD_DEPTH) &&
+      !reg_pending_i[reader_reg_q];
+  assign reader_leave = pass_row || ask_row;
+  assign reader_load = target_valid_i && target_mask_ok_i && (!reader_valid_q || reader_leave) &&
+      !flush_i && !dead_slots_i[target_slot_i];
+
+  // A mask read waits behind a row that R1 reads in the same cycle.
+  assign ask_mask = target_valid_i && !target_mask_ok_i && !mask_pend_q && rd_free && !ask_row &&
+      !reg_pending_i[target_vmask_i];
 
   always_comb begin
-    ask_mask = 1'b0;
-    ask_row  = 1'b0;
-    pass_row = 1'b0;
-    if (target_valid_i) begin
-      if (!target_mask_ok_i) begin
-        ask_mask = !mask_pend_q && rd_free && !reg_pending_i[target_vmask_i];
-      end else if (target_act_i == '1) begin
-        pass_row = 1'b1;
-      end else begin
-        ask_row = rd_free && old_count != old_ptr_t'(OLD_DEPTH) && !reg_pending_i[target_old_reg];
-      end
+    reader_valid_d = reader_valid_q && !reader_leave;
+    if (flush_i || dead_slots_i[reader_slot_q]) begin
+      reader_valid_d = 1'b0;
+    end
+    if (reader_load) begin
+      reader_valid_d = 1'b1;
     end
   end
 
-  assign row_step_o = pass_row || ask_row;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_valid_q <= 1'b0;
+    end else begin
+      reader_valid_q <= reader_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reader_load) begin
+      reader_slot_q <= target_slot_i;
+      reader_row_q  <= target_row_i[2:0];
+      reader_act_q  <= target_act_i;
+      reader_reg_q  <= target_vd_old_i + VREG_W'(target_row_i);
+    end
+  end
+
+  assign row_step_o = reader_leave;
+  assign reader_valid_o = reader_valid_q;
+  assign reader_slot_o = reader_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,14 +194,13 @@ module lcr_vseq_grp_old
       mask_reg_q  <= target_vmask_i;
       mask_slot_q <= target_slot_i;
     end else if (ask_row) begin
-      rd_reg_q <= target_old_reg;
+      rd_reg_q <= reader_reg_q;
     end
   end
 
   assign vrf_rd_valid_o = rd_valid_q;
   assign vrf_rd_o.vreg  = rd_reg_q;
 
-  assign mask_answer_o  = rsp_mask;
   assign mask_use_o     = rsp_mask && !mask_dead_q;
   assign mask_reg_o     = mask_reg_q;
 
@@ -212,7 +246,7 @@ module lcr_vseq_grp_old
     end
 
     if (ask_row) begin
-      old_dead_d[old_tail_q[OLD_W-1:0]] = dead_slots_i[target_slot_i];
+      old_dead_d[old_tail_q[OLD_W-1:0]] = dead_slots_i[reader_slot_q];
       old_arrived_d[old_tail_q[OLD_W-1:0]] = 1'b0;
       old_tail_d = old_tail_q + 1'b1;
     end
@@ -225,9 +259,9 @@ module lcr_vseq_grp_old
 
   always_ff @(posedge clk_i) begin
     if (ask_row) begin
-      old_slot_q[old_tail_q[OLD_W-1:0]] <= target_slot_i;
-      old_row_q[old_tail_q[OLD_W-1:0]]  <= target_row_i[2:0];
-      old_act_q[old_tail_q[OLD_W-1:0]]  <= target_act_i;
+      old_slot_q[old_tail_q[OLD_W-1:0]] <= reader_slot_q;
+      old_row_q[old_tail_q[OLD_W-1:0]]  <= reader_row_q;
+      old_act_q[old_tail_q[OLD_W-1:0]]  <= reader_act_q;
     end
     if (rsp_row) begin
       old_data_q[old_arrive_q[OLD_W-1:0]] <= vrf_rd_rsp_data_i;
@@ -256,7 +290,7 @@ module lcr_vseq_grp_old
     end
   end
 
-  assign busy_o = rd_valid_q || mask_pend_q || old_count != '0;
+  assign busy_o = rd_valid_q || reader_valid_q || mask_pend_q || old_count != '0;
 
   // ASSERTIONS
   `LCR_ASSERT(a_merge_has_old, merge_take_i |-> old_ready_o)
@@ -265,7 +299,10 @@ module lcr_vseq_grp_old
   `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
 
+  `LCR_ASSERT(a_reader_alone_request, !(ask_mask && ask_row))
   `LCR_COVER(c_merge, merge_take_i)
+  `LCR_COVER(c_reader_waits, reader_valid_q && !reader_leave)
+  `LCR_COVER(c_reader_flushed, reader_valid_q && flush_i)
   `LCR_COVER(c_mask_read, rsp_mask)
 
 endmodule
