@@ -333,7 +333,6 @@ module lcr_vseq_lane
   lcr_vacc_t v3_q;
   verdict_t  v3_early_q;
   pa_t       v3_pa_q;
-  logic      v3_overlap_q;
   logic      v3_tag_busy_q;
   logic      v3_tag_error_q;
   logic      v3_hit_q;
@@ -349,18 +348,32 @@ module lcr_vseq_lane
     end
   end
 
-  logic v2_overlap;
+  // SEARCH ANSWERS
+  // The answers are registered as they arrive and reduced in V3, because the search itself fills V2.
+  logic       v3_sq_replay_q;
+  logic [7:0] v3_sq_mask_q;
+  logic [7:0] v3_csb_mask_q;
+  logic       v3_sq_grp_q;
+  logic       v3_csb_grp_q;
+  logic       v3_overlap;
+
+  always_ff @(posedge clk_i) begin
+    v3_sq_replay_q <= sq_fwd_rsp_i.replay;
+    v3_sq_mask_q   <= sq_fwd_rsp_i.mask;
+    v3_csb_mask_q  <= csb_fwd_rsp_i.mask;
+    v3_sq_grp_q    <= sq_grp_overlap_i;
+    v3_csb_grp_q   <= csb_grp_overlap_i;
+  end
 
   // A window half waits only on its active bytes, which its own mask covers, first word included.
-  assign v2_overlap = v2_q.grp.valid ? sq_grp_overlap_i || csb_grp_overlap_i :
-      sq_fwd_rsp_i.replay || |sq_fwd_rsp_i.mask || |csb_fwd_rsp_i.mask;
+  assign v3_overlap = v3_q.grp.valid ? v3_sq_grp_q || v3_csb_grp_q :
+      v3_sq_replay_q || |v3_sq_mask_q || |v3_csb_mask_q;
 
   always_ff @(posedge clk_i) begin
     if (v2_valid_q) begin
       v3_q           <= v2_q;
       v3_early_q     <= v2_early;
       v3_pa_q        <= v2_tlb_q.paddr;
-      v3_overlap_q   <= v2_overlap;
       v3_tag_busy_q  <= dc_ld_rsp_i.tag_busy;
       v3_tag_error_q <= dc_ld_rsp_i.tag_ce || dc_ld_rsp_i.tag_ue;
       v3_hit_q       <= dc_ld_rsp_i.hit;
@@ -379,7 +392,7 @@ module lcr_vseq_lane
     v3_verdict = verdict(VOUT_DONE, VWAKE_NOW, CAUSE_NONE);
     if (v3_early_q.decided) begin
       v3_verdict = v3_early_q;
-    end else if (v3_overlap_q) begin
+    end else if (v3_overlap) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_EVENT, CAUSE_NONE);
     end else if (v3_tag_busy_q) begin
       v3_verdict = verdict(VOUT_RETRY, VWAKE_NOW, CAUSE_NONE);
@@ -410,7 +423,7 @@ module lcr_vseq_lane
   assign v3_data_ue = v3_q.grp.valid ? |(dc_grp_data_i.ue & v3_used) : dc_ld_data_i.ue;
 
   assign v3_read = v3_valid_q && v3_q.epoch == (v3_q.grp.valid ? grp_epoch_i : epoch_i) &&
-      !v3_early_q.decided && !v3_overlap_q &&
+      !v3_early_q.decided && !v3_overlap &&
       !v3_tag_busy_q && !v3_tag_error_q && v3_hit_q && v3_granted_q;
 
   // Element correction
@@ -514,8 +527,8 @@ module lcr_vseq_lane
               out_valid_o && out_res_o.outcome == VOUT_FAULT |-> out_res_o.cause != CAUSE_NONE)
 
   `LCR_COVER(c_load_done, v3_read && v3_verdict.outcome == VOUT_DONE)
-  `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap_q)
-  `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_hit_q)
+  `LCR_COVER(c_overlap, v3_valid_q && !v3_early_q.decided && v3_overlap)
+  `LCR_COVER(c_miss, v3_valid_q && !v3_early_q.decided && !v3_overlap && !v3_hit_q)
   `LCR_COVER(c_page_fault, v3_valid_q && v3_early_q.decided && v3_early_q.cause == CAUSE_LD_PAGE)
   `LCR_COVER(c_stale, v3_valid_q && !v3_q.grp.valid && v3_q.epoch != epoch_i)
   `LCR_COVER(c_group_done, v3_read && v3_q.grp.valid && v3_verdict.outcome == VOUT_DONE)
@@ -523,11 +536,11 @@ module lcr_vseq_lane
       a_grp_event_outcome,
       err_event_o.valid && v3_q.grp.valid |-> v3_verdict.outcome == (err_event_o.uncorrectable ? VOUT_FAULT : VOUT_DONE))
   `LCR_COVER(c_tag_error_retry,
-             v3_valid_q && !v3_early_q.decided && !v3_overlap_q && !v3_tag_busy_q && v3_tag_error_q)
+             v3_valid_q && !v3_early_q.decided && !v3_overlap && !v3_tag_busy_q && v3_tag_error_q)
   `LCR_COVER(c_element_corrected,
              v3_read && !v3_q.grp.valid && dc_ld_data_i.ce && v3_verdict.outcome == VOUT_DONE)
   `LCR_COVER(c_group_corrected,
              v3_read && v3_q.grp.valid && grp_ce_valid && v3_verdict.outcome == VOUT_DONE)
-  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap_q)
+  `LCR_COVER(c_group_overlap, v3_valid_q && v3_q.grp.valid && !v3_early_q.decided && v3_overlap)
 
 endmodule
