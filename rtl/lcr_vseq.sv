@@ -178,6 +178,7 @@ module lcr_vseq
   xword_t gen_csb_wr_word;
   lcr_vacc_t [LD_PIPES-1:0] acc;
   logic [LD_PIPES-1:0] acc_valid;
+  logic acc_alone;
   logic [LD_PIPES-1:0] acc_take;
   epoch_t epoch;
   epoch_t grp_epoch;
@@ -338,6 +339,7 @@ module lcr_vseq
       .vrf_wr_valid_o    (gen_wr_valid),
       .vrf_wr_o          (gen_wr),
       .acc_valid_o       (acc_valid),
+      .acc_alone_o       (acc_alone),
       .acc_o             (acc),
       .acc_take_i        (acc_take),
       .epoch_o           (epoch),
@@ -446,6 +448,7 @@ module lcr_vseq
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .acc_valid_i      (acc_valid),
+      .acc_alone_i      (acc_alone),
       .acc_i            (acc),
       .acc_take_o       (acc_take),
       .epoch_i          (epoch),

@@ -13,6 +13,7 @@ module lcr_vseq_access
 
     // ENGINE ACCESSES
     input  logic      [LD_PIPES-1:0] acc_valid_i,   // element pair, older first
+    input  logic                     acc_alone_i,   // entry 1 is a copy of entry 0
     input  lcr_vacc_t [LD_PIPES-1:0] acc_i,
     output logic      [LD_PIPES-1:0] acc_take_o,
     input  epoch_t                   epoch_i,
@@ -86,14 +87,13 @@ module lcr_vseq_access
 
   // PIPE SLOTS
   // The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access takes pipe 0, or
-  // pipe 1 when pipe 0 is held.
-  assign acc_take[0] = acc_valid_i[0] && pipe_busy_i != '1;
+  // pipe 1 when pipe 0 is held, from the copy that the element sequencer keeps in entry 1.
+  assign acc_take[0] = acc_valid_i[0] && (!pipe_busy_i[0] || (acc_alone_i && !pipe_busy_i[1]));
   assign acc_take[1] = acc_valid_i[0] && acc_valid_i[1] && pipe_busy_i == '0;
   assign gen_take[0] = acc_valid_i[0] && !pipe_busy_i[0];
-  assign gen_take[1] = acc_take[1] || (acc_valid_i[0] && pipe_busy_i[0] && !pipe_busy_i[1]);
-  assign gen_acc[0]  = acc_i[0];
-  assign gen_acc[1]  = pipe_busy_i[0] ? acc_i[0] : acc_i[1];
-  assign acc_take_o  = acc_take;
+  assign gen_take[1] = acc_take[1] || (acc_valid_i[0] && acc_alone_i && pipe_busy_i[0] && !pipe_busy_i[1]);
+  assign gen_acc = acc_i;
+  assign acc_take_o = acc_take;
   assign pipe_take_o = gen_take | grp_take_i | gst_take_i;
 
   // OUTCOME REGISTER
@@ -159,7 +159,7 @@ module lcr_vseq_access
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .in_valid_i(pipe_take_o[pipe]),
-        .in_i(gst_take_i[pipe] ? gst_acc_i : grp_take_i[pipe] ? grp_acc_i[pipe] : gen_acc[pipe]),
+        .in_i(gst_busy_i ? gst_acc_i : grp_acc_i[pipe] | gen_acc[pipe]),
         .epoch_i(epoch_i),
         .grp_epoch_i(gst_busy_i ? gst_epoch_i : grp_epoch_i),
         .dc_tag_req_o(dc_tag_req_o[pipe]),

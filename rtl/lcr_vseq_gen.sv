@@ -29,6 +29,7 @@ module lcr_vseq_gen
 
     // ACCESSES
     output logic      [LD_PIPES-1:0] acc_valid_o,  // entry 0 is the older
+    output logic                     acc_alone_o,  // entry 1 is a copy of entry 0
     output lcr_vacc_t [LD_PIPES-1:0] acc_o,
     input  logic      [LD_PIPES-1:0] acc_take_i,   // entry 1 only beside entry 0
     output epoch_t                   epoch_o,
@@ -186,6 +187,8 @@ module lcr_vseq_gen
   // Access queue
   logic [LD_PIPES-1:0] acc_valid_q, acc_valid_d;
   lcr_vacc_t [LD_PIPES-1:0] acc_q, acc_d;
+  lcr_vacc_t [LD_PIPES-1:0] req_d;  // as written into the register
+  logic conflict_q, conflict_d;  // the pair goes one access at a time
 
   // CSB write register
   logic cw_valid_q, cw_valid_d;
@@ -666,6 +669,7 @@ module lcr_vseq_gen
       stop_row_q   <= '0;
       stop_cause_q <= CAUSE_NONE;
       acc_valid_q  <= '0;
+      conflict_q   <= 1'b0;
       cw_valid_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
@@ -687,6 +691,7 @@ module lcr_vseq_gen
       stop_row_q   <= stop_row_d;
       stop_cause_q <= stop_cause_d;
       acc_valid_q  <= acc_valid_d;
+      conflict_q   <= conflict_d;
       cw_valid_q   <= cw_valid_d;
     end
   end
@@ -726,24 +731,36 @@ module lcr_vseq_gen
     prep_step_q <= prep_step_d;
     stop_tval_q <= stop_tval_d;
     index_pos_q <= index_pos_d;
-    acc_q       <= acc_d;
+    acc_q       <= req_d;
     cw_line_q   <= cw_line_d;
     cw_mask_q   <= cw_mask_d;
     cw_word_q   <= cw_word_d;
   end
 
-  // PAIR CONFLICT
+  // REQUEST REGISTER
+  // The access queue enters L0 straight from its flops. Entry 1 holds a copy of entry 0 unless it holds the
+  // younger access of a pair, so pipe 1 can take a lone access without a select, and both are zero while
+  // empty, so the lanes OR them with the group engine's window.
+  //
   // Two words on one sub-bank in different rows conflict in the cache. The younger access then waits for the
   // next cycle rather than retry, because the cache hands the next conflict to the pipe that lost, and a stale
   // access in flight can take that turn, so the same pair could lose forever.
-  logic pair_conflict;
-
-  assign pair_conflict = acc_q[0].va[7:6] == acc_q[1].va[7:6] && acc_q[0].va[4:3] == acc_q[1].va[4:3] &&
-      acc_q[0].va[VA_W-1:5] != acc_q[1].va[VA_W-1:5];
+  always_comb begin
+    req_d = acc_d;
+    if (!acc_valid_d[1]) begin
+      req_d[1] = acc_d[0];
+    end
+    if (!acc_valid_d[0]) begin
+      req_d = '0;
+    end
+    conflict_d = acc_valid_d[1] && acc_d[0].va[7:6] == acc_d[1].va[7:6] &&
+        acc_d[0].va[4:3] == acc_d[1].va[4:3] && acc_d[0].va[VA_W-1:5] != acc_d[1].va[VA_W-1:5];
+  end
 
   // OUTPUTS
   assign busy_o = state_q != ST_IDLE || start_q;
-  assign acc_valid_o = {acc_valid_q[1] && !pair_conflict, acc_valid_q[0]};
+  assign acc_valid_o = {acc_valid_q[1] && !conflict_q, acc_valid_q[0]};
+  assign acc_alone_o = !acc_valid_q[1];
   assign acc_o = acc_q;
   assign epoch_o = epoch_q;
   assign csb_wr_valid_o = cw_valid_q;
@@ -776,6 +793,8 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_queue_in_order, acc_valid_q[1] |-> acc_valid_q[0])
   `LCR_ASSERT(a_take_in_order, acc_take_i[1] |-> acc_take_i[0] && acc_valid_q[1])
   `LCR_ASSERT(a_take_valid, acc_take_i[0] |-> acc_valid_q[0])
+  `LCR_ASSERT(a_request_copy, !acc_valid_q[1] |-> acc_q[1] == acc_q[0])
+  `LCR_ASSERT(a_request_zero_when_empty, !acc_valid_q[0] |-> acc_q == '0)
   `LCR_ASSERT(a_one_store, store_q && state_q != ST_IDLE |-> !acc_valid_q[1])
   `LCR_ASSERT(a_pair_loads, res_valid_i == '1 |-> !res_acc_i[0].is_store && !res_acc_i[1].is_store)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE && !start_q)
@@ -792,6 +811,6 @@ module lcr_vseq_gen
   `LCR_COVER(c_two_skips, take1 && !active0 && !active1)
   `LCR_COVER(c_pair_older_done_younger_retry, done_a && retry_b)
   `LCR_COVER(c_row_overlap, wr_row_ready && acc_valid_q != '0)
-  `LCR_COVER(c_pair_split, acc_valid_q == '1 && pair_conflict)
+  `LCR_COVER(c_pair_split, acc_valid_q == '1 && conflict_q)
 
 endmodule
