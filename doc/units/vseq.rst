@@ -168,7 +168,9 @@ The engine holds two contexts. The issue context works out one window a cycle an
 register (stage VR), from which the window enters L0 in the next cycle (V0, see Requests into L0). The next context
 holds the decoded following group load, which moves into the issue context in the cycle its predecessor writes its
 last window. The next operation's first window is therefore written while the last window of the current one
-enters L0, and follows it in the next cycle.
+enters L0, and follows it in the next cycle. While the issue context is empty, the window logic reads the next
+context instead, so the first window of a load that starts into an idle engine is written in the cycle in which
+the load moves.
 
 Each context holds the operation's active byte range, ``lo`` = ``vstart x dbytes`` and ``hi`` =
 ``evl x dbytes``, and its mask register when ``vm`` = 0. Destination byte d of row r (d = 32r + b) is active when
@@ -185,8 +187,9 @@ searched in the SQ and the CSB with the mask of its active bytes, which the wind
 makes the window retry. A half whose words hold no active byte is not issued, so a split window with one such half
 takes one pipe, as a window within one line does. The active masks of rows w and w - 1 are kept in flops beside the
 issue context and stepped with each window written. The halves, the pipes that they need and the line address of
-the high half are worked out from these flops and the context in VR and written with the window. A rewind or a mask
-answer costs one cycle to work the masks out again. A window with no active byte at all is a ghost. It is written
+the high half are worked out from these flops and the context in VR and written with the window. A rewind costs one
+cycle to work the masks out again. A mask answer for the issue context loads the two masks from the answer itself,
+so it costs none. A window with no active byte at all is a ghost. It is written
 like any window, takes no pipe in V0 and passes from there through a four-stage shift register of the engine, so
 its outcome (done, no data) arrives in issue order with the others. Ghosts keep the row writes of wholly inactive
 rows on the normal path.
@@ -237,8 +240,16 @@ R0 writes the register when it is empty or when its row leaves R1 in the same cy
 reader, the rows of the issue context and then those of the next context, and counts the row in the register as
 seen, so the reader still passes one row a cycle. The mask read is decided from the contexts without the
 register, and a context that waits for its mask has no row in R0 or R1. A kill of the register's slot, a rewind of
-the engine and a fallback empty the register. The first row of a context after its mask answer, after a rewind or
-after a cycle with the register empty therefore spends one cycle in R0 before its read is offered.
+the engine and a fallback empty the register.
+
+Two bypasses keep the stages from delaying windows:
+
+- R0 takes the first row of a context in the cycle in which the context's mask answer arrives, and works out its
+  active mask from the answer.
+- A window can be written in the cycle in which the row that it completes leaves R1, because the row's entry
+  exists from the next cycle on.
+
+After a rewind the first row spends a cycle in R0, while the issue context works out its active masks again.
 
 The reader may run ahead of an older group load that writes the register it wants, because ``vd_old`` of one load
 is often the destination of the load before it. The top therefore keeps a count of the registers each slot has
@@ -710,9 +721,10 @@ pair or the high half of a window with active bytes in both halves, and otherwis
 that a request that fits either pipe can go down pipe 1 without a select on its data. A register holds zero while
 it is empty. Its valid is reset by ``rst_ni``, and its payload is written in every cycle, with zero while it is
 empty, so the payload is zero from the first clock edge in reset on. Only one engine runs at a time, so the lane's
-V0 input is the OR of the engines' registers for its pipe, and the group store engine's windows must reach the
-lanes from a register in the same way. The group engine is not idle (see Start conditions) while its window
-register or its reader register holds a row or window. Flags written with the request say which pipes it needs:
+V0 input is the OR of the two load engines' registers for its pipe. The group store engine's access takes its
+place while that engine is busy, selected by the busy flop. The group engine is not idle (see Start conditions)
+while its window register or its reader register holds a row or window. Flags written with the request say which
+pipes it needs:
 
 .. list-table::
    :header-rows: 1
@@ -759,15 +771,15 @@ These are the cycles that the registered requests cost:
    * - a stream of windows, or of element pairs, with no replay pick
      - none, one window or two accesses a cycle
    * - a group load that starts into an idle group engine
-     - one cycle before its first window
+     - none, its first window is written from the next context
    * - a rewind of the group engine
      - one cycle, since the window is written after the active masks are worked out again
    * - a rewind of the element sequencer
      - none, since its accesses were already queued a cycle ahead
    * - a replay pick on pipe 0 alone while an element pair waits
      - one cycle for that pair
-   * - the first old row of a context after its mask answer, a rewind or an idle reader (R0)
-     - one cycle
+   * - the first old row of a context after a rewind (R0)
+     - none beyond the rewind's own cycle
 
 The throughput tests run their operations back to back on hits without scalar loads, so these costs fall only on
 the rare starts into an idle engine, rewinds and mask answers. ``top_vec_throughput``,
@@ -855,10 +867,9 @@ Not built yet
 
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
-- The request registers (Requests into L0), the reader register (Register reads) and the registered overlap
-  answers of the lanes are not yet in the RTL. It still works out each window in the cycle in which the window
-  enters L0, and still picks the element sequencer's pipe 1 access and its pair conflict behind the access queue.
+- The lanes still work out an access's misalignment in V0 from the request register, in front of the tag read
+  valid, rather than taking it from a flop written in VR.
 - Stores behind older CSB entries, as Start conditions, Younger loads, Group stores, Stores and the CSB and Timing
   of the store path describe them, are not built. The RTL still starts a vector store only with the CSB empty,
-  searches the LQ in the cycle the CSB accepts a write, asserts that the CSB accepts every window in the cycle after
-  it is loaded, and selects the store engine's lane input by its take.
+  searches the LQ in the cycle the CSB accepts a write, and asserts that the CSB accepts every window in the cycle
+  after it is loaded.
