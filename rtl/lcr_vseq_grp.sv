@@ -126,6 +126,9 @@ module lcr_vseq_grp
   logic last_window;
   logic [LD_PIPES-1:0] take;
   logic write;  // VR, the issue context writes its window
+  logic write_ahead;  // write, before any rewind of this cycle
+  logic move_ahead;
+  logic cur_answer;  // the mask answer serves the context that writes windows
   logic leave;  // V0, the window register empties
 
   assign first_word = cur.va[5:3];
@@ -508,7 +511,7 @@ module lcr_vseq_grp
     if (same_issue) begin
       from_window.op        = issue_rd.op;
       from_window.rows      = issue_rd.rows;
-      from_window.mask_ok   = issue_rd.mask_ok;
+      from_window.mask_ok   = issue_rd.op.vm || (issue_rd.mask_ok && !move_ahead);
       from_window.rows_seen = issue_rd.rows_seen;
     end else begin
       from_window.op        = res_op_i;
@@ -545,18 +548,16 @@ module lcr_vseq_grp
   assign can_start_o = !next_q.valid || next_move;
 
   always_comb begin
-    issue_d      = issue_rd;
-    next_stay    = next_rd;
-    mask_issue_d = mask_issue_q;
-    epoch_d      = epoch_q;
-    wait_d       = wait_q;
-    timer_d      = timer_q;
-    live_d       = live_q;
+    issue_d   = issue_rd;
+    next_stay = next_rd;
+    epoch_d   = epoch_q;
+    wait_d    = wait_q;
+    timer_d   = timer_q;
+    live_d    = live_q;
 
     if (next_move) begin
-      issue_d      = next_rd;
-      mask_issue_d = mask_next_q;
-      next_stay    = '0;
+      issue_d   = next_rd;
+      next_stay = '0;
     end
     if (write && !last_window) begin
       issue_d.va   = cur.va + va_t'(WIN_BYTES);
@@ -588,7 +589,6 @@ module lcr_vseq_grp
     if (restart) begin
       epoch_d = epoch_q + 1'b1;
       issue_d = res_fault ? '0 : from_window;
-      mask_issue_d = mask_issue_q;
       next_stay = '0;
       live_d = live_d & ~younger;
       wait_d = res_retry && !res_fault && res_event;
@@ -602,9 +602,8 @@ module lcr_vseq_grp
     // away and written again while an operation that reads it is in flight, so the value is the same.
     // The answer to a killed operation's read is dropped, because a flush frees the register.
     if (mask_use) begin
-      if (issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg) begin
+      if (!restart && issue_d.valid && !issue_d.mask_ok && issue_d.op.vmask == mask_reg) begin
         issue_d.mask_ok = 1'b1;
-        mask_issue_d    = vrf_rd_rsp_data_i;
       end
       if (next_stay.valid && !next_stay.mask_ok && next_stay.op.vmask == mask_reg) begin
         next_stay.mask_ok = 1'b1;
@@ -662,10 +661,6 @@ module lcr_vseq_grp
   // Active masks of the issue context
   // Their values do not depend on a rewind, which only clears act_ok, so the outcome and the flush reach the
   // flops through the last gate alone.
-  logic write_ahead;  // write, before any rewind of this cycle
-  logic move_ahead;
-  logic cur_answer;  // the mask answer serves the context that writes windows
-
   assign write_ahead = issue_ok && (!win_valid_q || leave);
   assign move_ahead  = !issue_q.valid || (write_ahead && last_window);
   assign cur_answer  = mask_use && cur.valid && !cur.mask_ok && cur.op.vmask == mask_reg;
@@ -694,6 +689,21 @@ module lcr_vseq_grp
     end
     if (restart) begin
       act_ok_d = 1'b0;
+    end
+  end
+
+  // Mask register of the issue context
+  // It is chosen without the rewind as well. A rewind that meets the move of the next context or a mask answer
+  // makes the context read its mask again.
+  logic next_answer;
+
+  assign next_answer = mask_use && next_q.valid && !next_q.mask_ok && next_q.op.vmask == mask_reg;
+
+  always_comb begin
+    if (move_ahead) begin
+      mask_issue_d = next_answer ? vrf_rd_rsp_data_i : mask_next_q;
+    end else begin
+      mask_issue_d = cur_answer ? vrf_rd_rsp_data_i : mask_issue_q;
     end
   end
 
