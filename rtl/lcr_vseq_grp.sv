@@ -542,10 +542,10 @@ module lcr_vseq_grp
   context_t mask_holder;
 
   assign next_move = !issue_q.valid || (write && last_window);
-  assign mask_holder = next_move ? next_rd : issue_rd;
+  assign mask_holder = move_ahead ? next_rd : issue_rd;
   assign mask_share  = mask_holder.valid && !mask_holder.op.vm && mask_holder.mask_ok &&
       mask_holder.op.vmask == start_op_i.vmask;
-  assign can_start_o = !next_q.valid || next_move;
+  assign can_start_o = !next_q.valid || move_ahead;
 
   always_comb begin
     issue_d   = issue_rd;
@@ -620,41 +620,34 @@ module lcr_vseq_grp
     live_d = live_d & ~kill_i;
   end
 
-  // Mask register of the next context. The start comes late from the slot queue, so the value is chosen
-  // apart for a start and for no start, and the start picks between the two last, in front of 256 bits.
-  logic start_share;
-  logic start_answer;
-  logic stay_answer;
-  logic [VLEN-1:0] mask_issue_before;  // the issue context's mask after a move, before any answer
+  // NEXT CONTEXT
+  // The start comes late from the slot queue, so it steers the valid bit alone. Whenever the next context is
+  // empty or moves, its payload and mask register are loaded with what a start would bring. An older operation
+  // in flight with the same mask register has read the same value, because the register cannot be renamed away
+  // while that operation is in flight. A mask answer in the start cycle takes the place of that copy.
+  logic next_stays;
+  logic next_answer;
+  context_t next_start;
 
   assign restart = res_live && (res_retry || res_fault || res_old_missing);
-  assign start_share = !start_op_i.vm && mask_share;
-  assign start_answer = mask_use && !restart && !start_op_i.vm && !mask_share &&
-      start_op_i.vmask == mask_reg;
-  assign stay_answer = mask_use && !restart && !next_move && next_rd.valid && !next_rd.mask_ok &&
-      next_rd.op.vmask == mask_reg;
-  assign mask_issue_before = next_move ? mask_next_q : mask_issue_q;
-
-  // The next context is worked out apart for a start and for no start as well, because the start comes late.
-  // An older operation in flight with the same mask register has read the same value, because the register
-  // cannot be renamed away while that operation is in flight.
-  context_t next_start;
+  assign next_stays = next_q.valid && !move_ahead;
+  assign next_answer = mask_use && next_q.valid && !next_q.mask_ok && next_q.op.vmask == mask_reg;
 
   always_comb begin
     next_start = started;
-    next_start.mask_ok = start_op_i.vm || start_share || start_answer;
-    if (restart || kill_i[start_slot_i]) begin
-      next_start.valid = 1'b0;
-    end
+    next_start.valid = start_i && !restart && !kill_i[start_slot_i];
+    next_start.mask_ok = start_op_i.vm || (mask_use ? start_op_i.vmask == mask_reg : mask_share);
   end
 
-  assign next_d = start_i ? next_start : next_stay;
+  assign next_d = next_stays ? next_stay : next_start;
 
   always_comb begin
-    if (start_i) begin
-      mask_next_d = start_share ? mask_issue_before : start_answer ? vrf_rd_rsp_data_i : mask_next_q;
+    if (next_stays) begin
+      mask_next_d = next_answer ? vrf_rd_rsp_data_i : mask_next_q;
+    end else if (mask_use) begin
+      mask_next_d = vrf_rd_rsp_data_i;
     end else begin
-      mask_next_d = stay_answer ? vrf_rd_rsp_data_i : mask_next_q;
+      mask_next_d = move_ahead ? mask_next_q : mask_issue_q;
     end
   end
 
@@ -695,10 +688,6 @@ module lcr_vseq_grp
   // Mask register of the issue context
   // It is chosen without the rewind as well. A rewind that meets the move of the next context or a mask answer
   // makes the context read its mask again.
-  logic next_answer;
-
-  assign next_answer = mask_use && next_q.valid && !next_q.mask_ok && next_q.op.vmask == mask_reg;
-
   always_comb begin
     if (move_ahead) begin
       mask_issue_d = next_answer ? vrf_rd_rsp_data_i : mask_next_q;
@@ -802,6 +791,7 @@ module lcr_vseq_grp
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
+  `LCR_ASSERT(a_start_into_free_context, start_i |-> !next_stays)
   `LCR_ASSERT(a_split_both, leave && win_both_q |-> take == 2'b11)
   `LCR_ASSERT(a_window_zero_when_empty, !win_valid_q |-> win_acc_q == '0)
   `LCR_ASSERT(a_window_slot, win_valid_q |-> win_acc_q[0].grp.slot == win_slot_q)
