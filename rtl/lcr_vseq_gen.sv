@@ -745,6 +745,30 @@ module lcr_vseq_gen
   // Two words on one sub-bank in different rows conflict in the cache. The younger access then waits for the
   // next cycle rather than retry, because the cache hands the next conflict to the pipe that lost, and a stale
   // access in flight can take that turn, so the same pair could lose forever.
+  function automatic logic conflict(logic [VA_W-1:3] older, logic [VA_W-1:3] younger);
+    return older[7:6] == younger[7:6] && older[4:3] == younger[4:3] && older[VA_W-1:5] != younger[VA_W-1:5];
+  endfunction
+
+  // The pairs that the queue can form are compared beside its select, because the new addresses come late.
+  logic conflict_new;
+  logic conflict_rest0;
+  logic conflict_rest1;
+  logic conflict_pair;
+
+  assign conflict_new   = conflict(access0.va[VA_W-1:3], access1.va[VA_W-1:3]);
+  assign conflict_rest0 = conflict(rest0.va[VA_W-1:3], access0.va[VA_W-1:3]);
+  assign conflict_rest1 = conflict(rest0.va[VA_W-1:3], access1.va[VA_W-1:3]);
+
+  always_comb begin
+    if (rest_valid[1]) begin
+      conflict_pair = conflict_q;
+    end else if (rest_valid[0]) begin
+      conflict_pair = new0 ? conflict_rest0 : conflict_rest1;
+    end else begin
+      conflict_pair = conflict_new;
+    end
+  end
+
   always_comb begin
     req_d = acc_d;
     if (!acc_valid_d[1]) begin
@@ -753,8 +777,7 @@ module lcr_vseq_gen
     if (!acc_valid_d[0]) begin
       req_d = '0;
     end
-    conflict_d = acc_valid_d[1] && acc_d[0].va[7:6] == acc_d[1].va[7:6] &&
-        acc_d[0].va[4:3] == acc_d[1].va[4:3] && acc_d[0].va[VA_W-1:5] != acc_d[1].va[VA_W-1:5];
+    conflict_d = acc_valid_d[1] && conflict_pair;
   end
 
   // OUTPUTS
@@ -775,9 +798,11 @@ module lcr_vseq_gen
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic [VL_W-1:0] elem_next;
+  logic conflict_now;  // of the pair in the register
   logic unused_bits;
 
   assign elem_next = elem_q + 1'b1;
+  assign conflict_now = acc_valid_q[1] && conflict(acc_q[0].va[VA_W-1:3], acc_q[1].va[VA_W-1:3]);
   assign unused_bits = ^{res_acc_i[0].sq_tail, res_acc_i[0].grp, res_acc_i[1].sq_tail, res_acc_i[1].grp,
                          res_b.is_store, res_b.st_data, out_b.pa, out_b.cause, out_b.wake, res_b.size,
                          res_b.va, res_b.elem_va, rewind_acc, rewind_res};
@@ -795,6 +820,7 @@ module lcr_vseq_gen
   `LCR_ASSERT(a_take_valid, acc_take_i[0] |-> acc_valid_q[0])
   `LCR_ASSERT(a_request_copy, !acc_valid_q[1] |-> acc_q[1] == acc_q[0])
   `LCR_ASSERT(a_request_zero_when_empty, !acc_valid_q[0] |-> acc_q == '0)
+  `LCR_ASSERT(a_conflict_of_pair, conflict_q == conflict_now)
   `LCR_ASSERT(a_one_store, store_q && state_q != ST_IDLE |-> !acc_valid_q[1])
   `LCR_ASSERT(a_pair_loads, res_valid_i == '1 |-> !res_acc_i[0].is_store && !res_acc_i[1].is_store)
   `LCR_ASSERT(a_start_when_idle, start_i |-> state_q == ST_IDLE && !start_q)
