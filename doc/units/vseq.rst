@@ -260,7 +260,9 @@ that it or a younger load writes, so the vector may cover every slot and may lag
 A mask answer serves every context whose operation has that mask register, and a group load that starts while an
 operation with the same mask register holds its mask takes a copy. A physical register cannot be renamed away
 and written again while an operation that reads it is in flight, so the value is the same. Loads under one
-``v0`` therefore read it once. A flush does free registers, so the answer to a read whose operation is killed,
+``v0`` therefore read it once. A group load that starts in the cycle of a mask answer takes the answer when it is
+for its own mask register, and otherwise reads its mask later, because the next context's mask register is then
+loaded with the answer. A flush does free registers, so the answer to a read whose operation is killed,
 or loses its start, before the answer arrives is dropped, and a context that still needs the mask reads it
 again.
 
@@ -270,7 +272,9 @@ at once like a bank conflict, so the row write never waits. The row write takes 
 the rest from the entry, and frees every entry up to it. A retry or fault that takes the start from younger group
 loads marks their entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead
 entries still take their responses and are freed at the head. A retry that rewinds to a slot that is no longer in
-the issue context reads its mask again.
+the issue context reads its mask again. So does a rewind in the cycle in which the issue context writes its last
+window or its mask answer arrives, because the issue context's mask register is loaded without regard to the
+rewind. Otherwise the outcome register would steer those 256 flops.
 
 Errors in windows
 ~~~~~~~~~~~~~~~~~
@@ -812,12 +816,30 @@ endpoints in this unit were these:
      - the answers are registered before they are reduced
    * - slot start in ``lcr_vseq`` into the group engine's next context
      - -3.6
-     - not changed here
+     - the next context and its mask register are loaded whenever the context is free, and the start sets
+       the valid bit alone
 
 Synthesized alone (``make pnr-synth PNR_TOP=lcr_vseq_grp``), the group engine takes 1.46 ns from its issue context
 to the high half's address at its output, most of it in the add of the next line, which moves into VR with the
 rest of the window. Its failing paths (-83.3 ps) start at the outcome inputs, which the unit's port delays give
 30% of the period and which come from the outcome register inside the block.
+
+With the registered requests, ``make synth`` misses 2.5 ns at the slow corner by 71.3 ps (total negative slack
+-2.87 ns over 109 endpoints), and no failing endpoint lies in this unit. The failing paths end in the AMO unit's
+sum register, the write-back buffer's slots and the MSHR entries. Two further paths of the group engine failed in
+intermediate runs and were fixed as follows:
+
+- The outcome register reached the 256 flops of the issue context's mask register through the rewind (-237.9 ps).
+  The register is now loaded without regard to the rewind, and a rewind that meets a move or a mask answer makes
+  the context read its mask again.
+- The slot start in ``lcr_vseq_ctrl`` reached the next context, its mask register and the start bookkeeping of
+  ``lcr_vseq_ctrl`` (-250.5 ps once the first path was gone). The next context is now loaded whenever it is free,
+  the start sets its valid bit alone, and the engine offers a free next context without waiting for the rewind.
+
+The group engine also works out its active masks without the rewind, which only clears their valid flag, and the
+element sequencer compares each pair that its access queue can form beside the queue's select, because the pair
+conflict flop missed by 16.9 ps behind the select. The layout estimate of the same run misses by 133 ps, on a path
+from the data RAM to the ordering replay port.
 
 The element sequencer keeps its log-depth prefix adders (``lcr_prefix_add``), whose levels are kept through
 synthesis, and the carry-save step of the indexed addresses, because the plain operator missed there. We
