@@ -13,6 +13,7 @@ module lcr_vseq_access
 
     // ENGINE ACCESSES
     input  logic      [LD_PIPES-1:0] acc_valid_i,   // element pair, older first
+    input  logic                     acc_alone_i,   // entry 1 is a copy of entry 0
     input  lcr_vacc_t [LD_PIPES-1:0] acc_i,
     output logic      [LD_PIPES-1:0] acc_take_o,
     input  epoch_t                   epoch_i,
@@ -86,14 +87,13 @@ module lcr_vseq_access
 
   // PIPE SLOTS
   // The older access of a pair goes down pipe 0 and the younger down pipe 1. A single access takes pipe 0, or
-  // pipe 1 when pipe 0 is held.
-  assign acc_take[0] = acc_valid_i[0] && pipe_busy_i != '1;
+  // pipe 1 when pipe 0 is held, from the copy that the element sequencer keeps in entry 1.
+  assign acc_take[0] = acc_valid_i[0] && (!pipe_busy_i[0] || (acc_alone_i && !pipe_busy_i[1]));
   assign acc_take[1] = acc_valid_i[0] && acc_valid_i[1] && pipe_busy_i == '0;
   assign gen_take[0] = acc_valid_i[0] && !pipe_busy_i[0];
-  assign gen_take[1] = acc_take[1] || (acc_valid_i[0] && pipe_busy_i[0] && !pipe_busy_i[1]);
-  assign gen_acc[0]  = acc_i[0];
-  assign gen_acc[1]  = pipe_busy_i[0] ? acc_i[0] : acc_i[1];
-  assign acc_take_o  = acc_take;
+  assign gen_take[1] = acc_take[1] || (acc_valid_i[0] && acc_alone_i && pipe_busy_i[0] && !pipe_busy_i[1]);
+  assign gen_acc = acc_i;
+  assign acc_take_o = acc_take;
   assign pipe_take_o = gen_take | grp_take_i | gst_take_i;
 
   // OUTCOME REGISTER
@@ -153,13 +153,14 @@ module lcr_vseq_access
 
   // LANES
   // A store window never reads the tags, so the tag set is taken from the load engines' accesses alone.
-  // The store engine's lane input is chosen by its busy flop, so neither its access nor its take reaches
-  // the tag RAM's address pins.
+  // Each engine's request register holds zero while empty and only one engine issues at a time, so the two
+  // are merged by an OR. The store engine's lane input is chosen by its busy flop, so neither its access nor
+  // its take reaches the tag RAM's address pins.
   lcr_vacc_t [LD_PIPES-1:0] load_acc;
   lcr_dc_tag_req_t [LD_PIPES-1:0] lane_tag_req;
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_tag
-    assign load_acc[pipe] = grp_take_i[pipe] ? grp_acc_i[pipe] : gen_acc[pipe];
+    assign load_acc[pipe] = grp_acc_i[pipe] | gen_acc[pipe];
 
     always_comb begin
       dc_tag_req_o[pipe]     = lane_tag_req[pipe];

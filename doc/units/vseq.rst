@@ -168,7 +168,9 @@ The engine holds two contexts. The issue context works out one window a cycle an
 register (stage VR), from which the window enters L0 in the next cycle (V0, see Requests into L0). The next context
 holds the decoded following group load, which moves into the issue context in the cycle its predecessor writes its
 last window. The next operation's first window is therefore written while the last window of the current one
-enters L0, and follows it in the next cycle.
+enters L0, and follows it in the next cycle. While the issue context is empty, the window logic reads the next
+context instead, so the first window of a load that starts into an idle engine is written in the cycle in which
+the load moves.
 
 Each context holds the operation's active byte range, ``lo`` = ``vstart x dbytes`` and ``hi`` =
 ``evl x dbytes``, and its mask register when ``vm`` = 0. Destination byte d of row r (d = 32r + b) is active when
@@ -185,8 +187,9 @@ searched in the SQ and the CSB with the mask of its active bytes, which the wind
 makes the window retry. A half whose words hold no active byte is not issued, so a split window with one such half
 takes one pipe, as a window within one line does. The active masks of rows w and w - 1 are kept in flops beside the
 issue context and stepped with each window written. The halves, the pipes that they need and the line address of
-the high half are worked out from these flops and the context in VR and written with the window. A rewind or a mask
-answer costs one cycle to work the masks out again. A window with no active byte at all is a ghost. It is written
+the high half are worked out from these flops and the context in VR and written with the window. A rewind costs one
+cycle to work the masks out again. A mask answer for the issue context loads the two masks from the answer itself,
+so it costs none. A window with no active byte at all is a ghost. It is written
 like any window, takes no pipe in V0 and passes from there through a four-stage shift register of the engine, so
 its outcome (done, no data) arrives in issue order with the others. Ghosts keep the row writes of wholly inactive
 rows on the normal path.
@@ -237,8 +240,16 @@ R0 writes the register when it is empty or when its row leaves R1 in the same cy
 reader, the rows of the issue context and then those of the next context, and counts the row in the register as
 seen, so the reader still passes one row a cycle. The mask read is decided from the contexts without the
 register, and a context that waits for its mask has no row in R0 or R1. A kill of the register's slot, a rewind of
-the engine and a fallback empty the register. The first row of a context after its mask answer, after a rewind or
-after a cycle with the register empty therefore spends one cycle in R0 before its read is offered.
+the engine and a fallback empty the register.
+
+Two bypasses keep the stages from delaying windows:
+
+- R0 takes the first row of a context in the cycle in which the context's mask answer arrives, and works out its
+  active mask from the answer.
+- A window can be written in the cycle in which the row that it completes leaves R1, because the row's entry
+  exists from the next cycle on.
+
+After a rewind the first row spends a cycle in R0, while the issue context works out its active masks again.
 
 The reader may run ahead of an older group load that writes the register it wants, because ``vd_old`` of one load
 is often the destination of the load before it. The top therefore keeps a count of the registers each slot has
@@ -249,7 +260,9 @@ that it or a younger load writes, so the vector may cover every slot and may lag
 A mask answer serves every context whose operation has that mask register, and a group load that starts while an
 operation with the same mask register holds its mask takes a copy. A physical register cannot be renamed away
 and written again while an operation that reads it is in flight, so the value is the same. Loads under one
-``v0`` therefore read it once. A flush does free registers, so the answer to a read whose operation is killed,
+``v0`` therefore read it once. A group load that starts in the cycle of a mask answer takes the answer when it is
+for its own mask register, and otherwise reads its mask later, because the next context's mask register is then
+loaded with the answer. A flush does free registers, so the answer to a read whose operation is killed,
 or loses its start, before the answer arrives is dropped, and a context that still needs the mask reads it
 again.
 
@@ -259,7 +272,9 @@ at once like a bank conflict, so the row write never waits. The row write takes 
 the rest from the entry, and frees every entry up to it. A retry or fault that takes the start from younger group
 loads marks their entries dead, as does a flush for killed slots and a fallback for the slot's own entries. Dead
 entries still take their responses and are freed at the head. A retry that rewinds to a slot that is no longer in
-the issue context reads its mask again.
+the issue context reads its mask again. So does a rewind in the cycle in which the issue context writes its last
+window or its mask answer arrives, because the issue context's mask register is loaded without regard to the
+rewind. Otherwise the outcome register would steer those 256 flops.
 
 Errors in windows
 ~~~~~~~~~~~~~~~~~
@@ -756,9 +771,10 @@ pair or the high half of a window with active bytes in both halves, and otherwis
 that a request that fits either pipe can go down pipe 1 without a select on its data. A register holds zero while
 it is empty. Its valid is reset by ``rst_ni``, and its payload is written in every cycle, with zero while it is
 empty, so the payload is zero from the first clock edge in reset on. Only one engine runs at a time, so the lane's
-V0 input is the OR of the engines' registers for its pipe, and the group store engine's windows must reach the
-lanes from a register in the same way. The group engine is not idle (see Start conditions) while its window
-register or its reader register holds a row or window. Flags written with the request say which pipes it needs:
+V0 input is the OR of the two load engines' registers for its pipe. The group store engine's access takes its
+place while that engine is busy, selected by the busy flop. The group engine is not idle (see Start conditions)
+while its window register or its reader register holds a row or window. Flags written with the request say which
+pipes it needs:
 
 .. list-table::
    :header-rows: 1
@@ -805,15 +821,15 @@ These are the cycles that the registered requests cost:
    * - a stream of windows, or of element pairs, with no replay pick
      - none, one window or two accesses a cycle
    * - a group load that starts into an idle group engine
-     - one cycle before its first window
+     - none, its first window is written from the next context
    * - a rewind of the group engine
      - one cycle, since the window is written after the active masks are worked out again
    * - a rewind of the element sequencer
      - none, since its accesses were already queued a cycle ahead
    * - a replay pick on pipe 0 alone while an element pair waits
      - one cycle for that pair
-   * - the first old row of a context after its mask answer, a rewind or an idle reader (R0)
-     - one cycle
+   * - the first old row of a context after a rewind (R0)
+     - none beyond the rewind's own cycle
 
 The throughput tests run their operations back to back on hits without scalar loads, so these costs fall only on
 the rare starts into an idle engine, rewinds and mask answers. ``top_vec_throughput``,
@@ -846,12 +862,30 @@ endpoints in this unit were these:
      - the answers are registered before they are reduced
    * - slot start in ``lcr_vseq`` into the group engine's next context
      - -3.6
-     - not changed here
+     - the next context and its mask register are loaded whenever the context is free, and the start sets
+       the valid bit alone
 
 Synthesized alone (``make pnr-synth PNR_TOP=lcr_vseq_grp``), the group engine takes 1.46 ns from its issue context
 to the high half's address at its output, most of it in the add of the next line, which moves into VR with the
 rest of the window. Its failing paths (-83.3 ps) start at the outcome inputs, which the unit's port delays give
 30% of the period and which come from the outcome register inside the block.
+
+With the registered requests, ``make synth`` misses 2.5 ns at the slow corner by 71.3 ps (total negative slack
+-2.87 ns over 109 endpoints), and no failing endpoint lies in this unit. The failing paths end in the AMO unit's
+sum register, the write-back buffer's slots and the MSHR entries. Two further paths of the group engine failed in
+intermediate runs and were fixed as follows:
+
+- The outcome register reached the 256 flops of the issue context's mask register through the rewind (-237.9 ps).
+  The register is now loaded without regard to the rewind, and a rewind that meets a move or a mask answer makes
+  the context read its mask again.
+- The slot start in ``lcr_vseq_ctrl`` reached the next context, its mask register and the start bookkeeping of
+  ``lcr_vseq_ctrl`` (-250.5 ps once the first path was gone). The next context is now loaded whenever it is free,
+  the start sets its valid bit alone, and the engine offers a free next context without waiting for the rewind.
+
+The group engine also works out its active masks without the rewind, which only clears their valid flag, and the
+element sequencer compares each pair that its access queue can form beside the queue's select, because the pair
+conflict flop missed by 16.9 ps behind the select. The layout estimate of the same run misses by 133 ps, on a path
+from the data RAM to the ordering replay port.
 
 The element sequencer keeps its log-depth prefix adders (``lcr_prefix_add``), whose levels are kept through
 synthesis, and the carry-save step of the indexed addresses, because the plain operator missed there. We
@@ -901,9 +935,5 @@ Not built yet
 
 - The element sequencer has one operation context, so an element operation starts only after the one before it
   has ended, and costs its mask and first row reads at the start.
-- The request registers (Requests into L0), the reader register (Register reads) and the registered overlap
-  answers of the lanes are not yet in the RTL. It still works out each window in the cycle in which the window
-  enters L0, and still picks the element sequencer's pipe 1 access and its pair conflict behind the access queue.
-- The CSB does not register its search result yet, so the lanes still register the CSB's answers together with
-  the SQ's at the V2/V3 edge. The two changes must land together, because an answer registered in both places
-  would reach V3 a cycle late and belong to the access before.
+- The lanes still work out an access's misalignment in V0 from the request register, in front of the tag read
+  valid, rather than taking it from a flop written in VR.
