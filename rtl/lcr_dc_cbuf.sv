@@ -63,6 +63,7 @@ module lcr_dc_cbuf
 
   localparam int unsigned BYTE_OFF_W = 3;
   localparam int unsigned SCRUB_PTR_W = $clog2(SCRUB_DEPTH);
+  localparam int unsigned HOLD_ENTRIES = 3;
 
   typedef struct packed {
     logic [SET_W-1:0]  set;
@@ -200,9 +201,14 @@ module lcr_dc_cbuf
   // PER PIPE
   // The pass that reads the RAM in L3 (cycle t) has its raw words and status registered for L4
   // (t+1), whatever the status is, so no decoder output reaches an enable. In L4 a correctable read
-  // is corrected into the entry, and an uncorrectable one leaves a mark without words. The entry is
+  // is corrected into an entry, and an uncorrectable one leaves a mark without words. The entry is
   // held at t+2 to t+4, and the second pass, in L0 at t+2, is served in its L2 at t+4 and takes the
   // words in L3. A write to either word on the way drops them.
+  //
+  // A pipe can capture in every cycle, so the captures of t+2 and t+3 must not take the entry of
+  // t+1 before its second pass. Three entries cover that, and a capture always finds one whose hold
+  // ends in the current cycle. A capture of words that an entry already holds takes that entry,
+  // which keeps at most one valid entry for each place, so the serve select is one-hot.
   logic [LD_PIPES-1:0] l3_read_q;
   access_t [LD_PIPES-1:0] l3_access_q;
   logic [LD_PIPES-1:0] l4_read_q;
@@ -210,21 +216,28 @@ module lcr_dc_cbuf
   logic [LD_PIPES-1:0] l4_ue_q;
   access_t [LD_PIPES-1:0] l4_access_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] l4_word_q;
-  logic [LD_PIPES-1:0] hold_valid_q;
-  logic [LD_PIPES-1:0] hold_marked_q;
-  logic [LD_PIPES-1:0][1:0] hold_age_q;  // 2 in the last cycle of the hold
-  access_t [LD_PIPES-1:0] hold_access_q;
-  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] hold_word_q;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_valid_q;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_marked_q;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0][1:0] hold_age_q;  // 2 in the last cycle of the hold
+  access_t [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_access_q;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0][1:0][WORD_CW_W-1:0] hold_word_q;
   logic [LD_PIPES-1:0] out_valid_q;
   logic [LD_PIPES-1:0] out_marked_q;
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] out_word_q;
 
   logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] corrected;
   logic [LD_PIPES-1:0][1:0] corrected_error;
-  logic [LD_PIPES-1:0] capture;  // correctable words into the entry
-  logic [LD_PIPES-1:0] mark;  // uncorrectable mark into the entry
+  logic [LD_PIPES-1:0] capture;  // correctable words into an entry
+  logic [LD_PIPES-1:0] mark;  // uncorrectable mark into an entry
   logic [LD_PIPES-1:0] l4_keep;
-  logic [LD_PIPES-1:0] hold_keep;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_keep;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_place;  // holds the words of the L2 pass
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_serve;
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_same;  // holds the words in L4
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_free;  // no hold next cycle
+  logic [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_write;
+  logic [LD_PIPES-1:0] serve_marked;
+  logic [LD_PIPES-1:0][1:0][WORD_CW_W-1:0] serve_word;
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
     access_t l2_access;
@@ -241,17 +254,42 @@ module lcr_dc_cbuf
     // serving cycle itself is left out, because that pass takes the written bytes from the CSB,
     // which frees the entry only after its write, and an atomic's write comes from the ROB head,
     // whose SQ entry replays every younger load of the word.
-    assign hold_keep[pipe] = hold_valid_q[pipe] && !hit_word(
-        hold_access_q[pipe], fill_now_writes
-    ) && !hit_word(
-        hold_access_q[pipe], drain_last_writes
-    );
+    for (genvar entry = 0; entry < HOLD_ENTRIES; entry++) begin : g_entry
+      assign hold_keep[pipe][entry] = hold_valid_q[pipe][entry] && !hit_word(
+          hold_access_q[pipe][entry], fill_now_writes
+      ) && !hit_word(
+          hold_access_q[pipe][entry], drain_last_writes
+      );
 
-    assign ld_serve_o[pipe] = ld_req_i[pipe].valid && hold_keep[pipe] &&
-        hold_access_q[pipe].line == l2_access.line && hold_access_q[pipe].word == l2_access.word &&
-        hold_access_q[pipe].two == l2_access.two &&
-        ((ld_hit_i[pipe] && ld_way_i[pipe] == hold_access_q[pipe].way) ||
-         ld_tag_busy_i[pipe] || ld_tag_error_i[pipe]);
+      assign hold_place[pipe][entry] = hold_valid_q[pipe][entry] &&
+          hold_access_q[pipe][entry].line == l2_access.line &&
+          hold_access_q[pipe][entry].word == l2_access.word &&
+          hold_access_q[pipe][entry].two == l2_access.two;
+
+      assign hold_serve[pipe][entry] = ld_req_i[pipe].valid && hold_place[pipe][entry] &&
+          hold_keep[pipe][entry] &&
+          ((ld_hit_i[pipe] && ld_way_i[pipe] == hold_access_q[pipe][entry].way) ||
+           ld_tag_busy_i[pipe] || ld_tag_error_i[pipe]);
+
+      assign hold_same[pipe][entry] = hold_valid_q[pipe][entry] &&
+          hold_access_q[pipe][entry].line == l4_access_q[pipe].line &&
+          hold_access_q[pipe][entry].word == l4_access_q[pipe].word &&
+          hold_access_q[pipe][entry].two == l4_access_q[pipe].two;
+
+      assign hold_free[pipe][entry] = !hold_valid_q[pipe][entry] || hold_age_q[pipe][entry] == 2'd2;
+    end
+
+    assign ld_serve_o[pipe] = |hold_serve[pipe];
+
+    // The place select leaves out the tag compare, which comes late in L2.
+    always_comb begin
+      serve_marked[pipe] = 1'b0;
+      serve_word[pipe]   = '0;
+      for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
+        serve_marked[pipe] |= hold_place[pipe][entry] && hold_marked_q[pipe][entry];
+        serve_word[pipe]   |= {2 * WORD_CW_W{hold_place[pipe][entry]}} & hold_word_q[pipe][entry];
+      end
+    end
 
     // Capture
     assign capture[pipe] = l4_read_q[pipe] && l4_ce_q[pipe] && !l4_ue_q[pipe];
@@ -262,6 +300,23 @@ module lcr_dc_cbuf
     ) && !hit_word(
         l4_access_q[pipe], drain_last_writes
     );
+
+    // Entry pick
+    always_comb begin
+      hold_write[pipe] = '0;
+      if (hold_same[pipe] != '0) begin
+        hold_write[pipe] = hold_same[pipe];
+      end else begin
+        for (int entry = HOLD_ENTRIES - 1; entry >= 0; entry--) begin
+          if (hold_free[pipe][entry]) begin
+            hold_write[pipe] = HOLD_ENTRIES'(1) << entry;
+          end
+        end
+      end
+      if (!l4_keep[pipe]) begin
+        hold_write[pipe] = '0;
+      end
+    end
 
     // Correct
     for (genvar half = 0; half < 2; half++) begin : g_word
@@ -290,18 +345,21 @@ module lcr_dc_cbuf
       if (!rst_ni) begin
         l3_read_q[pipe]    <= 1'b0;
         l4_read_q[pipe]    <= 1'b0;
-        hold_valid_q[pipe] <= 1'b0;
+        hold_valid_q[pipe] <= '0;
         hold_age_q[pipe]   <= '0;
         out_valid_q[pipe]  <= 1'b0;
       end else begin
         l3_read_q[pipe] <= ld_req_i[pipe].valid && ld_granted_i[pipe] && ld_hit_i[pipe] &&
             !ld_serve_o[pipe];
         l4_read_q[pipe] <= l3_read_q[pipe] && !hit_word(l3_access_q[pipe], fill_now_writes);
-        hold_valid_q[pipe] <= l4_keep[pipe] || (hold_keep[pipe] && hold_age_q[pipe] != 2'd2);
-        if (l4_keep[pipe]) begin
-          hold_age_q[pipe] <= '0;
-        end else if (hold_valid_q[pipe]) begin
-          hold_age_q[pipe] <= hold_age_q[pipe] + 2'd1;
+        for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
+          hold_valid_q[pipe][entry] <= hold_write[pipe][entry] ||
+              (hold_keep[pipe][entry] && hold_age_q[pipe][entry] != 2'd2);
+          if (hold_write[pipe][entry]) begin
+            hold_age_q[pipe][entry] <= '0;
+          end else if (hold_valid_q[pipe][entry]) begin
+            hold_age_q[pipe][entry] <= hold_age_q[pipe][entry] + 2'd1;
+          end
         end
         out_valid_q[pipe] <= ld_serve_o[pipe];
       end
@@ -316,14 +374,16 @@ module lcr_dc_cbuf
         l4_ce_q[pipe]     <= ld_ce_i[pipe];
         l4_ue_q[pipe]     <= ld_ue_i[pipe];
       end
-      if (l4_keep[pipe]) begin
-        hold_access_q[pipe] <= l4_access_q[pipe];
-        hold_word_q[pipe]   <= corrected[pipe];
-        hold_marked_q[pipe] <= mark[pipe];
+      for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
+        if (hold_write[pipe][entry]) begin
+          hold_access_q[pipe][entry] <= l4_access_q[pipe];
+          hold_word_q[pipe][entry]   <= corrected[pipe];
+          hold_marked_q[pipe][entry] <= mark[pipe];
+        end
       end
       if (ld_serve_o[pipe]) begin
-        out_word_q[pipe]   <= hold_word_q[pipe];
-        out_marked_q[pipe] <= hold_marked_q[pipe];
+        out_word_q[pipe]   <= serve_word[pipe];
+        out_marked_q[pipe] <= serve_marked[pipe];
       end
     end
 
@@ -332,16 +392,22 @@ module lcr_dc_cbuf
     assign ld_buf_word_o[pipe]   = out_word_q[pipe];
 
     `LCR_ASSERT(a_capture_granted, l4_read_q[pipe] |-> $past(ld_granted_i[pipe], 2))
-    `LCR_ASSERT(a_hold_three, hold_valid_q[pipe] |-> hold_age_q[pipe] <= 2'd2)
+    `LCR_ASSERT(a_place_once, ld_req_i[pipe].valid |-> $onehot0(hold_place[pipe]))
+    `LCR_ASSERT(a_entry_found, l4_keep[pipe] |-> hold_write[pipe] != '0)
+    `LCR_ASSERT_ONEHOT0(a_write_once, hold_write[pipe])
     `LCR_COVER(c_capture, capture[pipe])
     `LCR_COVER(c_mark, mark[pipe])
     `LCR_COVER(c_serve, ld_serve_o[pipe])
-    `LCR_COVER(c_serve_last_hold, ld_serve_o[pipe] && hold_age_q[pipe] == 2'd2)
-    `LCR_COVER(c_serve_marked, ld_serve_o[pipe] && hold_marked_q[pipe])
+    `LCR_COVER(c_serve_marked, ld_serve_o[pipe] && serve_marked[pipe])
     `LCR_COVER(c_serve_tag_busy, ld_serve_o[pipe] && ld_tag_busy_i[pipe])
     `LCR_COVER(c_serve_lost_ram, ld_serve_o[pipe] && !ld_granted_i[pipe])
     `LCR_COVER(c_dropped_by_write, (capture[pipe] || mark[pipe]) && !l4_keep[pipe])
-    `LCR_COVER(c_replaced, l4_keep[pipe] && hold_valid_q[pipe])
+    `LCR_COVER(c_replaced, (hold_write[pipe] & hold_same[pipe]) != '0)
+    `LCR_COVER(c_all_held, l4_keep[pipe] && hold_keep[pipe] == '1)
+    for (genvar entry = 0; entry < HOLD_ENTRIES; entry++) begin : g_entry_check
+      `LCR_ASSERT(a_hold_three, hold_valid_q[pipe][entry] |-> hold_age_q[pipe][entry] <= 2'd2)
+      `LCR_COVER(c_serve_last_hold, hold_serve[pipe][entry] && hold_age_q[pipe][entry] == 2'd2)
+    end
   end
 
   // SCRUB QUEUE
