@@ -208,30 +208,33 @@ line.
 Correction buffer and scrubs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each load pipe has one correction buffer entry in ``lcr_dc_cbuf``. It holds up to two corrected words of one line
-(the words of one load), with their set, way, word index and line address.
+Each load pipe has three correction buffer entries in ``lcr_dc_cbuf``. An entry holds up to two corrected words of
+one line (the words of one load), with their set, way, word index and line address.
 
 #. L3. A pass whose used RAM words hold a correctable error and no uncorrectable one registers those words and their
    place in the L4 register. The pipe reports the load as a replay with ``RP_ECC``, which ``lcr_replay`` puts into
    the next L0 slot of the same pipe.
-#. L4. Both words are decoded and corrected, and the entry is written. It is held for the next two cycles, which
+#. L4. Both words are decoded and corrected, and an entry is written. It is held for the next three cycles, which
    cover the L2 of the second pass. The first word that had an error is pushed into the scrub queue.
-#. Second pass, L2. A load of the pipe whose line, first word and word count equal the entry's is served by the
-   buffer when its tag compare hits the entry's way, or when its tags are busy or in error and cannot tell. The
+#. Second pass, L2. A load of the pipe whose line, first word and word count equal an entry's is served by the
+   buffer when its tag compare hits that entry's way, or when its tags are busy or in error and cannot tell. The
    response then reports a granted hit whatever the tags and RAMs say, and no miss is taken. In L3 its words come
    from the entry.
 
-The entry serves only the pass that follows its capture, so a value can never be returned long after the line has
-left the cache. A second pass that misses the entry reads the RAM, finds the error again and replays once more. A
-new capture on the same pipe within two cycles replaces the held words.
+An entry serves only the passes up to that of its load's replay, so a value can never be returned long after the
+line has left the cache. A second pass that misses the entries reads the RAM, finds the error again and replays
+once more. A capture takes the entry that holds the same words if there is one, and otherwise an entry that is
+empty or in the last cycle of its hold. Three entries always leave one, because a pipe captures at most once a
+cycle, so the captures of the two loads behind a load never replace its words (see Correction buffer under Load and
+store-address pipes).
 
-A fill beat or a write of either drain slot to a word of the entry, from the L3 read on, clears the entry, and the pass then reads
-the RAM as usual. A scrub write leaves it, because it writes the same word. Fill beats are compared in their own
-cycle. Drain writes, whose grant arrives late in the cycle, are compared one cycle later from a registered copy, in
-L4 and in the two hold cycles. A drain write in the cycle in which the entry serves a pass is therefore not seen,
-and needs not be: the CSB frees a drained entry only at the edge after its last write, so that pass finds the
-written bytes in its CSB search and merges them over the buffer's. The atomics' writes share the drain's port, and
-come only from the ROB head, whose SQ entry makes every younger load of the word replay.
+A fill beat or a write of either drain slot to a word of an entry, from the L3 read on, clears the entry, and the
+pass then reads the RAM as usual. A scrub write leaves it, because it writes the same word. Fill beats are compared
+in their own cycle. Drain writes, whose grant arrives late in the cycle, are compared one cycle later from a
+registered copy, in L4 and in the three hold cycles. A drain write in the cycle in which an entry serves a pass is
+therefore not seen, and needs not be: the CSB frees a drained entry only at the edge after its last write, so that
+pass finds the written bytes in its CSB search and merges them over the buffer's. The atomics' writes share the
+drain's port, and come only from the ROB head, whose SQ entry makes every younger load of the word replay.
 
 The scrub queue has four entries and takes one corrected word of each pipe in a cycle, pipe 0 first. When both
 words of a load had an error, the first is pushed in L4 and the second waits in a register of its pipe. It is
@@ -923,8 +926,9 @@ We expect these paths to be the tightest:
 - the drain's pick, which starts from the window and forecast flops, runs through the eligibility masks and two
   oldest-first selects over eight entries side by side, and ends in the slot registers. The RAM side of the drain
   starts from those registers.
-- the correction buffer's serve decision in L2, a 50-bit line compare beside the fill write of the same cycle,
-  which enters the response and the miss registers. The drain writes are compared a cycle late, as described
+- the correction buffer's serve decision in L2, three 50-bit line compares (one for each entry) beside the fill write of
+  the same cycle, which enter the response and the miss registers. The word select of the serve uses the line
+  compares alone and leaves out the tag compare. The drain writes are compared a cycle late, as described
   under Correction buffer, to keep the drain's write grant off this path.
 
 Reset

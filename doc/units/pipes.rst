@@ -271,15 +271,15 @@ VA and the PA of the half. The ordering checks see the PA of the last pass.
 Correction buffer
 ~~~~~~~~~~~~~~~~~
 
-Each load pipe keeps one entry in ``lcr_dc_cbuf`` for the words of a load that read a word in error, and the entry
-follows the registered status. The buffer's L3/L4 register takes the raw words and the place (line, way, first
-word, word count) of every granted RAM read of its pipe, with their status, whatever that status is. No decoder
-output therefore reaches a register enable. In L4 a pass with a correctable word and no uncorrectable one has its
-words corrected and written into the entry, and its first corrected word goes to the scrub queue. A pass with an
-uncorrectable word writes the entry as a mark without words, and that word is never scrubbed.
+Each load pipe keeps three entries in ``lcr_dc_cbuf`` for the words of loads that read a word in error, and the
+entries follow the registered status. The buffer's L3/L4 register takes the raw words and the place (line, way,
+first word, word count) of every granted RAM read of its pipe, with their status, whatever that status is. No
+decoder output therefore reaches a register enable. In L4 a pass with a correctable word and no uncorrectable one
+has its words corrected and written into an entry, and its first corrected word goes to the scrub queue. A pass
+with an uncorrectable word writes an entry as a mark without words, and that word is never scrubbed.
 
-The second pass is served in its L2 when its line, first word and word count equal the entry's and its tag compare
-hits the entry's way, or when its tags are busy or in error and cannot tell. The response then reports a granted
+The second pass is served in its L2 when its line, first word and word count equal an entry's and its tag compare
+hits that entry's way, or when its tags are busy or in error and cannot tell. The response then reports a granted
 hit, and in L3 the words come from the buffer's output register. A pass served with an uncorrectable mark faults
 with ``CAUSE_HW_ERROR`` in its L3, from the registered serve. It writes back with ``poison`` and ``fault`` set and
 no value, and L4 writes its fault record. A served pass reads no RAM word and logs no event.
@@ -296,7 +296,7 @@ no value, and L4 writes its fault record. A served pass reads no RAM word and lo
      -
    * - t+1
      - L4. ``ld_late_cancel``, ``RP_ECC`` result, error event.
-     - Words corrected and written into the entry. ``lcr_replay`` registers the pick.
+     - Words corrected and written into an entry. ``lcr_replay`` registers the pick.
    * - t+2
      -
      - Held. Second pass in L0.
@@ -311,25 +311,28 @@ no value, and L4 writes its fault record. A served pass reads no RAM word and lo
      - L3. The words come from the buffer, and the load writes back for good.
 
 A load issued in cycle t-3 therefore writes back for good in t+5, 5 cycles later than without the error, against
-the limit of 6. The entry is held for three cycles (t+2 to t+4), one more than before, because the second pass
-reaches L2 one cycle later. A pass of the pipe that matches the entry in its L2 at t+2 or t+3 is served too and reads the same
-corrected words. Fill beats and writes of either drain slot clear the entry from the L3 read on, as before. A new
-capture on the same pipe replaces it, and the load whose words it held then reads the RAM again on its next pass
-and replays once more. A flush does not clear the buffer, and the scrub of a word corrected for a killed load still
-happens.
+the limit of 6. An entry is held for three cycles (t+2 to t+4), because the second pass reaches L2 three cycles
+after the capture. A pass of the pipe that matches an entry in its L2 at t+2 or t+3 is served too and reads the
+same corrected words. Fill beats and writes of either drain slot clear an entry from the L3 read on. A flush does
+not clear the buffer, and the scrub of a word corrected for a killed load still happens.
 
-The buffer costs 613 flops a pipe: 58 for the L3 place, 204 for the L3/L4 register (two raw code words, place,
-read flag and status), 205 for the entry (two words, place, mark and a 2-bit age) and 146 for the output
-register. The registered status adds 5 of them a pipe (the ``ce`` and ``ue`` flops, the mark in the entry and the
-output, and one bit of age). A second entry a pipe, which would keep a load's words when another correctable read
-of the same pipe comes within the hold, would cost about 350 flops a pipe, so we keep one. That case costs the
-first load one more pass and is the correction-buffer row of the known issues.
+A pipe can capture in every cycle, so the passes in L3 at t+1 and t+2 can capture before the second pass of the
+load in L3 at t is served. Three entries keep all three loads' words. A pipe writes at most one entry a cycle and
+each is held for three cycles, so at most two entries stay held past the cycle of a capture, and the capture always
+finds an entry that is empty or in the last cycle of its hold. A capture whose line, first word and word count
+equal a held entry's rewrites that entry instead, which keeps the places of the held entries distinct. The serve
+select therefore has at most one entry for a pass, and it is taken from the place compare alone, without the late
+tag compare. A newer capture on the pipe leaves the words of an older load in place until its second pass.
+
+The buffer costs 1023 flops a pipe: 58 for the L3 place, 204 for the L3/L4 register (two raw code words, place,
+read flag and status), 205 for each of the three entries (two words, place, mark, valid and a 2-bit age) and 146
+for the output register. The synthesized unit has 2695 flops for both pipes and the scrub queue.
 
 A stuck bit is logged once for each load that meets it. The first pass reads the RAM and logs one event in its
 L4, and the second pass is served from the buffer and logs nothing. The event of a pass is dropped only when a
 flush kills the load in L3 or earlier. A flush in the L4 cycle kills the late cancel, result and fault record but
-not the event, because the word was read. A load whose entry a write or a newer capture drops before its second
-pass reads the RAM again, and when the bit is stuck that pass logs a second event.
+not the event, because the word was read. A load whose entry a write drops before its second pass reads the RAM
+again, and when the bit is stuck that pass logs a second event.
 
 Load queue
 ~~~~~~~~~~
