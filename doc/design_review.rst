@@ -823,12 +823,17 @@ documents before its RTL was finished. The rows below are the findings that the 
        ``top_order_random``
    * - R12-3
      - The plan did not say what the buffer's capture from registered words costs, nor what happens when a second
-       correctable read of the same pipe comes within the hold.
-     - clarity
-     - The unit note gives 613 flops a pipe, 5 of them added by the registered status. A second entry a pipe
-       would cost about 350 flops a pipe and is not built. A newer capture replaces the entry, and the first load
-       then takes one more pass.
-     - ``top_ecc`` (both pipes with errors), ``top_r10_4`` (two corrections on one pipe)
+       correctable read of the same pipe comes within the hold. With one entry a pipe, back-to-back loads of two
+       words in error on one pipe replace each other's words. In ``top_ecc_same_pipe`` the first load then took up
+       to 13 cycles from its issue against 9, and two stuck words logged 8 corrected events for 6 loads.
+     - target missed
+     - Each pipe keeps three entries, because a pipe captures at most once a cycle and an entry is held for three.
+       A capture takes the entry that holds the same words, or else one that is empty or in its last hold cycle,
+       so the captures of the two loads behind a load leave its words until its second pass. The unit note gives
+       1023 flops a pipe. Assertions check that a capture always finds an entry and that a pass matches at most
+       one.
+     - ``top_ecc_same_pipe`` (two words in error, back-to-back loads on one pipe, 8 cycles worst against 9, one
+       event at most a load), ``top_ecc`` (both pipes with errors), ``top_r10_4`` (two corrections on one pipe)
    * - R12-4
      - A lane access reports in V3, the cycle of the L4 of a load that took the L0 slot just before it, so the
        plan gave the error log two more ports, seven in all, with wider counts and a wider record pick.
