@@ -243,9 +243,9 @@ module lcr_dc_cbuf
     access_t l2_access;
 
     assign l2_access.line = ld_req_i[pipe].paddr[PA_W-1:LINE_OFF_W];
-    assign l2_access.way = ld_way_i[pipe];
+    assign l2_access.way  = ld_way_i[pipe];
     assign l2_access.word = ld_req_i[pipe].paddr[BYTE_OFF_W+:WORD_W];
-    assign l2_access.two = two_words(ld_req_i[pipe].paddr[BYTE_OFF_W-1:0], ld_req_i[pipe].size);
+    assign l2_access.two  = two_words(ld_req_i[pipe].paddr[BYTE_OFF_W-1:0], ld_req_i[pipe].size);
 
     // Serve
     // The way must still hold the line, unless the tags cannot say so in this pass. Tags that
@@ -287,7 +287,7 @@ module lcr_dc_cbuf
       serve_word[pipe]   = '0;
       for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
         serve_marked[pipe] |= hold_place[pipe][entry] && hold_marked_q[pipe][entry];
-        serve_word[pipe]   |= {2 * WORD_CW_W{hold_place[pipe][entry]}} & hold_word_q[pipe][entry];
+        serve_word[pipe] |= {2 * WORD_CW_W{hold_place[pipe][entry]}} & hold_word_q[pipe][entry];
       end
     end
 
@@ -403,7 +403,8 @@ module lcr_dc_cbuf
     `LCR_COVER(c_serve_lost_ram, ld_serve_o[pipe] && !ld_granted_i[pipe])
     `LCR_COVER(c_dropped_by_write, (capture[pipe] || mark[pipe]) && !l4_keep[pipe])
     `LCR_COVER(c_replaced, (hold_write[pipe] & hold_same[pipe]) != '0)
-    `LCR_COVER(c_all_held, l4_keep[pipe] && hold_keep[pipe] == '1)
+    `LCR_COVER(c_two_held, l4_keep[pipe] && hold_same[pipe] == '0 && $countones(
+               hold_valid_q[pipe] & ~hold_free[pipe]) == 2)
     for (genvar entry = 0; entry < HOLD_ENTRIES; entry++) begin : g_entry_check
       `LCR_ASSERT(a_hold_three, hold_valid_q[pipe][entry] |-> hold_age_q[pipe][entry] <= 2'd2)
       `LCR_COVER(c_serve_last_hold, hold_serve[pipe][entry] && hold_age_q[pipe][entry] == 2'd2)
