@@ -284,6 +284,7 @@ module lcr_dc
 
   // Allocation stage, L3 for the load pipes and C3 for the control pipe
   logic [VICTIM_PORTS-1:0] cand_valid_q;
+  logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] cand_line_d;
   logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] cand_line_q;
   logic [VICTIM_PORTS-1:0] cand_victim_valid_q;
   logic [VICTIM_PORTS-1:0][WAY_W-1:0] cand_victim_way_q;
@@ -305,6 +306,7 @@ module lcr_dc
   lcr_mesi_e [1:0] evict_had;
   logic [1:0][WAY_W-1:0] evict_way;
   miss_idx_t [1:0] evict_mshr;
+  logic [1:0][VICTIM_PORTS-1:0] evict_next;
   logic victim_read_done;
   miss_idx_t victim_read_mshr;
   logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line;
@@ -484,6 +486,8 @@ module lcr_dc
     end
   end
 
+  assign cand_line_d = {miss_line, ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]};
+
   // Candidate payload left unreset, cand_valid_q guards it
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
@@ -493,7 +497,7 @@ module lcr_dc
     end
     cand_victim_tag_q <= ld_victim_tag;
     cand_row_q <= c2_tag;
-    cand_line_q <= {miss_line, ld_paddr[1][PA_W-1:LINE_OFF_W], ld_paddr[0][PA_W-1:LINE_OFF_W]};
+    cand_line_q <= cand_line_d;
     cand_shared_q <= miss_shared;
     cand_way_q <= miss_way;
     cand_way_free_q <= upgrade_way_free;
@@ -1035,6 +1039,7 @@ module lcr_dc
       .link_up_i         (link_up),
       .ld_miss_i         (ld_alloc),
       .ld_line_i         (cand_line_q[LD_PIPES-1:0]),
+      .next_line_i       (cand_line_d),
       .ld_wait_o         (ld_wait),
       .ld_mshr_o         (ld_mshr),
       .ld_full_o         (ld_full),
@@ -1061,6 +1066,7 @@ module lcr_dc
       .evict_had_o       (evict_had),
       .evict_way_o       (evict_way),
       .evict_mshr_o      (evict_mshr),
+      .evict_next_o      (evict_next),
       .victim_read_done_i(victim_read_done),
       .victim_read_mshr_i(victim_read_mshr),
       .acq_valid_o       (mshr_acq_valid),
@@ -1140,7 +1146,8 @@ module lcr_dc
   assign lookup_line = {probe_line, cand_line_q};
 
   lcr_dc_wbb #(
-      .LOOKUPS(LOOKUPS)
+      .LOOKUPS(LOOKUPS),
+      .EARLY  (VICTIM_PORTS)
   ) u_wbb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -1152,9 +1159,11 @@ module lcr_dc
       .evict_had_i       (evict_had),
       .evict_way_i       (evict_way),
       .evict_mshr_i      (evict_mshr),
+      .evict_next_i      (evict_next),
       .victim_read_done_o(victim_read_done),
       .victim_read_mshr_o(victim_read_mshr),
       .lookup_line_i     (lookup_line),
+      .next_line_i       (cand_line_d),
       .lookup_hit_o      (release_hit),
       .probe_read_valid_i(probe_read_valid),
       .probe_read_lost_i (probe_read_lost),

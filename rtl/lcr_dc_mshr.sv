@@ -15,6 +15,7 @@ module lcr_dc_mshr
     // LOAD MISSES, L3
     input logic [LD_PIPES-1:0] ld_miss_i,  // live, no hit, tags readable in L2
     input logic [LD_PIPES-1:0][LINE_ADDR_W-1:0] ld_line_i,
+    input logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] next_line_i,  // L2 and C2, the lines of the next cycle
     output logic [LD_PIPES-1:0] ld_wait_o,
     output miss_wake_t [LD_PIPES-1:0] ld_mshr_o,  // wake id
     output logic [LD_PIPES-1:0] ld_full_o,
@@ -47,6 +48,7 @@ module lcr_dc_mshr
     output lcr_mesi_e [1:0]                  evict_had_o,
     output logic      [1:0][      WAY_W-1:0] evict_way_o,
     output miss_idx_t [1:0]                  evict_mshr_o,
+    output logic      [1:0][VICTIM_PORTS-1:0] evict_next_o,  // evicted line is a next line
     input  logic                             victim_read_done_i,
     input  miss_idx_t                        victim_read_mshr_i,
 
@@ -221,6 +223,70 @@ module lcr_dc_mshr
 
   assign req_line = {miss_line_i, ld_line_i};
 
+  // EARLY LINE COMPARES
+  // The entry lines are compared with the next cycle's candidate lines one cycle ahead, because
+  // the full compare in the allocation stage does not fit in front of the entry writes. An entry
+  // written in between takes the compare of the request that allocated it instead.
+  logic [VICTIM_PORTS-1:0][ENTRIES-1:0] entry_next;
+  logic [VICTIM_PORTS-1:0][VICTIM_PORTS-1:0] req_next;
+  logic [VICTIM_PORTS-1:0][VICTIM_PORTS-1:0] pair_next;
+  logic [VICTIM_PORTS-1:0][ENTRIES-1:0] entry_same_q;
+  logic [VICTIM_PORTS-1:0][VICTIM_PORTS-1:0] req_same_q;  // [port][request of the last cycle]
+  logic [VICTIM_PORTS-1:0][VICTIM_PORTS-1:0] pair_same_q;  // requests of this cycle
+  logic [1:0] slot_alloc;
+  miss_idx_t [1:0] slot_id;
+  logic [1:0] slot_port_ctrl;
+  logic [1:0] slot_alloc_q;
+  miss_idx_t [1:0] slot_id_q;
+  logic slot_ctrl_q;
+  logic [VICTIM_PORTS-1:0][ENTRIES-1:0] entry_match;
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_next[port][index] = entry_q[index].line == next_line_i[port];
+      end
+      for (int other = 0; other < VICTIM_PORTS; other++) begin
+        req_next[port][other]  = req_line[other] == next_line_i[port];
+        pair_next[port][other] = next_line_i[other] == next_line_i[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_alloc_q <= '0;
+      slot_id_q    <= '0;
+      slot_ctrl_q  <= 1'b0;
+    end else begin
+      slot_alloc_q <= slot_alloc;
+      slot_id_q    <= slot_id;
+      slot_ctrl_q  <= slot_port_ctrl[1];
+    end
+  end
+
+  // Compares left unreset like the candidate lines they follow
+  always_ff @(posedge clk_i) begin
+    entry_same_q <= entry_next;
+    req_same_q   <= req_next;
+    pair_same_q  <= pair_next;
+  end
+
+  always_comb begin
+    for (int port = 0; port < VICTIM_PORTS; port++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_match[port][index] = entry_same_q[port][index];
+        if (slot_alloc_q[0] && slot_id_q[0] == miss_idx_t'(index)) begin
+          entry_match[port][index] = req_same_q[port][0];
+        end
+        if (slot_alloc_q[1] && slot_id_q[1] == miss_idx_t'(index)) begin
+          entry_match[port][index] = slot_ctrl_q ? req_same_q[port][CTRL_PORT] : req_same_q[port][1];
+        end
+        entry_match[port][index] = entry_match[port][index] && valid_q[index];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
       mshr_hit[port] = 1'b0;
@@ -230,7 +296,7 @@ module lcr_dc_mshr
       fill_hit_written[port] = 1'b0;
       fill_hit_index[port] = '0;
       for (int index = 0; index < ENTRIES; index++) begin
-        if (valid_q[index] && entry_q[index].line == req_line[port]) begin
+        if (entry_match[port][index]) begin
           mshr_hit[port] = 1'b1;
           mshr_hit_own[port] = entry_q[index].own;
           mshr_hit_id[port] = miss_idx_t'(index);
@@ -344,10 +410,7 @@ module lcr_dc_mshr
   logic [LD_PIPES-1:0] alloc;
   logic pipe1_join_pipe0;
   logic pipe1_room;
-  logic [1:0] slot_alloc;
-  miss_idx_t [1:0] slot_id;
   mshr_t [1:0] slot_entry;
-  logic [1:0] slot_port_ctrl;
 
   assign open = link_up_i && !(probe_wait_i && probe_held_o);
 
@@ -368,19 +431,19 @@ module lcr_dc_mshr
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_join
     assign join_mshr[pipe] = ld_miss_i[pipe] && open && mshr_hit[pipe];
     assign join_fill[pipe] = ld_miss_i[pipe] && open && !mshr_hit[pipe] && fill_hit[pipe];
-    assign join_ctrl[pipe] = ctrl_alloc && ld_line_i[pipe] == miss_line_i;
+    assign join_ctrl[pipe] = ctrl_alloc && pair_same_q[pipe][CTRL_PORT];
     assign need[pipe] = ld_miss_i[pipe] && !mshr_hit[pipe] && !fill_hit[pipe] &&
         !fill_hit_written[pipe] && !join_ctrl[pipe] && !release_hit_i[pipe] && open;
   end
 
-  assign pipe1_join_pipe0 = alloc[0] && ld_line_i[1] == ld_line_i[0];
+  assign pipe1_join_pipe0 = alloc[0] && pair_same_q[1][0];
   assign pipe1_room = two_free || (any_free && !alloc[0]);
 
   assign alloc[0] = need[0] && any_free && victim_fresh[0] && victim_ok(
       victim_valid_i[0], victim_state_i[0], evict_slot_ok_i[0], evict_buf_ok_i[0]
   );
   assign alloc[1] = need[1] && !pipe1_join_pipe0 && !ctrl_alloc && pipe1_room &&
-      !(ld_miss_i[0] && ld_line_i[1] == ld_line_i[0]) && victim_fresh[1] &&
+      !(ld_miss_i[0] && pair_same_q[1][0]) && victim_fresh[1] &&
       victim_ok(
       victim_valid_i[1], victim_state_i[1], evict_slot_ok_i[1], evict_buf_ok_i[1]
   );
@@ -388,6 +451,18 @@ module lcr_dc_mshr
   assign slot_alloc = {ctrl_alloc || alloc[1], alloc[0]};
   assign slot_id = {high_id, low_id};
   assign slot_port_ctrl = {ctrl_alloc, 1'b0};
+
+  // Victim lines against the next lines, for the release lookup of the next cycle
+  logic [VICTIM_PORTS-1:0][VICTIM_PORTS-1:0] victim_next;
+
+  always_comb begin
+    for (int victim = 0; victim < VICTIM_PORTS; victim++) begin
+      for (int port = 0; port < VICTIM_PORTS; port++) begin
+        victim_next[victim][port] =
+            {victim_tag_i[victim], req_line[victim][SET_W-1:0]} == next_line_i[port];
+      end
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
@@ -409,6 +484,7 @@ module lcr_dc_mshr
       evict_had_o[slot] = victim_state_i[port];
       evict_way_o[slot] = victim_way_i[port];
       evict_mshr_o[slot] = slot_id[slot];
+      evict_next_o[slot] = victim_next[port];
     end
   end
 
@@ -785,6 +861,15 @@ module lcr_dc_mshr
       acq_valid_o |-> !source_busy_q[acq_source] || source_reuse && acq_source == gnt_source)
   `LCR_ASSERT(a_held_offer_kept, offer_held_q && acq_valid_o |-> acq_source == offer_source_q)
   `LCR_ASSERT(a_no_wait_and_full, (ld_wait_o & ld_full_o) == '0)
+  for (genvar port = 0; port < VICTIM_PORTS; port++) begin : g_early_check
+    for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
+      `LCR_ASSERT(a_early_entry_match, entry_match[port][index] ==
+                  (valid_q[index] && entry_q[index].line == req_line[port]))
+    end
+    for (genvar other = 0; other < VICTIM_PORTS; other++) begin : g_pair
+      `LCR_ASSERT(a_early_pair_match, pair_same_q[port][other] == (req_line[other] == req_line[port]))
+    end
+  end
   for (genvar a = 0; a < MSHR_NUM; a++) begin : g_source
     `LCR_ASSERT(a_source_entry_live, source_busy_q[a] |-> valid_q[source_entry_q[a]])
     for (genvar b = a + 1; b < MSHR_NUM; b++) begin : g_pair

@@ -4,7 +4,8 @@ module lcr_dc_wbb
 #(
     parameter int unsigned SLOTS   = 16,
     parameter int unsigned BUFFERS = WBB_NUM,
-    parameter int unsigned LOOKUPS = 4
+    parameter int unsigned LOOKUPS = 4,
+    parameter int unsigned EARLY   = 3   // lookups whose line is known a cycle ahead
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,11 +19,13 @@ module lcr_dc_wbb
     input  lcr_mesi_e [1:0]                  evict_had_i,
     input  logic      [1:0][      WAY_W-1:0] evict_way_i,
     input  miss_idx_t [1:0]                  evict_mshr_i,
+    input  logic      [1:0][EARLY-1:0]       evict_next_i,  // evicted line is a next line
     output logic                             victim_read_done_o,
     output miss_idx_t                        victim_read_mshr_o,
 
     // LINES WAITING FOR RELEASE-ACK
     input  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line_i,
+    input  logic [EARLY-1:0][LINE_ADDR_W-1:0] next_line_i,  // early lookups of the next cycle
     output logic [LOOKUPS-1:0]                  lookup_hit_o,
 
     // PROBE READ
@@ -122,15 +125,56 @@ module lcr_dc_wbb
   assign evict_buf_ok_o[1]  = (~buf_busy_q & ~(BUFFERS'(1) << buf_pick[0])) != '0;
 
   // LOOKUP
-  always_comb begin
-    for (int port = 0; port < LOOKUPS; port++) begin
-      lookup_hit_o[port] = 1'b0;
+  // The early lookups compare the slot lines a cycle ahead, and a slot written in between takes
+  // the compare of its evicted line instead. This keeps the full line compare out of the
+  // allocation stage.
+  logic [EARLY-1:0][SLOTS-1:0] slot_same_q;
+  logic [1:0][EARLY-1:0] evict_same_q;
+  logic [1:0] evict_write_q;
+  logic [1:0][SLOT_W-1:0] evict_slot_q;
+  logic [LOOKUPS-1:0][SLOTS-1:0] slot_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_same_q   <= '0;
+      evict_same_q  <= '0;
+      evict_write_q <= '0;
+      evict_slot_q  <= '0;
+    end else begin
+      for (int port = 0; port < EARLY; port++) begin
+        for (int index = 0; index < SLOTS; index++) begin
+          slot_same_q[port][index] <= slot_q[index].line == next_line_i[port];
+        end
+      end
+      evict_same_q  <= evict_next_i;
+      evict_write_q <= evict_valid_i;
+      evict_slot_q  <= slot_pick;
+    end
+  end
+
+  for (genvar port = 0; port < EARLY; port++) begin : g_early
+    always_comb begin
       for (int index = 0; index < SLOTS; index++) begin
-        if (valid_q[index] && slot_q[index].line == lookup_line_i[port]) begin
-          lookup_hit_o[port] = 1'b1;
+        slot_match[port][index] = slot_same_q[port][index];
+        for (int slot = 0; slot < 2; slot++) begin
+          if (evict_write_q[slot] && evict_slot_q[slot] == SLOT_W'(index)) begin
+            slot_match[port][index] = evict_same_q[slot][port];
+          end
         end
       end
     end
+  end
+
+  for (genvar port = EARLY; port < LOOKUPS; port++) begin : g_late
+    always_comb begin
+      for (int index = 0; index < SLOTS; index++) begin
+        slot_match[port][index] = slot_q[index].line == lookup_line_i[port];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < LOOKUPS; port++) begin : g_lookup
+    assign lookup_hit_o[port] = (slot_match[port] & valid_q) != '0;
   end
 
   // READ QUEUE
@@ -486,6 +530,12 @@ module lcr_dc_wbb
   `LCR_ASSERT(a_lost_is_probe, read_lost_q |-> read_kind_q == READ_PROBE)
   `LCR_ASSERT(a_lost_reads_nothing, read_lost_q |-> !line_rd_valid_o)
   `LCR_ASSERT(a_rel_count, 32'(rel_count_q) <= SLOTS)
+  for (genvar port = 0; port < EARLY; port++) begin : g_early_check
+    for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+      `LCR_ASSERT(a_early_lookup, valid_q[index] |->
+                  slot_match[port][index] == (slot_q[index].line == lookup_line_i[port]))
+    end
+  end
   for (genvar a = 0; a < SLOTS; a++) begin : g_unique
     `LCR_ASSERT(a_new_line_absent,
                 valid_q[a] && evict_valid_i[0] |-> slot_q[a].line != evict_line_i[0])
