@@ -460,9 +460,11 @@ Allocation
 
 Misses are found in the load pipes' L2 and in the drain's tag check in C2. A load that hits in no way, is not tag
 busy and has no tag error is a miss. Each miss is registered with its line and victim and decided one cycle later,
-in the allocation stage (L3 for a load, C3 for the drain). The entry, fill queue and write-back buffer lookups are
-made there from the registered line, so a second miss to a line in the cycle after the first one finds the new
-entry and joins it. Each miss has one outcome:
+in the allocation stage (L3 for a load, C3 for the drain). The fill queue lookup is made there from the
+registered line. The line compares against the miss entries, the release slots and the other misses of the stage
+are made in L2 and C2 instead, and only their one-hot results are registered. An entry or release slot written in
+the allocation cycle in between takes the compare of the miss that wrote it, so a second miss to a line in the
+cycle after the first one still finds the new entry and joins it. Each miss has one outcome:
 
 .. list-table::
    :header-rows: 1
@@ -886,9 +888,11 @@ We expect these paths to be the tightest:
 
 - the victim walks in L2 and C2, from the state and LRU flops of the set through the block masks into the
   allocation stage registers. The C2 walk also starts from the state read of the op's own way.
-- the allocation stage, from the registered misses through the lookups of the 20 miss entries, the fill queue and
-  the release slots into the entries, the eviction state writes and the write-back slots, and through
-  ``ld_mshr_wait_o`` and ``ld_mshr_busy_o`` into the load pipe's L3 outcome and the load queue.
+- the allocation stage, from the registered misses and match vectors and the fill queue lookup into the entries,
+  the eviction state writes and the write-back slots, and through ``ld_mshr_wait_o`` and ``ld_mshr_busy_o`` into
+  the load pipe's L3 outcome and the load queue. The full line compares of the 20 miss entries and 16 release
+  slots were on this path before and failed at 2.5 ns, so they moved into L2 and C2, where they run from the
+  physical address and the C2 line beside the victim walk.
 - the grant input, from ``gnt_i.source`` through the MSHR table and the entry's set and way into G1.
 - the MSHR reuse, from ``gnt_valid_i``, ``gnt_i.beat`` and ``gnt_i.source`` through two mux levels to
   ``acq_valid_o`` and ``acq_o.source``, in the time that the input and output delays of the link leave.
