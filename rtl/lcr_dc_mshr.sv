@@ -41,16 +41,16 @@ module lcr_dc_mshr
     input logic [VICTIM_PORTS-1:0] release_hit_i,  // line waits for release-ack
 
     // EVICTIONS, two allocation slots
-    input  logic      [1:0]                  evict_slot_ok_i,
-    input  logic      [1:0]                  evict_buf_ok_i,
-    output logic      [1:0]                  evict_valid_o,
-    output logic      [1:0][LINE_ADDR_W-1:0] evict_line_o,
-    output lcr_mesi_e [1:0]                  evict_had_o,
-    output logic      [1:0][      WAY_W-1:0] evict_way_o,
-    output miss_idx_t [1:0]                  evict_mshr_o,
-    output logic      [1:0][VICTIM_PORTS-1:0] evict_next_o,  // evicted line is a next line
-    input  logic                             victim_read_done_i,
-    input  miss_idx_t                        victim_read_mshr_i,
+    input  logic      [1:0]                   evict_slot_ok_i,
+    input  logic      [1:0]                   evict_buf_ok_i,
+    output logic      [1:0]                   evict_valid_o,
+    output logic      [1:0][ LINE_ADDR_W-1:0] evict_line_o,
+    output lcr_mesi_e [1:0]                   evict_had_o,
+    output logic      [1:0][       WAY_W-1:0] evict_way_o,
+    output miss_idx_t [1:0]                   evict_mshr_o,
+    output logic      [1:0][VICTIM_PORTS-1:0] evict_next_o,        // evicted line is a next line
+    input  logic                              victim_read_done_i,
+    input  miss_idx_t                         victim_read_mshr_i,
 
     // ACQUIRE, GRANT AND GRANT-ACK
     output logic      acq_valid_o,
@@ -863,11 +863,13 @@ module lcr_dc_mshr
   `LCR_ASSERT(a_no_wait_and_full, (ld_wait_o & ld_full_o) == '0)
   for (genvar port = 0; port < VICTIM_PORTS; port++) begin : g_early_check
     for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
-      `LCR_ASSERT(a_early_entry_match, entry_match[port][index] ==
-                  (valid_q[index] && entry_q[index].line == req_line[port]))
+      `LCR_ASSERT(
+          a_early_entry_match,
+          entry_match[port][index] == (valid_q[index] && entry_q[index].line == req_line[port]))
     end
     for (genvar other = 0; other < VICTIM_PORTS; other++) begin : g_pair
-      `LCR_ASSERT(a_early_pair_match, pair_same_q[port][other] == (req_line[other] == req_line[port]))
+      `LCR_ASSERT(a_early_pair_match,
+                  pair_same_q[port][other] == (req_line[other] == req_line[port]))
     end
   end
   for (genvar a = 0; a < MSHR_NUM; a++) begin : g_source

@@ -2,10 +2,10 @@
 module lcr_dc_wbb
   import lcr_pkg::*;
 #(
-    parameter int unsigned SLOTS   = 16,
+    parameter int unsigned SLOTS = 16,
     parameter int unsigned BUFFERS = WBB_NUM,
     parameter int unsigned LOOKUPS = 4,
-    parameter int unsigned EARLY   = 3   // lookups whose line is known a cycle ahead
+    parameter int unsigned EARLY = 3  // lookups whose line is known a cycle ahead
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,13 +19,13 @@ module lcr_dc_wbb
     input  lcr_mesi_e [1:0]                  evict_had_i,
     input  logic      [1:0][      WAY_W-1:0] evict_way_i,
     input  miss_idx_t [1:0]                  evict_mshr_i,
-    input  logic      [1:0][EARLY-1:0]       evict_next_i,  // evicted line is a next line
+    input  logic      [1:0][      EARLY-1:0] evict_next_i,        // evicted line is a next line
     output logic                             victim_read_done_o,
     output miss_idx_t                        victim_read_mshr_o,
 
     // LINES WAITING FOR RELEASE-ACK
     input  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_line_i,
-    input  logic [EARLY-1:0][LINE_ADDR_W-1:0] next_line_i,  // early lookups of the next cycle
+    input  logic [  EARLY-1:0][LINE_ADDR_W-1:0] next_line_i,    // early lookups of the next cycle
     output logic [LOOKUPS-1:0]                  lookup_hit_o,
 
     // PROBE READ
@@ -532,8 +532,9 @@ module lcr_dc_wbb
   `LCR_ASSERT(a_rel_count, 32'(rel_count_q) <= SLOTS)
   for (genvar port = 0; port < EARLY; port++) begin : g_early_check
     for (genvar index = 0; index < SLOTS; index++) begin : g_slot
-      `LCR_ASSERT(a_early_lookup, valid_q[index] |->
-                  slot_match[port][index] == (slot_q[index].line == lookup_line_i[port]))
+      `LCR_ASSERT(
+          a_early_lookup,
+          valid_q[index] |-> slot_match[port][index] == (slot_q[index].line == lookup_line_i[port]))
     end
   end
   for (genvar a = 0; a < SLOTS; a++) begin : g_unique
