@@ -10,8 +10,8 @@ written in SystemVerilog for one 400 MHz clock on ASAP7.
                  |             |                                               |
       +----------v-------------v-----------------------------------------------v---------+
       |  +--------+   +---------------------+   +----------+   +----------------------+  |
-      |  |  LQ 72 |<->| load pipe 0  L0..L3 |<->|  DTLB    |<->| walker port          |--+--> walker
-      |  | replay |   | load pipe 1  L0..L3 |   |  48 ent. |   +----------------------+  |
+      |  |  LQ 72 |<->| load pipe 0  L0..L4 |<->|  DTLB    |<->| walker port          |--+--> walker
+      |  | replay |   | load pipe 1  L0..L4 |   |  48 ent. |   +----------------------+  |
       |  | order  |   | store pipe   S0..S3 |   | PMP, PMA |   +----------------------+  |
       |  | faults |   +----^-----^-----^----+   +----------+   | vector sequencer     |<-+--> VRF
       |  +--------+        |     |     |                       +----------------------+  |
@@ -34,8 +34,9 @@ written in SystemVerilog for one 400 MHz clock on ASAP7.
 
 Built and tested at the top level:
 
-- Two identical four-stage load pipes with a load-to-use of four cycles, an early wakeup and a cancel, and
-  within-line misaligned accesses in one pass.
+- Two identical load pipes with a load-to-use of four cycles, an early wakeup, a cancel with the writeback in L3,
+  a late stage L4 that reports the result, fault, poison and error event from the registered SECDED status and
+  cancels a writeback that used a word in error, and within-line misaligned accesses in one pass.
 - Line- and page-crossing loads and stores split into two halves that translate, check, forward and fault on their
   own. Split loads run at the ROB head, and a split store enters the store buffer as two line writes in order.
 - Store-load ordering violations, found when a store address arrives after a younger overlapping load took its
@@ -59,7 +60,7 @@ Built and tested at the top level:
 - LR/SC and AMOs (.W and .D, with aq and rl) performed in the L1 at the ROB head behind the non-speculative
   handshake, with the line held in M from read to write, one reservation and a 64-cycle hold after LR.
 - Faults deferred to the ROB head, poison on every unusable result.
-- Correction of single-bit data errors for loads within 6 extra cycles through a per-pipe correction buffer and
+- Correction of single-bit data errors for loads within 6 extra cycles through a correction buffer of three entries a pipe and
   the `RP_ECC` replay, correction of vector accesses in the pass that reads the word, data scrubs, correction on
   store merges and on probe and eviction reads, tag row repair from the three tag copies.
 - Error log with corrected and uncorrected counts over APB4, fed by loads, store merges, probe and eviction reads
@@ -98,8 +99,10 @@ make coverage  # make test, then line and branch coverage of the RTL and the tes
                # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
-make pnr       # layout of each routed unit in turn, its checks and the equivalence of its netlist (outside CI)
-make pnr PNR_TOP=lcr_errlog   # the same for one unit
+make pnr       # layout of the whole block, its checks and the equivalence of its routed netlist (outside CI)
+make pnr PNR_SMALL=1          # the same at the reduced sizes of LCR_SMALL
+make pnr PNR_TOP=lcr_errlog   # the same for one unit (make pnr-units lays out the units of PNR_UNITS in turn)
+make gates     # the netlist of make synth runs a top-level test and the resets from x (outside CI)
 ```
 
 `make test` first builds the Spike streams (`make spike-streams`), which needs the RISC-V cross compiler
@@ -197,10 +200,17 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
   as shared, whose data the L2 then ignores. The cache cannot name the lost line, so it cannot narrow this down.
-- A fill into a set whose control copy holds an uncorrectable way repairs that way only from the load copies that
-  no load of another set read in the fill's first cycle. Otherwise it writes the bad way to all three copies, and
-  the next repair loses it (a dirty one then marks the set). Reading every copy on each fill cut `top_refill` from
-  20.9 to 14.7 B a cycle, and waiting for free copies to 13.1, so neither is done.
+- No test holds two stuck bits in the control copy of a dirty way, the case of R11-3 in `doc/design_review.rst`,
+  and nothing checks that beat 1 of a grant follows beat 0 in the next cycle (R11-5), because `top_r10_3` leaves
+  gaps between the beats on purpose.
+- The refill stream misses its target: 24.88 B a cycle against 25 (`make test`, `top_refill`, listed in
+  `dv/known_failing.list`). Loads now commit no earlier than the second cycle after their final writeback, as
+  the late cancel of L4 requires, and the stream measured 25.19 with the late stage and a testbench that
+  committed a cycle earlier, so the loss comes from the later commit.
+- The reference model of the testbench takes an eviction of a reserved line when its release reaches the L2
+  model, while the RTL clears the reservation at the eviction mark a few cycles earlier, which the specification
+  allows. An eviction in those cycles before an SC's grant would fail `top_amo_random`'s check of the SC's result
+  although the RTL is right. No seed in the suite does so since a new hold takes a free tracker entry.
 - A split load waits until it is the ROB head, so line-crossing loads run one at a time, and a crossing load that a
   younger instruction depends on stalls it until then.
 - The load-load check works on whole lines, so two loads of different bytes of one line can be replayed without
@@ -249,21 +259,18 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - A clean byte beside a poisoned store byte in the same 8-byte word reads clean from the store buffer, but faults
   with hardware error once the word has drained, because the cache keeps poison per word.
 - The load part of the post-grant hold counts the loads told to wait for the line and ends after as many passes
-  have read it. Its bound of 128 probe-wait cycles counts the passes that grant beats can still take from a waiting
-  load. The review of the held-line priority (R10 in `doc/design_review.rst`) found four cases that the count
-  misses. Older loads refused for an MSHR while the probe waits are no longer woken until the wait ends (R10-2),
-  which no directed test exercises yet. The other three are not fixed:
+  have read it, or once no waiting load names the line (`top_probe_flushed_hold`). The interface bounds a probe's
+  answer at 637 cycles from its handshake, and the L2 model checks the bound on every probe. The review of the
+  held-line priority (R10 in `doc/design_review.rst`) found cases that the count misses, and two are not fixed:
   - The count takes the two beats of a grant as consecutive, which the interface does not ask of the L2. An L2
-    that idles between them can take 34 passes instead of 21 (R10-3).
-  - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
-    the same pipe each cost a pass that is not counted (R10-4).
-  - A probe of a line whose waiting loads were all flushed waits the whole 128 cycles and blocks the probe channel,
-    and the interface gives no bound from a probe's handshake to its answer (R10-5).
+    that idles between them can take 34 passes instead of 21 (R10-3, `top_r10_3`).
+  - A third waiting load on one bank and a misaligned waiting load over two banks each cost a pass that is not
+    counted (R10-4, `top_r10_4`).
 
   In these cases, and for a waiting load whose hold was replaced in the full tracker, the hold ends first and the
-  line is fetched again (none of 100 lines in `top_probe_on_grant`), so progress and data hold. A load is told to
-  wait twice for one fill only when its miss entry is allocated twice more before the first fill event, which
-  needs two whole misses within the fill queue's wait.
+  line is fetched again, so progress and data hold. A load is told to wait twice for one fill only when its miss
+  entry is allocated twice more before the first fill event, which needs two whole misses within the fill queue's
+  wait.
 - The review of the held-line priority (R10) was made from the documents after its RTL. `make synth` of the
   final RTL shows no failing path through the held-line compare or the way state check in front of the drain's
   RAM address select (R10-9).
@@ -291,8 +298,6 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
     registered.
   - `lcr_sq` drives `io_st_ack_o` and `io_denied_valid_o` from the uncached answer and the flush, because the
     uncached answer is not taken into a register.
-  - `lcr_csb` drives `wr_ready_o` from `wr_barrier_i`, because the vector store write port still takes the barrier
-    into account.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
 - Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
