@@ -264,8 +264,9 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   held-line priority (R10 in `doc/design_review.rst`) found cases that the count misses, and two are not fixed:
   - The count takes the two beats of a grant as consecutive, which the interface does not ask of the L2. An L2
     that idles between them can take 34 passes instead of 21 (R10-3, `top_r10_3`).
-  - A third waiting load on one bank and a misaligned waiting load over two banks each cost a pass that is not
-    counted (R10-4, `top_r10_4`).
+  - A third waiting load on one bank, a misaligned waiting load over two banks and a second correctable word on
+    the same pipe each cost a pass that is not counted (R10-4, `top_r10_4`). The correction buffer now keeps
+    three entries a pipe, and whether the last case still costs a pass has not been measured since.
 
   In these cases, and for a waiting load whose hold was replaced in the full tracker, the hold ends first and the
   line is fetched again, so progress and data hold. A load is told to wait twice for one fill only when its miss
