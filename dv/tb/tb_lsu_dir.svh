@@ -628,7 +628,13 @@ task automatic test_vec_mask_flush(int rounds);
     stop_dispatch = 1;
     flush_request_seq = x.seq;
     flush_request = 1;
-    while (flush_request) @(posedge clk);
+    for (int n = 0; n < 100 && flush_request; n++) @(posedge clk);
+
+    // With a four-entry SQ (LCR_SMALL) dispatch waits for the store to commit, and X commits before A issues.
+    if (flush_request) begin
+      fail($sformatf("%s: no flush from X within 100 cycles, X committed %b", name, x.committed));
+      finish();
+    end
     flush_cycle = cycle;
     @(negedge clk);
     if (by_ready) pending = vrf_rd_valid && !vrf_rd_ready && int'(vrf_rd.vreg) == mask_reg;
