@@ -1274,21 +1274,27 @@ slang's useless-cast warning is off there because casts that widen at full size 
 Note that every small depth is a power of two, so a ring pointer there wraps by itself, and a fault in the wrap
 compare of a full-size ring (48 or 72 entries) is not seen by these proofs.
 
-We ran every top-level test of ``dv/tests.list`` on the simulator at the small configuration
-(``tools/sim_run.sh`` with ``+define+LCR_SMALL`` after the row's plusargs). 95 of 118 passed. The
-others fail for these reasons:
+We ran every top-level test of ``dv/tests.list`` on the simulator at the small configuration, with
+``+define+LCR_SMALL`` added to the row's command. 101 of 116 passed. The others fail for these reasons:
 
-- Four tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
-  ``top_vec_partial_throughput``, ``top_vec_elem_rate``).
-- Six directed tests do not reach their case (``top_coh_cases``, ``top_sfence_walks``, ``top_split_csb_full``,
-  ``top_vec_store_order``, ``top_vec_load_pass``, ``top_vec_load_pass_planted``).
-- Twelve vector tests fail ``a_csb_never_full`` in ``lcr_vseq_gst``. The group store engine takes it that the CSB
-  always has room for its windows, which holds at 16 entries but not at 2.
-- ``top_vec_mask_flush`` stops at its watchdog after 400,000 cycles. We have not looked into it.
+- Five tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
+  ``top_vec_partial_throughput``, ``top_vec_elem_rate``) or take longer than the bound for a correctable error
+  (``top_ecc_same_pipe``, which also fails at full size).
+- Eight directed tests do not reach their case (``top_coh_cases``, ``top_sfence_walks``, ``top_vec_store_order``,
+  ``top_vec_load_pass``, ``top_vec_load_pass_planted``, ``top_vec_store_group``, ``top_vec_store_group_init``,
+  ``top_vec_mask_flush``).
+- ``top_r10_2`` sees line X acquired twice in six of its twelve rounds. The probe is answered 8 cycles after it is
+  taken, before the two waiting loads read X, so they fetch it again. Values match the model.
+- ``top_vec_store_over_scalar`` sees one load that issued 6 cycles after a group store's ``op_done`` return a value
+  other than the one it committed. An ordering replay refetched it, and values and final memory match the model.
+  We have not found out whether an older scalar store or the store buffer search let the load read early.
 
-Most of these runs were made before the checkers below were bound into the testbench. With the checkers,
-``top_random``, ``top_random_2``, ``top_flush_committed``, ``top_fence``, ``top_drain_probe`` and ``top_forward``
-pass at the small configuration.
+``top_vec_mask_flush`` cannot set up its case because dispatch needs four free SQ entries, which is the whole SQ
+at this size. Dispatch therefore waits for the store with late data to commit, X commits before A dispatches,
+and the test has no X left to flush. The test now fails at that point. Before, it waited for the flush until the
+watchdog expired, with A's mask read held by the register file. The design was idle in that wait and not
+stuck. The group store engine no longer asserts that the CSB has room, because vector stores now wait at any
+window while it is full, and no assertion fired in these runs.
 
 Checkers
 ~~~~~~~~
