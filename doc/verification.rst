@@ -1285,9 +1285,11 @@ We ran every top-level test of ``dv/tests.list`` on the simulator at the small c
   ``top_vec_mask_flush``).
 - ``top_r10_2`` sees line X acquired twice in six of its twelve rounds. The probe is answered 8 cycles after it is
   taken, before the two waiting loads read X, so they fetch it again. Values match the model.
-- ``top_vec_store_over_scalar`` sees one load that issued 6 cycles after a group store's ``op_done`` return a value
-  other than the one it committed. An ordering replay refetched it, and values and final memory match the model.
-  We have not found out whether an older scalar store or the store buffer search let the load read early.
+- ``top_vec_store_over_scalar`` sees one load that issued 6 cycles after a group store's ``op_done`` return bytes
+  other than those it committed, and one ordering replay refetched it. The replay can only come from the two
+  scalar stores that the test places between the group store and its loads. They dispatch only once the group
+  store has left the four-entry SQ, so their addresses can arrive after ``op_done``, which the check does not
+  expect. Values and final memory match the model.
 
 ``top_vec_mask_flush`` cannot set up its case because dispatch needs four free SQ entries, which is the whole SQ
 at this size. Dispatch therefore waits for the store with late data to commit, X commits before A dispatches,
