@@ -262,9 +262,12 @@ module lcr_amo
     end
   end
 
+  // The two arms are exclusive, so one enable keeps the register free of an unselected x.
   always_ff @(posedge clk_i) begin
+    if (first_alu_cycle || granted) begin
+      ue_q <= first_alu_cycle && dc_old_ue_i;
+    end
     if (first_alu_cycle) begin
-      ue_q   <= dc_old_ue_i;
       skip_q <= dc_old_ue_i || op_q == OP_LR || (op_q == OP_SC && !res_match);
       if (op_q == OP_SC) begin
         result_q <= {63'b0, !res_match || dc_old_ue_i};
@@ -272,7 +275,6 @@ module lcr_amo
         result_q <= old_signed;
       end
     end else if (granted) begin
-      ue_q     <= 1'b0;
       result_q <= XLEN'(1);  // an SC that fails at once
     end else if (finish && dc_lost_i) begin
       result_q <= XLEN'(1);
