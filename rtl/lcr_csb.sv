@@ -219,11 +219,12 @@ module lcr_csb
       older_q       <= older_d;
       offer_valid_q <= offer_valid_d;
       offer_idx_q   <= offer_idx_d;
+      // store_wr and barrier_wr are exclusive, so a single enable avoids an x default
+      if (store_wr || barrier_wr) begin
+        open_valid_q <= store_wr;
+      end
       if (store_wr) begin
-        open_valid_q <= 1'b1;
-        open_idx_q   <= encode(write_en);
-      end else if (barrier_wr) begin
-        open_valid_q <= 1'b0;
+        open_idx_q <= encode(write_en);
       end
     end
   end
