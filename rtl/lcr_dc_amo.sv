@@ -208,10 +208,8 @@ module lcr_dc_amo
       park_q  <= '0;
     end else begin
       state_q <= state_d;
-      if (state_q == AMO_RESULT) begin
-        park_q <= PARK_W'(PARK_CYCLES - 1);
-      end else if (state_q == AMO_PARK) begin
-        park_q <= park_q - PARK_W'(1);
+      if (state_q == AMO_RESULT || state_q == AMO_PARK) begin
+        park_q <= state_q == AMO_RESULT ? PARK_W'(PARK_CYCLES - 1) : park_q - PARK_W'(1);
       end
     end
   end
