@@ -199,12 +199,8 @@ module lcr_stpipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (recirculate) begin
-      s1_q <= s2_q.op;
-    end else if (split_next) begin
-      s1_q <= high_op;
-    end else if (s0_fire) begin
-      s1_q <= s0_op;
+    if (recirculate || split_next || s0_fire) begin
+      s1_q <= recirculate ? s2_q.op : (split_next ? high_op : s0_op);
     end
   end
 
