@@ -168,23 +168,30 @@ module lcr_uncached
   end
 
   // Payload left unreset, the state guards it
+  // The starts and grants are exclusive, so each register takes one enable and a two-way select, which
+  // leaves no x default for synthesis to fill.
+  logic take_start;
+  logic load_grant;
+
+  assign take_start = state_q == STATE_IDLE && take_any;
+  assign load_grant = state_q == STATE_LOAD_WAIT && gnt_valid_i;
+
   always_ff @(posedge clk_i) begin
-    if (state_q == STATE_IDLE && take_any) begin
-      lq_idx_q  <= take_lq_idx_i[take_pipe];
-      rob_idx_q <= take_rob_idx_i[take_pipe];
-      pa_q      <= take_pa_i[take_pipe];
-      size_q    <= take_size_i[take_pipe];
-      data_q    <= '0;
-    end else if (store_start) begin
-      rob_idx_q <= io_st_rob_idx_i;
-      pa_q      <= io_st_pa_i;
-      size_q    <= io_st_size_i;
-      data_q    <= io_st_data_i;
-      poison_q  <= io_st_poison_i;
-    end else if (state_q == STATE_STORE_WAIT && gnt_valid_i) begin
-      denied_q <= gnt_denied_i;
-    end else if (state_q == STATE_LOAD_WAIT && gnt_valid_i) begin
-      data_q   <= gnt_data_i;
+    if (take_start) begin
+      lq_idx_q <= take_lq_idx_i[take_pipe];
+    end
+    if (take_start || store_start) begin
+      rob_idx_q <= take_start ? take_rob_idx_i[take_pipe] : io_st_rob_idx_i;
+      pa_q      <= take_start ? take_pa_i[take_pipe] : io_st_pa_i;
+      size_q    <= take_start ? take_size_i[take_pipe] : io_st_size_i;
+    end
+    if (store_start) begin
+      poison_q <= io_st_poison_i;
+    end
+    if (take_start || store_start || load_grant) begin
+      data_q <= load_grant ? gnt_data_i : (store_start ? io_st_data_i : '0);
+    end
+    if ((state_q == STATE_STORE_WAIT || state_q == STATE_LOAD_WAIT) && gnt_valid_i) begin
       denied_q <= gnt_denied_i;
     end
   end
