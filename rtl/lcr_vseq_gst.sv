@@ -82,7 +82,8 @@ module lcr_vseq_gst
     for (int b = 0; b < WIN_BYTES; b++) begin
       logic [GBYTE_W-1:0] byte_index;
       byte_index = GBYTE_W'({row_index, 5'(b)});
-      result[b]  = byte_index >= lo && byte_index < hi && (vm || bits[b>>dlog]);
+      result[b]  = byte_index >= lo && byte_index < hi &&
+          (vm || (dlog[1] ? (dlog[0] ? bits[b/8] : bits[b/4]) : (dlog[0] ? bits[b/2] : bits[b])));
     end
     return result;
   endfunction
@@ -199,11 +200,10 @@ module lcr_vseq_gst
     if (asm_fire) begin
       ring_data_q[asm_q[RING_W-1:0]] <= asm_data;
       ring_act_q[asm_q[RING_W-1:0]]  <= asm_act;
-      prev_row_q                     <= asm_row;
-      prev_act_q                     <= asm_row_act;
-    end else if (start_q && state_q == ST_IDLE) begin
-      prev_row_q <= '0;
-      prev_act_q <= '0;
+    end
+    if (asm_fire || (start_q && state_q == ST_IDLE)) begin
+      prev_row_q <= asm_fire ? asm_row : '0;
+      prev_act_q <= asm_fire ? asm_row_act : '0;
     end
   end
 
