@@ -92,7 +92,8 @@ module lcr_vseq_grp
     for (int b = 0; b < WIN_BYTES; b++) begin
       logic [GBYTE_W-1:0] byte_index;
       byte_index = GBYTE_W'({row_index, 5'(b)});
-      result[b]  = byte_index >= lo && byte_index < hi && (vm || bits[b>>dlog]);
+      result[b]  = byte_index >= lo && byte_index < hi &&
+          (vm || (dlog[1] ? (dlog[0] ? bits[b/8] : bits[b/4]) : (dlog[0] ? bits[b/2] : bits[b])));
     end
     return result;
   endfunction
