@@ -154,6 +154,8 @@ module lcr_vseq_ctrl
 
   assign disp_take = disp_fire_i && !flush_valid_i;
 
+  // The ranks select by AND-OR, because an index is read only over the ranks that each slot can reach
+  // and the rest would be left x.
   always_comb begin
     logic [2:0] lq_rank;
     logic [2:0] sq_rank;
@@ -164,8 +166,12 @@ module lcr_vseq_ctrl
       slot_vec[k] = disp_i[k].valid && disp_i[k].op inside {OP_VLOAD, OP_VSTORE};
       slot_lq[k] = disp_i[k].valid && disp_i[k].op inside {OP_LOAD, OP_VLOAD};
       slot_rank[k] = vec_count;
-      slot_lq_idx[k] = lq_alloc_idx_i[lq_rank[1:0]];
-      slot_sq_idx[k] = sq_alloc_idx_i[sq_rank[1:0]];
+      slot_lq_idx[k] = '0;
+      slot_sq_idx[k] = '0;
+      for (int r = 0; r < DISPATCH_W; r++) begin
+        slot_lq_idx[k] = slot_lq_idx[k] | (lq_rank == 3'(r) ? lq_alloc_idx_i[r] : '0);
+        slot_sq_idx[k] = slot_sq_idx[k] | (sq_rank == 3'(r) ? sq_alloc_idx_i[r] : '0);
+      end
       vec_count = vec_count + 3'(slot_vec[k]);
       if (disp_i[k].valid) begin
         if (slot_lq[k]) begin
