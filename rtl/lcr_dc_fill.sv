@@ -263,10 +263,10 @@ module lcr_dc_fill
 
   // Fill payloads left unreset, fill_valid_q guards them
   always_ff @(posedge clk_i) begin
-    if (gnt_last) begin
-      fill_q[fill_tail_q] <= fill_new;
-    end
     for (int index = 0; index < FILL_DEPTH; index++) begin
+      if (gnt_last && fill_tail_q == FILL_W'(index)) begin
+        fill_q[index] <= fill_new;
+      end
       if (joins_of(join_i, join_index_i, FILL_W'(index)) != 0) begin
         fill_q[index].loads <=
             add_loads(fill_q[index].loads, joins_of(join_i, join_index_i, FILL_W'(index)));
