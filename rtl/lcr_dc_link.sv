@@ -172,7 +172,6 @@ module lcr_dc_link
         PROBE_WAIT: begin
           if (ctrl_valid_o && ctrl_ready_i) begin
             state_q <= PROBE_PIPE;
-            stage_q <= 2'd1;
           end
         end
         PROBE_PIPE: begin
@@ -183,7 +182,6 @@ module lcr_dc_link
           end else begin
             had_q   <= ctrl_had_i;
             lost_q  <= lost_answer;
-            beat_q  <= 1'b0;
             state_q <= data_needed ? PROBE_READ : PROBE_SEND;
           end
         end
@@ -202,6 +200,13 @@ module lcr_dc_link
         end
         default: state_q <= PROBE_IDLE;
       endcase
+      // Set apart from the state arms, which are exclusive and would leave an x default
+      if (ctrl_valid_o && ctrl_ready_i) begin
+        stage_q <= 2'd1;
+      end
+      if (answer) begin
+        beat_q <= 1'b0;
+      end
     end
   end
 
