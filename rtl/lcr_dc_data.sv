@@ -373,8 +373,15 @@ module lcr_dc_data
     end
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_line_rd
-    assign line_rd_data_o[bank] = ram_rdata[{BANK_W'(bank), line_rd_sub_q}];
+  // Selected by AND-OR, because the reference for the equivalence check reads an index with a constant
+  // bank over that bank's subbanks only and leaves the rest x.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      line_rd_data_o[bank] = '0;
+      for (int sub = 0; sub < SUBBANKS; sub++) begin
+        line_rd_data_o[bank] |= line_rd_sub_q == SUB_W'(sub) ? ram_rdata[bank*SUBBANKS+sub] : '0;
+      end
+    end
   end
 
   // L3 ALIGN
