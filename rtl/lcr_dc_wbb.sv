@@ -223,14 +223,16 @@ module lcr_dc_wbb
           read_kind_q <= READ_IDLE;
           read_lost_q <= 1'b0;
         end
-      end else if (read_kind_q == READ_IDLE && probe_pending_q) begin
+      end
+      if (read_kind_q == READ_IDLE && probe_pending_q) begin
         read_kind_q     <= READ_PROBE;
         read_lost_q     <= probe_lost_q;
         read_half_q     <= 1'b0;
         read_set_q      <= probe_set_q;
         read_way_q      <= probe_way_q;
         probe_pending_q <= 1'b0;
-      end else if (read_pop) begin
+      end
+      if (read_pop) begin
         read_kind_q <= READ_EVICT;
         read_half_q <= 1'b0;
         read_set_q  <= slot_q[read_head_slot].line[SET_W-1:0];
