@@ -391,23 +391,31 @@ module lcr_dc_mshr
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
-      int unsigned port;
+      lcr_mesi_e state;
+      logic [LINE_ADDR_W-1:0] line;
+      logic [WAY_W-1:0] way;
+      logic [TAG_W-1:0] tag;
       logic evict;
-      port = slot_port_ctrl[slot] ? CTRL_PORT : slot;
-      evict = !(slot_port_ctrl[slot] && ctrl_upgrade) && victim_state_i[port] != MESI_I;
+      // Each port is read by a constant index, because an index that reaches only some of the ports
+      // is left x past them in the reference for the equivalence check.
+      state = slot_port_ctrl[slot] ? victim_state_i[CTRL_PORT] : victim_state_i[slot];
+      line  = slot_port_ctrl[slot] ? req_line[CTRL_PORT] : req_line[slot];
+      way   = slot_port_ctrl[slot] ? victim_way_i[CTRL_PORT] : victim_way_i[slot];
+      tag   = slot_port_ctrl[slot] ? victim_tag_i[CTRL_PORT] : victim_tag_i[slot];
+      evict = !(slot_port_ctrl[slot] && ctrl_upgrade) && state != MESI_I;
 
-      slot_entry[slot].line = req_line[port];
+      slot_entry[slot].line = line;
       slot_entry[slot].own = slot_port_ctrl[slot];
-      slot_entry[slot].way = (slot_port_ctrl[slot] && ctrl_upgrade) ? miss_way_i : victim_way_i[port];
-      slot_entry[slot].read_pending = evict && victim_state_i[port] == MESI_M;
+      slot_entry[slot].way = (slot_port_ctrl[slot] && ctrl_upgrade) ? miss_way_i : way;
+      slot_entry[slot].read_pending = evict && state == MESI_M;
       slot_entry[slot].beat = 1'b0;
       slot_entry[slot].loads = '0;
       slot_entry[slot].drain_waiter = slot_port_ctrl[slot];
 
       evict_valid_o[slot] = slot_alloc[slot] && evict;
-      evict_line_o[slot] = {victim_tag_i[port], req_line[port][SET_W-1:0]};
-      evict_had_o[slot] = victim_state_i[port];
-      evict_way_o[slot] = victim_way_i[port];
+      evict_line_o[slot] = {tag, line[SET_W-1:0]};
+      evict_had_o[slot] = state;
+      evict_way_o[slot] = way;
       evict_mshr_o[slot] = slot_id[slot];
     end
   end
