@@ -378,8 +378,8 @@ module lcr_dc_data
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       line_rd_data_o[bank] = '0;
-      for (int sub = 0; sub < SUBBANKS; sub++) begin
-        line_rd_data_o[bank] |= line_rd_sub_q == SUB_W'(sub) ? ram_rdata[bank*SUBBANKS+sub] : '0;
+      for (int subbank = 0; subbank < SUBBANKS; subbank++) begin
+        line_rd_data_o[bank] |= line_rd_sub_q == SUB_W'(subbank) ? ram_rdata[bank*SUBBANKS+subbank] : '0;
       end
     end
   end
