@@ -203,7 +203,7 @@ module lcr_dc_mshr
   assign gen_view = ENTRY_SLOTS'(gen_q);
 
   function automatic miss_wake_t this_wake(logic [ENTRY_SLOTS-1:0] gen, miss_idx_t id);
-    return {|(gen & (ENTRY_SLOTS'(1) << id)), id};
+    return {1'(gen >> id), id};
   endfunction
 
   // LOOKUP
