@@ -492,7 +492,7 @@ module lcr_dc_mshr
       evict_had_o[slot] = state;
       evict_way_o[slot] = way;
       evict_mshr_o[slot] = slot_id[slot];
-      evict_next_o[slot] = victim_next[port];
+      evict_next_o[slot] = slot_port_ctrl[slot] ? victim_next[CTRL_PORT] : victim_next[slot];
     end
   end
 
