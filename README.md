@@ -283,6 +283,12 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
   input to `io_st_ack_o`, and 16 ps for `lcr_lq`, whose worst path runs from `rob_head_i` to `kill_o`. The SQ's
   forwarding search ends in its answer register, and the LQ's ordering report starts from its registered hit
   vectors. `lcr_csb` alone meets 2.5 ns by 1 ps in the same estimate, on its search into the answer register.
+- Paths between units that cross a unit in one cycle remain outside the queues, as the table of
+  `doc/architecture.rst` (Registered interfaces) marks them: the cache's L2 answer to the pipes and lanes and its
+  acquire, the load pipe's address write, L3 result and fault write, the store pipe's writes in S2, the vector
+  sequencer's done port, pipe take and dispatch ready, and the CSB's search answer path from the pipes. The
+  registered forms of the DTLB, the uncached unit and the atomics unit are specified there and not built, because
+  the DTLB's form needs five lookup copies and an entry bus of about 5,100 bits, which we have not taken on.
 - Paths that still cross a queue in one cycle, each because the registered form described in the unit notes is
   not built yet:
   - `lcr_lq` reads an entry's static fields by the pipe's L0 index (`rd_idx_i`) and its VA, PA and split_high by
