@@ -304,7 +304,7 @@ with the paths that synthesis of the unit alone reports.
    * - ``lcr_csb``
      - SQ, vector sequencer
      - write ready, empty flag
-     - crosses ``lcr_csb`` (empty flag: both)
+     - driver (empty flag: both)
    * - ``lcr_csb``
      - cache
      - drain offer

@@ -286,8 +286,7 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - Paths between units that cross a unit in one cycle remain outside the queues, as the table of
   `doc/architecture.rst` (Registered interfaces) marks them: the cache's L2 answer to the pipes and lanes and its
   acquire, the load pipe's address write, L3 result and fault write, the store pipe's writes in S2, the vector
-  sequencer's done port, pipe take and dispatch ready, the CSB's write ready and empty flag, and the fault
-  tracker's cause for the atomics unit. The
+  sequencer's done port, pipe take and dispatch ready, and the fault tracker's cause for the atomics unit. The
   registered forms of the DTLB, the uncached unit and the atomics unit are specified there and not built, because
   the DTLB's form needs five lookup copies and an entry bus of about 5,100 bits, which we have not taken on.
 - Paths that still cross a queue in one cycle, each because the registered form described in the unit notes is
