@@ -213,6 +213,17 @@ module lcr_vseq_grp
 
   lcr_vacc_t low_acc;
   lcr_vacc_t high_acc;
+  logic [XLEN-LINE_OFF_W-1:0] high_line;
+
+  // next line of the window
+  lcr_prefix_add #(
+      .WIDTH(XLEN - LINE_OFF_W)
+  ) u_high_line (
+      .a_i    (cur.va[XLEN-1:LINE_OFF_W]),
+      .b_i    ('0),
+      .carry_i(1'b1),
+      .sum_o  (high_line)
+  );
 
   always_comb begin
     low_acc = '0;
@@ -233,7 +244,7 @@ module lcr_vseq_grp
     low_acc.grp.merge = merge;
     low_acc.grp.words = run(low_count);
     high_acc = low_acc;
-    high_acc.va = {cur.va[XLEN-1:LINE_OFF_W] + 1'b1, LINE_OFF_W'(0)};
+    high_acc.va = {high_line, LINE_OFF_W'(0)};
     high_acc.grp.words = run(high_count);
     high_acc.grp.pos = 2'(low_count);
   end
