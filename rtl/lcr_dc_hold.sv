@@ -285,26 +285,39 @@ module lcr_dc_hold
   // PROBE
   // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
   // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
+  // Of two entries on the probed line the highest index is taken. The pick is one-hot and read
+  // through an AND-OR to keep the late finish flags off a chain over the entries.
   logic [HOLD_W-1:0] probe_index;
   miss_wake_t probe_wake;
+  logic [HOLDS-1:0] probe_match;
+  logic [HOLDS-1:0] probe_pick;
+  logic [HOLDS-1:0] pick_drain;
+  logic [HOLDS-1:0] pick_loads;
 
   always_comb begin
-    probe_held_o = 1'b0;
-    probe_held_drain_o = 1'b0;
-    probe_held_loads_o = 1'b0;
+    for (int index = 0; index < HOLDS; index++) begin
+      probe_match[index] = hold_valid_q[index] && hold_q[index].line == probe_line_i;
+    end
+    for (int index = 0; index < HOLDS; index++) begin
+      probe_pick[index] = probe_match[index] && (probe_match >> (index + 1)) == '0;
+      pick_drain[index] = probe_pick[index] && hold_q[index].drain_wait;
+      pick_loads[index] = probe_pick[index] && hold_q[index].loads != '0 && !hold_finish[index] &&
+          !hold_replaced[index];
+    end
+  end
+
+  assign probe_held_o = probe_match != '0;
+  assign probe_held_drain_o = pick_drain != '0;
+  assign probe_held_loads_o = pick_loads != '0;
+
+  always_comb begin
     probe_held_way_o = '0;
     probe_index = '0;
     probe_wake = '0;
     for (int index = 0; index < HOLDS; index++) begin
-      if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
-        probe_held_o = 1'b1;
-        probe_held_drain_o = hold_q[index].drain_wait;
-        probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
-            !hold_replaced[index];
-        probe_held_way_o = hold_q[index].way;
-        probe_index = HOLD_W'(index);
-        probe_wake = hold_q[index].wake;
-      end
+      probe_held_way_o = probe_held_way_o | ({WAY_W{probe_pick[index]}} & hold_q[index].way);
+      probe_index = probe_index | ({HOLD_W{probe_pick[index]}} & HOLD_W'(index));
+      probe_wake = probe_wake | ({$bits(miss_wake_t){probe_pick[index]}} & hold_q[index].wake);
     end
   end
 
