@@ -523,11 +523,28 @@ module lcr_sq
   end
 
   // ENTRY FIELDS
+  // An address write of the size wins over a dispatch write to the same entry. The dispatch enable
+  // comes last out of the slot decode, so it takes the final select and the address write is muxed first.
+  entry_vec_t size_addr_write;
+  lcr_size_e [SQ_DEPTH-1:0] size_addr;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      size_addr_write[e] = field_addr_low && addr_wr_idx_i == SQ_IDX_W'(e);
+      size_addr[e] = size_addr_write[e] ? addr_wr_size_i : size_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      size_q[e] <= named[e] && !valid_q[e] && !size_addr_write[e] ? named_disp[e].size : size_addr[e];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       if (named[e] && !valid_q[e]) begin
         op_q[e]         <= named_disp[e].op;
-        size_q[e]       <= named_disp[e].size;
         rob_q[e]        <= named_disp[e].rob_idx;
         amo_q[e]        <= named_disp[e].amo;
         aq_q[e]         <= named_disp[e].aq;
@@ -542,7 +559,6 @@ module lcr_sq
         line_q[e]   <= addr_wr_pa_i[PA_W-1:LINE_OFF_W];
         offset_q[e] <= addr_wr_pa_i[LINE_OFF_W-1:0];
         mask_q[e]   <= addr_wr_mask;
-        size_q[e]   <= addr_wr_size_i;
         fault_q[e]  <= addr_wr_fault_i;
         io_q[e]     <= addr_wr_io_i;
       end
