@@ -192,7 +192,6 @@ module lcr_dc_hold
   logic [HOLDS-1:0] hold_expired;
   logic [HOLDS-1:0] hold_aged;
   logic [HOLDS-1:0] hold_dropped;
-  logic [HOLDS-1:0] hold_replaced;
   logic [HOLDS-1:0] hold_finish;
 
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
@@ -242,7 +241,6 @@ module lcr_dc_hold
       hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
       hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
           way_drop_way_i == hold_q[index].way;
-      hold_replaced[index] = new_i && new_index == HOLD_W'(index);
       hold_finish[index] = hold_valid_q[index] &&
           (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
            hold_aged[index] || hold_dropped[index]);
@@ -301,14 +299,15 @@ module lcr_dc_hold
     for (int index = 0; index < HOLDS; index++) begin
       probe_pick[index] = probe_match[index] && (probe_match >> (index + 1)) == '0;
       pick_drain[index] = probe_pick[index] && hold_q[index].drain_wait;
-      pick_loads[index] = probe_pick[index] && hold_q[index].loads != '0 && !hold_finish[index] &&
-          !hold_replaced[index];
+      pick_loads[index] = probe_pick[index] && hold_q[index].loads != '0 && !hold_finish[index];
     end
   end
 
+  // The replaced check compares the new place with the picked index after the OR, because the
+  // new place comes out of the age tree later than the finish flags.
   assign probe_held_o = probe_match != '0;
   assign probe_held_drain_o = pick_drain != '0;
-  assign probe_held_loads_o = pick_loads != '0;
+  assign probe_held_loads_o = pick_loads != '0 && !(new_i && probe_index == new_index);
 
   always_comb begin
     probe_held_way_o = '0;
