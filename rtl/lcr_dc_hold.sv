@@ -192,7 +192,6 @@ module lcr_dc_hold
   logic [HOLDS-1:0] hold_expired;
   logic [HOLDS-1:0] hold_aged;
   logic [HOLDS-1:0] hold_dropped;
-  logic [HOLDS-1:0] hold_replaced;
   logic [HOLDS-1:0] hold_finish;
 
   logic [HOLDS-1:0][LOADS_W-1:0] hold_loads;
@@ -242,7 +241,6 @@ module lcr_dc_hold
       hold_aged[index] = hold_q[index].age == AGE_W'(HOLD_AGE - 1);
       hold_dropped[index] = way_drop_i && way_drop_set_i == hold_q[index].line[SET_W-1:0] &&
           way_drop_way_i == hold_q[index].way;
-      hold_replaced[index] = new_i && new_index == HOLD_W'(index);
       hold_finish[index] = hold_valid_q[index] &&
           (!hold_load_wait[index] && !hold_drain_wait[index] || hold_expired[index] ||
            hold_aged[index] || hold_dropped[index]);
@@ -285,26 +283,40 @@ module lcr_dc_hold
   // PROBE
   // The held-line flag is registered from probe_held_loads_o, so a hold that ends or is replaced in
   // this cycle no longer counts. The flag then clears with the tracker entry, before the probe's C0.
+  // Of two entries on the probed line the highest index is taken. The pick is one-hot and read
+  // through an AND-OR to keep the late finish flags off a chain over the entries.
   logic [HOLD_W-1:0] probe_index;
   miss_wake_t probe_wake;
+  logic [HOLDS-1:0] probe_match;
+  logic [HOLDS-1:0] probe_pick;
+  logic [HOLDS-1:0] pick_drain;
+  logic [HOLDS-1:0] pick_loads;
 
   always_comb begin
-    probe_held_o = 1'b0;
-    probe_held_drain_o = 1'b0;
-    probe_held_loads_o = 1'b0;
+    for (int index = 0; index < HOLDS; index++) begin
+      probe_match[index] = hold_valid_q[index] && hold_q[index].line == probe_line_i;
+    end
+    for (int index = 0; index < HOLDS; index++) begin
+      probe_pick[index] = probe_match[index] && (probe_match >> (index + 1)) == '0;
+      pick_drain[index] = probe_pick[index] && hold_q[index].drain_wait;
+      pick_loads[index] = probe_pick[index] && hold_q[index].loads != '0 && !hold_finish[index];
+    end
+  end
+
+  // The replaced check compares the new place with the picked index after the OR, because the
+  // new place comes out of the age tree later than the finish flags.
+  assign probe_held_o = probe_match != '0;
+  assign probe_held_drain_o = pick_drain != '0;
+  assign probe_held_loads_o = pick_loads != '0 && !(new_i && probe_index == new_index);
+
+  always_comb begin
     probe_held_way_o = '0;
     probe_index = '0;
     probe_wake = '0;
     for (int index = 0; index < HOLDS; index++) begin
-      if (hold_valid_q[index] && hold_q[index].line == probe_line_i) begin
-        probe_held_o = 1'b1;
-        probe_held_drain_o = hold_q[index].drain_wait;
-        probe_held_loads_o = hold_q[index].loads != '0 && !hold_finish[index] &&
-            !hold_replaced[index];
-        probe_held_way_o = hold_q[index].way;
-        probe_index = HOLD_W'(index);
-        probe_wake = hold_q[index].wake;
-      end
+      probe_held_way_o = probe_held_way_o | ({WAY_W{probe_pick[index]}} & hold_q[index].way);
+      probe_index = probe_index | ({HOLD_W{probe_pick[index]}} & HOLD_W'(index));
+      probe_wake = probe_wake | ({$bits(miss_wake_t){probe_pick[index]}} & hold_q[index].wake);
     end
   end
 
