@@ -143,10 +143,14 @@ module lcr_dc_hold
   // A new hold takes the lowest free entry. Only with every entry taken does it replace one, the
   // oldest by age, because a hold replaced early lets a probe take a line that its drain or loads
   // have not used yet.
+  // The age tree runs a cycle ahead into oldest_index_q, so it stays off the entry write decode. Every
+  // live age steps by one each cycle, so the order it found still holds a cycle later, except for the
+  // entry written in the cycle of the search, whose age is taken as zero.
   localparam int unsigned TREE = 2 ** HOLD_W;
 
   logic free_found;
   logic [HOLD_W-1:0] free_index;
+  logic [HOLD_W-1:0] oldest_index_q;
   logic [2*TREE-1:1][HOLD_W-1:0] tree_index;
   logic [2*TREE-1:1][AGE_W-1:0] tree_age;
 
@@ -161,12 +165,14 @@ module lcr_dc_hold
     end
   end
 
+  assign new_index = free_found ? free_index : oldest_index_q;
+
   always_comb begin
     tree_index = '0;
     tree_age   = '0;
     for (int index = 0; index < HOLDS; index++) begin
       tree_index[TREE+index] = HOLD_W'(index);
-      tree_age[TREE+index]   = hold_q[index].age;
+      tree_age[TREE+index]   = (new_i && new_index == HOLD_W'(index)) ? '0 : hold_q[index].age;
     end
     for (int node = TREE - 1; node >= 1; node--) begin
       if (tree_age[2*node+1] > tree_age[2*node]) begin
@@ -179,7 +185,13 @@ module lcr_dc_hold
     end
   end
 
-  assign new_index = free_found ? free_index : tree_index[1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_index_q <= '0;
+    end else begin
+      oldest_index_q <= tree_index[1];
+    end
+  end
 
   // HOLD TRACKER
   // A filled line that some op waits for holds probes until a load hits it and, for a drain
@@ -464,6 +476,9 @@ module lcr_dc_hold
   // ASSERTIONS
   `LCR_ASSERT(a_new_index_in_range, 32'(new_index) < HOLDS)
   `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
+  for (genvar index = 0; index < HOLDS; index++) begin : g_assert_oldest
+    `LCR_ASSERT(a_replace_oldest, new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
+  end
   `LCR_COVER(c_hold_replaced, new_i && hold_valid_q == '1)
   `LCR_ASSERT(a_waits_take_two_places, same_entry_waits |-> wait_place[0] != wait_place[1])
   `LCR_ASSERT(a_no_wait_under_held_probe, probe_wait_i && probe_held_o |-> wait_i == '0)
