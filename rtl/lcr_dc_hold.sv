@@ -150,7 +150,9 @@ module lcr_dc_hold
 
   logic free_found;
   logic [HOLD_W-1:0] free_index;
+  logic [HOLDS-1:0] free_first;  // lowest free entry, one-hot
   logic [HOLD_W-1:0] oldest_index_q;
+  logic [HOLDS-1:0] written;
   logic [2*TREE-1:1][HOLD_W-1:0] tree_index;
   logic [2*TREE-1:1][AGE_W-1:0] tree_age;
 
@@ -167,12 +169,21 @@ module lcr_dc_hold
 
   assign new_index = free_found ? free_index : oldest_index_q;
 
+  // The entry written in this cycle is found one-hot, so the search does not wait for the encoded place.
+  assign free_first = ~hold_valid_q & (hold_valid_q + HOLDS'(1));
+
+  always_comb begin
+    for (int index = 0; index < HOLDS; index++) begin
+      written[index] = new_i && (free_found ? free_first[index] : oldest_index_q == HOLD_W'(index));
+    end
+  end
+
   always_comb begin
     tree_index = '0;
     tree_age   = '0;
     for (int index = 0; index < HOLDS; index++) begin
       tree_index[TREE+index] = HOLD_W'(index);
-      tree_age[TREE+index]   = (new_i && new_index == HOLD_W'(index)) ? '0 : hold_q[index].age;
+      tree_age[TREE+index]   = written[index] ? '0 : hold_q[index].age;
     end
     for (int node = TREE - 1; node >= 1; node--) begin
       if (tree_age[2*node+1] > tree_age[2*node]) begin
@@ -476,6 +487,7 @@ module lcr_dc_hold
   // ASSERTIONS
   `LCR_ASSERT(a_new_index_in_range, 32'(new_index) < HOLDS)
   `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
+  `LCR_ASSERT(a_written_matches, written == (new_i ? HOLDS'(1) << new_index : '0))
   for (genvar index = 0; index < HOLDS; index++) begin : g_assert_oldest
     `LCR_ASSERT(a_replace_oldest, new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
   end
