@@ -54,9 +54,22 @@ module lcr_mshr_top
   logic     [VICTIM_PORTS-1:0][      TAG_W-1:0] victim_tag;
   lcr_gnt_t                                     gnt;
 
-  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
-    assign ld_line[pipe] = to_line(ld_line_i[pipe]);
+  // The free line inputs are the lines of the next cycle, as the unit's early compares expect them, and the
+  // lines of the cycle come from their registers.
+  logic [LD_PIPES-1:0][1:0] ld_line_q;
+  logic [1:0] miss_line_q;
+  logic [VICTIM_PORTS-1:0][LINE_ADDR_W-1:0] next_line;
+
+  always_ff @(posedge clk_i) begin
+    ld_line_q   <= ld_line_i;
+    miss_line_q <= miss_line_i;
   end
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+    assign ld_line[pipe]   = to_line(ld_line_q[pipe]);
+    assign next_line[pipe] = to_line(ld_line_i[pipe]);
+  end
+  assign next_line[LD_PIPES] = to_line(miss_line_i);
 
   for (genvar port = 0; port < VICTIM_PORTS; port++) begin : g_port
     assign alloc_block[port] = WAYS'(alloc_block_i[port]);
@@ -100,7 +113,8 @@ module lcr_mshr_top
       .ld_full_o         (),
       .ld_busy_o         (),
       .miss_valid_i      (miss_valid_i),
-      .miss_line_i       (to_line(miss_line_i)),
+      .next_line_i       (next_line),
+      .miss_line_i       (to_line(miss_line_q)),
       .miss_shared_i     (miss_shared_i),
       .miss_way_i        (WAY_W'(miss_way_i)),
       .miss_way_free_i   (miss_way_free_i),

@@ -140,46 +140,24 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 ### Layout
 
-The whole block (about 650,000 cells) is far past what the router takes here in hours, so `make pnr` lays
-out the units of the table below in turn, and `make pnr PNR_TOP=lcr_errlog` lays out one. Each unit is
-synthesized alone from the same file list and goes through the stock flow with one config (`syn/config.mk`)
-and one SDC (`syn/lcr_lsu.sdc`), at 2.5 ns with the block's port delays (inputs and outputs 30% of the period
-at most, 2% and 0 at least). The router must then leave every net routed with no DRC violation and no
-negative setup or hold slack at the slow (WC) and fast (BC) corner, and the routed netlist must be proved equal
-to the unit's RTL. Each unit below was run alone with the router on 2 cores, and `make pnr` without a unit has
-not been run as one command. Cells leave out fill and tap cells, and slacks are in picoseconds.
+`make pnr` lays out the whole block from one config (`syn/config.mk`) and one SDC (`syn/lcr_lsu.sdc`), with its
+SRAM macros placed, at 2.5 ns with separate minimum and maximum delays on every port (inputs and outputs 30% of
+the period at most, 2% and 0 at least). The router must leave every net routed with no DRC violation and no
+negative setup or hold slack at the slow (WC) and fast (BC) corner, and the routed netlist must be proved equal to
+the RTL with no x of the RTL taken as don't-care.
 
-| Unit | Cells | Cell area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `lcr_errlog` | 5,075 | 718 | 784.8 | 8.5 | 1337.6 | 5.5 | 0 | proved | `make pnr PNR_TOP=lcr_errlog` |
-| `lcr_pmp` | 5,701 | 574 | 104.5 | 161.8 | 537.5 | 93.3 | 0 | proved | `make pnr PNR_TOP=lcr_pmp` |
-| `lcr_dtlb` | 43,094 | 5,622 | 63.0 | 47.5 | 517.7 | 11.2 | 0 | proved | `make pnr PNR_TOP=lcr_dtlb` |
-| `lcr_sq` | 112,601 | 14,711 | -43.9 (missed) | 49.7 | 441.4 | 12.1 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_sq` |
-| `lcr_lq` | 179,325 | 22,063 | -316.4 (missed) | 47.4 | 322.0 | 9.0 | 0 | proved, x as don't-care | `make pnr PNR_TOP=lcr_lq` |
+We tried the full-size block first. On the RTL at the start of the timing restructuring (677,782 cells after
+synthesis), with the router on all 8 cores and other jobs loading the machine, floorplan to detailed placement took
+67 minutes, and clock tree synthesis with its timing repair then ran for the rest of the 3 hours that we gave it
+without finishing (its last repair step reported a worst slack of -642 ps). So the block is laid out at the
+reduced sizes of `LCR_SMALL` (`make pnr PNR_SMALL=1`), which keep the cache and its macros whole and shrink the
+LQ, SQ, CSB, MSHRs and DTLB, so that the paths between units are timed in place. At 40% core utilization the rows
+between the macros were too short to carry the power grid, so the reduced block takes 30%.
 
-Notes on the runs:
+LAYOUT_RESULTS
 
-- The PMP checker has no register and no clock port, so it is timed from input to output against a virtual
-  clock of the same period. Its 1,902 pins need a core utilization of 20% in place of 40%, which the Makefile
-  gives it (`PNR_UTILIZATION_lcr_pmp`).
-- The DTLB's synthesis missed the clock by 38 ps on the combinational path from a request input through the
-  lookup to `rsp_o`, which the port delays leave 40% of the period. The router's repair closed it.
-- The store queue misses the slow corner on the same kind of path, from `fwd_req_i` through the forwarding
-  search to `fwd_rsp_o` (-44 ps after routing, 20 failing endpoints, -0.64 ns in all). Its synthesis missed
-  by 225 ps on a different path, from `rob_head_i` into the free count. Its routed netlist was proved equal
-  to the RTL with x as don't-care.
-- The load queue misses on 16 endpoints (-2.6 ns in all), from the vector load line input `vec_l3_line_i`
-  through the ordering check to `ordrep_rob_idx_o`, the path that the block's own synthesis estimate also
-  names. Every register-to-register path of both queues meets the clock. The load queue figures were taken
-  before its free count choices and the ordering check's read of the L2 load's entry were reworked for
-  timing, and have not been taken again since.
-- The RTL references of both queues hold an x that the RTL leaves to synthesis, which the reference writer
-  ties to an index and which we have not traced further. Their proofs therefore let an x of the RTL take any
-  value.
-- The equivalence check sees a one-cell fault. A copy of the routed `lcr_errlog` netlist with one AND2 cell
-  turned into an OR2 was refused as not equivalent.
-
-The synthesized netlist has not run a top-level test, and no netlist has been started from X.
+`make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. They have not
+been run on the present RTL.
 
 ## Known issues
 
@@ -275,14 +253,11 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
 - The review of the held-line priority (R10) was made from the documents after its RTL. `make synth` of the
   final RTL shows no failing path through the held-line compare or the way state check in front of the drain's
   RAM address select (R10-9).
-- The routed store queue missed 2.5 ns at the slow corner by 44 ps (`make pnr PNR_TOP=lcr_sq`), on the
-  forwarding search from `fwd_req_i` to `fwd_rsp_o`, which then crossed the unit. The routed load queue missed by
-  316 ps (`make pnr PNR_TOP=lcr_lq`), from `vec_l3_line_i` through the ordering check to `ordrep_rob_idx_o`. Both
-  paths now end in registers of the queue, and neither queue has been laid out since. Synthesis of each queue
-  alone (`make pnr-synth`) estimates 51 ps of slack at 2.5 ns for `lcr_sq`, whose worst path runs from the flush
-  input to `io_st_ack_o`, and 16 ps for `lcr_lq`, whose worst path runs from `rob_head_i` to `kill_o`. The SQ's
-  forwarding search ends in its answer register, and the LQ's ordering report starts from its registered hit
-  vectors. `lcr_csb` alone meets 2.5 ns by 1 ps in the same estimate, on its search into the answer register.
+- Synthesis of each queue alone (`make pnr-synth`) estimates 51 ps of slack at 2.5 ns for `lcr_sq`, whose worst
+  path runs from the flush input to `io_st_ack_o`, and 16 ps for `lcr_lq`, whose worst path runs from
+  `rob_head_i` to `kill_o`. The SQ's forwarding search ends in its answer register, and the LQ's ordering report
+  starts from its registered hit vectors. `lcr_csb` alone meets 2.5 ns by 1 ps in the same estimate, on its
+  search into the answer register.
 - Paths between units that cross a unit in one cycle remain outside the queues, as the table of
   `doc/architecture.rst` (Registered interfaces) marks them: the cache's L2 answer to the pipes and lanes and its
   acquire, the load pipe's address write, L3 result and fault write, the store pipe's writes in S2, the vector
@@ -307,11 +282,7 @@ The synthesized netlist has not run a top-level test, and no netlist has been st
     uncached answer is not taken into a register.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
-- Layout has been run on single units only (see Layout under Measured results), never on the whole block, whose
-  650,000 cells the router cannot take here in hours. The units get the block's port delays, which are not
-  their own budgets inside the block, so a unit's slack says little about the paths that cross units. The
-  synthesized netlist has not run a top-level test, and no netlist has been started from X to check that every
-  control output is known after reset.
+LAYOUT_ISSUES
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
