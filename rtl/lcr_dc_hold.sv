@@ -145,7 +145,7 @@ module lcr_dc_hold
   // have not used yet.
   // The age tree runs a cycle ahead into oldest_index_q, so it stays off the entry write decode. Every
   // live age steps by one each cycle, so the order it found still holds a cycle later, except for the
-  // entry written in the cycle of the search, whose age is taken as zero.
+  // entry written in the cycle of the search, which is left out.
   localparam int unsigned TREE = 2 ** HOLD_W;
 
   logic free_found;
@@ -169,12 +169,13 @@ module lcr_dc_hold
 
   assign new_index = free_found ? free_index : oldest_index_q;
 
-  // The entry written in this cycle is found one-hot, so the search does not wait for the encoded place.
+  // The entry that a new hold would take in this cycle is left out of the search whether or not one
+  // comes, so the late new_i only picks between the search and the old result at the register.
   assign free_first = ~hold_valid_q & (hold_valid_q + HOLDS'(1));
 
   always_comb begin
     for (int index = 0; index < HOLDS; index++) begin
-      written[index] = new_i && (free_found ? free_first[index] : oldest_index_q == HOLD_W'(index));
+      written[index] = free_found ? free_first[index] : oldest_index_q == HOLD_W'(index);
     end
   end
 
@@ -200,7 +201,9 @@ module lcr_dc_hold
     if (!rst_ni) begin
       oldest_index_q <= '0;
     end else begin
-      oldest_index_q <= tree_index[1];
+      if (free_found || new_i) begin
+        oldest_index_q <= tree_index[1];
+      end
     end
   end
 
@@ -487,7 +490,7 @@ module lcr_dc_hold
   // ASSERTIONS
   `LCR_ASSERT(a_new_index_in_range, 32'(new_index) < HOLDS)
   `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
-  `LCR_ASSERT(a_written_matches, written == (new_i ? HOLDS'(1) << new_index : '0))
+  `LCR_ASSERT(a_written_matches, written == HOLDS'(1) << new_index)
   for (genvar index = 0; index < HOLDS; index++) begin : g_assert_oldest
     `LCR_ASSERT(a_replace_oldest, new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
   end
