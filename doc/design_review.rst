@@ -867,6 +867,31 @@ documents before its RTL was finished. The rows below are the findings that the 
        before its second pass reads the word again and logs it again.
      - ``top_ecc`` (stuck bit, six loads and six events, and the flush at the replay), ``top_errlog``
 
+The same review had two findings on the other registered interfaces:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12-2
+     - The plan registered the SQ and CSB forwarding answers in the queues and again at the reading pipe's L2/L3
+       edge, so L3 would have read the answer of the access before.
+     - data corruption
+     - The queues register their answers once, at the end of L2, and the pipes and lanes read them in L3 and V3
+       without a register of their own.
+     - ``sq_csb_unit`` (each answer checked one cycle after its search), ``top_forward``, ``top_random``
+   * - R12-6
+     - The registered DTLB of the plan needs five lookup copies, one for each load pipe, the store pipe and each
+       vector lane, and an entry bus of about 5,100 bits.
+     - area
+     - None. The DTLB stays as it is, and its lookup answer still crosses the unit (README, known issues).
+     - not applicable
+
 Review of vector stores behind older CSB entries
 ------------------------------------------------
 

@@ -129,7 +129,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -256 ps, total negative slack -31.6 ns (666,594 cells, 113,362 um2) | 0 or more (missed) | `make synth` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -277.8 ps, total negative slack -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
@@ -154,7 +154,20 @@ reduced sizes of `LCR_SMALL` (`make pnr PNR_SMALL=1`), which keep the cache and 
 LQ, SQ, CSB, MSHRs and DTLB, so that the paths between units are timed in place. At 40% core utilization the rows
 between the macros were too short to carry the power grid, so the reduced block takes 30%.
 
-LAYOUT_RESULTS
+The reduced block was laid out with the router on 6 cores, on the RTL before the hold tracker's search of its
+oldest entry and three small timing fixes (the group engine's next-line add, the SQ's size field and the
+probe's match over the holds), all of which `make synth` includes.
+Slacks are in picoseconds, and cells leave out fill and tap cells.
+
+| Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Whole block, `LCR_SMALL` | 474,434 | 80,419 | 231,455 | -38.8 (missed, 2 endpoints, -44.9 in all) | 27.8 | 533.5 | 6.1 | 0 | EQUIV_RESULT | `make pnr PNR_SMALL=1` |
+
+The two failing endpoints run from the issue port `ld_issue_i` of load pipe 0, which the port delay leaves 70% of
+the period, through L0 into the pipe's L1 register. No register-to-register path fails at either corner. An
+earlier run on the RTL of the start of the restructuring missed by 263.8 ps at WC and 2.6 ps of hold at BC, from a
+data RAM through the ordering check to `ordrep_rob_idx_o`, a path that the registered decode status and the
+registered ordering report have since removed.
 
 `make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. They have not
 been run on the present RTL.
@@ -163,17 +176,19 @@ been run on the present RTL.
 
 - With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the small loss has not been looked into.
-- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 256 ps, with a total negative
-  slack of -31.6 ns over 298 endpoints (666,594 cells, 113,362 um2). The failing paths run from the group engine's
-  issue context through a lane's window into the address pins of the tag RAMs (-256 ps) and into the engine's
-  old-row registers (-105 ps), and from a data RAM's read port into the fault tracker's LQ `tval` registers (-192
-  ps). Three rounds of timing work brought the block from -349 ps (total -28.9 ns) to -86 ps (total -2.5 ns) on the
-  RTL before the group store engine, the 32-byte CSB write port and the held-line priority, and runs of the RTL
-  between then and the final one gave -110 ps (total -12.0 ns) and -171 ps (total -28.9 ns). Synthesis moves paths
-  by up to a few hundred picoseconds between runs of nearly the same RTL: the data RAM path to the fault tracker
-  failed in neither of the two runs before the final one. Before the ordering check, the split, the atomics, the
-  vector sequencer and the correction path were added, the block met 2.5 ns by 10.6 ps. `make synth` writes the
-  failing endpoints and the layout estimate's paths into `build/synth`. The whole block has not been laid out.
+- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 277.8 ps, with a total
+  negative slack of -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2). The worst path is the hold tracker's
+  search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register (-278 ps, 5
+  endpoints). The others run from the cache's L3 load queue index into the hold tracker's waiter places (-86 ps,
+  72 endpoints), from the vector sequencer's head into its written and started flags (-28 ps, 36 endpoints), from
+  the group store engine's state into the LQ's marks (-12 ps) and from the SQ's commit pointer into its fence block
+  (-12 ps). Two attempts at the restructuring (registered RAM inputs, the registered decode status and late stage,
+  registered queue answers, registered vector requests into L0, early compares for the miss allocation) took the
+  block from -256 ps (total -31.6 ns) to -16 ps over 5 endpoints on the RTL before the hold tracker took the
+  lowest free entry. That change fixed held lines that were overwritten while the tracker had room (a line given
+  up before its drain wrote it, and a lost reservation), and its oldest-entry search is now the worst path.
+  Synthesis moves paths by tens of picoseconds between runs of nearly the same RTL. `make synth` writes the failing
+  endpoints and the layout estimate's paths into `build/synth`.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
@@ -282,7 +297,10 @@ been run on the present RTL.
     uncached answer is not taken into a register.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
-LAYOUT_ISSUES
+- The full-size block did not finish layout in 3 hours (see Layout), so only the reduced sizes are laid out. That
+  layout misses the slow corner by 38.8 ps on two endpoints from the load issue port, and it was taken on the RTL
+  before the last changes of the hold tracker and three small timing fixes, and not repeated on the final RTL.
+  Single units have not been laid out on the present RTL.
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
