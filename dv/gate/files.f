@@ -16,6 +16,7 @@ dv/model/lcr_ref_pkg.sv
 dv/tb/lsu_tb_pkg.sv
 dv/tb/lsu_vec_pkg.sv
 dv/tb/lsu_hs_check.sv
+dv/tb/lsu_vec_legal.sv
 dv/tb/lsu_rob.sv
 dv/tb/lsu_walker.sv
 dv/tb/lsu_l2.sv
