@@ -33,11 +33,13 @@ typedef struct {
 task automatic count_full_head(ref_vop op, ref bit stop, inout full_head_t counts);
   while (!stop) begin
     @(negedge clk);
+`ifndef LCR_GATES
     if (rst_n && &u_dut.u_perf_probe.csb_valid && u_rob.rob[u_rob.head] != null &&
         u_rob.rob[u_rob.head].op == op && !op.committed) begin
       counts.at_head++;
       if (grant_cycle_of_seq.exists(op.seq)) counts.granted++;
     end
+`endif
   end
 endtask
 

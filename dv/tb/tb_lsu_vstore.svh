@@ -272,9 +272,11 @@ task automatic test_vec_store_throughput();
   for (int n = 0; n < STREAM_OPS; n++) stream.push_back(throughput_store(REGION));
   csb_window_open();
   wait_idle("streaming vector stores");
+`ifndef LCR_GATES
   stream_cycles = u_dut.u_perf_probe.cycles;
   stream_csb_full = u_dut.u_perf_probe.csb_full;
   stream_drains = u_dut.u_perf_probe.drains;
+`endif
   $display("store buffer in the stream:");
   csb_window_close();
   first_grant = 0;
