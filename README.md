@@ -117,17 +117,17 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 (1.93 under Verilator) | at least 1.8 | `make test` (`top_throughput`, both simulators) |
-| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 (0.97 under Verilator) | at least 0.9 | `make test` (`top_throughput`, both simulators) |
-| Lost load slots of 40,000, same run | 1,547: 1,269 sub-bank conflict, 141 LQ full, 126 SQ full, 11 drain priority | | `make test` (`top_throughput`, simulator) |
-| Cycles with a sub-bank conflict, same run | 6.4% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
-| CSB occupancy, same run | 14.6 of 16 entries, full 3% of cycles | | `make test` (`top_throughput`, simulator) |
-| Refill, streaming misses, L2 at 40 cycles | 25.21 B a cycle (25.25 under Verilator), 17.9 with dirty victims (18.1 under Verilator) | at least 25 without dirty victims | `make test` (`top_refill`, both simulators) |
-| Extra cycles of a load with a correctable error, issue to writeback | 4 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.0 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.93 (1.93 under Verilator) | at least 1.8 | `make test` (`top_throughput`, both simulators) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.97 (0.96 under Verilator) | at least 0.9 | `make test` (`top_throughput`, both simulators) |
+| Lost load slots of 40,000, same run | 1,437: 1,175 sub-bank conflict, 62 LQ full, 187 SQ full, 13 drain priority | | `make test` (`top_throughput`, simulator) |
+| Cycles with a sub-bank conflict, same run | 5.9% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
+| CSB occupancy, same run | 14.7 of 16 entries, full 3.5% of cycles | | `make test` (`top_throughput`, simulator) |
+| Refill, streaming misses, L2 at 40 cycles | 24.88 B a cycle (25.20 under Verilator), 16.9 with dirty victims (16.7 under Verilator) | at least 25 without dirty victims (missed on the simulator) | `make test` (`top_refill`, both simulators) |
+| Extra cycles of a load with a correctable error, issue to final writeback | 5 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`, both simulators) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.2 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.4, 24.2 under Verilator (bytes from `vstart` to `vl` 17.8, active bytes 9.9) | at least 24 | `make test` (`top_vec_partial_throughput`, both simulators) |
+| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.2, 23.9 under Verilator (bytes from `vstart` to `vl` 17.9, active bytes 14.3) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -277.8 ps, total negative slack -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2) | 0 or more (missed) | `make synth` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
@@ -174,8 +174,14 @@ been run on the present RTL.
 
 ## Known issues
 
-- With dirty victims the refill stream reaches 17.9 B a cycle (18.2 before the waiting miss entries). It has no
-  target, and the cause of the small loss has not been looked into.
+- With dirty victims the refill stream reaches 16.9 B a cycle (18.2 before the waiting miss entries). It has no
+  target, and the cause of the loss has not been looked into.
+- Under Verilator alone, `spike_vec_fault` and `spike_vec_fault_init` fail: a 7-element EEW 16 unit-stride load
+  that ends at a page boundary commits 00 in a byte where Spike has f4. The simulator passes both. This may be
+  data corruption that the simulator's start state hides, and its cause has not been found. Both are listed in
+  `dv/known_failing.list` for Verilator.
+- Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
+  24 (`top_vec_partial_throughput`, 24.2 on the simulator), listed in `dv/known_failing.list`.
 - The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 277.8 ps, with a total
   negative slack of -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2). The worst path is the hold tracker's
   search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register (-278 ps, 5
