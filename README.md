@@ -161,7 +161,7 @@ Slacks are in picoseconds, and cells leave out fill and tap cells.
 
 | Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| Whole block, `LCR_SMALL` | 474,434 | 80,419 | 231,455 | -38.8 (missed, 2 endpoints, -44.9 in all) | 27.8 | 533.5 | 6.1 | 0 | EQUIV_RESULT | `make pnr PNR_SMALL=1` |
+| Whole block, `LCR_SMALL` | 474,434 | 80,419 | 231,455 | -38.8 (missed, 2 endpoints, -44.9 in all) | 27.8 | 533.5 | 6.1 | 0 | proved, no x as don't-care | `make pnr PNR_SMALL=1` |
 
 The two failing endpoints run from the issue port `ld_issue_i` of load pipe 0, which the port delay leaves 70% of
 the period, through L0 into the pipe's L1 register. No register-to-register path fails at either corner. An
