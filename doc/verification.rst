@@ -1919,14 +1919,14 @@ an unknown output in the first cycle. With only its reset and set tied off it fa
 Results
 ~~~~~~~
 
-On the netlist of ``make synth`` (666,594 cells), with other jobs loading every core:
+On the netlist of ``make synth`` of the final RTL (692,851 cells), with other jobs loading every core:
 
 ====================  ===================================================  =========
 Run                   Result                                               Wall time
 ====================  ===================================================  =========
-``gate_random``       passes, 219,078 checks, 1,815 grants and 308 probes  558 s
-``gate_reset_x``      passes, 1,046 checks over 972 cycles                 19 s
-``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 15 s
+``gate_random``       passes, 205,911 checks, 1,919 grants and 273 probes  229 s
+``gate_reset_x``      passes, 1,046 checks over 972 cycles                 5 s
+``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 6 s
 ====================  ===================================================  =========
 
 Equivalence
@@ -1937,6 +1937,8 @@ for each value that it can take, never taken as don't-care, so an x that the RTL
 proof. After each proof a copy of the netlist with one AND2 cell turned into an OR2 must be refused, with up to
 three cells tried in turn, so the check is seen to find a one-cell fault in every run. On the routed
 ``lcr_errlog`` (``make pnr PNR_TOP=lcr_errlog``) the proof passed and the first changed copy was refused.
+On the routed whole block at the reduced sizes (``make pnr PNR_SMALL=1``, 474,434 cells) the proof passed with
+no x of the RTL taken as don't-care.
 
 Continuous integration
 ----------------------

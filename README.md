@@ -307,6 +307,9 @@ been run on the present RTL.
   layout misses the slow corner by 38.8 ps on two endpoints from the load issue port, and it was taken on the RTL
   before the last changes of the hold tracker and three small timing fixes, and not repeated on the final RTL.
   Single units have not been laid out on the present RTL.
+- The netlist checks of `make gates` (a random load and store test with misses and probes, and the resets from x
+  of `rst_ni` and `presetn_i`, each with every control output known from the first falling edge) pass on the
+  netlist of `make synth` of the final RTL, as `doc/verification.rst` (Netlist checks) gives.
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
