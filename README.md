@@ -130,6 +130,7 @@ Each figure names the make target that measured it. Targets are the customer's f
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.2, 23.9 under Verilator (bytes from `vstart` to `vl` 17.9, active bytes 14.3) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -277.8 ps, total negative slack -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2) | 0 or more (missed) | `make synth` |
+| Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 205,911 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.2%, branches 97.9% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
 | `make ci` on a clean clone, 8 idle cores, through `.ci/run` | 586 s: lint, elab, proofs, tests and coverage side by side 473 s, then mutants 113 s, for 127 tests on both simulators and 37 mutants | about ten minutes | `make ci` |
@@ -307,9 +308,6 @@ been run on the present RTL.
   layout misses the slow corner by 38.8 ps on two endpoints from the load issue port, and it was taken on the RTL
   before the last changes of the hold tracker and three small timing fixes, and not repeated on the final RTL.
   Single units have not been laid out on the present RTL.
-- The netlist checks of `make gates` (a random load and store test with misses and probes, and the resets from x
-  of `rst_ni` and `presetn_i`, each with every control output known from the first falling edge) pass on the
-  netlist of `make synth` of the final RTL, as `doc/verification.rst` (Netlist checks) gives.
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
