@@ -203,8 +203,8 @@ been run on the present RTL.
 - No test holds two stuck bits in the control copy of a dirty way, the case of R11-3 in `doc/design_review.rst`,
   and nothing checks that beat 1 of a grant follows beat 0 in the next cycle (R11-5), because `top_r10_3` leaves
   gaps between the beats on purpose.
-- The refill stream misses its target: 24.88 B a cycle against 25 (`make test`, `top_refill`, listed in
-  `dv/known_failing.list`). Loads now commit no earlier than the second cycle after their final writeback, as
+- The refill stream misses its target on the simulator: 24.88 B a cycle against 25 (`make test`, `top_refill`,
+  listed in `dv/known_failing.list`), while the same test under Verilator measures 25.20. Loads now commit no earlier than the second cycle after their final writeback, as
   the late cancel of L4 requires, and the stream measured 25.19 with the late stage and a testbench that
   committed a cycle earlier, so the loss comes from the later commit.
 - The reference model of the testbench takes an eviction of a reserved line when its release reaches the L2
