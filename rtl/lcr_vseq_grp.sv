@@ -291,7 +291,7 @@ module lcr_vseq_grp
       win_both_d   = both_halves;
       win_slot_d   = cur.slot;
       win_acc_d[0] = lone_high ? high_acc : low_acc;
-      win_acc_d[1] = split && !ghost ? high_acc : win_acc_d[0];
+      win_acc_d[1] = both_halves ? high_acc : win_acc_d[0];
     end
     if (restart || kill_i[win_slot_d]) begin
       win_valid_d = 1'b0;
