@@ -409,7 +409,6 @@ module lcr_sq
       .rst_ni             (rst_ni),
       .rob_head_i         (rob_head_i),
       .commit_sq_cnt_i    (commit_sq_cnt_i),
-      .any_kill_i         (|kill),
       .data_wr_i          (data_wr),
       .has_committed_i    (has_committed),
       .csb_empty_i        (csb_empty_i),

@@ -7,7 +7,6 @@ module lcr_sq_commit
 
     input rob_idx_t                             rob_head_i,
     input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,
-    input logic                                 any_kill_i,
     input logic                                 data_wr_i,        // store-data write this cycle
     input logic                                 has_committed_i,  // committed entry at the SQ head
     input logic                                 csb_empty_i,
@@ -122,7 +121,7 @@ module lcr_sq_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_sent_q <= 1'b0;
-    end else if (commit_sq_cnt_i != '0 || any_kill_i) begin
+    end else if (commit_sq_cnt_i != '0 || kill_i) begin
       io_sent_q <= 1'b0;
     end else if (io_take) begin
       io_sent_q <= 1'b1;
