@@ -86,6 +86,7 @@ module lcr_uncached
   logic take_any;
   logic [PIPE_W-1:0] take_pipe;
   logic load_kill;
+  logic store_kill;
   logic store_start;
 
   always_comb begin
@@ -100,16 +101,16 @@ module lcr_uncached
 
   // A flush drops the held load only before its grant, because the ROB may not flush it afterwards.
   assign load_kill   = flush_valid_i && rob_at_or_younger(rob_idx_q, flush_rob_idx_i, rob_head_i);
-  assign store_start = state_q == STATE_IDLE && !take_any && io_st_valid_i;
+  // The SQ still offers a store in the cycle of the flush that kills it, so that flush blocks the start.
+  assign store_kill  = flush_valid_i && rob_at_or_younger(io_st_rob_idx_i, flush_rob_idx_i, rob_head_i);
+  assign store_start = state_q == STATE_IDLE && !take_any && io_st_valid_i && !store_kill;
 
   // NEXT STATE
   always_comb begin
     state_d = state_q;
     case (state_q)
       STATE_IDLE: begin
-        if (take_any) begin
-          state_d = STATE_REQUEST;
-        end else if (io_st_valid_i) begin
+        if (take_any || store_start) begin
           state_d = STATE_REQUEST;
         end
       end
@@ -162,7 +163,7 @@ module lcr_uncached
     end else begin
       state_q <= state_d;
       if (state_q == STATE_IDLE) begin
-        store_request_q <= !take_any && io_st_valid_i;
+        store_request_q <= store_start;
       end
     end
   end
@@ -276,6 +277,7 @@ module lcr_uncached
   `LCR_COVER(c_poisoned_put, acq_valid_o && acq_ready_i && acq_o.corrupt)
   `LCR_COVER(c_put_denied, gnt_valid_i && state_q == STATE_STORE_WAIT && gnt_denied_i)
   `LCR_COVER(c_store_flushed, nonspec_req_o && store_request_q && load_kill)
+  `LCR_COVER(c_store_start_flushed, state_q == STATE_IDLE && !take_any && io_st_valid_i && store_kill)
   `LCR_COVER(c_answer_waits, io_st_ready_o && !io_st_ack_i)
 
 endmodule
