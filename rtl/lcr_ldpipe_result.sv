@@ -323,7 +323,7 @@ module lcr_ldpipe_result
   // Error event
   always_comb begin
     err_event_o = '0;
-    err_event_o.valid = l4_valid_q && l4_error;
+    err_event_o.valid = l4_live && l4_error;
     err_event_o.uncorrectable = l4_q.ue;
     err_event_o.source = ERR_SRC_LOAD;
     err_event_o.syndrome = l4_q.syndrome;
