@@ -25,11 +25,15 @@ for path in sorted(glob.glob(sys.argv[1] + "/*.json")):
     with open(path) as file:
         metrics.update(json.load(file))
 corners = {}
+resets = {}
 with open(sys.argv[2]) as file:
     for line in file:
         match = re.match(r"corner (\w+) setup (\S+) hold (\S+)$", line.strip())
         if match:
             corners[match[1]] = (float(match[2]), float(match[3]))
+        match = re.match(r"corner (\w+) recovery (\S+) removal (\S+)$", line.strip())
+        if match:
+            resets[match[1]] = (match[2], match[3])
 
 checks = [
     ("detailedroute__route__drc_errors", lambda value: value == 0, "router DRC violations"),
@@ -54,6 +58,25 @@ for corner in ("WC", "BC"):
         verdict = "ok" if slack >= 0 else "FAIL"
         failed |= verdict != "ok"
         lines.append(f"worst {kind} slack at {corner} (ps): {slack:.1f} {verdict}")
+# A unit without a reset port reports none. Any other word means that the release was not timed.
+for corner in ("WC", "BC"):
+    if corner not in resets:
+        lines.append(f"corner {corner}: reset release not timed FAIL")
+        failed = True
+        continue
+    for kind, slack in zip(("recovery", "removal"), resets[corner]):
+        if slack == "none":
+            lines.append(f"worst {kind} slack at {corner}: no reset")
+            continue
+        try:
+            value = float(slack)
+        except ValueError:
+            lines.append(f"worst {kind} slack at {corner}: {slack} FAIL")
+            failed = True
+            continue
+        verdict = "ok" if value >= 0 else "FAIL"
+        failed |= verdict != "ok"
+        lines.append(f"worst {kind} slack at {corner} (ps): {value:.1f} {verdict}")
 errors = sum(value for key, value in metrics.items() if key.endswith("flow__errors__count"))
 failed |= errors != 0
 lines.append(f"flow errors: {errors} {'ok' if errors == 0 else 'FAIL'}")

@@ -16,6 +16,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# RESETS
+# The resets are timed from clock tree synthesis on, after placement has buffered them.
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+
 # CORNERS
 # The fakeram macros have one Liberty view, so it serves both corners.
 export CORNER = WC

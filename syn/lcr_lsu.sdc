@@ -23,8 +23,9 @@ set_output_delay -clock clk_i -min 0 [all_outputs]
 set_load 2.0 [all_outputs]
 
 # RESET
-# The asynchronous resets are left untimed, because they stay unbuffered until placement and their release is
-# synchronized outside the LSU. A unit may have only one of them.
+# Both resets are released synchronously to clk_i outside the LSU. Their trees stay unbuffered until placement,
+# so their release is left untimed here and timed by the layout from clock tree synthesis on
+# (syn/reset_timing.tcl). A unit may have only one of them.
 foreach reset {rst_ni presetn_i} {
   set port [get_ports -quiet $reset]
   if {[llength $port] > 0} {
