@@ -10,7 +10,13 @@ foreach reset {rst_ni presetn_i} {
 }
 
 # The error log samples rst_ni as data through its own synchronizer, so that one path stays false.
-set sync [get_cells -quiet -hierarchical *u_lsu_reset_sync*meta_q*]
+# Placement may add tie cells named after it, so only its flop is taken.
+set sync {}
+foreach cell [get_cells -quiet -hierarchical *u_lsu_reset_sync*meta_q*] {
+  if {[string match *DFF* [get_property $cell ref_name]]} {
+    lappend sync $cell
+  }
+}
 if {$::env(DESIGN_NAME) in {lcr_lsu lcr_errlog}} {
   if {[llength $sync] != 1} {
     error "reset timing: expected one first stage of the error log's reset synchronizer, found [llength $sync]"
