@@ -4,12 +4,43 @@ Interface specification
 This note specifies what is seen at the ports of ``lcr_lsu`` and its APB registers. It is written so that the
 reference model and the testbench can be built from it alone. Types and widths are those of ``rtl/lcr_pkg.sv``.
 
+The block is built at full size or, with ``LCR_SMALL`` defined, at the reduced sizes below. Every other size is
+the same in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Size
+     - Full
+     - ``LCR_SMALL``
+   * - LQ entries (``LQ_DEPTH``)
+     - 72
+     - 8
+   * - SQ entries (``SQ_DEPTH``)
+     - 48
+     - 4
+   * - CSB entries (``CSB_DEPTH``)
+     - 16
+     - 2
+   * - MSHRs (``MSHR_NUM``)
+     - 16
+     - 2
+   * - DTLB entries (``DTLB_ENTRIES``)
+     - 48
+     - 4
+
 Clock and resets
 ----------------
 
-The block has one clock, ``clk_i``, with a 2.5 ns period. Every input is sampled and every output changes on its
-rising edge. There are two reset domains on that clock. Both resets are active low and asynchronous, and their
-deassertion is synchronized to ``clk_i`` outside the block.
+The block has one clock, ``clk_i``, with a 2.5 ns period. Every input is sampled on its rising edge, and every
+output changes on that edge, with one exception. While every MSHR is busy, the LSU offers an acquire on the MSHR
+whose last grant beat is accepted in the same cycle (see L2 coherent link), so ``acq_valid_o`` and the ``source`` of
+``acq_o`` follow ``gnt_valid_i`` and ``gnt_i`` within the cycle. The L2 must not make ``gnt_valid_i`` or ``gnt_i`` depend on
+``acq_valid_o`` or ``acq_o`` in the same cycle, or the two sides close a combinational loop.
+
+There are two reset domains on that clock. Both resets are active low and asynchronous, and their deassertion is
+synchronized to ``clk_i`` outside the block.
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +66,11 @@ An LSU reset drops every operation in flight and every dirty line. After ``rst_n
 ``link_reset_ack_i`` high. It then drops the request. The L2 must, before it acknowledges, discard every message in
 flight from or to this port, every partial beat and every ownership record it holds for this port. Loads that miss
 in this window replay, so a miss in the first cycle after the acknowledge is served normally.
+
+The walker and the VRF read port have no reset handshake. They must be reset with ``rst_ni``, or drop every request
+of the LSU when it falls, so that no walk response or VRF answer comes while ``rst_ni`` is low or for a request made
+before it fell. The LSU reuses walk IDs after a reset and VRF answers carry no tag, so a late walk response could
+install its PTE under the VPN of a new walk, and a late VRF answer could be taken for the first read after the reset.
 
 The error log keeps its contents through an LSU reset. Its inputs come from flops in the ``rst_ni`` domain, which
 are cleared asynchronously, so the log samples ``rst_ni`` through a two-flop synchronizer of its own domain and
@@ -65,7 +101,8 @@ Every memory operation is dispatched once in program order and receives exactly 
      - address on ``sta_issue``, source operand (SC, AMO) on ``std_issue``, result on ``op_done``, see Atomics
    * - ``OP_FENCE``
      - SQ
-     - FENCE (``fence_pred``, ``fence_succ``), FENCE.TSO (``fence_tso``) and FENCE.I (``fence_i``); not issued
+     - FENCE (``fence_pred``, ``fence_succ``, the instruction's fields with bit 3 I, bit 2 O, bit 1 R and bit 0
+       W), FENCE.TSO (``fence_tso``) and FENCE.I (``fence_i``); not issued
    * - ``OP_VSTORE``
      - SQ
      - scalar operands through ``vop_issue``, data from the VRF read port
@@ -102,9 +139,10 @@ Dispatch
 
 A group is accepted in a cycle where ``disp_ready_o`` is high and some slot is valid. Valid slots need not be
 contiguous. A dispatch in a cycle where ``flush_valid_i`` is high is ignored, and the ROB dispatches it again later
-if it still wants it. ``disp_ready_o`` is low in the cycle after a flush. Entry indices wrap at 72 (LQ) and 48 (SQ). Each load records the SQ tail at its slot, which
-bounds its older stores. An accepted group enters the queues one cycle after its dispatch, and the indices and
-free counts shown in that cycle already count it.
+if it still wants it. ``disp_ready_o`` is low in the cycle after a flush. Entry indices wrap at ``LQ_DEPTH`` (LQ)
+and ``SQ_DEPTH`` (SQ). Each load records the SQ tail at its slot, which bounds its older stores. An accepted group
+enters the queues one cycle after its dispatch, and the indices and free counts shown in that cycle already count
+it.
 
 Issue
 -----
@@ -138,7 +176,9 @@ issue in a flush cycle for an operation that the flush kills is dropped. Issuing
 or already killed is a protocol error and is checked by an assertion.
 
 A load whose base is poisoned does not access memory. It writes back with ``poison`` set and no fault. A store whose
-base is poisoned completes with its address unknown to forwarding, and its data poison travels with the store.
+base is poisoned completes with its address unknown to forwarding, and its data poison travels with the store. Its
+``st_done`` has ``fault`` set, but no fault is recorded or reported at the head for it. It never commits, because
+the load that poisoned its base traps first.
 
 Load writeback
 --------------
@@ -220,7 +260,7 @@ Commit and head
      - Meaning
    * - ``rob_head_i``
      - in
-     - ROB index of the oldest uncommitted instruction, every cycle.
+     - ROB index of the oldest uncommitted instruction before the commits of the same cycle, every cycle.
    * - ``commit_lq_cnt_i``
      - in
      - 0 to 4 LQ operations commit this cycle, oldest first.
@@ -237,10 +277,12 @@ Commit and head
 Ages are taken relative to ``rob_head_i``. ROB index a is older than b when ``a - head < b - head`` in 8-bit
 arithmetic.
 
-A fault is reported only for the operation at the ROB head. The ROB then traps by flushing from the head's index.
-Causes are the RISC-V exception codes: load and store address-misaligned (4, 6), access fault (5, 7), page fault
-(13, 15) and hardware error (19) for an uncorrectable data error. tval is the faulting virtual address, which for a
-vector operation is the address of the faulting access, with ``vstart`` its element index.
+A fault is reported only for the operation at the ROB head. The ROB then traps by flushing from the head's index. A
+fault of a store or an atomic found at address issue is recorded in that pass, so the head fault report can come
+before the store's ``st_done`` or the atomic's ``op_done``, which then carries ``fault``. Causes are the RISC-V
+exception codes: load and store address-misaligned (4, 6), access fault (5, 7), page fault (13, 15) and hardware
+error (19) for an uncorrectable data error. tval is the faulting virtual address, which for a vector operation is the
+address of the faulting access, with ``vstart`` its element index.
 
 An AMO, an SC, an LR, an uncached access and a vector store change memory or a device when they execute, so they
 must never be flushed afterwards. Before its first such access the operation raises ``nonspec_req_o`` with its ROB index while it
@@ -393,8 +435,9 @@ drained" means that no older store is left in the SQ or the CSB and the drain la
    * - any other
      - at once
 
-A fence with successor R, and FENCE.TSO, holds every younger load until it is done, so such a load writes back
-only after the fence's ``op_done``.
+A fence that is done at once sends its ``op_done`` in cycle t+2, where t is the first cycle after its dispatch in
+which ``rob_head_i`` names it. A fence with successor R, and FENCE.TSO, holds every younger load until it is done,
+so such a load writes back only after the fence's ``op_done``.
 
 CSR state and SFENCE.VMA
 ------------------------
@@ -441,9 +484,9 @@ Translation and checks
      - page fault (the walker does not update PTEs)
    * - superpage leaf with nonzero low PPN bits
      - page fault
-   * - PMP denies any byte of the access
+   * - PMP denies any byte of the access (R for loads and LR, W for stores, R and W for SC and AMOs)
      - access fault
-   * - no PMA region, or region not readable (loads) or writable (stores)
+   * - no PMA region, or region not readable (loads and LR), writable (stores) or both (SC and AMOs)
      - access fault
    * - AMO, LR or SC to a region without atomics, or misaligned
      - access fault, address-misaligned
@@ -451,7 +494,33 @@ Translation and checks
      - access fault
 
 Page faults take priority over access faults, which take priority over misalignment of an I/O access. Load faults
-use codes 5 and 13, stores and AMOs codes 7 and 15. The PMA table is the parameter ``PMA_REGIONS``.
+use codes 5 and 13, stores and AMOs codes 7 and 15.
+
+The PMA table is the parameter ``PMA_REGIONS``, an array of ``PMA_NUM`` regions of type ``lcr_pma_region_t`` with
+the fields ``base``, ``mask`` (the region size minus one), ``io``, ``atomic``, ``readable`` and ``writable``. Each
+region must be an aligned power of two of at least one line, which elaboration checks, and a PA lies in it when
+``PA & ~mask`` equals ``base``. The lowest-numbered matching region decides. The default, ``PMA_REGIONS_DEFAULT``, has three regions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 15 50
+
+   * - Region
+     - Base
+     - Size
+     - Fields set
+   * - 0
+     - 0x1000_0000
+     - 256 MiB
+     - ``io``, ``readable``, ``writable``
+   * - 1
+     - 0x10_0000_0000
+     - 64 GiB
+     - ``atomic``, ``readable``, ``writable``
+   * - 2
+     - 0x8000_0000
+     - 2 GiB
+     - ``atomic``, ``readable``, ``writable``
 
 Misaligned accesses
 -------------------
@@ -788,7 +857,7 @@ per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
      - acquire a line for reading or for writing. ``source`` is the MSHR.
    * - ``ACQ_GET``, ``ACQ_PUT``
      - L1 to L2
-     - uncached read or write of up to 8 bytes at a byte address. ``source`` is 16.
+     - uncached read or write of up to 8 bytes at a byte address. ``source`` is ``MSHR_NUM``.
    * - ``GNT_S``, ``GNT_E``, ``GNT_M``
      - L2 to L1
      - grant with the line data, two beats, with a ``sink`` tag.
@@ -803,11 +872,13 @@ per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
      - downgrade or remove a line.
    * - ``PACK``, ``PACK_DATA``
      - L1 to L2
-     - probe answer. ``had`` is the state before the probe. ``PACK_DATA`` carries the line when it was M, and
-       carries two corrupt beats with ``had`` I for a line that may have been lost (see Memory errors).
+     - probe answer. ``had`` is the state before the probe. ``PACK`` is one beat with ``beat`` 0. ``PACK_DATA``
+       is beat 0 then beat 1. It carries the line when it was M, and two corrupt beats with ``had`` I for a line
+       that may have been lost (see Memory errors).
    * - ``REL``, ``REL_DATA``
      - L1 to L2
-     - release of an evicted line. ``REL_DATA`` carries an M line.
+     - release of an evicted line. ``REL`` is one beat with ``beat`` 0. ``REL_DATA`` carries an M line, beat 0
+       then beat 1.
    * - release-ack
      - L2 to L1
      - the L2 has taken the release.
@@ -815,9 +886,9 @@ per 64-bit word and a corrupt flag. A line is two beats, beat 0 first.
      - both
      - ``link_reset_req_o`` and ``link_reset_ack_i`` as under Clock and resets.
 
-At most one acquire is outstanding per ``source`` from 0 to 15. A source is free again from the cycle in which the
-last beat of its grant is accepted, so an acquire accepted in that same cycle may name it, and the L2 must take it.
-The LSU uses this to keep each of its 16 MSHRs busy for no more than the L2's latency from acquire to last beat.
+At most one acquire is outstanding per ``source`` from 0 to ``MSHR_NUM`` - 1. A source is free again from the cycle
+in which the last beat of its grant is accepted, so an acquire accepted in that same cycle may name it, and the L2
+must take it. The LSU uses this to keep each MSHR busy for no more than the L2's latency from acquire to last beat.
 
 The L2 offers beat 1 of a grant in the cycle after beat 0 is accepted. The LSU relies on this to bound how long a
 filled line stays held for the loads that wait for it (L1 data cache, Post-grant hold).
@@ -867,17 +938,20 @@ each other (L1 data cache, Answer bound):
    * - total
      - 637
 
-An atomic that holds the line, the 64 cycles of an LR hold and a following SC included, ends sooner than the drain
-entries, because it starts only when the drain lane is empty.
+The figures are those of the full size. At ``LCR_SMALL`` the drain has fewer entries and fewer grants are due,
+and the same bound holds.
+
+An atomic that holds the line, the 64 cycles of an LR hold and a following SC included, ends within the 272 cycles
+of the drain entries, and it starts only when the drain lane is empty, so it never adds to them.
 
 Uncached accesses
 -----------------
 
 Loads and stores to a PMA region with ``io`` set never use the cache. The LSU performs them one at a time, each as
-one message on the acquire channel with ``source`` 16 and the byte address and size of the access. ``ACQ_PUT``
-carries the store bytes from ``data[7:0]`` up. At most one uncached message is outstanding, and its response is a
-single beat: ``GNT_DATA`` with the bytes from ``data[7:0]`` up, or ``GNT_PUTACK``. A response with ``source`` 16 never
-changes the cache and takes no grant-ack.
+one message on the acquire channel with ``MSHR_NUM`` as ``source`` and the byte address and size of the access.
+``ACQ_PUT`` carries the store bytes from ``data[7:0]`` up. At most one uncached message is outstanding, and its
+response is a single beat: ``GNT_DATA`` with the bytes from ``data[7:0]`` up, or ``GNT_PUTACK``. A response with
+``MSHR_NUM`` as ``source`` never changes the cache and takes no grant-ack.
 
 An I/O load is performed only when it is the ROB head and no older store is left in the SQ or the CSB. The LSU then
 raises ``nonspec_req_o`` and sends ``ACQ_GET`` only after ``nonspec_gnt_i``. A flush that kills the load before the
@@ -1179,8 +1253,10 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
    * - 0
      - load pass that reads a word in error from the array
      - one event per pass, uncorrected when a used word is uncorrectable. Syndrome and address of the first used
-       word with a nonzero syndrome. A second pass served from the correction buffer logs nothing, so a load with
-       a correctable error logs exactly one corrected event, and a stuck bit logs one for each load that meets it.
+       word with a nonzero syndrome. A pass that replays before its data read (on a partial overlap with the SQ,
+       a busy or erroneous tag, a miss or a sub-bank lost to another access) reads no word and logs nothing. A
+       second pass served from the correction buffer logs nothing either, so a load with a correctable error logs
+       exactly one corrected event, and a stuck bit logs one for each load that meets it.
        The event occurs in the cycle after the pass's writeback or cancel in cycle w, and is dropped when a flush
        that kills the load comes in cycle w or earlier.
    * - 1

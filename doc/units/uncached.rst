@@ -2,10 +2,10 @@ Uncached accesses
 =================
 
 Loads and stores to a PMA I/O region never touch the cache. ``lcr_uncached`` sends each of them to the L2 as one
-``ACQ_GET`` or ``ACQ_PUT`` with source 16 on the acquire channel and waits for its one-beat response. It handles one
-access at a time, and only at the ROB head, because a device access cannot be undone and must not pass older
-stores. Loads reach the unit through the load pipes. Stores reach it from the SQ head after commit, on the
-``io_st`` port that would otherwise take them into the CSB.
+``ACQ_GET`` or ``ACQ_PUT`` with source ``MSHR_NUM`` (``SOURCE_UNCACHED``) on the acquire channel and waits for its
+one-beat response. It handles one access at a time, and only at the ROB head, because a device access cannot be
+undone and must not pass older stores. Loads reach the unit through the load pipes. Stores reach it from the SQ
+head after commit, on the ``io_st`` port that would otherwise take them into the CSB.
 
 Loads
 -----
@@ -94,8 +94,8 @@ taken, so the payload on the port never changes under valid. The unit has at mos
 for its response in between, so the MSHRs are never starved. The unit is not selected while the link is down after
 a reset.
 
-Responses with source 16 are taken from the grant channel with the MSHRs' ``gnt_ready_o`` and go only to the unit.
-The MSHRs never see them, and no response with source 16 is written into the cache.
+Responses with source ``MSHR_NUM`` are taken from the grant channel with the MSHRs' ``gnt_ready_o`` and go only to
+the unit. The MSHRs never see them, and no such response is written into the cache.
 
 Reset and link reset
 --------------------
@@ -152,7 +152,7 @@ Ports
      - get or put towards the acquire channel merge in ``lcr_dc``
    * - ``gnt_valid_i``, ``gnt_op_i``, ``gnt_data_i``, ``gnt_denied_i``
      - in
-     - response with source 16 accepted on the grant channel this cycle
+     - response with source ``MSHR_NUM`` accepted on the grant channel this cycle
 
 Checks
 ------
@@ -164,4 +164,4 @@ the SQ holding its store until ready. Cover points record a granted request, a f
 grant in one cycle, a denied get, a denied put, a store flushed before its grant, an answer that waits for the SQ, a
 stalled acquire, gets, puts and a poisoned put. In ``lcr_ldpipe`` the take
 always comes with an ``RP_HEAD`` cancel and the release with a writeback, and ``lcr_dc`` checks the source of the
-unit's acquires and the kind of every source 16 response.
+unit's acquires and the kind of every response with source ``MSHR_NUM``.
