@@ -146,6 +146,13 @@ module lsu_rob
   bit hook_fire;
   longint unsigned hook_flushes;
 
+  // Directed interrupt for tests: flush an op a set number of cycles after it becomes the head, without
+  // granting it meanwhile
+  ref_op head_flush_op;
+  int head_flush_delay;
+  int head_flush_wait;
+  longint unsigned head_flushes;
+
   // Offered dispatch group, held until accepted
   bit group_valid;
   lcr_disp_t [DISPATCH_W-1:0] group_disp;
@@ -164,6 +171,9 @@ module lsu_rob
   // SFENCE.VMA and non-speculative grant
   bit sfence_sent;
   int nonspec_wait;
+  bit grant_stale = 0;  // also grant a request that names no ungranted head, once per raised request
+  bit request_answered;  // granted, and the request not yet seen low since
+  longint unsigned stale_grants;
 
   // Statistics
   longint unsigned loads_committed;
@@ -1093,6 +1103,22 @@ module lsu_rob
       return;
     end
 
+    // Directed interrupt at the head
+    if (head_flush_op != null && live_count() > 0 && rob[head] != null && !rob[head].killed &&
+        rob[head].op == head_flush_op) begin
+      if (head_flush_wait < 0) head_flush_wait = head_flush_delay;
+      if (head_flush_wait == 0) begin
+        head_flush_op   = null;
+        head_flush_wait = -1;
+        head_flushes++;
+        kill_from(head);
+        flush = 1;
+        flush_idx = head;
+        return;
+      end
+      head_flush_wait--;
+    end
+
     // A flush that a test asks for, then ordering replay and random flushes of real ops
     if (flush_request) begin
       for (rob_idx_t i = head; i != tail; i++) begin
@@ -1163,7 +1189,7 @@ module lsu_rob
 
     // Non-speculative grant
     if (nonspec_req_i && !flush && rob[head] != null && nonspec_rob_idx_i == head &&
-        !rob[head].nonspec_granted) begin
+        !rob[head].nonspec_granted && rob[head].op != head_flush_op) begin
       if (nonspec_wait < 0) nonspec_wait = urange(0, nonspec_delay_max);
       if (nonspec_wait == 0) begin
         grant = 1;
@@ -1171,7 +1197,14 @@ module lsu_rob
         nonspec_granted_now(rob[head]);
         nonspec_wait = -1;
       end else nonspec_wait--;
+    end else if (grant_stale && nonspec_req_i && !flush && !request_answered) begin
+      // A ROB that grants whatever asks lets a repeated access of a done op reach the link, where a test
+      // counts it.
+      grant = 1;
+      stale_grants++;
     end
+    if (grant) request_answered = 1;
+    else if (!nonspec_req_i) request_answered = 0;
 
     // An interrupt taken in the grant cycle flushes the op that is being granted. The LSU must void the grant,
     // and the op runs after its refetch with a grant of its own.
@@ -1289,6 +1322,8 @@ module lsu_rob
       sfence_sent = 0;
       flush_history = '0;
       nonspec_wait = -1;
+      request_answered = 0;
+      head_flush_wait = -1;
       pending_lines.delete();
       disp_o <= random_init ? {$urandom, $urandom, $urandom, $urandom, $urandom} : '0;
       ld_valid_o <= random_init ? 2'($urandom) : '0;

@@ -316,3 +316,350 @@ task automatic test_lr_hold_handoff(int rounds);
   check(handoff_gaps == 0, $sformatf("%0d handoffs left the line unheld", handoff_gaps));
   drain_and_compare();
 endtask
+
+// I/O STORE AND A YOUNGER FLUSH
+// Port events of one I/O store by cycle, and how often each was seen
+typedef struct {
+  longint unsigned grant;
+  longint unsigned put;
+  longint unsigned answer;
+  longint unsigned done;
+  longint unsigned commit;
+  longint unsigned flush;
+  int requests;
+  int puts;
+  int dones;
+} io_round_t;
+
+localparam longint unsigned YOUNGER_STORE_PA = 64'h8070_0000;
+localparam longint unsigned YOUNGER_LOAD_PA = 64'h8071_0000;
+
+function automatic int rob_idx_of(ref_op op);
+  for (int i = 0; i < 256; i++)
+  if (u_rob.rob[i] != null && !u_rob.rob[i].killed && u_rob.rob[i].op == op) return i;
+  return -1;
+endfunction
+
+// A repeated answer of the I/O store may report under the index of another SQ entry, so a completion that
+// no waiting store can take is counted against it.
+function automatic bit store_may_complete(rob_idx_t idx, bit fault);
+  if (u_rob.rob[idx] == null) return 0;
+  if (u_rob.rob[idx].killed) return 1;
+  return u_rob.rob[idx].op.kind == K_STORE && !u_rob.rob[idx].st_done && u_rob.rob[idx].sta_issued &&
+      (u_rob.rob[idx].std_issued || fault);
+endfunction
+
+// The L2 model draws the answer time of an uncached access at random. The sweep sets it, so that every
+// flush offset meets the same answer cycle.
+function automatic void time_put_answer(longint unsigned pa, longint unsigned due);
+  foreach (u_l2.responses[i])
+  if (u_l2.responses[i].op == GNT_PUTACK && u_l2.responses[i].line == pa)
+    u_l2.responses[i].due = due;
+endfunction
+
+// Samples between edges until stopped, and asks the ROB model for a flush from the younger op that is
+// driven delay cycles after the store's grant. A repeated request, put or completion fails at once, since
+// the LSU may hang after it.
+task automatic watch_io_store(string name, ref_op store_op, ref_op younger_op, int delay,
+                              int answer_latency, ref bit stop, output io_round_t seen);
+  longint unsigned pa = store_op.va();
+  int idx = -1;
+  bit asking = 0;
+  seen = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+  while (!stop) begin
+    @(negedge clk);
+    if (!rst_n) continue;
+    if (idx < 0) idx = rob_idx_of(store_op);
+    if (idx >= 0) begin
+      bit asks = nonspec_req && nonspec_rob_idx == rob_idx_t'(idx);
+      if (asks && !asking) begin
+        seen.requests++;
+        if (seen.requests > 1)
+          fail($sformatf("%s: request %0d in cycle %0d", name, seen.requests, cycle));
+      end
+      if (asks && nonspec_gnt && seen.grant == 0) seen.grant = cycle;
+      asking = asks && !nonspec_gnt;
+    end
+    for (int s = 0; s < 2; s++) begin
+      bit own;
+      if (!st_done_valid[s]) continue;
+      own = idx >= 0 && st_done[s].rob_idx == rob_idx_t'(idx);
+      if (!own && store_may_complete(st_done[s].rob_idx, st_done[s].fault)) continue;
+      seen.dones++;
+      if (seen.done == 0) seen.done = cycle;
+      if (seen.dones > 1)
+        fail($sformatf(
+             "%s: completion %0d in cycle %0d, under ROB %0d",
+             name,
+             seen.dones,
+             cycle,
+             st_done[s].rob_idx
+             ));
+    end
+    if (acq_valid && acq_ready && acq.op == ACQ_PUT && longint'(acq.addr) == pa) begin
+      seen.puts++;
+      if (seen.put == 0) seen.put = cycle;
+      if (seen.puts > 1) fail($sformatf("%s: put %0d in cycle %0d", name, seen.puts, cycle));
+    end
+    if (seen.put != 0 && cycle == seen.put + 1) time_put_answer(pa, seen.put + answer_latency);
+    if (seen.answer == 0 && seen.put != 0 && gnt_valid && gnt_ready && gnt.op == GNT_PUTACK)
+      seen.answer = cycle;
+    if (seen.commit == 0 && u_rob.committed.exists(store_op.seq)) seen.commit = cycle;
+    if (seen.flush == 0 && seen.grant != 0 && flush_valid) seen.flush = cycle;
+    // The ROB model decides at the next edge and drives the flush in the cycle after it.
+    if (seen.grant != 0 && cycle + 1 == seen.grant + delay) begin
+      flush_request_seq = younger_op.seq;
+      flush_request = 1;
+    end
+  end
+endtask
+
+// An I/O store S at the head with younger cacheable stores and a younger load L behind it, and a store and
+// a load behind L. After S's grant the ROB flushes from L, which a mispredict allows, so the SQ tail rolls
+// back past the store behind L. The flush comes in one cycle of a sweep from before the put's handshake to
+// after S's commit, at two answer latencies of the L2. The ROB model grants any request that comes, so a
+// second put of S would reach the link. S must ask once, put once and report st_done once, after its
+// answer. The last younger store before L gets its data late, so L cannot commit before the flush.
+task automatic test_io_store_younger_flush();
+  // verilator no_inline_task
+  int latencies[2] = '{4, 11};
+  int most_younger = (SQ_DEPTH > 8) ? SQ_DEPTH - 6 : SQ_DEPTH - 3;
+  int round = 0;
+  int unsigned at_answer = 0;
+  int unsigned at_done = 0;
+  int unsigned at_commit = 0;
+  set_csr(default_csr(PRIV_M, SATP_BARE));
+  acq_ready_pct = 100;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  u_rob.grant_stale = 1;
+  u_rob.nonspec_delay_max = 2;
+  for (int w = 0; w < 16; w++) void'(load(YOUNGER_LOAD_PA + 8 * w, 8, 0, 1, 0));
+  wait_idle("warming the younger loads' line");
+
+  foreach (latencies[k]) begin
+    bit offset_seen[int];
+    longint unsigned span = 0;
+    bit past_commit = 0;
+    for (int delay = 1; delay <= 64; delay++) begin
+      longint unsigned io_pa = IO_PA + 'h400 + 8 * (round % 64);
+      int younger = 2 + 13 * (round % 4);
+      string name = $sformatf(
+          "I/O store at %h, answer latency %0d, younger flush %0d cycles after the grant",
+          io_pa,
+          latencies[k],
+          delay
+      );
+      ref_op io_store;
+      ref_op late_store;
+      ref_op younger_load;
+      io_round_t seen;
+      bit stop = 0;
+      if (younger > most_younger) younger = most_younger;
+      io_store = store(io_pa, 8, {$urandom, $urandom}, 40, 0);
+      for (int s = 0; s < younger - 1; s++)
+      void'(store(YOUNGER_STORE_PA + 8 * s, 8, {$urandom, $urandom}, 1, 0));
+      late_store = store(YOUNGER_STORE_PA + 'h180, 8, {$urandom, $urandom}, 1, 0);
+      late_store.data_delay = 150;
+      younger_load = load(YOUNGER_LOAD_PA + 8 * (round % 8), 8, 0, 1, 0);
+      void'(store(YOUNGER_STORE_PA + 'h1c0 + 8 * (round % 8), 4, {$urandom, $urandom}, 1, 0));
+      void'(load(YOUNGER_LOAD_PA + 'h40 + 8 * (round % 8), 8, 0, 1, 0));
+      fork
+        watch_io_store(name, io_store, younger_load, delay, latencies[k], stop, seen);
+        begin
+          wait_idle(name);
+          stop = 1;
+        end
+      join
+      check(!flush_request, $sformatf("%s: the younger flush was never driven", name));
+      flush_request = 0;
+      check(
+          seen.grant != 0 && seen.put != 0 && seen.answer != 0 && seen.done != 0 &&
+                seen.commit != 0 && seen.flush != 0,
+          $sformatf(
+          "%s: grant %0d, put %0d, answer %0d, st_done %0d, commit %0d, flush %0d",
+          name,
+          seen.grant,
+          seen.put,
+          seen.answer,
+          seen.done,
+          seen.commit,
+          seen.flush
+          ));
+      check(seen.requests == 1, $sformatf(
+            "%s: %0d non-speculative requests, expected one", name, seen.requests));
+      check(seen.puts == 1, $sformatf("%s: %0d puts, expected one", name, seen.puts));
+      check(
+          seen.dones == 1, $sformatf(
+          "%s: %0d completions of the store or of no waiting store, expected one", name, seen.dones
+          ));
+      check(seen.done > seen.answer, $sformatf(
+            "%s: st_done in cycle %0d, before the put's answer in cycle %0d",
+            name,
+            seen.done,
+            seen.answer
+            ));
+      round++;
+      if (seen.put == 0 || seen.commit == 0 || seen.flush == 0) break;
+      if (seen.flush >= seen.put && seen.flush <= seen.commit) offset_seen[seen.flush-seen.put] = 1;
+      if (seen.flush == seen.answer) at_answer++;
+      if (seen.flush == seen.done) at_done++;
+      if (seen.flush == seen.commit) at_commit++;
+      // A flush before the answer can delay st_done, so the span is taken from the round past the commit.
+      if (seen.flush > seen.commit) begin
+        span = seen.commit - seen.put;
+        past_commit = 1;
+        break;
+      end
+    end
+    check(past_commit, $sformatf(
+          "answer latency %0d: the sweep never reached the commit", latencies[k]));
+    $display("I/O store, answer latency %0d: put to commit in %0d cycles, %0d flush offsets met",
+             latencies[k], span, offset_seen.size());
+    for (longint unsigned offset = 0; offset <= span; offset++)
+    check(offset_seen.exists(offset), $sformatf(
+          "answer latency %0d: no younger flush came %0d cycles after the put", latencies[k], offset
+          ));
+  end
+
+  acq_ready_pct = 85;
+  disp_slot_pct = 80;
+  gap_max = 1;
+  u_rob.grant_stale = 0;
+  u_rob.nonspec_delay_max = 6;
+  $display(
+      "I/O store and younger flush: %0d rounds, %0d grants of requests that named no waiting op",
+      round, u_rob.stale_grants);
+  check(u_rob.stale_grants == 0, $sformatf(
+        "%0d requests named no op that waited for a grant", u_rob.stale_grants));
+  expect_reached("younger flush in the cycle of the put's answer", 0, at_answer);
+  expect_reached("younger flush in the cycle of st_done", 0, at_done);
+  expect_reached("younger flush in the cycle of the commit", 0, at_commit);
+  drain_and_compare();
+endtask
+
+// I/O STORE FLUSHED AS IT BECOMES THE HEAD
+typedef struct {
+  int first_idx;
+  int refetch_idx;
+  longint unsigned flush;
+  int late_requests;  // requests for the index after the flush, before the refetched store issued
+  bit asked_before;  // the killed store's request was up by the flush cycle
+  int requests;
+  int puts;
+  int dones;
+} head_round_t;
+
+localparam int HEAD_FLUSH_LAST = 8;  // cycles after the store becomes the head
+
+task automatic watch_head_flush(string name, ref_op store_op, ref bit stop,
+                                output head_round_t seen);
+  longint unsigned pa = store_op.va();
+  int idx = -1;
+  bit asking = 0;
+  seen = '{-1, -1, 0, 0, 0, 0, 0, 0};
+  while (!stop) begin
+    @(negedge clk);
+    if (!rst_n) continue;
+    if (acq_valid && acq_ready && acq.op == ACQ_PUT && longint'(acq.addr) == pa) seen.puts++;
+    if (idx < 0) begin
+      idx = rob_idx_of(store_op);
+      seen.first_idx = idx;
+    end
+    if (idx < 0) continue;
+    if (seen.flush == 0 && flush_valid && flush_rob_idx == rob_idx_t'(idx)) seen.flush = cycle;
+    if (seen.flush != 0 && seen.refetch_idx < 0) seen.refetch_idx = rob_idx_of(store_op);
+    begin
+      bit asks = nonspec_req && nonspec_rob_idx == rob_idx_t'(idx);
+      bit after = seen.flush != 0 && cycle >= seen.flush + 2;
+      // The refetched store asks only once its own address and data have issued.
+      bit issued = u_rob.rob[idx] != null && !u_rob.rob[idx].killed && u_rob.rob[idx].op == store_op &&
+          u_rob.rob[idx].sta_issued && u_rob.rob[idx].std_issued;
+      if (asks && (seen.flush == 0 || cycle <= seen.flush)) seen.asked_before = 1;
+      // A late request fails at once, since the LSU may hang after it.
+      if (asks && after && !issued) begin
+        if (seen.late_requests == 0)
+          fail($sformatf(
+               "%s: nonspec_req_o named ROB %0d in cycle %0d, %0d cycles after the flush that killed it, before the refetched store issued",
+               name,
+               idx,
+               cycle,
+               cycle - seen.flush
+               ));
+        seen.late_requests++;
+      end
+      if (asks && after && issued && !asking) seen.requests++;
+      asking = asks && !nonspec_gnt;
+      if (after)
+        for (int s = 0; s < 2; s++)
+        if (st_done_valid[s] && st_done[s].rob_idx == rob_idx_t'(idx)) seen.dones++;
+    end
+  end
+endtask
+
+// An I/O load or store A at the head, then an I/O store B with its address and data issued. A completes and
+// commits, and the ROB flushes from B, as an interrupt, 0 to 8 cycles after the commit that makes B the
+// head, without granting B meanwhile. From the second cycle after the flush on, no request may name B's
+// index until B, dispatched again under the same index, has issued its address and data. B must then ask
+// once, put once and report once.
+task automatic test_io_store_head_flush(int rounds);
+  // verilator no_inline_task
+  int unsigned flushed_waiting = 0;
+  int unsigned flushed_early = 0;
+  set_csr(default_csr(PRIV_M, SATP_BARE));
+  disp_slot_pct = 100;
+  gap_max = 0;
+  u_rob.nonspec_delay_max = 2;
+  for (int round = 0; round < rounds; round++) begin
+    int delay = (round / 2) % (HEAD_FLUSH_LAST + 1);
+    bit older_store = round % 2;
+    longint unsigned older_pa = IO_PA + 'h800 + 16 * (round % 32);
+    longint unsigned pa = older_pa + 8;
+    string name = $sformatf(
+        "I/O store at %h behind an I/O %s, flushed %0d cycles after the commit that makes it the head",
+        pa,
+        older_store ? "store" : "load",
+        delay
+    );
+    ref_op io_store;
+    head_round_t seen;
+    longint unsigned flushes_before = u_rob.head_flushes;
+    bit stop = 0;
+    if (older_store) void'(store(older_pa, 8, {$urandom, $urandom}, 1, 0));
+    else void'(load(older_pa, 8, 0, 1, 0));
+    io_store = store(pa, 8, {$urandom, $urandom}, 1, 0);
+    u_rob.head_flush_op = io_store;
+    u_rob.head_flush_delay = delay;
+    u_rob.head_flush_wait = -1;
+    fork
+      watch_head_flush(name, io_store, stop, seen);
+      begin
+        wait_idle(name);
+        stop = 1;
+      end
+    join
+    u_rob.head_flush_op = null;
+    check(u_rob.head_flushes == flushes_before + 1 && seen.flush != 0, $sformatf(
+          "%s: the store was not flushed", name));
+    check(
+        seen.refetch_idx == seen.first_idx, $sformatf(
+        "%s: dispatched again as ROB %0d, first as ROB %0d", name, seen.refetch_idx, seen.first_idx
+        ));
+    check(seen.requests == 1, $sformatf(
+          "%s: %0d requests of the refetched store, expected one", name, seen.requests));
+    check(seen.puts == 1, $sformatf("%s: %0d puts, expected one", name, seen.puts));
+    check(seen.dones == 1, $sformatf(
+          "%s: %0d store completions after the flush, expected one", name, seen.dones));
+    check(u_rob.committed.exists(io_store.seq), $sformatf("%s: the store did not commit", name));
+    if (seen.asked_before) flushed_waiting++;
+    else flushed_early++;
+  end
+  disp_slot_pct = 80;
+  gap_max = 1;
+  u_rob.nonspec_delay_max = 6;
+  $display("I/O store flushed at the head: %0d rounds before its request, %0d while it waited",
+           flushed_early, flushed_waiting);
+  expect_reached("head I/O store flushed before its request", 0, flushed_early);
+  expect_reached("head I/O store flushed while its request waited", 0, flushed_waiting);
+  drain_and_compare();
+endtask
