@@ -12,6 +12,7 @@ localparam logic [APB_ADDR_W-1:0] REG_UE_ADDR_LO = 12'h024;
 localparam logic [APB_ADDR_W-1:0] REG_UE_ADDR_HI = 12'h028;
 localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4c43_5201;
 localparam logic [APB_DATA_W-1:0] CTRL_IRQ_EN = 32'h1;
+localparam logic [APB_DATA_W-1:0] STATUS_CE_VALID = 32'h1;
 localparam logic [APB_DATA_W-1:0] STATUS_UE_VALID = 32'h2;
 localparam logic [APB_DATA_W-1:0] STATUS_IRQ = 32'h4;
 localparam int LOG_SETTLE = 8;  // trap to register reads, past the log delay
@@ -304,5 +305,126 @@ task automatic test_errlog();
 
   stop_fill_faults();
   check(faults_delivered == 9, $sformatf("%0d fill faults delivered", faults_delivered));
+  drain_and_compare();
+endtask
+
+// LOAD EVENT AND FLUSH
+// A load reads a cached word with one or two flipped bits and is flushed at a cycle from two before the
+// writeback or cancel of its first pass (w) to three after it, on each pipe. The pass's event must be dropped by a
+// flush in w or earlier and logged once, with its record, by a later one. The ROB model would fetch the killed
+// load again, so the test moves the ROB past it as past a wrong path, and no later pass reads the word.
+localparam int FLUSH_FIRST = -2;
+localparam int FLUSH_LAST = 3;
+
+task automatic load_event_flush_case(int pipe, bit uncorrectable, int offset);
+  string name = $sformatf(
+      "%s word, pipe %0d, flush at w%s%0d",
+      uncorrectable ? "uncorrectable" : "correctable",
+      pipe,
+      offset < 0 ? "" : "+",
+      offset
+  );
+  int bytes = 1 << urange(0, 3);
+  int word = urange(0, 7);
+  int first_bit = urange(0, 71);
+  int second_bit = (first_bit + urange(1, 71)) % 72;
+  logic [7:0] syndrome;
+  longint unsigned va;
+  longint unsigned word_pa;
+  int way;
+  ref_op op;
+  longint unsigned issue_at = 0;
+  longint unsigned wake_at = 0;
+  longint unsigned writeback_at = 0;
+  longint unsigned planned = 0;
+  longint unsigned flush_at = 0;
+  bit logged = offset > 0;
+
+  cached_line(0, va, way);
+  word_pa = pa_of(va) + 8 * word;
+  clear_log();
+  if (uncorrectable) begin
+    flip_word(word_pa, way, first_bit, second_bit);
+    syndrome = word_syndrome(first_bit, second_bit);
+    ue_lines[word_pa>>6] = 0;
+  end else begin
+    flip_word(word_pa, way, first_bit);
+    syndrome = word_syndrome(first_bit);
+  end
+  op = pinned_load(va + 8 * word + bytes * urange(0, 8 / bytes - 1), bytes, pipe, 1);
+
+  fork
+    begin
+      // Issue, then the wakeup that names w, then the cycle before the flush. A flush two cycles ahead of w is
+      // placed from the issue, because a wakeup in the cycle after a flush may not come.
+      for (int n = 0; n < 400 && issue_at == 0; n++) begin
+        @(negedge clk);
+        if (ld_issue_valid[pipe] && ld_issue_ready[pipe] && u_rob.ld_offer[pipe] != null &&
+            u_rob.ld_offer[pipe].op == op)
+          issue_at = cycle;
+      end
+      if (issue_at != 0 && offset <= -2) writeback_at = issue_at + 3;
+      else if (issue_at != 0) begin
+        for (int n = 0; n < 400 && wake_at == 0; n++) begin
+          if (ld_wakeup_valid[pipe] && seq_of_rob(ld_wakeup_rob_idx[pipe]) == op.seq)
+            wake_at = cycle;
+          else @(negedge clk);
+        end
+        if (wake_at != 0) writeback_at = wake_at + 2;
+      end
+      if (writeback_at != 0) planned = writeback_at + longint'(offset);
+      if (planned != 0) begin
+        while (cycle + 1 < planned) @(negedge clk);
+        flush_request_seq = op.seq;
+        flush_request = 1;
+        @(negedge clk);
+        if (flush_valid && seq_of_rob(flush_rob_idx) == op.seq) flush_at = cycle;
+        if (u_rob.next_seq == op.seq) u_rob.next_seq = op.seq + 1;
+      end
+    end
+    wait_idle(name);
+  join
+  flush_request = 0;
+  repeat (LOG_SETTLE) @(posedge clk);
+
+  check(planned != 0, $sformatf(
+        "%s: issue %0d, wakeup %0d, so no flush was placed", name, issue_at, wake_at));
+  check(flush_at == planned, $sformatf(
+        "%s: the flush came in cycle %0d, planned for %0d (issue %0d, wakeup %0d)",
+        name,
+        flush_at,
+        planned,
+        issue_at,
+        wake_at
+        ));
+  check(!u_rob.committed.exists(op.seq) && !u_rob.trap_cause.exists(op.seq), $sformatf(
+        "%s: the load committed or trapped", name));
+  read_register(name, "CE_COUNT", REG_CE_COUNT, 32'(logged && !uncorrectable));
+  read_register(name, "UE_COUNT", REG_UE_COUNT, 32'(logged && uncorrectable));
+  expect_irq(name, logged && uncorrectable);
+  if (!logged) read_register(name, "STATUS", REG_STATUS, 0);
+  else if (uncorrectable) begin
+    read_register(name, "STATUS", REG_STATUS, STATUS_UE_VALID | STATUS_IRQ);
+    read_register(name, "UE_INFO", REG_UE_INFO, {20'h0, 4'(ERR_SRC_LOAD), syndrome});
+    read_register(name, "UE_ADDR_LO", REG_UE_ADDR_LO, word_pa[31:0]);
+    read_register(name, "UE_ADDR_HI", REG_UE_ADDR_HI, 32'(word_pa[55:32]));
+  end else begin
+    read_register(name, "STATUS", REG_STATUS, STATUS_CE_VALID);
+    read_register(name, "CE_INFO", REG_CE_INFO, {20'h0, 4'(ERR_SRC_LOAD), syndrome});
+    read_register(name, "CE_ADDR_LO", REG_CE_ADDR_LO, word_pa[31:0]);
+    read_register(name, "CE_ADDR_HI", REG_CE_ADDR_HI, 32'(word_pa[55:32]));
+  end
+  $display("case %s: issue %0d, w %0d, flush %0d, %s", name, issue_at, writeback_at, flush_at,
+           logged ? "logged" : "dropped");
+endtask
+
+task automatic test_load_event_flush();
+  // verilator no_inline_task
+  map_sv39();
+  u_apb.irq_allowed = 1;
+  for (int uncorrectable = 0; uncorrectable < 2; uncorrectable++)
+    for (int offset = FLUSH_FIRST; offset <= FLUSH_LAST; offset++)
+      for (int pipe = 0; pipe < LD_PIPES; pipe++)
+        load_event_flush_case(pipe, uncorrectable != 0, offset);
   drain_and_compare();
 endtask

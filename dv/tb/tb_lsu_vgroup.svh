@@ -574,3 +574,123 @@ task automatic test_vec_group();
   vec_report();
   drain_and_compare();
 endtask
+
+// SPLIT WINDOW WITH ITS LOW HALF ALONE
+// A window that crosses line boundary L and holds active bytes below L only. The line below L is cold and every
+// other line of the load is in the L1, so the window retries until that line arrives. Younger scalar loads are
+// kept on pipe 0 and miss on another cold line, which they reach first. Their replays then hold pipe 0 for as
+// many cycles as there are loads, and the window's fill arrives within them, so the window goes down pipe 1
+// alone when it is issued again.
+localparam int VOP_DELAY = 4;
+localparam int SPLIT_HELPERS = 40;
+
+bit split_watch = 0;
+bit split_helper_seq[int];
+bit both_pipes_held_q;
+int unsigned lone_pipe1_windows = 0;
+
+function automatic bit split_helper(rob_idx_t idx);
+  return split_helper_seq.exists(seq_of_rob(idx));
+endfunction
+
+// Pipe 1 held by a vector access in a cycle in which pipe 0 starts a replay of a helper load
+always @(negedge clk) begin
+  if (rst_n && split_watch) begin
+    if (both_pipes_held_q && ld_wakeup_valid[0] && split_helper(ld_wakeup_rob_idx[0]))
+      lone_pipe1_windows++;
+    both_pipes_held_q = ld_issue_ready == '0;
+  end else both_pipes_held_q = 0;
+end
+
+// Mask in which the elements that start in [first, last) are active and those in [last, stop) are not
+function automatic logic [VLEN-1:0] split_mask(int dbytes, int first, int last, int stop);
+  logic [VLEN-1:0] mask = random_vreg();
+  for (int i = 0; i * dbytes < stop; i++) mask[i] = i * dbytes >= first && i * dbytes < last;
+  return mask;
+endfunction
+
+// Bytes below L, a multiple of dbytes, for which the window that holds byte L - 1 also crosses L
+function automatic int split_below(int dbytes, int most);
+  int below;
+  do below = dbytes * urange(1, most / dbytes); while (((below + 7) & ~7) % 32 == 0);
+  return below;
+endfunction
+
+task automatic split_low_half_round(int round);
+  // Two pages a round, with L at the second page's start in half of the rounds
+  longint unsigned page_va = VEC_VA + 4096 * (2 * round);
+  longint unsigned boundary = (round % 8 < 4) ? page_va + 4096 : page_va + 64 * urange(8, 40);
+  longint unsigned cold_line = boundary - 64;
+  longint unsigned helper_line = page_va + 4096 + 2048;
+  int form = round % 4;
+  int vd = 8 + 8 * (round % 2);
+  int eew = urange(0, 3);
+  int dbytes = 1 << eew;
+  int below;  // bytes of the load below L
+  int emul;
+  longint unsigned base;
+  ref_vop op;
+  string name;
+
+  // The split window is the first or the second one. A whole-register load of one register ends below L, and
+  // its last window holds one word below L.
+  case (form)
+    0, 1: below = split_below(dbytes, 56);
+    2: begin
+      eew = 0;
+      dbytes = 1;
+      below = split_below(1, 24);
+    end
+    default: begin
+      eew = urange(0, 2);
+      dbytes = 1 << eew;
+      below = 36 + 8 * urange(0, 2);
+    end
+  endcase
+  base = boundary - below;
+  emul = (below > 32) ? urange(1, 3) : urange(0, 3);
+
+  randomize_vregs();
+  if (form == 0) vpoke(0, split_mask(dbytes, 0, below, below + 32 - ((below + 7) & ~7) % 32));
+  warm_lines(boundary, boundary + 320);
+  if ((base >> 6) < (cold_line >> 6)) warm_lines(base, cold_line - 64);
+
+  // Both pages in the DTLB, so that no walk delays either miss
+  warm_lines(page_va, page_va);
+  warm_lines(page_va + 8128, page_va + 8128);
+  wait_idle("warming every line of a group load but one");
+
+  // The operands come a few cycles late, so that the helpers miss first
+  case (form)
+    0: op = vop(0, VMODE_UNIT, eew, 3, vlmax_of(eew, 3), base, vd, 0, 0, 0, 0, 0, 0, 0, VOP_DELAY);
+    1: op = vop(0, VMODE_UNIT, eew, emul, below / dbytes, base, vd, 0, 1, 0, 0, 0, 0, 0, VOP_DELAY);
+    2:
+    op = vop(0, VMODE_MASK, 0, 0, 8 * below - urange(0, 7), base, vd, 0, 1, 0, 0, 0, 0, 0,
+             VOP_DELAY);
+    default: op = vop(0, VMODE_WHOLE, eew, 0, 0, base, vd, 0, 1, 0, 0, 0, 0, 0, VOP_DELAY);
+  endcase
+  for (int k = 0; k < SPLIT_HELPERS; k++) begin
+    ref_op helper = pinned_load(helper_line + urange(0, 60), 1 << urange(0, 2), 0, 1);
+    split_helper_seq[helper.seq] = 1;
+  end
+  name = $sformatf("round %0d, L %h: %s", round, boundary, op.vtext());
+  wait_idle(name);
+  check(op.committed && !op.trapped, $sformatf(
+        "%s: committed %b trapped %b, expected a commit", name, op.committed, op.trapped));
+endtask
+
+// Fills take 100 cycles, so that every helper has missed before its line arrives.
+task automatic test_vec_split_low_half(int rounds);
+  // verilator no_inline_task
+  check(rounds <= VEC_PAGES / 2, $sformatf("%0d rounds need more than the vector pages", rounds));
+  map_vec();
+  group_pace();
+  grant_latency = 100;
+  split_watch   = 1;
+  for (int round = 0; round < rounds; round++) split_low_half_round(round);
+  split_watch = 0;
+  expect_reached("vector access on pipe 1 beside a pipe 0 replay", 0, lone_pipe1_windows);
+  check_vec_ops_ended();
+  vec_report();
+  drain_and_compare();
+endtask
