@@ -495,6 +495,22 @@ Tests
      - Uncached stores and loads at the ROB head where the L2 model denies some puts and gets. A denied put must
        trap with a store access fault and tval at its address, a denied get with a load access fault. The put of a
        store with poisoned data must carry ``corrupt``, and the other puts must not.
+   * - ``top_io_store_younger_flush``
+     - An I/O store at the head with younger cacheable stores and a younger load behind it. After the store's
+       grant the ROB flushes from the load, one cycle later in each round, from the put's acceptance to one cycle
+       past the store's commit, at two answer latencies. The ROB model grants any request that comes, so a repeated
+       request would reach the link. The store must ask once, put once and report one ``st_done``, and no
+       ``st_done`` may come for a store that does not wait for one.
+   * - ``top_io_store_head_flush``
+     - An I/O load or store commits and an I/O store B with its address and data issued becomes the head. The ROB
+       flushes B 0 to 8 cycles later, as an interrupt, and dispatches it again under the same index. From two
+       cycles after the flush no request may name B's index until the refetched B has issued, which then asks,
+       puts and reports ``st_done`` once.
+   * - ``top_load_event_flush``
+     - A load of a word with a correctable or an uncorrectable error on each pipe, killed by a flush from two
+       cycles before to three cycles after the cycle w of its writeback or cancel. With the flush at w or earlier
+       the counts, ``STATUS`` and ``err_irq_o`` must stay clear. A later flush must leave one event of the right
+       kind with its record.
 
    * - ``top_lr_load_order``
      - R3-1. An LR of a shared word waits at the head behind a store whose data comes 120 cycles late, while a
@@ -881,6 +897,12 @@ indices. Register contents, masks and indices are random in every round.
        The store must trap there with the model's ``vstart``, every earlier element must reach memory exactly
        once, and the restart must leave the bytes of an unfaulted run. Fails unless the fault arrived while a
        window of the store was refused by a full buffer.
+   * - ``top_vec_split_low_half``
+     - 16 group loads, each with a window split over a line boundary whose only active bytes lie below it, in a
+       cold line, while 40 younger scalar loads that miss keep pipe 0 busy with replays, so the window's retry
+       leaves on pipe 1 alone. Masked unit-stride loads with EEW 8 to 64, unmasked loads whose ``vl`` ends at the
+       boundary, ``vlm.v`` and one-register whole-register loads in turn. The destination groups must match the
+       model, and the run fails unless a vector access left on pipe 1 beside a pipe 0 replay. Two seeds.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,
