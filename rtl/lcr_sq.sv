@@ -82,7 +82,7 @@ module lcr_sq
     output logic         fence_block_valid_o,
     output rob_idx_t     fence_block_rob_o,
     output logic         stores_drained_o,
-    output logic         sq_committed_o,    // the head entry is committed, from a flop
+    output logic         sq_committed_o,       // the head entry is committed, from a flop
 
     // WAKE EVENTS
     output logic    wake_sq_data_valid_o,
@@ -685,6 +685,19 @@ module lcr_sq
   assign addr_entry = view[addr_wr_idx_i];
   assign data_entry = view[data_idx];
 
+`ifndef LCR_SYNTHESIS
+  // Entries whose uncached store has been answered, until they are allocated again
+  entry_vec_t io_answered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_answered_q <= '0;
+    end else begin
+      io_answered_q <= (io_answered_q | (io_take ? entry_vec_t'(1) << commit_q : '0)) & ~alloc;
+    end
+  end
+`endif
+
   `LCR_ASSERT(
       SqAddrWrLive,
       addr_wr_valid_i |-> addr_entry.valid && !addr_entry.committed && (addr_wr_high_i ? addr_entry.split_wait : !addr_entry.addr_valid))
@@ -701,6 +714,7 @@ module lcr_sq
   `LCR_ASSERT(SqIoStHeld, io_st_valid_o && !io_take && !flush_valid_i |=> io_st_valid_o && $stable
                           ({io_st_pa_o, io_st_size_o, io_st_data_o, io_st_poison_o}))
   `LCR_ASSERT(SqIoAnswerOffered, io_st_ready_i |-> io_st_valid_o)
+  `LCR_ASSERT(SqIoStOnce, io_st_valid_o |-> !io_answered_q[commit_q])
   `LCR_COVER(SqIoAnswerWaits, io_st_ready_i && data_wr)
   `LCR_ASSERT_KNOWN(SqKnownCtrl, {csb_wr_valid_o, io_st_valid_o, st_done_valid_o, op_done_valid_o,
                                   fence_block_valid_o, stores_drained_o, sq_free_o,

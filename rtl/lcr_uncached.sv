@@ -101,8 +101,9 @@ module lcr_uncached
 
   // A flush drops the held load only before its grant, because the ROB may not flush it afterwards.
   assign load_kill   = flush_valid_i && rob_at_or_younger(rob_idx_q, flush_rob_idx_i, rob_head_i);
-  // The SQ still offers a store in the cycle of the flush that kills it, so that flush blocks the start.
-  assign store_kill  = flush_valid_i && rob_at_or_younger(io_st_rob_idx_i, flush_rob_idx_i, rob_head_i);
+  // The SQ still offers a store in the cycle of the flush that kills it, so that flush blocks the start. The
+  // store offered is the ROB head, which only a flush from the head kills, so the compare takes no SQ read.
+  assign store_kill  = flush_valid_i && flush_rob_idx_i == rob_head_i;
   assign store_start = state_q == STATE_IDLE && !take_any && io_st_valid_i && !store_kill;
 
   // NEXT STATE
@@ -245,6 +246,9 @@ module lcr_uncached
   `LCR_ASSERT(a_take_when_idle, take_any |-> state_q == STATE_IDLE)
   `LCR_ASSERT(a_take_at_head, take_any |-> take_rob_idx_i[take_pipe] == rob_head_i)
   `LCR_ASSERT(a_take_without_store, take_any |-> !io_st_valid_i)
+  `LCR_ASSERT(a_take_live, take_any |-> !(flush_valid_i && rob_at_or_younger(
+                           take_rob_idx_i[take_pipe], flush_rob_idx_i, rob_head_i)))
+  `LCR_ASSERT(a_store_at_head, io_st_valid_i |-> io_st_rob_idx_i == rob_head_i)
   `LCR_ASSERT(a_access_aligned, acq_valid_o |-> (acq_o.addr & size_mask) == '0)
 
   // Non-speculative handshake
@@ -252,6 +256,9 @@ module lcr_uncached
               nonspec_req_o && !nonspec_gnt_i && !load_kill |=> nonspec_req_o && $stable
               (nonspec_rob_idx_o))
   `LCR_ASSERT(a_no_flush_after_grant, load_granted |-> !load_kill)
+  `LCR_ASSERT(
+      a_no_request_after_kill,
+      (nonspec_req_o && load_kill) || (state_q == STATE_IDLE && io_st_valid_i && store_kill) |=> !nonspec_req_o)
 
   // Acquire and response
   `LCR_ASSERT_HANDSHAKE(a_acq, acq_valid_o, acq_ready_i, acq_o)
@@ -277,7 +284,8 @@ module lcr_uncached
   `LCR_COVER(c_poisoned_put, acq_valid_o && acq_ready_i && acq_o.corrupt)
   `LCR_COVER(c_put_denied, gnt_valid_i && state_q == STATE_STORE_WAIT && gnt_denied_i)
   `LCR_COVER(c_store_flushed, nonspec_req_o && store_request_q && load_kill)
-  `LCR_COVER(c_store_start_flushed, state_q == STATE_IDLE && !take_any && io_st_valid_i && store_kill)
+  `LCR_COVER(c_store_start_flushed,
+             state_q == STATE_IDLE && !take_any && io_st_valid_i && store_kill)
   `LCR_COVER(c_answer_waits, io_st_ready_o && !io_st_ack_i)
 
 endmodule
