@@ -124,9 +124,11 @@ module lcr_amo
   // SEQUENCE
   logic granted;
   logic finish;
+  logic taken_killed;  // a flush kills the atomic taken
 
   assign granted = state_q == SEQ_REQ && nonspec_gnt_i;
-  assign finish  = state_q == SEQ_CACHE && dc_done_i;
+  assign finish = state_q == SEQ_CACHE && dc_done_i;
+  assign taken_killed = flush_valid_i && rob_at_or_younger(rob_q, flush_rob_idx_i, rob_head_i);
 
   always_comb begin
     state_d = state_q;
@@ -141,7 +143,7 @@ module lcr_amo
         end
       end
       SEQ_REQ: begin
-        if (flush_valid_i && rob_at_or_younger(rob_q, flush_rob_idx_i, rob_head_i)) begin
+        if (taken_killed) begin
           state_d = SEQ_IDLE;
         end else if (granted) begin
           state_d = (op_q == OP_SC && !res_match) ? SEQ_DONE : SEQ_CACHE;
@@ -152,7 +154,8 @@ module lcr_amo
           state_d = (ue_q && !dc_lost_i) ? SEQ_FAULT : SEQ_DONE;
         end
       end
-      SEQ_FAULT: state_d = SEQ_DONE;
+      // A fault found at the take waits here a cycle, and a flush of that cycle drops its done.
+      SEQ_FAULT: state_d = taken_killed ? SEQ_IDLE : SEQ_DONE;
       SEQ_DONE:  state_d = SEQ_IDLE;
       default:   state_d = SEQ_IDLE;
     endcase
@@ -394,6 +397,7 @@ module lcr_amo
   `LCR_ASSERT(a_no_flush_after_grant, state_q == SEQ_CACHE |-> !(flush_valid_i && rob_at_or_younger(
                                       rob_q, flush_rob_idx_i, rob_head_i)))
   `LCR_ASSERT(a_cache_at_head, state_q == SEQ_CACHE |-> rob_q == rob_head_i)
+  `LCR_ASSERT(a_no_done_after_kill, state_q != SEQ_IDLE && taken_killed |=> !op_done_valid_o)
   `LCR_ASSERT(a_drained_while_running, state_q inside {SEQ_REQ, SEQ_CACHE} |-> stores_drained_i)
   `LCR_ASSERT(a_lost_only_sc, dc_done_i && dc_lost_i |-> op_q == OP_SC)
   `LCR_ASSERT(a_done_in_cache, dc_done_i |-> state_q == SEQ_CACHE)
