@@ -1258,7 +1258,9 @@ line (tags, address bits 5:0 zero) in the APB error log. An event is corrected o
        second pass served from the correction buffer logs nothing either, so a load with a correctable error logs
        exactly one corrected event, and a stuck bit logs one for each load that meets it.
        The event occurs in the cycle after the pass's writeback or cancel in cycle w, and is dropped when a flush
-       that kills the load comes in cycle w or earlier.
+       that kills the load comes in cycle w or earlier. A vector access has no writeback of its own, so its w is
+       the third cycle after the one in which it takes the load pipe (``ld_issue_ready_o`` low for it), and the
+       same rule applies to the flush that kills its operation.
    * - 1
      - read of a partial store, and the read of an AMO, LR or SC
      - one event per word read with an error, uncorrected when it is uncorrectable. An atomic reads its one word

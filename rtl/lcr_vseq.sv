@@ -30,17 +30,17 @@ module lcr_vseq
     input  lcr_vop_issue_t vop_issue_i,
 
     // START CONDITIONS
-    input logic                    lq_head_valid_i,
-    input lq_idx_t                 lq_head_idx_i,
-    input logic     [LQ_DEPTH-1:0] lq_entry_done_i,
-    input logic                    sq_uncommitted_valid_i,
-    input sq_idx_t                 sq_uncommitted_idx_i,
-    input logic                    sq_addr_wr_valid_i,
-    input sq_idx_t                 sq_addr_wr_idx_i,
-    input logic                    sq_committed_i,          // from the SQ's flops
-    input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
-    input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
-    input rob_idx_t                fence_block_rob_i,
+    input logic lq_head_valid_i,
+    input lq_idx_t lq_head_idx_i,
+    input logic [LQ_DEPTH-1:0] lq_entry_done_i,
+    input logic sq_uncommitted_valid_i,
+    input sq_idx_t sq_uncommitted_idx_i,
+    input logic sq_addr_wr_valid_i,
+    input sq_idx_t sq_addr_wr_idx_i,
+    input logic sq_committed_i,  // from the SQ's flops
+    input logic [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
+    input logic fence_block_valid_i,  // a fence or aq op holds younger loads
+    input rob_idx_t fence_block_rob_i,
 
     // NON-SPECULATIVE HANDSHAKE
     output logic     nonspec_req_o,
@@ -158,6 +158,7 @@ module lcr_vseq
   slot_idx_t grp_rewind_slot;
   logic grp_fallback;
   logic [2:0] grp_fallback_row;
+  logic [VSLOTS-1:0] grp_live;
 
   logic gst_start;
   logic gst_busy;
@@ -402,6 +403,7 @@ module lcr_vseq
       .rewind_slot_o     (grp_rewind_slot),
       .fallback_o        (grp_fallback),
       .fallback_row_o    (grp_fallback_row),
+      .live_o            (grp_live),
       .busy_o            (grp_busy)
   );
 
@@ -547,7 +549,11 @@ module lcr_vseq
   // ERROR EVENTS
   // Registered, so no input of the unit reaches the error log in the cycle it arrives. The top
   // registers the pipes' own events in the same way, because both share a log port per pipe.
+  // An access whose operation a flush has killed by now logs nothing, as a load killed by L4 logs
+  // nothing. A window goes by the live bit of its slot. An element access goes by the head slot and
+  // by its epoch, which moves on when a kill in its V3 cycle aborts the run.
   lcr_err_event_t [LD_PIPES-1:0] err_event_q;
+  logic [LD_PIPES-1:0] event_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,7 +563,15 @@ module lcr_vseq
     end
   end
 
-  assign err_event_o = err_event_q;
+  always_comb begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      slot_idx_t slot;
+      slot = out_grp[pipe] ? out_acc[pipe].grp.slot : head;
+      event_live[pipe] = !kill[slot] && (out_grp[pipe] ? grp_live[slot] : out_acc[pipe].epoch == epoch);
+      err_event_o[pipe] = err_event_q[pipe];
+      err_event_o[pipe].valid = err_event_q[pipe].valid && event_live[pipe];
+    end
+  end
 
   // ASSERTIONS
   `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
@@ -568,6 +582,9 @@ module lcr_vseq
                                       ord_search_o.valid})
 
   `LCR_COVER(c_store_search, ord_search_o.valid)
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_event_cover
+    `LCR_COVER(c_event_of_killed_access, err_event_q[pipe].valid && !event_live[pipe])
+  end
   `LCR_COVER(c_store_granted_full_csb, nonspec_req_o && nonspec_gnt_i && !csb_wr_ready_i)
 
 endmodule

@@ -53,6 +53,7 @@ module lcr_vseq_grp
     output logic [VSLOT_W-1:0] rewind_slot_o,
     output logic               fallback_o,      // the rewind slot runs again element by element
     output logic [        2:0] fallback_row_o,  // from this destination register on
+    output logic [ VSLOTS-1:0] live_o,          // slots whose group load runs here
     output logic               busy_o
 );
 
@@ -793,18 +794,26 @@ module lcr_vseq_grp
   end
 
   assign epoch_o = epoch_q;
+  assign live_o = live_q;
   assign busy_o = issue_q.valid || next_q.valid || win_valid_q || inflight_q != '0 || wr_valid_q || done_q ||
       old_busy;
 
   // ASSERTIONS
 `ifndef LCR_SYNTHESIS
   logic unused_bits;
+  logic [3:0] win_words;  // words of the whole window in the register
+  logic lone_low_split;  // the register holds the low half of a split window alone
+
   assign unused_bits = ^{res_acc, res_ghost, tgt, mask_holder, tgt_next, cur};
+  assign win_words = win_acc_q[1].grp.left > GWORDS_W'(4) ? 4'd4 : 4'(win_acc_q[1].grp.left);
+  assign lone_low_split = !win_both_q && win_acc_q[1].grp.pos == '0 &&
+      {1'b0, win_acc_q[1].va[5:3]} + win_words > 4'd8;
 `endif
 
   `LCR_ASSERT(a_start_free, start_i |-> can_start_o)
   `LCR_ASSERT(a_start_into_free_context, start_i |-> !next_stays)
   `LCR_ASSERT(a_split_both, leave && win_both_q |-> take == 2'b11)
+  `LCR_ASSERT(a_one_half_copied, win_valid_q && !win_both_q |-> win_acc_q[1] == win_acc_q[0])
   `LCR_ASSERT(a_window_zero_when_empty, !win_valid_q |-> win_acc_q == '0)
   `LCR_ASSERT(a_window_slot, win_valid_q |-> win_acc_q[0].grp.slot == win_slot_q)
   `LCR_ASSERT(a_window_in_context, write |-> !win_valid_q || leave)
@@ -823,6 +832,7 @@ module lcr_vseq_grp
   `LCR_COVER(c_lone_high_pipe0, leave && take == 2'b01 && win_acc_q[0].grp.pos != '0)
   `LCR_COVER(c_ghost, write && ghost)
   `LCR_COVER(c_behind_replay, leave && take == 2'b10)
+  `LCR_COVER(c_lone_low_behind_replay, leave && take == 2'b10 && lone_low_split)
   `LCR_COVER(c_window_waits, win_valid_q && !leave)
   `LCR_COVER(c_back_to_back, write && last_window && next_q.valid)
   `LCR_COVER(c_retry, res_live && res_retry && !res_fault)
