@@ -28,17 +28,17 @@ module lcr_vseq_ctrl
     input  lcr_vop_issue_t vop_issue_i,
 
     // START CONDITIONS
-    input logic                    lq_head_valid_i,
-    input lq_idx_t                 lq_head_idx_i,
-    input logic     [LQ_DEPTH-1:0] lq_entry_done_i,
-    input logic                    sq_uncommitted_valid_i,
-    input sq_idx_t                 sq_uncommitted_idx_i,
-    input logic                    sq_addr_wr_valid_i,
-    input sq_idx_t                 sq_addr_wr_idx_i,
-    input logic                    sq_committed_i,          // from the SQ's flops
-    input logic     [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
-    input logic                    fence_block_valid_i,     // a fence or aq op holds younger loads
-    input rob_idx_t                fence_block_rob_i,
+    input logic lq_head_valid_i,
+    input lq_idx_t lq_head_idx_i,
+    input logic [LQ_DEPTH-1:0] lq_entry_done_i,
+    input logic sq_uncommitted_valid_i,
+    input sq_idx_t sq_uncommitted_idx_i,
+    input logic sq_addr_wr_valid_i,
+    input sq_idx_t sq_addr_wr_idx_i,
+    input logic sq_committed_i,  // from the SQ's flops
+    input logic [$clog2(COMMIT_SQ_W+1)-1:0] commit_sq_cnt_i,  // registered SQ commits
+    input logic fence_block_valid_i,  // a fence or aq op holds younger loads
+    input rob_idx_t fence_block_rob_i,
 
     // NON-SPECULATIVE HANDSHAKE
     output logic nonspec_req_o,
