@@ -20,6 +20,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # The resets are timed from clock tree synthesis on, after placement has buffered them.
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 
+# HOLD
+# Routing added about a picosecond to the placement estimate of the paths into the tag macros' write data at BC,
+# so hold is repaired with a margin of 10 ps.
+export HOLD_SLACK_MARGIN = 10
+
 # CORNERS
 # The fakeram macros have one Liberty view, so it serves both corners.
 export CORNER = WC
