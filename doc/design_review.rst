@@ -832,8 +832,9 @@ documents before its RTL was finished. The rows below are the findings that the 
        so the captures of the two loads behind a load leave its words until its second pass. The unit note gives
        1023 flops a pipe. Assertions check that a capture always finds an entry and that a pass matches at most
        one.
-     - ``top_ecc_same_pipe`` (two words in error, back-to-back loads on one pipe, 8 cycles worst against 9, one
-       event at most a load), ``top_ecc`` (both pipes with errors), ``top_r10_4`` (two corrections on one pipe)
+     - ``top_ecc_same_pipe`` at six seeds (one or two words in error, back-to-back loads on one pipe, every load
+       whose pass reads a word in error within 9 cycles, one corrected event for each such pass), ``top_ecc``
+       (both pipes with errors), ``top_r10_4`` (two corrections on one pipe)
    * - R12-4
      - A lane access reports in V3, the cycle of the L4 of a load that took the L0 slot just before it, so the
        plan gave the error log two more ports, seven in all, with wider counts and a wider record pick.
@@ -965,3 +966,57 @@ The ring and writer of R13-1 replace two earlier fixes: a done window no longer 
      - ``top_vec_store_over_scalar`` refuses windows for up to 220 cycles (counted once by a monitor bound into
        the engine, outside the suite), and ``top_vec_store_full_csb`` prints each store's cycles from grant to
        ``op_done``. No test injects an interrupt, or flushes younger operations, while a window is refused.
+
+Review of the correction path for every load of a word in error
+---------------------------------------------------------------
+
+Later loads of a stuck word on one pipe took up to 21 cycles from issue, against 9, because a scrub write took
+their RAM and a replay then read the error again. Loads whose line a fill or a probe took between the two passes
+waited for a refill. The changed design lets a scrub write wait for the loads in L2, and serves the ``RP_ECC``
+replay of a load from the correction buffer even when its tags miss. It was reviewed from the documents before
+its RTL by a reviewer with no part in it, and the design was changed as the table says before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14-1
+     - A flush kills load X in L4, so its ``RP_ECC`` replay never runs. If the flag that marks the replay followed
+       the result into the next L0 slot unchecked, load N of the same word, issued in that slot after a probe that
+       took the line, would be served X's bytes on a tag miss and commit a value older than one an older load
+       observes.
+     - data corruption
+     - The pipe marks only the slot of a live ``RP_ECC`` result, and each buffer entry keeps the LQ index of its
+       load, which a pass served on a miss must carry. An assertion checks that a marked pass is the load of the
+       result three cycles before.
+     - ``top_ecc_killed_replay``, the assertion in every test
+   * - R14-2
+     - The buffer served any pass of the same words whose tags were busy or in error. Load X2, issued after a
+       probe took the line and so not marked, reaches L2 while the buffer holds the words and a fill writes the
+       set's tags. It is served the old bytes, and an older load that refills the line later sees the new value.
+     - data corruption
+     - Only the load's own ``RP_ECC`` replay is served without a hit. Any other pass with busy or erroneous tags
+       replays with ``RP_TAG``.
+     - ``top_ecc_busy_after_probe``
+   * - R14-3
+     - A store's drain write, or a fill, to a word of the entry between the two passes drops it, so the second pass
+       reads the array, sees a stuck bit again and replays once more, or misses when a probe then takes the line.
+     - limit missed
+     - None in this change. Loading the drained word into the entry would keep the bound. The case is in the
+       README's known issues with its measured figure.
+     - not covered. The random test with errors reached it at a few of seeds 1 to 40 outside the suite (10 and 17
+       extra cycles), and no test bounds the extra cycles of random loads
+   * - R14-4
+     - Loads that use one RAM in every cycle (a spin loop on a flag) hold a waiting scrub write for as long as they
+       run. No scrub enters the control pipe meanwhile, so corrected words are lost from the queue, and a second
+       upset of such a word turns it uncorrectable.
+     - lost scrubs
+     - A scrub write waits for the loads for at most 15 cycles and then takes the RAM. The notes state that no
+       scrub enters C0 while a write waits.
+     - ``top_ecc_same_pipe`` and its seeds (every load of a stuck word within the bound). No test holds a scrub
+       write for the whole 15 cycles

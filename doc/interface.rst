@@ -1134,8 +1134,11 @@ clear. Its final writeback comes at most 6 cycles later than the same load's wri
 count from the cycle in which ``ld_issue_ready_o[p]`` and ``ld_issue_valid_i[p]`` are both high to the cycle of
 its final ``ld_wb_valid_o[p]``, which is 3 cycles for a hit without an error. The design takes 5 extra cycles (8 in
 all) whatever the other pipe does, because the corrected word is held in a buffer of the load's own pipe and its
-second pass takes it from there with the highest replay priority and needs no data RAM. So a stuck bit, which shows
-the same error on every read, never stops a load from completing. The first pass writes back the bytes as read, and
+second pass takes it from there with the highest replay priority and needs no data RAM, and no hit either when a
+probe or an eviction took the line in between. So a stuck bit, which shows the same error on every read, never
+stops a load from completing. A fill or a store's drain write to one of the load's words between its two passes is
+the exception: the buffer drops the words, and the second pass reads the array and returns the newer bytes like
+any other load, which can take longer. The first pass writes back the bytes as read, and
 the late cancel of the next cycle voids that writeback.
 
 A load that reads an uncorrectable word traps at the ROB head with cause 19 (hardware error) and tval = VA. Its
@@ -1145,7 +1148,7 @@ the load uses count. A byte taken from the SQ or the CSB hides the cache byte un
 CSB cover completely sees no error.
 
 After a load has seen a correctable word, the cache writes the corrected word back into the array (a scrub) once
-the control pipe is free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
+the control pipe and the word's RAM are free. The scrub is dropped when a store or a fill writes the word first, so it never undoes a
 newer write. When a load uses two words in error, both are scrubbed, the second one or more cycles after the
 first. The scrub queue holds four words, and a word that finds it full is corrected again at its next read
 instead, as is the second word of a load when the same pipe corrects two words of another load before that
@@ -1369,9 +1372,11 @@ Where requests meet
        access while a probe waits for its line. A load of the held line (a line whose probe waits on its
        post-grant hold while some load told to wait for its fill has not read it) wins in every case, also over
        an atomic's access.
-   * - fill, probe, eviction or scrub and a load on one sub-bank
-     - the control pipe wins and the load replays. A line read or scrub waits instead while a load of the held
-       line's set is on the sub-bank.
+   * - fill, probe or eviction and a load on one sub-bank
+     - the control pipe wins and the load replays. A line read waits instead while a load of the held line's set
+       is on the sub-bank.
+   * - scrub and a load on one RAM
+     - the load wins and the scrub waits, for up to 15 cycles
    * - control pipe tag write and a load tag read
      - the load replays, unless it reads the held line, which it reads as usual
    * - scrub and a store or fill to the same word

@@ -24,6 +24,7 @@ module lcr_dc
     output miss_wake_t [LD_PIPES-1:0] ld_mshr_id_o,
     output logic [LD_PIPES-1:0] ld_mshr_busy_o,  // L3, replay with RP_TAG
     input logic [LD_PIPES-1:0] ld_deny_i,  // L3, the request of L2 failed PMP
+    input logic [LD_PIPES-1:0] ld_ecc_pass_i,  // L2, RP_ECC replay of the load
     input logic [LQ_DEPTH-1:0] lq_kill_i,  // entries a flush kills
 
     // ERROR EVENTS, drain, line read and tag repair
@@ -684,6 +685,8 @@ module lcr_dc
       .ld_tag_busy_i      (tag_busy),
       .ld_tag_error_i     (tag_ce | tag_ue),
       .ld_granted_i       (granted),
+      .ld_ecc_pass_i      (ld_ecc_pass_i),
+      .ld_lq_idx_i        (ld_lq_idx_i),
       .ld_serve_o         (serve),
       .ld_word_i          (ld_word),
       .ld_ce_i            ({ld_data_o[1].ce, ld_data_o[0].ce}),

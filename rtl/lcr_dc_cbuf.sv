@@ -15,6 +15,8 @@ module lcr_dc_cbuf
     input  logic           [LD_PIPES-1:0]            ld_tag_busy_i,
     input  logic           [LD_PIPES-1:0]            ld_tag_error_i,
     input  logic           [LD_PIPES-1:0]            ld_granted_i,
+    input  logic           [LD_PIPES-1:0]            ld_ecc_pass_i,   // RP_ECC replay of the load
+    input  lq_idx_t        [LD_PIPES-1:0]            ld_lq_idx_i,
     output logic           [LD_PIPES-1:0]            ld_serve_o,      // buffer answers this pass
 
     // LOADS, L3
@@ -211,6 +213,9 @@ module lcr_dc_cbuf
   // which keeps at most one valid entry for each place, so the serve select is one-hot.
   logic [LD_PIPES-1:0] l3_read_q;
   access_t [LD_PIPES-1:0] l3_access_q;
+  lq_idx_t [LD_PIPES-1:0] l3_lq_idx_q;
+  lq_idx_t [LD_PIPES-1:0] l4_lq_idx_q;
+  lq_idx_t [LD_PIPES-1:0][HOLD_ENTRIES-1:0] hold_lq_idx_q;  // the load that read the words
   logic [LD_PIPES-1:0] l4_read_q;
   logic [LD_PIPES-1:0] l4_ce_q;
   logic [LD_PIPES-1:0] l4_ue_q;
@@ -248,12 +253,16 @@ module lcr_dc_cbuf
     assign l2_access.two  = two_words(ld_req_i[pipe].paddr[BYTE_OFF_W-1:0], ld_req_i[pipe].size);
 
     // Serve
-    // The way must still hold the line, unless the tags cannot say so in this pass. Tags that
-    // are busy or in error would otherwise replay the load past the limit. Drain writes are seen one
-    // cycle late, so L4 and the three hold cycles check the writes of t to t+3. A drain write in the
-    // serving cycle itself is left out, because that pass takes the written bytes from the CSB,
-    // which frees the entry only after its write, and an atomic's write comes from the ROB head,
-    // whose SQ entry replays every younger load of the word.
+    // The way must still hold the line, unless the pass is the RP_ECC replay of the load that read
+    // the words. Busy or erroneous tags, and a line that a probe or an eviction took after the
+    // capture, would otherwise replay that load past the limit, and the load queue keeps its probe
+    // mark across that replay. Any other load must find the line, because it may have been issued
+    // after the probe and carry no mark.
+    //
+    // Drain writes are seen one cycle late, so L4 and the three hold cycles check the writes of t
+    // to t+3. A drain write in the serving cycle itself is left out, because that pass takes the
+    // written bytes from the CSB, which frees the entry only after its write, and an atomic's write
+    // comes from the ROB head, whose SQ entry replays every younger load of the word.
     for (genvar entry = 0; entry < HOLD_ENTRIES; entry++) begin : g_entry
       assign hold_keep[pipe][entry] = hold_valid_q[pipe][entry] && !hit_word(
           hold_access_q[pipe][entry], fill_now_writes
@@ -269,7 +278,7 @@ module lcr_dc_cbuf
       assign hold_serve[pipe][entry] = ld_req_i[pipe].valid && hold_place[pipe][entry] &&
           hold_keep[pipe][entry] &&
           ((ld_hit_i[pipe] && ld_way_i[pipe] == hold_access_q[pipe][entry].way) ||
-           ld_tag_busy_i[pipe] || ld_tag_error_i[pipe]);
+           (ld_ecc_pass_i[pipe] && hold_lq_idx_q[pipe][entry] == ld_lq_idx_i[pipe]));
 
       assign hold_same[pipe][entry] = hold_valid_q[pipe][entry] &&
           hold_access_q[pipe][entry].line == l4_access_q[pipe].line &&
@@ -368,8 +377,10 @@ module lcr_dc_cbuf
     // Payload left unreset, the valid bits guard it
     always_ff @(posedge clk_i) begin
       l3_access_q[pipe] <= l2_access;
+      l3_lq_idx_q[pipe] <= ld_lq_idx_i[pipe];
       if (l3_read_q[pipe]) begin
         l4_access_q[pipe] <= l3_access_q[pipe];
+        l4_lq_idx_q[pipe] <= l3_lq_idx_q[pipe];
         l4_word_q[pipe]   <= ld_word_i[pipe];
         l4_ce_q[pipe]     <= ld_ce_i[pipe];
         l4_ue_q[pipe]     <= ld_ue_i[pipe];
@@ -377,6 +388,7 @@ module lcr_dc_cbuf
       for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
         if (hold_write[pipe][entry]) begin
           hold_access_q[pipe][entry] <= l4_access_q[pipe];
+          hold_lq_idx_q[pipe][entry] <= l4_lq_idx_q[pipe];
           hold_word_q[pipe][entry]   <= corrected[pipe];
           hold_marked_q[pipe][entry] <= mark[pipe];
         end
@@ -400,6 +412,10 @@ module lcr_dc_cbuf
     `LCR_COVER(c_serve, ld_serve_o[pipe])
     `LCR_COVER(c_serve_marked, ld_serve_o[pipe] && serve_marked[pipe])
     `LCR_COVER(c_serve_tag_busy, ld_serve_o[pipe] && ld_tag_busy_i[pipe])
+    `LCR_COVER(c_serve_tag_error, ld_serve_o[pipe] && ld_tag_error_i[pipe])
+    `LCR_COVER(c_serve_line_gone,
+               ld_serve_o[pipe] && !ld_hit_i[pipe] && !ld_tag_busy_i[pipe] && !ld_tag_error_i[pipe])
+    `LCR_ASSERT(a_serve_own_or_hit, ld_serve_o[pipe] |-> ld_ecc_pass_i[pipe] || ld_hit_i[pipe])
     `LCR_COVER(c_serve_lost_ram, ld_serve_o[pipe] && !ld_granted_i[pipe])
     `LCR_COVER(c_dropped_by_write, (capture[pipe] || mark[pipe]) && !l4_keep[pipe])
     `LCR_COVER(c_replaced, (hold_write[pipe] & hold_same[pipe]) != '0)

@@ -86,6 +86,8 @@ module lcr_dc_data
   localparam int unsigned SUB_W = $clog2(SUBBANKS);
   localparam int unsigned BYTE_OFF_W = 3;
   localparam int unsigned SET_HIGH_W = SET_W - SUB_W;
+  localparam int unsigned SCRUB_WAIT_MAX = 15;  // cycles a scrub write yields to loads
+  localparam int unsigned SCRUB_WAIT_W = $clog2(SCRUB_WAIT_MAX + 1);
 
   typedef logic [DATA_ROW_W-1:0] row_t;
 
@@ -126,6 +128,9 @@ module lcr_dc_data
   logic [RAMS-1:0] drain_wr2_gnt;
   logic [RAMS-1:0] load_next_d;
   logic [RAMS-1:0] load_next_q;
+  logic [RAMS-1:0] load_now_q;  // RAMs the loads in L2 may request
+  logic [SCRUB_WAIT_W-1:0] scrub_wait_q;  // cycles the scrub write has yielded to loads
+  logic scrub_yield;
   logic [RAMS-1:0] drain_take;
   logic [RAMS-1:0] fill_take;
   logic [RAMS-1:0] line_rd_take;
@@ -230,9 +235,13 @@ module lcr_dc_data
 
     assign fill_take[ram] = fill_valid_i && fill_set_i[SUB_W-1:0] == SUB;
     assign line_rd_take[ram] = line_rd_gnt_o && line_rd_set_i[SUB_W-1:0] == SUB;
+    // A scrub write waits while the forecast names its RAM, because a load of a stuck word that
+    // lost its read to the scrub of that word would pay a replay before its own correction. It
+    // yields for a bounded time, so loads that use the RAM in every cycle cannot hold off the next
+    // scrubs for good.
     assign scrub_take[ram] = scrub_wr_valid_i &&
         {scrub_wr_word_i[BANK_W-1:0], scrub_wr_set_i[SUB_W-1:0]} == RAM && !fill_take[ram] &&
-        !line_rd_take[ram] && !held_yield[ram];
+        !line_rd_take[ram] && !held_yield[ram] && !(scrub_yield && load_now_q[ram]);
     assign ctrl_take[ram] = fill_take[ram] || line_rd_take[ram] || scrub_take[ram];
 
     assign drain_rd_req[ram] = drain_rd_valid_i &&
@@ -276,7 +285,8 @@ module lcr_dc_data
 
   // LOAD FORECAST
   // Each L0 tag read names the RAMs its access may use in L2, two cycles later. The forecast is
-  // registered at the end of L0, so the drain picks against it from flops in L1.
+  // registered at the end of L0, so the drain picks against it from flops in L1. A second copy a
+  // cycle later covers the loads in L2 for the scrub write.
   always_comb begin
     load_next_d = '0;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
@@ -291,12 +301,27 @@ module lcr_dc_data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_next_q <= '0;
+      load_now_q  <= '0;
     end else begin
       load_next_q <= load_next_d;
+      load_now_q  <= load_next_q;
     end
   end
 
   assign load_next_o = load_next_q;
+
+  // SCRUB WAIT
+  assign scrub_yield = scrub_wait_q != SCRUB_WAIT_W'(SCRUB_WAIT_MAX);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_wait_q <= '0;
+    end else if (!scrub_wr_valid_i || scrub_wr_gnt_o) begin
+      scrub_wait_q <= '0;
+    end else if (scrub_yield) begin
+      scrub_wait_q <= scrub_wait_q + SCRUB_WAIT_W'(1);
+    end
+  end
 
   // DATA RAMS
   // Source selects come from the grants. The hit way of a load passes only the last mux level.

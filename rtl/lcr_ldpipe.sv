@@ -52,6 +52,7 @@ module lcr_ldpipe
     input  miss_wake_t      dc_mshr_id_i,
     input  logic            dc_mshr_busy_i,
     output logic            dc_deny_o,       // L3, the cache request of L2 failed PMP
+    output logic            dc_ecc_pass_o,   // L2, the pass is the RP_ECC replay of its load
 
     // FORWARDING, L2
     output lcr_fwd_req_t fwd_req_o,
@@ -441,6 +442,29 @@ module lcr_ldpipe
       .fault_wr_cause_o        (fault_wr_cause_o),
       .fault_wr_tval_o         (fault_wr_tval_o)
   );
+
+  // CORRECTION REPLAY
+  // The pick that follows an RP_ECC result of this pipe is that load's own pass, because the result
+  // takes the next slot ahead of every other source.
+  logic ecc_result_q;
+  logic ecc_l1_q;
+  logic ecc_l2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_result_q <= 1'b0;
+      ecc_l1_q     <= 1'b0;
+      ecc_l2_q     <= 1'b0;
+    end else begin
+      ecc_result_q <= ld_result_o.valid && ld_result_o.outcome == LD_REPLAY && ld_result_o.reason == RP_ECC;
+      ecc_l1_q <= l0_valid && !l0_kill && replay_pick_i.valid && ecc_result_q;
+      ecc_l2_q <= l1_valid_q && !l1_kill && ecc_l1_q;
+    end
+  end
+
+  assign dc_ecc_pass_o = l2_valid_q && ecc_l2_q;
+
+  `LCR_ASSERT(a_ecc_pass_own, dc_ecc_pass_o |-> l2_q.op.lq_idx == $past(ld_result_o.lq_idx, 3))
 
   // ORDERING TAPS
   assign l2_valid_o        = l2_valid_q;

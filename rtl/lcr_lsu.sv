@@ -334,6 +334,7 @@ module lcr_lsu
   logic [LD_PIPES-1:0] dc_mshr_busy;
   logic [LD_PIPES-1:0] dc_deny;
   logic [LD_PIPES-1:0] pipe_dc_deny;
+  logic [LD_PIPES-1:0] dc_ecc_pass;
   logic [LD_PIPES-1:0] vec_dc_deny;
   lcr_dc_ld_data_t [LD_PIPES-1:0] dc_ld_data;
   logic [LD_PIPES-1:0] dc_ld_marked;
@@ -623,6 +624,7 @@ module lcr_lsu
         .dc_mshr_id_i            (dc_mshr_id[pipe]),
         .dc_mshr_busy_i          (dc_mshr_busy[pipe]),
         .dc_deny_o               (pipe_dc_deny[pipe]),
+        .dc_ecc_pass_o           (dc_ecc_pass[pipe]),
         .fwd_req_o               (pipe_fwd_req[pipe]),
         .csb_fwd_paddr_o         (pipe_csb_fwd_paddr[pipe]),
         .sq_fwd_rsp_i            (sq_fwd_rsp[pipe]),
@@ -997,6 +999,7 @@ module lcr_lsu
       .ld_mshr_id_o     (dc_mshr_id),
       .ld_mshr_busy_o   (dc_mshr_busy),
       .ld_deny_i        (dc_deny),
+      .ld_ecc_pass_i    (dc_ecc_pass),
       .ld_lq_idx_i      (dc_lq_idx),
       .lq_kill_i        (lq_kill),
       .drain_req_valid_i(drain_valid),

@@ -133,7 +133,11 @@ Each RAM serves one access a cycle. Requests are ranked as follows:
        held set uses that sub-bank (see Post-grant hold)
    * - 3
      - data scrub write
-     - writes one word, and waits for a cycle in which no fill, line read or load of a held set uses that RAM
+     - writes one word, and waits for a cycle in which no fill, line read or load of a held set uses that RAM.
+       For up to 15 cycles it also waits while a load in L2 may request the RAM (the load forecast, one cycle
+       later), and then takes it. A load that lost its read of a stuck word to the scrub of that word would
+       otherwise replay with RP_BANK and then with RP_ECC, up to 21 cycles in all. The write waits in its own
+       register outside the control pipe, and no scrub enters C0 while it waits.
    * - 4
      - drain slots
      - the two accesses that the drain picked in the previous cycle (see Drain lane). The pick keeps them off the
@@ -217,12 +221,20 @@ one line (the words of one load), with their set, way, word index and line addre
 #. L4. Both words are decoded and corrected, and an entry is written. It is held for the next three cycles, which
    cover the L2 of the second pass. The first word that had an error is pushed into the scrub queue.
 #. Second pass, L2. A load of the pipe whose line, first word and word count equal an entry's is served by the
-   buffer when its tag compare hits that entry's way, or when its tags are busy or in error and cannot tell. The
+   buffer when its tag compare hits that entry's way, or when the pass is the ``RP_ECC`` replay of the load that
+   read the entry's words (see below). Any other pass with busy or erroneous tags replays with ``RP_TAG``. The
    response then reports a granted hit whatever the tags and RAMs say, and no miss is taken. In L3 its words come
    from the entry.
 
 An entry serves only the passes up to that of its load's replay, so a value can never be returned long after the
-line has left the cache. A second pass that misses the entries reads the RAM, finds the error again and replays
+line has left the cache. The ``RP_ECC`` replay is served even when a probe or an eviction has taken the line since
+the first pass read it, and when its tags are busy or in error, because it would otherwise miss or replay far past
+the limit. It returns the bytes that the first pass read, which is safe because the LQ keeps that load's probe or
+eviction mark across the ``RP_ECC`` pick (LQ note, Probe marks), so the load-load check orders it as a read made
+before the probe. The pipe marks the pass in L2 from the live ``RP_ECC`` result of its L4, which takes the next L0
+slot ahead of every other source, and each entry keeps the LQ index of the load that read its words, which the
+marked pass must carry. Any other pass must hit, because it may have been issued after the probe and then carries
+no mark. A second pass that misses the entries reads the RAM, finds the error again and replays
 once more. A capture takes the entry that holds the same words if there is one, and otherwise an entry that is
 empty or in the last cycle of its hold. Three entries always leave one, because a pipe captures at most once a
 cycle, so the captures of the two loads behind a load never replace its words (see Correction buffer under Load and
