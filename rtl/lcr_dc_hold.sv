@@ -167,7 +167,7 @@ module lcr_dc_hold
     end
   end
 
-  assign new_index = free_found ? free_index : oldest_index_q;
+  assign new_index  = free_found ? free_index : oldest_index_q;
 
   // The entry that a new hold would take in this cycle is left out of the search whether or not one
   // comes, so the late new_i only picks between the search and the old result at the register.
@@ -342,7 +342,7 @@ module lcr_dc_hold
     for (int index = 0; index < HOLDS; index++) begin
       probe_held_way_o = probe_held_way_o | ({WAY_W{probe_pick[index]}} & hold_q[index].way);
       probe_index = probe_index | ({HOLD_W{probe_pick[index]}} & HOLD_W'(index));
-      probe_wake = probe_wake | ({$bits(miss_wake_t){probe_pick[index]}} & hold_q[index].wake);
+      probe_wake = probe_wake | ({$bits(miss_wake_t) {probe_pick[index]}} & hold_q[index].wake);
     end
   end
 
@@ -492,7 +492,8 @@ module lcr_dc_hold
   `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
   `LCR_ASSERT(a_written_matches, written == HOLDS'(1) << new_index)
   for (genvar index = 0; index < HOLDS; index++) begin : g_assert_oldest
-    `LCR_ASSERT(a_replace_oldest, new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
+    `LCR_ASSERT(a_replace_oldest,
+                new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
   end
   `LCR_COVER(c_hold_replaced, new_i && hold_valid_q == '1)
   `LCR_ASSERT(a_waits_take_two_places, same_entry_waits |-> wait_place[0] != wait_place[1])

@@ -474,9 +474,9 @@ module lcr_dc_mshr
       // Each port is read by a constant index, because an index that reaches only some of the ports
       // is left x past them in the reference for the equivalence check.
       state = slot_port_ctrl[slot] ? victim_state_i[CTRL_PORT] : victim_state_i[slot];
-      line  = slot_port_ctrl[slot] ? req_line[CTRL_PORT] : req_line[slot];
-      way   = slot_port_ctrl[slot] ? victim_way_i[CTRL_PORT] : victim_way_i[slot];
-      tag   = slot_port_ctrl[slot] ? victim_tag_i[CTRL_PORT] : victim_tag_i[slot];
+      line = slot_port_ctrl[slot] ? req_line[CTRL_PORT] : req_line[slot];
+      way = slot_port_ctrl[slot] ? victim_way_i[CTRL_PORT] : victim_way_i[slot];
+      tag = slot_port_ctrl[slot] ? victim_tag_i[CTRL_PORT] : victim_tag_i[slot];
       evict = !(slot_port_ctrl[slot] && ctrl_upgrade) && state != MESI_I;
 
       slot_entry[slot].line = line;
