@@ -279,7 +279,10 @@ has its words corrected and written into an entry, and its first corrected word 
 with an uncorrectable word writes an entry as a mark without words, and that word is never scrubbed.
 
 The second pass is served in its L2 when its line, first word and word count equal an entry's and its tag compare
-hits that entry's way, or when its tags are busy or in error and cannot tell. The response then reports a granted
+hits that entry's way, or when it is the ``RP_ECC`` replay of the load itself. Three flops a pipe follow a live
+``RP_ECC`` result of L4 into the L0 slot it takes and down to L2, and mark that pass for the cache, which serves it
+when the entry names its LQ index, also when its tags are busy or in error or a probe or an eviction took the line
+after the first pass (Correction buffer and scrubs in the cache note). The response then reports a granted
 hit, and in L3 the words come from the buffer's output register. A pass served with an uncorrectable mark faults
 with ``CAUSE_HW_ERROR`` in its L3, from the registered serve. It writes back with ``poison`` and ``fault`` set and
 no value, and L4 writes its fault record. A served pass reads no RAM word and logs no event.
@@ -324,9 +327,10 @@ equal a held entry's rewrites that entry instead, which keeps the places of the 
 select therefore has at most one entry for a pass, and it is taken from the place compare alone, without the late
 tag compare. A newer capture on the pipe leaves the words of an older load in place until its second pass.
 
-The buffer costs 1023 flops a pipe: 58 for the L3 place, 204 for the L3/L4 register (two raw code words, place,
-read flag and status), 205 for each of the three entries (two words, place, mark, valid and a 2-bit age) and 146
-for the output register. The synthesized unit has 2695 flops for both pipes and the scrub queue.
+The buffer costs 1058 flops a pipe: 65 for the L3 place and LQ index, 211 for the L3/L4 register (two raw code
+words, place, LQ index, read flag and status), 212 for each of the three entries (two words, place, LQ index, mark,
+valid and a 2-bit age) and 146 for the output register. In ``make synth`` of the whole block the unit keeps
+2473 flops for both pipes and the scrub queue.
 
 A stuck bit is logged once for each load that meets it. The first pass reads the RAM and logs one event in its
 L4, and the second pass is served from the buffer and logs nothing. The event of a pass is dropped only when a
