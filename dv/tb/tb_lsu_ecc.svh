@@ -6,6 +6,9 @@ localparam int CONTROL_COPY = 2;
 localparam int ECC_SETTLE = 12;  // event to register update, with margin
 localparam int ECC_EXTRA_LIMIT = 6;
 localparam int HIT_LATENCY = 3;  // issue to writeback of a hit without an error
+// A pass that ends in cycle w logs its event in w+1, and the log counts it at the third edge after it samples
+// the event, so CE_COUNT reads show it from cycle w+5.
+localparam int PASS_TO_COUNT = 5;
 
 // Link beats of probe answers and releases, by line: the corrupt flag of each beat.
 bit link_beat_corrupt[longint unsigned][2];
@@ -179,6 +182,29 @@ int pipe_of_seq[int];
 longint unsigned last_flush_cycle;
 longint unsigned replay_cycles[LD_PIPES][$];
 
+// Load passes of a same-pipe burst, by the cycle of their writeback or cancel, and the CE_COUNT reads taken
+// meanwhile
+typedef struct {
+  longint unsigned cycle;
+  int seq;
+  int load;  // position in the burst, filled in after it
+  bit writeback;
+  bit voided;  // late cancel in the next cycle
+  bit in_error;  // read a word in error
+} burst_pass_t;
+
+typedef struct {
+  longint unsigned access;  // cycle of the access phase
+  int count;
+} count_sample_t;
+
+bit burst_watch;
+int burst_pipe;
+burst_pass_t burst_passes[$];
+bit count_polling;
+bit count_poll_running;
+count_sample_t count_samples[$];
+
 function automatic int seq_of_rob(rob_idx_t idx);
   if (u_rob.rob[idx] == null || u_rob.rob[idx].op == null || u_rob.rob[idx].wrong_path) return -1;
   return u_rob.rob[idx].op.seq;
@@ -218,6 +244,16 @@ always @(negedge clk) begin
         end
       end
     end
+    if (burst_watch) watch_burst_passes();
+  end
+
+  // A child thread takes its seed from its parent, so the poll is started here and not by the test, whose
+  // random draws would shift.
+  if (count_polling && !count_poll_running) begin
+    count_poll_running = 1;
+    fork
+      poll_count();
+    join_none
   end
 end
 
@@ -634,7 +670,8 @@ task automatic flush_at_replay_cases();
     hits += hit;
     $display("case %s: issue %0d, first cancel %0d, flush in effect %0d%s", name, first_issue,
              cancel_cycle, applied, hit ? ", in the replay cycle" : "");
-    if (cancel_cycle != 0 && applied > cancel_cycle) expect_counts(name, 1, 0, log);
+    // The event of the first pass stays unless the flush came in the cycle of its cancel or earlier.
+    if (cancel_cycle != 0 && last_flush_cycle > cancel_cycle) expect_counts(name, 1, 0, log);
     issue_cycle_of_seq.delete(op.seq);
   end
   check(hits > 0, "flush at the replay: no flush took effect in the cycle of a replay");
@@ -1041,16 +1078,124 @@ endtask
 
 // CORRECTABLE ERRORS AND BACK-TO-BACK LOADS ON ONE PIPE
 // A burst of hit loads on one pipe, issued in consecutive cycles, reads one or two words with a single-bit error
-// beside clean words of the same line. The burst's first load of a word in error surely meets the error, and no
-// scrub can have delayed it, so it must complete within the extra cycles of the specification. A later load of a
-// word in error may be served by the correction buffer or replayed by a scrub, so its time is only reported. Every
-// load logs at most one corrected event.
+// beside clean words of the same line. Every load with a pass that read a word in error must complete within the
+// extra cycles of the specification, and each such pass logs one corrected event. A pass that reads a word in
+// error shows at the ports as a writeback voided by a late cancel, or as a cancel whose event arrives in the log.
 typedef enum int {
   BURST_FLIP,  // one flipped word
   BURST_STUCK,  // one stuck word
   BURST_FLIP_TWO,  // two flipped words
   BURST_STUCK_TWO  // two stuck words in different RAMs
 } burst_kind_e;
+
+// Passes of the burst pipe, and their late cancels
+function automatic void watch_burst_passes();
+  if (ld_late_cancel_valid[burst_pipe]) begin
+    int seq = seq_of_rob(ld_late_cancel_rob_idx[burst_pipe]);
+    foreach (burst_passes[i])
+    if (burst_passes[i].writeback && burst_passes[i].cycle + 1 == cycle && burst_passes[i].seq == seq)
+      burst_passes[i].voided = 1;
+  end
+  if (ld_wb_valid[burst_pipe])
+    burst_passes.push_back('{cycle, seq_of_rob(ld_wb[burst_pipe].rob_idx), -1, 1, 0, 0});
+  if (ld_cancel_valid[burst_pipe])
+    burst_passes.push_back('{cycle, seq_of_rob(ld_cancel_rob_idx[burst_pipe]), -1, 0, 0, 0});
+endfunction
+
+// CE_COUNT is read every second cycle while a burst runs, so each rise of the count falls in a window of two
+// pass cycles. A transfer starts between edges, and its access phase is the next cycle.
+task automatic poll_count();
+  logic [31:0] value;
+  logic error;
+  longint unsigned access;
+  while (count_polling) begin
+    access = cycle + 1;
+    u_apb.transfer(0, REG_CE_COUNT, '0, 3'b001, value, error);
+    check(!error, "CE_COUNT read while a burst runs gave an error response");
+    count_samples.push_back('{access, int'(value)});
+    @(negedge clk);
+  end
+  count_poll_running = 0;
+endtask
+
+// Each kind is assigned as a string, because Verilator pads the shorter literal of a conditional with spaces.
+function automatic string pass_kind(burst_pass_t pass);
+  string kind = "writeback";
+  if (!pass.writeback) kind = "cancel";
+  else if (pass.voided) kind = "voided writeback";
+  return kind;
+endfunction
+
+function automatic string pass_in_list(burst_pass_t pass);
+  string text = $sformatf("%0d %s", pass.cycle, pass_kind(pass));
+  if (pass.in_error) text = {text, " in error"};
+  return text;
+endfunction
+
+function automatic string pass_text(burst_pass_t pass);
+  return $sformatf("%s of load %0d in cycle %0d", pass_kind(pass), pass.load, pass.cycle);
+endfunction
+
+// Marks the passes that read a word in error and checks that CE_COUNT rose by one for each. A voided writeback
+// has read one. A cancel of a load of a word in error may have read one too, which only the count shows, so the
+// rise left in a window after its voided writebacks goes to its cancels when it equals their number.
+function automatic void mark_error_passes(string name, const ref bit error_load[$]);
+  int unexplained = 0;
+  if (count_samples.size() < 2) begin
+    fail($sformatf("%s: only %0d CE_COUNT reads while the burst ran", name, count_samples.size()));
+    return;
+  end
+  check(count_samples[0].count == 0, $sformatf(
+        "%s: CE_COUNT %0d before the first load", name, count_samples[0].count));
+  foreach (burst_passes[i]) begin
+    longint unsigned due = burst_passes[i].cycle + PASS_TO_COUNT;
+    if (burst_passes[i].load < 0) continue;
+    check(due > count_samples[0].access && due <= count_samples[$].access, $sformatf(
+          "%s: the %s fell outside the CE_COUNT reads", name, pass_text(burst_passes[i])));
+    if (burst_passes[i].voided) begin
+      burst_passes[i].in_error = 1;
+      check(error_load[burst_passes[i].load], $sformatf(
+            "%s: late cancel of load %0d, which reads a clean word", name, burst_passes[i].load));
+    end
+  end
+  for (int s = 1; s < count_samples.size(); s++) begin
+    int rise = count_samples[s].count - count_samples[s-1].count;
+    int voided = 0;
+    int cancels[$];
+    string seen = "";
+    foreach (burst_passes[i]) begin
+      longint unsigned due = burst_passes[i].cycle + PASS_TO_COUNT;
+      if (burst_passes[i].load < 0) continue;
+      if (due <= count_samples[s-1].access || due > count_samples[s].access) continue;
+      if (seen != "") seen = {seen, ", "};
+      seen = {seen, pass_text(burst_passes[i])};
+      if (burst_passes[i].voided) voided++;
+      else if (!burst_passes[i].writeback && error_load[burst_passes[i].load]) cancels.push_back(i);
+    end
+    if (rise < voided || rise > voided + cancels.size()) begin
+      fail($sformatf(
+           "%s: CE_COUNT rose by %0d between cycles %0d and %0d, expected %0d%s for the passes due there (%s)",
+           name,
+           rise,
+           count_samples[s-1].access,
+           count_samples[s].access,
+           voided,
+           cancels.size() > 0 ? $sformatf(
+               " to %0d", voided + cancels.size()
+           ) : "",
+           seen == "" ? "none" : seen
+           ));
+    end else if (rise == voided + cancels.size()) begin
+      foreach (cancels[c]) burst_passes[cancels[c]].in_error = 1;
+    end else if (rise > voided) begin
+      unexplained += rise - voided;
+      $display("%s: %0d events between cycles %0d and %0d left to the cancels of %s", name,
+               rise - voided, count_samples[s-1].access, count_samples[s].access, seen);
+    end
+  end
+  check(unexplained == 0, $sformatf(
+        "%s: %0d corrected events could not be told to a cancelled pass", name, unexplained));
+endfunction
 
 task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output int worst);
   longint unsigned va;
@@ -1059,9 +1204,9 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
   int error_words[$];
   int order[$];
   ref_op ops[$];
-  bit bounded[$];
-  int error_loads = 0;
-  int first = -1;
+  int load_of_seq[int];
+  bit error_load[$];
+  int error_passes = 0;
   bit stuck = kind inside {BURST_STUCK, BURST_STUCK_TWO};
   log_state_t log;
   worst = 0;
@@ -1090,53 +1235,90 @@ task automatic ecc_burst_round(string name, int pipe, burst_kind_e kind, output 
     end else flip_word(pa, way, bit_index);
   end
 
+  // Burst under watch
+  burst_passes.delete();
+  count_samples.delete();
+  burst_pipe = pipe;
+  burst_watch = 1;
+  count_polling = 1;
   foreach (order[k]) begin
     ref_op op = pinned_load(va + 8 * words[order[k]], 8, pipe, 1);
     op.gap = 0;
     ops.push_back(op);
+    load_of_seq[op.seq] = k;
+    error_load.push_back(0);
+    foreach (error_words[i]) if (words[order[k]] == error_words[i]) error_load[k] = 1;
   end
   wait_idle(name);
 
-  // The first load of a word in error
-  foreach (ops[k]) begin
-    bit in_error = 0;
-    foreach (error_words[i]) in_error |= words[order[k]] == error_words[i];
-    bounded.push_back(0);
-    if (!in_error) continue;
-    error_loads++;
-    if (first < 0 || first_issue_of_seq[ops[k].seq] < first_issue_of_seq[ops[first].seq]) first = k;
-  end
-  if (first >= 0) bounded[first] = 1;
+  // The poll stops three edges before the log is read, by which time its last transfer has ended.
+  repeat (ECC_SETTLE - 3) @(posedge clk);
+  count_polling = 0;
+  burst_watch   = 0;
+  repeat (3) @(posedge clk);
+  wait (!count_poll_running);
+  read_log(log);
+  check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
+  if (count_samples.size() > 0)
+    check(int'(log.ce_count) == count_samples[$].count, $sformatf(
+          "%s: CE_COUNT %0d after the burst, %0d at the last read while it ran",
+          name,
+          log.ce_count,
+          count_samples[$].count
+          ));
 
+  // One corrected event for each pass that read a word in error
+  foreach (burst_passes[i]) begin
+    if (load_of_seq.exists(burst_passes[i].seq))
+      burst_passes[i].load = load_of_seq[burst_passes[i].seq];
+    else fail($sformatf("%s: the %s is not of the burst", name, pass_text(burst_passes[i])));
+  end
+  mark_error_passes(name, error_load);
+  foreach (burst_passes[i]) error_passes += burst_passes[i].in_error;
+  check(int'(log.ce_count) == error_passes, $sformatf(
+        "%s: CE_COUNT %0d, expected %0d, one for each pass that read a word in error",
+        name,
+        log.ce_count,
+        error_passes
+        ));
+
+  // Every word in error is read from the array at least once.
+  foreach (error_words[i]) begin
+    bit read = 0;
+    foreach (burst_passes[n])
+    if (burst_passes[n].in_error && words[order[burst_passes[n].load]] == error_words[i]) read = 1;
+    check(read, $sformatf("%s: no pass read word %0d in error", name, error_words[i]));
+  end
+
+  // Every load with a pass that read a word in error is bounded.
   foreach (ops[k]) begin
     int latency = latency_of(ops[k]);
+    bit read_in_error = 0;
+    string passes = "";
+    foreach (burst_passes[n]) begin
+      if (burst_passes[n].load != k) continue;
+      read_in_error |= burst_passes[n].in_error;
+      if (passes != "") passes = {passes, ", "};
+      passes = {passes, pass_in_list(burst_passes[n])};
+    end
     check(u_rob.load_values.exists(ops[k].seq), $sformatf("%s: load %0d did not commit", name, k));
     check(pipe_of_seq.exists(ops[k].seq) && pipe_of_seq[ops[k].seq] == pipe, $sformatf(
           "%s: load %0d wrote back on another pipe than it issued on", name, k));
-    $display("%s: load %0d of word %0d issued at %0d, %0d cycles%s", name, k, words[order[k]],
-             first_issue_of_seq[ops[k].seq], latency, bounded[k] ? ", the first read of a word in error" : "");
-    if (!bounded[k]) continue;
+    $display("%s: load %0d of word %0d issued at %0d, %0d cycles, passes %s", name, k,
+             words[order[k]], first_issue_of_seq[ops[k].seq], latency, passes);
+    if (!read_in_error) continue;
     if (latency > worst) worst = latency;
     check(latency >= 0 && latency - HIT_LATENCY <= ECC_EXTRA_LIMIT, $sformatf(
-          "%s: load %0d of word %0d with a correctable error took %0d cycles, limit %0d",
+          "%s: load %0d of word %0d, issued in cycle %0d, read a word in error and took %0d cycles to its final writeback, limit %0d",
           name,
           k,
           words[order[k]],
+          first_issue_of_seq[ops[k].seq],
           latency,
           HIT_LATENCY + ECC_EXTRA_LIMIT
           ));
   end
 
-  // At most one corrected event for each load of a word in error
-  repeat (ECC_SETTLE) @(posedge clk);
-  read_log(log);
-  check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
-  check(log.ce_count >= 1 && log.ce_count <= error_loads, $sformatf(
-        "%s: CE_COUNT %0d, expected 1 to %0d, one at most for each load of a word in error",
-        name,
-        log.ce_count,
-        error_loads
-        ));
   if (stuck)
     foreach (error_words[i]) u_ram_access.release_data(data_ram_of(pa_of(va) + 8 * error_words[i]));
 endtask
@@ -1154,8 +1336,8 @@ task automatic test_ecc_same_pipe(int rounds);
     int pipe = round % LD_PIPES;
     burst_kind_e kind = burst_kind_e'((round / LD_PIPES) % 4);
     int round_worst;
-    ecc_burst_round($sformatf("same-pipe burst round %0d, pipe %0d, %s", round, pipe, kinds[kind]), pipe,
-                    kind, round_worst);
+    ecc_burst_round($sformatf("same-pipe burst round %0d, pipe %0d, %s", round, pipe, kinds[kind]),
+                    pipe, kind, round_worst);
     if (round_worst > worst) worst = round_worst;
   end
   $display("PERF ecc_same_pipe_cycles_worst %0d limit %0d", worst, HIT_LATENCY + ECC_EXTRA_LIMIT);
