@@ -450,6 +450,14 @@ Tests
        another address is flushed for an ordering violation, in 40 rounds of timing. The SC's result and a
        refetched load of its bytes are checked by the model. The test fails unless an ordering replay came within
        8 cycles of the probe in some round.
+   * - ``top_amo_fault_head_flush``
+     - An LR, SC or AMO with a poisoned base, a poisoned operand, a misaligned address, a page fault or an
+       access fault reaches the head with its address and operand issued, and the ROB flushes it 0 to 8 cycles
+       after the commit that makes it the head, as an interrupt, before it takes the head fault. The ROB
+       dispatches it again under the same index and with the same poison. From two cycles after the flush no
+       ``op_done`` may name that index until the atomic has issued again, and the refetched atomic must report
+       once with ``fault`` and trap with the model's cause. 126 rounds. Fails unless some flush came before the
+       atomic's first ``op_done`` and some after it.
    * - ``top_order_random``
      - The random traffic with loads issued ahead of older store addresses. Four in ten items are a store whose
        address issues 6 to 30 cycles after dispatch, on ten hot lines, followed by one to three loads of its bytes
@@ -511,6 +519,14 @@ Tests
        cycles before to three cycles after the cycle w of its writeback or cancel. With the flush at w or earlier
        the counts, ``STATUS`` and ``err_irq_o`` must stay clear. A later flush must leave one event of the right
        kind with its record.
+   * - ``top_vec_event_flush``
+     - A vector load reads a word with one flipped bit in its first or second access and is flushed 1 to 5 cycles
+       after its first access takes a load pipe (``ld_issue_ready_o`` low). The word lies in the first window of a
+       group load of EEW 64 and four registers, in the low or high half of such a window split over a line, or in
+       element 0 or 1 of a strided load with one element a line. With the flush at w or earlier (the third cycle
+       after the take) the counts and ``STATUS`` must stay clear, and a later flush must leave one corrected event
+       with its syndrome and address. The killed load is not dispatched again. A word of the second access counts
+       from the same take, so those rounds require both pipes to be taken in that cycle.
 
    * - ``top_lr_load_order``
      - R3-1. An LR of a shared word waits at the head behind a store whose data comes 120 cycles late, while a
@@ -681,10 +697,16 @@ Tests
        store's ``st_done``, and the committed value and final memory must match the model. With the ROB model
        told to drop ordering reports (``+ignore_ordrep``) the test fails on committed values.
    * - ``top_ecc_same_pipe``
-     - A cached line with single-bit errors in two words, and back-to-back hit loads on one pipe that read the
-       words in error and others. The first load of a word in error must write back finally within 9 cycles of
-       its issue (3 plus the 6 extra allowed) and log at most one corrected event, and every load must commit the
-       model's value.
+     - Sixteen rounds, on pipe 0 and pipe 1 in turn, each with a cached line holding one or two words in error (a
+       flipped bit, a stuck bit, two flipped words, or two stuck words in different RAMs), then seven back-to-back
+       hit loads on one pipe of the words in error and of clean words of the same line. ``CE_COUNT`` is read every
+       second cycle while the loads run. A pass has read a word in error when a late cancel voids its writeback,
+       or when it is a cancel of a load of such a word and ``CE_COUNT`` rises for it five cycles after the pass.
+       Every load with such a pass must write back finally within 9 cycles of its issue (3 plus the 6 extra
+       allowed). ``CE_COUNT`` must rise by exactly one for each such pass, in the window where its event is due,
+       and by nothing for any other pass. Each word in error must be read in error at least once, no uncorrected
+       event may be logged, and every load must write back on its own pipe and commit the model's value. Six
+       seeds (``top_ecc_same_pipe`` and ``_2`` to ``_6``).
    * - ``top_probe_forwarded_waiter``
      - Review case R11-1. A load of bytes of a store that waits in the CSB for its line's ``ACQ_M`` joins that
        miss, and a probe of the line follows the grant-ack. The probe must be answered before the whole hold of

@@ -147,11 +147,12 @@ module lsu_rob
   longint unsigned hook_flushes;
 
   // Directed interrupt for tests: flush an op a set number of cycles after it becomes the head, without
-  // granting it meanwhile
+  // granting it or trapping on its fault meanwhile
   ref_op head_flush_op;
   int head_flush_delay;
   int head_flush_wait;
   longint unsigned head_flushes;
+  bit keep_poison = 0;  // an op dispatched again carries the poison of its first dispatch
 
   // Offered dispatch group, held until accepted
   bit group_valid;
@@ -488,8 +489,8 @@ module lsu_rob
     entry.is_sq = is_sq_kind(op.kind);
     if (!wrong_path) begin
       int count = dispatch_count.exists(op.seq) ? dispatch_count[op.seq] : 0;
-      entry.poison_base = op.base_poison && count == 0;
-      entry.poison_data = op.data_poison && count == 0;
+      entry.poison_base = op.base_poison && (count == 0 || keep_poison);
+      entry.poison_data = op.data_poison && (count == 0 || keep_poison);
     end else begin
       entry.poison_base = chance(5);
       entry.poison_data = chance(5);
@@ -943,9 +944,11 @@ module lsu_rob
     flush_idx = 0;
 
     // Trap at the head, after a random wait where a test asks for one. A head load named by an ordering
-    // replay is refetched instead, because its fault may come from a word that an older store covers.
+    // replay is refetched instead, because its fault may come from a word that an older store covers. A
+    // directed interrupt of the head is taken ahead of its fault.
     if (live_count() > 0 && rob[head] != null && !rob[head].killed && !rob[head].wrong_path &&
         !(ordrep_pending && ordrep_idx == head) &&
+        !(head_flush_op != null && rob[head].op == head_flush_op) &&
         (rob[head].wb_fault || rob[head].st_fault || rob[head].op_fault) && head_fault_valid_i &&
         head_fault_i.rob_idx == head && trap_wait_done()) begin
       rob_entry entry = rob[head];

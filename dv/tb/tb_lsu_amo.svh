@@ -757,3 +757,212 @@ task automatic test_amo_sc_ordrep();
   check(close > 0, "no ordering flush came near a probe of the SC's line");
   drain_and_compare();
 endtask
+
+// ATOMIC FAULT FLUSHED AT THE HEAD
+typedef enum int {
+  AMO_FAULT_BASE_POISON,
+  AMO_FAULT_DATA_POISON,
+  AMO_FAULT_MISALIGNED,
+  AMO_FAULT_PAGE,
+  AMO_FAULT_ACCESS
+} amo_fault_e;
+
+typedef struct {
+  int first_idx;
+  int refetch_idx;
+  bit operands_in;  // address and operand issued by the flush
+  longint unsigned first_done;  // op_done before the flush
+  longint unsigned flush;
+  int dones;  // op_done of the refetched atomic
+  bit done_fault;
+} amo_head_round_t;
+
+localparam int AMO_HEAD_FLUSH_LAST = 8;  // cycles after the commit that makes the atomic the head
+
+function automatic string amo_fault_text(amo_fault_e fault);
+  case (fault)
+    AMO_FAULT_BASE_POISON: return "a poisoned base";
+    AMO_FAULT_DATA_POISON: return "a poisoned operand";
+    AMO_FAULT_MISALIGNED: return "a misaligned address";
+    AMO_FAULT_PAGE: return "a page fault";
+    default: return "an access fault";
+  endcase
+endfunction
+
+// Killed entries stay in the ROB model until their index is dispatched again.
+function automatic bit atomic_issued(int idx, ref_op op, bit live);
+  if (u_rob.rob[idx] == null || u_rob.rob[idx].op != op || (live && u_rob.rob[idx].killed))
+    return 0;
+  return u_rob.rob[idx].sta_issued && (op.kind == K_LR || u_rob.rob[idx].std_issued);
+endfunction
+
+task automatic watch_amo_head_flush(string name, ref_op op, ref bit stop,
+                                    output amo_head_round_t seen);
+  int idx = -1;
+  seen = '{-1, -1, 0, 0, 0, 0, 0};
+  while (!stop) begin
+    @(negedge clk);
+    if (!rst_n) continue;
+    if (idx < 0) begin
+      idx = rob_idx_of(op);
+      seen.first_idx = idx;
+    end
+    if (idx < 0) continue;
+    if (seen.flush == 0 && flush_valid && flush_rob_idx == rob_idx_t'(idx)) begin
+      seen.flush = cycle;
+      seen.operands_in = atomic_issued(idx, op, 0);
+    end
+    if (seen.flush != 0 && seen.refetch_idx < 0) seen.refetch_idx = rob_idx_of(op);
+    if (!(op_done_valid && op_done.rob_idx == rob_idx_t'(idx))) continue;
+    if (seen.flush == 0) begin
+      if (seen.first_done == 0) seen.first_done = cycle;
+    end else if (cycle >= seen.flush + 2) begin
+      if (atomic_issued(idx, op, 1)) begin
+        seen.dones++;
+        seen.done_fault = op_done.fault;
+      end else
+        fail($sformatf(
+             "%s: op_done of kind %0d with fault %b for ROB %0d in cycle %0d, %0d cycles after the flush that killed it, before the refetched atomic issued",
+             name,
+             op_done.kind,
+             op_done.fault,
+             idx,
+             cycle,
+             cycle - seen.flush
+             ));
+    end
+  end
+endtask
+
+// A poisoned base ranks above the address faults, and a poisoned operand below them.
+function automatic int atomic_cause(ref_op op);
+  ref_result_t expected = model.evaluate(op);
+  lcr_cause_e  cause = CAUSE_NONE;
+  if (op.base_poison) cause = CAUSE_HW_ERROR;
+  else if (expected.fault) cause = expected.cause;
+  else if (op.data_poison && op.kind != K_LR) cause = CAUSE_HW_ERROR;
+  return int'(cause);
+endfunction
+
+// An LR, SC or AMO whose fault is known before it can start waits behind an older load that issues 80 cycles
+// late, so it reaches the head with its address and operand issued. The ROB flushes it 0 to 8 cycles after the
+// commit that makes it the head, as an interrupt, and dispatches it again under the same index. From the second
+// cycle after the flush no op_done may name that index until the refetched atomic has issued. The refetched
+// atomic must report once with its fault and trap with the model's cause. The ROB keeps the poison of a refetched
+// atomic, as a core that reads the same poisoned register again would.
+task automatic test_amo_fault_head_flush();
+  // verilator no_inline_task
+  longint unsigned x = DATA_VA + 4096 * 11 + 'h2c0;
+  ref_kind_e kinds[3] = '{K_AMO, K_SC, K_LR};
+  int rounds = 0;
+  int unsigned before_done = 0;
+  int unsigned after_done = 0;
+  map_sv39();
+  gap_max = 0;
+  disp_slot_pct = 100;
+  u_rob.keep_poison = 1;
+  void'(load(x, 8, 0, -1, 0));
+  wait_idle("warming the atomics' line");
+  foreach (kinds[k]) begin
+    for (int f = 0; f <= int'(AMO_FAULT_ACCESS); f++) begin
+      amo_fault_e fault = amo_fault_e'(f);
+      if (kinds[k] == K_LR && fault == AMO_FAULT_DATA_POISON) continue;
+      for (int delay = 0; delay <= AMO_HEAD_FLUSH_LAST; delay++) begin
+        longint unsigned offset = 8 * longint'(rounds % 8);
+        longint unsigned va = x + offset;
+        int bytes = 8;
+        lcr_amo_e func = lcr_amo_e'(urange(0, 8));
+        bit aq = chance(30);
+        bit rl = chance(30);
+        string fault_text = amo_fault_text(fault);
+        ref_op op;
+        amo_head_round_t seen;
+        bit stop = 0;
+        string name;
+        string done_text = "no op_done before it";
+        longint unsigned flushes_before = u_rob.head_flushes;
+        longint unsigned traps_before = u_rob.traps;
+        int cause;
+        int trapped_cause = -1;
+        case (fault)
+          AMO_FAULT_MISALIGNED: begin
+            va += 4;
+            if (kinds[k] == K_SC) begin
+              va += 1;
+              bytes = 4;
+            end
+          end
+          AMO_FAULT_PAGE: va = FAULT_VA + 'h8 + offset;
+          AMO_FAULT_ACCESS: va = IO_VA + 'h40 + offset;
+          default: ;
+        endcase
+
+        // The older load holds the head while the atomic issues.
+        void'(load(lines[rounds%lines.size()], 8, 0, 80, 0));
+        op = atomic_op(kinds[k], func, va, bytes, {$urandom, $urandom}, aq, rl, 1, 0);
+        op.base_poison = fault == AMO_FAULT_BASE_POISON;
+        op.data_poison = fault == AMO_FAULT_DATA_POISON;
+        void'(load(lines[(rounds+5)%lines.size()], 8, 0, -1, 0));
+        cause = atomic_cause(op);
+        name = $sformatf(
+            "%s with %s, flushed %0d cycles after the commit that makes it the head",
+            op.text(),
+            fault_text,
+            delay
+        );
+        u_rob.head_flush_op = op;
+        u_rob.head_flush_delay = delay;
+        u_rob.head_flush_wait = -1;
+        fork
+          watch_amo_head_flush(name, op, stop, seen);
+          begin
+            wait_idle(name);
+            stop = 1;
+          end
+        join
+        u_rob.head_flush_op = null;
+        rounds++;
+
+        // Flush, refetch and trap
+        if (u_rob.trap_cause.exists(op.seq)) trapped_cause = u_rob.trap_cause[op.seq];
+        check(cause != int'(CAUSE_NONE), $sformatf("%s: the model finds no fault", name));
+        check(u_rob.head_flushes == flushes_before + 1 && seen.flush != 0, $sformatf(
+              "%s: the atomic was not flushed", name));
+        check(seen.operands_in, $sformatf("%s: flushed before its operands issued", name));
+        check(seen.refetch_idx == seen.first_idx, $sformatf(
+              "%s: dispatched again as ROB %0d, first as ROB %0d",
+              name,
+              seen.refetch_idx,
+              seen.first_idx
+              ));
+        check(seen.dones == 1 && seen.done_fault, $sformatf(
+              "%s: %0d op_done of the refetched atomic with fault %b, expected one with fault",
+              name,
+              seen.dones,
+              seen.done_fault
+              ));
+        check(u_rob.traps == traps_before + 1 && trapped_cause == cause && result_of_op(op) == -1,
+              $sformatf(
+              "%s: %0d traps, cause %0d, expected one trap with cause %0d",
+              name,
+              u_rob.traps - traps_before,
+              trapped_cause,
+              cause
+              ));
+        if (seen.first_done == 0 || seen.flush < seen.first_done) before_done++;
+        else after_done++;
+        if (seen.first_done != 0) done_text = $sformatf("op_done in cycle %0d", seen.first_done);
+        $display("case %s: flush in cycle %0d, %s", name, seen.flush, done_text);
+      end
+    end
+  end
+  u_rob.keep_poison = 0;
+  gap_max = 1;
+  disp_slot_pct = 80;
+  $display(
+      "atomic fault flushed at the head: %0d rounds, %0d flushed before its op_done, %0d after it",
+      rounds, before_done, after_done);
+  expect_reached("faulting atomic flushed before its op_done", 0, before_done);
+  expect_reached("faulting atomic flushed after its op_done", 0, after_done);
+  drain_and_compare();
+endtask

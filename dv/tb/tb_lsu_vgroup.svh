@@ -694,3 +694,126 @@ task automatic test_vec_split_low_half(int rounds);
   vec_report();
   drain_and_compare();
 endtask
+
+// ERROR EVENT OF A FLUSHED VECTOR LOAD
+// A vector load reads a word with one flipped bit in its first access, and the ROB flushes it 1 to 5 cycles
+// after that access takes a load pipe (ld_issue_ready_o low). The access's w is the third cycle after the take,
+// so a flush up to w drops its event and a later one leaves exactly one corrected event with its record. The
+// killed load is not dispatched again, so no later pass reads the word.
+typedef enum int {
+  VEVENT_GROUP,  // group load, first window in one line
+  VEVENT_SPLIT_LOW,  // group load, first window split over a line, error in its low half
+  VEVENT_SPLIT_HIGH,  // the same, error in its high half
+  VEVENT_STRIDED,  // strided load, one element a line, error in element 0
+  VEVENT_STRIDED_SECOND  // the same, error in element 1
+} vec_event_form_e;
+
+localparam int VEC_EVENT_PAGE = 16;
+localparam int VEC_EVENT_W = 3;  // take of a load pipe to w
+localparam int VEC_EVENT_FLUSH_LAST = 5;
+
+function automatic string vec_event_text(vec_event_form_e form);
+  case (form)
+    VEVENT_GROUP: return "group load, word in its first window";
+    VEVENT_SPLIT_LOW: return "group load, word in the low half of its split first window";
+    VEVENT_SPLIT_HIGH: return "group load, word in the high half of its split first window";
+    VEVENT_STRIDED: return "strided load, word of element 0";
+    default: return "strided load, word of element 1";
+  endcase
+endfunction
+
+task automatic vec_event_flush_round(vec_event_form_e form, int offset, int round,
+                                     output bit [LD_PIPES-1:0] pipes);
+  longint unsigned base = VEC_VA + 4096 * VEC_EVENT_PAGE + 512 * round;
+  longint unsigned word_va;
+  longint unsigned word_pa;
+  int first_bit = urange(0, 71);
+  int way;
+  bit strided = form inside {VEVENT_STRIDED, VEVENT_STRIDED_SECOND};
+  // The word of a later access counts from the same take only when both pipes are taken together.
+  bit second = form inside {VEVENT_SPLIT_HIGH, VEVENT_STRIDED_SECOND};
+  ref_vop op;
+  longint unsigned take_at = 0;
+  longint unsigned planned = 0;
+  longint unsigned flush_at = 0;
+  bit logged = offset > VEC_EVENT_W;
+  string name;
+  string outcome = "dropped";
+  log_state_t log;
+  pipes = '0;
+
+  if (form inside {VEVENT_SPLIT_LOW, VEVENT_SPLIT_HIGH}) base += 48;
+  case (form)
+    VEVENT_SPLIT_HIGH: word_va = base + 16;
+    VEVENT_STRIDED_SECOND: word_va = base + 64;
+    default: word_va = base;
+  endcase
+  word_pa = pa_of(word_va);
+  randomize_vregs();
+  warm_lines(base, base + (strided ? 192 : 127));
+  wait_idle("warming the lines of a vector load");
+  clear_log();
+  find_way(word_pa >> 6, way);
+  flip_word(word_pa, way, first_bit);
+  if (strided) op = vop(0, VMODE_STRIDED, 3, 0, 4, base, 8, 0, 1, 0, 64, 0, 0, 0, 1, 0);
+  else op = vop(0, VMODE_UNIT, 3, 2, vlmax_of(3, 2), base, 8, 0, 1, 0, 0, 0, 0, 0, 1, 0);
+  name = $sformatf("%s %h, flush %0d cycles after the take", vec_event_text(form), word_pa, offset);
+
+  fork
+    begin
+      while (!vop_issue_cycle_of_seq.exists(op.seq)) @(negedge clk);
+      for (int n = 0; n < 400 && take_at == 0; n++) begin
+        if (ld_issue_ready != '1) begin
+          take_at = cycle;
+          pipes   = ~ld_issue_ready;
+        end else @(negedge clk);
+      end
+      if (take_at != 0) begin
+        planned = take_at + longint'(offset);
+        while (cycle + 1 < planned) @(negedge clk);
+        flush_request_seq = op.seq;
+        flush_request = 1;
+        @(negedge clk);
+        if (flush_valid && seq_of_rob(flush_rob_idx) == op.seq) flush_at = cycle;
+        if (u_rob.next_seq == op.seq) u_rob.next_seq = op.seq + 1;
+      end
+    end
+    wait_idle(name);
+  join
+  flush_request = 0;
+  vop_issue_cycle_of_seq.delete(op.seq);
+
+  check(take_at != 0 && flush_at == planned, $sformatf(
+        "%s: the flush came in cycle %0d, planned for %0d (take %0d)",
+        name,
+        flush_at,
+        planned,
+        take_at
+        ));
+  check(!second || pipes == '1, $sformatf(
+        "%s: the first take held pipes %b, expected both for the second access", name, pipes));
+  check(!op.committed && !op.trapped, $sformatf("%s: the load committed or trapped", name));
+  expect_counts(name, int'(logged), 0, log);
+  if (logged) expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(first_bit), word_pa);
+  else check(log.status == 0, $sformatf("%s: STATUS %h, expected no record", name, log.status));
+  if (logged) outcome = "logged";
+  $display("case %s: take in cycle %0d on pipes %b, flush in cycle %0d, event %s", name, take_at,
+           pipes, flush_at, outcome);
+endtask
+
+task automatic test_vec_event_flush();
+  // verilator no_inline_task
+  int round = 0;
+  int unsigned taken[LD_PIPES] = '{default: 0};
+  map_vec();
+  group_pace();
+  for (int f = 0; f <= int'(VEVENT_STRIDED_SECOND); f++)
+    for (int offset = 1; offset <= VEC_EVENT_FLUSH_LAST; offset++) begin
+      bit [LD_PIPES-1:0] pipes;
+      vec_event_flush_round(vec_event_form_e'(f), offset, round++, pipes);
+      for (int p = 0; p < LD_PIPES; p++) taken[p] += pipes[p];
+    end
+  for (int p = 0; p < LD_PIPES; p++)
+    expect_reached($sformatf("first take on pipe %0d", p), 0, taken[p]);
+  drain_and_compare();
+endtask
