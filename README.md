@@ -123,14 +123,14 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Cycles with a sub-bank conflict, same run | 5.9% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
 | CSB occupancy, same run | 14.7 of 16 entries, full 3.5% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 24.88 B a cycle (25.20 under Verilator), 16.9 with dirty victims (16.7 under Verilator) | at least 25 without dirty victims (missed on the simulator) | `make test` (`top_refill`, both simulators) |
-| Extra cycles of a load with a correctable error, issue to final writeback | 5 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own | at most 6 | `make test` (`top_ecc`, both simulators) |
+| Extra cycles of a load with a correctable error, issue to final writeback | 5 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own, and for every load whose pass reads a word in error in back-to-back bursts on one pipe, flipped or stuck, at six seeds | at most 6 | `make test` (`top_ecc`, `top_ecc_same_pipe`, both simulators) |
 | Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.2 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
 | Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.2, 23.9 under Verilator (bytes from `vstart` to `vl` 17.9, active bytes 14.3) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -277.8 ps, total negative slack -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2) | 0 or more (missed) | `make synth` |
-| Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 205,911 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -170.0 ps, total negative slack -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2) | 0 or more (missed) | `make synth` |
+| Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 224,482 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.8% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
 | `make ci` on a clean clone through `.ci/run`, 8 cores shared with a layout's equivalence run | 902 s: lint, elab, proofs, tests and coverage side by side 774 s, then mutants 128 s, for 144 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
@@ -177,25 +177,31 @@ been run on the present RTL.
 
 - With dirty victims the refill stream reaches 16.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the loss has not been looked into.
-- Under Verilator alone, `spike_vec_fault` and `spike_vec_fault_init` fail: a 7-element EEW 16 unit-stride load
-  that ends at a page boundary commits 00 in a byte where Spike has f4. The simulator passes both. This may be
-  data corruption that the simulator's start state hides, and its cause has not been found. Both are listed in
-  `dv/known_failing.list` for Verilator.
 - Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
   24 (`top_vec_partial_throughput`, 24.2 on the simulator), listed in `dv/known_failing.list`.
-- The block does not close at 400 MHz. `make synth` of the final RTL misses 2.5 ns by 277.8 ps, with a total
-  negative slack of -5.2 ns over 121 endpoints (692,851 cells, 116,384 um2). The worst path is the hold tracker's
-  search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register (-278 ps, 5
-  endpoints). The others run from the cache's L3 load queue index into the hold tracker's waiter places (-86 ps,
-  72 endpoints), from the vector sequencer's head into its written and started flags (-28 ps, 36 endpoints), from
-  the group store engine's state into the LQ's marks (-12 ps) and from the SQ's commit pointer into its fence block
-  (-12 ps). Two attempts at the restructuring (registered RAM inputs, the registered decode status and late stage,
-  registered queue answers, registered vector requests into L0, early compares for the miss allocation) took the
-  block from -256 ps (total -31.6 ns) to -16 ps over 5 endpoints on the RTL before the hold tracker took the
-  lowest free entry. That change fixed held lines that were overwritten while the tracker had room (a line given
+- The block does not close at 400 MHz at full size. `make synth` of the final RTL misses 2.5 ns by 170.0 ps, with
+  a total negative slack of -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2). The worst path is the hold
+  tracker's search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register
+  (-170 ps, 5 endpoints). The others run from a load pipe's L2 physical address into the cache's victim candidate
+  tag (-148 ps, 38 endpoints), from the cache's L3 load queue index into the hold tracker's waiter places (-57 ps,
+  123 endpoints), from the dispatch register into the LQ's head ROB index (-41 ps, 8 endpoints) and valid bits
+  (-6 ps, 3 endpoints), and from the atomics unit's operand into its sum (-3 ps). Two attempts at the
+  restructuring (registered RAM inputs, the registered decode status and late stage, registered queue answers,
+  registered vector requests into L0, early compares for the miss allocation) took the block from -256 ps (total
+  -31.6 ns) to -16 ps over 5 endpoints on the RTL before the hold tracker took the lowest free entry. That change fixed held lines that were overwritten while the tracker had room (a line given
   up before its drain wrote it, and a lost reservation), and its oldest-entry search is now the worst path.
   Synthesis moves paths by tens of picoseconds between runs of nearly the same RTL. `make synth` writes the failing
   endpoints and the layout estimate's paths into `build/synth`.
+- A fill or a store's drain write to a word that a load read with a correctable error, between the load's two
+  passes, drops the corrected word. The second pass then reads the array again and pays another replay when the
+  bit is stuck, or a refill when a probe takes the line meanwhile. A monitor outside the suite measured 10 and
+  17 extra cycles on a few loads of the random test with errors at seeds 1 to 40, against the limit of 6 (R14-3 in
+  `doc/design_review.rst`). No test bounds the extra cycles of loads in random traffic.
+- In random traffic the ROB model flushes younger operations only while no operation at the head holds a
+  non-speculative grant, so a flush younger than a granted uncached access or atomic is tested only by
+  `top_io_store_younger_flush`.
+- No test checks the cycle of a fence's `op_done`, that `rob_head_i` is taken before the commits of its cycle, or
+  an LSU reset with a walk or a VRF read outstanding, which the interface asks the walker and the VRF to drop.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
