@@ -541,6 +541,30 @@ Tests
        with another hart's write of the word is swept from 11 cycles before the younger load's issue to 8 after,
        and the older load issues 60 cycles later and misses. The load-load invariant is checked, and the test
        fails unless some correction replay met a probe in that window and some pair was reordered.
+   * - ``top_ecc_busy_after_probe``
+     - R14-2. A load X reads a word with one flipped bit, and a younger load X2 of the word issues on the same pipe
+       3 or 4 cycles later, so its L2 falls in the three cycles that the correction buffer holds the word. X2's tags
+       cannot tell whether the line is present, because a check bit of another valid way was flipped in the pipe's
+       tag copy after X read its tags, or because a fill of another line of the set writes the tag row while X2 is
+       in L0 or L1, which the testbench finds by reading the row every cycle. A probe to I with another hart's write
+       of the word is swept from 2 cycles before X's issue to 1 or 2 after, and an older load M issues 60 cycles
+       after X and misses. X2 must commit the value that M read, which the load-load invariant checks as well. A
+       round counts when X's writeback is voided by a late cancel and the probe's answer comes no later than the
+       cycle after X2's issue, so the probe did not mark X2. 36 rounds. Fails unless rounds counted on both pipes,
+       with a tag error at both spacings and with a fill. A buffer that serves every pass whose tags are busy or in
+       error gives X2 the bytes read before the probe, which fails every round that counts.
+   * - ``top_ecc_killed_replay``
+     - R14-1. A load X reads a word with one flipped bit and is flushed from one cycle before to two cycles after
+       its writeback in cycle w. A flush in w kills X in L4 before its correction replay is picked, and one in w+1
+       kills the replay in its L0 slot. An older load N of the word issues on the same pipe from w to w+2, after a
+       probe to I with another hart's write swept around X's issue, and the oldest load M issues 60 cycles after X
+       and misses. A round counts when the flush came in w or w+1, no wakeup of the replay followed, N's L2 fell in
+       the buffer's hold, the probe's answer came no later than the cycle after N's issue and M read the new value.
+       N must then commit it too. Where N cannot have read the word in error, the corrected event of X's first pass
+       must be logged exactly when the flush came after w. 96 rounds. Fails unless some round on each pipe had N in
+       the slot after X's L4. N's tags show the miss, so a buffer that serves every pass with busy or erroneous tags
+       passes too. The test guards the rule that only the live correction replay of the load that read the words is
+       served without a hit.
    * - ``top_lost_probe``
      - R3-6. A dirty line is lost in all three tag copies, found by a load of another line of its set or by the
        probe itself. The probe of the lost line must be answered with ``PACK_DATA``, ``had`` I and two corrupt
@@ -1963,14 +1987,14 @@ an unknown output in the first cycle. With only its reset and set tied off it fa
 Results
 ~~~~~~~
 
-On the netlist of ``make synth`` of the final RTL (692,851 cells), with other jobs loading every core:
+On the netlist of ``make synth`` of the final RTL (695,601 cells), with a layout loading six of the eight cores:
 
 ====================  ===================================================  =========
 Run                   Result                                               Wall time
 ====================  ===================================================  =========
-``gate_random``       passes, 205,911 checks, 1,919 grants and 273 probes  229 s
-``gate_reset_x``      passes, 1,046 checks over 972 cycles                 5 s
-``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 6 s
+``gate_random``       passes, 224,482 checks, 2,002 grants and 295 probes  92 s
+``gate_reset_x``      passes, 1,046 checks over 972 cycles                 2 s
+``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 1 s
 ====================  ===================================================  =========
 
 Equivalence

@@ -1324,6 +1324,8 @@ module tb_lsu;
       "probe_repair_bound": test_probe_repair_bound(8);
       "store_load_late": test_store_load_late(96);
       "ecc_same_pipe": test_ecc_same_pipe(16);
+      "ecc_busy_after_probe": test_ecc_busy_after_probe();
+      "ecc_killed_replay": test_ecc_killed_replay(96);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

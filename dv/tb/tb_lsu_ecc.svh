@@ -1343,3 +1343,431 @@ task automatic test_ecc_same_pipe(int rounds);
   $display("PERF ecc_same_pipe_cycles_worst %0d limit %0d", worst, HIT_LATENCY + ECC_EXTRA_LIMIT);
   drain_and_compare();
 endtask
+
+// CORRECTION BUFFER AFTER A PROBE
+// A load X reads word W of line A with one flipped bit in cycle t (its L3), so the correction buffer of its pipe
+// holds the corrected W from t+2 to t+4, and another hart takes A with a probe to I and writes W. A later pass of
+// another load of W on that pipe whose L2 falls in the hold must not take the pre-probe bytes from the buffer.
+localparam int BUFFER_DELAY = 24;  // dispatch to the first issue of X
+localparam int OLDER_DELAY = 60;  // and of the older load M, which then misses
+
+// Load, probe and flush events at the ports while a round runs, sampled between edges
+typedef enum int {
+  EVENT_ISSUE,
+  EVENT_WAKEUP,
+  EVENT_WRITEBACK,
+  EVENT_CANCEL,
+  EVENT_LATE_CANCEL,
+  EVENT_PROBE,
+  EVENT_ANSWER,
+  EVENT_FLUSH
+} port_event_e;
+
+typedef struct {
+  port_event_e kind;
+  longint unsigned cycle;
+  int pipe;
+  int seq;  // program position of the load, or of the op a flush starts from
+  longint unsigned value;  // writeback data, or the line of a probe or its answer
+} port_event_t;
+
+bit port_watch;
+port_event_t port_events[$];
+
+always @(negedge clk) begin
+  if (rst_n && port_watch) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ld_issue_valid[p] && ld_issue_ready[p] && u_rob.ld_offer[p] != null &&
+          u_rob.ld_offer[p].op != null)
+        port_events.push_back('{EVENT_ISSUE, cycle, p, u_rob.ld_offer[p].op.seq, 0});
+      if (ld_wakeup_valid[p])
+        port_events.push_back('{EVENT_WAKEUP, cycle, p, seq_of_rob(ld_wakeup_rob_idx[p]), 0});
+      if (ld_wb_valid[p])
+        port_events.push_back('{EVENT_WRITEBACK, cycle, p, seq_of_rob(ld_wb[p].rob_idx),
+                              ld_wb[p].data});
+      if (ld_cancel_valid[p])
+        port_events.push_back('{EVENT_CANCEL, cycle, p, seq_of_rob(ld_cancel_rob_idx[p]), 0});
+      if (ld_late_cancel_valid[p])
+        port_events.push_back('{EVENT_LATE_CANCEL, cycle, p, seq_of_rob(ld_late_cancel_rob_idx[p]),
+                              0});
+    end
+    if (prb_valid && prb_ready)
+      port_events.push_back('{EVENT_PROBE, cycle, 0, -1, longint'(prb.line)});
+    if (pack_valid && pack_ready && !pack.beat)
+      port_events.push_back('{EVENT_ANSWER, cycle, 0, -1, longint'(pack.line)});
+    if (flush_valid) port_events.push_back('{EVENT_FLUSH, cycle, 0, seq_of_rob(flush_rob_idx), 0});
+  end
+end
+
+// First cycle of an event of a load on a pipe, 0 when there is none
+function automatic longint unsigned load_event_cycle(port_event_e kind, int seq, int pipe);
+  foreach (port_events[i])
+  if (port_events[i].kind == kind && port_events[i].seq == seq && port_events[i].pipe == pipe)
+    return port_events[i].cycle;
+  return 0;
+endfunction
+
+function automatic bit load_event_at(port_event_e kind, int seq, int pipe, longint unsigned at);
+  foreach (port_events[i])
+  if (port_events[i].kind == kind && port_events[i].seq == seq && port_events[i].pipe == pipe &&
+      port_events[i].cycle == at)
+    return 1;
+  return 0;
+endfunction
+
+function automatic longint unsigned line_event_cycle(port_event_e kind, longint unsigned line);
+  foreach (port_events[i])
+  if (port_events[i].kind == kind && port_events[i].value == line) return port_events[i].cycle;
+  return 0;
+endfunction
+
+function automatic longint unsigned flush_cycle_of(int seq);
+  foreach (port_events[i])
+  if (port_events[i].kind == EVENT_FLUSH && port_events[i].seq == seq) return port_events[i].cycle;
+  return 0;
+endfunction
+
+function automatic bit committed_as(ref_op op, longint unsigned value);
+  return u_rob.load_values.exists(op.seq) && u_rob.load_values[op.seq] == value;
+endfunction
+
+function automatic string committed_text(ref_op op);
+  return u_rob.load_values.exists(op.seq) ? $sformatf("%h", u_rob.load_values[op.seq]) : "nothing";
+endfunction
+
+// The probe is queued so that its handshake comes near X's issue, counted from X's dispatch.
+task automatic probe_near_issue(ref_op first_load, longint unsigned pa, int delay, int lead);
+  // verilator no_inline_task
+  longint unsigned dispatched = 0;
+  for (int n = 0; n < 400 && dispatched == 0; n++) begin
+    @(posedge clk);
+    dispatched = dispatch_edge_of(first_load);
+  end
+  while (cycle < dispatched + delay - 3 + lead) @(posedge clk);
+  probe_queue.push_back('{pa >> 6, PRB_TO_I, 0});
+  other_word_write(pa);
+endtask
+
+// R14-2
+// X2, a younger load of W on X's pipe, issues 3 or 4 cycles after X, so its L2 falls in the hold, and its tags
+// cannot tell whether A is present. In the first rounds one check bit of another valid way of the set is flipped
+// in the pipe's tag copy once X has read its tags. In the others a miss of another line of the set is aimed so that
+// its fill writes the tag row while X2 is in L0 or L1, and the testbench finds the write by reading the row every
+// cycle.
+// The probe is swept around X's issue. M, older than X2, issues 60 cycles after X and misses, so it reads the other
+// hart's value, and X2 must then return it too. A round hits when X's first pass is voided by a late cancel, X2's
+// tags are busy or in error and the probe's answer comes no later than the cycle after X2's issue. The probe marks
+// its loads in the cycle before its answer at the latest, and a load is marked only from its L1 on, so the line
+// was gone when X2 reached L2 and the probe did not mark it.
+localparam int FILL_DELAY = 64;  // dispatch to the first issue of X when a fill makes the tags busy
+localparam int FILL_TO_TAG = 47;  // first issue of a miss to its fill's tag write, with the L2 at its fixed latency
+
+// Cycle in which the fill of a line writes its tag into a load pipe's copy, found from the row of the next cycle
+task automatic watch_tag_write(input int copy, input longint unsigned line, input int cycles,
+                               output longint unsigned written);
+  // verilator no_inline_task
+  logic [TAG_ROW_W-1:0] row;
+  written = 0;
+  for (int n = 0; n < cycles && written == 0; n++) begin
+    read_tag_row(copy, line, row);
+    for (int w = 0; w < WAYS; w++)
+    if (row[TAG_CW_W*w+:TAG_W] == TAG_W'(line >> 6)) written = cycle - 1;
+  end
+endtask
+
+task automatic busy_after_probe_round(input int round, input int pipe, input int spacing,
+                                      input int lead, input bit by_fill, input int fill_offset,
+                                      output bit hit);
+  // verilator no_inline_task
+  string name = $sformatf("round %0d, pipe %0d, tag error", round, pipe);
+  string busy_text = "tag flip";
+  string verdict = "";
+  longint unsigned va = shared_word_va(round % 12);
+  longint unsigned pa = pa_of(va);
+  longint unsigned line = pa >> 6;
+  longint unsigned other_va = fresh_in_set(set_of(line));
+  int delay = by_fill ? FILL_DELAY : BUFFER_DELAY;
+  int way;
+  int other_way;
+  longint unsigned old_value;
+  longint unsigned new_value;
+  longint unsigned busy = 0;  // cycle of the tag flip or of the fill's tag write
+  longint unsigned first_issue;
+  longint unsigned younger_issue;
+  longint unsigned probed;
+  longint unsigned answered;
+  bit voided;
+  bit in_hold;
+  bit tags_busy;
+  bit older_new;
+  ref_op first_load;
+  ref_op older_load;
+  ref_op younger_load;
+
+  if (by_fill) begin
+    name = $sformatf("round %0d, pipe %0d, fill", round, pipe);
+    busy_text = "tag write";
+  end
+  void'(load(va - 8, 8, 0, 0, 0));
+  if (!by_fill) void'(load(other_va, 8, 0, 0, 0));
+  wait_idle("bringing the line in");
+  find_way(line, way);
+  if (!by_fill) find_way(line_pa(other_va), other_way);
+  flip_word(pa, way, urange(0, WORD_CW_W - 1));
+  old_value = read_l2(pa, 8);
+
+  // Round under watch
+  port_events.delete();
+  port_watch = 1;
+  if (by_fill)
+    void'(pinned_load(other_va, 8, 1 - pipe, delay + spacing - FILL_TO_TAG + fill_offset));
+  first_load   = pinned_load(va, 8, pipe, delay);
+  older_load   = load(va, 8, 0, delay + OLDER_DELAY, 0);
+  younger_load = pinned_load(va, 8, pipe, delay + spacing);
+  fork
+    probe_near_issue(first_load, pa, delay, lead);
+    if (by_fill) watch_tag_write(pipe, line_pa(other_va), 400, busy);
+    else begin
+      for (int n = 0; n < 400 && !first_issue_of_seq.exists(first_load.seq); n++) @(negedge clk);
+      @(negedge clk);
+      flip_tag(pipe, line_pa(other_va), other_way, TAG_W + 3);
+      busy = cycle;
+    end
+    wait_idle("a load with a correctable word and a younger load of the word after a probe");
+  join
+  port_watch = 0;
+  new_value = read_l2(pa, 8);
+
+  // Timing
+  first_issue = load_event_cycle(EVENT_ISSUE, first_load.seq, pipe);
+  younger_issue = load_event_cycle(EVENT_ISSUE, younger_load.seq, pipe);
+  probed = line_event_cycle(EVENT_PROBE, line);
+  answered = line_event_cycle(EVENT_ANSWER, line);
+  voided = first_issue != 0 &&
+      load_event_at(EVENT_WRITEBACK, first_load.seq, pipe, first_issue + HIT_LATENCY) &&
+      load_event_at(EVENT_LATE_CANCEL, first_load.seq, pipe, first_issue + HIT_LATENCY + 1);
+  in_hold = first_issue != 0 && younger_issue >= first_issue + 3 && younger_issue <= first_issue + 4;
+  // A flip lands before the next edge. A tag write in a load's L0 or L1 makes its tags busy.
+  if (by_fill) tags_busy = busy != 0 && busy >= younger_issue && busy <= younger_issue + 1;
+  else tags_busy = busy > first_issue && busy <= younger_issue;
+  older_new = committed_as(older_load, new_value);
+  hit = voided && in_hold && tags_busy && answered != 0 && answered <= younger_issue + 1 && older_new;
+  if (hit) verdict = ", hit";
+  $display(
+      "R14-2 %s: X issued %0d, X2 %0d cycles later, probe %0d and its answer %0d cycles after X, %s %0d, X voided %b, M %s, X2 %s, old %h new %h%s",
+      name, first_issue, longint'(younger_issue) - longint'(first_issue),
+      longint'(probed) - longint'(first_issue), longint'(answered) - longint'(first_issue),
+      busy_text, longint'(busy) - longint'(first_issue), voided, committed_text(older_load),
+      committed_text(younger_load), old_value, new_value, verdict);
+  if (older_new)
+    check(committed_as(younger_load, new_value), $sformatf(
+          "R14-2 %s: X2 committed %s after the older load M read %h, with the probe of line %h answered in cycle %0d and X2 issued in cycle %0d",
+          name,
+          committed_text(
+              younger_load
+          ),
+          new_value,
+          line << 6,
+          answered,
+          younger_issue
+          ));
+endtask
+
+task automatic test_ecc_busy_after_probe();
+  // verilator no_inline_task
+  int tag_hits  [LD_PIPES] [5];
+  int fill_hits [LD_PIPES];
+  int round = 0;
+  map_sv39();
+  share_lines(12);
+  issue_gap_pct = 0;
+  commit_width_pct = 100;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  acq_ready_pct = 100;
+  foreach (tag_hits[p, s]) tag_hits[p][s] = 0;
+  foreach (fill_hits[p]) fill_hits[p] = 0;
+
+  // Tag errors, probe handshakes from 2 cycles before X's issue to 2 after
+  for (int lead = 0; lead < 5; lead++)
+    for (int spacing = 3; spacing <= 4; spacing++)
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        bit hit;
+        busy_after_probe_round(round++, pipe, spacing, lead, 0, 0, hit);
+        tag_hits[pipe][spacing] += hit;
+      end
+
+  // Fills. The fill beats come in the cycles before the tag write and take the sub-bank from a load of the set,
+  // so only a tag write in the cycle in which X2 is in L0, 3 cycles after X, leaves X its RAM read.
+  for (int lead = 0; lead < 4; lead++)
+    for (int fill_offset = 0; fill_offset < 2; fill_offset++)
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        bit hit;
+        busy_after_probe_round(round++, pipe, 3, lead, 1, fill_offset, hit);
+        fill_hits[pipe] += hit;
+      end
+
+  $display(
+      "R14-2: tag errors hit in %0d and %0d rounds on pipe 0 and %0d and %0d on pipe 1 with X2 3 and 4 cycles after X, fills in %0d and %0d on pipes 0 and 1",
+      tag_hits[0][3], tag_hits[0][4], tag_hits[1][3], tag_hits[1][4], fill_hits[0], fill_hits[1]);
+  for (int p = 0; p < LD_PIPES; p++) begin
+    for (int spacing = 3; spacing <= 4; spacing++)
+    check(tag_hits[p][spacing] > 0, $sformatf(
+          "R14-2: no round with a tag error on pipe %0d and X2 %0d cycles after X met the hold after the probe",
+          p,
+          spacing
+          ));
+    check(fill_hits[p] > 0, $sformatf(
+          "R14-2: no round with a fill on pipe %0d met the hold after the probe", p));
+  end
+  drain_and_compare();
+endtask
+
+// R14-1
+// X, the youngest of three loads of W, issues first and reads W with one flipped bit. The ROB flushes from X one
+// cycle before to two cycles after X's writeback in cycle w. The LSU applies a flush one cycle after the ROB
+// drives it, so a flush driven in w kills X in L4 before its correction replay is picked, and one driven in w+1,
+// the cycle of the late cancel, kills the replay in the L0 slot it took. N, older than X, issues on the same pipe
+// from w to w+2, the last the slot after X's L4, after a probe to I swept around X's issue. M, the oldest, issues
+// 60 cycles later and misses. A round hits when the flush came in w or w+1, no wakeup of the replay followed, N's
+// L2 fell in the hold, the probe's answer came no later than the cycle after N's issue and M committed the new
+// value. N must then commit it too. The first pass's corrected event stays in the log exactly when the flush came
+// after w.
+task automatic killed_replay_round(input int round, input int pipe, input int slot,
+                                   input int flush_offset, input int lead, output bit hit,
+                                   output bit next_slot);
+  // verilator no_inline_task
+  string name = $sformatf("round %0d, pipe %0d", round, pipe);
+  string verdict = "";
+  longint unsigned va = shared_word_va(round % 12);
+  longint unsigned pa = pa_of(va);
+  longint unsigned line = pa >> 6;
+  int way;
+  int bit_index = urange(0, WORD_CW_W - 1);
+  longint unsigned old_value;
+  longint unsigned new_value;
+  longint unsigned first_issue;
+  longint unsigned writeback;
+  longint unsigned next_issue;
+  longint unsigned flushed;
+  longint unsigned answered;
+  bit first_read;
+  bit replayed;
+  bit in_hold;
+  bit older_new;
+  log_state_t log;
+  ref_op older_load;
+  ref_op next_load;
+  ref_op first_load;
+
+  void'(load(va - 8, 8, 0, 0, 0));
+  wait_idle("bringing the line in");
+  find_way(line, way);
+  clear_log();
+  flip_word(pa, way, bit_index);
+  old_value = read_l2(pa, 8);
+
+  // Round under watch
+  port_events.delete();
+  port_watch = 1;
+  older_load = load(va, 8, 0, BUFFER_DELAY + OLDER_DELAY, 0);
+  next_load  = pinned_load(va, 8, pipe, BUFFER_DELAY + slot);
+  first_load = pinned_load(va, 8, pipe, BUFFER_DELAY);
+  fork
+    probe_near_issue(first_load, pa, BUFFER_DELAY, lead);
+    begin
+      longint unsigned issued = 0;
+      for (int n = 0; n < 400 && issued == 0; n++) begin
+        @(negedge clk);
+        if (first_issue_of_seq.exists(first_load.seq)) issued = first_issue_of_seq[first_load.seq];
+      end
+      // The ROB drives a flush in the cycle after the one in which it is asked for.
+      while (issued != 0 && cycle + 1 < issued + flush_offset) @(negedge clk);
+      if (issued != 0) begin
+        flush_request_seq = first_load.seq;
+        flush_request = 1;
+      end
+    end
+    wait_idle("a load with a correctable word flushed around its late cancel");
+  join
+  port_watch = 0;
+  new_value = read_l2(pa, 8);
+
+  // Timing
+  first_issue = load_event_cycle(EVENT_ISSUE, first_load.seq, pipe);
+  writeback = first_issue + HIT_LATENCY;
+  next_issue = load_event_cycle(EVENT_ISSUE, next_load.seq, pipe);
+  flushed = flush_cycle_of(first_load.seq);
+  answered = line_event_cycle(EVENT_ANSWER, line);
+  first_read = first_issue != 0 && load_event_at(EVENT_WRITEBACK, first_load.seq, pipe, writeback);
+  replayed = load_event_at(EVENT_WAKEUP, first_load.seq, pipe, writeback + 3);
+  in_hold = first_issue != 0 && next_issue >= writeback && next_issue <= writeback + 2;
+  older_new = committed_as(older_load, new_value);
+  hit = first_read && flushed >= writeback && flushed <= writeback + 1 && !replayed && in_hold &&
+      answered != 0 && answered <= next_issue + 1 && older_new;
+  next_slot = hit && next_issue == writeback + 2;
+  if (next_slot) verdict = ", hit in the next slot";
+  else if (hit) verdict = ", hit";
+  $display(
+      "R14-1 %s: X issued %0d, flush %0d, N %0d and probe answer %0d cycles after X's writeback, X read %b, replay %b, M %s, N %s, old %h new %h%s",
+      name, first_issue, longint'(flushed) - longint'(writeback),
+      longint'(next_issue) - longint'(writeback), longint'(answered) - longint'(writeback),
+      first_read, replayed, committed_text(older_load), committed_text(next_load), old_value,
+      new_value, verdict);
+  if (older_new)
+    check(committed_as(next_load, new_value), $sformatf(
+          "R14-1 %s: N committed %s after the older load M read %h, with the probe of line %h answered in cycle %0d and N issued in cycle %0d",
+          name,
+          committed_text(
+              next_load
+          ),
+          new_value,
+          line << 6,
+          answered,
+          next_issue
+          ));
+
+  // The event of the first pass, when no other pass can have read the word in error
+  if (first_read && flushed != 0 && answered != 0 && answered <= next_issue + 1) begin
+    int kept = (flushed > writeback) ? 1 : 0;
+    expect_counts($sformatf(
+                  "R14-1 %s, flush %0d cycles after the writeback",
+                  name,
+                  longint'(flushed) - longint'(writeback)
+                  ), kept, 0, log);
+    if (kept > 0) expect_record(name, 0, log, ERR_SRC_LOAD, word_syndrome(bit_index), pa);
+  end
+endtask
+
+task automatic test_ecc_killed_replay(int rounds);
+  // verilator no_inline_task
+  int hits[LD_PIPES];
+  int next_slots[LD_PIPES];
+  map_sv39();
+  share_lines(12);
+  issue_gap_pct = 0;
+  commit_width_pct = 100;
+  disp_slot_pct = 100;
+  gap_max = 0;
+  foreach (hits[p]) begin
+    hits[p] = 0;
+    next_slots[p] = 0;
+  end
+  for (int round = 0; round < rounds; round++) begin
+    int pipe = round % LD_PIPES;
+    int slot = 3 + (round / LD_PIPES) % 3;
+    int flush_offset = 2 + (round / (3 * LD_PIPES)) % 4;
+    int lead = 1 + (round / (12 * LD_PIPES)) % 4;
+    bit hit;
+    bit next_slot;
+    killed_replay_round(round, pipe, slot, flush_offset, lead, hit, next_slot);
+    hits[pipe] += hit;
+    next_slots[pipe] += next_slot;
+  end
+  $display("R14-1: %0d and %0d rounds hit on pipes 0 and 1, %0d and %0d with N in the next slot",
+           hits[0], hits[1], next_slots[0], next_slots[1]);
+  for (int p = 0; p < LD_PIPES; p++)
+    check(next_slots[p] > 0, $sformatf(
+          "R14-1: no round on pipe %0d had N in the slot after the L4 of the killed load", p));
+  drain_and_compare();
+endtask
