@@ -333,9 +333,8 @@ valid and a 2-bit age) and 146 for the output register. In ``make synth`` of the
 2473 flops for both pipes and the scrub queue.
 
 A stuck bit is logged once for each load that meets it. The first pass reads the RAM and logs one event in its
-L4, and the second pass is served from the buffer and logs nothing. The event of a pass is dropped only when a
-flush kills the load in L3 or earlier. A flush in the L4 cycle kills the late cancel, result and fault record but
-not the event, because the word was read. A load whose entry a write drops before its second pass reads the RAM
+L4, and the second pass is served from the buffer and logs nothing. The event of a pass is dropped when a flush
+kills the load in L4 or earlier, as its late cancel, result and fault record are. A load whose entry a write drops before its second pass reads the RAM
 again, and when the bit is stuck that pass logs a second event.
 
 Load queue
@@ -382,8 +381,8 @@ Flush
 
 An op is killed when ``flush_valid_i`` is high and ``rob_at_or_younger(rob_idx, flush_rob_idx_i, rob_head_i)``. It
 leaves the pipe in the stage where it is killed. A load killed in L1 makes no LQ address write, a load killed in any
-stage up to L3 gives no writeback, cancel or error event, and a load killed in any stage up to L4 gives no late
-cancel, LQ result or fault record. The tag read, the DTLB lookup and the cache and forwarding requests of a load
+stage up to L3 gives no writeback or cancel, and a load killed in any stage up to L4 gives no late cancel, LQ
+result, fault record or error event. The tag read, the DTLB lookup and the cache and forwarding requests of a load
 killed in that cycle are still sent, to keep the flush compare off those paths. Their answers are dropped, and a
 DTLB miss of a killed load may still start a walk.
 

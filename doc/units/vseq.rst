@@ -732,7 +732,9 @@ because a retry would meet a stuck bit again. Only an uncorrectable word faults.
 Both engines take the lane outcomes from a register after V3, so the RAM read, the error check and the verdict stay
 out of their rewind and row paths. An element access in V3 behind an outcome that rewinds the element sequencer
 raises no error event, because it is dropped and its next pass raises it. For the same reason the younger access of
-a pair raises none when the older one in lane 0 does not complete.
+a pair raises none when the older one in lane 0 does not complete. The registered event of an access is also
+dropped when a flush has killed its operation by then, a window by the live bit and kill of its slot and an element
+access by the head slot's kill and the epoch, as a load killed by L4 logs nothing.
 
 Requests into L0
 ~~~~~~~~~~~~~~~~
