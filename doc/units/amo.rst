@@ -32,7 +32,8 @@ stays in the SQ. The unit works through these states:
      - the cache port checks the line, acquires M on a miss, reads the word, and for AMO and SC writes it
    * - ``FAULT``
      - record cause 19 for the fault tracker's atomic port, kept until a flush removes the atomic. Also entered
-       from ``CACHE`` when the word was uncorrectable.
+       from ``CACHE`` when the word was uncorrectable. A flush of the atomic in this cycle returns to ``IDLE``
+       without ``op_done``.
    * - ``DONE``
      - report ``op_done`` (with ``fault`` and ``poison`` after a fault), and mark the SQ entry done, so that loads
        held by ``aq`` go and the entry is not started again before it commits

@@ -252,7 +252,8 @@ takes the answer into a register in the cycle it arrives, whatever else happens 
 set when denied, in the first cycle from then on without a report of the data side on that port, and passes a
 denial to the fault tracker in the same cycle from the same register (``io_denied_valid_o``). The tracker turns the
 VA recorded in S2 into an access fault. The offer drops in the cycle after the answer arrives or a flush kills the
-store, and the store is not offered again until it commits or dies. Each of these steps adds one cycle to an I/O
+store, and the store is not offered again until it commits or dies. A flush that kills only younger entries
+leaves the answered flag of the store set. Each of these steps adds one cycle to an I/O
 store at the ROB head, and none of them is on a path of another kind of store. Each leaving entry raises
 ``wake_sq_leave`` one cycle later. The SQ entry is cleared at the same edge at which the CSB takes its bytes, so no
 search can miss them.

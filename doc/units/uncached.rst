@@ -63,7 +63,8 @@ States
      - Action and exit
    * - ``STATE_IDLE``
      - a take from either pipe, or else ``io_st_valid_i``, goes to ``STATE_REQUEST``. Loads go first, although the
-       two never meet.
+       two never meet. The SQ still offers a store in the cycle of the flush that kills it, so a store does not
+       start under a flush from ``rob_head_i``, the index of every offered store.
    * - ``STATE_REQUEST``
      - ``nonspec_req_o`` high. A flush that kills the op, or a store offer that drops, goes back to idle, and wins
        over a grant in the same cycle. The grant goes to ``STATE_LOAD_ACQUIRE`` or ``STATE_STORE_ACQUIRE``.
@@ -80,7 +81,7 @@ States
    * - ``STATE_STORE_DONE``
      - ``io_st_ready_o`` high until ``io_st_ack_i``, then back to idle
 
-A flush is applied only in ``STATE_REQUEST``. After the grant the ROB may not flush the op, and an assertion checks
+A flush is applied only in ``STATE_REQUEST`` and to the start of a store. After the grant the ROB may not flush the op, and an assertion checks
 that it does not. The flush reaches the unit a cycle after the ROB drives it, so the top drops a grant that comes in
 the same port cycle as a flush of the requesting op, and the unit never sees it. Every output comes from the state
 and payload flops, except ``take_ok_o``, which also depends on the store-side drained flag.
