@@ -133,10 +133,10 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 224,482 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.8% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
-| `make ci` on a clean clone through `.ci/run`, 8 cores shared with a layout's equivalence run | 902 s: lint, elab, proofs, tests and coverage side by side 774 s, then mutants 128 s, for 144 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
+| `make ci` on a clean clone through `.ci/run`, 8 cores shared with a layout's equivalence run | 380 s: lint, elab, proofs, tests and coverage side by side 315 s, then mutants 65 s, for 158 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
-| Formal proofs at `LCR_SMALL` | 13 of 13 tasks pass in 72 s under a load average of about 25: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), SQ forwarding search by k-induction (2) and covers (4), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
+| Formal proofs at `LCR_SMALL` | 13 of 13 tasks pass, the longest in 34 s: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), SQ forwarding search by k-induction (2) and covers (4), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
 | Protocol models | 4 runs pass, largest 1,038,616 states in 54 s | | `make model` |
 
 ### Layout
@@ -144,34 +144,30 @@ Each figure names the make target that measured it. Targets are the customer's f
 `make pnr` lays out the whole block from one config (`syn/config.mk`) and one SDC (`syn/lcr_lsu.sdc`), with its
 SRAM macros placed, at 2.5 ns with separate minimum and maximum delays on every port (inputs and outputs 30% of
 the period at most, 2% and 0 at least). The router must leave every net routed with no DRC violation and no
-negative setup or hold slack at the slow (WC) and fast (BC) corner, and the routed netlist must be proved equal to
-the RTL with no x of the RTL taken as don't-care.
+negative setup, hold, recovery or removal slack at the slow (WC) and fast (BC) corner, and the routed netlist must
+be proved equal to the RTL with no x of the RTL taken as don't-care.
 
-We tried the full-size block first. On the RTL at the start of the timing restructuring (677,782 cells after
-synthesis), with the router on all 8 cores and other jobs loading the machine, floorplan to detailed placement took
-67 minutes, and clock tree synthesis with its timing repair then ran for the rest of the 3 hours that we gave it
-without finishing (its last repair step reported a worst slack of -642 ps). So the block is laid out at the
-reduced sizes of `LCR_SMALL` (`make pnr PNR_SMALL=1`), which keep the cache and its macros whole and shrink the
-LQ, SQ, CSB, MSHRs and DTLB, so that the paths between units are timed in place. At 40% core utilization the rows
-between the macros were too short to carry the power grid, so the reduced block takes 30%.
+The resets `rst_ni` and `presetn_i` have the same port delays as the other inputs. Synthesis and placement leave
+their release untimed, because their trees stay unbuffered until placement. From clock tree synthesis on
+(`syn/reset_timing.tcl`) the release is timed, so clock tree synthesis, timing repair and routing see recovery and
+removal at both corners, and the corner check reports them. Only the path from `rst_ni` into the first flop of the
+error log's reset synchronizer stays false, because that flop samples the reset as data. Hold is repaired with a
+margin of 10 ps.
 
-The reduced block was laid out with the router on 6 cores, on the RTL before the hold tracker's search of its
-oldest entry and three small timing fixes (the group engine's next-line add, the SQ's size field and the
-probe's match over the holds), all of which `make synth` includes.
-Slacks are in picoseconds, and cells leave out fill and tap cells.
+The full-size block is not laid out. An attempt on an earlier RTL (677,782 cells) had not finished clock tree
+synthesis after 3 hours. So the block is laid out at the reduced sizes of `LCR_SMALL` (`make pnr PNR_SMALL=1`),
+which keep the cache and its macros whole and shrink the LQ, SQ, CSB, MSHRs and DTLB, so that the paths between
+units are timed in place. At 40% core utilization the rows between the macros were too short to carry the power
+grid, so the reduced block takes 30%. The run below is of the final RTL, with the router on 6 cores. Slacks are in
+picoseconds, and cells leave out fill and tap cells.
 
-| Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| Whole block, `LCR_SMALL` | 474,434 | 80,419 | 231,455 | -38.8 (missed, 2 endpoints, -44.9 in all) | 27.8 | 533.5 | 6.1 | 0 | proved, no x as don't-care | `make pnr PNR_SMALL=1` |
+| Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC, BC | Removal WC, BC | Router DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Whole block, `LCR_SMALL` | 469,210 | 79,573 | 231,537 | 46.2 | 32.7 | 546.4 | 8.0 | 286.9, 1066.2 | 257.8, 83.6 | 0 | proved, no x as don't-care, and a copy with one cell changed refused | `make pnr PNR_SMALL=1` |
 
-The two failing endpoints run from the issue port `ld_issue_i` of load pipe 0, which the port delay leaves 70% of
-the period, through L0 into the pipe's L1 register. No register-to-register path fails at either corner. An
-earlier run on the RTL of the start of the restructuring missed by 263.8 ps at WC and 2.6 ps of hold at BC, from a
-data RAM through the ordering check to `ordrep_rob_idx_o`, a path that the registered decode status and the
-registered ordering report have since removed.
-
-`make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. They have not
-been run on the present RTL.
+`make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. Of them only
+`make pnr PNR_TOP=lcr_errlog` was run on the present RTL, before the hold margin was set: 5,089 cells, every check
+met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved equal.
 
 ## Known issues
 
@@ -310,10 +306,8 @@ been run on the present RTL.
     uncached answer is not taken into a register.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
-- The full-size block did not finish layout in 3 hours (see Layout), so only the reduced sizes are laid out. That
-  layout misses the slow corner by 38.8 ps on two endpoints from the load issue port, and it was taken on the RTL
-  before the last changes of the hold tracker and three small timing fixes, and not repeated on the final RTL.
-  Single units have not been laid out on the present RTL.
+- The full-size block is not laid out (see Layout), so its timing at 400 MHz rests on the estimate of `make synth`,
+  which misses, while the reduced sizes close at both corners.
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
