@@ -1343,14 +1343,19 @@ Note that every small depth is a power of two, so a ring pointer there wraps by 
 compare of a full-size ring (48 or 72 entries) is not seen by these proofs.
 
 We ran every top-level test of ``dv/tests.list`` on the simulator at the small configuration, with
-``+define+LCR_SMALL`` added to the row's command. 101 of 116 passed. The others fail for these reasons:
+``+define+LCR_SMALL`` added to the row's command. 132 of 148 passed and none hung. The others fail for these
+reasons:
 
 - Five tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
-  ``top_vec_partial_throughput``, ``top_vec_elem_rate``) or take longer than the bound for a correctable error
-  (``top_ecc_same_pipe``, which also fails at full size).
-- Eight directed tests do not reach their case (``top_coh_cases``, ``top_sfence_walks``, ``top_vec_store_order``,
-  ``top_vec_load_pass``, ``top_vec_load_pass_planted``, ``top_vec_store_group``, ``top_vec_store_group_init``,
-  ``top_vec_mask_flush``).
+  ``top_vec_partial_throughput``, ``top_vec_elem_rate``).
+- Nine directed tests do not reach their case (``top_coh_cases``, ``top_coh_fast``, ``top_sfence_walks``,
+  ``top_vec_store_order``, ``top_vec_load_pass``, ``top_vec_load_pass_planted``, ``top_vec_store_group``,
+  ``top_vec_store_group_init``, ``top_vec_mask_flush``).
+- ``top_faults`` gives the two loads that use a faulting load's result a poisoned base on their first dispatch,
+  which stands for a result taken before the trap. With eight LQ entries they dispatch only after that load has
+  trapped, so the poison no longer stands for anything. The LSU answers a poisoned base as specified, with poison
+  and no fault, the ROB model commits the loads, and the reference model, which expects their page faults, fails
+  the run. The ROB model's rule is a testbench limit, and the full-size run meets its case.
 - ``top_r10_2`` sees line X acquired twice in six of its twelve rounds. The probe is answered 8 cycles after it is
   taken, before the two waiting loads read X, so they fetch it again. Values match the model.
 - ``top_vec_store_over_scalar`` sees one load that issued 6 cycles after a group store's ``op_done`` return bytes

@@ -320,12 +320,13 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
   way of its set, the ordering report and load progress have no property yet. The drain bound of the store buffer
   assumes a cache that answers within 2 cycles, which the real cache does not, so its testbench form checks nothing
   in the top tests.
-- At the small configuration (`LCR_SMALL`) 101 of the 116 top-level tests pass on the simulator, and none hangs.
-  Four throughput tests miss their targets there, and eight directed tests do not reach their case. One of them
+- At the small configuration (`LCR_SMALL`) 132 of the 148 top-level tests pass on the simulator, and none hangs.
+  Four throughput tests miss their targets there, and nine directed tests do not reach their case. One of them
   is `top_vec_mask_flush`, because dispatch needs four free SQ entries, which is the whole SQ at this size. At the
-  same size `top_r10_2` fetches its line twice in six rounds and `top_vec_store_over_scalar` sees one load replayed
-  after a group store's `op_done`, with values that match the model in both. The notes on the small configuration
-  in `doc/verification.rst` give each reason.
+  same size `top_r10_2` fetches its line twice and `top_vec_store_over_scalar` sees one load replayed after a group
+  store's `op_done`, with values that match the model in both, and `top_faults` fails on a limit of the ROB model,
+  which gives a poisoned base to loads that dispatch only after their producer has trapped. The notes on the small
+  configuration in `doc/verification.rst` give each reason.
 - The error log stays at 82% of its lines and 65% of its branches in `make coverage`, most of the gap from
   Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
