@@ -1346,7 +1346,7 @@ We ran every top-level test of ``dv/tests.list`` on the simulator at the small c
 ``+define+LCR_SMALL`` added to the row's command. 132 of 148 passed and none hung. The others fail for these
 reasons:
 
-- Five tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
+- Four tests miss their throughput targets with the smaller queues (``top_throughput``, ``top_refill``,
   ``top_vec_partial_throughput``, ``top_vec_elem_rate``).
 - Nine directed tests do not reach their case (``top_coh_cases``, ``top_coh_fast``, ``top_sfence_walks``,
   ``top_vec_store_order``, ``top_vec_load_pass``, ``top_vec_load_pass_planted``, ``top_vec_store_group``,
