@@ -117,17 +117,17 @@ Each figure names the make target that measured it. Targets are the customer's f
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Loads a cycle, 20,000 cycles of random hit traffic | 1.93 (1.93 under Verilator) | at least 1.8 | `make test` (`top_throughput`, both simulators) |
-| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.97 (0.96 under Verilator) | at least 0.9 | `make test` (`top_throughput`, both simulators) |
-| Lost load slots of 40,000, same run | 1,437: 1,175 sub-bank conflict, 62 LQ full, 187 SQ full, 13 drain priority | | `make test` (`top_throughput`, simulator) |
-| Cycles with a sub-bank conflict, same run | 5.9% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
-| CSB occupancy, same run | 14.7 of 16 entries, full 3.5% of cycles | | `make test` (`top_throughput`, simulator) |
+| Loads a cycle, 20,000 cycles of random hit traffic | 1.92 (1.93 under Verilator) | at least 1.8 | `make test` (`top_throughput`, both simulators) |
+| Stores a cycle, same run, sizes 1, 2, 4 and 8 bytes | 0.96 (0.96 under Verilator) | at least 0.9 | `make test` (`top_throughput`, both simulators) |
+| Lost load slots of 40,000, same run | 1,550: 1,223 sub-bank conflict, 177 LQ full, 130 SQ full, 20 drain priority | | `make test` (`top_throughput`, simulator) |
+| Cycles with a sub-bank conflict, same run | 6.2% | 1/16 budgeted | `make test` (`top_throughput`, simulator) |
+| CSB occupancy, same run | 14.6 of 16 entries, full 3.3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 24.88 B a cycle (25.20 under Verilator), 16.9 with dirty victims (16.7 under Verilator) | at least 25 without dirty victims (missed on the simulator) | `make test` (`top_refill`, both simulators) |
 | Extra cycles of a load with a correctable error, issue to final writeback | 5 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own, and for every load whose pass reads a word in error in back-to-back bursts on one pipe, flipped or stuck, at six seeds | at most 6 | `make test` (`top_ecc`, `top_ecc_same_pipe`, both simulators) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.2 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
-| Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.82 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.64 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.2, 23.9 under Verilator (bytes from `vstart` to `vl` 17.9, active bytes 14.3) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 24.9 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
+| Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.80 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
+| Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.62 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
+| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5, 23.9 under Verilator (bytes from `vstart` to `vl` 18.2, active bytes 13.9) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns | -170.0 ps, total negative slack -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2) | 0 or more (missed) | `make synth` |
 | Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 224,482 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
@@ -174,7 +174,7 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
 - With dirty victims the refill stream reaches 16.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the loss has not been looked into.
 - Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
-  24 (`top_vec_partial_throughput`, 24.2 on the simulator), listed in `dv/known_failing.list`.
+  24 (`top_vec_partial_throughput`, 24.5 on the simulator), listed in `dv/known_failing.list`.
 - The block does not close at 400 MHz at full size. `make synth` of the final RTL misses 2.5 ns by 170.0 ps, with
   a total negative slack of -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2). The worst path is the hold
   tracker's search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register
