@@ -150,17 +150,18 @@ synth: check-flow-home
 	  { echo "synth: negative setup slack, see $(BUILD)/synth/report.txt" >&2; exit 1; }
 
 # LAYOUT
-# make pnr lays out the whole block, and make pnr PNR_TOP=lcr_errlog one unit, each synthesized alone from the
-# same file list and taken through the stock flow with one config and SDC. make pnr-units lays out the units of
-# PNR_UNITS in turn. PNR_SMALL=1 builds the reduced sizes of LCR_SMALL into a folder of its own. The router gets
-# PNR_JOBS cores. PNR_UTILIZATION, or PNR_UTILIZATION_<unit>, lowers the core utilization for a unit whose pins
-# do not fit around its cells.
+# make pnr lays out the whole block at the reduced sizes of LCR_SMALL, which hold every unit, and then runs the
+# netlist of make synth through make gates. make pnr PNR_TOP=lcr_errlog lays out one unit at full size, and
+# make pnr-units the units of PNR_UNITS in turn. Each is synthesized alone from the same file list and taken
+# through the stock flow with one config and SDC. PNR_SMALL=1 or PNR_SMALL= picks the sizes, each into a folder
+# of its own. The router gets PNR_JOBS cores. PNR_UTILIZATION, or PNR_UTILIZATION_<unit>, lowers the core
+# utilization for a unit whose pins do not fit around its cells.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
 PNR_UNITS = lcr_errlog lcr_pmp lcr_dtlb lcr_sq lcr_lq
 PNR_UTILIZATION_lcr_pmp = 20
 PNR_TOP ?= $(TOP)
-PNR_SMALL ?=
-PNR_JOBS ?= 2
+PNR_SMALL ?= $(if $(filter $(TOP),$(PNR_TOP)),1)
+PNR_JOBS ?= $(JOBS)
 # At the reduced sizes the cache keeps its full-size macros while the logic shrinks, and at 40% the rows left
 # between the macros were too short to carry the power grid, so the whole block takes 30%.
 PNR_UTILIZATION_lcr_lsu_small = 30
@@ -195,6 +196,7 @@ pnr: pnr-synth
 	SLOW_LIBS="$(SLOW_LIBS)" FAST_LIBS="$(FAST_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
 	  scripts/pnr_check.sh $(PNR_BUILD) $(PNR_TOP) $(ROUTER) || status=1; \
 	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_TOP) $(PNR_RESULTS)/6_final.v || status=1; \
+	if [ "$(PNR_TOP)" = "$(TOP)" ]; then $(MAKE) --no-print-directory gates || status=1; fi; \
 	exit $$status
 
 pnr-units:

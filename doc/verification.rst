@@ -2010,7 +2010,7 @@ for each value that it can take, never taken as don't-care, so an x that the RTL
 proof. After each proof a copy of the netlist with one AND2 cell turned into an OR2 must be refused, with up to
 three cells tried in turn, so the check is seen to find a one-cell fault in every run. On the routed
 ``lcr_errlog`` (``make pnr PNR_TOP=lcr_errlog``) the proof passed and the first changed copy was refused.
-On the routed whole block at the reduced sizes (``make pnr PNR_SMALL=1``, 469,210 cells) the proof passed with
+On the routed whole block at the reduced sizes (``make pnr``, 469,210 cells) the proof passed with
 no x of the RTL taken as don't-care, in 4.5 minutes on two threads, and the first changed copy was refused after
 26 minutes.
 

@@ -99,9 +99,9 @@ make coverage  # make test, then line and branch coverage of the RTL and the tes
                # Verilator runs (make coverage-report alone reads the runs of the last make test)
 make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
-make pnr       # layout of the whole block, its checks and the equivalence of its routed netlist (outside CI)
-make pnr PNR_SMALL=1          # the same at the reduced sizes of LCR_SMALL
-make pnr PNR_TOP=lcr_errlog   # the same for one unit (make pnr-units lays out the units of PNR_UNITS in turn)
+make pnr       # after make synth: layout of the whole block at the reduced sizes of LCR_SMALL, its checks, the
+               # equivalence of its routed netlist, then make gates (outside CI)
+make pnr PNR_TOP=lcr_errlog   # the same for one unit at full size (make pnr-units lays out PNR_UNITS in turn)
 make gates     # the netlist of make synth runs a top-level test and the resets from x (outside CI)
 ```
 
@@ -154,16 +154,18 @@ removal at both corners, and the corner check reports them. Only the path from `
 error log's reset synchronizer stays false, because that flop samples the reset as data. Hold is repaired with a
 margin of 10 ps.
 
-The full-size block is not laid out. An attempt on an earlier RTL (677,782 cells) had not finished clock tree
-synthesis after 3 hours. So the block is laid out at the reduced sizes of `LCR_SMALL` (`make pnr PNR_SMALL=1`),
-which keep the cache and its macros whole and shrink the LQ, SQ, CSB, MSHRs and DTLB, so that the paths between
-units are timed in place. At 40% core utilization the rows between the macros were too short to carry the power
+`make pnr` lays out the block at the reduced sizes of `LCR_SMALL`, which the requirements allow past 40,000
+cells. They keep every unit, the cache and its macros whole, and shrink the LQ, SQ, CSB, MSHRs and DTLB, so that
+the paths between units are timed in place. The full-size paths are timed by `make synth`. The full-size block
+(`make pnr PNR_SMALL=`) is not laid out: an attempt on an earlier RTL (677,782 cells) had not finished clock tree
+synthesis after 3 hours, and a later run of 695,601 cells routed on 8 cores but left 687 places where a net's
+metal touches another net, so its parasitics could not be extracted, after 2.6 hours. At 40% core utilization the rows between the macros were too short to carry the power
 grid, so the reduced block takes 30%. The run below is of the final RTL, with the router on 6 cores. Slacks are in
 picoseconds, and cells leave out fill and tap cells.
 
 | Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC, BC | Removal WC, BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Whole block, `LCR_SMALL` | 469,210 | 79,573 | 231,537 | 46.2 | 32.7 | 546.4 | 8.0 | 286.9, 1066.2 | 257.8, 83.6 | 0 | proved, no x as don't-care, and a copy with one cell changed refused | `make pnr PNR_SMALL=1` |
+| Whole block, `LCR_SMALL` | 469,210 | 79,573 | 231,537 | 46.2 | 32.7 | 546.4 | 8.0 | 286.9, 1066.2 | 257.8, 83.6 | 0 | proved, no x as don't-care, and a copy with one cell changed refused | `make pnr` |
 
 `make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. Of them only
 `make pnr PNR_TOP=lcr_errlog` was run on the present RTL, before the hold margin was set: 5,089 cells, every check
