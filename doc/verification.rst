@@ -39,7 +39,11 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
        that result is not zero. Interrupts can be injected while an atomic waits at the head: before its grant
        the ROB flushes it and dispatches it again, and after its grant it waits for the commit and flushes the
        younger ops. A test can also have the ROB flush the op that it grants in the grant cycle, as an interrupt
-       taken in that cycle would. Vector operations are described below.
+       taken in that cycle would. Random flushes and wrong paths otherwise wait while the head holds a grant, but
+       a test can turn on flushes behind the head (``flush_behind_grant_pct``). While the head asks for its grant,
+       holds it or is a fence, the ROB then flushes from a random younger op, also in the cycle in which the head
+       commits, lets a wrong path resolve over a granted head and may grant in the cycle of a younger flush.
+       Vector operations are described below.
    * - ``lsu_walker``
      - Walker. Accepts up to four walks with distinct IDs, reads the leaf from the shared page map after a random
        delay and answers later, in any order. A leaf can carry an injected page or access fault, and a leaf whose
@@ -89,9 +93,9 @@ issues. Sources written by older vector loads are not waited for, since the LSU 
 
 Scalar operands go out on ``vop_issue`` after a random delay, out of order like other issues, with random idle
 cycles (20% by default). A vector store's non-speculative request is granted like an uncached one, and the ROB
-model then neither flushes it nor lets a wrong path resolve over it. ``op_done`` must carry ``DONE_VECTOR`` once per
-op, with the descriptor's ``vl`` unless it trims, with poison on a fault, and with poison and no fault for a
-poisoned base. A head fault report for a vector op must follow its faulting ``op_done``. Tests can let the ROB
+model then never flushes it. Only flushes behind the head (see ``lsu_rob``) let a wrong path resolve over it.
+``op_done`` must carry ``DONE_VECTOR`` once per op, with the descriptor's ``vl`` unless it trims, with poison on
+a fault, and with poison and no fault for a poisoned base. A head fault report for a vector op must follow its faulting ``op_done``. Tests can let the ROB
 model take a head fault up to ``trap_delay_max`` cycles late. At commit the new destination group in the VRF model must equal the reference model's group byte for byte, the
 trimmed ``vl`` must match for fault-only-first loads, and poison must be clear. At a trap the cause, tval and vstart
 must match, the destination group must hold the partial result, the model takes the partial result, and the
@@ -271,6 +275,11 @@ Decisions where the specification is silent
 - A probe answer must follow the release-ack when the probe was sent while the release of its line waited for
   that ack, or when a release overtook the probe and the answer reports I (rule 2).
 - The walker is in the LSU's reset domain and drops walks in flight when ``rst_ni`` is asserted.
+- The register file model is in the same reset domain and drops the reads it has taken when ``rst_ni`` is
+  asserted.
+- The specification gives no cycle for the ``op_done`` of a fence that waits for older stores, and does not call
+  the non-speculative request or an atomic's ``op_done`` registered. These are checked only to come after the
+  cycle in which ``rob_head_i`` first names their op.
 - A probe of a line in E or M by another hart's read in the atomics tests goes to S, while a line that this L1 is
   still acquiring is read from the L2 memory, because the L2 orders that read ahead of the grant.
 - ``top_amo_faults`` lets a poisoned base or operand reach the head on an atomic that runs alone, so that the
@@ -793,6 +802,60 @@ Tests
        with hardware error at the word's first element and leave the model's partial group, and the same load
        started past the word must commit the model's group. Fails unless register reads were out when a window
        read the word.
+   * - ``top_fence_done``
+     - Twelve fence kinds (rw,rw, w,r, w,rw, iorw,iorw, FENCE.I, w,w, rw,w, FENCE.TSO, r,r, r,rw, r,w and o,i),
+       each twice in four cases: alone on an empty ROB with the store buffer drained, reached by the commits of
+       four older loads and two older stores in the cycle before, behind three committed stores that wait in
+       the store buffer for 150-cycle ``ACQ_M`` grants, and behind 20 such stores, so that the store buffer is
+       full and committed stores also wait in the SQ. In the last two cases a slow older load keeps the fence
+       from the head until the stores have entered the store buffer, whose valid bits the test reads at the
+       fence's arrival. Younger loads issue at once. A monitor takes the fence's arrival t, the first cycle after
+       its dispatch in which ``rob_head_i`` names it. A fence done at once must send ``op_done`` in t+2, and one
+       that waits for older stores no earlier than t+1 and only after the drain check of the ROB model holds. No
+       load younger than a fence with successor R or FENCE.TSO may write back before the cycle after its
+       ``op_done``. Fails unless every kind met every case, and every kind with successor R and FENCE.TSO had a
+       younger load issued three or more cycles before its ``op_done``. Final memory.
+   * - ``top_head_commit``
+     - Ops that act at the head (FENCE w,w, r,r, rw,rw and FENCE.TSO, an AMO, an LR and its SC, an I/O load and
+       store, a load and a store that fault) behind older loads and stores that commit together, from four
+       loads and two stores in one cycle down to none, with up to two NOPs before the op. ``rob_head_i`` then
+       moves onto the op in the cycle after those commits. The monitor of ``top_fence_done`` times each op from
+       its arrival t: a fence done at once in t+2, a non-speculative request and an atomic's ``op_done`` no
+       earlier than t+1, and a head fault report no earlier than t+2, because the report is registered from the
+       registered head. A request must name the ``rob_head_i`` of its own cycle, and a report that of its cycle
+       or the cycle before. Values, traps and SC results against the reference model. Fails unless each op
+       arrived after commits, after four loads and two stores in one cycle (the SC, which follows its LR, aside)
+       and over NOPs behind commits.
+   * - ``top_reset_walk``
+     - 16 rounds of SFENCE.VMA and random loads and stores with walks of 60 to 240 cycles, in which ``rst_ni``
+       falls between edges with one to four walks out, or while the walker refuses a walk request. The walker
+       model drops its walks with the reset. Loads and stores of the dropped walks' pages are offered from the
+       first cycle after the reset, in odd rounds after one of those pages was mapped to a new frame during the
+       reset, and random traffic follows. Values at commit and final memory. Fails unless the reset fell with
+       each number of walks out and with a refused request, a dropped VPN was walked again, and a walk after a
+       reset took the ID of a dropped walk for another VPN. With ``+late_answers`` the walker and register file
+       models keep their requests through the reset and answer them after it, and the run fails on load values.
+   * - ``top_reset_vrf``
+     - 16 rounds of unit-stride, strided, indexed, whole-register and mask loads and stores among scalar loads,
+       with the register file answering in 2% of cycles, in which ``rst_ni`` falls with one to three register
+       reads taken and unanswered, or while the register file refuses a read. The register file model drops its
+       reads with the reset. A masked load, which reads ``vmask`` and ``vd_old``, is dispatched in the first cycle
+       after the reset, and five more vector ops follow at the usual answer rate. Each must commit with the
+       reference model's group, and final memory is compared. Fails unless half of the resets fell with reads
+       out, one with more than one, and one with a refused read. With ``+late_answers`` the run fails with no
+       commit for 20,000 cycles, and assertions of the LSU's walk port fire.
+   * - ``top_flush_behind_grant``, ``top_flush_behind_grant_2``
+     - 400 rounds of one to four ops of the random traffic of ``top_random`` and then an AMO (two rounds in
+       nine), an LR, an SC, an LR/SC pair, an uncached load of 1 to 8 bytes (two in nine), an uncached store or a
+       FENCE rw,rw. Half of the atomics use words that other harts write, and one device word in eight denies its
+       access, so that access traps after its grant. Probes, wrong paths, random flushes and interrupts at 2% a
+       cycle while an atomic waits at the head run as in ``top_amo_random``, and the ROB flushes behind the head
+       at 20% a cycle. Old values, SC results, uncached load values and traps against the reference model, and
+       final memory. Fails when the uncached gets and puts on the link are not one per uncached load and store,
+       and unless a younger flush came for every kind (AMO, LR, SC, uncached load and store) while it asked for
+       its grant, between its grant and its completion and in the cycle of its commit, for a fence before its
+       ``op_done`` and in the cycle of its commit, and unless a wrong path resolved over a granted head and a
+       grant came in the cycle of a younger flush.
 
 Vector tests
 ~~~~~~~~~~~~
@@ -999,6 +1062,13 @@ indices. Register contents, masks and indices are random in every round.
        corrupt flags and data of each link beat, and the error log's counts and records against the interface
        specification. A load with a correctable error must write back at most 6 cycles later than the same load
        without it, counted from issue to writeback. ``+ecc_only=GROUP`` runs one group of cases.
+   * - ``top_vec_flush_behind_grant``, ``top_vec_flush_behind_grant_2``
+     - Eight rounds of 60 ops as in ``top_vec_random``, with stores at 60% of the vector ops, fences at 10% of
+       the scalar ops and no LSU reset, and with the flushes behind the head of ``top_flush_behind_grant``.
+       Destination groups, traps and final memory against the reference model. Fails unless a younger flush came
+       while a vector store asked for its grant, between its grant and its ``op_done`` and in the cycle of its
+       commit, and unless a wrong path resolved over a granted head and a grant came in the cycle of a younger
+       flush.
 
 Cover points
 ------------
@@ -1363,6 +1433,17 @@ reasons:
   scalar stores that the test places between the group store and its loads. They dispatch only once the group
   store has left the four-entry SQ, so their addresses can arrive after ``op_done``, which the check does not
   expect. Values and final memory match the model.
+
+``top_fence_done``, ``top_head_commit``, ``top_reset_walk`` and ``top_reset_vrf`` were added later and run the
+same way on their own. The two reset tests pass. The other two break no timing rule but do not reach every case
+at these queue sizes. In ``top_fence_done`` nine fence kinds never reach the head with committed stores in the
+SQ, o,i never right after commits, and r,r has no younger load issued three cycles before its ``op_done``. In
+``top_head_commit`` the I/O load never follows four loads and two stores that commit in one cycle.
+
+``top_flush_behind_grant`` and ``top_vec_flush_behind_grant`` were run the same way at both seeds. Every value,
+trap and final memory matched the reference model, but neither reaches every case, because dispatch needs four
+free SQ entries and so few ops get behind a head that holds an SQ entry. No flush came behind a vector store or in
+the commit cycle of an AMO, an LR or an uncached store, and at most one wrong path resolved over a granted head.
 
 ``top_vec_mask_flush`` cannot set up its case because dispatch needs four free SQ entries, which is the whole SQ
 at this size. Dispatch therefore waits for the store with late data to commit, X commits before A dispatches,

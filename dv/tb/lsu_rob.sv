@@ -176,6 +176,17 @@ module lsu_rob
   bit request_answered;  // granted, and the request not yet seen low since
   longint unsigned stale_grants;
 
+  // Mispredict flushes of younger ops while the head asks for its grant or holds it, or waits as a fence.
+  // The knob also lets a wrong path resolve over a granted head and a grant go out in the cycle of a younger
+  // flush. Its draws are made only above zero, so other tests keep their streams.
+  int flush_behind_grant_pct = 0;  // chance per cycle
+  longint unsigned flushes_behind_grant[K_VSTORE+1];  // by the head's kind
+  longint unsigned flushes_before_grant[K_VSTORE+1];  // of those, while the head asks
+  longint unsigned flushes_before_done[K_VSTORE+1];  // after the grant and before the head's completion
+  longint unsigned flushes_at_commit[K_VSTORE+1];  // and in the cycle of its commit
+  longint unsigned resolves_behind_grant;
+  longint unsigned grants_in_flush;
+
   // Statistics
   longint unsigned loads_committed;
   longint unsigned stores_committed;
@@ -931,6 +942,22 @@ module lsu_rob
     end
   endfunction
 
+  // Head that runs at the head: asking for its grant or holding it, or a fence
+  function automatic bit head_runs();
+    rob_entry entry = rob[head];
+    if (live_count() == 0 || entry == null || entry.killed || entry.wrong_path) return 0;
+    return entry.nonspec_asked || entry.nonspec_granted || entry.op.kind == K_FENCE;
+  endfunction
+
+  function automatic bit head_completed();
+    rob_entry entry = rob[head];
+    case (entry.op.kind)
+      K_LOAD:  return entry.wb_done;
+      K_STORE: return entry.st_done;
+      default: return entry.op_done;
+    endcase
+  endfunction
+
   // DECIDE
   // Commits from the head, then picks at most one flush younger than the committed ops.
   function automatic void decide(output int lq_count, output int sq_count, output bit flush,
@@ -938,6 +965,10 @@ module lsu_rob
     rob_idx_t idx = head;
     bit trap = 0;
     bit refetch = 0;
+    bit running = flush_behind_grant_pct > 0 && head_runs();
+    bit running_done = running && head_completed();
+    bit running_asks = running && rob[head].nonspec_asked && !rob[head].nonspec_granted;
+    ref_kind_e running_kind = running ? rob[head].op.kind : K_NOP;
     lq_count = 0;
     sq_count = 0;
     flush = 0;
@@ -1020,7 +1051,9 @@ module lsu_rob
       return;
     end
     if (on_wrong_path && live_count() > 0 && cycle >= wrong_path_resolve) begin
-      if (!(rob[head] != null && rob[head].nonspec_granted)) begin
+      bit granted = rob[head] != null && rob[head].nonspec_granted;
+      if (!granted || flush_behind_grant_pct > 0) begin
+        if (granted) resolves_behind_grant++;
         kill_from(wrong_path_start);
         flush = 1;
         flush_idx = wrong_path_start;
@@ -1157,6 +1190,21 @@ module lsu_rob
         end
       end
     end
+    // The head that ran may have committed in this cycle, and then the flush may start at the new head.
+    if (running && live_count() > (head == prev_head) && chance(flush_behind_grant_pct)) begin
+      rob_idx_t first = head + rob_idx_t'(head == prev_head);
+      rob_idx_t target = first + rob_idx_t'(urange(0, int'(rob_idx_t'(tail - first)) - 1));
+      if (rob[target] != null && !rob[target].killed) begin
+        flushes_behind_grant[running_kind]++;
+        if (running_asks) flushes_before_grant[running_kind]++;
+        else if (!running_done) flushes_before_done[running_kind]++;
+        if (head != prev_head) flushes_at_commit[running_kind]++;
+        kill_from(target);
+        flush = 1;
+        flush_idx = target;
+        return;
+      end
+    end
     if (flush_real_pct > 0 && live_count() > 1 && chance(flush_real_pct)) begin
       rob_idx_t target = head + rob_idx_t'(urange(0, live_count() - 1));
       if (rob[target] != null && !rob[target].killed && !(rob[head] != null &&
@@ -1190,12 +1238,14 @@ module lsu_rob
       sfence_sent  = 1;
     end
 
-    // Non-speculative grant
-    if (nonspec_req_i && !flush && rob[head] != null && nonspec_rob_idx_i == head &&
+    // Non-speculative grant, also in the cycle of a flush of younger ops where the knob allows it
+    if (nonspec_req_i && rob[head] != null && nonspec_rob_idx_i == head &&
+        (!flush || (flush_behind_grant_pct > 0 && !rob[head].killed)) &&
         !rob[head].nonspec_granted && rob[head].op != head_flush_op) begin
       if (nonspec_wait < 0) nonspec_wait = urange(0, nonspec_delay_max);
       if (nonspec_wait == 0) begin
         grant = 1;
+        if (flush) grants_in_flush++;
         rob[head].nonspec_granted = 1;
         nonspec_granted_now(rob[head]);
         nonspec_wait = -1;

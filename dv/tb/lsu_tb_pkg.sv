@@ -65,6 +65,7 @@ package lsu_tb_pkg;
   int walk_latency_max = 40;
   int walk_latency_min = 0;  // least cycles from walk request to response
   bit random_init = 0;  // random inputs in reset
+  bit late_answers = 0;  // planted fault: requests of before an LSU reset are answered after it
   bit stop_dispatch = 0;
   bit check_drain = 1;  // fences check the directory for drained store lines
   int acq_ready_pct = 85;  // chance per cycle that the L2 takes an acquire

@@ -25,7 +25,7 @@ module lsu_vrf
   // Answers leave in request order with the register as it is at the answer.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending.delete();
+      if (!late_answers) pending.delete();
       rd_ready_o <= 0;
       rd_rsp_valid_o <= 0;
       rd_rsp_data_o <= '0;

@@ -130,7 +130,7 @@ module lsu_walker
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walks.delete();
+      if (!late_answers) walks.delete();
       foreach (busy[i]) busy[i] = 0;
       req_ready_o <= random_init ? 1'($urandom) : 1'b0;
       outstanding_o <= 0;

@@ -1195,6 +1195,9 @@ module tb_lsu;
   `include "tb_lsu_held.svh"
   `include "tb_lsu_repair.svh"
   `include "tb_lsu_vcsb.svh"
+  `include "tb_lsu_head.svh"
+  `include "tb_lsu_reset.svh"
+  `include "tb_lsu_behind.svh"
 
   // MAIN
   initial begin
@@ -1326,6 +1329,12 @@ module tb_lsu;
       "ecc_same_pipe": test_ecc_same_pipe(16);
       "ecc_busy_after_probe": test_ecc_busy_after_probe();
       "ecc_killed_replay": test_ecc_killed_replay(96);
+      "fence_done": test_fence_done(2);
+      "head_commit": test_head_commit(2);
+      "reset_walk": test_reset_walk(16);
+      "reset_vrf": test_reset_vrf(16);
+      "flush_behind_grant": test_flush_behind_grant(400);
+      "vec_flush_behind_grant": test_vec_flush_behind_grant(8);
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase

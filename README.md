@@ -195,11 +195,6 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
   bit is stuck, or a refill when a probe takes the line meanwhile. A monitor outside the suite measured 10 and
   17 extra cycles on a few loads of the random test with errors at seeds 1 to 40, against the limit of 6 (R14-3 in
   `doc/design_review.rst`). No test bounds the extra cycles of loads in random traffic.
-- In random traffic the ROB model flushes younger operations only while no operation at the head holds a
-  non-speculative grant, so a flush younger than a granted uncached access or atomic is tested only by
-  `top_io_store_younger_flush`.
-- No test checks the cycle of a fence's `op_done`, that `rob_head_i` is taken before the commits of its cycle, or
-  an LSU reset with a walk or a VRF read outstanding, which the interface asks the walker and the VRF to drop.
 - A set that lost a dirty line to tag errors in all three copies stays marked until the next LSU reset, and every
   line filled into it meanwhile is stored as uncorrectable, also lines that were never dirty here. Every probe of
   a line absent from it is answered with corrupt data and logs an uncorrected event, also for lines the L2 lists
