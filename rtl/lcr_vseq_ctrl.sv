@@ -245,14 +245,35 @@ module lcr_vseq_ctrl
   assign head_desc = desc_q[head_q];
   assign head_sq_tail = sq_tail_q[head_q];
 
-  // The candidate is the oldest slot not started, since started slots are a prefix.
+  // The candidate is the oldest slot not started, since started slots are a prefix. It is kept one-hot in
+  // cand_q (see CANDIDATE), and its fields are read by AND-OR over the slots.
+  slot_vec_t cand_q, cand_d;
   slot_idx_t cand;
-  lq_idx_t   cand_lq;
-  sq_idx_t   cand_sq_tail;
+  lq_idx_t cand_lq;
+  sq_idx_t cand_sq_tail;
+  rob_idx_t cand_rob;
+  logic cand_valid;
+  logic cand_issued;
+  logic cand_started;
+  logic cand_killed;
 
-  assign cand = head_q + slot_idx_t'($countones(started_q));
-  assign cand_lq = lq_idx_q[cand];
-  assign cand_sq_tail = sq_tail_q[cand];
+  always_comb begin
+    cand = '0;
+    cand_lq = '0;
+    cand_sq_tail = '0;
+    cand_rob = '0;
+    for (int s = 0; s < VSLOTS; s++) begin
+      cand = cand | (cand_q[s] ? slot_idx_t'(s) : '0);
+      cand_lq = cand_lq | (cand_q[s] ? lq_idx_q[s] : '0);
+      cand_sq_tail = cand_sq_tail | (cand_q[s] ? sq_tail_q[s] : '0);
+      cand_rob = cand_rob | (cand_q[s] ? rob_q[s] : '0);
+    end
+  end
+
+  assign cand_valid   = |(cand_q & valid_q);
+  assign cand_issued  = |(cand_q & issued_q);
+  assign cand_started = |(cand_q & started_q);
+  assign cand_killed  = |(cand_q & kill);
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
@@ -269,8 +290,8 @@ module lcr_vseq_ctrl
 
   assign load_ok = lq_head_valid_i && (lq_older & ~lq_entry_done_i & ~lq_vec_q) == '0 &&
       (sq_older & sq_needs_q & ~sq_known_q) == '0 && (sq_older & sq_lr_q) == '0 && !(fence_block_valid_i &&
-      rob_q[cand] != fence_block_rob_i && rob_at_or_younger(
-      rob_q[cand], fence_block_rob_i, rob_head_i
+      cand_rob != fence_block_rob_i && rob_at_or_younger(
+      cand_rob, fence_block_rob_i, rob_head_i
   ));
 
   // GROUP LOADS
@@ -331,25 +352,40 @@ module lcr_vseq_ctrl
   xword_t cand_base;
   logic [3:0] cand_rows;
   lcr_vgrp_op_t cand_op;
+  slot_vec_t slot_group;
   logic cand_group;
 
-  assign cand_desc = desc_q[cand];
-  assign cand_base = base_q[cand];
+  always_comb begin
+    cand_desc = '0;
+    cand_base = '0;
+    for (int s = 0; s < VSLOTS; s++) begin
+      cand_desc = cand_desc | (cand_q[s] ? desc_q[s] : '0);
+      cand_base = cand_base | (cand_q[s] ? base_q[s] : '0);
+    end
+  end
+
   assign cand_rows = group_rows(
       cand_desc.mode, cand_desc.eew, cand_desc.sew, cand_desc.lmul, cand_desc.nf
   );
   assign cand_op = group_op(cand_desc);
 
+  // Group forms per slot
   always_comb begin
-    cand_group = 1'b0;
-    case (cand_desc.mode)
-      VMODE_UNIT: cand_group = cand_desc.nf == '0;
-      VMODE_WHOLE, VMODE_MASK: cand_group = 1'b1;
-      default: ;
-    endcase
-    cand_group = cand_group && (cand_base[2:0] & ((3'd1 << cand_op.dlog) - 3'd1)) == '0 &&
-        !poison_q[cand] && !is_store_q[cand] && !slow_q[cand];
+    for (int s = 0; s < VSLOTS; s++) begin
+      logic [1:0] dlog;
+      dlog = desc_q[s].mode == VMODE_MASK ? 2'd0 : desc_q[s].eew;
+      slot_group[s] = 1'b0;
+      case (desc_q[s].mode)
+        VMODE_UNIT: slot_group[s] = desc_q[s].nf == '0;
+        VMODE_WHOLE, VMODE_MASK: slot_group[s] = 1'b1;
+        default: ;
+      endcase
+      slot_group[s] = slot_group[s] && (base_q[s][2:0] & ((3'd1 << dlog) - 3'd1)) == '0 &&
+          !poison_q[s] && !is_store_q[s] && !slow_q[s];
+    end
   end
+
+  assign cand_group = |(cand_q & slot_group);
 
   // Registers that a load in a slot has still to write. A group load writes its registers in order,
   // so its count of writes marks the rest. The group engine reads vmask and vd_old only once they are
@@ -432,7 +468,7 @@ module lcr_vseq_ctrl
   assign gen_start = ready_to_start && !head_gst &&
       (head_store ? (poison_q[head_q] || granted) : load_ok);
   assign gst_start = ready_to_start && head_gst && granted;
-  assign grp_start = valid_q[cand] && issued_q[cand] && !started_q[cand] && !kill[cand] && cand_group &&
+  assign grp_start = cand_valid && cand_issued && !cand_started && !cand_killed && cand_group &&
       (started_q & ~grp_q) == '0 && !gen_busy_i && !gst_busy_i && grp_can_start_i && load_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -543,29 +579,54 @@ module lcr_vseq_ctrl
 
   assign vop_match_any = |vop_match;
 
+  // START BITS
+  // The starts of this cycle are the latest signals here, so they are ORed in after the clears, none of
+  // which depends on them.
+  slot_vec_t head_onehot;
+  slot_vec_t rewind_clear;
+  slot_vec_t clear_after_start;
+  logic head_start;
+  logic head_start_kept;
+  logic cand_start_kept;
+  slot_vec_t started_drop;
+  slot_vec_t started_new;
+
+  assign head_onehot = slot_vec_t'(1) << head_q;
+
+  // A window retry or fault takes the start back from every younger group load, and a fault
+  // also from its own.
+  always_comb begin
+    for (int s = 0; s < VSLOTS; s++) begin
+      rewind_clear[s] = grp_rewind_i && ((slot_idx_t'(s) - head_q) > (grp_rewind_slot_i - head_q) ||
+          (grp_fallback_i && slot_idx_t'(s) == grp_rewind_slot_i));
+    end
+  end
+
+  assign clear_after_start = rewind_clear | (pop ? head_onehot : '0);
+  assign started_drop = kill | (gst_fallback_i ? head_onehot : '0) | clear_after_start;
+  assign head_start = gen_start || gst_start;
+  assign head_start_kept = head_start && !gst_fallback_i && (head_onehot & clear_after_start) == '0;
+  assign cand_start_kept = grp_start && (cand_q & clear_after_start) == '0;
+  assign started_new = (head_start_kept ? head_onehot : '0) | (cand_start_kept ? cand_q : '0);
+
   logic [VSLOT_W:0] survivors;
 
   always_comb begin
     survivors  = '0;
     valid_d    = valid_q & ~kill;
     issued_d   = issued_q | vop_match;
-    started_d  = started_q & ~kill;
+    started_d  = (started_q & ~started_drop) | started_new;
     grp_d      = grp_q & ~kill;
     slow_d     = slow_q;
     grp_done_d = grp_done_q & ~kill;
     head_d     = head_q;
     tail_d     = tail_q;
     count_d    = count_q;
-    if (gen_start || gst_start) begin
-      started_d[head_q] = 1'b1;
-    end
     if (gst_fallback_i) begin
-      started_d[head_q] = 1'b0;
-      slow_d[head_q]    = 1'b1;
+      slow_d[head_q] = 1'b1;
     end
     if (grp_start) begin
-      started_d[cand] = 1'b1;
-      grp_d[cand]     = 1'b1;
+      grp_d = grp_d | cand_q;
     end
     if (grp_done_i) begin
       grp_done_d[grp_done_slot_i] = 1'b1;
@@ -573,24 +634,12 @@ module lcr_vseq_ctrl
     if (grp_finish) begin
       grp_done_d[head_q] = 1'b0;
     end
-
-    // A window retry or fault takes the start back from every younger group load, and a fault
-    // also from its own.
-    if (grp_rewind_i) begin
-      for (int s = 0; s < VSLOTS; s++) begin
-        if ((slot_idx_t'(s) - head_q) > (grp_rewind_slot_i - head_q) ||
-            (grp_fallback_i && slot_idx_t'(s) == grp_rewind_slot_i)) begin
-          started_d[s] = 1'b0;
-          grp_d[s]     = 1'b0;
-        end
-      end
-    end
+    grp_d = grp_d & ~rewind_clear;
     if (grp_fallback_i) begin
       slow_d[grp_rewind_slot_i] = 1'b1;
     end
     if (pop) begin
       valid_d[head_q]    = 1'b0;
-      started_d[head_q]  = 1'b0;
       grp_d[head_q]      = 1'b0;
       grp_done_d[head_q] = 1'b0;
       head_d             = head_q + 1'b1;
@@ -639,6 +688,33 @@ module lcr_vseq_ctrl
       head_q     <= head_d;
       tail_q     <= tail_d;
       count_q    <= count_d;
+    end
+  end
+
+  // CANDIDATE
+  // The candidate is kept one-hot and moved by the same events as head_q and the started bits, so that the
+  // start checks read it from a flop rather than from a count of the started bits. Without a start it is
+  // the first slot after the started bits that stay, which are a prefix from the new head, and a start
+  // moves it one slot further. Dispatch is left out because it clears started bits only in free slots.
+  slot_vec_t started_kept;
+  slot_vec_t started_before;  // started bit of the slot before
+  slot_vec_t head_next_onehot;
+  slot_vec_t cand_kept;
+
+  assign started_kept = started_q & ~started_drop;
+  assign started_before = {started_kept[VSLOTS-2:0], started_kept[VSLOTS-1]};
+  assign head_next_onehot = pop ? {head_onehot[VSLOTS-2:0], head_onehot[VSLOTS-1]} : head_onehot;
+  assign cand_kept = &started_kept ? head_next_onehot :
+      ~started_kept & (head_next_onehot | started_before);
+
+  assign cand_d = head_start_kept || cand_start_kept ?
+      {cand_kept[VSLOTS-2:0], cand_kept[VSLOTS-1]} : cand_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= slot_vec_t'(1);
+    end else begin
+      cand_q <= cand_d;
     end
   end
 
@@ -703,8 +779,10 @@ module lcr_vseq_ctrl
       if (grp_wr_valid_i) begin
         written_q[grp_done_slot_i] <= written_q[grp_done_slot_i] + 1'b1;
       end
-      if (grp_start) begin
-        written_q[cand] <= '0;
+      for (int s = 0; s < VSLOTS; s++) begin
+        if (grp_start && cand_q[s]) begin
+          written_q[s] <= '0;
+        end
       end
       for (int k = 0; k < DISPATCH_W; k++) begin
         if (disp_take && slot_vec[k]) begin
@@ -759,6 +837,11 @@ module lcr_vseq_ctrl
   `LCR_ASSERT(a_store_engine_done,
               gst_done_i || gst_fallback_i |-> head_valid && head_store && started_q[head_q])
   `LCR_ASSERT(a_started_prefix, (started_q & ~valid_q) == '0)
+  `LCR_ASSERT(a_started_from_head,
+              (started_q & ~head_onehot & ~{started_q[VSLOTS-2:0], started_q[VSLOTS-1]}) == '0)
+  `LCR_ASSERT(a_one_start, !(head_start_kept && cand_start_kept))
+  `LCR_ASSERT(a_cand_onehot, $onehot(cand_q))
+  `LCR_ASSERT(a_cand_matches, cand == head_q + slot_idx_t'($countones(started_q)))
   `LCR_ASSERT(a_group_after_group, grp_start |-> (started_q & ~grp_q) == '0)
   `LCR_ASSERT(a_issue_matches, vop_issue_valid_i && vop_issue_ready_o && !flush_valid_i |-> $onehot
                                (vop_match))

@@ -58,8 +58,9 @@ Start conditions
 ----------------
 
 Slots start in program order, and ``started`` bits form a prefix from the oldest slot. The first slot without the
-bit is the candidate. An element operation starts only as the oldest slot, with the group engine and the group
-store engine idle. The group
+bit is the candidate. We keep it in a one-hot register that follows the head and the ``started`` bits, so the start
+checks read the candidate's fields without first counting the started slots. An element operation starts only as
+the oldest slot, with the group engine and the group store engine idle. The group
 engine is idle only with no context, no window in flight, no row write due and no VRF read of its own held,
 unanswered or queued (old rows and mask), because the top hands every VRF answer to the element sequencer while
 that sequencer has reads out. A group load
