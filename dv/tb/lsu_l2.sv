@@ -707,7 +707,12 @@ module lsu_l2
   end
 
   final
-    $display("probe answers: %0d timed, longest %0d cycles (line %h), bound %0d", probes_timed,
-             probe_wait_worst, probe_wait_worst_line << 6, probe_answer_bound);
+    $display(
+        "probe answers: %0d timed, longest %0d cycles (line %h), bound %0d",
+        probes_timed,
+        probe_wait_worst,
+        probe_wait_worst_line << 6,
+        probe_answer_bound
+    );
 
 endmodule

@@ -3,10 +3,10 @@ module lsu_vec_legal
   import lcr_pkg::*;
   import lsu_tb_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input lcr_disp_t [DISPATCH_W-1:0]   disp_i,
-    input logic                         disp_ready_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input lcr_disp_t [DISPATCH_W-1:0] disp_i,
+    input logic                       disp_ready_i
 );
 
   localparam int ELEN_LOG2 = 6;
@@ -28,7 +28,8 @@ module lsu_vec_legal
     int vlmax_log2 = $clog2(VLEN) + lmul_log2 - (3 + int'(vec.sew));
     bit indexed = vec.mode == VMODE_IDX_UNORD || vec.mode == VMODE_IDX_ORD;
     if (vec.mode > VMODE_MASK) return "unknown mode";
-    if (vec.ff && (is_store || vec.mode != VMODE_UNIT)) return "fault-only-first outside unit-stride loads";
+    if (vec.ff && (is_store || vec.mode != VMODE_UNIT))
+      return "fault-only-first outside unit-stride loads";
     if (vec.mode == VMODE_WHOLE) begin
       if (!(vec.nf inside {0, 1, 3, 7})) return "whole-register count not 1, 2, 4 or 8";
       if (!vec.vm) return "masked whole-register access";
@@ -36,7 +37,8 @@ module lsu_vec_legal
     end
     if (vec.lmul == 3'd4) return "reserved vlmul";
     if (lmul_log2 < int'(vec.sew) + 3 - ELEN_LOG2) return "SEW above LMUL x ELEN";
-    if (vec.vl > (1 << vlmax_log2)) return $sformatf("vl %0d above VLMAX %0d", vec.vl, 1 << vlmax_log2);
+    if (vec.vl > (1 << vlmax_log2))
+      return $sformatf("vl %0d above VLMAX %0d", vec.vl, 1 << vlmax_log2);
     if (vec.mode == VMODE_MASK) return vec.vm ? "" : "masked mask access";
     if (emul_log2 < -3 || emul_log2 > 3) return $sformatf("EMUL 2^%0d outside 1/8 to 8", emul_log2);
     if ((int'(vec.nf) + 1) * regs_of(indexed ? lmul_log2 : emul_log2) > 8)

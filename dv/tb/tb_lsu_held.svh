@@ -32,8 +32,9 @@ function automatic void subbank_misses(int set, int word, bit crowded, int count
 endfunction
 
 // Queues the probe of X at its last grant beat and records the round at the ports until idle.
-task automatic run_held_round(input string name, input longint unsigned line, input ref_op waiting[$],
-                              input ref_op watched[$], output held_round_t result);
+task automatic run_held_round(input string name, input longint unsigned line,
+                              input ref_op waiting[$], input ref_op watched[$],
+                              output held_round_t result);
   longint unsigned last_cancel[int];
   bit idle = 0;
   int after_idle = 0;
@@ -83,8 +84,8 @@ task automatic run_held_round(input string name, input longint unsigned line, in
   check(result.granted != 0, $sformatf("%s: the grant of X was not seen", name));
   check(result.probe_answered != 0, $sformatf("%s: the probe of X was not answered", name));
   foreach (waiting[k])
-  check(u_rob.load_values.exists(waiting[k].seq), $sformatf(
-        "%s: waiting load %0d did not commit", name, k));
+    check(u_rob.load_values.exists(waiting[k].seq), $sformatf(
+          "%s: waiting load %0d did not commit", name, k));
   $display(
       "%s: X granted %0d, probe taken %0d, answered %0d (waited %0d), waiting loads done %0d, X acquired %0d times",
       name, result.granted, result.probe_taken, result.probe_answered,
@@ -183,7 +184,11 @@ endtask
 task automatic test_r10_4(int rounds);
   // verilator no_inline_task
   int unsigned loads_first[3] = '{0, 0, 0};
-  string kinds[3] = '{"three loads on one bank", "a load over two banks", "two corrected words on one pipe"};
+  string kinds[3] = '{
+      "three loads on one bank",
+      "a load over two banks",
+      "two corrected words on one pipe"
+  };
   map_sv39();
   held_link();
   for (int round = 0; round < rounds; round++) begin
@@ -216,8 +221,12 @@ task automatic test_r10_4(int rounds);
     if (result.acquires == 1 && result.last_read < result.probe_answered) loads_first[kind]++;
   end
   for (int kind = 0; kind < 3; kind++)
-    $display("R10-4 %s: waiting loads read X before the probe in %0d of %0d rounds", kinds[kind],
-             loads_first[kind], (rounds + 2 - kind) / 3);
+    $display(
+        "R10-4 %s: waiting loads read X before the probe in %0d of %0d rounds",
+        kinds[kind],
+        loads_first[kind],
+        (rounds + 2 - kind) / 3
+    );
   drain_and_compare();
 endtask
 
@@ -269,8 +278,8 @@ task automatic test_probe_flushed_hold(int rounds);
             ));
     end
   end
-  $display("PERF flushed_hold_probe_answer %0d cycles (worst of %0d rounds) limit %0d", worst, rounds,
-           FLUSHED_HOLD_ANSWER);
+  $display("PERF flushed_hold_probe_answer %0d cycles (worst of %0d rounds) limit %0d", worst,
+           rounds, FLUSHED_HOLD_ANSWER);
   drain_and_compare();
 endtask
 
@@ -291,7 +300,8 @@ typedef enum int {
   FORWARD_LATE_DATA  // a covered load that issues before S's data
 } forwarded_kind_e;
 
-task automatic forwarded_round(string name, forwarded_kind_e kind, output int waited, output bit reached);
+task automatic forwarded_round(string name, forwarded_kind_e kind, output int waited,
+                               output bit reached);
   longint unsigned x = fresh_line();
   longint unsigned line = line_pa(x);
   int word = urange(0, WORDS_PER_LINE - 1);
@@ -307,7 +317,8 @@ task automatic forwarded_round(string name, forwarded_kind_e kind, output int wa
   ref_op store_op = store(x + store_offset, store_bytes, {$urandom, $urandom}, 0, 0);
 
   case (kind)
-    FORWARD_ONE: loads.push_back(load(x + store_offset + 4 * urange(0, 1), 4, 0, urange(30, 60), 0));
+    FORWARD_ONE:
+    loads.push_back(load(x + store_offset + 4 * urange(0, 1), 4, 0, urange(30, 60), 0));
     FORWARD_BOTH_PIPES: begin
       loads.push_back(pinned_load(x + store_offset, 8, 0, urange(30, 60)));
       loads.push_back(pinned_load(x + store_offset + 2 * urange(0, 3), 2, 1, urange(30, 60)));
@@ -333,10 +344,10 @@ task automatic forwarded_round(string name, forwarded_kind_e kind, output int wa
           u_rob.std_offer.op == store_op)
         data_issued = cycle;
       for (int p = 0; p < LD_PIPES; p++)
-        foreach (loads[k])
-          if (ld_issue_valid[p] && ld_issue_ready[p] && u_rob.ld_offer[p] != null &&
+      foreach (loads[k])
+      if (ld_issue_valid[p] && ld_issue_ready[p] && u_rob.ld_offer[p] != null &&
               u_rob.ld_offer[p].op == loads[k])
-            issued.push_back(cycle);
+        issued.push_back(cycle);
     end
   join
 
@@ -361,7 +372,10 @@ task automatic test_probe_forwarded_waiter(int rounds);
   int worst = 0;
   int unsigned reached[4] = '{0, 0, 0, 0};
   string kinds[4] = '{
-      "one covered load", "a covered load on each pipe", "a load of S and the cache", "a load ahead of S's data"
+      "one covered load",
+      "a covered load on each pipe",
+      "a load of S and the cache",
+      "a load ahead of S's data"
   };
   map_sv39();
   held_link();
@@ -376,8 +390,8 @@ task automatic test_probe_forwarded_waiter(int rounds);
     if (case_reached) reached[kind]++;
   end
   u_l2.grant_latency_m = -1;
-  $display("PERF forwarded_waiter_probe_answer %0d cycles (worst of %0d rounds) limit %0d", worst, rounds,
-           FORWARDED_ANSWER_LIMIT);
+  $display("PERF forwarded_waiter_probe_answer %0d cycles (worst of %0d rounds) limit %0d", worst,
+           rounds, FORWARDED_ANSWER_LIMIT);
   foreach (reached[kind])
     expect_reached($sformatf("forwarded waiter, %s", kinds[kind]), 0, reached[kind]);
   drain_and_compare();

@@ -740,20 +740,21 @@ task automatic watch_late_round(ref_op store_op, ref_op load_op, int pipe, int r
         u_rob.ld_offer[pipe] != null && u_rob.ld_offer[pipe].op == load_op) begin
       seen.load_issue = cycle;
       for (int i = 0; i < 256; i++)
-        if (u_rob.rob[i] != null && u_rob.rob[i].op == store_op && !u_rob.rob[i].killed)
-          u_rob.rob[i].ready_edge = cycle + release_offset;
+      if (u_rob.rob[i] != null && u_rob.rob[i].op == store_op && !u_rob.rob[i].killed)
+        u_rob.rob[i].ready_edge = cycle + release_offset;
     end
     for (int p = 0; p < LD_PIPES; p++)
-      if (seen.load_wb == 0 && ld_wb_valid[p] && seq_of_rob(ld_wb[p].rob_idx) == load_op.seq)
-        seen.load_wb = cycle;
+    if (seen.load_wb == 0 && ld_wb_valid[p] && seq_of_rob(ld_wb[p].rob_idx) == load_op.seq)
+      seen.load_wb = cycle;
     if (seen.store_issue == 0 && sta_issue_valid && sta_issue_ready && u_rob.sta_offer != null &&
         u_rob.sta_offer.op == store_op)
       seen.store_issue = cycle;
     for (int s = 0; s < 2; s++)
-      if (seen.store_done == 0 && st_done_valid[s] && seq_of_rob(st_done[s].rob_idx) == store_op.seq)
-        seen.store_done = cycle;
-    if (seen.report == 0 && seen.store_issue != 0 && ordrep_valid &&
-        seq_of_rob(ordrep_rob_idx) == load_op.seq)
+    if (seen.store_done == 0 && st_done_valid[s] && seq_of_rob(st_done[s].rob_idx) == store_op.seq)
+      seen.store_done = cycle;
+    if (seen.report == 0 && seen.store_issue != 0 && ordrep_valid && seq_of_rob(
+            ordrep_rob_idx
+        ) == load_op.seq)
       seen.report = cycle;
   end
 endtask
@@ -781,7 +782,9 @@ task automatic test_store_load_late(int rounds);
     int load_bytes = 1 << urange(0, 3);
     int load_offset = (store_offset + urange(0, store_bytes - 1)) & ~(load_bytes - 1);
     string name = $sformatf("late store address, round %0d pipe %0d", round, pipe);
-    ref_op store_op = store(line_va + store_offset, store_bytes, {$urandom, $urandom}, LATE_HOLD, 0);
+    ref_op store_op = store(
+        line_va + store_offset, store_bytes, {$urandom, $urandom}, LATE_HOLD, 0
+    );
     ref_op load_op = pinned_load(line_va + load_offset, load_bytes, pipe, 1);
     late_round_t seen;
     int offset;
@@ -804,8 +807,11 @@ task automatic test_store_load_late(int rounds);
     if (seen.report != 0) begin
       reported[pipe][offset] = reported[pipe].exists(offset) ? reported[pipe][offset] + 1 : 1;
       check(seen.store_done != 0 && seen.report <= seen.store_done, $sformatf(
-            "%s: ordering report at cycle %0d, after the store's st_done at %0d", name, seen.report,
-            seen.store_done));
+            "%s: ordering report at cycle %0d, after the store's st_done at %0d",
+            name,
+            seen.report,
+            seen.store_done
+            ));
     end else begin
       missed[pipe][offset] = missed[pipe].exists(offset) ? missed[pipe][offset] + 1 : 1;
       fail($sformatf(
@@ -822,10 +828,11 @@ task automatic test_store_load_late(int rounds);
     for (int offset = LATE_FIRST; offset <= LATE_LAST; offset++) begin
       int unsigned hits = reported[pipe].exists(offset) ? reported[pipe][offset] : 0;
       int unsigned misses = missed[pipe].exists(offset) ? missed[pipe][offset] : 0;
-      $display("late store address, pipe %0d, offset %0d: %0d reported, %0d missed", pipe, offset, hits,
-               misses);
+      $display("late store address, pipe %0d, offset %0d: %0d reported, %0d missed", pipe, offset,
+               hits, misses);
       if (offset >= 0)
-        expect_reached($sformatf("store address %0d cycles after a writeback on pipe %0d", offset, pipe), 0,
+        expect_reached($sformatf(
+                       "store address %0d cycles after a writeback on pipe %0d", offset, pipe), 0,
                        hits + misses);
     end
   drain_and_compare();

@@ -32,7 +32,9 @@ task automatic tag_fill_round(string name, bit dirty, int set, longint unsigned 
   for (int n = 0; n < REPAIR_STREAM; n++) begin
     // Pipe 0 reads banks 0 and 1 and pipe 1 banks 2 and 3, so the stream never replays on a conflict.
     for (int p = 0; p < LD_PIPES; p++)
-    void'(pinned_load(hot[urange(0, hot.size()-1)] + 16 * p + 32 * urange(0, 1) + 8 * urange(0, 1), 8, p, 0));
+    void'(pinned_load(
+        hot[urange(0, hot.size()-1)] + 16 * p + 32 * urange(0, 1) + 8 * urange(0, 1), 8, p, 0
+    ));
     if (n == 20) void'(load(n_va + 8 * urange(0, 7), 8, 0, 0, 0));
   end
   wait_idle(name);
@@ -45,7 +47,8 @@ task automatic tag_fill_round(string name, bit dirty, int set, longint unsigned 
   reached = 1;
   for (int c = 0; c < TAG_COPIES; c++) read_tag_row(c, l_line, rows_after[c]);
   for (int c = 0; c < CONTROL_COPY; c++)
-    check(rows_after[c][TAG_CW_W*way+:TAG_CW_W] == rows_before[c][TAG_CW_W*way+:TAG_CW_W], $sformatf(
+    check(rows_after[c][TAG_CW_W*way+:TAG_CW_W] == rows_before[c][TAG_CW_W*way+:TAG_CW_W],
+          $sformatf(
           "%s: way %0d of set %0d in load copy %0d holds %h after the fill, %h before it (control copy %h)",
           name,
           way,
@@ -65,8 +68,8 @@ task automatic tag_fill_round(string name, bit dirty, int set, longint unsigned 
   $display(
       "%s: L in way %0d of set %0d, new line in way %0d, control copy's way %s after the fill, %0d corrected events",
       name, way, set, new_way,
-      rows_after[CONTROL_COPY][TAG_CW_W*way+:TAG_CW_W] == rows_before[CONTROL_COPY][TAG_CW_W*way+:TAG_CW_W] ?
-      "repaired" : "still bad", log.ce_count);
+      rows_after[CONTROL_COPY][TAG_CW_W*way+:TAG_CW_W] == rows_before[CONTROL_COPY][TAG_CW_W*way+:TAG_CW_W] ? "repaired" : "still bad",
+      log.ce_count);
   if (dirty) begin
     void'(fence(4'b0011, 4'b0011));
     wait_idle(name);
@@ -79,8 +82,12 @@ task automatic tag_fill_round(string name, bit dirty, int set, longint unsigned 
           name,
           b,
           l_line << 6,
-          l2_mem.read((l_line << 6) + b),
-          ref_memory.read((l_line << 6) + b)
+          l2_mem.read(
+              (l_line << 6) + b
+          ),
+          ref_memory.read(
+              (l_line << 6) + b
+          )
           ));
   end
 endtask
@@ -138,8 +145,8 @@ task automatic repair_storm(longint unsigned other_va[$], int other_way[$], ref 
   end
 endtask
 
-task automatic probe_repair_round(string name, longint unsigned other_va[$], int other_way[$], output int waited,
-                                  output int tag_replays);
+task automatic probe_repair_round(string name, longint unsigned other_va[$], int other_way[$],
+                                  output int waited, output int tag_replays);
   int set = urange(0, SETS - REPAIR_OTHER_SETS - 1);
   longint unsigned a_va = fresh_in_set(set);
   longint unsigned a_line = line_pa(a_va);
@@ -168,7 +175,8 @@ task automatic probe_repair_round(string name, longint unsigned other_va[$], int
           taken = cycle;
           replays_at_handshake = replay_count(RP_TAG);
         end
-        if (taken != 0 && pack_valid && pack_ready && longint'(pack.line) == a_line) answered = cycle;
+        if (taken != 0 && pack_valid && pack_ready && longint'(pack.line) == a_line)
+          answered = cycle;
       end
       tag_replays = int'(replay_count(RP_TAG) - replays_at_handshake);
       stop = 1;
@@ -178,8 +186,12 @@ task automatic probe_repair_round(string name, longint unsigned other_va[$], int
 
   waited = (answered != 0) ? int'(answered - taken) : -1;
   check(taken != 0 && answered != 0 && waited <= REPAIR_PROBE_BOUND, $sformatf(
-        "%s: probe of A taken at %0d and answered at %0d, bound %0d", name, taken, answered,
-        REPAIR_PROBE_BOUND));
+        "%s: probe of A taken at %0d and answered at %0d, bound %0d",
+        name,
+        taken,
+        answered,
+        REPAIR_PROBE_BOUND
+        ));
   read_tag_row(0, a_line, load_row);
   read_tag_row(CONTROL_COPY, a_line, control_row);
   check(control_row[TAG_CW_W*way+:TAG_CW_W] == load_row[TAG_CW_W*way+:TAG_CW_W], $sformatf(
@@ -193,8 +205,9 @@ task automatic probe_repair_round(string name, longint unsigned other_va[$], int
   repeat (ECC_SETTLE) @(posedge clk);
   read_log(log);
   check(log.ue_count == 0, $sformatf("%s: %0d uncorrected events", name, log.ue_count));
-  $display("%s: A in way %0d of set %0d, probe answered after %0d cycles, %0d tag replays of other sets meanwhile",
-           name, way, set, waited, tag_replays);
+  $display(
+      "%s: A in way %0d of set %0d, probe answered after %0d cycles, %0d tag replays of other sets meanwhile",
+      name, way, set, waited, tag_replays);
 endtask
 
 task automatic test_probe_repair_bound(int rounds);
@@ -224,12 +237,14 @@ task automatic test_probe_repair_bound(int rounds);
   for (int round = 0; round < rounds; round++) begin
     int waited;
     int tag_replays;
-    probe_repair_round($sformatf("probe repair round %0d", round), other_va, other_way, waited, tag_replays);
+    probe_repair_round($sformatf("probe repair round %0d", round), other_va, other_way, waited,
+                       tag_replays);
     if (waited > worst) worst = waited;
     if (tag_replays > 0) crowded++;
   end
   $display("PERF probe_repair_answer %0d cycles (worst of %0d rounds) bound %0d", worst, rounds,
            REPAIR_PROBE_BOUND);
-  expect_reached("probes of a set in need of repair while loads asked for repairs of other sets", 0, crowded);
+  expect_reached("probes of a set in need of repair while loads asked for repairs of other sets", 0,
+                 crowded);
   drain_and_compare();
 endtask

@@ -114,13 +114,26 @@ task automatic test_load_to_use();
   wait_idle("hits alone");
 
   // Hits beside store addresses, with every port busy
-  issue_gap_pct = 0;
+  issue_gap_pct   = 0;
   issue_delay_max = 2;
   for (int n = 0; n < 300; n++) begin
     hit_loads(hot, 2, 2);
     if (n % 2 == 0)
-      void'(store(store_lines[urange(0, store_lines.size()-1)] + 8 * urange(0, 7), 8, {$urandom, $urandom},
-                  urange(0, 2), 0));
+      void'(store(
+          store_lines[urange(
+              0, store_lines.size()-1
+          )] + 8 * urange(
+              0, 7
+          ),
+          8,
+          {
+            $urandom, $urandom
+          },
+          urange(
+              0, 2
+          ),
+          0
+      ));
   end
   wait_idle("hits beside store addresses");
 
@@ -130,7 +143,8 @@ task automatic test_load_to_use();
     case (round % 3)
       0: void'(vop(0, VMODE_UNIT, 0, 3, vlmax_of(0, 3), VEC_VA + 256 * urange(0, 8), 8));
       1: void'(vop(0, VMODE_STRIDED, 0, 0, 32, VEC_VA + 64 * urange(0, 8), 16, 0, 1, 0, 72));
-      default: void'(vop(1, VMODE_UNIT, 3, 1, vlmax_of(3, 1), VEC_VA + 2048 + 64 * urange(0, 8), 24));
+      default:
+      void'(vop(1, VMODE_UNIT, 3, 1, vlmax_of(3, 1), VEC_VA + 2048 + 64 * urange(0, 8), 24));
     endcase
     hit_loads(hot, 24, 4);
   end
@@ -155,7 +169,7 @@ task automatic test_load_to_use();
       continue;
     end
     to_writeback = int'(entry.writeback - entry.issue);
-    from_wakeup = int'(entry.writeback - entry.wakeup);
+    from_wakeup  = int'(entry.writeback - entry.wakeup);
     samples[entry.pipe][entry.beside]++;
     if (to_writeback < shortest[entry.pipe][entry.beside])
       shortest[entry.pipe][entry.beside] = to_writeback;
@@ -195,8 +209,8 @@ task automatic test_load_to_use();
             ));
     end
   end
-  $display("load-to-use: %0d passes cancelled and not timed, %0d timed hits off the figure", cancelled,
-           wrong);
+  $display("load-to-use: %0d passes cancelled and not timed, %0d timed hits off the figure",
+           cancelled, wrong);
   check_vec_ops_ended();
   drain_and_compare();
 endtask

@@ -6,7 +6,7 @@ localparam int SLOW_WRITE_GRANT = 200;  // cycles from ACQ_M to its last grant b
 
 function automatic void slow_scalar_stores(int count);
   for (int k = 0; k < count; k++)
-    void'(store(fresh_line() + 8 * urange(0, 7), 8, {$urandom, $urandom}, urange(0, 2), 0));
+  void'(store(fresh_line() + 8 * urange(0, 7), 8, {$urandom, $urandom}, urange(0, 2), 0));
 endfunction
 
 function automatic ref_vop big_group_store(longint unsigned area, int span_limit);
@@ -19,9 +19,15 @@ endfunction
 
 function automatic void report_vector_store(string name, ref_vop op);
   if (grant_cycle_of_seq.exists(op.seq) && op_done_cycle_of_seq.exists(op.seq))
-    $display("%s: %s granted at cycle %0d, done %0d cycles later", name, op.vtext(),
-             grant_cycle_of_seq[op.seq], op_done_cycle_of_seq[op.seq] - grant_cycle_of_seq[op.seq]);
-  check(op.committed || op.trapped, $sformatf("%s: %s neither committed nor trapped", name, op.vtext()));
+    $display(
+        "%s: %s granted at cycle %0d, done %0d cycles later",
+        name,
+        op.vtext(),
+        grant_cycle_of_seq[op.seq],
+        op_done_cycle_of_seq[op.seq] - grant_cycle_of_seq[op.seq]
+    );
+  check(op.committed || op.trapped, $sformatf(
+        "%s: %s neither committed nor trapped", name, op.vtext()));
 endfunction
 
 // Cycles of a round with the store at the ROB head and the store buffer full, before and after its grant
@@ -68,8 +74,25 @@ task automatic test_vec_store_full_csb(int rounds);
     if (round % 2 == 0) op = big_group_store(area, 8192);
     else begin
       int eew = urange(0, 3);
-      op = vop(1, VMODE_STRIDED, eew, 0, vlmax_of(eew, 0) < 8 ? vlmax_of(eew, 0) : 8,
-               area + 8 * urange(0, 64), 8, 0, 1, 0, 72);
+      op = vop(
+          1,
+          VMODE_STRIDED,
+          eew,
+          0,
+          vlmax_of(
+              eew, 0
+          ) < 8 ? vlmax_of(
+              eew, 0
+          ) : 8,
+          area + 8 * urange(
+              0, 64
+          ),
+          8,
+          0,
+          1,
+          0,
+          72
+      );
     end
     younger_loads(op, 0, 4, 1, 300, loads);
     held_loads(op, 0, 2, loads);
@@ -87,8 +110,9 @@ task automatic test_vec_store_full_csb(int rounds);
     csb_window_close();
     report_vector_store(name, op);
   end
-  $display("full store buffer: %0d cycles with the vector store at the ROB head and the buffer full, %0d of them after its grant",
-           full.at_head, full.granted);
+  $display(
+      "full store buffer: %0d cycles with the vector store at the ROB head and the buffer full, %0d of them after its grant",
+      full.at_head, full.granted);
   expect_reached("cycles with a vector store at the ROB head behind a full store buffer", 0,
                  full.at_head);
   u_l2.grant_latency_m = -1;
@@ -119,15 +143,37 @@ task automatic test_vec_store_over_scalar(int rounds);
     span = store_span(op);
     for (int k = 0; k < 6; k++) begin
       int bytes = 1 << urange(0, 3);
-      void'(store((op.base + urange(0, span - 1)) & ~longint'(bytes - 1), bytes, {$urandom, $urandom},
-                  urange(0, 2), 0));
+      void'(store(
+          (op.base + urange(
+              0, span - 1
+          )) & ~longint'(bytes - 1),
+          bytes,
+          {
+            $urandom, $urandom
+          },
+          urange(
+              0, 2
+          ),
+          0
+      ));
     end
     slow_scalar_stores(round % 2 ? 12 : 2);
     void'(push(op, 0));
     for (int k = 0; k < 2; k++) begin
       int bytes = 1 << urange(0, 3);
-      void'(store((op.base + urange(0, span - 1)) & ~longint'(bytes - 1), bytes, {$urandom, $urandom},
-                  urange(0, 4), 0));
+      void'(store(
+          (op.base + urange(
+              0, span - 1
+          )) & ~longint'(bytes - 1),
+          bytes,
+          {
+            $urandom, $urandom
+          },
+          urange(
+              0, 4
+          ),
+          0
+      ));
     end
     held_loads(op, 0, 4, loads);
     run_store_batch(first, name);
@@ -179,7 +225,9 @@ task automatic test_vec_store_refused_flush(int rounds);
   start_store_monitors();
   slow_write_link();
   for (int round = 0; round < rounds; round++) begin
-    string name = $sformatf("refused windows with a %s, round %0d", round % 2 ? "fault" : "flush", round);
+    string name = $sformatf(
+        "refused windows with a %s, round %0d", round % 2 ? "fault" : "flush", round
+    );
     int first;
     ref_vop op;
     ref_op loads[$];
@@ -262,7 +310,8 @@ typedef struct {
   int unsigned head_before_request;  // cycles at the ROB head before its first request, with a full buffer
 } refused_fault_t;
 
-task automatic watch_refused_fault(ref_vop op, longint unsigned page, ref bit stop, inout refused_fault_t seen);
+task automatic watch_refused_fault(ref_vop op, longint unsigned page, ref bit stop,
+                                   inout refused_fault_t seen);
   logic [VPN_W-1:0] vpn_of_walk[WALKS];
   bit requested = 0;
   while (!stop) begin
@@ -293,8 +342,9 @@ task automatic test_vec_store_refused_fault(int rounds);
   slow_write_link();
   for (int round = 0; round < rounds; round++) begin
     bit group = round % 2 == 0;
-    string name = $sformatf("%s store faulting behind refused windows, round %0d", group ? "group" : "strided",
-                            round);
+    string name = $sformatf(
+        "%s store faulting behind refused windows, round %0d", group ? "group" : "strided", round
+    );
     longint unsigned page = fault_page();
     int target = urange(4, 31);
     longint unsigned stride = group ? 8 : 8 * urange(2, 3);
@@ -319,8 +369,28 @@ task automatic test_vec_store_refused_fault(int rounds);
     slow_scalar_stores(CSB_DEPTH - round / 2 % 2);
     if (group) op = unit_store(3, 3, vlmax_of(3, 3), page - 8 * target, data_group(8), 1, 0, 0);
     else
-      op = vop(1, VMODE_STRIDED, 3, 3, vlmax_of(3, 3), page - stride * target, data_group(8), 0, 1, 0, stride, 0,
-               0, 0, -1, 0);
+      op = vop(
+          1,
+          VMODE_STRIDED,
+          3,
+          3,
+          vlmax_of(
+              3, 3
+          ),
+          page - stride * target,
+          data_group(
+              8
+          ),
+          0,
+          1,
+          0,
+          stride,
+          0,
+          0,
+          0,
+          -1,
+          0
+      );
     expected = vmodel.execute(op);
     check(expected.fault && expected.cause == CAUSE_ST_PAGE && expected.vstart == target, $sformatf(
           "%s: the model expects cause %0d at %0d, not a page fault at %0d",
@@ -340,12 +410,18 @@ task automatic test_vec_store_refused_fault(int rounds);
       end
     join
     check(op.trapped && op.trap_vstart == target, $sformatf(
-          "%s: %s trapped %b at vstart %0d, expected %0d", name, op.vtext(), op.trapped, op.trap_vstart, target));
+          "%s: %s trapped %b at vstart %0d, expected %0d",
+          name,
+          op.vtext(),
+          op.trapped,
+          op.trap_vstart,
+          target
+          ));
     report_vector_store(name, op);
 
     // Another hart writes bytes of earlier elements, taking their lines from this L1 first.
     for (int n = 0; n < REFUSED_FAULT_OTHER_BYTES && expected.store_pa.size() > 0; n++) begin
-      longint unsigned pa = expected.store_pa[urange(0, expected.store_pa.size() - 1)];
+      longint unsigned pa = expected.store_pa[urange(0, expected.store_pa.size()-1)];
       if (other_byte.exists(pa)) continue;
       other_byte[pa] = 1;
       if (!other_line.exists(pa >> 6)) begin
@@ -370,24 +446,27 @@ task automatic test_vec_store_refused_fault(int rounds);
     check(again.committed, $sformatf("%s: the restart did not commit", name));
     foreach (other_line[line]) probe_line(line, PRB_TO_I);
     foreach (other_pa[n])
-      check(l2_mem.read(other_pa[n]) == other_value[n] && ref_memory.read(other_pa[n]) == other_value[n],
-            $sformatf(
-            "%s: byte %h of an element below vstart holds %h after the restart, the other hart wrote %h",
-            name,
-            other_pa[n],
-            l2_mem.read(
-                other_pa[n]
-            ),
-            other_value[n]
-            ));
+    check(l2_mem.read(other_pa[n]) == other_value[n] && ref_memory.read(other_pa[n]
+          ) == other_value[n], $sformatf(
+          "%s: byte %h of an element below vstart holds %h after the restart, the other hart wrote %h",
+          name,
+          other_pa[n],
+          l2_mem.read(
+              other_pa[n]
+          ),
+          other_value[n]
+          ));
   end
   u_l2.grant_latency_m = -1;
-  $display("refused windows with a fault: %0d page fault answers for the stores, %0d of them with the buffer full",
-           seen.faults, seen.faults_while_full);
-  $display("refused windows with a fault: %0d cycles with a store at the ROB head before its first request and a full buffer",
-           seen.head_before_request);
-  expect_reached("page faults of a later element answered while the store ran against a full store buffer", 0,
-                 seen.faults_while_full);
+  $display(
+      "refused windows with a fault: %0d page fault answers for the stores, %0d of them with the buffer full",
+      seen.faults, seen.faults_while_full);
+  $display(
+      "refused windows with a fault: %0d cycles with a store at the ROB head before its first request and a full buffer",
+      seen.head_before_request);
+  expect_reached(
+      "page faults of a later element answered while the store ran against a full store buffer", 0,
+      seen.faults_while_full);
   check_vec_ops_ended();
   vec_report();
   drain_and_compare();

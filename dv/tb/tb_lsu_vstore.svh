@@ -273,9 +273,9 @@ task automatic test_vec_store_throughput();
   csb_window_open();
   wait_idle("streaming vector stores");
 `ifndef LCR_GATES
-  stream_cycles = u_dut.u_perf_probe.cycles;
+  stream_cycles   = u_dut.u_perf_probe.cycles;
   stream_csb_full = u_dut.u_perf_probe.csb_full;
-  stream_drains = u_dut.u_perf_probe.drains;
+  stream_drains   = u_dut.u_perf_probe.drains;
 `endif
   $display("store buffer in the stream:");
   csb_window_close();
@@ -359,12 +359,15 @@ task automatic test_vec_store_throughput();
   // store buffer fills.
   $display(
       "vector store stream bounded by: stores one at a time at the ROB head, %0.1f%% of cycles from grant to op_done and %0.1f%% from op_done to the next grant, store buffer full %0.1f%% of cycles, drain %0.3f lines a cycle",
-      100.0 * (stream_span - real'(gap_cycles)) / stream_span, 100.0 * real'(gap_cycles) / stream_span,
+      100.0 * (stream_span - real'(gap_cycles)) / stream_span,
+      100.0 * real'(gap_cycles) / stream_span,
       stream_cycles > 0 ? 100.0 * real'(stream_csb_full) / real'(stream_cycles) : 0.0,
       stream_cycles > 0 ? real'(stream_drains) / real'(stream_cycles) : 0.0);
   check(stream_rate <= DRAIN_BYTES_PER_CYCLE, $sformatf(
-        "%0.2f B a cycle of vector stores is above the drain's bound of %0d", stream_rate,
-        DRAIN_BYTES_PER_CYCLE));
+        "%0.2f B a cycle of vector stores is above the drain's bound of %0d",
+        stream_rate,
+        DRAIN_BYTES_PER_CYCLE
+        ));
   check(stream_bytes > 0 && last_done > first_grant, "no vector store bytes were measured");
   check(measured == ALONE_OPS, $sformatf(
         "%0d of %0d stores alone were measured", measured, ALONE_OPS));

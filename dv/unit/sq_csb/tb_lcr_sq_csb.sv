@@ -1242,7 +1242,11 @@ module tb_lcr_sq_csb;
       for (int b = 0; b < 8; b++)
       if (exp_sq.mask[b] && sq_fwd_data[p][8*b+:8] !== exp_sq.data[8*b+:8])
         fail($sformatf(
-             "SQ search pipe %0d byte %0d in L3: %h, expected %h", p, b, sq_fwd_data[p][8*b+:8], exp_sq.data[8*b+:8]
+             "SQ search pipe %0d byte %0d in L3: %h, expected %h",
+             p,
+             b,
+             sq_fwd_data[p][8*b+:8],
+             exp_sq.data[8*b+:8]
              ));
 
       checks++;
@@ -1271,7 +1275,10 @@ module tb_lcr_sq_csb;
       if (exp_csb.mask != 0 && ((pending_poison_must[p] && !csb_fwd_rsp[p].poison) ||
                                 (!pending_poison_may[p] && csb_fwd_rsp[p].poison)))
         fail($sformatf(
-             "CSB search pipe %0d poison %0b, expected %0b", p, csb_fwd_rsp[p].poison, pending_poison_must[p]
+             "CSB search pipe %0d poison %0b, expected %0b",
+             p,
+             csb_fwd_rsp[p].poison,
+             pending_poison_must[p]
              ));
     end
   endtask

@@ -216,8 +216,8 @@ module tb_lcr_vseq_gst;
   always @(posedge clk) begin
     if (rst_n && csb_valid && !csb_ready) refused_cycles++;
     for (int pipe = 0; pipe < LD_PIPES; pipe++)
-      if (rst_n && res_valid[pipe] && res[pipe].outcome == VOUT_FAULT && csb_valid && !csb_ready)
-        faults_while_refused++;
+    if (rst_n && res_valid[pipe] && res[pipe].outcome == VOUT_FAULT && csb_valid && !csb_ready)
+      faults_while_refused++;
     if (rst_n && csb_valid && csb_ready) begin
       automatic longint unsigned window = {csb_line, 6'd0} + (csb_mask[31:0] == '0 ? 32 : 0);
       if (written.size() > 0 && window <= last_write)
@@ -350,7 +350,9 @@ module tb_lcr_vseq_gst;
       fault_va = $urandom_range(0, 2) == 0 ?
           op_base - op_base % 32 + 32 * $urandom_range(0, op_rows) : '1;
       retry_pct = $urandom_range(0, 1) ? 0 : $urandom_range(5, 30);
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: begin
           refuse_pct = 0;
           refuse_max = 1;
@@ -410,8 +412,9 @@ module tb_lcr_vseq_gst;
       else done_ops++;
     end
 
-    $display("group stores: %0d done, %0d handed over, %0d cycles with a write refused, %0d faults then",
-             done_ops, fallbacks, refused_cycles, faults_while_refused);
+    $display(
+        "group stores: %0d done, %0d handed over, %0d cycles with a write refused, %0d faults then",
+        done_ops, fallbacks, refused_cycles, faults_while_refused);
     if (done_ops == 0 || fallbacks == 0) fail("no done or no hand-over reached");
     if (refused_cycles == 0) fail("no write was refused");
     if (faults_while_refused == 0) fail("no window faulted while a write was refused");
