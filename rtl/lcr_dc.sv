@@ -120,7 +120,7 @@ module lcr_dc
   logic [LD_PIPES-1:0] granted;
   pa_t [LD_PIPES-1:0] ld_paddr;
   lcr_size_e [LD_PIPES-1:0] ld_size;
-  logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag;
+  logic [LD_PIPES-1:0][WAYS-1:0][TAG_W-1:0] ld_row_tag;
   logic [LD_PIPES-1:0] l3_used_q;  // the pass in L3 read its line's data
   lq_idx_t [LD_PIPES-1:0] l3_lq_q;
   logic [LD_PIPES-1:0][SET_W-1:0] l3_set;
@@ -290,7 +290,7 @@ module lcr_dc
   logic [VICTIM_PORTS-1:0] cand_victim_valid_q;
   logic [VICTIM_PORTS-1:0][WAY_W-1:0] cand_victim_way_q;
   lcr_mesi_e [VICTIM_PORTS-1:0] cand_victim_state_q;
-  logic [LD_PIPES-1:0][TAG_W-1:0] cand_victim_tag_q;
+  logic [LD_PIPES-1:0][WAYS-1:0][TAG_W-1:0] cand_ld_row_q;  // raw L2 tags
   logic [WAYS-1:0][TAG_W-1:0] cand_row_q;  // corrected C2 tags
   logic [VICTIM_PORTS-1:0][TAG_W-1:0] cand_victim_tag;
   logic cand_shared_q;
@@ -411,7 +411,7 @@ module lcr_dc
       .ld_way_valid_o   (copy_way_valid),
       .ld_tag_ce_o      (copy_ce),
       .ld_tag_ue_o      (copy_ue),
-      .ld_victim_tag_o  (ld_victim_tag),
+      .ld_row_tag_o     (ld_row_tag),
       .l3_set_o         (l3_set),
       .l3_way_o         (l3_way),
       .ctrl_rd_valid_i  (ctrl_rd_valid),
@@ -496,7 +496,7 @@ module lcr_dc
       cand_victim_way_q[port]   <= victim_way[port];
       cand_victim_state_q[port] <= victim_state[port];
     end
-    cand_victim_tag_q <= ld_victim_tag;
+    cand_ld_row_q <= ld_row_tag;
     cand_row_q <= c2_tag;
     cand_line_q <= cand_line_d;
     cand_shared_q <= miss_shared;
@@ -516,7 +516,14 @@ module lcr_dc
     end
   end
 
-  assign cand_victim_tag = {cand_row_q[cand_victim_way_q[CTRL_PORT]], cand_victim_tag_q};
+  // The load pipes register their whole L2 rows and select the victim's tag here, as the control pipe
+  // does, so the tag mux is not behind the victim walk.
+  always_comb begin
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      cand_victim_tag[pipe] = cand_ld_row_q[pipe][cand_victim_way_q[pipe]];
+    end
+    cand_victim_tag[CTRL_PORT] = cand_row_q[cand_victim_way_q[CTRL_PORT]];
+  end
 
   always_comb begin
     for (int port = 0; port < VICTIM_PORTS; port++) begin
@@ -1335,6 +1342,16 @@ module lcr_dc
     `LCR_ASSERT(a_held_way_valid, held_line[pipe] |-> copy_way_valid[pipe][hold_way_q])
     `LCR_COVER(c_hit_not_granted, ld_rsp_o[pipe].hit && !ld_rsp_o[pipe].granted)
     `LCR_COVER(c_miss_in_link_reset, !link_up && ld_miss[pipe])
+`ifndef LCR_SYNTHESIS
+    logic [TAG_W-1:0] l2_victim_tag_q;
+
+    always_ff @(posedge clk_i) begin
+      l2_victim_tag_q <= ld_row_tag[pipe][victim_way[pipe]];
+    end
+`endif
+    `LCR_ASSERT(a_victim_tag_of_l2_row,
+                cand_valid_q[pipe] && cand_victim_state_q[pipe] != MESI_I |->
+                cand_victim_tag[pipe] == l2_victim_tag_q)
   end
   `LCR_ASSERT(
       a_no_state_write_on_evicted_way,

@@ -18,7 +18,7 @@ module lcr_dc_tag
     output logic [LD_PIPES-1:0][WAYS-1:0] ld_way_valid_o,  // ways of the L2 set not in I
     output logic [LD_PIPES-1:0] ld_tag_ce_o,
     output logic [LD_PIPES-1:0] ld_tag_ue_o,
-    output logic [LD_PIPES-1:0][TAG_W-1:0] ld_victim_tag_o,  // tag of the victim port's way
+    output logic [LD_PIPES-1:0][WAYS-1:0][TAG_W-1:0] ld_row_tag_o,  // L2 row without check bits
     output logic [LD_PIPES-1:0][SET_W-1:0] l3_set_o,
     output logic [LD_PIPES-1:0][WAY_W-1:0] l3_way_o,
 
@@ -178,6 +178,7 @@ module lcr_dc_tag
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign codeword = l2_row_q[pipe][way_index*TAG_CW_W+:TAG_CW_W];
+      assign ld_row_tag_o[pipe][way_index] = codeword[TAG_W-1:0];
       assign way_valid[way_index] = state_q[l2_set_q[pipe]][way_index] != MESI_I;
       assign match[way_index] = way_valid[way_index] &&
           codeword[TAG_W-1:0] == ld_req_i[pipe].paddr[PA_W-1:PA_W-TAG_W];
@@ -212,7 +213,6 @@ module lcr_dc_tag
     assign ld_hit_o[pipe] = live && |match && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe];
     assign ld_state_o[pipe] = ld_hit_o[pipe] ? state_q[l2_set_q[pipe]][way] : MESI_I;
     assign ld_way_valid_o[pipe] = way_valid;
-    assign ld_victim_tag_o[pipe] = l2_row_q[pipe][victim_way_o[pipe]*TAG_CW_W+:TAG_W];
 
     `LCR_ASSERT_ONEHOT0(a_match_onehot,
                         live && !ld_tag_ce_o[pipe] && !ld_tag_ue_o[pipe] ? match : '0)
