@@ -143,18 +143,25 @@ module lcr_dc_hold
   // A new hold takes the lowest free entry. Only with every entry taken does it replace one, the
   // oldest by age, because a hold replaced early lets a probe take a line that its drain or loads
   // have not used yet.
-  // The age tree runs a cycle ahead into oldest_index_q, so it stays off the entry write decode. Every
-  // live age steps by one each cycle, so the order it found still holds a cycle later, except for the
-  // entry written in the cycle of the search, which is left out.
-  localparam int unsigned TREE = 2 ** HOLD_W;
+  // Every live age steps by one each cycle and a new hold starts at age 0, so the oldest live hold is
+  // the one written first. A write-order matrix keeps that order, and the oldest entry is the one
+  // written before every other, found by an AND across its row instead of a search over the ages.
+  // It is read only with every entry taken, when each entry has been written since reset.
+  localparam int unsigned PAIRS = HOLDS * (HOLDS - 1) / 2;
 
   logic free_found;
   logic [HOLD_W-1:0] free_index;
   logic [HOLDS-1:0] free_first;  // lowest free entry, one-hot
-  logic [HOLD_W-1:0] oldest_index_q;
+  logic [PAIRS-1:0] order_q;  // per pair of entries, the lower index was written first
+  logic [HOLDS-1:0][HOLDS-1:0] written_before;  // row entry written before column entry
+  logic [HOLDS-1:0] oldest;
+  logic [HOLD_W-1:0] oldest_index;
   logic [HOLDS-1:0] written;
-  logic [2*TREE-1:1][HOLD_W-1:0] tree_index;
-  logic [2*TREE-1:1][AGE_W-1:0] tree_age;
+
+  // Bit of order_q that holds the pair first < second
+  function automatic int unsigned pair_bit(int unsigned first, int unsigned second);
+    return first * (2 * HOLDS - first - 1) / 2 + second - first - 1;
+  endfunction
 
   always_comb begin
     free_found = 1'b0;
@@ -167,42 +174,39 @@ module lcr_dc_hold
     end
   end
 
-  assign new_index  = free_found ? free_index : oldest_index_q;
-
-  // The entry that a new hold would take in this cycle is left out of the search whether or not one
-  // comes, so the late new_i only picks between the search and the old result at the register.
   assign free_first = ~hold_valid_q & (hold_valid_q + HOLDS'(1));
 
   always_comb begin
+    written_before = '0;
+    for (int first = 0; first < HOLDS; first++) begin
+      for (int second = first + 1; second < HOLDS; second++) begin
+        written_before[first][second] = order_q[pair_bit(first, second)];
+        written_before[second][first] = !order_q[pair_bit(first, second)];
+      end
+    end
+    oldest_index = '0;
     for (int index = 0; index < HOLDS; index++) begin
-      written[index] = free_found ? free_first[index] : oldest_index_q == HOLD_W'(index);
+      oldest[index] = (written_before[index] | (HOLDS'(1) << index)) == '1;
+      oldest_index  = oldest_index | ({HOLD_W{oldest[index]}} & HOLD_W'(index));
     end
   end
 
-  always_comb begin
-    tree_index = '0;
-    tree_age   = '0;
-    for (int index = 0; index < HOLDS; index++) begin
-      tree_index[TREE+index] = HOLD_W'(index);
-      tree_age[TREE+index]   = written[index] ? '0 : hold_q[index].age;
-    end
-    for (int node = TREE - 1; node >= 1; node--) begin
-      if (tree_age[2*node+1] > tree_age[2*node]) begin
-        tree_index[node] = tree_index[2*node+1];
-        tree_age[node]   = tree_age[2*node+1];
-      end else begin
-        tree_index[node] = tree_index[2*node];
-        tree_age[node]   = tree_age[2*node];
-      end
-    end
-  end
+  assign new_index = free_found ? free_index : oldest_index;
+  assign written   = free_found ? free_first : oldest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      oldest_index_q <= '0;
-    end else begin
-      if (free_found || new_i) begin
-        oldest_index_q <= tree_index[1];
+      order_q <= '0;
+    end else if (new_i) begin
+      for (int first = 0; first < HOLDS; first++) begin
+        for (int second = first + 1; second < HOLDS; second++) begin
+          if (written[first]) begin
+            order_q[pair_bit(first, second)] <= 1'b0;
+          end
+          if (written[second]) begin
+            order_q[pair_bit(first, second)] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -292,16 +296,16 @@ module lcr_dc_hold
         if (hold_finish[index]) begin
           hold_valid_q[index] <= 1'b0;
         end
-      end
-      if (new_i) begin
-        hold_valid_q[new_index] <= 1'b1;
-        hold_q[new_index].line <= new_line_i;
-        hold_q[new_index].way <= new_way_i;
-        hold_q[new_index].loads <= new_loads_i;
-        hold_q[new_index].drain_wait <= new_drain_i;
-        hold_q[new_index].timer <= '0;
-        hold_q[new_index].age <= '0;
-        hold_q[new_index].wake <= new_wake_i;
+        if (new_i && written[index]) begin
+          hold_valid_q[index] <= 1'b1;
+          hold_q[index].line <= new_line_i;
+          hold_q[index].way <= new_way_i;
+          hold_q[index].loads <= new_loads_i;
+          hold_q[index].drain_wait <= new_drain_i;
+          hold_q[index].timer <= '0;
+          hold_q[index].age <= '0;
+          hold_q[index].wake <= new_wake_i;
+        end
       end
     end
   end
@@ -329,11 +333,10 @@ module lcr_dc_hold
     end
   end
 
-  // The replaced check compares the new place with the picked index after the OR, because the
-  // new place comes out of the age tree later than the finish flags.
+  // A pick that the new hold replaces in this cycle does not count
   assign probe_held_o = probe_match != '0;
   assign probe_held_drain_o = pick_drain != '0;
-  assign probe_held_loads_o = pick_loads != '0 && !(new_i && probe_index == new_index);
+  assign probe_held_loads_o = pick_loads != '0 && !(new_i && (probe_pick & written) != '0);
 
   always_comb begin
     probe_held_way_o = '0;
@@ -353,7 +356,9 @@ module lcr_dc_hold
   place_t [LQ_DEPTH-1:0][1:0] place_q;
   logic [LQ_DEPTH-1:0] older_q;  // the place written first
   logic [LQ_DEPTH-1:0] kill_q;
-  logic [LD_PIPES-1:0] wait_place;
+  logic [LQ_DEPTH-1:0][LD_PIPES-1:0] pass_here;  // the pipe's pass is of this entry
+  logic [LQ_DEPTH-1:0][LD_PIPES-1:0] wait_here;
+  logic [LQ_DEPTH-1:0][LD_PIPES-1:0] wait_place;
 
   // Pipe 0 takes the place of the rule, and a wait of pipe 1 to the same entry takes the other.
   function automatic logic pick_place(place_t [1:0] places, logic older, logic line_bit);
@@ -367,27 +372,21 @@ module lcr_dc_hold
   logic same_entry_waits;
 
   assign same_entry_waits = wait_i == '1 && pass_lq_i[0] == pass_lq_i[1];
-  // The entry is selected over the table alone, so that no read passes its end.
-  place_t [LD_PIPES-1:0][1:0] pass_places;
-  logic [LD_PIPES-1:0] pass_older;
 
+  // Every entry picks its place from its own registers for both pipes, so the pass's entry is never
+  // selected out of the table and its write enable is the index compare alone.
   always_comb begin
-    pass_places = '0;
-    pass_older  = '0;
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      for (int entry = 0; entry < LQ_DEPTH; entry++) begin
-        if (pass_lq_i[pipe] == lq_idx_t'(entry)) begin
-          pass_places[pipe] = place_q[entry];
-          pass_older[pipe]  = older_q[entry];
-        end
+    for (int entry = 0; entry < LQ_DEPTH; entry++) begin
+      for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+        pass_here[entry][pipe] = pass_lq_i[pipe] == lq_idx_t'(entry);
+        wait_here[entry][pipe] = wait_i[pipe] && pass_here[entry][pipe];
+        wait_place[entry][pipe] = pick_place(place_q[entry], older_q[entry], pass_line_bit_i[pipe]);
+      end
+      if (wait_here[entry] == '1) begin
+        wait_place[entry][1] = !wait_place[entry][0];
       end
     end
   end
-
-  assign wait_place[0] = pick_place(pass_places[0], pass_older[0], pass_line_bit_i[0]);
-  assign wait_place[1] = same_entry_waits ? !wait_place[0] : pick_place(
-      pass_places[1], pass_older[1], pass_line_bit_i[1]
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,22 +409,22 @@ module lcr_dc_hold
             end
           end
           for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-            if (leave_i[pipe] && pass_lq_i[pipe] == lq_idx_t'(entry) &&
+            if (leave_i[pipe] && pass_here[entry][pipe] &&
                 place_q[entry][place].line_bit == pass_line_bit_i[pipe]) begin
               place_q[entry][place].valid <= 1'b0;
             end
           end
         end
         for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-          if (wait_i[pipe] && pass_lq_i[pipe] == lq_idx_t'(entry)) begin
-            place_q[entry][wait_place[pipe]].valid <= 1'b1;
-            place_q[entry][wait_place[pipe]].wake <= wait_wake_i[pipe];
-            place_q[entry][wait_place[pipe]].line_bit <= pass_line_bit_i[pipe];
-            older_q[entry] <= !wait_place[pipe];
+          if (wait_here[entry][pipe]) begin
+            place_q[entry][wait_place[entry][pipe]].valid <= 1'b1;
+            place_q[entry][wait_place[entry][pipe]].wake <= wait_wake_i[pipe];
+            place_q[entry][wait_place[entry][pipe]].line_bit <= pass_line_bit_i[pipe];
+            older_q[entry] <= !wait_place[entry][pipe];
           end
         end
-        if (same_entry_waits && pass_lq_i[0] == lq_idx_t'(entry)) begin
-          older_q[entry] <= wait_place[0];
+        if (wait_here[entry] == '1) begin
+          older_q[entry] <= wait_place[entry][0];
         end
         if (kill_q[entry]) begin
           place_q[entry] <= '0;
@@ -491,12 +490,24 @@ module lcr_dc_hold
   `LCR_ASSERT(a_new_index_in_range, 32'(new_index) < HOLDS)
   `LCR_ASSERT(a_replace_only_when_full, new_i && hold_valid_q[new_index] |-> hold_valid_q == '1)
   `LCR_ASSERT(a_written_matches, written == HOLDS'(1) << new_index)
+  `LCR_ASSERT(a_oldest_one_hot, !free_found |-> $onehot(oldest))
   for (genvar index = 0; index < HOLDS; index++) begin : g_assert_oldest
     `LCR_ASSERT(a_replace_oldest,
                 new_i && !free_found |-> hold_q[index].age <= hold_q[new_index].age)
   end
+  // The write order of two live holds is the order of their ages
+  for (genvar first = 0; first < HOLDS; first++) begin : g_assert_order
+    for (genvar second = first + 1; second < HOLDS; second++) begin : g_pair
+      `LCR_ASSERT(a_order_by_age,
+                  hold_valid_q[first] && hold_valid_q[second] |->
+                  written_before[first][second] == (hold_q[first].age > hold_q[second].age))
+    end
+  end
   `LCR_COVER(c_hold_replaced, new_i && hold_valid_q == '1)
-  `LCR_ASSERT(a_waits_take_two_places, same_entry_waits |-> wait_place[0] != wait_place[1])
+  for (genvar entry = 0; entry < LQ_DEPTH; entry++) begin : g_assert_entry
+    `LCR_ASSERT(a_waits_take_two_places,
+                wait_here[entry] == '1 |-> wait_place[entry][0] != wait_place[entry][1])
+  end
   `LCR_ASSERT(a_no_wait_under_held_probe, probe_wait_i && probe_held_o |-> wait_i == '0)
   `LCR_COVER(c_waiters_gone, waiters_gone != '0)
   `LCR_COVER(c_same_entry_waits, same_entry_waits)

@@ -526,9 +526,9 @@ The upgrade is refused while that way is reserved or held.
 
 The victim is evicted at allocation, also when the entry has to wait for an MSHR. Its state is written I in that
 cycle, the way stays reserved by the entry, and a write-back slot takes the line: REL for an E or S victim,
-REL_DATA for an M victim, which also takes a data buffer and queues a line read. The victim's tag comes from the
-pipe's registered row (a load with any tag error does not allocate, so the raw tag is right) or from the corrected
-C2 row.
+REL_DATA for an M victim, which also takes a data buffer and queues a line read. The victim's tag is selected in
+the allocation stage by the registered victim way, out of the load pipe's L2 row registered with the miss (a load
+with any tag error does not allocate, so the raw tag is right) or out of the corrected C2 row.
 
 Wake ids
 ^^^^^^^^
@@ -702,6 +702,11 @@ by age, which then ends early, and an assertion checks that no live hold is repl
 this rule, a new hold took the next entry in turn and could replace a drain's hold with most entries free. A probe
 then took the line before the drain wrote it, and the drain acquired it again (``top_probe_on_grant``).
 
+The ages of live holds step together and a new hold starts at 0, so the oldest hold is the one written first. The
+tracker keeps a write-order matrix (one bit per pair of entries, updated by every new hold) and takes the entry
+written before all others, which needs no compare of ages. An assertion checks that the matrix orders every two
+live holds as their ages do.
+
 The tracker also asserts that no miss allocates a line that has a live hold, so no hold outlives the way it names.
 
 A hold whose ops were all flushed sees no hit, and without a probe its counter never runs. Every hold therefore also
@@ -746,7 +751,9 @@ waiting probe still end by their count or by ``HOLD_AGE``, because only a waitin
 One compare against the probed hold is enough.
 
 The table has 72 entries, each with two places of a valid bit, a 6-bit wake id and a line address bit, and one bit
-that names the older place. The compare takes 144 ids against one registered id into one flop.
+that names the older place. The compare takes 144 ids against one registered id into one flop. Every entry works
+out from its own places which place a wait of each pipe would take, so a wait is written on the compare of its load
+queue entry alone and the entry is never read out of the table first.
 
 We worked through these cases:
 
