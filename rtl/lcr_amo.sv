@@ -85,7 +85,8 @@ module lcr_amo
   // First ALU cycle
   xword_t old_ext_q;  // old value extended as the compare and the min and max see it
   xword_t src_ext_q;
-  xword_t sum_double_q;
+  logic [1:0][31:0] sum_upper_q;  // upper word of the double sum, without and with a carry in
+  logic sum_carry_q;  // carry out of the lower word
   logic [31:0] sum_low_q;
   logic [31:0] sum_high_q;
   logic [2:0] less_signed_q;  // double, low word, high word
@@ -185,6 +186,9 @@ module lcr_amo
   // and merges it into the old word, which the cache port holds, ahead of the port's own encode. So
   // the hold keeps its length. The double word and both word halves are added and compared side by
   // side into flops of their own, so that synthesis cannot share one adder behind an operand mux.
+  // The double word is registered as its lower word with the carry out, and its upper word for
+  // either carry in, so that the second cycle picks by the carry. One carry chain over 64 bits
+  // filled the first cycle.
   logic   [31:0] old_half;
   xword_t        old_signed;
   xword_t        src_signed;
@@ -202,7 +206,8 @@ module lcr_amo
 
   always_comb begin
     sum_pick_high = word_q && pa_q[2];
-    sum = !word_q ? sum_double_q : {32'b0, sum_pick_high ? sum_high_q : sum_low_q};
+    sum = !word_q ? {sum_upper_q[sum_carry_q], sum_low_q} :
+        {32'b0, sum_pick_high ? sum_high_q : sum_low_q};
     less_signed = !word_q ? less_signed_q[0] : pa_q[2] ? less_signed_q[2] : less_signed_q[1];
     less_unsigned = !word_q ? less_unsigned_q[0] : pa_q[2] ? less_unsigned_q[2] : less_unsigned_q[1];
   end
@@ -235,6 +240,16 @@ module lcr_amo
     end
   end
 
+  logic [32:0] sum_lower;  // carry out and lower word
+  logic [1:0][31:0] sum_upper;
+
+  always_comb begin
+    sum_lower = {1'b0, dc_old_data_i[31:0]} + {1'b0, src_q[31:0]};
+    sum_upper[0] = dc_old_data_i[63:32] + src_q[63:32];
+    // The carry in is a set bit below both words, so that one adder takes it.
+    sum_upper[1] = 32'(({dc_old_data_i[63:32], 1'b1} + {src_q[63:32], 1'b1}) >> 1);
+  end
+
   logic first_alu_cycle;
 
   assign first_alu_cycle = state_q == SEQ_CACHE && dc_old_valid_i && !computed_q;
@@ -253,8 +268,9 @@ module lcr_amo
     if (first_alu_cycle) begin
       old_ext_q          <= old_signed;
       src_ext_q          <= src_signed;
-      sum_double_q       <= dc_old_data_i + src_q;
-      sum_low_q          <= dc_old_data_i[31:0] + src_q[31:0];
+      sum_upper_q        <= sum_upper;
+      sum_carry_q        <= sum_lower[32];
+      sum_low_q          <= sum_lower[31:0];
       sum_high_q         <= dc_old_data_i[63:32] + src_q[31:0];
       less_signed_q[0]   <= $signed(dc_old_data_i) < $signed(src_q);
       less_signed_q[1]   <= $signed(dc_old_data_i[31:0]) < $signed(src_q[31:0]);

@@ -82,17 +82,20 @@ module lcr_lq_ring
   // The entries at tail+k are decoded from registered pointers, and each load slot picks the
   // decoded entry of its rank. Acceptance and flush gate only the valid bits. Payload is written
   // into any free entry a load slot names, which is harmless because free payload is never read.
+  // Ranks and the load count are one-hot and built without an adder, to keep the paths from the
+  // dispatch register to the valid bits, the pointers and the head's ROB index short.
   logic disp_accept;
   logic [DISPATCH_W-1:0] slot_load;
   logic [DISPATCH_W-1:0] slot_alloc;
-  logic [DISPATCH_W-1:0][STEP_W-1:0] slot_rank;
+  logic [DISPATCH_W-1:0][DISPATCH_W:0] rank_onehot;  // loads in the slots below, one-hot
   logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] rank_entry;
   logic [DISPATCH_W-1:0][LQ_DEPTH-1:0] slot_entry;
-  logic [STEP_W-1:0] load_count;
-  logic [STEP_W-1:0] alloc_count;
+  logic [DISPATCH_W:0] load_onehot;  // loads in the group, one-hot
+  logic [DISPATCH_W:0] alloc_onehot;  // loads allocated, one-hot
+  logic [DISPATCH_W-1:0] alloc_valid;
+  logic any_alloc;
 
   assign disp_accept = disp_fire_i && !flush_valid_i;
-  assign alloc_count = disp_accept ? load_count : '0;
 
   always_comb begin
     for (int k = 0; k < DISPATCH_W; k++) begin
@@ -103,12 +106,12 @@ module lcr_lq_ring
   end
 
   always_comb begin
-    load_count = '0;
+    load_onehot = (DISPATCH_W + 1)'(1);
     for (int s = 0; s < DISPATCH_W; s++) begin
-      slot_load[s]  = disp_i[s].valid && disp_i[s].op inside {OP_LOAD, OP_VLOAD};
+      slot_load[s] = disp_i[s].valid && disp_i[s].op inside {OP_LOAD, OP_VLOAD};
       slot_alloc[s] = disp_accept && slot_load[s];
-      slot_rank[s]  = load_count;
-      load_count    = load_count + STEP_W'(slot_load[s]);
+      rank_onehot[s] = load_onehot;
+      load_onehot = slot_load[s] ? load_onehot << 1 : load_onehot;
     end
   end
 
@@ -116,24 +119,29 @@ module lcr_lq_ring
     slot_entry = '0;
     for (int s = 0; s < DISPATCH_W; s++) begin
       for (int k = 0; k <= s; k++) begin
-        if (slot_load[s] && slot_rank[s] == STEP_W'(k)) begin
-          slot_entry[s] = rank_entry[k];
-        end
+        slot_entry[s] = slot_entry[s] | (slot_load[s] && rank_onehot[s][k] ? rank_entry[k] : '0);
       end
     end
   end
 
+  // The k-th entry from the tail is allocated when more than k loads are accepted.
   always_comb begin
+    alloc_onehot = disp_accept ? load_onehot : (DISPATCH_W + 1)'(1);
+    alloc_valid  = '0;
     for (int k = 0; k < DISPATCH_W; k++) begin
-      alloc_valid_o[k] = STEP_W'(k) < alloc_count;
+      for (int count = k + 1; count <= DISPATCH_W; count++) begin
+        alloc_valid[k] = alloc_valid[k] | (disp_accept && load_onehot[count]);
+      end
     end
-    alloc_o = '0;
-    for (int s = 0; s < DISPATCH_W; s++) begin
-      alloc_o = alloc_o | (slot_alloc[s] ? slot_entry[s] : '0);
+    any_alloc = alloc_valid[0];
+    alloc_o   = '0;
+    for (int k = 0; k < DISPATCH_W; k++) begin
+      alloc_o = alloc_o | (alloc_valid[k] ? rank_entry[k] : '0);
     end
   end
 
-  assign slot_entry_o = slot_entry;
+  assign alloc_valid_o = alloc_valid;
+  assign slot_entry_o  = slot_entry;
 
   // COMMIT
   // The head is decoded once, and the entries at head+c are the decode rotated by c.
@@ -252,19 +260,22 @@ module lcr_lq_ring
 
   // The count of loads dispatched selects by AND-OR rather than by index, because the reference for the
   // equivalence check reads an index only over the counts that it can reach and leaves the rest x.
-  logic [DISPATCH_W:0] alloc_onehot;
   lq_idx_t [DISPATCH_W-1:0] tail_after_alloc;
   logic [LQ_CNT_W-1:0] free_alloc;
+  lq_idx_t youngest_alloc;
 
   always_comb begin
     tail_after_alloc = '0;
     free_alloc = '0;
+    youngest_alloc = alloc_onehot[0] ? youngest_q : '0;
     for (int count = 0; count <= DISPATCH_W; count++) begin
-      alloc_onehot[count] = alloc_count == STEP_W'(count);
       for (int k = 0; k < DISPATCH_W; k++) begin
         tail_after_alloc[k] = tail_after_alloc[k] | (alloc_onehot[count] ? tail_plus[count+k] : '0);
       end
       free_alloc = free_alloc | (alloc_onehot[count] ? free_after_alloc[count] : '0);
+    end
+    for (int count = 1; count <= DISPATCH_W; count++) begin
+      youngest_alloc = youngest_alloc | (alloc_onehot[count] ? tail_plus[count-1] : '0);
     end
   end
 
@@ -278,13 +289,7 @@ module lcr_lq_ring
     end else begin
       free_d = free_alloc;
     end
-    if (any_kill) begin
-      youngest_d = rollback_youngest;
-    end else if (alloc_count != '0) begin
-      youngest_d = tail_plus[alloc_count-STEP_W'(1)];
-    end else begin
-      youngest_d = youngest_q;
-    end
+    youngest_d = any_kill ? rollback_youngest : youngest_alloc;
   end
 
   // ENTRIES AT OR ABOVE THE NEXT HEAD
@@ -303,10 +308,14 @@ module lcr_lq_ring
   // HEAD ROB INDEX
   // The next head is one of the five entries from the head on, or, when the queue runs empty, the
   // first entry allocated in this cycle. Each candidate comes from registered state, and the commit
-  // count only selects among them.
+  // count only selects among them. The dispatch group decides only the last select, from its load
+  // slots alone.
   rob_idx_t [COMMIT_SLOTS-1:0] next_head_rob;
   logic [COMMIT_SLOTS-1:0] next_head_live;
-  rob_idx_t first_alloc_rob;
+  logic [DISPATCH_W-1:0] slot_first_load;
+  rob_idx_t first_load_rob;
+  rob_idx_t head_rob_kept;
+  logic head_takes_alloc;
 
   always_comb begin
     next_head_rob  = '0;
@@ -319,19 +328,17 @@ module lcr_lq_ring
         end
       end
     end
-    first_alloc_rob = '0;
-    for (int s = DISPATCH_W - 1; s >= 0; s--) begin
-      if (slot_alloc[s]) begin
-        first_alloc_rob = disp_i[s].rob_idx;
-      end
+    head_rob_kept = next_head_live[commit_lq_cnt_i] ? next_head_rob[commit_lq_cnt_i] : head_rob_q;
+    head_takes_alloc = !next_head_live[commit_lq_cnt_i] && any_alloc;
+  end
+
+  always_comb begin
+    first_load_rob = '0;
+    for (int s = 0; s < DISPATCH_W; s++) begin
+      slot_first_load[s] = slot_load[s] && rank_onehot[s][0];
+      first_load_rob = first_load_rob | (slot_first_load[s] ? disp_i[s].rob_idx : '0);
     end
-    if (next_head_live[commit_lq_cnt_i]) begin
-      head_rob_d = next_head_rob[commit_lq_cnt_i];
-    end else if (alloc_count != '0) begin
-      head_rob_d = first_alloc_rob;
-    end else begin
-      head_rob_d = head_rob_q;
-    end
+    head_rob_d = head_takes_alloc ? first_load_rob : head_rob_kept;
   end
 
   // REGISTERS
@@ -369,7 +376,10 @@ module lcr_lq_ring
   `LCR_ASSERT(tail_in_range, tail <= LQ_IDX_W'(LQ_DEPTH - 1))
   `LCR_ASSERT(head_in_range, head_q <= LQ_IDX_W'(LQ_DEPTH - 1))
   `LCR_ASSERT(head_valid_unless_empty, valid_i[head_q] == (free_q != LQ_CNT_W'(LQ_DEPTH)))
-  `LCR_ASSERT(alloc_fits, LQ_CNT_W'(alloc_count) <= free_q)
+  `LCR_ASSERT(alloc_fits, $countones(slot_alloc) <= int'(free_q))
+  `LCR_ASSERT(alloc_onehot_valid, $onehot(alloc_onehot))
+  `LCR_ASSERT(alloc_valid_counts, $countones(alloc_valid) == $countones(slot_alloc))
+  `LCR_ASSERT(first_load_lowest, slot_first_load == (slot_load & ~(slot_load - 1'b1)))
   `LCR_ASSERT(commit_fits, LQ_CNT_W'(commit_lq_cnt_i) <= LQ_CNT_W'(LQ_DEPTH) - free_q)
   `LCR_ASSERT(commit_le_width, commit_lq_cnt_i <= COMMIT_CNT_W'(COMMIT_LQ_W))
   `LCR_ASSERT_KNOWN(free_known, free_q)
@@ -377,6 +387,7 @@ module lcr_lq_ring
 
   for (genvar s = 0; s < DISPATCH_W; s++) begin : g_assert_slot
     `LCR_ASSERT(alloc_into_free, !slot_alloc[s] || (slot_entry[s] & valid_i) == '0)
+    `LCR_ASSERT(alloc_names_slot_entry, !slot_alloc[s] || (slot_entry[s] & ~alloc_o) == '0)
   end
 
   for (genvar k = 0; k < COMMIT_LQ_W; k++) begin : g_assert_commit
@@ -385,7 +396,7 @@ module lcr_lq_ring
   end
 
   `LCR_COVER(queue_full, free_q == '0)
-  `LCR_COVER(tail_wraps, alloc_count != '0 && alloc_idx_d[0] < tail && !any_kill)
+  `LCR_COVER(tail_wraps, any_alloc && alloc_idx_d[0] < tail && !any_kill)
   `LCR_COVER(commit_four, commit_lq_cnt_i == COMMIT_CNT_W'(COMMIT_LQ_W))
   `LCR_COVER(flush_with_commit, any_kill && commit_lq_cnt_i != '0)
   `LCR_COVER(flush_empties_queue, any_kill && alloc_idx_d[0] == head_q)

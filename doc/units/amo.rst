@@ -70,8 +70,9 @@ so like them it yields only to fill beats, line reads and scrubs.
        (source 1) on the drain's event port, which is free because the drain lane is idle.
    * - ``HELD``
      - old value to ``lcr_amo``, two cycles. In the first the unit registers the extended operands, their sum and
-       both compares, and a skip. In the second it picks the result (AMO ALU, SC operand) and merges it into the
-       old word, and the port encodes it and registers it.
+       both compares, and a skip. The double-word sum is registered as its lower word with the carry out and its
+       upper word for either carry. In the second it picks the upper word by that carry, picks the result (AMO
+       ALU, SC operand) and merges it into the old word, and the port encodes it and registers it.
    * - ``WRITE``
      - write request on the drain's slot A until granted. The pin drops with the grant.
    * - ``LOST``

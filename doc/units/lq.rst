@@ -410,6 +410,10 @@ The flush, commit and dispatch inputs arrive late in the cycle, so the logic beh
   head's ROB index.
 - The payload of a dispatched load is written into any free entry its slot names, whether or not the group is
   accepted, so acceptance and the flush reach only the valid bits.
+- The rank of each load slot and the number of loads in the group are one-hot and built without an adder. The k-th
+  entry from the tail is allocated when more than k loads are accepted, so the valid bits do not wait for the
+  ranks. When the queue runs empty, the head's ROB index is taken from the lowest load slot, and the group decides
+  only the last select of that register.
 - The replay search reads only registered state. The flush is applied to the pick register alone, and the L3 result
   reaches it through the correctable-error mux.
 
