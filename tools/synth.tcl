@@ -52,6 +52,13 @@ read_rtl -top $top [read_filelist [setting SYNTH_FILELIST]]
 link_design $top
 read_sdc [setting SYNTH_SDC]
 
+# TARGET
+# Left to itself, gatesyn trades every picosecond that its layout estimate leaves over for area, so the
+# ideal-clock slack of report_checks lands up to 200 ps on either side of zero and moves with any change of the
+# text. It aims at 80% of the period instead, which keeps the paths short before the layout's repair at a cost of
+# under 1% in area. The clock and every constraint stay as the SDC gives them.
+set_layout_estimate -figures {aim 0.8}
+
 synthesize -stages $out/stages
 write_netlist $out/$top.v
 
