@@ -2073,14 +2073,14 @@ an unknown output in the first cycle. With only its reset and set tied off it fa
 Results
 ~~~~~~~
 
-On the netlist of ``make synth`` of the final RTL (695,601 cells), with a layout loading six of the eight cores:
+On the netlist of ``make synth`` of the final RTL (700,926 cells), with two layouts loading the eight cores:
 
 ====================  ===================================================  =========
 Run                   Result                                               Wall time
 ====================  ===================================================  =========
-``gate_random``       passes, 224,482 checks, 2,002 grants and 295 probes  92 s
-``gate_reset_x``      passes, 1,046 checks over 972 cycles                 2 s
-``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 1 s
+``gate_random``       passes, 212,538 checks, 1,848 grants and 280 probes  151 s
+``gate_reset_x``      passes, 1,046 checks over 972 cycles                 4 s
+``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 3 s
 ====================  ===================================================  =========
 
 Equivalence

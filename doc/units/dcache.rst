@@ -931,9 +931,9 @@ We expect these paths to be the tightest:
   RAMs. The set of every other op is chosen first and the probe takes the read last. The load copies read only
   for a repair, so their address is one select among the C2 write set, the repair set and the pipe's own set,
   steered from flops, and never waits for the probe.
-- the address pins of the load copies. ``make synth`` of the final RTL misses 2.5 ns by 256 ps there, on a path from
+- the address pins of the load copies. An earlier RTL missed 2.5 ns by 256 ps there in ``make synth``, on a path from
   the vector group engine's issue register through a lane's window and the compare that let a fill share a load's tag
-  read. The compare goes with the fill's reads of the load copies. Every RAM input must come from flops through at
+  read. ``make synth`` of the present RTL leaves no endpoint with less than 104.7 ps. The compare goes with the fill's reads of the load copies. Every RAM input must come from flops through at
   most one select among registered sources, and the pipe's own set is still L0 logic: the window choice of a lane and
   the address add of a scalar load. The vector sequencer can register a lane's tag read a cycle earlier, which adds a
   cycle to each access but keeps their rate. A scalar load cannot without a fifth cycle of load-to-use. Its L0 set

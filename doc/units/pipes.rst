@@ -465,7 +465,7 @@ Rates
 Timing
 ~~~~~~
 
-``make synth`` of the block misses 2.5 ns at the slow corner. One of its failing paths runs from a data RAM's read
+An earlier ``make synth`` of the block missed 2.5 ns at the slow corner. One of its failing paths ran from a data RAM's read
 port through the SECDED flags, the L3 outcome and the fault write into the tval records of ``lcr_fault`` (-192 ps
 on 141 endpoints). With the status registered at the end of L3, that path ends in the L3/L4 register, and the fault
 write of L4 starts from flops. No failing path of that run starts at the tag RAMs, so the load tag copies are left
@@ -516,8 +516,8 @@ decision a cycle earlier, which a load can only have with a fifth cycle of load-
    * - tag RAM address and read enable of the pipe's copy
      - L0, the issue operands or the replay VA through the source select and the address add (VA[11:6]) into the
        tag read request
-     - misses by 256 ps at these pins, on a path from the vector group engine. No failing path starts in a
-       load pipe.
+     - meets, not among the endpoints with less than 104.7 ps (an earlier RTL missed by 256 ps at these
+       pins, on a path from the vector group engine)
    * - data RAM row address
      - L2, the registered tag row through the way compare and encode into the last level of the row mux
      - meets, not among the failing endpoints

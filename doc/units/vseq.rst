@@ -873,7 +873,7 @@ to the high half's address at its output, most of it in the add of the next line
 rest of the window. Its failing paths (-83.3 ps) start at the outcome inputs, which the unit's port delays give
 30% of the period and which come from the outcome register inside the block.
 
-With the registered requests, ``make synth`` misses 2.5 ns at the slow corner by 71.3 ps (total negative slack
+With the registered requests, ``make synth`` of that RTL missed 2.5 ns at the slow corner by 71.3 ps (total negative slack
 -2.87 ns over 109 endpoints), and no failing endpoint lies in this unit. The failing paths end in the AMO unit's
 sum register, the write-back buffer's slots and the MSHR entries. Two further paths of the group engine failed in
 intermediate runs and were fixed as follows:

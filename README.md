@@ -129,8 +129,8 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.62 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
 | The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5, 23.9 under Verilator (bytes from `vstart` to `vl` 18.2, active bytes 13.9) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns | -170.0 ps, total negative slack -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2) | 0 or more (missed) | `make synth` |
-| Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 224,482 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns, ideal clock, before the layout's repair | 104.7 ps, no endpoint below it (700,926 cells, 117,484 um2, synthesis aimed at 80% of the period) | 0 or more | `make synth` |
+| Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 212,538 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.8% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
 | `make ci` on a clean clone through `.ci/run`, 8 cores shared with a layout's equivalence run | 380 s: lint, elab, proofs, tests and coverage side by side 315 s, then mutants 65 s, for 158 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
@@ -160,7 +160,7 @@ the paths between units are timed in place. The full-size paths are timed by `ma
 (`make pnr PNR_SMALL=`) is not laid out: an attempt on an earlier RTL (677,782 cells) had not finished clock tree
 synthesis after 3 hours, and a later run of 695,601 cells routed on 8 cores but left 687 places where a net's
 metal touches another net, so its parasitics could not be extracted, after 2.6 hours. At 40% core utilization the rows between the macros were too short to carry the power
-grid, so the reduced block takes 30%. The run below is of the final RTL, with the router on 6 cores. Slacks are in
+grid, so the reduced block takes 30%. The run below is of the RTL before the timing changes of the hold tracker, victim tag, LQ allocation, atomics sum and vector candidate, and before synthesis aimed at 80% of the period, with the router on 6 cores. Slacks are in
 picoseconds, and cells leave out fill and tap cells.
 
 | Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC, BC | Removal WC, BC | Router DRC | Equivalence | Make target |
@@ -177,19 +177,6 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
   target, and the cause of the loss has not been looked into.
 - Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
   24 (`top_vec_partial_throughput`, 24.5 on the simulator), listed in `dv/known_failing.list`.
-- The block does not close at 400 MHz at full size. `make synth` of the final RTL misses 2.5 ns by 170.0 ps, with
-  a total negative slack of -6.8 ns over 178 endpoints (695,601 cells, 116,648 um2). The worst path is the hold
-  tracker's search for its oldest entry, a 24-entry age tree behind the lowest free entry, into its register
-  (-170 ps, 5 endpoints). The others run from a load pipe's L2 physical address into the cache's victim candidate
-  tag (-148 ps, 38 endpoints), from the cache's L3 load queue index into the hold tracker's waiter places (-57 ps,
-  123 endpoints), from the dispatch register into the LQ's head ROB index (-41 ps, 8 endpoints) and valid bits
-  (-6 ps, 3 endpoints), and from the atomics unit's operand into its sum (-3 ps). Two attempts at the
-  restructuring (registered RAM inputs, the registered decode status and late stage, registered queue answers,
-  registered vector requests into L0, early compares for the miss allocation) took the block from -256 ps (total
-  -31.6 ns) to -16 ps over 5 endpoints on the RTL before the hold tracker took the lowest free entry. That change fixed held lines that were overwritten while the tracker had room (a line given
-  up before its drain wrote it, and a lost reservation), and its oldest-entry search is now the worst path.
-  Synthesis moves paths by tens of picoseconds between runs of nearly the same RTL. `make synth` writes the failing
-  endpoints and the layout estimate's paths into `build/synth`.
 - A fill or a store's drain write to a word that a load read with a correctable error, between the load's two
   passes, drops the corrected word. The second pass then reads the array again and pays another replay when the
   bit is stuck, or a refill when a probe takes the line meanwhile. A monitor outside the suite measured 10 and
@@ -274,11 +261,12 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
 - The review of the held-line priority (R10) was made from the documents after its RTL. `make synth` of the
   final RTL shows no failing path through the held-line compare or the way state check in front of the drain's
   RAM address select (R10-9).
-- Synthesis of each queue alone (`make pnr-synth`) estimates 51 ps of slack at 2.5 ns for `lcr_sq`, whose worst
-  path runs from the flush input to `io_st_ack_o`, and 16 ps for `lcr_lq`, whose worst path runs from
-  `rob_head_i` to `kill_o`. The SQ's forwarding search ends in its answer register, and the LQ's ordering report
-  starts from its registered hit vectors. `lcr_csb` alone meets 2.5 ns by 1 ps in the same estimate, on its
-  search into the answer register.
+- Synthesis of each queue alone (`make pnr-synth`), with the block's port delays on its ports, estimates 371 ps of
+  slack at 2.5 ns for `lcr_sq`, whose worst path runs from the flush input to `io_st_ack_o`, 451 ps for `lcr_lq`,
+  whose worst path runs from `rd_replay_idx_i` to `rd_pa_o`, and 501 ps for `lcr_csb`, from its offer index to
+  `drain_o`. These are the estimates of the layout that synthesis reports beside its ideal-clock slack (254.8, 260.2
+  and 165.2 ps). The SQ's forwarding search ends in its answer register, and the LQ's ordering report starts from
+  its registered hit vectors.
 - Paths between units that cross a unit in one cycle remain outside the queues, as the table of
   `doc/architecture.rst` (Registered interfaces) marks them: the cache's L2 answer to the pipes and lanes and its
   acquire, the load pipe's address write, L3 result and fault write, the store pipe's writes in S2, the vector
@@ -303,8 +291,9 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
     uncached answer is not taken into a register.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
-- The full-size block is not laid out (see Layout), so its timing at 400 MHz rests on the estimate of `make synth`,
-  which misses, while the reduced sizes close at both corners.
+- The full-size block is not laid out (see Layout), so its timing at 400 MHz rests on `make synth`, which times an
+  ideal clock and wires by fan-out before any repair, while the reduced sizes are laid out and timed at both
+  corners.
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
@@ -322,8 +311,10 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
   is `top_vec_mask_flush`, because dispatch needs four free SQ entries, which is the whole SQ at this size. At the
   same size `top_r10_2` fetches its line twice and `top_vec_store_over_scalar` sees one load replayed after a group
   store's `op_done`, with values that match the model in both, and `top_faults` fails on a limit of the ROB model,
-  which gives a poisoned base to loads that dispatch only after their producer has trapped. The notes on the small
-  configuration in `doc/verification.rst` give each reason.
+  which gives a poisoned base to loads that dispatch only after their producer has trapped. Of the eight top-level
+  tests added since, run the same way, the two reset tests pass and the other six match the model in every value
+  but do not reach every case at these queue sizes. The notes on the small configuration in `doc/verification.rst`
+  give each reason.
 - The error log stays at 82% of its lines and 65% of its branches in `make coverage`, most of the gap from
   Verilator not counting `return` arms.
 - The Spike programs cover scalar loads, stores, fences, SFENCE.VMA, atomics and vector loads and stores
