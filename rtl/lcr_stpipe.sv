@@ -336,8 +336,9 @@ module lcr_stpipe
       s2_cause == CAUSE_NONE;
 
   // Fault write
-  // An uncached store also records its VA, in case its put is denied at the head.
-  assign fault_wr_valid_o = s2_done && (s2_cause != CAUSE_NONE || sq_addr_wr_io_o);
+  // Every finished pass writes its cause, none included, and its VA, so the checks reach the records as data
+  // and stay off their write enables. An uncached store needs its VA in case its put is denied at the head.
+  assign fault_wr_valid_o = s2_done;
   assign fault_wr_sq_idx_o = s2_q.op.sq_idx;
   assign fault_wr_cause_o = s2_cause;
   assign fault_wr_tval_o = s2_q.op.va;
@@ -407,16 +408,19 @@ module lcr_stpipe
       a_tlb_answer,
       tlb_req_o.valid |-> tlb_rsp_i.hit != (tlb_rsp_i.miss || tlb_rsp_i.retry || tlb_rsp_i.walk_full))
   `LCR_ASSERT(a_fault_with_write, fault_wr_valid_o |-> sq_addr_wr_valid_o)
-  `LCR_ASSERT(a_poison_no_fault, sq_addr_wr_poison_o && sq_addr_wr_valid_o |-> !fault_wr_valid_o)
+  `LCR_ASSERT(a_poison_no_fault,
+              fault_wr_valid_o && sq_addr_wr_poison_o |-> fault_wr_cause_o == CAUSE_NONE)
   `LCR_ASSERT(a_s3_follows, s3_valid_o |-> $past(sq_addr_wr_valid_o) && $past(sq_addr_wr_idx_o)
                             == s3_sq_idx_o)
   `LCR_ASSERT(a_two_stages, sq_addr_wr_valid_o |-> $past(s1_valid_q))
 
   `LCR_COVER(c_tlb_wait, recirculate)
   `LCR_COVER(c_wait_with_issue, recirculate && sta_issue_valid_i)
-  `LCR_COVER(c_store_fault, fault_wr_valid_o && !sq_addr_wr_io_o)
+  `LCR_COVER(c_store_fault, fault_wr_valid_o && fault_wr_cause_o != CAUSE_NONE)
   `LCR_COVER(c_store_io, sq_addr_wr_valid_o && sq_addr_wr_io_o)
-  `LCR_COVER(c_atomic_misaligned, fault_wr_valid_o && s2_q.op.atomic && s2_q.op.bad_align)
+  `LCR_COVER(
+      c_atomic_misaligned,
+      fault_wr_valid_o && s2_q.op.atomic && s2_q.op.bad_align && fault_wr_cause_o != CAUSE_NONE)
   `LCR_COVER(c_flush_s2, s2_valid_q && s2_kill)
 
 endmodule

@@ -544,10 +544,16 @@ Ports of lcr_fault
      - L3 results, written on ``LD_FAULT``
    * - ``st_fault_valid_i``, ``st_fault_sq_idx_i``, ``st_fault_cause_i``, ``st_fault_tval_i``
      - in
-     - store fault in S2, or the VA of an uncached store with cause ``CAUSE_NONE``
+     - record of every store pass that ends in S2, its cause (``CAUSE_NONE`` if it has none) and its VA
    * - ``st_denied_valid_i``, ``st_denied_sq_idx_i``
      - in
      - denied uncached put, sets ``CAUSE_ST_ACCESS`` and keeps the recorded tval
+   * - ``sq_head_cause_o``
+     - out
+     - recorded cause of the oldest uncommitted SQ entry, for the atomics unit
+   * - ``amo_fault_valid_i``, ``amo_fault_rob_idx_i``, ``amo_fault_cause_i``
+     - in
+     - fault of the atomic at the head (cause 19), reported with tval zero
    * - ``rob_head_i``
      - in
      - ROB head index

@@ -434,7 +434,7 @@ gives the cause:
      - Cause
    * - 1
      - base poisoned
-     - none, poison flag set, no lookup and no fault write
+     - none, poison flag set, no lookup
    * - 2
      - an LR, SC or AMO is misaligned at all
      - address misaligned
@@ -446,9 +446,13 @@ gives the cause:
        to a region without ``atomic`` or to an I/O region, misaligned access to an I/O region
      - access fault
 
-The I/O flag is set for a store to an I/O region without a fault. A fault write (``sq_idx``, cause, tval = VA) is
-made whenever the cause is not ``CAUSE_NONE``, and also for an I/O store with ``CAUSE_NONE``, so that the tracker
-holds its VA if the put is denied at the head. A poisoned base can only come from an older load that traps, so
+The I/O flag is set for a store to an I/O region without a fault. Every pass that ends in S2, which is every pass
+but a DTLB miss that goes round again and a killed one, makes a fault write (``sq_idx``, cause, tval = VA), with
+``CAUSE_NONE`` where no row matches. The entry's cause is already
+``CAUSE_NONE`` then, because the high half of a split store runs only after a low half without a fault, so only
+the VA changes, and an I/O store keeps its VA in the tracker in case its put is denied at the head. The checks
+reach the records as data and never as write enables, because the enables of 48 tval records were the end of
+the longest path of ``make synth`` through the PMP check. A poisoned base can only come from an older load that traps, so
 the store never commits, and the poison flag tells the SQ to treat the address as unknown for good.
 
 Rates
