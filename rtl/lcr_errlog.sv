@@ -247,8 +247,10 @@ module lcr_errlog
   logic setup;
   logic access;
   reg_e select;
+  reg_e select_q;  // decoded in the setup phase
   logic privileged;
   logic error;
+  logic error_q;
   logic write;
 
   assign setup = psel_i && !penable_i;
@@ -256,7 +258,19 @@ module lcr_errlog
   assign select = decode(paddr_i);
   assign privileged = pprot_i[PROT_PRIVILEGED];
   assign error = !privileged || select == REG_NONE || (pwrite_i && !writable(select));
-  assign write = access && pwrite_i && !error;
+  assign write = access && pwrite_i && !error_q;
+
+  // The access phase uses the decode of its setup phase, as the address is stable across the two. Decoded
+  // again in the access phase, the address reached the registers too late behind the port's hold repair.
+  always_ff @(posedge clk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      select_q <= REG_NONE;
+      error_q  <= 1'b1;
+    end else begin
+      select_q <= select;
+      error_q  <= error;
+    end
+  end
 
   // Byte 0 holds every CTRL and STATUS field. A count is cleared by any write, whatever its
   // data and strobes.
@@ -266,10 +280,10 @@ module lcr_errlog
   logic ue_count_write;
   logic [2:0] status_clear;
 
-  assign ctrl_write = write && select == REG_CTRL && pstrb_i[0];
-  assign status_write = write && select == REG_STATUS && pstrb_i[0];
-  assign ce_count_write = write && select == REG_CE_COUNT;
-  assign ue_count_write = write && select == REG_UE_COUNT;
+  assign ctrl_write = write && select_q == REG_CTRL && pstrb_i[0];
+  assign status_write = write && select_q == REG_STATUS && pstrb_i[0];
+  assign ce_count_write = write && select_q == REG_CE_COUNT;
+  assign ue_count_write = write && select_q == REG_UE_COUNT;
   assign status_clear = status_write ? pwdata_i[2:0] : '0;
 
   // REGISTERS
@@ -374,7 +388,8 @@ module lcr_errlog
     regs_events.ue_count = add_saturating(regs_q.ue_count, ue_add);
   end
 
-  assign read_value = read_word(select, regs_events);
+  // The word index alone steers the read mux, and the decode's error clears the result beside it.
+  assign read_value = read_word(reg_e'(paddr_i[5:2]), regs_events);
 
   // RESPONSE
   logic                  ready_q;
@@ -414,6 +429,8 @@ module lcr_errlog
   `LCR_ASSERT(a_apb_control_known, psel_i |-> !$isunknown({paddr_i, pwrite_i, pprot_i}), clk_i,
               presetn_i)
   `LCR_ASSERT(a_apb_ready, access |-> pready_o, clk_i, presetn_i)
+  `LCR_ASSERT(a_read_index, psel_i && select != REG_NONE |-> reg_e'(paddr_i[5:2]) == select, clk_i,
+              presetn_i)
 
   // Events
   for (genvar p = 0; p < ERR_PORTS; p++) begin : g_event_check

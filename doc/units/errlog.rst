@@ -77,7 +77,9 @@ The completer decodes ``paddr_i`` in the setup phase and registers the response,
 are flops and no path runs from an APB input to an APB output. The read data is taken from the next-state values
 of the registers, and it therefore equals the registers as they stand in the access phase. ``pready_o`` is low in
 reset and high from the first rising edge at which ``presetn_i`` is high, so every access phase completes in one
-cycle. A write takes effect at the edge that ends its access phase.
+cycle. A write takes effect at the edge that ends its access phase, with the decode and the error verdict
+registered in its setup phase, because the address, ``pwrite_i`` and ``pprot_i`` are stable from setup to access.
+The read data is muxed by the word index (``paddr_i[5:2]``) beside the decode, and the error clears it.
 
 The response is an error (``pslverr_o``) for any of the following, and such an access changes nothing:
 
@@ -145,6 +147,8 @@ Timing
 The counts add at most 5 to a 32-bit value, and a write clears by a multiplexer after the adder, so the APB inputs
 stay off the carry chain. The longest path in unit synthesis runs from the synchronizer through the adder and the
 read multiplexer into ``prdata_o``, with about 400 ps of slack at the slow corner.
+In the layout of the whole block every APB input reaches the completer behind hold buffers, and a write decoded
+again in its access phase missed setup there, so it uses the decode registered in its setup phase.
 
 Assertions
 ----------
