@@ -305,12 +305,33 @@ module lcr_vseq
   logic gst_rd_due;
   logic gst_rsp_valid;
 
+  // Answers to the element sequencer and the group store engine are registered at the port, so that the
+  // port's hold repair stays off their answer logic. The group engine takes its answers at the port into its
+  // old-row queue and mask register, as that cycle sets the throughput of masked and tail group loads.
+  logic rsp_valid_q;
+  logic [VLEN-1:0] rsp_data_q;
+  logic rsp_to_grp;
+
+  assign rsp_to_grp = gen_rd_due_q == '0 && !gst_rd_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= vrf_rd_rsp_valid_i && !rsp_to_grp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_data_q <= vrf_rd_rsp_data_i;
+  end
+
   // The group engine and the group store engine never hold reads at the same time.
   assign vrf_rd_valid_o = gen_rd_valid || grp_rd_valid || gst_rd_valid;
   assign vrf_rd_o = grp_rd_valid ? grp_rd : gst_rd_valid ? gst_rd : gen_rd;
-  assign gen_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q != '0;
-  assign gst_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0 && gst_rd_due;
-  assign grp_rsp_valid = vrf_rd_rsp_valid_i && gen_rd_due_q == '0 && !gst_rd_due;
+  assign gen_rsp_valid = rsp_valid_q && gen_rd_due_q != '0;
+  assign gst_rsp_valid = rsp_valid_q && gen_rd_due_q == '0;
+  assign grp_rsp_valid = vrf_rd_rsp_valid_i && rsp_to_grp;
   assign grp_rd_allow = !gen_busy && !gen_rd_valid && gen_rd_due_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,7 +360,7 @@ module lcr_vseq
       .vrf_rd_ready_i    (vrf_rd_ready_i),
       .vrf_rd_o          (gen_rd),
       .vrf_rd_rsp_valid_i(gen_rsp_valid),
-      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .vrf_rd_rsp_data_i (rsp_data_q),
       .vrf_wr_valid_o    (gen_wr_valid),
       .vrf_wr_o          (gen_wr),
       .acc_valid_o       (acc_valid),
@@ -432,7 +453,7 @@ module lcr_vseq
       .vrf_rd_o          (gst_rd),
       .rd_due_o          (gst_rd_due),
       .vrf_rd_rsp_valid_i(gst_rsp_valid),
-      .vrf_rd_rsp_data_i (vrf_rd_rsp_data_i),
+      .vrf_rd_rsp_data_i (rsp_data_q),
       .csb_wr_valid_o    (gst_csb_wr_valid),
       .csb_wr_ready_i    (csb_wr_ready_i),
       .csb_wr_line_o     (gst_csb_wr_line),
@@ -576,6 +597,8 @@ module lcr_vseq
   // ASSERTIONS
   `LCR_ASSERT(a_one_engine, !(acc_valid != '0 && grp_take != '0) && !(gen_wr_valid && grp_wr_valid))
   `LCR_ASSERT(a_one_reader, $countones({gen_rd_valid, grp_rd_valid, gst_rd_valid}) <= 1)
+  `LCR_ASSERT(a_answer_has_owner, rsp_valid_q |-> gen_rd_due_q != '0 || gst_rd_due)
+  `LCR_ASSERT(a_group_answer_asked, grp_rsp_valid |-> grp_busy)
   `LCR_ASSERT(a_store_engine_alone, gst_busy |-> !gen_busy && !grp_busy && grp_take == '0)
   `LCR_ASSERT(a_one_store_writer, !(gen_csb_wr_valid && gst_csb_wr_valid))
   `LCR_ASSERT_KNOWN(a_outputs_known, {vrf_wr_valid_o, vrf_rd_valid_o, csb_wr_valid_o,

@@ -103,10 +103,16 @@ module lcr_vseq_grp_old
   assign merged_o = merged;
 
   // REGISTER READER
-  // One request register on the port. The issue context's rows go first, then the next context's.
+  // The port is driven by the request register, with a second register behind it. A request is asked for
+  // whenever the second one is empty, so that the port's ready only moves the two and stays off the reader.
+  // The issue context's rows go first, then the next context's.
   logic rd_valid_q;
   logic [VREG_W-1:0] rd_reg_q;
-  logic rd_fire;
+  logic rd_next_valid_q;
+  logic [VREG_W-1:0] rd_next_reg_q;
+  logic rd_move;
+  logic rd_ask;
+  logic [VREG_W-1:0] rd_ask_reg;
   logic rd_free;
   logic mask_pend_q, mask_pend_d;
   logic [VREG_W-1:0] mask_reg_q;
@@ -116,8 +122,8 @@ module lcr_vseq_grp_old
   logic rsp_mask;
   logic rsp_row;
 
-  assign rd_fire  = rd_valid_q && vrf_rd_ready_i;
-  assign rd_free  = (!rd_valid_q || vrf_rd_ready_i) && rd_allow_i;
+  assign rd_move  = !rd_valid_q || vrf_rd_ready_i;
+  assign rd_free  = !rd_next_valid_q && rd_allow_i;
   assign rsp_mask = vrf_rd_rsp_valid_i && mask_pend_q && mask_before_q == '0;
   assign rsp_row  = vrf_rd_rsp_valid_i && !rsp_mask;
 
@@ -178,23 +184,30 @@ module lcr_vseq_grp_old
   assign reader_valid_o = reader_valid_q;
   assign reader_slot_o = reader_slot_q;
 
+  assign rd_ask = ask_mask || ask_row;
+  assign rd_ask_reg = ask_mask ? target_vmask_i : reader_reg_q;
+
+  // REQUEST REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else if (ask_mask || ask_row) begin
-      rd_valid_q <= 1'b1;
-    end else if (rd_fire) begin
-      rd_valid_q <= 1'b0;
+      rd_valid_q      <= 1'b0;
+      rd_next_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q      <= rd_move ? rd_next_valid_q || rd_ask : 1'b1;
+      rd_next_valid_q <= !rd_move && (rd_next_valid_q || rd_ask);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (rd_move) begin
+      rd_reg_q <= rd_next_valid_q ? rd_next_reg_q : rd_ask_reg;
+    end
+    if (!rd_move && !rd_next_valid_q) begin
+      rd_next_reg_q <= rd_ask_reg;
+    end
     if (ask_mask) begin
-      rd_reg_q    <= target_vmask_i;
       mask_reg_q  <= target_vmask_i;
       mask_slot_q <= target_slot_i;
-    end else if (ask_row) begin
-      rd_reg_q <= reader_reg_q;
     end
   end
 
@@ -290,13 +303,14 @@ module lcr_vseq_grp_old
     end
   end
 
-  assign busy_o = rd_valid_q || reader_valid_q || mask_pend_q || old_count != '0;
+  assign busy_o = rd_valid_q || rd_next_valid_q || reader_valid_q || mask_pend_q || old_count != '0;
 
   // ASSERTIONS
   `LCR_ASSERT(a_merge_has_old, merge_take_i |-> old_ready_o)
   `LCR_ASSERT(a_old_bounded, old_count <= old_ptr_t'(OLD_DEPTH))
   `LCR_ASSERT(a_old_answers_asked, rsp_row |-> old_arrive_q != old_tail_q)
-  `LCR_ASSERT(a_reader_alone, rd_valid_q |-> rd_allow_i)
+  `LCR_ASSERT(a_reader_alone, rd_valid_q || rd_next_valid_q |-> rd_allow_i)
+  `LCR_ASSERT(a_next_behind_port, rd_next_valid_q |-> rd_valid_q)
   `LCR_ASSERT_HANDSHAKE(a_vrf_rd, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_o)
 
   `LCR_ASSERT(a_reader_alone_request, !(ask_mask && ask_row))

@@ -219,7 +219,7 @@ context, one a cycle. For an operation with ``vm`` = 0 it first reads ``vmask`` 
 register. A row whose active mask is all ones needs no read. Every other row allocates an entry in an
 eight-entry old-row queue, with its slot, row and active mask, and reads ``vd_old + r`` into it. Responses fill
 the entries in request order. One mask read is in flight at a time, and its answer is recognized by the count of
-row reads issued before it.
+row reads asked for before it.
 
 The reader takes each row in two stages, so that the old-row queue is written from flops:
 
@@ -233,9 +233,15 @@ The reader takes each row in two stages, so that the old-row queue is written fr
      - pick the context (issue first) and its next row, work out the row's active mask and ``vd_old + r``, and
        write them with the slot into the reader register
    * - R1
-     - from the reader register alone: pass a row whose mask is all ones, or allocate its entry and offer its
-       read once the port is free, the queue has room and the register is not pending. The context's count of
-       rows seen steps here.
+     - from the reader register alone: pass a row whose mask is all ones, or allocate its entry and ask for its
+       read once the second request register is free, the queue has room and the register is not pending. The
+       context's count of rows seen steps here.
+
+The port is driven by a request register with a second one behind it. A request goes to the port register when
+that is free or taken in the cycle, and to the second register otherwise, so the port's ready only moves the two
+and never reaches R1 or the mask read. R1 and the mask read never ask in the same cycle, and requests leave in the
+order in which they were asked for, so the count of rows asked before a mask read is the count of row answers
+that come before its answer.
 
 R0 writes the register when it is empty or when its row leaves R1 in the same cycle. It keeps the order of the
 reader, the rows of the issue context and then those of the next context, and counts the row in the register as
@@ -613,6 +619,23 @@ response pops the tag that says where its data goes. Requests are made only whil
 order they are the mask, the repair reads, the index register that the next element needs, the row reads and the
 index register after it. A flush or a store fault marks every queued tag and the held request dead, so their
 responses are dropped.
+
+The top takes the answers of the element sequencer and the group store engine into a register at the port
+(``rsp_valid_q`` and ``rsp_data_q``) and hands them on in the next cycle. Their answer logic (the index buffers,
+the row buffers and the store ring, which rotate and merge the data) then starts at a flop, and the hold repair of
+the answer inputs at the fast corner lies in front of that register instead of in front of the logic. The group
+engine takes its answers at the port, because the mask answer of a masked load enters R0 in its own cycle and so
+sets the rate of masked group loads. Its row answers go straight into the old-row queue.
+
+Wherever these notes speak of the cycle of an answer to the element sequencer or the group store engine, they
+mean the cycle in which the engine takes it. Their counts of reads out step in that cycle, so a read is counted
+until its answer reaches the engine, and an answer at the port goes to the group engine only while neither of
+them has one due. An answer registered in the cycle of a flush or store fault is still handed on, and the marking
+of that cycle covers it, as it covered an answer at the port before. The data is kept as the VRF gave it. That
+equals a VRF one cycle slower, because no register is written while a read of it is out (group loads wait on
+``reg_pending``, and element operations and stores start after every older vector operation is done). The extra
+cycle lengthens each element operation and group store by one cycle for each read that it waits for at its
+start.
 
 Indices are held in two index buffers, one for even and one for odd index registers. When the next element uses
 register n, register n + 1 is read ahead into the other buffer, so the element pair of a cycle finds its indices
