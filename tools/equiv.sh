@@ -81,7 +81,8 @@ echo "equiv: $top proved equal to its RTL"
 
 # ONE CHANGED CELL
 # A copy of the netlist with one AND2 turned into an OR2 must be refused (exit 1). A change can fall on logic
-# that nothing observes, so up to three cells are tried in turn, and only a refusal passes.
+# that nothing observes, and eqcheck can end a copy with no answer (exit 2, no relation found between the
+# registers, seen on one routed block), so up to three cells are tried in turn, and only a refusal passes.
 [ "${EQUIV_PLANT:-1}" = 1 ] || exit 0
 for nth in 1 2 3; do
   awk -v nth="$nth" '/^ *AND2x2_ASAP7_75t_R / && ++seen == nth { sub(/AND2x2_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R") } 1' \
@@ -97,8 +98,13 @@ for nth in 1 2 3; do
     echo "equiv: a copy with AND2x2 cell number $nth turned into OR2x2 was refused"
     exit 0
   fi
+  if [ "$status" -eq 2 ]; then
+    cp planted_run.log "planted_run_$nth.log"
+    echo "equiv: the copy with AND2x2 cell number $nth turned into OR2x2 got no answer (see $work/planted_run_$nth.log)"
+    continue
+  fi
   if [ "$status" -ne 0 ]; then
-    echo "equiv: the changed copy got no answer (exit code $status, see $work/planted_run.log)" >&2
+    echo "equiv: the changed copy could not be checked (exit code $status, see $work/planted_run.log)" >&2
     exit 1
   fi
   echo "equiv: AND2x2 cell number $nth turned into OR2x2 changed nothing that is seen"

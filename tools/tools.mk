@@ -18,6 +18,11 @@ SYNTH = gatesyn --run-record $(1)/run.json tools/synth.tcl
 # The stock OpenROAD flow runs with this in place of its OpenROAD binary.
 ROUTER := $(shell command -v laypnr)
 
+# Clock tree options of the flow (CTS_ARGS). laypnr's tree builder spends skew on timing unless -max_skew bounds
+# it, and the late leaves that this gives to registers behind input ports made hold repair pile buffers onto the
+# input paths until they missed setup. The other two are the flow's own defaults.
+ROUTER_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 # EQUIVALENCE
 EQUIV := eqcheck
 
