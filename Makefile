@@ -189,6 +189,7 @@ pnr: pnr-synth
 	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_BUILD) OPENROAD_EXE=$(ROUTER) \
 	  SYNTH_NETLIST_FILES=$(PNR_BUILD)/synth/$(PNR_TOP).v MACROS="$(MACROS)" NUM_CORES=$(PNR_JOBS) \
+	  CTS_ARGS="$(ROUTER_CTS_ARGS)" \
 	  $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish >flow.log 2>&1 || \
 	  { tail -n 30 flow.log; exit 1; }
