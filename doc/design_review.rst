@@ -1020,3 +1020,53 @@ its RTL by a reviewer with no part in it, and the design was changed as the tabl
        scrub enters C0 while a write waits.
      - ``top_ecc_same_pipe`` and its seeds (every load of a stuck word within the bound). No test holds a scrub
        write for the whole 15 cycles
+
+Review of the timing changes at the VRF, APB and store fault ports
+------------------------------------------------------------------
+
+Three changes move logic off input ports and off wide write enables for the layout: the VRF answers of the
+element sequencer and the group store engine are registered at the port and the group engine's reads leave
+through two request registers, the error log's APB write uses the decode of the setup phase, and every store pass
+that ends in S2 writes the fault record. They were reviewed from the documents after their RTL by a reviewer with
+no part in them. The reviewed design also registered the group engine's mask answer, which was taken out again
+before merge because it cost masked group loads their rate (V2). The reviewer found no fault in the APB change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R15-1
+     - An AMO with a poisoned operand at a nonzero VA now leaves that VA in its record from the S2 pass. If the
+       atomic port's cause 19 were reported with the recorded tval, the head report would carry the VA, where
+       the specification requires tval zero.
+     - document gap
+     - None in the RTL, which reports the atomic port's cause with tval zero. The port table of ``lcr_fault``
+       now lists the atomic port and says so.
+     - ``top_amo_faults`` (cause 19 with tval zero), ``spike_amo_fault``
+   * - R15-2
+     - A split store's high half misses the DTLB. If its recirculating pass wrote a record from the stale PA,
+       the head would report an access fault before the walk returns.
+     - document gap
+     - None in the RTL, where a pass that goes round again writes nothing. The store pipe note names the passes
+       that write.
+     - ``top_split`` (page-crossing accesses with a faulting half)
+   * - R15-3
+     - A row read asked for in one cycle and a mask read in the next leave the port in that order. Counted by
+       reads taken at the port rather than reads asked for, the mask would be matched to the row's answer.
+     - document gap
+     - None in the RTL, which counts the rows asked for and never asks a row and a mask in one cycle. The note
+       says so.
+     - ``top_vec_random``, ``top_vec_partial_throughput``, ``top_vec_mask_flush`` (VRF ready and answer delays)
+   * - R15-4
+     - With the mask answer registered, every mask read of a group load costs a cycle more, and the masked, tail
+       and ``vstart`` mix fell to 23.99 B a cycle on the simulator against the target of 24. The element
+       sequencer and the group store engine also wait a cycle more for each read at their start.
+     - limit missed
+     - The group engine takes its answers at the port again (24.24 B a cycle). The cost of the other two engines
+       is stated in the vector note (5.00 B a cycle for a stream of vector stores, against 5.22).
+     - ``top_vec_partial_throughput``, ``top_vec_store_throughput``
