@@ -933,7 +933,7 @@ We expect these paths to be the tightest:
   steered from flops, and never waits for the probe.
 - the address pins of the load copies. An earlier RTL missed 2.5 ns by 256 ps there in ``make synth``, on a path from
   the vector group engine's issue register through a lane's window and the compare that let a fill share a load's tag
-  read. ``make synth`` of the present RTL leaves no endpoint with less than 104.7 ps. The compare goes with the fill's reads of the load copies. Every RAM input must come from flops through at
+  read. ``make synth`` of the present RTL leaves no endpoint with less than 123.6 ps. The compare goes with the fill's reads of the load copies. Every RAM input must come from flops through at
   most one select among registered sources, and the pipe's own set is still L0 logic: the window choice of a lane and
   the address add of a scalar load. The vector sequencer can register a lane's tag read a cycle earlier, which adds a
   cycle to each access but keeps their rate. A scalar load cannot without a fifth cycle of load-to-use. Its L0 set

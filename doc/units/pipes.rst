@@ -520,7 +520,7 @@ decision a cycle earlier, which a load can only have with a fifth cycle of load-
    * - tag RAM address and read enable of the pipe's copy
      - L0, the issue operands or the replay VA through the source select and the address add (VA[11:6]) into the
        tag read request
-     - meets, not among the endpoints with less than 104.7 ps (an earlier RTL missed by 256 ps at these
+     - meets, not among the endpoints with less than 123.6 ps (an earlier RTL missed by 256 ps at these
        pins, on a path from the vector group engine)
    * - data RAM row address
      - L2, the registered tag row through the way compare and encode into the last level of the row mux

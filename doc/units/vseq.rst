@@ -554,10 +554,10 @@ We measured the mix of ``top_vec_store_throughput`` on the simulator (``make tes
      - Stores behind older entries
      - Stores on an empty CSB only
    * - stream, from the first grant to the last ``op_done``
-     - 5.22 B a cycle
+     - 5.00 B a cycle
      - 3.00 B a cycle
    * - each store alone, from its grant to its ``op_done``
-     - 6.70 B a cycle
+     - 6.34 B a cycle
      - 7.11 B a cycle
    * - mean cycles from one store's ``op_done`` to the next store's grant
      - 6.0
