@@ -64,13 +64,19 @@ at least one ran, and ``TEST FAILED`` otherwise. Every failed check calls ``$err
    * - ``lsu_vrf``
      - Vector register file of 64 physical registers. Takes read requests with a random ready (80% of cycles,
        50% in ``top_vec_random``) and answers them in request order after random delays, with the register as it
-       is at the answer. Applies byte-enabled writes half a cycle early, so the ROB model sees a write of the
+       is at the answer. A test can instead answer each read a set number of cycles, or a random number within a
+       range, after the cycle that follows its handshake (0 answers in the next cycle), and hold ready at each
+       drawn value for a stretch of cycles. The plusargs ``+vrf_ready_pct``, ``+vrf_rsp_pct``,
+       ``+vrf_ready_stretch``, ``+vrf_rsp_delay`` and ``+vrf_rsp_delay_max`` set these knobs for a whole run. By
+       default they are off and every earlier test draws the same random values as before. Applies byte-enabled writes half a cycle early, so the ROB model sees a write of the
        cycle in which the op reports done. A write to a register that is not in the new destination group of a
        live vector load is an error, except in the two cycles after the flush that killed its owner. So is a
        write whose byte enables are not all set, and a destination register written other than exactly once.
    * - ``lsu_apb``
      - APB4 requester. Checks that ``pready_o`` and ``err_irq_o`` are low in ``presetn_i`` reset and that no
-       interrupt rises without an injected uncorrectable error. Register reads run only in ``top_reset_apb``.
+       interrupt rises without an injected uncorrectable error. Single transfers leave one idle cycle after the
+       one before, and a burst runs its transfers with no idle cycle between them, each with its own ``pstrb_i``
+       and ``pprot_i``.
    * - ``lsu_hs_check``
      - One per channel that the LSU drives (acquire, grant-ack, probe answer, release, walk request, register
        read). Valid must be held with a stable payload until ready, and must be low in reset. A link reset
@@ -306,6 +312,13 @@ Decisions where the specification is silent
   waits for one, and fails the test past 256 cycles (the parameter ``PROBE_ANSWER_BOUND``, or
   ``+probe_answer_bound=N``). Each run prints its longest answer. In the simulator runs of every row of
   ``dv/tests.list`` the longest was 138 cycles (``top_random``), just over the 128 cycles of the post-grant hold.
+- An APB address that is not the offset of a register, unaligned ones included, is taken as unmapped.
+- The event of a load pass that read a word in error is seen by the first access phase four cycles after the
+  pass's late cancel: the event occurs in the cycle after the writeback and is logged three edges after it is
+  sampled. ``err_irq_o`` is compared with the registers of the same cycle.
+- ``top_store_faults`` lets a store with a poisoned base reach the ROB head, as ``top_amo_faults`` does for
+  atomics, because only there does the absent head fault report show. The ROB then flushes it, and its refetch
+  without poison must commit.
 - The L2 model can leave idle cycles between the two beats of every grant (``+grant_beat_gap=N``), which the
   interface allows, answer ``ACQ_M`` alone after its own latency (``grant_latency_m``) so that store drains wait
   while loads are served, and put a single-bit error into chosen words of a line's next fill.
@@ -528,6 +541,38 @@ Tests
        cycles before to three cycles after the cycle w of its writeback or cancel. With the flush at w or earlier
        the counts, ``STATUS`` and ``err_irq_o`` must stay clear. A later flush must leave one event of the right
        kind with its record.
+   * - ``top_errlog_back_to_back``
+     - APB bursts of 4 to 40 transfers with no idle cycle between them: reads of every register, writes of
+       ``CTRL``, ``STATUS`` and both counts with random data and ``pstrb_i``, a write followed at once by a read of
+       the same register, and unprivileged, unmapped and read-only accesses between good ones. Meanwhile 360
+       batches of random loads, stores and fences carry loads of six words with stuck bits in their own RAMs and
+       sets (four correctable, two uncorrectable), some on both pipes in one cycle, with random flushes. A model
+       of the register map takes each late cancel of such a load as one event of the word's kind, with the
+       flush rule of Error events, and predicts every ``prdata_o`` and ``pslverr_o``, ``prdata_o`` zero outside
+       access phases and ``err_irq_o`` in every cycle. Fails unless there were 3,000 back-to-back transfers, every
+       register was read 20 times and each writable one written 20 times and read right after its write 10
+       times, 50 errors of each kind, 20 ``CTRL`` and ``STATUS`` writes with and without ``pstrb_i[0]``, 100
+       corrected and 40 uncorrected events, two events on one edge and 100 reads that differ from the last read
+       of their register.
+   * - ``top_store_faults``
+     - Head fault reports of stores, with each cause and tval written in the test from the interface
+       specification and compared with the reference model. Kinds: line-crossing stores whose high half (tval
+       the line boundary) or low half (tval the VA) a one-line PMP entry denies, page-crossing stores whose high
+       half is unmapped, read-only, in no PMA region or in the device region, whose low half is unmapped or in
+       the device region, and whose halves both fault with different causes, plain page, access and walker
+       faults, a misaligned device store, an uncached store whose put is denied at the head, and clean stores of
+       each shape. Page-crossing stores after SFENCE.VMA with one page warmed, so the DTLB misses on the low
+       half, the high half or both, whose walk of either half may fault (checked by the walks on the port). A
+       store with poisoned data commits and a load of its bytes traps with cause 19. A store with a poisoned
+       base behind a faulting load, and one at the head, must report ``st_done`` with ``fault`` and no head
+       report, and its refetch commits in the same SQ entry. 900 random stores, 40% faulting, some with late
+       addresses, so each entry's record is written by clean and faulting passes in turn. Then the ROB flushes
+       a held store 1 to 5 cycles after its address handshake, and the refetched store, or in skip rounds a
+       store of the other kind, takes its SQ entry. Every head report must name a store that faults, with its
+       cause and tval, and every ``st_done`` must carry the store's fault. Fails unless each kind reached its
+       outcome 10 times, all 48 SQ entries saw a clean pass after a faulting one and the reverse, each DTLB case
+       4 times, 300 head reports, the poisoned base at the head in every round, and every flush offset 4 times
+       for clean and for faulting stores.
    * - ``top_vec_event_flush``
      - A vector load reads a word with one flipped bit in its first or second access and is flushed 1 to 5 cycles
        after its first access takes a load pipe (``ld_issue_ready_o`` low). The word lies in the first window of a
@@ -1012,6 +1057,21 @@ indices. Register contents, masks and indices are random in every round.
        leaves on pipe 1 alone. Masked unit-stride loads with EEW 8 to 64, unmasked loads whose ``vl`` ends at the
        boundary, ``vlm.v`` and one-register whole-register loads in turn. The destination groups must match the
        model, and the run fails unless a vector access left on pipe 1 beside a pipe 0 replay. Two seeds.
+   * - ``top_vec_vrf_port``, ``top_vec_vrf_port_2``, ``top_vec_vrf_next``, ``top_vec_vrf_slow``
+     - Register file read port timing. Six phases of three rounds of 40 ops with no gaps: group loads (masked,
+       with a tail, with ``vstart``, whole-register and mask loads), strided, indexed and segment loads, group and
+       element stores, loads of ``v0`` under the masked ops behind them, fault-only-first loads and ops that run
+       into an unmapped page, and unit-stride loads and stores that trap in mid-group and restart from their
+       ``vstart``. Half of the ops take the destination of the op before, so ``vd_old`` and store data are groups
+       that older loads are still writing. The phases hold ready in stretches of up to 200 cycles or 3, answer 0
+       to 40 cycles late, 3, 17 or 0 cycles late, or at a rate of 10% a cycle. While reads are out or held, the
+       ROB flushes a vector op younger than the oldest one in flight, at most once in 30 cycles. Groups, ``vl``,
+       traps, ``vstart`` and restarts against the reference model, and final memory. Fails unless 20 masked,
+       20 tail and 20 ``vstart`` group loads, 10 of each other load class, 20 group and 20 element stores,
+       20 traps and 5 restarts committed, 20 directed flushes came with reads out and 5 with a read held, each
+       answer delay class had 50 answers and 10 reads were refused for 30 cycles in a row. ``top_vec_vrf_next``
+       pins the register file at ready always and answers in the next cycle, and ``top_vec_vrf_slow`` at 25
+       cycles with ready in stretches of up to 150 cycles, and both skip the checks of the timing classes.
    * - ``top_vec_group``
      - Group loads aimed at the group engine, in the vector region's own pages. Page crossings: six unit-stride
        loads with EEW 8 to 32, EMUL 1 to 8 and bases 3 to 61 bytes below an unmapped page, none a multiple of 8,

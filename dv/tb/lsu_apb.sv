@@ -21,6 +21,7 @@ module lsu_apb
 
   bit irq_allowed;  // set by tests that inject uncorrectable errors
   int unsigned transfers;
+  int unsigned back_to_back;  // transfers whose setup phase followed an access phase at once
   time ended_at = -1;  // time of the last transfer's closing edge
 
   initial begin
@@ -48,7 +49,7 @@ module lsu_apb
                           output logic [APB_DATA_W-1:0] rdata, output logic error);
     // A transfer that follows another at once starts one cycle later. Verilator keeps the first of two
     // non-blocking writes of one variable in a time step, so the closing psel_o <= 0 would win over the
-    // next setup. The error log's unit bench covers back-to-back transfers.
+    // next setup. Back-to-back transfers go through burst, which closes only after its last one.
     if (ended_at == $time) @(posedge clk_i);
     psel_o <= 1;
     penable_o <= 0;
@@ -66,6 +67,29 @@ module lsu_apb
     penable_o <= 0;
     ended_at = $time;
     transfers++;
+  endtask
+
+  // Transfers with no idle cycle between them. The caller checks the responses at the port.
+  task automatic burst(input apb_request_t requests[$]);
+    if (requests.size() == 0) return;
+    if (ended_at == $time) @(posedge clk_i);
+    foreach (requests[i]) begin
+      psel_o <= 1;
+      penable_o <= 0;
+      pwrite_o <= requests[i].write;
+      paddr_o <= requests[i].addr;
+      pwdata_o <= requests[i].wdata;
+      pstrb_o <= requests[i].strb;
+      pprot_o <= requests[i].prot;
+      @(posedge clk_i);
+      penable_o <= 1;
+      do @(posedge clk_i); while (!pready_i);
+      transfers++;
+      if (i > 0) back_to_back++;
+    end
+    psel_o <= 0;
+    penable_o <= 0;
+    ended_at = $time;
   endtask
 
   task automatic read_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,

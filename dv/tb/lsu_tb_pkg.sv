@@ -82,6 +82,15 @@ package lsu_tb_pkg;
   bit flush_request = 0;  // the ROB model flushes from the op at flush_request_seq, then clears it
   int flush_request_seq;
 
+  // One APB transfer of a back-to-back burst
+  typedef struct {
+    bit write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+    logic [2:0] prot;
+  } apb_request_t;
+
   // SHARED OBJECTS
   ref_mem l2_mem;  // the L2 model's memory
   ref_mem ref_memory;  // the reference model's memory, in program_ops order

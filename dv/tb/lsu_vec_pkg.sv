@@ -15,6 +15,12 @@ package lsu_vec_pkg;
   // KNOBS
   int vrf_ready_pct = 80;  // chance per cycle that the read port takes a request
   int vrf_rsp_pct = 70;  // chance per cycle that the oldest read is answered
+  // A delay of 0 or more replaces the answer rate: each read is answered 0 to N cycles after the cycle that
+  // follows its handshake, in request order, so a delay of 0 answers every read in the next cycle.
+  int vrf_rsp_delay_min = -1;
+  int vrf_rsp_delay_max = -1;
+  int vrf_ready_stretch = 0;  // above 0, ready keeps each drawn value for 1 to N cycles
+  bit vrf_pinned = 0;  // a plusarg set the register file knobs, and tests that sweep them keep them
   int vop_gap_pct = 20;  // chance that the vector issue port idles in a cycle
   int trap_delay_max = 0;  // cycles the ROB may wait before it takes a head fault
 

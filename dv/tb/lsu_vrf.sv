@@ -17,28 +17,57 @@ module lsu_vrf
 );
 
   logic [VREG_W-1:0] pending[$];
+  longint unsigned pending_due[$];  // edge of each answer when a delay is set
+  longint unsigned edges = 0;
+  int ready_left = 0;  // cycles that ready keeps its value in stretches
+  bit ready_value = 0;
   bit reset_seen = 0;  // outputs of the LSU mean nothing before its first reset
 
   always @(negedge rst_ni) reset_seen = 1;
+
+  function automatic bit next_ready();
+    if (vrf_ready_stretch <= 0) return chance(vrf_ready_pct);
+    if (ready_left == 0) begin
+      ready_value = chance(vrf_ready_pct);
+      ready_left  = chance(50) ? urange(1, 4) : urange(1, vrf_ready_stretch);
+    end
+    ready_left--;
+    return ready_value;
+  endfunction
+
+  // Due edges belong to the youngest reads, so reads taken before a delay was set are due at once.
+  function automatic bit answer_now();
+    if (pending.size() == 0) return 0;
+    if (vrf_rsp_delay_min < 0) return chance(vrf_rsp_pct);
+    return pending_due.size() < pending.size() || pending_due[0] <= edges;
+  endfunction
 
   // READ PORT
   // Answers leave in request order with the register as it is at the answer.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if (!late_answers) pending.delete();
+      if (!late_answers) begin
+        pending.delete();
+        pending_due.delete();
+      end
+      ready_left = 0;
       rd_ready_o <= 0;
       rd_rsp_valid_o <= 0;
       rd_rsp_data_o <= '0;
     end else begin
+      edges++;
       if (rd_valid_i && rd_ready_o) begin
         check(!$isunknown(rd_i.vreg), "register read of an unknown register");
         pending.push_back(rd_i.vreg);
+        if (vrf_rsp_delay_min >= 0)
+          pending_due.push_back(edges + urange(vrf_rsp_delay_min, vrf_rsp_delay_max));
         vrf_reads++;
       end
-      rd_ready_o <= chance(vrf_ready_pct);
-      if (pending.size() > 0 && chance(vrf_rsp_pct)) begin
+      rd_ready_o <= next_ready();
+      if (answer_now()) begin
         rd_rsp_valid_o <= 1;
         rd_rsp_data_o  <= vregs[pending.pop_front()];
+        if (pending_due.size() > pending.size()) void'(pending_due.pop_front());
       end else begin
         rd_rsp_valid_o <= 0;
         rd_rsp_data_o  <= {8{32'($urandom)}};
@@ -72,5 +101,22 @@ module lsu_vrf
   end
 
   initial foreach (vregs[i]) vregs[i] = {8{32'($urandom)}};
+
+  // KNOBS
+  // Each plusarg pins its knob for the tests that sweep the register file's timing. The block comes last, so
+  // the processes above keep their random seeds.
+  initial begin
+    if ($value$plusargs("vrf_ready_pct=%d", vrf_ready_pct)) vrf_pinned = 1;
+    if ($value$plusargs("vrf_rsp_pct=%d", vrf_rsp_pct)) vrf_pinned = 1;
+    if ($value$plusargs("vrf_ready_stretch=%d", vrf_ready_stretch)) vrf_pinned = 1;
+    if ($value$plusargs("vrf_rsp_delay=%d", vrf_rsp_delay_min)) begin
+      vrf_rsp_delay_max = vrf_rsp_delay_min;
+      vrf_pinned = 1;
+    end
+    if ($value$plusargs("vrf_rsp_delay_max=%d", vrf_rsp_delay_max)) begin
+      if (vrf_rsp_delay_min < 0) vrf_rsp_delay_min = 0;
+      vrf_pinned = 1;
+    end
+  end
 
 endmodule

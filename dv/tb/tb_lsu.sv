@@ -1335,6 +1335,9 @@ module tb_lsu;
       "reset_vrf": test_reset_vrf(16);
       "flush_behind_grant": test_flush_behind_grant(400);
       "vec_flush_behind_grant": test_vec_flush_behind_grant(8);
+      "errlog_back_to_back": test_errlog_back_to_back();
+      "store_faults": test_store_faults();
+      "vec_vrf_port": test_vec_vrf_port();
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", name));
     endcase
@@ -1348,5 +1351,10 @@ module tb_lsu;
       finish();
     end
   end
+
+  // Tests with processes of their own, included last so that the processes above keep their random seeds
+  `include "tb_lsu_apb.svh"
+  `include "tb_lsu_stfault.svh"
+  `include "tb_lsu_vport.svh"
 
 endmodule
