@@ -158,7 +158,9 @@ synth: check-flow-home
 # utilization for a unit whose pins do not fit around its cells.
 # The flow starts from our netlist, and -o keeps it from running its own synthesis over it.
 PNR_UNITS = lcr_errlog lcr_pmp lcr_dtlb lcr_sq lcr_lq
-PNR_UTILIZATION_lcr_pmp = 20
+# The PMP checker has 1,902 port bits and few cells, and with four tracks between pins its edges must be 365 um
+# long, which it reaches at 5%.
+PNR_UTILIZATION_lcr_pmp = 5
 PNR_TOP ?= $(TOP)
 PNR_SMALL ?= $(if $(filter $(TOP),$(PNR_TOP)),1)
 PNR_JOBS ?= $(JOBS)
