@@ -1054,7 +1054,7 @@ before merge because it cost masked group loads their rate (V2). The reviewer fo
      - document gap
      - None in the RTL, where a pass that goes round again writes nothing. The store pipe note names the passes
        that write.
-     - ``top_split`` (page-crossing accesses with a faulting half)
+     - ``top_store_faults`` (page-crossing stores with a DTLB miss on either half), ``top_split``
    * - R15-3
      - A row read asked for in one cycle and a mask read in the next leave the port in that order. Counted by
        reads taken at the port rather than reads asked for, the mask would be matched to the row's answer.

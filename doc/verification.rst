@@ -2133,14 +2133,14 @@ an unknown output in the first cycle. With only its reset and set tied off it fa
 Results
 ~~~~~~~
 
-On the netlist of ``make synth`` of the final RTL (700,926 cells), with two layouts loading the eight cores:
+On the netlist of ``make synth`` of the present RTL (701,860 cells), with the layouts of single units loading the eight cores:
 
 ====================  ===================================================  =========
 Run                   Result                                               Wall time
 ====================  ===================================================  =========
-``gate_random``       passes, 212,538 checks, 1,848 grants and 280 probes  151 s
-``gate_reset_x``      passes, 1,046 checks over 972 cycles                 4 s
-``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 3 s
+``gate_random``       passes, 212,538 checks, 1,848 grants and 280 probes  59 s
+``gate_reset_x``      passes, 1,046 checks over 972 cycles                 1 s
+``gate_reset_x_apb``  passes, 1,048 checks over 972 cycles                 1 s
 ====================  ===================================================  =========
 
 Equivalence
@@ -2151,9 +2151,12 @@ for each value that it can take, never taken as don't-care, so an x that the RTL
 proof. After each proof a copy of the netlist with one AND2 cell turned into an OR2 must be refused, with up to
 three cells tried in turn, so the check is seen to find a one-cell fault in every run. On the routed
 ``lcr_errlog`` (``make pnr PNR_TOP=lcr_errlog``) the proof passed and the first changed copy was refused.
-On the routed whole block at the reduced sizes (``make pnr``, 469,210 cells) the proof passed with
-no x of the RTL taken as don't-care, in 4.5 minutes on two threads, and the first changed copy was refused after
-26 minutes.
+On the routed whole block at the reduced sizes of the present RTL (``make pnr``, 472,004 cells) the proof passed
+with no x of the RTL taken as don't-care, in about 3.5 minutes on two threads. Each of the three changed copies
+then ended after about 40 minutes with no answer (no relation found between the registers), so the check fails
+and ``make pnr`` with it. On an earlier RTL at the same sizes the first changed copy was refused after 26 minutes.
+The routed ``lcr_pmp``, ``lcr_dtlb``, ``lcr_sq`` and ``lcr_lq`` (``make pnr-units``) were proved equal, and each
+first changed copy was refused.
 
 Continuous integration
 ----------------------

@@ -101,7 +101,8 @@ make model     # Murphi protocol models (outside CI)
 make synth     # full-size synthesis at the ASAP7 slow corner (outside CI)
 make pnr       # after make synth: layout of the whole block at the reduced sizes of LCR_SMALL, its checks, the
                # equivalence of its routed netlist, then make gates (outside CI)
-make pnr PNR_TOP=lcr_errlog   # the same for one unit at full size (make pnr-units lays out PNR_UNITS in turn)
+make pnr PNR_TOP=lcr_errlog   # the same for one unit at full size
+make pnr-units # the error log, PMP checker, DTLB, SQ and LQ at full size, one after the other (outside CI)
 make gates     # the netlist of make synth runs a top-level test and the resets from x (outside CI)
 ```
 
@@ -124,12 +125,12 @@ Each figure names the make target that measured it. Targets are the customer's f
 | CSB occupancy, same run | 14.6 of 16 entries, full 3.3% of cycles | | `make test` (`top_throughput`, simulator) |
 | Refill, streaming misses, L2 at 40 cycles | 24.88 B a cycle (25.20 under Verilator), 16.9 with dirty victims (16.7 under Verilator) | at least 25 without dirty victims (missed on the simulator) | `make test` (`top_refill`, both simulators) |
 | Extra cycles of a load with a correctable error, issue to final writeback | 5 on every word position and on either pipe, with the other pipe idle, busy or with an error of its own, and for every load whose pass reads a word in error in back-to-back bursts on one pipe, flipped or stuck, at six seeds | at most 6 | `make test` (`top_ecc`, `top_ecc_same_pipe`, both simulators) |
-| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 24.9 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
-| Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.80 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.62 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
-| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.5, 23.9 under Verilator (bytes from `vstart` to `vl` 18.2, active bytes 13.9) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
-| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.22 (6.70 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
-| Worst setup slack at the ASAP7 slow corner, 2.5 ns, ideal clock, before the layout's repair | 104.7 ps, no endpoint below it (700,926 cells, 117,484 um2, synthesis aimed at 80% of the period) | 0 or more | `make synth` |
+| Unit-stride vector load bytes a cycle, hits, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX | 25.7 (25.8 under Verilator) | at least 24 | `make test` (`top_vec_throughput`, both simulators) |
+| Strided vector load elements a cycle while the op issues, hits, EEW 8, vl = 256 | 2.00 (1.79 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
+| Indexed vector load elements a cycle while the op issues, hits, index EEW 16, vl = 128 | 2.00 (1.60 from `vop_issue` to `op_done`) | at least 1.8 | `make test` (`top_vec_elem_rate`, simulator) |
+| The same unit-stride mix masked, with a tail, or with `vstart` above 0, bytes of destination groups a cycle | 24.2, 23.9 under Verilator (bytes from `vstart` to `vl` 18.1, active bytes 13.5) | at least 24 (missed under Verilator) | `make test` (`top_vec_partial_throughput`, both simulators) |
+| Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.00 (6.34 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
+| Worst setup slack at the ASAP7 slow corner, 2.5 ns, ideal clock, before the layout's repair | 123.6 ps, no endpoint below it (701,860 cells, 117,750 um2, synthesis aimed at 80% of the period) | 0 or more | `make synth` |
 | Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 212,538 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
 | Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.8% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
@@ -152,31 +153,52 @@ their release untimed, because their trees stay unbuffered until placement. From
 (`syn/reset_timing.tcl`) the release is timed, so clock tree synthesis, timing repair and routing see recovery and
 removal at both corners, and the corner check reports them. Only the path from `rst_ni` into the first flop of the
 error log's reset synchronizer stays false, because that flop samples the reset as data. Hold is repaired with a
-margin of 10 ps.
+margin of 8 ps.
+
+The clock reaches the registers of the routed block 468 to 551 ps after the port at the slow corner and 262 to 346
+ps at the fast corner, while an input may change 50 ps after the edge. Hold repair therefore puts up to 0.3 ns of
+buffers at the fast corner on a short input path, and they take about three times as long at the slow corner. The inputs therefore drive registers or logic, and rarely both. The VRF
+answers of the element sequencer and the group store engine and the error log's APB decode are registered for
+this reason. The skew of the clock tree is bounded to 60 ps (see `tools/README.rst`), because a tree that spent
+skew on timing gave some input registers late clocks, and the hold buffers in front of them missed setup.
 
 `make pnr` lays out the block at the reduced sizes of `LCR_SMALL`, which the requirements allow past 40,000
 cells. They keep every unit, the cache and its macros whole, and shrink the LQ, SQ, CSB, MSHRs and DTLB, so that
-the paths between units are timed in place. The full-size paths are timed by `make synth`. The full-size block
-(`make pnr PNR_SMALL=`) is not laid out: an attempt on an earlier RTL (677,782 cells) had not finished clock tree
-synthesis after 3 hours, and a later run of 695,601 cells routed on 8 cores but left 687 places where a net's
-metal touches another net, so its parasitics could not be extracted, after 2.6 hours. At 40% core utilization the rows between the macros were too short to carry the power
-grid, so the reduced block takes 30%. The run below is of the RTL before the timing changes of the hold tracker, victim tag, LQ allocation, atomics sum and vector candidate, and before synthesis aimed at 80% of the period, with the router on 6 cores. Slacks are in
-picoseconds, and cells leave out fill and tap cells.
+the paths between units are timed in place. `make pnr-units` lays out the error log, the PMP checker, the DTLB,
+the SQ and the LQ alone at full size with the block's port delays, the last three because the reduced block
+shrinks them, and the full-size paths of the whole block are timed by `make synth`. At 40% core utilization the
+rows between the macros were too short to carry the power grid, so the reduced block takes 30%. Slacks are in
+picoseconds, and cells leave out fill and tap cells. Every run below is of the present RTL and settings, with the
+router on 8 cores for the block and 3 for the units.
 
 | Run | Cells | Cell area (um2) | Die area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC, BC | Removal WC, BC | Router DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Whole block, `LCR_SMALL` | 469,210 | 79,573 | 231,537 | 46.2 | 32.7 | 546.4 | 8.0 | 286.9, 1066.2 | 257.8, 83.6 | 0 | proved, no x as don't-care, and a copy with one cell changed refused | `make pnr` |
+| Whole block, `LCR_SMALL` | 472,004 | 80,867 | 234,488 | 41.4 | 38.4 | 555.2 | 7.1 | 240.9, 1036.8 | 279.0, 100.3 | 0 | proved, no x as don't-care, but no copy with one cell changed refused (three without an answer) | `make pnr` |
+| `lcr_errlog` | 5,211 | 727 | 1,815 | 861.4 | 22.6 | 1430.4 | 8.1 | 1479.0, 1600.5 | 40.9, 27.8 | 0 | proved, changed copy refused | `make pnr-units` |
+| `lcr_pmp` | 6,108 | 628 | 9,602 | 136.1 | 180.5 | 550.1 | 102.4 | no reset | no reset | 0 | proved, changed copy refused | `make pnr-units` |
+| `lcr_dtlb` | 43,610 | 5,735 | 13,985 | 84.2 | 53.3 | 518.1 | 15.4 | 1268.9, 1503.4 | 159.3, 70.6 | 0 | proved, changed copy refused | `make pnr-units` |
+| `lcr_sq` | 106,728 | 13,986 | 32,333 | 137.5 | 49.9 | 570.9 | 12.1 | 1198.7, 1470.3 | 144.3, 66.3 | 0 | proved, changed copy refused | `make pnr-units` |
+| `lcr_lq` | 176,679 | 22,034 | 48,119 | 140.4 | 44.9 | 559.7 | 9.1 | 617.8, 1193.3 | 227.7, 107.2 | 0 | proved, changed copy refused | `make pnr-units` |
 
-`make pnr PNR_TOP=<unit>` and `make pnr-units` lay out single units with the block's port delays. Of them only
-`make pnr PNR_TOP=lcr_errlog` was run on the present RTL, before the hold margin was set: 5,089 cells, every check
-met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved equal.
+The full-size block (`make pnr PNR_SMALL=`) was laid out once on the present RTL and settings, with the router on
+8 cores, and misses: 903,601 cells, 136,930 um2 of cells on a die of 300,517 um2, every net routed with no DRC
+violation, hold, recovery and removal met at both corners (worst hold 1.7 ps at BC) and setup met at BC, but setup
+at WC misses by 118.0 ps. Its failing paths run from the VRF answer inputs through the group engine's mask answer
+into its active-byte registers (-118.0), from the load issue port through the address add into L1 (-39.6), from
+the APB address into the error log's read data (-22.3), and from the ordering report and the write-back buffer to
+their outputs (-20.0 and -14.4). Its equivalence check was stopped unfinished, and its netlist was not simulated.
 
 ## Known issues
 
+- `make pnr` fails on the present RTL, although the reduced block meets every layout check, its routed netlist is
+  proved equal to the RTL and `make gates` passes. After the proof, the check that the equivalence checker refuses
+  a copy of the netlist with one AND2 cell turned into an OR2 got no answer on each of the three copies it tries
+  (about 40 minutes each, no relation found between the registers), and only a refusal passes. On an earlier RTL
+  the first copy was refused. A changed cell that the checker can decide has not been found.
 - With dirty victims the refill stream reaches 16.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the loss has not been looked into.
 - Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
-  24 (`top_vec_partial_throughput`, 24.5 on the simulator), listed in `dv/known_failing.list`.
+  24 (`top_vec_partial_throughput`, 24.2 on the simulator), listed in `dv/known_failing.list`.
 - A fill or a store's drain write to a word that a load read with a correctable error, between the load's two
   passes, drops the corrected word. The second pass then reads the array again and pays another replay when the
   bit is stuck, or a refill when a probe takes the line meanwhile. A monitor outside the suite measured 10 and
@@ -211,7 +233,7 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
   reads at its start and its last outcomes and row write at its end. Group stores write up to one 32-byte window
   a cycle, and every other vector store (strided, indexed, segment, or with a base that is not a multiple of the
   element size) one element access a cycle. Vector stores run one at a time from their grant at the ROB head, so
-  a stream of them reaches 5.22 B a cycle, a third of the drain's bound of 16 (`make test`,
+  a stream of them reaches 5.00 B a cycle, under a third of the drain's bound of 16 (`make test`,
   `top_vec_store_throughput`). A group load that meets a fault or an uncorrectable error runs again element by
   element from its first unwritten register, and a group store from the first element of its failing window.
 - A vector store granted behind a full CSB holds interrupts until its last access is accepted, for at most nine
@@ -291,9 +313,12 @@ met at both corners (worst hold 5.4 at BC, worst removal 18.7 at BC), and proved
     uncached answer is not taken into a register.
   - The load pipe compares the queues' registered answers with the load's bytes in L3 and sends the deny of a
     fully forwarded load to the cache in the same cycle (`dc_deny_o`), because the cache reads the deny in L3.
-- The full-size block is not laid out (see Layout), so its timing at 400 MHz rests on `make synth`, which times an
-  ideal clock and wires by fan-out before any repair, while the reduced sizes are laid out and timed at both
-  corners.
+- The layout of the full-size block (`make pnr PNR_SMALL=`) misses setup at the slow corner by 118.0 ps, on input
+  paths that carry hold buffers and on two output paths (see Layout), so the full-size timing at 400 MHz rests on
+  `make synth`, which times an ideal clock and wires by fan-out before any repair, and on the layouts of the
+  reduced block and of the queues alone, which meet every check. The worst path ends behind the group engine's
+  mask answer, which stays unregistered because a register there cost the masked group loads their target (R15-4
+  in `doc/design_review.rst`).
 - The miss path, ownership and forwarding proofs close by induction, and the others are bounded. The store buffer
   proofs run at the small configuration (`LCR_SMALL`) to depth 14 for store order and 40 for the drain bound, deep
   enough that their covers fill the buffer and reuse every entry. The store queue proof reaches only depth 7,
