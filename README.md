@@ -132,9 +132,9 @@ Each figure names the make target that measured it. Targets are the customer's f
 | Unit-stride vector store bytes a cycle, hits in M, EEW 8 to 64, LMUL 1 to 8, vl = VLMAX, from the first store's non-speculative grant to the last store's `op_done` | 5.00 (6.34 for the same stores each alone on an empty store buffer, from its grant to its `op_done`, 25.9 from its first window to its last at one window a cycle, and 6.0 cycles from one store's `op_done` to the next grant) | none set | `make test` (`top_vec_store_throughput`, simulator) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns, ideal clock, before the layout's repair | 123.6 ps, no endpoint below it (701,860 cells, 117,750 um2, synthesis aimed at 80% of the period) | 0 or more | `make synth` |
 | Netlist of `make synth`: random load and store test with misses and probes, and resets from x of `rst_ni` and `presetn_i` | passes: 212,538 checks, every control output known from the first falling edge after the resets fall | | `make gates` |
-| Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.8% | 90% each | `make coverage` |
+| Line and branch coverage of the RTL, Verilator runs of every test | lines 99.3%, branches 97.7% | 90% each | `make coverage` |
 | Test plan cover points hit, same runs | 51 of 51 | every one | `make coverage` |
-| `make ci` on a clean clone through `.ci/run`, 8 cores shared with a layout's equivalence run | 380 s: lint, elab, proofs, tests and coverage side by side 315 s, then mutants 65 s, for 158 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
+| `make ci` on a clean clone through `.ci/run`, 8 cores shared with an equivalence run | 377 s: lint, elab, proofs, tests and coverage side by side 335 s, then mutants 42 s, for 171 tests on both simulators and 37 mutants (35 killed, 2 waived) | about ten minutes | `make ci` |
 | Top-level Verilator model build, coverage counters on, under the load of other jobs | front end 28 s, C++ 520 CPU-s in 202 files, longest file 10 s | | `make test` (its build commands, run alone) |
 | Verilator run time of the 92 top-level tests, coverage counters on against off, same load | 549 against 396 CPU-s (+38%) | | `make test` (its run commands, run alone) |
 | Formal proofs at `LCR_SMALL` | 13 of 13 tasks pass, the longest in 34 s: miss path by k-induction (depth 3) and covers (16), control pipe ownership by k-induction (2) and covers (6), SQ forwarding search by k-induction (2) and covers (4), store buffer order (bounded, depth 14, twice), drain bound of 30 cycles (40) and covers (40), store queue (7) and covers (12), error log port at full size (24) | | `make formal` |
