@@ -2037,8 +2037,9 @@ Cover properties are counted too. The test plan's cover points (every ``cover pr
 each be hit at least once. The ``LCR_COVER`` points of the RTL are listed with the ones that were never hit, but do
 not count toward the target.
 
-The last ``make ci`` merged the Verilator runs of all 127 tests of the list: lines 5373/5416 (99.2%), branches
-2037/2081 (97.9%), test plan cover points 51 of 51 and ``LCR_COVER`` points 304 of 318. The table below is an
+The last ``make ci`` merged the Verilator runs of 171 of the 172 rows of the list (the known failure left out):
+lines 5829/5872 (99.3%), branches 2256/2308 (97.7%), test plan cover points 51 of 51 and ``LCR_COVER`` points 338
+of 353. The table below is an
 older measurement, over 100 tests, kept for its split by bench.
 
 ================================  ===============  ================  =========================================
