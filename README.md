@@ -194,7 +194,8 @@ their outputs (-20.0 and -14.4). Its equivalence check was stopped unfinished, a
   proved equal to the RTL and `make gates` passes. After the proof, the check that the equivalence checker refuses
   a copy of the netlist with one AND2 cell turned into an OR2 got no answer on each of the three copies it tries
   (about 40 minutes each, no relation found between the registers), and only a refusal passes. On an earlier RTL
-  the first copy was refused. A changed cell that the checker can decide has not been found.
+  the first copy was refused. A fourth copy run by hand, with the middle one of the netlist's 13,714 AND2 cells
+  changed, also ended without an answer, so a changed cell that the checker can decide has not been found.
 - With dirty victims the refill stream reaches 16.9 B a cycle (18.2 before the waiting miss entries). It has no
   target, and the cause of the loss has not been looked into.
 - Under Verilator, masked, tail and `vstart` group loads write 23.9 B of destination a cycle against the target of
